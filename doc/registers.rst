@@ -60,12 +60,17 @@ Offset      Name              Access Reset      Meaning
                                                 last PPS stamp
 0x030       ``CHAN_ACTIVE_LO`` RO    0          active flags of channels 31:0
 0x034       ``CHAN_ACTIVE_HI`` RO    0          active flags of channels 63:32
+0x040       ``STATUS_EXT``    W1C    0          sticky extended event bits 7:0
+0x044       ``IRQ_ENABLE_EXT`` RW    0          one enable per ``STATUS_EXT`` bit
+0x048       ``IRQ_PENDING_EXT`` RO   0          ``STATUS_EXT`` AND
+                                                ``IRQ_ENABLE_EXT``
 0x100-0x11C ``FE_PARAM_E1``   RW     0          eight E1 front-end words
 0x120-0x13C ``FE_PARAM_E5A``  RW     0          eight E5a front-end words
 0x140-0x17C ``TRK_PARAM``     RW     0          sixteen tracking words
 0x180-0x19C ``ACQ_PARAM``     RW     0          eight acquisition words
 0x1A0-0x1AC ``MEAS_PARAM``    RW     0          four measurement words
 0x200-0x260 ``EVENT_COUNT``   RO     0          25 event counters, see below
+0x280-0x29C ``EXT_COUNT``     RO     0          8 extended event counters
 =========== ================= ====== ========== ===============================
 
 The parameter words go to their units as they are, and each unit's document
@@ -73,7 +78,7 @@ gives their fields. The measurement words are described in the kg_meas
 document.
 
 The interrupt line is high while ``IRQ_EN`` is set and any bit of
-``IRQ_PENDING`` is set. It follows the registers one cycle later. A status
+``IRQ_PENDING`` or ``IRQ_PENDING_EXT`` is set. It follows the registers one cycle later. A status
 bit is set by its source in any cycle that the source fires, and a write of
 one clears it. A set and a clear in the same cycle leave the bit set.
 
@@ -117,6 +122,21 @@ Bit   Event                            Source
 30    prompt record dropped            ring full, FIFO full, disabled or
                                        halted
 31    handover response                any response of the handover unit
+===== ================================ =====================================
+
+``STATUS_EXT`` holds the events that did not fit in the first word. It
+behaves as ``STATUS`` does, and counter *n* of these bits is at
+``0x280 + 4n``.
+
+===== ================================ =====================================
+Bit   Event                            Source
+===== ================================ =====================================
+0     blanking pulse, E1               ``fe_e1_ext_events.blank_pulse``
+1     notch event, E1                  ``fe_e1_ext_events.notch``
+2     blanking pulse, E5a              ``fe_e5a_ext_events.blank_pulse``
+3     notch event, E5a                 ``fe_e5a_ext_events.notch``
+4     stale dump dropped in kg_coh     kg_coh
+5-7   reserved, read as zero
 ===== ================================ =====================================
 
 Ring registers

@@ -21,6 +21,9 @@
 #define KG_PPS_PHASE              0x0028u
 #define KG_CHAN_ACTIVE_LO         0x0030u
 #define KG_CHAN_ACTIVE_HI         0x0034u
+#define KG_STATUS_EXT             0x0040u
+#define KG_IRQ_ENABLE_EXT         0x0044u
+#define KG_IRQ_PENDING_EXT        0x0048u
 
 #define KG_ID_VALUE               0x4B474E53u
 #define KG_VERSION_MAJOR(v)       (((v) >> 24) & 0xFFu)
@@ -78,6 +81,14 @@
 
 /* Event counters, same order as STATUS bits 0..24; a write clears one */
 #define KG_EVENT_COUNT(bit)       (0x0200u + 4u * (bit))
+
+/* STATUS_EXT, IRQ_ENABLE_EXT and IRQ_PENDING_EXT bits, and their counters */
+#define KG_STX_FE_E1_BLANK_PULSE  (1u << 0)
+#define KG_STX_FE_E1_NOTCH        (1u << 1)
+#define KG_STX_FE_E5A_BLANK_PULSE (1u << 2)
+#define KG_STX_FE_E5A_NOTCH       (1u << 3)
+#define KG_STX_COH_STALE          (1u << 4)
+#define KG_EXT_COUNT(bit)         (0x0280u + 4u * (bit))
 
 /* DMA rings: 0 measurements, 1 prompts */
 #define KG_RING_MEAS              0u

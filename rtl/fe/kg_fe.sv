@@ -29,7 +29,8 @@ module kg_fe
     output logic                       rd_req_ready,
     output kg_mem_rsp_t                rd_rsp,
     output logic                       rd_rsp_valid,
-    output kg_fe_events_t              events
+    output kg_fe_events_t              events,
+    output kg_fe_ext_events_t          ext_events
 );
 
   localparam int unsigned Latency = 3;
@@ -429,6 +430,9 @@ module kg_fe
   assign events.extra   = extra;
   assign events.adc_sat = adc_sat;
   assign events.blank   = blank_fired;
+
+  assign ext_events.blank_pulse = 1'b0;
+  assign ext_events.notch = 1'b0;
 
   // Assertions
   a_valid_from_tick_start :

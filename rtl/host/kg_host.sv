@@ -94,7 +94,8 @@ module kg_host
     input kg_corr_events_t corr_events,
     input kg_trk_events_t  trk_events,
     input kg_acq_events_t  acq_events,
-    input kg_meas_events_t meas_events
+    input kg_meas_events_t meas_events,
+    input logic [ExtEvents-1:0] ext_events
 );
 
   localparam int unsigned BusAddrW = 21;
@@ -242,6 +243,7 @@ module kg_host
       .pps_phase      (pps_phase),
       .chan_active    (chan_active),
       .event_bits     (event_bits),
+      .ext_event_bits (ext_events),
       .handover_done  (handover_done),
       .ring_enable    (ring_enable),
       .ring_base      (ring_base),

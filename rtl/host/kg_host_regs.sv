@@ -37,6 +37,7 @@ module kg_host_regs
 
     // Events and other status sources
     input logic [NumEvents-1:0] event_bits,
+    input logic [ExtEvents-1:0] ext_event_bits,
     input logic                 handover_done,
 
     // Rings
@@ -87,6 +88,9 @@ module kg_host_regs
   logic [31:0] irq_enable;
   logic [31:0] time_high;
   logic [31:0] counter[NumEvents];
+  logic [ExtEvents-1:0] status_ext;
+  logic [ExtEvents-1:0] irq_enable_ext;
+  logic [31:0] ext_counter[ExtEvents];
   logic [31:0] drop_full_count[NumRings];
   logic [31:0] drop_fifo_count[NumRings];
 
@@ -124,6 +128,8 @@ module kg_host_regs
       control <= '0;
       status <= '0;
       irq_enable <= '0;
+      status_ext <= '0;
+      irq_enable_ext <= '0;
       for (int i = 0; i < FeParamWords; i++) begin
         fe_param_e1[i]  <= '0;
         fe_param_e5a[i] <= '0;
@@ -148,12 +154,16 @@ module kg_host_regs
       end
     end else begin
       logic [31:0] clear;
+      logic [ExtEvents-1:0] clear_ext;
       clear = '0;
+      clear_ext = '0;
       if (wr) begin
         unique casez (addr)
           12'h008: control <= merge(control, wdata, wstrb) & 32'h1;
           12'h00C: clear = merge('0, wdata, wstrb);
           12'h010: irq_enable <= merge(irq_enable, wdata, wstrb);
+          12'h040: clear_ext = ExtEvents'(merge('0, wdata, wstrb));
+          12'h044: irq_enable_ext <= ExtEvents'(merge(32'(irq_enable_ext), wdata, wstrb));
           12'b0001_000?_??00: fe_param_e1[addr[4:2]] <= merge(fe_param_e1[addr[4:2]], wdata, wstrb);
           12'b0001_001?_??00:
           fe_param_e5a[addr[4:2]] <= merge(fe_param_e5a[addr[4:2]], wdata, wstrb);
@@ -183,6 +193,7 @@ module kg_host_regs
         end
       end
       status <= (status & ~clear) | status_set;
+      status_ext <= (status_ext & ~clear_ext) | ext_event_bits;
     end
   end
 
@@ -191,6 +202,9 @@ module kg_host_regs
     if (!rst_n) begin
       for (int i = 0; i < NumEvents; i++) begin
         counter[i] <= '0;
+      end
+      for (int i = 0; i < ExtEvents; i++) begin
+        ext_counter[i] <= '0;
       end
       for (int r = 0; r < NumRings; r++) begin
         drop_full_count[r] <= '0;
@@ -202,6 +216,13 @@ module kg_host_regs
           counter[i] <= '0;
         end else if (event_bits[i]) begin
           counter[i] <= counter[i] + 32'd1;
+        end
+      end
+      for (int i = 0; i < ExtEvents; i++) begin
+        if (wr && (addr == 12'(12'h280 + 4 * i))) begin
+          ext_counter[i] <= '0;
+        end else if (ext_event_bits[i]) begin
+          ext_counter[i] <= ext_counter[i] + 32'd1;
         end
       end
       for (int r = 0; r < NumRings; r++) begin
@@ -236,6 +257,9 @@ module kg_host_regs
       12'h00C: read_value = status;
       12'h010: read_value = irq_enable;
       12'h014: read_value = status & irq_enable;
+      12'h040: read_value = 32'(status_ext);
+      12'h044: read_value = 32'(irq_enable_ext);
+      12'h048: read_value = 32'(status_ext & irq_enable_ext);
       12'h018: read_value = time_now[31:0];
       12'h01C: read_value = time_high;
       12'h020: read_value = pps_stamp[31:0];
@@ -253,6 +277,10 @@ module kg_host_regs
     if (addr[11:7] == 5'b0010_0) begin
       mapped = (addr[1:0] == 2'b00) && (int'(addr[6:2]) < NumEvents);
       read_value = mapped ? counter[addr[6:2]] : '0;
+    end
+    if (addr[11:5] == 7'b0010_100) begin
+      mapped = (addr[1:0] == 2'b00) && (int'(addr[4:2]) < ExtEvents);
+      read_value = mapped ? ext_counter[addr[4:2]] : '0;
     end
     for (int r = 0; r < NumRings; r++) begin
       if (addr[11:6] == 6'(16 + r)) begin
@@ -292,7 +320,7 @@ module kg_host_regs
       if (rd && (addr == 12'h018)) begin
         time_high <= time_now[63:32];
       end
-      irq <= control[0] && ((status & irq_enable) != '0);
+      irq <= control[0] && (((status & irq_enable) != '0) || ((status_ext & irq_enable_ext) != '0));
     end
   end
 
@@ -301,7 +329,7 @@ module kg_host_regs
   assert property (@(posedge clk) disable iff (!rst_n) sel |=> rsp_valid);
   a_irq_from_status :
   assert property (@(posedge clk) disable iff (!rst_n) irq |-> $past(
-      control[0] && ((status & irq_enable) != '0)
+      control[0] && (((status & irq_enable) != '0) || ((status_ext & irq_enable_ext) != '0))
   ));
 
 endmodule

@@ -691,6 +691,14 @@ package kg_pkg;
     logic blank;
   } kg_fe_events_t;
 
+  // Front-end events beyond the first status word
+  typedef struct packed {
+    logic notch;
+    logic blank_pulse;
+  } kg_fe_ext_events_t;
+
+  localparam int unsigned ExtEvents = 8;
+
   typedef struct packed {
     logic late_cmd;
     logic stale_drop;

@@ -78,6 +78,10 @@ module kg_top
   logic [TickW-1:0] fe_e5a_tick;
   kg_fe_events_t fe_e1_events;
   kg_fe_events_t fe_e5a_events;
+  kg_fe_ext_events_t fe_e1_ext_events;
+  kg_fe_ext_events_t fe_e5a_ext_events;
+  logic coh_stale_drop;
+  logic [ExtEvents-1:0] ext_events;
   kg_acq_sample_t acq_sample;
   logic acq_sample_valid;
   kg_acq_sample_t unused_acq_sample;
@@ -118,7 +122,8 @@ module kg_top
       .rd_req_ready    (fe_e1_rd_req_ready),
       .rd_rsp          (fe_e1_rd_rsp),
       .rd_rsp_valid    (fe_e1_rd_rsp_valid),
-      .events          (fe_e1_events)
+      .events          (fe_e1_events),
+      .ext_events      (fe_e1_ext_events)
   );
 
   kg_fe #(
@@ -145,7 +150,8 @@ module kg_top
       .rd_req_ready    (fe_e5a_rd_req_ready),
       .rd_rsp          (fe_e5a_rd_rsp),
       .rd_rsp_valid    (fe_e5a_rd_rsp_valid),
-      .events          (fe_e5a_events)
+      .events          (fe_e5a_events),
+      .ext_events      (fe_e5a_ext_events)
   );
 
   // Both front ends share one latency, so their samples pair up by tick
@@ -479,6 +485,10 @@ module kg_top
     trk_events.handover_reject = ho_rsp_valid && (ho_rsp.status != HoDone);
   end
 
+  // Events of the extended status word
+  assign coh_stale_drop = 1'b0;
+  assign ext_events = {3'b000, coh_stale_drop, fe_e5a_ext_events, fe_e1_ext_events};
+
   // ---------------------------------------------------------------------------
   // Acquisition
   // ---------------------------------------------------------------------------
@@ -643,6 +653,7 @@ module kg_top
       .pps_phase          (pps_phase),
       .fe_e1_events       (fe_e1_events),
       .fe_e5a_events      (fe_e5a_events),
+      .ext_events         (ext_events),
       .corr_events        (corr_events),
       .trk_events         (trk_events),
       .acq_events         (acq_events),

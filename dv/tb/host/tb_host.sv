@@ -13,6 +13,10 @@ module tb_host;
   localparam logic [31:0] RegControl = 32'h008;
   localparam logic [31:0] RegStatus = 32'h00C;
   localparam logic [31:0] RegIrqEnable = 32'h010;
+  localparam logic [31:0] RegStatusExt = 32'h040;
+  localparam logic [31:0] RegIrqEnableExt = 32'h044;
+  localparam logic [31:0] RegIrqPendingExt = 32'h048;
+  localparam logic [31:0] RegExtCounter = 32'h280;
   localparam logic [31:0] RegFeParamE1 = 32'h100;
   localparam logic [31:0] RegTrkParam = 32'h140;
   localparam logic [31:0] RegMeasParam = 32'h1A0;
@@ -106,6 +110,7 @@ module tb_host;
   kg_trk_events_t trk_events;
   kg_acq_events_t acq_events;
   kg_meas_events_t meas_events;
+  logic [ExtEvents-1:0] ext_events;
 
   kg_host #(
       .Cfg(Cfg)
@@ -177,7 +182,8 @@ module tb_host;
       .corr_events        (corr_events),
       .trk_events         (trk_events),
       .acq_events         (acq_events),
-      .meas_events        (meas_events)
+      .meas_events        (meas_events),
+      .ext_events         (ext_events)
   );
 
   tb_axil_host u_bfm (
@@ -503,6 +509,7 @@ module tb_host;
     trk_events = '0;
     acq_events = '0;
     meas_events = '0;
+    ext_events = '0;
     for (int w = 0; w < 5; w++) win_mute[w] = 1'b0;
     for (int r = 0; r < 2; r++) begin
       ring_seq_next[r] = 0;
@@ -696,6 +703,33 @@ module tb_host;
     write_reg(RegCounter + 32'd12, 32'd0);
     expect_reg(RegCounter + 32'd12, 32'd0, "counter clear");
     write_reg(RegStatus, 32'hFFFF_FFFF);
+
+    // Extended status word, its counters and its interrupt
+    for (int i = 0; i < 2; i++) begin
+      @(posedge clk);
+      ext_events <= ExtEvents'(8'h12);
+      @(posedge clk);
+      ext_events <= '0;
+    end
+    repeat (3) @(posedge clk);
+    expect_reg(RegExtCounter + 32'd4, 32'd2, "extended counter 1");
+    expect_reg(RegExtCounter + 32'd16, 32'd2, "extended counter 4");
+    expect_reg(RegExtCounter + 32'd8, 32'd0, "extended counter 2");
+    expect_reg(RegStatusExt, 32'h12, "extended sticky status");
+    expect_reg(RegStatus, 32'h0, "first status word untouched");
+    if (irq) fail("interrupt without extended enables");
+    write_reg(RegIrqEnableExt, 32'h10);
+    expect_reg(RegIrqPendingExt, 32'h10, "extended pending");
+    repeat (2) @(posedge clk);
+    if (!irq) fail("interrupt from an enabled extended bit");
+    write_reg(RegStatusExt, 32'h10);
+    repeat (2) @(posedge clk);
+    if (irq) fail("interrupt after extended W1C");
+    expect_reg(RegStatusExt, 32'h02, "extended W1C");
+    write_reg(RegExtCounter + 32'd4, 32'd0);
+    expect_reg(RegExtCounter + 32'd4, 32'd0, "extended counter clear");
+    write_reg(RegStatusExt, 32'hFF);
+    write_reg(RegIrqEnableExt, 32'h0);
 
     // Rings under random stalls and out-of-order responses; the meas ring
     // starts just below 4 KB and near the end of the sequence space
