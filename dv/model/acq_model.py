@@ -19,6 +19,10 @@ DECIM_INC = 732291924  # round(4.092 / 24 * 2^32), the decimator phase step
 VALUE_MAX = (1 << 24) - 1
 STEP = {1: 119305, 2: 59652, 3: 39768, 4: 29826}
 NOMINAL_CODE_RATE = 183072768
+WIPE_SHIFT = 4  # wiped samples are rounded to 6 bits and limited to +/-31
+WIPE_MAX = 31
+ROUND_VAR = ((1 << (2 * WIPE_SHIFT)) - 1) / 12.0  # rounding error of a wiped sample, input units
+CODE_DOPPLER = 15974  # replica quarter chips per sample per carrier rate unit, 2^-20
 
 CMD_LOAD = 2
 SRC_LOAD = 2
@@ -127,34 +131,76 @@ def quantized_variance(sigma):
     return second, cross
 
 
-def generate_stream(rng, num_ticks, noise_sigma, signals=(), code_bits=None):
+L1_HZ = 1575.42e6
+BAND_TAPS = 129
+
+
+def band_limit_taps(bandwidth_hz=16.0e6, taps=BAND_TAPS, beta=8.0):
+    """Low-pass FIR at 24 MSPS for a double-sided complex bandwidth, unity gain at DC (Kaiser
+    windowed sinc). It stands in for the E1 front end's band limit."""
+    half = taps // 2
+    n = np.arange(-half, half + 1)
+    cutoff = bandwidth_hz / 2.0 / TICK_RATE
+    taps_out = 2.0 * cutoff * np.sinc(2.0 * cutoff * n) * np.kaiser(taps, beta)
+    return taps_out / taps_out.sum()
+
+
+def signal_part(signal, ticks, noise_sigma, replica):
+    """Complex baseband of one signal at these ticks. With code_doppler the code runs at
+    (1 + f / L1) times the nominal rate and is on quarter_offset's position at tick ref."""
+    power = 10.0 ** (signal["cn0"] / 10.0) * 2.0 * noise_sigma**2 / TICK_RATE
+    whole = (ticks * DECIM_INC) >> 32
+    if signal.get("code_doppler"):
+        hertz = s32(signal["doppler"]) * TICK_RATE / 2.0**32
+        fraction = ((ticks * DECIM_INC) & MASK32) / 2.0**32
+        drift = (ticks - signal.get("ref", 0)).astype(np.float64) * (DECIM_INC / 2.0**32) * hertz / L1_HZ
+        whole = whole + np.floor(fraction + drift + signal.get("sub_quarter", 0.0)).astype(np.int64)
+    position = (signal["quarter_offset"] + whole) % QUARTERS
+    phase = signal.get("phase", 0.0)
+    if "phases" in signal:
+        bounds, values = signal["phases"]
+        phase = np.asarray(values)[np.searchsorted(bounds, ticks, side="right") - 1]
+    cycles = phase + (ticks.astype(np.float64) * signal["doppler"]) / 2.0**32
+    return math.sqrt(power) * replica[position] * np.exp(2j * np.pi * np.mod(cycles, 1.0))
+
+
+def generate_stream(rng, num_ticks, noise_sigma, signals=(), code_bits=None, taps=None):
     """Requantized 24 MSPS samples (signal plus complex Gaussian noise, rounded and clipped to +/-7)
     summed by the decimator. Each signal is a dict with quarter_offset (the quarter-chip position
     is quarter_offset + (n DECIM_INC >> 32) at tick n, so decimated sum j holds quarter chip
-    quarter_offset + j alone), doppler (2^-32 cycle per tick), cn0 (dB-Hz), phase (cycles) and an optional
-    tick window [first, last)."""
+    quarter_offset + j alone), doppler (2^-32 cycle per tick), cn0 (dB-Hz), phase (cycles, or
+    phases as tick bounds and one phase per span) and an optional tick window [first, last).
+    With taps, signal and noise pass the FIR before the quantizer, and the noise is scaled so
+    that noise_sigma holds after it; C/N0 refers to the noise density in the pass band."""
     close = decimator_closes(num_ticks)
     total = int(close[-1]) + 1
     start = np.concatenate(([0], close[:-1] + 1))
     width = close - start + 1
     chunk = 1 << 20
     replica = replica_table(code_bits) if code_bits is not None else None
+    sigma_in = noise_sigma if taps is None else noise_sigma / math.sqrt(float(np.sum(np.square(taps))))
+    history = 0 if taps is None else len(taps) - 1
+    tail = np.zeros(history, dtype=np.complex128)
     sums_i = np.zeros(total, dtype=np.int64)
     sums_q = np.zeros(total, dtype=np.int64)
-    for first in range(0, total, chunk):
-        ticks = np.arange(first, min(total, first + chunk), dtype=np.int64)
-        value = rng.normal(0.0, noise_sigma, len(ticks)) + 1j * rng.normal(0.0, noise_sigma, len(ticks))
+    for first in range(0, total + history // 2, chunk):
+        ticks = np.arange(first, first + chunk, dtype=np.int64)
+        value = rng.normal(0.0, sigma_in, len(ticks)) + 1j * rng.normal(0.0, sigma_in, len(ticks))
         for signal in signals:
             window = (ticks >= signal.get("first", 0)) & (ticks < signal.get("last", 1 << 62))
             if not window.any():
                 continue
-            power = 10.0 ** (signal["cn0"] / 10.0) * 2.0 * noise_sigma**2 / TICK_RATE
-            position = (signal["quarter_offset"] + ((ticks * DECIM_INC) >> 32)) % QUARTERS
-            cycles = signal.get("phase", 0.0) + (ticks.astype(np.float64) * signal["doppler"]) / 2.0**32
-            part = math.sqrt(power) * replica[position] * np.exp(2j * np.pi * np.mod(cycles, 1.0))
-            value = value + np.where(window, part, 0.0)
-        sums_i[first:first + len(ticks)] = np.clip(np.round(value.real), -7, 7).astype(np.int64)
-        sums_q[first:first + len(ticks)] = np.clip(np.round(value.imag), -7, 7).astype(np.int64)
+            value[window] += signal_part(signal, ticks[window], sigma_in, replica)
+        if taps is not None:
+            # Filter delay of history / 2 ticks is taken out, so tick n stays tick n
+            joined = np.concatenate((tail, value))
+            tail = joined[-history:]
+            value = np.convolve(joined, taps, mode="valid")
+            ticks = ticks - history // 2
+        keep = (ticks >= 0) & (ticks < total)
+        out = ticks[keep]
+        sums_i[out] = np.clip(np.round(value.real[keep]), -7, 7).astype(np.int64)
+        sums_q[out] = np.clip(np.round(value.imag[keep]), -7, 7).astype(np.int64)
     cum_i = np.concatenate(([0], np.cumsum(sums_i)))
     cum_q = np.concatenate(([0], np.cumsum(sums_q)))
     out_i = cum_i[close + 1] - cum_i[start]
@@ -174,6 +220,21 @@ def slot_rates(centre, delta):
         rates.append(((s32(tick_rate) * 24023) >> 12) & MASK32)
         tick_rate = (tick_rate + delta) & MASK32
     return rates
+
+
+def code_step(centre):
+    """Replica advance beyond one quarter chip per sample, 2^-32 quarter chip, for a centre rate."""
+    return (s32(centre) * CODE_DOPPLER) >> 20
+
+
+def replica_steps(step, count):
+    """Extra replica quarter chips popped up to dwell sample m, for m = 0 .. count - 1."""
+    return ((1 << 31) + np.arange(count, dtype=np.int64) * step) >> 32
+
+
+def wipe(value):
+    """Wiped sample rounded to the lane width."""
+    return np.clip(np.floor((value + (1 << (WIPE_SHIFT - 1))) / (1 << WIPE_SHIFT)), -WIPE_MAX, WIPE_MAX)
 
 
 def time_offset(tick, count):
@@ -256,23 +317,26 @@ class AcqModel:
         length = SAMPLES_PER_MS * dwell.ms
         total = dwell.rounds * length + 2 * (lanes - 1)
         first = dwell.start_index
-        # Every partial sum is an integer below 2^24 in magnitude (at most 378 per sample over
+        # Every partial sum is an integer below 2^24 in magnitude (at most 31 per sample over
         # 16,368 samples), so float32 arithmetic is exact here
         samples_i = self.stream.i[first:first + total].astype(np.float32)
         samples_q = self.stream.q[first:first + total].astype(np.float32)
         if len(samples_i) < total:
             raise ValueError("sample stream too short for the dwell")
-        positions = (2 * dwell.h0 + offset + dwell.start_count + np.arange(dwell.rounds * length)) % QUARTERS
-        replica = self.replica[positions].astype(np.float32)
+        # Lane l meets replica quarter 2 (h0 - l) + O + S0 + m + k(m) at dwell sample m
+        extra = replica_steps(code_step(dwell.centre), total)
+        base = 2 * dwell.h0 + offset + dwell.start_count
         cos, sin = self.carrier(dwell.centre, dwell.delta, total)
-        wiped = np.vstack((samples_i[None, :] * cos + samples_q[None, :] * sin,
-                           samples_q[None, :] * cos - samples_i[None, :] * sin))
+        wiped = wipe(np.vstack((samples_i[None, :] * cos + samples_q[None, :] * sin,
+                                samples_q[None, :] * cos - samples_i[None, :] * sin))).astype(np.float32)
         values = np.zeros((lanes, 16), dtype=np.int64)
+        steps = np.arange(length)
         for rnd in range(dwell.rounds):
-            rep = replica[rnd * length:(rnd + 1) * length]
             sums = np.empty((lanes, 32), dtype=np.float32)
             for lane in range(lanes):
                 first_sample = 2 * lane + rnd * length
+                positions = (base + rnd * length + steps + extra[first_sample:first_sample + length]) % QUARTERS
+                rep = self.replica[positions].astype(np.float32)
                 sums[lane] = wiped[:, first_sample:first_sample + length] @ rep
             sum_i = sums[:, :16]
             sum_q = sums[:, 16:]
@@ -435,7 +499,8 @@ def on_cell_offset(stream, delay, half_chip):
 
 def cell_sigma2(stream, dwell, noise_var, lanes):
     """Noise variance of one component of every cell's coherent sum (single round), before the
-    power shift, from the widths of the decimated samples and the carrier table."""
+    power shift, from the widths of the decimated samples, the carrier table and the rounding of
+    the wiped samples."""
     length = SAMPLES_PER_MS * dwell.ms
     total = length + 2 * (lanes - 1)
     first = dwell.start_index
@@ -445,10 +510,10 @@ def cell_sigma2(stream, dwell, noise_var, lanes):
     sigma2 = np.zeros((lanes, 16))
     rates = slot_rates(dwell.centre, dwell.delta)
     for slot in range(16):
-        gain = width * table[((steps * rates[slot]) & MASK32) >> 27]
+        gain = (width * table[((steps * rates[slot]) & MASK32) >> 27] * noise_var + ROUND_VAR) / 4.0**WIPE_SHIFT
         cum = np.concatenate(([0.0], np.cumsum(gain)))
         lane_first = 2 * np.arange(lanes)
-        sigma2[:, slot] = (cum[lane_first + length] - cum[lane_first]) * noise_var
+        sigma2[:, slot] = cum[lane_first + length] - cum[lane_first]
     return sigma2.reshape(-1)
 
 
@@ -487,3 +552,72 @@ def unpack_result(word):
 
 def unpack_cmd(word):
     return NcoCmd.unpack(word)
+
+
+def quantizer_hermite(sigma, order=48):
+    """E[Q(sigma z) h_n(z)] for the normalized Hermite polynomials h_n = He_n / sqrt(n!), n = 1 ..
+    order, with Q = clip(round(x), -7, 7), from the integral of h_n times the Gaussian density
+    over each level's interval, which is h_(n-1) times the density at its ends over sqrt(n)."""
+    levels = np.arange(-7, 8, dtype=np.float64)
+    low = np.where(levels == -7, -np.inf, levels - 0.5) / sigma
+    high = np.where(levels == 7, np.inf, levels + 0.5) / sigma
+
+    def density(x):
+        return np.where(np.isinf(x), 0.0, np.exp(-0.5 * np.square(np.where(np.isinf(x), 0.0, x)))
+                        / math.sqrt(2.0 * math.pi))
+
+    def finite(x):
+        return np.where(np.isinf(x), 0.0, x)
+
+    coeffs = np.zeros(order + 1)
+    prev_low, prev_high = np.zeros_like(low), np.zeros_like(high)
+    cur_low, cur_high = np.ones_like(low), np.ones_like(high)
+    for n in range(1, order + 1):
+        coeffs[n] = np.sum(levels * (cur_low * density(low) - cur_high * density(high))) / math.sqrt(n)
+        next_low = (finite(low) * cur_low - math.sqrt(n - 1) * prev_low) / math.sqrt(n)
+        next_high = (finite(high) * cur_high - math.sqrt(n - 1) * prev_high) / math.sqrt(n)
+        prev_low, prev_high, cur_low, cur_high = cur_low, cur_high, next_low, next_high
+    return coeffs
+
+
+def quantized_autocorrelation(taps, sigma):
+    """E[Q(x_t) Q(x_(t+k))] for k = 0 .. len(taps) - 1 when x is white Gaussian noise through the
+    FIR, scaled to sigma: the Hermite series sum c_n^2 rho_k^n (Price's theorem)."""
+    taps = np.asarray(taps, dtype=np.float64)
+    rho = np.correlate(taps, taps, mode="full")[len(taps) - 1:] / np.sum(np.square(taps))
+    coeffs = quantizer_hermite(sigma)
+    powers = np.power.outer(rho, np.arange(len(coeffs)))
+    out = powers @ np.square(coeffs)
+    out[0] = quantized_variance(sigma)[0]
+    return out
+
+
+def cell_sigma2_band_limited(stream, dwell, autocorrelation, lanes, cells, replica, offset):
+    """Noise variance of one component of the coherent sums of some cells (single round, before
+    the power shift) for band-limited noise with this autocorrelation at 24 MSPS. Each tick
+    carries its decimated sample's replica and carrier weights, and the rounding of the wiped
+    samples adds ROUND_VAR per sample."""
+    length = SAMPLES_PER_MS * dwell.ms
+    total = length + 2 * (lanes - 1)
+    first = dwell.start_index
+    width = stream.width[first:first + total].astype(np.int64)
+    owner = np.repeat(np.arange(total), width)
+    steps = np.arange(total, dtype=np.int64)
+    rates = slot_rates(dwell.centre, dwell.delta)
+    extra = replica_steps(code_step(dwell.centre), total)
+    reach = len(autocorrelation)
+    out = []
+    for cell in cells:
+        lane, slot = cell >> 4, cell & 15
+        index = ((steps * rates[slot]) & MASK32) >> 27
+        positions = (2 * (dwell.h0 - lane) + offset + dwell.start_count + steps + extra) % QUARTERS
+        sign = np.zeros(total)
+        sign[2 * lane:2 * lane + length] = replica[positions[2 * lane:2 * lane + length]]
+        weight_i = np.asarray(COS_TABLE, dtype=np.float64)[index] * sign
+        weight_q = np.asarray(SIN_TABLE, dtype=np.float64)[index] * sign
+        size = 1 << int(math.ceil(math.log2(len(owner) + reach)))
+        spectrum = np.abs(np.fft.rfft(weight_i[owner], size)) ** 2 + np.abs(np.fft.rfft(weight_q[owner], size)) ** 2
+        lagged = np.fft.irfft(spectrum, size)[:reach]
+        variance = autocorrelation[0] * lagged[0] + 2.0 * np.dot(autocorrelation[1:], lagged[1:])
+        out.append((variance + length * ROUND_VAR) / 4.0**WIPE_SHIFT)
+    return np.array(out)

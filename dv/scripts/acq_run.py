@@ -20,7 +20,7 @@ from kg_codes import bits_to_words  # noqa: E402
 NOISE_SIGMA = 2.5
 DELAY = 6
 CODE_SLOT = 3
-SHIFTS = (8, 9, 10, 10)
+SHIFTS = (0, 1, 2, 2)
 
 
 def hz(value):
@@ -47,6 +47,7 @@ class Case:
         self.samples_needed = 0
         self.param_changes = []
         self.current = list(self.params)
+        self.taps = None
 
     def set_param(self, index, value):
         self.script.append(f"param {index} {value & am.MASK32:x}")
@@ -96,10 +97,16 @@ class Case:
     def stream(self, ticks):
         close = am.decimator_closes(ticks)
         probe = am.Stream(close, None, None, None)
-        for signal in self.signals:
-            signal["quarter_offset"] = am.on_cell_offset(probe, DELAY, signal["half_chip"])
+        place(self.signals, probe)
         return am.generate_stream(np.random.default_rng(self.rng.integers(1 << 62)), ticks, NOISE_SIGMA,
-                                  self.signals, self.code)
+                                  self.signals, self.code, self.taps)
+
+
+def place(signals, stream):
+    """quarter_offset of every signal: on its cell, moved by quarter_shift quarter chips."""
+    for signal in signals:
+        signal["quarter_offset"] = (am.on_cell_offset(stream, DELAY, signal["half_chip"])
+                                    + signal.get("quarter_shift", 0)) % am.QUARTERS
 
 
 # ---------------------------------------------------------------------------
@@ -400,7 +407,7 @@ def case_map(lanes):
     case.job(mode=am.AIDED, code_half_chip=SIGNAL_CODE + 2, carr_rate=am.s32(doppler), dwell_ms_m1=2,
              rounds_m1=0, verify_m=0, verify_n=0, threshold_mult=5 * 256, load=1, chan=7, gen=200)
     # 4 ms x 3 with a small shift, so the satellite's cells clamp; N = 0 with M = 1 never verifies
-    case.set_param(0, (4 << 24) | (10 << 16) | (9 << 8) | 8)
+    case.set_param(0, (0 << 24) | (2 << 16) | (1 << 8) | 0)
     case.job(mode=am.AIDED, code_half_chip=SIGNAL_CODE - 3, carr_rate=am.s32(doppler), dwell_ms_m1=3,
              rounds_m1=2, verify_m=1, verify_n=0, threshold_mult=3 * 256, load=1, chan=2, gen=9)
     # cold 2 ms, one batch, two Doppler groups, satellite in group 1 slot 3
@@ -440,37 +447,93 @@ def case_false_alarm(lanes):
 
 
 # Detection: 40 dB-Hz with 1 ms rounds and 30 dB-Hz with 4 ms rounds, one round each (the
-# reference thesis, equation A.5). Fixed thresholds at a cell false-alarm probability of 1e-3 and
-# 1e-2. The engine's own CFAR decision uses multipliers for the same probabilities.
+# reference thesis, equation A.5), at fixed thresholds of cell false-alarm probability 1e-3 and
+# 1e-2. Signal and noise pass the 16 MHz band limit of the E1 front end. Each dwell carries one
+# satellite on each of 59 cells, so one dwell gives 59 trials.
 DETECT_POINTS = (
-    {"cn0": 40.0, "ms": 1, "pfa": 1e-3, "rtl_jobs": 8, "trials": 2000},
-    {"cn0": 30.0, "ms": 4, "pfa": 1e-2, "rtl_jobs": 4, "trials": 2000},
+    {"cn0": 40.0, "ms": 1, "pfa": 1e-3, "rtl_dwells": 14, "model_dwells": 28},
+    {"cn0": 30.0, "ms": 4, "pfa": 1e-2, "rtl_dwells": 6, "model_dwells": 36},
 )
 DETECT_CODE = 2222
 DETECT_HZ = 2345.0
+DETECT_MULT = 16 * 256
+
+# Slots whose Doppler differs by a multiple of three steps are orthogonal over a round, so the
+# slots of one residue modulo 3 share lanes. The three classes sit 1.5 chips apart, beyond the
+# BOC(1,1) correlation, and lanes of one class 4.5 chips apart.
+TRIAL_LANES = ((0, 9, 18, 27), (3, 12, 21, 30), (6, 15, 24))
 
 
-def detect_mult(point):
-    return int(round(-math.log(point["pfa"]) * 256))
+def trial_cells():
+    return [(lane, slot) for residue, lanes in enumerate(TRIAL_LANES) for slot in range(residue, 16, 3)
+            for lane in lanes]
+
+
+def trial_signals(lanes, centre_code, centre, step, cn0, straddle=False, **extra):
+    """One satellite on each trial cell of an aided dwell centred on (centre_code, centre). With
+    straddle the code sits half-way between the cell's lane and the next lane, and the Doppler
+    half-way to the next slot."""
+    signals = []
+    for lane, slot in trial_cells():
+        signal = {"half_chip": (centre_code + lanes // 2 - lane) % am.HALF_CHIPS,
+                  "doppler": (centre + (slot - 8) * step + (step // 2 if straddle else 0)) & am.MASK32,
+                  "cn0": cn0, "quarter_shift": -1 if straddle else 0, "cell": 16 * lane + slot}
+        signal.update(extra)
+        signals.append(signal)
+    return signals
+
+
+def detect_span(point):
+    return (am.SAMPLES_PER_MS * point["ms"] + 700) * 6
 
 
 def case_detect(lanes):
     case = Case("detect", lanes, 31)
+    case.taps = am.band_limit_taps()
     doppler = hz(DETECT_HZ)
-    tick = 0
+    tick = 2000
     for point in DETECT_POINTS:
-        span = point["rtl_jobs"] * (am.SAMPLES_PER_MS * point["ms"] + 600) * 6
-        case.signals.append({"half_chip": DETECT_CODE, "doppler": doppler, "cn0": point["cn0"], "phase": 0.1,
-                             "first": tick, "last": tick + span})
-        case.script.append(f"until {tick + 1000}")
-        for _ in range(point["rtl_jobs"]):
+        span = detect_span(point)
+        bounds = [tick + number * span for number in range(point["rtl_dwells"])]
+        for signal in trial_signals(lanes, DETECT_CODE, doppler, am.STEP[point["ms"]], point["cn0"]):
+            signal["phases"] = (np.array(bounds), case.rng.random(len(bounds)))
+            signal["first"], signal["last"] = bounds[0], bounds[-1] + span
+            case.signals.append(signal)
+        for start in bounds:
+            case.script.append(f"until {start}")
             case.job(mode=am.AIDED, code_half_chip=DETECT_CODE, carr_rate=am.s32(doppler),
-                     dwell_ms_m1=point["ms"] - 1, rounds_m1=0, verify_m=1, verify_n=0,
-                     threshold_mult=detect_mult(point))
-        tick += span + 2000
+                     dwell_ms_m1=point["ms"] - 1, rounds_m1=0, verify_m=1, verify_n=0, threshold_mult=DETECT_MULT)
+        tick = bounds[-1] + span + 2000
     case.samples_needed = int(tick / 5.8) + 1000
     return case
 
+
+# Code Doppler: the longest dwell (16 rounds of 4 ms) at 30 dB-Hz with the centre at 0 and
+# +/-5 kHz. The RTL runs a +5 kHz job with one verification dwell and a -5 kHz search dwell, each
+# with one satellite on the window centre; the detection statistics come from the model.
+DOPPLER_CENTRES = (0.0, 5000.0, -5000.0)
+DOPPLER_CN0 = 30.0
+DOPPLER_PFA = 1e-6
+DOPPLER_MODEL_DWELLS = 12
+DOPPLER_CODE = 3333
+DOPPLER_SPAN = 16 * 4 * 4092 * 6 + 6000
+
+
+def case_doppler(lanes):
+    case = Case("doppler", lanes, 51)
+    tick = 2000
+    for centre_hz, verify in ((5000.0, 1), (-5000.0, 0)):
+        centre = hz(centre_hz)
+        # The satellite is on its cell at about the first sample of the search dwell
+        case.signals.append({"half_chip": DOPPLER_CODE, "doppler": centre, "cn0": DOPPLER_CN0, "phase": 0.3,
+                             "code_doppler": True, "ref": tick + 540, "first": tick - 1000,
+                             "last": tick + (1 + verify) * DOPPLER_SPAN, "name": f"{centre_hz:+.0f}"})
+        case.script.append(f"until {tick}")
+        case.job(mode=am.AIDED, code_half_chip=DOPPLER_CODE, carr_rate=am.s32(centre), dwell_ms_m1=3,
+                 rounds_m1=15, verify_m=verify, verify_n=verify, threshold_mult=6 * 256)
+        tick += (1 + verify) * DOPPLER_SPAN + 2000
+    case.samples_needed = int(tick / 5.8) + 1000
+    return case
 
 # Aided and cold searches, verification, queue and generation, each in its own span of ticks
 AIDED_SPANS = {"window": 0, "cold": 340_000, "verify_fail": 560_000, "queue": 620_000, "generation": 960_000}
@@ -548,7 +611,7 @@ def case_aided(lanes):
 
 CASES = {"map": lambda: case_map(32), "map_full": lambda: case_map_full(256),
          "false_alarm": lambda: case_false_alarm(32), "detect": lambda: case_detect(32),
-         "aided": lambda: case_aided(32)}
+         "aided": lambda: case_aided(32), "doppler": lambda: case_doppler(32)}
 
 
 def load_case(name):
@@ -564,8 +627,7 @@ def check_common(name, folder):
     case = load_case(name)
     log = Log(os.path.join(folder, "tb.log"))
     stream = load_stream(folder)
-    for signal in case.signals:
-        signal["quarter_offset"] = am.on_cell_offset(stream, DELAY, signal["half_chip"])
+    place(case.signals, stream)
     checker = Checker(case, stream, log)
     for text in log.errors:
         checker.fail(f"testbench: {text}")
@@ -602,7 +664,8 @@ def check_false_alarm(name, folder):
     second, _ = am.quantized_variance(NOISE_SIGMA)
     table = np.mean(np.array(am.COS_TABLE, dtype=float) ** 2 + np.array(am.SIN_TABLE, dtype=float) ** 2)
     shift = SHIFTS[0]
-    nominal = second * (24.0 / 4.092) * table * am.SAMPLES_PER_MS / 2**shift
+    nominal = ((second * (24.0 / 4.092) * table + am.ROUND_VAR) * am.SAMPLES_PER_MS / 4.0**am.WIPE_SHIFT
+               / 2**shift)
     thresholds = [int(round(-2.0 * nominal * math.log(target) - 0.5)) for target in FA_TARGETS]
     maps = []
     sigma2 = []
@@ -649,58 +712,82 @@ def marcum_q1(a, b):
     return ncx2.sf(np.square(b), 2, np.square(a))
 
 
+# Correlation loss of the E1 signal at a 16 MHz front-end bandwidth, from the reference thesis,
+# section 3.6.1 (table of correlation loss against front-end bandwidth)
+THESIS_LOSS_16MHZ_DB = 0.5
+# The integrate-and-dump decimator and the replica together correlate with the unfiltered code,
+# so for signal and noise through the same band limit they lose nothing beyond the correlation
+# loss (kg_acq section of the specification)
+DECIMATOR_LOSS_DB = 0.0
+
+
 def detect_losses():
     second, cross = am.quantized_variance(NOISE_SIGMA)
     adc = cross**2 / (NOISE_SIGMA**2 * second)
     table = am.carrier_table_efficiency()
-    return {"correlation_db": am.boc11_correlation_loss_db(4.092e6), "adc_db": -10 * math.log10(adc),
-            "table_db": -10 * math.log10(table)}
+    wiped = second * (24.0 / 4.092) * np.mean(np.square(am.COS_TABLE) + np.square(am.SIN_TABLE))
+    return {"correlation_db": THESIS_LOSS_16MHZ_DB, "decimator_db": DECIMATOR_LOSS_DB,
+            "adc_db": -10 * math.log10(adc), "table_db": -10 * math.log10(table),
+            "wipe_db": 10 * math.log10(1.0 + am.ROUND_VAR / wiped)}
 
 
-def model_trials(point, lanes, code, count, seed):
-    """Single-dwell trials through the model alone: true-cell value, CFAR threshold and the cell's
-    noise variance, each on fresh noise and carrier phase with the satellite on the window centre.
-    The samples are made as in generate_stream, with the satellite's code and carrier computed once."""
+def test_code_loss_db(code, taps):
+    """For information: the power of the tick-sampled BOC(1,1) test code outside the FIR's pass band."""
+    ticks = np.arange(4 * 24_000, dtype=np.int64)
+    wave = am.replica_table(code)[((ticks * am.DECIM_INC) >> 32) % am.QUARTERS].astype(np.float64)
+    filtered = np.convolve(np.concatenate((wave[-len(taps):], wave, wave[:len(taps)])), taps, mode="same")
+    filtered = filtered[len(taps):len(taps) + len(wave)]
+    return -10.0 * math.log10(np.dot(wave, filtered) / len(wave))
+
+
+def model_dwell_values(lanes, code, ms, rounds, centre_code, centre, signals, dwells, seed, taps, shift):
+    """Map values of aided dwells run by the model alone on fresh streams, each with fresh noise
+    and carrier phases, made by the same generator as the RTL streams. Signals of one slot share a
+    carrier, which is formed once per dwell."""
     rng = np.random.default_rng(seed)
-    doppler = hz(DETECT_HZ)
-    length = am.SAMPLES_PER_MS * point["ms"]
-    ticks = int((length + 2 * lanes + 4) * 5.87) + 10
+    step = am.STEP[ms]
+    length = am.SAMPLES_PER_MS * ms * rounds + 2 * lanes + 16
+    ticks = int(length * 5.87) + 200
     close = am.decimator_closes(ticks)
     total = int(close[-1]) + 1
     starts = np.concatenate(([0], close[:-1] + 1))
     width = close - starts + 1
     probe = am.Stream(close, width, None, None)
     kappa = am.quarter_lead(probe, DELAY)
-    offset = am.on_cell_offset(probe, DELAY, DETECT_CODE)
-    tick = np.arange(total, dtype=np.int64)
-    power = 10.0 ** (point["cn0"] / 10.0) * 2.0 * NOISE_SIGMA**2 / am.TICK_RATE
-    position = (offset + ((tick * am.DECIM_INC) >> 32)) % am.QUARTERS
-    cycles = np.mod(tick.astype(np.float64) * doppler / 2.0**32, 1.0)
-    base = math.sqrt(power) * am.replica_table(code)[position] * np.exp(2j * np.pi * cycles)
-    second, _ = am.quantized_variance(NOISE_SIGMA)
-    shift = SHIFTS[point["ms"] - 1]
+    place(signals, probe)
+    first = 8
+    half = 0 if taps is None else len(taps) // 2
+    tick = np.arange(-half, total + half, dtype=np.int64)
+    sigma_in = NOISE_SIGMA if taps is None else NOISE_SIGMA / math.sqrt(float(np.sum(np.square(taps))))
+    replica = am.replica_table(code)
+    groups = {}
+    for number, signal in enumerate(signals):
+        plain = {key: value for key, value in signal.items() if key != "phases"}
+        plain.update(phase=0.0, ref=int(starts[first]))
+        cycles = np.mod(tick.astype(np.float64) * signal["doppler"] / 2.0**32, 1.0)
+        code_part = (am.signal_part(plain, tick, sigma_in, replica) * np.exp(-2j * np.pi * cycles)).real
+        groups.setdefault(signal["doppler"], []).append((number, code_part))
     params = [shift_word(SHIFTS), am.NOMINAL_CODE_RATE, 0, DELAY, 0, 0, 0, 0]
-    half = lanes // 2
-    cell = 16 * half + 8
-    values = np.zeros(count)
-    thresholds = np.zeros(count)
-    sigma2 = None
-    for trial in range(count):
-        rotation = np.exp(2j * np.pi * rng.random())
-        noise = rng.standard_normal((2, total), dtype=np.float32) * NOISE_SIGMA
-        sample_i = np.clip(np.rint(noise[0] + (base.real * rotation.real - base.imag * rotation.imag)), -7, 7)
-        sample_q = np.clip(np.rint(noise[1] + (base.real * rotation.imag + base.imag * rotation.real)), -7, 7)
+    params[0] = (params[0] & ~(0x3F << (8 * (ms - 1)))) | (shift << (8 * (ms - 1)))
+    out = []
+    for _ in range(dwells):
+        phases = np.exp(2j * np.pi * rng.random(len(signals)))
+        value = (rng.standard_normal(len(tick)) + 1j * rng.standard_normal(len(tick))) * sigma_in
+        for doppler, members in groups.items():
+            carrier = np.exp(2j * np.pi * np.mod(tick.astype(np.float64) * doppler / 2.0**32, 1.0))
+            value += carrier * sum(phases[number] * part for number, part in members)
+        if taps is not None:
+            value = np.convolve(value, taps, mode="valid")
+        sample_i = np.clip(np.rint(value.real), -7, 7)
+        sample_q = np.clip(np.rint(value.imag), -7, 7)
         stream = am.Stream(close, width, np.add.reduceat(sample_i, starts).astype(np.int64),
                            np.add.reduceat(sample_q, starts).astype(np.int64))
         model = am.AcqModel(lanes, code, params, DELAY, stream)
-        dwell = am.Dwell("aided", (DETECT_CODE + half) % am.HALF_CHIPS, doppler, am.STEP[point["ms"]], point["ms"],
-                         1, shift, 0, 0)
-        model.run_dwell(dwell, kappa, detect_mult(point))
-        values[trial] = dwell.values[cell]
-        thresholds[trial] = dwell.threshold
-        if sigma2 is None:
-            sigma2 = am.cell_sigma2(stream, dwell, second, lanes)[cell] / 2**shift
-    return values, thresholds, np.full(count, sigma2)
+        dwell = am.Dwell("aided", (centre_code + lanes // 2) % am.HALF_CHIPS, centre, step, ms, rounds, shift,
+                         first, first)
+        model.run_dwell(dwell, kappa, DETECT_MULT)
+        out.append(dwell.values)
+    return np.array(out)
 
 
 def check_detect(name, folder):
@@ -709,59 +796,125 @@ def check_detect(name, folder):
     if len(outcomes) != len(case.jobs):
         checker.fail(f"{len(outcomes)} of {len(case.jobs)} jobs compared")
     losses = detect_losses()
-    total_loss = losses["correlation_db"] + losses["adc_db"] + losses["table_db"]
-    second, _ = am.quantized_variance(NOISE_SIGMA)
-    print(f"acqv_detect: {len(outcomes)} RTL dwells bit-exact against the model, then model trials")
-    print(f"  losses: BOC(1,1) correlation loss in 4.092 MHz {losses['correlation_db']:.3f} dB (reference "
-          f"thesis, section 3.6.1), quantization {losses['adc_db']:.3f} dB (samples) + {losses['table_db']:.3f} dB "
-          f"(carrier table), total {total_loss:.3f} dB")
-    half = case.lanes // 2
-    cell = 16 * half + 8
+    total_loss = sum(losses.values())
+    autocorrelation = am.quantized_autocorrelation(case.taps, NOISE_SIGMA)
+    replica = am.replica_table(case.code)
+    cells = np.array([16 * lane + slot for lane, slot in trial_cells()])
+    print(f"acqv_detect: {len(outcomes)} RTL dwells bit-exact against the model, {len(cells)} trial cells each, "
+          "then model dwells on fresh streams")
+    print(f"  losses: correlation at 16 MHz {losses['correlation_db']:.3f} dB (reference thesis, section 3.6.1), "
+          f"decimator {losses['decimator_db']:.3f} dB, quantization {losses['adc_db']:.3f} dB (samples) + "
+          f"{losses['table_db']:.3f} dB (carrier table) + {losses['wipe_db']:.3f} dB (wiped samples), "
+          f"total {total_loss:.3f} dB")
+    print(f"  for information, the test code loses {test_code_loss_db(case.code, case.taps):.3f} dB in the 16 MHz FIR")
     rtl_jobs = iter(outcomes)
     for number, point in enumerate(DETECT_POINTS):
-        shift = SHIFTS[point["ms"] - 1]
-        rtl = [next(rtl_jobs) for _ in range(point["rtl_jobs"])]
-        values, thresholds, sigma2 = model_trials(point, case.lanes, case.code, point["trials"], 100 + number)
-        rtl_values = np.array([record["map"][cell] for _, record, _ in rtl], dtype=float)
-        rtl_thresholds = np.array([outcome["dwells"][-1].threshold for _, _, outcome in rtl], dtype=float)
-        rtl_detect = np.array([record["result"]["detected"] and record["result"]["code_half_chip"] == DETECT_CODE
-                               for _, record, _ in rtl])
-        rtl_sigma2 = np.array([am.cell_sigma2(checker.stream, outcome["dwells"][-1], second, case.lanes)[cell]
-                               for _, _, outcome in rtl]) / 2**shift
-        values = np.concatenate((rtl_values, values))
-        thresholds = np.concatenate((rtl_thresholds, thresholds))
-        sigma2 = np.concatenate((rtl_sigma2, sigma2))
-        sigma = np.sqrt(sigma2)
-        fixed = int(round(-2.0 * sigma2.mean() * math.log(point["pfa"]) - 0.5))
-        snr = 10.0 ** ((point["cn0"] - total_loss) / 10.0) * point["ms"] * 1e-3
-        snr_q = 10.0 ** ((point["cn0"] - losses["adc_db"] - losses["table_db"]) / 10.0) * point["ms"] * 1e-3
-        alpha = np.sqrt(2.0 * snr)
-        alpha_q = np.sqrt(2.0 * snr_q)
-        reference = marcum_q1(alpha, np.sqrt(fixed + 0.5) / sigma).mean()
-        reference_q = marcum_q1(alpha_q, np.sqrt(fixed + 0.5) / sigma).mean()
-        measured = float(np.mean(values > fixed))
-        engine_reference = marcum_q1(alpha, np.sqrt(thresholds + 0.5) / sigma).mean()
-        engine_reference_q = marcum_q1(alpha_q, np.sqrt(thresholds + 0.5) / sigma).mean()
-        engine = float(np.mean(values > thresholds))
+        ms = point["ms"]
+        shift = SHIFTS[ms - 1]
+        rtl = [next(rtl_jobs) for _ in range(point["rtl_dwells"])]
+        rtl_values = np.array([record["map"][cells] for _, record, _ in rtl], dtype=np.int64)
+        sigma2 = np.concatenate([am.cell_sigma2_band_limited(checker.stream, outcome["dwells"][-1], autocorrelation,
+                                                             case.lanes, cells, replica, outcome["offset"])
+                                 for _, _, outcome in rtl]) / 2**shift
+        sigma2_mean = float(sigma2.mean())
+        fixed = int(round(-2.0 * sigma2_mean * math.log(point["pfa"]) - 0.5))
+        centre = hz(DETECT_HZ)
+        signals = trial_signals(case.lanes, DETECT_CODE, centre, am.STEP[ms], point["cn0"])
+        model_values = model_dwell_values(case.lanes, case.code, ms, 1, DETECT_CODE, centre, signals,
+                                          point["model_dwells"], 100 + number, case.taps, shift)[:, cells]
+        values = np.concatenate((rtl_values.reshape(-1), model_values.reshape(-1)))
         trials = len(values)
-        error = math.sqrt(max(measured * (1 - measured), 1e-9) / trials)
-        print(f"  {point['cn0']:.0f} dB-Hz, T {point['ms']} ms, {trials} trials ({len(rtl)} on the RTL, "
-              f"{int(rtl_detect.sum())} engine detections there):")
-        print(f"    fixed B {fixed} (cell Pfa {point['pfa']:g}): Pd {measured:.3f} +/- {error:.3f}, Marcum-Q "
-              f"{reference:.3f} (difference {measured - reference:+.3f}); with quantization loss only "
-              f"{reference_q:.3f}")
-        print(f"    engine CFAR (multiplier {detect_mult(point) / 256:.2f}): Pd {engine:.3f}, Marcum-Q at each "
-              f"trial's threshold {engine_reference:.3f} (difference {engine - engine_reference:+.3f}); with "
-              f"quantization loss only {engine_reference_q:.3f}")
-        rtl_cross = (rtl_values > rtl_thresholds)
-        if not np.array_equal(rtl_cross, rtl_detect):
-            checker.fail(f"{point['cn0']} dB-Hz: engine detections on the RTL differ from the true cell "
-                         "crossing its threshold")
+        measured = float(np.mean(values > fixed))
+        rtl_rate = float(np.mean(rtl_values > fixed))
+        interval = 1.96 * math.sqrt(max(measured * (1 - measured), 1e-9) / trials)
+        snr = 10.0 ** ((point["cn0"] - total_loss) / 10.0) * ms * 1e-3
+        sigma = math.sqrt(sigma2_mean)
+        reference = float(marcum_q1(math.sqrt(2.0 * snr), math.sqrt(fixed + 0.5) / sigma))
+        print(f"  {point['cn0']:.0f} dB-Hz, T {ms} ms: {trials} trials ({rtl_values.size} on the RTL, Pd there "
+              f"{rtl_rate:.3f}); cell noise variance {sigma2_mean:.1f} map units (spread "
+              f"{sigma2.min():.1f} to {sigma2.max():.1f}), fixed B {fixed} (cell Pfa {point['pfa']:g})")
+        print(f"    Pd {measured:.3f} +/- {interval:.3f} (95 %), Marcum-Q {reference:.3f}, difference "
+              f"{measured - reference:+.3f}")
+        straddle = trial_signals(case.lanes, DETECT_CODE, centre, am.STEP[ms], point["cn0"], straddle=True)
+        maps = model_dwell_values(case.lanes, case.code, ms, 1, DETECT_CODE, centre, straddle, 8, 200 + number,
+                                  case.taps, shift)
+        four = np.stack([maps[:, cells], maps[:, cells + 16], maps[:, cells + 1], maps[:, cells + 17]])
+        print(f"    for information, code half-way between two lanes and Doppler half-way between two slots "
+              f"(model, {maps.shape[0] * len(cells)} trials): any of the four cells over B {np.mean(four.max(axis=0) > fixed):.3f}, "
+              f"nearest cell alone {np.mean(four[0] > fixed):.3f}")
+        if interval > 0.02:
+            checker.fail(f"{point['cn0']:.0f} dB-Hz: 95 % interval +/-{interval:.3f} is wider than 0.02")
         if abs(measured - reference) > 0.05:
             checker.fail(f"{point['cn0']:.0f} dB-Hz: Pd {measured:.3f} against Marcum-Q {reference:.3f}")
-        if abs(engine - engine_reference) > 0.05:
-            checker.fail(f"{point['cn0']:.0f} dB-Hz: engine Pd {engine:.3f} against Marcum-Q {engine_reference:.3f}")
     return checker
+
+
+def check_doppler(name, folder):
+    case, log, checker = check_common(name, folder)
+    outcomes = checker.check_jobs(verify_load=False)
+    if len(outcomes) != len(case.jobs):
+        checker.fail(f"{len(outcomes)} of {len(case.jobs)} jobs compared")
+    print(f"acqv_doppler: {len(outcomes)} jobs and {sum(len(o['dwells']) for _, _, o in outcomes)} dwells of "
+          "16 x 4 ms bit-exact against the model")
+    signals = {signal["name"]: signal for signal in case.signals}
+    for (job, record, outcome), name in zip(outcomes, ("+5000", "-5000")):
+        signal = signals[name]
+        result = record["result"]
+        steps = [int(am.replica_steps(am.code_step(dwell.centre), am.QUARTERS * 16)[-1]) for dwell in outcome["dwells"]]
+        dwell = outcome["dwells"][-1] if result["verified"] else outcome["search"]
+        start_tick = int(checker.stream.close[dwell.start_index - 1]) + 1
+        truth = signal["quarter_offset"] + code_drift(signal, start_tick)
+        cell = 2 * result["code_half_chip"] + am.quarter_lead(checker.stream, DELAY)
+        error = ((cell - truth + am.QUARTERS // 2) % am.QUARTERS - am.QUARTERS // 2) / 4.0
+        print(f"  {name} Hz: detected {result['detected']} verified {result['verified']}, code "
+              f"{result['code_half_chip']}, {error:+.3f} chip from the satellite at the first sample of the "
+              f"reporting dwell; replica steps per dwell {steps}")
+        if not result["detected"] or (job["verify_n"] and not result["verified"]):
+            checker.fail(f"{name} Hz: satellite not found")
+        elif abs(error) > 0.25:
+            checker.fail(f"{name} Hz: code phase {error:+.3f} chip from the satellite")
+
+    # Detection statistics on the model, the same 59 cells as acqv_detect
+    cells = np.array([16 * lane + slot for lane, slot in trial_cells()])
+    shift = SHIFTS[3]
+    noise = am.cell_sigma2(checker.stream, outcomes[0][2]["search"], am.quantized_variance(NOISE_SIGMA)[0],
+                           case.lanes)[cells].mean() / 2**shift
+    from scipy.stats import gamma
+    fixed = int(gamma.isf(DOPPLER_PFA, 16, scale=2.0 * noise))
+    rates = {}
+    for number, centre_hz in enumerate(DOPPLER_CENTRES):
+        centre = hz(centre_hz)
+        trial = trial_signals(case.lanes, DOPPLER_CODE, centre, am.STEP[4], DOPPLER_CN0, code_doppler=True)
+        values = model_dwell_values(case.lanes, case.code, 4, 16, DOPPLER_CODE, centre, trial, DOPPLER_MODEL_DWELLS,
+                                    300 + number, None, shift)[:, cells]
+        rates[centre_hz] = (float(np.mean(values > fixed)), values.size)
+    saved = am.CODE_DOPPLER
+    am.CODE_DOPPLER = 0
+    nominal = {}
+    for number, centre_hz in enumerate(DOPPLER_CENTRES[1:]):
+        centre = hz(centre_hz)
+        trial = trial_signals(case.lanes, DOPPLER_CODE, centre, am.STEP[4], DOPPLER_CN0, code_doppler=True)
+        values = model_dwell_values(case.lanes, case.code, 4, 16, DOPPLER_CODE, centre, trial, DOPPLER_MODEL_DWELLS,
+                                    300 + number + 1, None, shift)[:, cells]
+        nominal[centre_hz] = float(np.mean(values > fixed))
+    am.CODE_DOPPLER = saved
+    zero, count = rates[0.0]
+    print(f"  detection at {DOPPLER_CN0:.0f} dB-Hz, 16 x 4 ms, fixed B {fixed} (cell Pfa {DOPPLER_PFA:g}), "
+          f"{count} model trials per point, each satellite on its cell at the first sample:")
+    for centre_hz in DOPPLER_CENTRES:
+        rate, _ = rates[centre_hz]
+        interval = 1.96 * math.sqrt(max(rate * (1 - rate), 1e-9) / count)
+        extra = (f", replica at the nominal rate {nominal[centre_hz]:.3f}" if centre_hz in nominal else "")
+        print(f"    {centre_hz:+6.0f} Hz: Pd {rate:.3f} +/- {interval:.3f}, difference to 0 Hz {rate - zero:+.3f}{extra}")
+        if abs(rate - zero) > 0.05:
+            checker.fail(f"{centre_hz:+.0f} Hz: Pd {rate:.3f} against {zero:.3f} at 0 Hz")
+    return checker
+
+
+def code_drift(signal, tick):
+    """Quarter chips that a signal's code has gained on the nominal rate since its reference tick."""
+    hertz = am.s32(signal["doppler"]) * am.TICK_RATE / 2.0**32 if signal.get("code_doppler") else 0.0
+    return (tick - signal.get("ref", 0)) * (am.DECIM_INC / 2.0**32) * hertz / am.L1_HZ
 
 
 def check_aided(name, folder):
@@ -845,7 +998,7 @@ def check_aided(name, folder):
 
 
 CHECKS = {"map": check_map, "map_full": check_map, "false_alarm": check_false_alarm, "detect": check_detect,
-          "aided": check_aided}
+          "aided": check_aided, "doppler": check_doppler}
 
 
 def main():

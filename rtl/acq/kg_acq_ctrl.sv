@@ -279,6 +279,10 @@ module kg_acq_ctrl
       .product(load_product)
   );
 
+  // Decision on the kept cell
+  assign hit = (32'(hit_value) > compare_threshold)
+      && ((phase != PhaseVerify) || (lane_distance <= (LaneW + 1)'(tolerance)));
+
   // Sequencer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -299,7 +303,6 @@ module kg_acq_ctrl
       search_threshold <= '0;
       compare_threshold <= '0;
       scan_pos <= '0;
-      hit <= 1'b0;
       hit_lane <= '0;
       hit_slot <= '0;
       hit_value <= '0;
@@ -409,7 +412,6 @@ module kg_acq_ctrl
               compare_threshold <= threshold;
             end
             scan_pos <= '0;
-            hit <= 1'b0;
             state <= (phase == PhaseAided) ? StScan : StDecide;
           end
         end
@@ -417,12 +419,12 @@ module kg_acq_ctrl
         // Aided window in zig-zag order
         StScan: begin
           if (32'(stat_window[scan_pos]) > compare_threshold) begin
-            hit <= 1'b1;
             hit_lane <= LaneW'(CentreLane) - LaneW'(zigzag_offset(scan_pos));
             hit_slot <= SlotW'(CentreSlot);
             hit_value <= stat_window[scan_pos];
             state <= StCandidate;
           end else if (scan_pos == 4'(WindowLen - 1)) begin
+            hit_value <= stat_window[scan_pos];
             state <= StCandidate;
           end else begin
             scan_pos <= scan_pos + 1'b1;
@@ -434,8 +436,6 @@ module kg_acq_ctrl
           hit_lane <= stat_max_lane;
           hit_slot <= stat_max_slot;
           hit_value <= stat_max;
-          hit <= (32'(stat_max) > compare_threshold)
-              && ((phase != PhaseVerify) || (lane_distance <= (LaneW + 1)'(tolerance)));
           state <= StCandidate;
         end
 

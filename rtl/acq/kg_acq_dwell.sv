@@ -40,6 +40,10 @@ module kg_acq_dwell
   localparam int unsigned DrainCycles = 16;
   localparam int unsigned WideW = 48;
   localparam int unsigned RoundW = 5;
+  localparam int unsigned FirstSlotWord = 2;
+  localparam int unsigned LastWord = NumSlots + FirstSlotWord - 1;
+  localparam int unsigned FracW = 32;
+  localparam logic signed [WipeW-1:0] WipeMax = WipeW'((1 << (WipeW - 1)) - 1);
 
   typedef enum logic [2:0] {
     StIdle,
@@ -90,8 +94,21 @@ module kg_acq_dwell
   logic [7:0] edge_lane;
   edge_e edge_kind;
   logic hit_start;
+  logic slot_word;
+  logic signed [ProductW-1:0] product_i;
+  logic signed [ProductW-1:0] product_q;
   logic signed [WipeW-1:0] wipe_i;
   logic signed [WipeW-1:0] wipe_q;
+
+  // Replica code-Doppler NCO
+  logic signed [RateW-1:0] centre_reg;
+  logic signed [WideW-1:0] code_high;
+  logic signed [WideW-1:0] code_low;
+  logic signed [RateW-1:0] code_step;
+  logic [FracW-1:0] replica_frac;
+  logic [FracW+1:0] code_sum;
+  logic pop_first;
+  logic pop_second;
   kg_pkg::carr_val_t carr_cos;
   kg_pkg::carr_val_t carr_sin;
 
@@ -137,6 +154,7 @@ module kg_acq_dwell
       state <= StIdle;
       code_slot <= '0;
       slot_step <= '0;
+      centre_reg <= '0;
       dwell_ms_m1 <= '0;
       rounds_m1 <= '0;
       base_reg <= '0;
@@ -152,6 +170,7 @@ module kg_acq_dwell
           if (start) begin
             code_slot <= cfg.code_slot;
             slot_step <= cfg.slot_step;
+            centre_reg <= cfg.centre_rate;
             dwell_ms_m1 <= cfg.dwell_ms_m1;
             rounds_m1 <= cfg.rounds_m1;
             base_reg <= base_quarter;
@@ -184,7 +203,7 @@ module kg_acq_dwell
           end
         end
         StRun: begin
-          if (emitting && last_sample && (word_count == 5'(NumSlots))) begin
+          if (emitting && last_sample && (word_count == 5'(LastWord))) begin
             drain_count <= '0;
             state <= StDrain;
           end
@@ -234,14 +253,46 @@ module kg_acq_dwell
     scaled_rate <= RateW'((scale_high - scale_low) >>> RateScaleShift);
   end
 
+  // The replica advances by the code Doppler of the centre rate, 15974 =
+  // 2^14 - 2^8 - 2^7 - 2^4 - 2^3 - 2^1, computed while the slot rates load
+  always_ff @(posedge clk) begin
+    code_high <= (WideW'(centre_reg) <<< 14) - (WideW'(centre_reg) <<< 8)
+        - (WideW'(centre_reg) <<< 7);
+    code_low <= (WideW'(centre_reg) <<< 4) + (WideW'(centre_reg) <<< 3)
+        + (WideW'(centre_reg) <<< 1);
+    code_step <= RateW'((code_high - code_low) >>> CodeDopplerShift);
+  end
+
+  // Each later sample adds the step, and a carry pops two replica samples and
+  // a borrow none. The fraction starts at one half so that the replica rounds.
+  assign code_sum = {2'b00, replica_frac} + {{2{code_step[RateW-1]}}, code_step};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      replica_frac <= '0;
+      pop_first <= 1'b0;
+      pop_second <= 1'b0;
+    end else if ((state == StWait) && hit_start) begin
+      replica_frac <= FracW'(1) << (FracW - 1);
+      pop_first <= 1'b1;
+      pop_second <= 1'b0;
+    end else if ((state == StRun) && sample_valid) begin
+      replica_frac <= code_sum[FracW-1:0];
+      pop_first <= (code_sum[FracW+1:FracW] != 2'b11);
+      pop_second <= (code_sum[FracW+1:FracW] == 2'b01);
+    end
+  end
+
   // Slot NCO rings turn once per slot word
+  assign slot_word = emitting && (word_count >= 5'(FirstSlotWord));
+
   always_ff @(posedge clk) begin
     if (scaled_valid) begin
       for (int slot = 0; slot < NumSlots - 1; slot++) begin
         slot_rate[slot] <= slot_rate[slot+1];
       end
       slot_rate[NumSlots-1] <= scaled_rate;
-    end else if (emitting && (word_count != '0)) begin
+    end else if (slot_word) begin
       for (int slot = 0; slot < NumSlots - 1; slot++) begin
         slot_rate[slot]  <= slot_rate[slot+1];
         slot_phase[slot] <= slot_phase[slot+1];
@@ -255,7 +306,8 @@ module kg_acq_dwell
     end
   end
 
-  // Per-sample emission: word 0 shifts the delay line, words 1 to 16 carry slots
+  // Per-sample emission: words 0 and 1 may shift the delay line, words 2 to 17
+  // carry the slots
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       emitting <= 1'b0;
@@ -268,14 +320,14 @@ module kg_acq_dwell
         word_count <= '0;
       end else if (emitting) begin
         word_count <= word_count + 1'b1;
-        if (word_count == 5'(NumSlots)) begin
+        if (word_count == 5'(LastWord)) begin
           emitting <= 1'b0;
         end
       end
       if (state == StWait) begin
         round_pos   <= '0;
         round_index <= '0;
-      end else if (emitting && (word_count == 5'(NumSlots))) begin
+      end else if (emitting && (word_count == 5'(LastWord))) begin
         if (round_pos == dwell_len - 1'b1) begin
           round_pos   <= '0;
           round_index <= round_index + 1'b1;
@@ -309,17 +361,32 @@ module kg_acq_dwell
 
   assign last_sample = (round_index == rounds) && (round_pos == DwellSampleW'(2 * (NumLanes - 1)));
 
-  // Carrier wipe-off with the head slot's phase
+  // Carrier wipe-off with the head slot's phase, rounded to the lane width
   always_comb begin
     carr_cos = kg_carr_cos(slot_phase[0][31:27]);
     carr_sin = kg_carr_sin(slot_phase[0][31:27]);
-    wipe_i   = WipeW'(held.i) * WipeW'(carr_cos) + WipeW'(held.q) * WipeW'(carr_sin);
-    wipe_q   = WipeW'(held.q) * WipeW'(carr_cos) - WipeW'(held.i) * WipeW'(carr_sin);
+    product_i = ProductW'(held.i) * ProductW'(carr_cos) + ProductW'(held.q) * ProductW'(carr_sin)
+        + ProductW'(1 << (WipeShift - 1));
+    product_q = ProductW'(held.q) * ProductW'(carr_cos) - ProductW'(held.i) * ProductW'(carr_sin)
+        + ProductW'(1 << (WipeShift - 1));
+    wipe_i = narrow(product_i >>> WipeShift);
+    wipe_q = narrow(product_q >>> WipeShift);
   end
 
-  // Replica pops: one per preroll cycle, one per sample in the run
+  function automatic logic signed [WipeW-1:0] narrow(input logic signed [ProductW-1:0] value);
+    if (value > ProductW'(WipeMax)) begin
+      narrow = WipeMax;
+    end else if (value < -ProductW'(WipeMax)) begin
+      narrow = -WipeMax;
+    end else begin
+      narrow = WipeW'(value);
+    end
+  endfunction
+
+  // Replica pops: one per preroll cycle, none to two per sample in the run
   assign rep_pop = ((state == StPreroll) && !hit_start && rep_ready)
-      || (emitting && (word_count == '0));
+      || (emitting && (word_count == 5'd0) && pop_first)
+      || (emitting && (word_count == 5'd1) && pop_second);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -330,9 +397,9 @@ module kg_acq_dwell
         bcast.shift   <= 1'b1;
         bcast.rep_bit <= rep_bit;
       end
-      if (emitting && (word_count != '0)) begin
+      if (slot_word) begin
         bcast.valid <= 1'b1;
-        bcast.slot <= SlotW'(word_count - 1'b1);
+        bcast.slot <= SlotW'(word_count - 5'(FirstSlotWord));
         bcast.i <= wipe_i;
         bcast.q <= wipe_q;
         bcast.edge_lane <= edge_lane;
@@ -346,7 +413,9 @@ module kg_acq_dwell
   a_sample_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) (state == StRun) && sample_valid |-> !emitting);
   a_replica_ready_in_run :
-  assert property (@(posedge clk) disable iff (!rst_n) emitting && (word_count == '0) |-> rep_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) emitting && rep_pop |-> rep_ready);
+  a_one_step_per_sample :
+  assert property (@(posedge clk) disable iff (!rst_n) !(pop_second && !pop_first));
   a_start_only_idle :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> state == StIdle);
   a_lane_edge_in_range :

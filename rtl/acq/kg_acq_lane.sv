@@ -1,7 +1,7 @@
-// One code-phase lane of the matched filter. The 16 Doppler slot sums sit in a
-// ring that turns once per slot word, so the head is always the sum of the
-// slot being broadcast and no slot multiplexer is needed. At a round edge the
-// head is offered on the dump output while the new round starts from zero.
+// One code-phase lane of the matched filter. Each slot word reads the sum of
+// its slot, adds the wiped sample signed by the lane's replica tap and writes
+// it back, so only that slot's flops change. At a round edge the old sum is
+// offered on the dump output while the new round starts from zero.
 module kg_acq_lane
   import kg_acq_pkg::*;
 #(
@@ -16,8 +16,10 @@ module kg_acq_lane
     output logic signed [AccW-1:0] dump_q
 );
 
-  logic signed [AccW-1:0] ring_i[NumSlots];
-  logic signed [AccW-1:0] ring_q[NumSlots];
+  logic signed [AccW-1:0] slot_i[NumSlots];
+  logic signed [AccW-1:0] slot_q[NumSlots];
+  logic signed [AccW-1:0] head_i;
+  logic signed [AccW-1:0] head_q;
   logic active;
   logic hit;
   logic restart;
@@ -35,10 +37,13 @@ module kg_acq_lane
   assign restart = hit;
   assign add = hit ? (bcast.edge_kind != EdgeStop) : active;
 
+  assign head_i = slot_i[bcast.slot];
+  assign head_q = slot_q[bcast.slot];
+
   // Signed replica: a set bit is -1
   always_comb begin
-    base_i = restart ? '0 : ring_i[0];
-    base_q = restart ? '0 : ring_q[0];
+    base_i = restart ? '0 : head_i;
+    base_q = restart ? '0 : head_q;
     term_i = '0;
     term_q = '0;
     if (add) begin
@@ -47,15 +52,11 @@ module kg_acq_lane
     end
   end
 
-  // Ring of slot sums
+  // Slot sums
   always_ff @(posedge clk) begin
     if (bcast.valid) begin
-      for (int slot = 0; slot < NumSlots - 1; slot++) begin
-        ring_i[slot] <= ring_i[slot+1];
-        ring_q[slot] <= ring_q[slot+1];
-      end
-      ring_i[NumSlots-1] <= base_i + term_i;
-      ring_q[NumSlots-1] <= base_q + term_q;
+      slot_i[bcast.slot] <= base_i + term_i;
+      slot_q[bcast.slot] <= base_q + term_q;
     end
   end
 
@@ -69,8 +70,8 @@ module kg_acq_lane
 
   // Dump of the finished round
   assign dump_valid = hit && (bcast.edge_kind inside {EdgeRestart, EdgeStop});
-  assign dump_i = dump_valid ? ring_i[0] : '0;
-  assign dump_q = dump_valid ? ring_q[0] : '0;
+  assign dump_i = dump_valid ? head_i : '0;
+  assign dump_q = dump_valid ? head_q : '0;
 
   // Assertions
   a_edge_only_in_order :

@@ -3,10 +3,12 @@ package kg_acq_pkg;
 
   localparam int unsigned NumSlots = 16;
   localparam int unsigned SlotW = 4;
-  localparam int unsigned WipeW = 12;
-  localparam int unsigned AccW = 26;
+  localparam int unsigned ProductW = 12;
+  localparam int unsigned WipeShift = 4;
+  localparam int unsigned WipeW = 6;
+  localparam int unsigned AccW = 20;
   localparam int unsigned CellW = 24;
-  localparam int unsigned PowerW = 52;
+  localparam int unsigned PowerW = 2 * AccW;
   localparam int unsigned ShiftW = 6;
   localparam int unsigned HalfChipW = 14;
   localparam int unsigned QuarterW = 14;
@@ -22,6 +24,9 @@ package kg_acq_pkg;
 
   // Tick rate over decimated sample rate is 24023 / 2^12
   localparam int unsigned RateScaleShift = 12;
+
+  // Replica quarter chips per decimated sample per unit of carrier rate, 15974 / 2^20
+  localparam int unsigned CodeDopplerShift = 20;
 
   // Quarter chips per tick at the nominal rate, 178782 / 2^20
   localparam int unsigned QuarterPerTick = 178782;

@@ -517,6 +517,15 @@ module tb_acq
 
   // The search dwell's window, read back before verification starts, must
   // give the same first crossing in zig-zag order as the engine's detection
+  // Wiped sample rounded to 6 bits and limited to +/-31
+  function automatic int signed wiped(input int signed value);
+    int signed rounded;
+    rounded = (value + 8) >>> 4;
+    if (rounded > 31) rounded = 31;
+    if (rounded < -31) rounded = -31;
+    return rounded;
+  endfunction
+
   // One cell of the last dwell computed from the logged samples by the
   // arithmetic rules of the specification
   function automatic longint unsigned spec_cell(
@@ -528,6 +537,8 @@ module tb_acq
     logic [31:0] rate;
     longint unsigned value;
     int unsigned half;
+    longint signed code_step;
+    code_step = (longint'(centre) * 15974) >>> 20;
     tick_rate = longint'(centre) + longint'(int'(slot) - 8) * longint'(slot_step);
     rate = 32'((tick_rate * 24023) >>> 12);
     half = (lane0_half + 8184 - lane) % 8184;
@@ -548,6 +559,7 @@ module tb_acq
         int unsigned q;
         int signed replica;
         longint unsigned n;
+        longint signed extra;
         phase = 32'(longint'(m) * longint'(rate));
         index = phase[31:27];
         c = int'(kg_carr_cos(index));
@@ -555,10 +567,12 @@ module tb_acq
         n = first_sample + longint'(m);
         in_i = int'(sample_log_i[n[15:0]]);
         in_q = int'(sample_log_q[n[15:0]]);
-        q = (2 * half + count_offset + (start_count + m) % 16368) % 16368;
+        extra = ((64'sd1 <<< 31) + longint'(m) * code_step) >>> 32;
+        q = int'((longint'(2 * half + count_offset) + longint'(start_count) + longint'(m) + extra
+                  + 64'sd163680) % 16368);
         replica = (code_bits[CodeSlot][q>>2] ^ q[1]) ? -1 : 1;
-        sum_i += replica * (in_i * c + in_q * s);
-        sum_q += replica * (in_q * c - in_i * s);
+        sum_i += replica * wiped(in_i * c + in_q * s);
+        sum_q += replica * wiped(in_q * c - in_i * s);
       end
       power = longint'(sum_i * sum_i + sum_q * sum_q);
       if (shift != 0) power = (power + (64'd1 << (shift - 1))) >> shift;
@@ -609,7 +623,7 @@ module tb_acq
           probe_lane[k],
           probe_slot[k],
           2,
-          8
+          0
       );
       host_read(16'(probe_lane[k] * 16 + probe_slot[k]), data);
       $display("bit-exact cell lane %0d slot %0d: map %0d, specification %0d", probe_lane[k],
@@ -745,8 +759,8 @@ module tb_acq
     for (int slot = 0; slot < 32; slot++) begin
       for (int chip = 0; chip < 4092; chip++) code_bits[slot][chip] = 1'($urandom);
     end
-    // Power shifts 8, 9, 10, 10; nominal code rate; whole code unless limited
-    param[0] = 32'h0A0A_0908;
+    // Power shifts 0, 1, 2, 2; nominal code rate; whole code unless limited
+    param[0] = 32'h0202_0100;
     param[1] = 32'd183072768;
     param[2] = 32'h0002_0001;
     for (int word = 3; word < AcqParamWords; word++) param[word] = '0;
