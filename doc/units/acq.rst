@@ -25,7 +25,7 @@ Module              Contents
                     sequencing of the lane array
 ``kg_acq_replica``  code-RAM reads and the BOC(1,1) replica
 ``kg_acq_array``    fan-out, replica delay line, lanes, dump tree
-``kg_acq_lane``     one lane with its ring of sixteen slot sums
+``kg_acq_lane``     one lane with its sixteen slot sums
 ``kg_acq_power``    squarer and scaler
 ``kg_acq_map``      read-modify-write of the noncoherent RAM and the
                     last-round statistics
@@ -189,11 +189,28 @@ sine-phased BOC(1,1) subcarrier. Words are read from code-RAM address
 {code slot, 1, word}, and chip k is bit k mod 32 of word k / 32. The chip
 after 4,091 is chip 0, so the last word's bits 28 to 31 are never used.
 
-The delay line takes one replica sample per cycle of the preroll and one per
-decimated sample in the dwell, just before the sample's slot words. Lane l
-reads the line two samples per lane deep, so at dwell sample m (count
-S = S0 + m) lane l correlates with replica sample
-(2 (h0 - l) + O + S) mod 16,368.
+The delay line takes one replica sample per cycle of the preroll. In the
+dwell it advances at the code rate of the dwell's centre rate f_c, which is
+the nominal rate (one replica sample per decimated sample) plus the carrier
+Doppler over 1,540. A replica NCO holds the fraction:
+
+* step = (f_c x 15,974) >>> 20, the floor of the exact signed product, in
+  2^-32 quarter chip per decimated sample (15,974 / 2^20 is
+  24 / 1,575.42 to 6 x 10^-6)
+* k(m) = (2^31 + m x step) >> 32, the whole quarter chips gained by dwell
+  sample m, rounded because the fraction starts at one half
+
+Before the slot words of sample m the line takes 1 + k(m) - k(m - 1)
+replica samples (one for m = 0), so zero, one or two. Lane l reads the line
+two samples per lane deep, so at dwell sample m (count S = S0 + m) lane l
+correlates with replica sample (2 (h0 - l) + O + S + k(m)) mod 16,368.
+At 5 kHz the step is 13,631 and a dwell of 16 rounds of 4 ms gains 0.83
+quarter chip, so the replica moves by one quarter chip about 38 ms into the
+dwell.
+
+Each decimated sample is sent to the lanes as eighteen words: two that may
+shift the delay line (see Replica), then one per slot. They fit between two
+strobes, which are at least 20 cycles apart.
 
 Slot NCOs and wipe-off
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -209,10 +226,13 @@ after every sample. At sample m slot s uses its phase before the gain. The
 carrier index is phase bits 31 to 27, c = ``kg_carr_cos(index)`` and
 s = ``kg_carr_sin(index)``, and the wiped sample is
 
-* I_w = I c + Q s
-* Q_w = Q c - I s
+* I_w = sat((I c + Q s + 8) >>> 4)
+* Q_w = sat((Q c - I s + 8) >>> 4)
 
-which fits in 12 bits for any 8-bit input, because |c| + |s| is at most 9.
+where sat limits to ±31, so the wiped sample is 6 bits wide. The products fit
+in 12 bits for any 8-bit input, because |c| + |s| is at most 9. The E1
+decimator never delivers more than ±42, which gives at most ±24 after the
+shift, so the limit only acts on inputs outside that range.
 
 Coherent rounds
 ~~~~~~~~~~~~~~~
@@ -220,9 +240,11 @@ Coherent rounds
 A round has N = 4,092 T samples. Lane l runs round r (0 to R - 1) over dwell
 samples 2l + rN to 2l + (r + 1) N - 1, so every lane starts and stops two
 samples after the lane before it. For each slot it sums
-replica x I_w and replica x Q_w over those samples. A 4 ms round of
-full-scale input stays below 16,368 x 1,152 < 2^25, so the 26-bit sums never
-overflow. The dwell ends 2 (L - 1) samples after the last round of lane 0.
+replica x I_w and replica x Q_w over those samples. The longest round (4 ms)
+stays within 16,368 x 31 = 507,408 < 2^19, so the 20-bit sums never
+overflow. Rounds are summed noncoherently in the map, so the number of rounds
+does not widen them. The dwell ends 2 (L - 1) samples after the last round of
+lane 0.
 
 Power and scaling
 ~~~~~~~~~~~~~~~~~
@@ -230,7 +252,7 @@ Power and scaling
 At the end of each round the lane's sixteen sums leave in slot order, one per
 cycle, and each becomes
 
-* P = I^2 + Q^2, exact (at most 51 bits)
+* P = I^2 + Q^2, exact (at most 39 bits)
 * v = (P + 2^(sh - 1)) >> sh, or P when sh = 0, limited to 2^24 - 1
 
 where sh is the power shift of parameter word 0 for the round length.
@@ -406,8 +428,8 @@ Word             Fields
 ``param[4..7]``  reserved, ignored
 ================ ============================================================
 
-The testbench uses shifts of 8, 9, 10 and 10. With a decimated noise of
-6 LSB per component, the mean cell is then about 41,000 per 1 ms round, and a
+The testbench uses shifts of 0, 1, 2 and 2. With a decimated noise of
+6 LSB per component, the mean cell is then about 45,000 per 1 ms round, and a
 strong satellite stays clear of the 24-bit limit for a few rounds.
 
 Events
@@ -437,24 +459,85 @@ In ``make test-acq_unit`` a cold job with one batch, T = 1 ms, R = 2 and
 three verification dwells of which two are needed took about 585,000 cycles
 (6.1 ms) from submission to result at 32 lanes.
 
-Quantization loss
------------------
+Detection losses
+----------------
 
-The detection reference of finding 10 takes the C/N0 less the correlation
-loss of the reference thesis at the acquisition bandwidth and less the
-quantization loss of this datapath. We put the quantization loss at 0.09 dB:
-0.061 dB for the requantized samples at a noise of 2.5 LSB per component (the
-squared signal gain of the quantizer over its noise power) and 0.028 dB for
-the 32-entry carrier table averaged over a full cycle. The decimated sums
-themselves lose nothing further, because they are exact sums of the
-requantized samples.
+The detection reference takes the C/N0 less three losses: the correlation
+loss of the E1 front end's 16 MHz band limit, the loss of the decimator for
+that band-limited signal, and the quantization loss of this datapath. The
+first comes from the reference thesis (section 3.6.1, 0.5 dB at 16 MHz). The
+other two are derived here.
+
+The decimator has no loss of its own. Its impulse response is a box one
+quarter chip long, which is also the pulse of one replica sample, so the
+decimator followed by the ±1 replica correlates the input with the
+unfiltered BOC(1,1) waveform of the cell. For an unfiltered code on the cell
+this is the matched filter, and the loss is 0 dB. When signal and noise have
+passed the same band limit, the correlation keeps the in-band part of the
+code's power, and the noise in the sum is the noise density times that same
+in-band power, so the SNR falls by exactly the in-band fraction. That is the
+correlation loss, which is already counted, so the decimator adds 0 dB. The 5
+and 6-tick widths of the decimated samples do not change this, because an
+on-cell code changes quarter chip on the same ticks.
+
+The quantization loss is 0.154 dB:
+
+============================================ ========= =====================================
+Source                                       Loss      Derivation
+============================================ ========= =====================================
+requantized samples, 2.5 LSB noise           0.061 dB  squared signal gain of the quantizer
+                                                       over its output power
+32-entry carrier table, over a full cycle    0.028 dB  squared mean gain over mean c^2 + s^2
+wiped samples rounded to 6 bits              0.065 dB  10 log10(1 + 21.25 / 1,399)
+============================================ ========= =====================================
+
+The wiped samples carry a noise variance of 6.278 x 24 / 4.092 x 38 = 1,399
+(the requantized sample variance, the mean width of a decimated sample and the
+mean c^2 + s^2 of the table), and dropping four bits adds a rounding variance
+of (2^8 - 1) / 12 = 21.25. Dropping five bits would cost 0.26 dB, more than
+the 0.2 dB we allow, so the lanes take 6-bit samples. The half LSB of rounding
+bias cancels in every sum, because the BOC(1,1) replica has zero mean over
+each chip. The decimated sums lose nothing further, because they are exact
+sums of the requantized samples.
+
+Lane storage
+------------
+
+Each lane holds sixteen complex 20-bit sums, 640 flops, and 163,840 flops for
+256 lanes (26-bit sums of 12-bit samples needed 212,992). A slot word reads
+its slot's sum through a 16-way multiplexer, adds the signed wiped sample and
+writes it back, so only that slot's 40 flops are loaded. A ring that turns
+once per slot word needs no multiplexer, because its head is always the
+current slot, but it loads all 640 flops on every slot word. We synthesized
+one lane of each kind at these widths with Yosys (``read_slang``, ``synth``,
+``dfflibmap`` and ``abc`` on the typical SG13G2 standard-cell liberty):
+
+=============== ======= ======= ============ ============== ====================
+Lane storage    Cells   Flops   Area (um^2)  Flops loaded   256 lanes: cells,
+                                             per slot word  area (mm^2)
+=============== ======= ======= ============ ============== ====================
+ring            1,648   641     46,253       640            421,888, 11.84
+indexed         2,702   641     51,000       40             691,712, 13.06
+=============== ======= ======= ============ ============== ====================
+
+Indexed storage is 10 % larger, mostly in the read multiplexer, but it loads
+a sixteenth of the flops, and the array works on every slot word of a dwell.
+We use indexed storage. Neither variant has a clock gate, so a flop that is
+not loaded is held by a multiplexer in both. The per-lane figures were scaled
+by 256 and do not come from a synthesis of the whole block.
 
 Limits
 ------
 
-* The code phase of a lane does not follow code Doppler within a dwell. At
-  5 kHz the code moves about 3.2 chips per second, so 16 rounds of 4 ms lose
-  about 0.2 chip of alignment by the end.
+* The replica follows the code Doppler of the dwell's centre rate in whole
+  quarter chips, so a moving code sits up to an eighth of a chip from the
+  lanes between two steps. A slot away from the centre keeps the code Doppler
+  of its offset, about 0.22 quarter chip over 16 rounds of 4 ms in the outer
+  slots.
+* The load command places the code of the reported cell as it was at the
+  first sample of its dwell and adds no code Doppler for the time since. At
+  5 kHz, 16 rounds of 4 ms let the code move about 0.2 chip before the load
+  applies.
 * The time link assumes that the decimated stream runs at exactly 4.092 MSPS
   against the 24 MHz tick and is taken once per job. The kg_fe decimator runs
   0.12 ppm off that rate, which moves a cell by about 0.1 chip per second of

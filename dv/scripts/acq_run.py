@@ -415,6 +415,10 @@ def case_map(lanes):
     case.set_param(2, 1 | (3 << 16))
     case.job(mode=am.COLD, code_half_chip=SIGNAL_CODE - 7, carr_rate=am.s32(doppler - 3 * am.STEP[2]),
              dwell_ms_m1=1, rounds_m1=0, verify_m=2, verify_n=2, threshold_mult=12 * 256, load=1, chan=4, gen=1)
+    # Centre rates of +/-45 kHz, where the replica gains or loses a quarter chip half-way through
+    for centre_hz in (45000.0, -45000.0):
+        case.job(mode=am.AIDED, code_half_chip=6000, carr_rate=am.s32(hz(centre_hz)), dwell_ms_m1=3, rounds_m1=1,
+                 verify_m=1, verify_n=0, threshold_mult=6 * 256)
     return case
 
 
@@ -457,6 +461,7 @@ DETECT_POINTS = (
 DETECT_CODE = 2222
 DETECT_HZ = 2345.0
 DETECT_MULT = 16 * 256
+NOISE_DWELLS = {1: 24, 4: 8}
 
 # Slots whose Doppler differs by a multiple of three steps are orthogonal over a round, so the
 # slots of one residue modulo 3 share lanes. The three classes sit 1.5 chips apart, beyond the
@@ -509,29 +514,30 @@ def case_detect(lanes):
 
 
 # Code Doppler: the longest dwell (16 rounds of 4 ms) at 30 dB-Hz with the centre at 0 and
-# +/-5 kHz. The RTL runs a +5 kHz job with one verification dwell and a -5 kHz search dwell, each
-# with one satellite on the window centre; the detection statistics come from the model.
+# +/-5 kHz. The RTL runs a +5 kHz job with one verification dwell (acqv_map runs replica steps of
+# both signs); the detection statistics come from the model.
 DOPPLER_CENTRES = (0.0, 5000.0, -5000.0)
 DOPPLER_CN0 = 30.0
 DOPPLER_PFA = 1e-6
 DOPPLER_MODEL_DWELLS = 12
 DOPPLER_CODE = 3333
-DOPPLER_SPAN = 16 * 4 * 4092 * 6 + 6000
+DOPPLER_MULT = {16: int(2.2 * 256), 2: 4 * 256}
 
 
 def case_doppler(lanes):
     case = Case("doppler", lanes, 51)
     tick = 2000
-    for centre_hz, verify in ((5000.0, 1), (-5000.0, 0)):
+    for centre_hz, cn0, rounds, verify in ((5000.0, DOPPLER_CN0, 16, 1),):
         centre = hz(centre_hz)
+        span = (1 + verify) * (rounds * 4 * 4092 * 6 + 6000)
         # The satellite is on its cell at about the first sample of the search dwell
-        case.signals.append({"half_chip": DOPPLER_CODE, "doppler": centre, "cn0": DOPPLER_CN0, "phase": 0.3,
-                             "code_doppler": True, "ref": tick + 540, "first": tick - 1000,
-                             "last": tick + (1 + verify) * DOPPLER_SPAN, "name": f"{centre_hz:+.0f}"})
+        case.signals.append({"half_chip": DOPPLER_CODE, "doppler": centre, "cn0": cn0, "phase": 0.3,
+                             "code_doppler": True, "ref": tick + 400, "first": tick - 1000, "last": tick + span,
+                             "name": f"{centre_hz:+.0f}"})
         case.script.append(f"until {tick}")
         case.job(mode=am.AIDED, code_half_chip=DOPPLER_CODE, carr_rate=am.s32(centre), dwell_ms_m1=3,
-                 rounds_m1=15, verify_m=verify, verify_n=verify, threshold_mult=6 * 256)
-        tick += (1 + verify) * DOPPLER_SPAN + 2000
+                 rounds_m1=rounds - 1, verify_m=verify, verify_n=verify, threshold_mult=DOPPLER_MULT[rounds])
+        tick += span + 2000
     case.samples_needed = int(tick / 5.8) + 1000
     return case
 
@@ -819,6 +825,15 @@ def check_detect(name, folder):
         sigma2_mean = float(sigma2.mean())
         fixed = int(round(-2.0 * sigma2_mean * math.log(point["pfa"]) - 0.5))
         centre = hz(DETECT_HZ)
+
+        # The computed noise variance against noise-only model dwells through the same band limit. The
+        # cells of one dwell share its noise, so the error comes from the spread of the dwell means.
+        noise_means = model_dwell_values(case.lanes, case.code, ms, 1, DETECT_CODE, centre, [], NOISE_DWELLS[ms],
+                                         400 + number, case.taps, shift).mean(axis=1) / (2.0 * sigma2_mean)
+        ratio = float(noise_means.mean())
+        spread = float(noise_means.std(ddof=1) / math.sqrt(len(noise_means)))
+        if abs(ratio - 1.0) > 3.0 * spread:
+            checker.fail(f"{point['cn0']:.0f} dB-Hz: noise-only map mean is {ratio:.4f} of 2 sigma^2 (s.e. {spread:.4f})")
         signals = trial_signals(case.lanes, DETECT_CODE, centre, am.STEP[ms], point["cn0"])
         model_values = model_dwell_values(case.lanes, case.code, ms, 1, DETECT_CODE, centre, signals,
                                           point["model_dwells"], 100 + number, case.taps, shift)[:, cells]
@@ -832,7 +847,8 @@ def check_detect(name, folder):
         reference = float(marcum_q1(math.sqrt(2.0 * snr), math.sqrt(fixed + 0.5) / sigma))
         print(f"  {point['cn0']:.0f} dB-Hz, T {ms} ms: {trials} trials ({rtl_values.size} on the RTL, Pd there "
               f"{rtl_rate:.3f}); cell noise variance {sigma2_mean:.1f} map units (spread "
-              f"{sigma2.min():.1f} to {sigma2.max():.1f}), fixed B {fixed} (cell Pfa {point['pfa']:g})")
+              f"{sigma2.min():.1f} to {sigma2.max():.1f}), noise-only map mean {ratio:.3f} +/- {spread:.3f} of 2 sigma^2, fixed B "
+              f"{fixed} (cell Pfa {point['pfa']:g})")
         print(f"    Pd {measured:.3f} +/- {interval:.3f} (95 %), Marcum-Q {reference:.3f}, difference "
               f"{measured - reference:+.3f}")
         straddle = trial_signals(case.lanes, DETECT_CODE, centre, am.STEP[ms], point["cn0"], straddle=True)
@@ -857,10 +873,11 @@ def check_doppler(name, folder):
     print(f"acqv_doppler: {len(outcomes)} jobs and {sum(len(o['dwells']) for _, _, o in outcomes)} dwells of "
           "16 x 4 ms bit-exact against the model")
     signals = {signal["name"]: signal for signal in case.signals}
-    for (job, record, outcome), name in zip(outcomes, ("+5000", "-5000")):
+    for (job, record, outcome), name in zip(outcomes, ("+5000",)):
         signal = signals[name]
         result = record["result"]
-        steps = [int(am.replica_steps(am.code_step(dwell.centre), am.QUARTERS * 16)[-1]) for dwell in outcome["dwells"]]
+        steps = [int(am.replica_steps(am.code_step(dwell.centre), am.SAMPLES_PER_MS * dwell.ms * dwell.rounds)[-1])
+                 for dwell in outcome["dwells"]]
         dwell = outcome["dwells"][-1] if result["verified"] else outcome["search"]
         start_tick = int(checker.stream.close[dwell.start_index - 1]) + 1
         truth = signal["quarter_offset"] + code_drift(signal, start_tick)
