@@ -102,7 +102,7 @@ First review
      - medium
      - The detection test places the signal on a cell, and its reference
        C/N0 is reduced by the correlation and quantization losses.
-     - ``acqv_detect``, failing and listed as a known issue
+     - ``acqv_detect``, see row 14
    * - 11
      - A CW tone 40 dB over the noise on four-bit samples costs about 12 dB of
        C/N0 whatever the filters do.
@@ -189,3 +189,43 @@ Second review
        stops, with a stated priority.
      - ``corr_unit`` (rate and slew in one tick, load wins, stop wins),
        ``engine_cmd_mix``, ``engine_host_burst``
+
+Corrections after the first design work
+---------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 14
+     - The detection reference of row 10 subtracted the reference thesis's
+       correlation loss at 4.092 MHz. The integrate-and-dump decimator is a
+       matched filter for an unfiltered code on the cell and loses nothing
+       there, so the reference sat 0.07 to 0.12 below a correct detector. The
+       real band limit is the E1 front end's 16 MHz.
+     - medium
+     - The test signal and its noise pass a 16 MHz band limit. The reference
+       takes the thesis's loss at 16 MHz (0.5 dB), the decimator's own loss
+       derived in the kg_acq section (0 dB) and the quantization loss
+       (0.154 dB). The 0.05 target is unchanged.
+     - ``acqv_detect``: 40 dB-Hz within the target (+0.042), 30 dB-Hz
+       outside it (+0.067), listed as a known issue. The thesis's figure is
+       the MBOC signal's, and the BOC(1,1) test code loses 0.10 dB in the band
+       limit.
+   * - 15
+     - The replica ran at the nominal code rate, so at 5 kHz a dwell of 16
+       rounds of 4 ms drifted 0.2 chip across the narrow BOC(1,1) peak, and
+       the next dwell of the job started 0.2 chip further off.
+     - medium
+     - The replica advances at the code rate of each dwell's centre Doppler
+       in whole quarter chips. The count of quarter chips gained carries over
+       through the job's dwells and into the load command.
+     - ``acqv_doppler`` (+5 kHz job verified on the RTL, code phase exact;
+       detection at 0 and ±5 kHz on the model), ``acqv_map`` (replica steps of
+       both signs at ±45 kHz, bit-exact)
+

@@ -523,45 +523,67 @@ code of 4,092 chips with the BOC(1,1) subcarrier and Gaussian noise of 2.5 LSB
 per component are sampled at 24 MSPS, rounded and clipped to ±7 and summed
 by the decimator's phase accumulator (732,291,924 per tick), and each sum is
 strobed in phase 1 of the tick three after its last sample. The sample delay
-D is 6 ticks.
+D is 6 ticks. In ``acqv_detect`` signal and noise first pass a 129-tap FIR
+(Kaiser-windowed sinc, 16 MHz double-sided bandwidth, within 10^-4 of unity
+up to 7.5 MHz and below 10^-4 beyond 8.5 MHz), which stands in for the E1
+front end's band limit. The noise is then scaled so that it is 2.5 LSB per
+component after the FIR, and the C/N0 refers to its density in the pass band.
 
 A satellite on a cell (h, s) is placed so that every decimated sum holds
 exactly one quarter chip, the one the engine's replica gives that sample for
 cell h, and its Doppler is the Doppler of slot s. Its carrier phase is random
 and its code has no secondary modulation, so every dwell lies inside one
-secondary chip.
+secondary chip. In ``acqv_doppler`` the code also runs at its Doppler rate,
+(1 + f / 1,575.42 MHz) times the nominal rate, and is on its cell at the
+first sample of the dwell.
 
 Statistics
 ~~~~~~~~~~
 
 The noise variance of one component of a cell's coherent sum is computed,
-not fitted. It is the variance of a requantized sample (6.278 LSB^2 for the
-clipped Gaussian above) times the sum, over the lane's samples, of the
-sample's width (5 or 6) times c^2 + s^2 of the slot's carrier index. With the
-shift sh, a map value v then exceeds an integer threshold B when
-I^2 + Q^2 > (B + 0.5) 2^sh, so a single round gives
+not fitted. For white noise it is the variance of a requantized sample
+(6.278 LSB^2 for the clipped Gaussian above) times the sum, over the lane's
+samples, of the sample's width (5 or 6) times c^2 + s^2 of the slot's carrier
+index, plus the rounding variance of the wiped samples (21.25 per sample),
+all over 2^8. With the shift sh, a map value v then exceeds an integer
+threshold B when I^2 + Q^2 > (B + 0.5) 2^sh, so a single round gives
 P_fa = exp(-(B + 0.5) 2^sh / 2σ^2) for each cell.
+
+Behind the band limit the requantized samples are correlated. Their
+autocorrelation comes from the FIR's autocorrelation through the Hermite
+series of the quantizer (Price's theorem), and the variance of a cell is the
+sum over tick pairs of that autocorrelation times the replica and carrier
+weights of the two ticks. ``acqv_detect`` checks the figure against
+noise-only model dwells through the same FIR.
 
 For detection, the reference is Marcum's Q function (the reference thesis,
 section A.1.2.1) from ``scipy.stats.ncx2``, with α/σ = (2 T C/N0)^0.5. The
-C/N0 is reduced by these losses:
+C/N0 is reduced by the losses of the kg_acq section of the specification,
+none of which is fitted to detection results:
 
-========================================= =========
-Loss                                      Value
-========================================= =========
-BOC(1,1) correlation loss in 4.092 MHz    0.677 dB
-requantized samples at 2.5 LSB noise      0.061 dB
-32-entry carrier table over a full cycle  0.028 dB
-========================================= =========
+============================================== =========
+Loss                                           Value
+============================================== =========
+correlation loss at 16 MHz (reference thesis,  0.5 dB
+section 3.6.1)
+integrate-and-dump decimator                   0 dB
+requantized samples at 2.5 LSB noise           0.061 dB
+32-entry carrier table over a full cycle       0.028 dB
+wiped samples rounded to 6 bits                0.065 dB
+============================================== =========
 
-The correlation loss is computed from the BOC power spectral density of the
-reference thesis (section 3.6.1). The sample loss is the squared signal gain
-of the quantizer over its noise power.
+The thesis's figure at 16 MHz is for the E1 MBOC signal. For information, the
+test checks how much of the BOC(1,1) test code's power the FIR passes: it
+loses 0.10 dB.
 
-The quantization figures are those of the kg_acq section of the
-specification, derived from the sample quantizer and the carrier table.
-Table 3.8 of the reference thesis gives 2.2 dB at
-4 MHz, but for the E1 MBOC signal rather than the BOC(1,1) test code.
+Each dwell of ``acqv_detect`` carries 59 satellites, one on each trial cell.
+Slots whose Doppler differs by a multiple of three steps are orthogonal over
+a round, so the slots of one residue modulo 3 share lanes (slots 0, 3, ... 15
+on lanes 0, 9, 18 and 27, slots 1, 4, ... 13 on lanes 3, 12, 21 and 30, slots
+2, 5, ... 14 on lanes 6, 15 and 24). Satellites of different classes are 1.5
+chips apart, beyond the BOC(1,1) correlation, and the noise of two trial
+cells is then independent. Every satellite has a fresh carrier phase in every
+dwell.
 
 Tests
 ~~~~~
@@ -573,27 +595,43 @@ load command and read-back map must match bit for bit.
 ===================== ============================================================
 Test                  Case
 ===================== ============================================================
-``acqv_map``          Six jobs on one satellite at 47 dB-Hz: aided 2 ms x 2
-                      with two of three verification dwells and a load; cold
-                      over two batches; aided away from the satellite; 3 ms with
-                      M = 0; 4 ms x 3 with a power shift of 4, so the satellite's
-                      cells clamp at 2^24 - 1; cold 2 ms over two Doppler groups.
-                      After every job the whole map and addresses 0x1000 to
-                      0x100C are read. Loads must also land within a quarter
-                      chip of the satellite at the apply tick.
+``acqv_map``          Eight jobs. Six on one satellite at 47 dB-Hz: aided
+                      2 ms x 2 with two of three verification dwells and a
+                      load; cold over two batches; aided away from the
+                      satellite; 3 ms with M = 0; 4 ms x 3 with a power shift of
+                      0, so the satellite's cells clamp at 2^24 - 1; cold 2 ms
+                      over two Doppler groups. A noise-only aided job of
+                      4 ms x 2 at +45 kHz, whose replica gains a quarter chip
+                      in the second round, and a noise-only cold search of two
+                      batches of 1 ms x 8 at -45 kHz, whose replica loses one
+                      in the first dwell, so the second starts from it. After every
+                      job the whole map and addresses 0x1000 to 0x100C are read.
+                      Loads must also land within a quarter chip of the
+                      satellite at the apply tick.
 ``acqv_map_full``     One aided job with a verification dwell and a load at 256
                       lanes, 4,096 cells read back.
 ``acqv_false_alarm``  200 noise-only aided dwells of 1 ms, each map read back
                       (102,400 cells). Thresholds are set for P_fa of 0.1, 0.03
                       and 0.01, where the expected counts (about 10,240, 3,070
                       and 1,020) make a 20 % error many standard errors.
-``acqv_detect``       Satellite on the window centre at 40 dB-Hz (1 ms, one
-                      round, threshold at P_fa 10^-3) and 30 dB-Hz (4 ms, one
-                      round, P_fa 10^-2). Eight and four dwells run on the RTL
-                      and must match the model. The model then runs 2,000 more
-                      dwells at each point on fresh noise and carrier phase.
-                      Pd is counted at the fixed threshold and at the engine's
-                      own CFAR threshold (a detection on the window centre).
+``acqv_detect``       59 satellites per dwell behind the band limit, at
+                      40 dB-Hz (1 ms, one round, threshold at P_fa 10^-3) and
+                      30 dB-Hz (4 ms, one round, P_fa 10^-2). 14 and 6 dwells
+                      run on the RTL and must match the model, and the model
+                      runs 28 and 36 more on fresh streams, which gives 2,478
+                      trials per point. The 95 % interval of each rate must be
+                      within ±0.02. For information, the model also runs eight
+                      dwells with every satellite half-way between two lanes
+                      and two slots.
+``acqv_doppler``      Satellites at 30 dB-Hz with code Doppler, dwells of
+                      16 rounds of 4 ms. The RTL runs an aided job centred at
+                      +5 kHz with one verification dwell, which must verify
+                      with its code phase within a quarter chip of the
+                      satellite at the job's first sample. The model then runs
+                      dwells of 59 satellites each at centres of 0, +5 and
+                      -5 kHz, and the detection rates at ±5 kHz must be within
+                      0.05 of the rate at 0 Hz, at a fixed threshold of cell
+                      P_fa 10^-6.
 ``acqv_aided``        The satellite at all twelve window offsets in zig-zag
                       order, each found on its own cell and confirmed from the
                       read-back window. A cold search of four batches that finds
@@ -607,23 +645,24 @@ Test                  Case
                       restarted four times (0x82).
 ===================== ============================================================
 
-The bulk of the detection trials runs on the model alone. We rely on it there
+Part of the detection trials runs on the model alone. We rely on it there
 because it was first shown bit-exact against the RTL on the same kind of
-input (the same generator, a satellite on a cell and noise) in ``acqv_map``
-and in the RTL dwells of ``acqv_detect`` itself. The false-alarm figures come
-from the RTL alone.
+input (the same generator, satellites on cells and noise) in ``acqv_map`` and
+in the RTL dwells of ``acqv_detect`` and ``acqv_doppler`` themselves. The
+false-alarm figures come from the RTL alone.
 
 Results
 ~~~~~~~
 
-Every job of ``acqv_map``, ``acqv_map_full``, ``acqv_aided`` and
-``acqv_false_alarm`` and the twelve RTL dwells of ``acqv_detect`` match the
-model bit for bit: results, load commands, maps and registers.
+Every job of ``acqv_map``, ``acqv_map_full``, ``acqv_aided``,
+``acqv_false_alarm`` and ``acqv_doppler`` and the twenty RTL dwells of
+``acqv_detect`` match the model bit for bit: results, load commands, maps and
+registers.
 
 ============================================= ========================================
 Result (seed 1)                               Value
 ============================================= ========================================
-``acqv_map``                                  6 jobs, 13 dwells, 3,072 cells, 2 loads
+``acqv_map``                                  8 jobs, 15 dwells, 4,096 cells, 2 loads
                                               within a quarter chip of the satellite
 ``acqv_map_full``                             1 job, 2 dwells, 4,096 cells
 ``acqv_aided``                                27 jobs bit-exact, all 12 window offsets
@@ -637,38 +676,41 @@ so it includes the correlation between neighbouring cells.
 ============ ============== ============== ========== ================
 Threshold B  exp(-B/2σ^2)   Measured       Ratio      Standard error
 ============ ============== ============== ========== ================
-102,995      0.0999         0.0993         0.993      0.013
-156,849      0.0300         0.0294         0.980      0.022
-205,991      0.0100         0.0097         0.968      0.033
+104,559      0.1000         0.0994         0.994      0.012
+159,232      0.0300         0.0294         0.979      0.023
+209,119      0.0100         0.0099         0.992      0.035
 ============ ============== ============== ========== ================
 
 For information, the engine's own threshold (multiplier 4.6) was crossed by
-975 cells against 1,075 from the same formula at each dwell's threshold. The
+979 cells against 1,070 from the same formula at each dwell's threshold. The
 count is expected to run low, because every cell enters its own mean.
 
-Detection in ``make test-acqv_detect``, 2,008 dwells at 40 dB-Hz and 2,004 at
-30 dB-Hz:
+Detection in ``make test-acqv_detect``, 2,478 trials per point (826 and 354
+of them on the RTL), fixed thresholds:
 
-========================== ========== ========== ================= ===============
-Point                      Measured   Marcum-Q   Marcum-Q with     Requirement
-                           Pd         reference  quantization only met
-========================== ========== ========== ================= ===============
-40 dB-Hz, fixed B          0.813      0.694      0.798             no (+0.119)
-40 dB-Hz, engine CFAR      0.797      0.660      0.769             no (+0.137)
-30 dB-Hz, fixed B          0.468      0.396      0.476             no (+0.071)
-30 dB-Hz, engine CFAR      0.457      0.387      0.466             no (+0.070)
-========================== ========== ========== ================= ===============
+========== ========== ============ ========== ============ =================
+Point      Measured   95 %         Marcum-Q   Difference   Requirement met
+           Pd         interval     reference
+========== ========== ============ ========== ============ =================
+40 dB-Hz   0.754      ±0.017       0.712      +0.042       yes
+30 dB-Hz   0.475      ±0.020       0.409      +0.067       no
+========== ========== ============ ========== ============ =================
 
-The measured detection lies 0.07 to 0.14 above the reference, so
-``acqv_detect`` fails and is listed in ``dv/tests/known_failures.txt``.
-Against Marcum-Q with the quantization loss alone it is within 0.03. We read
-this as a fault of the reference rather than the engine. The decimator sums
-each quarter chip of an on-cell signal whole, which acts as a matched filter
-for the BOC(1,1) chips, so the signal does not lose the power outside
-4.092 MHz that the correlation loss assumes. The detection condition is not
-changed here. The 40 dB-Hz engine figure is also the furthest from the
-quantization-only reference, partly because the satellite's own cell raises
-the mean that sets its threshold.
+``acqv_detect`` fails and is listed in ``dv/tests/known_failures.txt``. The
+engine loses about what the test signal costs it: the band limit takes
+0.10 dB of the BOC(1,1) test code and quantization 0.154 dB. The reference
+takes 0.5 dB for the band limit, the thesis's figure for the MBOC signal, so
+it sits about 0.4 dB below the engine, which is 0.04 to 0.07 in Pd at these
+points. No change to the engine can close that gap without making it worse.
+The noise-only model dwells put the computed cell variance at 0.998 ± 0.011
+of the measured one.
+
+For information, with every satellite half-way between two lanes (a quarter
+chip off each) and half-way between two slots, a cell of the four around it
+crossed B in 0.017 of 472 trials at 40 dB-Hz and 0.070 at 30 dB-Hz, because
+the BOC(1,1) correlation is 0.25 a quarter chip off its peak.
+
+DOPPLERRESULTS
 
 Limits of these tests
 ~~~~~~~~~~~~~~~~~~~~~
@@ -678,9 +720,9 @@ Limits of these tests
   model finds that the replica position of a sample, less its count, is one
   higher for about 87.5 % of start samples than for the rest, so the cell
   that holds a satellite moves by a quarter chip from job to job.
-* The satellite signal has no front-end filter and no secondary code, and
-  its code rate is the nominal one, so code Doppler within a dwell is not
-  exercised.
+* The satellite signals have no secondary code. Only ``acqv_detect`` passes
+  them through the band limit, and only ``acqv_doppler`` gives them code
+  Doppler.
 * The generation case checks that the load carries the job's channel and
   generation. The drop itself belongs to the command router and is checked
   here against its rule, not against ``kg_corr``.

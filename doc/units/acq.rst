@@ -114,8 +114,10 @@ the queue, with count S_J and tick T_J, and forms the offset
 
 O stays fixed for the whole job. A cell of code phase h is then matched by the
 signal whose quarter-chip position at the sample of count S is
-(2h + O + S) mod 16,368. The offset of the last job can be read at
-0x1006.
+(2h + O + S + K) mod 16,368, where K is the replica's code-Doppler count of
+the job (see Replica), which is 0 when the job starts. So a result's code
+phase is the satellite's code phase at the job's first sample. The offset of
+the last job can be read at 0x1006.
 
 The tick of a decimated sample is ``time_now`` in the cycle of its strobe
 less the sample delay D of parameter word 3. The E1 decimator strobes a sum
@@ -192,21 +194,30 @@ after 4,091 is chip 0, so the last word's bits 28 to 31 are never used.
 The delay line takes one replica sample per cycle of the preroll. In the
 dwell it advances at the code rate of the dwell's centre rate f_c, which is
 the nominal rate (one replica sample per decimated sample) plus the carrier
-Doppler over 1,540. A replica NCO holds the fraction:
+Doppler over 1,540. A replica NCO with a 32-bit fraction F and a count K of
+the quarter chips gained does this. Both restart with every job, at
+F = 2^31 (so that the replica rounds) and K = 0, and carry over from one
+dwell of the job to the next. In a dwell:
 
 * step = (f_c x 15,974) >>> 20, the floor of the exact signed product, in
   2^-32 quarter chip per decimated sample (15,974 / 2^20 is
   24 / 1,575.42 to 6 x 10^-6)
-* k(m) = (2^31 + m x step) >> 32, the whole quarter chips gained by dwell
-  sample m, rounded because the fraction starts at one half
+* every dwell sample after the first adds step to F, and the carry or borrow
+  (at most one) moves K up or down by one, modulo 16,368
+* k(m) is the number of quarter chips gained by dwell sample m, so
+  k(m) = (F_0 + m x step) >> 32 with F_0 the fraction at the dwell's first
+  sample
 
-Before the slot words of sample m the line takes 1 + k(m) - k(m - 1)
-replica samples (one for m = 0), so zero, one or two. Lane l reads the line
-two samples per lane deep, so at dwell sample m (count S = S0 + m) lane l
-correlates with replica sample (2 (h0 - l) + O + S + k(m)) mod 16,368.
-At 5 kHz the step is 13,631 and a dwell of 16 rounds of 4 ms gains 0.83
-quarter chip, so the replica moves by one quarter chip about 38 ms into the
-dwell.
+A dwell of R rounds has R N + 2 (L - 1) samples after its first, so that is
+how many steps it adds. Before the slot words of sample m the line takes
+1 + k(m) - k(m - 1) replica samples (one for m = 0), so zero, one or two.
+Lane l reads the line two samples per lane deep, so at dwell sample m (count
+S = S0 + m) lane l correlates with replica sample
+(2 (h0 - l) + O + S + K_0 + k(m)) mod 16,368, where K_0 is K at the dwell's
+first sample. At 5 kHz the step is 13,631 and a dwell of 16 rounds of 4 ms
+gains 0.83 quarter chip, so the replica moves by one quarter chip about 38 ms
+into the first dwell. Between dwells K holds still, which leaves out the code
+Doppler of the few hundred samples between them.
 
 Each decimated sample is sent to the lanes as eighteen words: two that may
 shift the delay line (see Replica), then one per slot. They fit between two
@@ -352,7 +363,8 @@ channel's generation has changed since the job was made. The NCO state is:
 * code rate r = param[1] + ((f x 681) >>> 20), with f x 681 taken exactly in
   42 bits, which applies the E1 aiding ratio 1/1540 to the nominal rate
 * code position: at the first sample after the result (count S_R, tick T_R)
-  the sequencer takes q = (2h + O + S_R) mod 16,368 and
+  the sequencer takes q = (2h + O + S_R + K) mod 16,368, with K as the
+  job's last dwell left it, and
   X = q x 2^30 + ((apply_tick - T_R) mod 2^16) x r, where T_R is again
   ``time_now`` less D. The chip is
   (X >> 32) mod 4,092 and the fraction is X mod 2^32.
@@ -534,10 +546,9 @@ Limits
   lanes between two steps. A slot away from the centre keeps the code Doppler
   of its offset, about 0.22 quarter chip over 16 rounds of 4 ms in the outer
   slots.
-* The load command places the code of the reported cell as it was at the
-  first sample of its dwell and adds no code Doppler for the time since. At
-  5 kHz, 16 rounds of 4 ms let the code move about 0.2 chip before the load
-  applies.
+* The replica, and with it the load command, follows the code Doppler of
+  each dwell's centre rate, not that of the reported slot. After a
+  verification dwell the two differ by at most half a quarter step.
 * The time link assumes that the decimated stream runs at exactly 4.092 MSPS
   against the 24 MHz tick and is taken once per job. The kg_fe decimator runs
   0.12 ppm off that rate, which moves a cell by about 0.1 chip per second of

@@ -145,8 +145,8 @@ def band_limit_taps(bandwidth_hz=16.0e6, taps=BAND_TAPS, beta=8.0):
     return taps_out / taps_out.sum()
 
 
-def signal_part(signal, ticks, noise_sigma, replica):
-    """Complex baseband of one signal at these ticks. With code_doppler the code runs at
+def signal_code(signal, ticks, noise_sigma, replica):
+    """Amplitude times code of one signal at these ticks. With code_doppler the code runs at
     (1 + f / L1) times the nominal rate and is on quarter_offset's position at tick ref."""
     power = 10.0 ** (signal["cn0"] / 10.0) * 2.0 * noise_sigma**2 / TICK_RATE
     whole = (ticks * DECIM_INC) >> 32
@@ -156,12 +156,17 @@ def signal_part(signal, ticks, noise_sigma, replica):
         drift = (ticks - signal.get("ref", 0)).astype(np.float64) * (DECIM_INC / 2.0**32) * hertz / L1_HZ
         whole = whole + np.floor(fraction + drift + signal.get("sub_quarter", 0.0)).astype(np.int64)
     position = (signal["quarter_offset"] + whole) % QUARTERS
+    return math.sqrt(power) * replica[position]
+
+
+def signal_part(signal, ticks, noise_sigma, replica):
+    """Complex baseband of one signal at these ticks: its code times its carrier."""
     phase = signal.get("phase", 0.0)
     if "phases" in signal:
         bounds, values = signal["phases"]
         phase = np.asarray(values)[np.searchsorted(bounds, ticks, side="right") - 1]
     cycles = phase + (ticks.astype(np.float64) * signal["doppler"]) / 2.0**32
-    return math.sqrt(power) * replica[position] * np.exp(2j * np.pi * np.mod(cycles, 1.0))
+    return signal_code(signal, ticks, noise_sigma, replica) * np.exp(2j * np.pi * np.mod(cycles, 1.0))
 
 
 def generate_stream(rng, num_ticks, noise_sigma, signals=(), code_bits=None, taps=None):
@@ -227,9 +232,10 @@ def code_step(centre):
     return (s32(centre) * CODE_DOPPLER) >> 20
 
 
-def replica_steps(step, count):
-    """Extra replica quarter chips popped up to dwell sample m, for m = 0 .. count - 1."""
-    return ((1 << 31) + np.arange(count, dtype=np.int64) * step) >> 32
+def replica_steps(step, count, fraction=1 << 31):
+    """Extra replica quarter chips popped up to dwell sample m, for m = 0 .. count - 1, from the
+    replica NCO's fraction at the dwell's first sample."""
+    return (fraction + np.arange(count, dtype=np.int64) * step) >> 32
 
 
 def wipe(value):
@@ -257,6 +263,8 @@ class Dwell:
         self.shift = shift
         self.start_index = start_index
         self.start_count = start_count
+        self.fraction = 1 << 31  # replica NCO at the first sample, carried over from earlier dwells
+        self.drift = 0  # quarter chips gained by earlier dwells of the job
         self.values = None
         self.sum = 0
         self.mean = 0
@@ -323,9 +331,9 @@ class AcqModel:
         samples_q = self.stream.q[first:first + total].astype(np.float32)
         if len(samples_i) < total:
             raise ValueError("sample stream too short for the dwell")
-        # Lane l meets replica quarter 2 (h0 - l) + O + S0 + m + k(m) at dwell sample m
-        extra = replica_steps(code_step(dwell.centre), total)
-        base = 2 * dwell.h0 + offset + dwell.start_count
+        # Lane l meets replica quarter 2 (h0 - l) + O + S0 + K + k(m) at dwell sample m
+        extra = replica_steps(code_step(dwell.centre), total, dwell.fraction)
+        base = 2 * dwell.h0 + offset + dwell.start_count + dwell.drift
         cos, sin = self.carrier(dwell.centre, dwell.delta, total)
         wiped = wipe(np.vstack((samples_i[None, :] * cos + samples_q[None, :] * sin,
                                 samples_q[None, :] * cos - samples_i[None, :] * sin))).astype(np.float32)
@@ -398,15 +406,21 @@ class AcqModel:
         shift = self.shift(ms)
         offset = time_offset(self.sample_tick(start_index), start_count_of(start_index))
         mult = job["threshold_mult"]
-        outcome = {"offset": offset, "dwells": [], "detected": False, "verified": False}
+        outcome = {"offset": offset, "dwells": [], "detected": False, "verified": False, "drift": 0}
         starts = list(dwell_starts)
+        nco = {"fraction": 1 << 31, "drift": 0}
 
         def next_dwell(kind, h0, centre, delta):
             if not starts:
                 raise ValueError("engine ran fewer dwells than the model needs")
             index = starts.pop(0)
             dwell = Dwell(kind, h0, centre, delta, ms, rounds, shift, index, start_count_of(index))
+            dwell.fraction, dwell.drift = nco["fraction"], nco["drift"]
             self.run_dwell(dwell, offset, mult)
+            # The replica NCO steps on every dwell sample after the first
+            total = nco["fraction"] + (rounds * SAMPLES_PER_MS * ms + 2 * (self.lanes - 1)) * code_step(centre)
+            nco["fraction"], nco["drift"] = total & MASK32, (nco["drift"] + (total >> 32)) % QUARTERS
+            outcome["drift"] = nco["drift"]
             outcome["dwells"].append(dwell)
             return dwell
 
@@ -466,7 +480,7 @@ class AcqModel:
         code_rate = (self.params[1] + ((doppler * 681) >> 20)) & MASK32
         apply_tick = (result_tick + 2048) & MASK32
         sample_tick = self.sample_tick(after_index) & MASK32
-        quarter = (2 * outcome["code"] + outcome["offset"] + start_count_of(after_index)) % QUARTERS
+        quarter = (2 * outcome["code"] + outcome["offset"] + start_count_of(after_index) + outcome["drift"]) % QUARTERS
         position = quarter * (1 << 30) + ((apply_tick - sample_tick) % (1 << 16)) * code_rate
         nco = {"carr_cycles": 0, "carr_phase": 0, "carr_rate": doppler, "code_period": 0, "code_sec": 0,
                "code_chip": (position >> 32) % 4092, "code_frac": position & MASK32, "code_rate": code_rate}

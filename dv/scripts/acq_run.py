@@ -415,10 +415,13 @@ def case_map(lanes):
     case.set_param(2, 1 | (3 << 16))
     case.job(mode=am.COLD, code_half_chip=SIGNAL_CODE - 7, carr_rate=am.s32(doppler - 3 * am.STEP[2]),
              dwell_ms_m1=1, rounds_m1=0, verify_m=2, verify_n=2, threshold_mult=12 * 256, load=1, chan=4, gen=1)
-    # Centre rates of +/-45 kHz, where the replica gains or loses a quarter chip half-way through
-    for centre_hz in (45000.0, -45000.0):
-        case.job(mode=am.AIDED, code_half_chip=6000, carr_rate=am.s32(hz(centre_hz)), dwell_ms_m1=3, rounds_m1=1,
-                 verify_m=1, verify_n=0, threshold_mult=6 * 256)
+    # Centre rates of +45 kHz, where the replica gains a quarter chip in the second round, and of
+    # -45 kHz over two cold batches, where it loses one and the second dwell starts from it
+    case.job(mode=am.AIDED, code_half_chip=6000, carr_rate=am.s32(hz(45000.0)), dwell_ms_m1=3, rounds_m1=1,
+             verify_m=1, verify_n=0, threshold_mult=6 * 256)
+    case.set_param(2, 2)
+    case.job(mode=am.COLD, code_half_chip=6000, carr_rate=am.s32(hz(-45000.0)), dwell_ms_m1=0, rounds_m1=7,
+             verify_m=1, verify_n=0, threshold_mult=6 * 256)
     return case
 
 
@@ -519,7 +522,8 @@ def case_detect(lanes):
 DOPPLER_CENTRES = (0.0, 5000.0, -5000.0)
 DOPPLER_CN0 = 30.0
 DOPPLER_PFA = 1e-6
-DOPPLER_MODEL_DWELLS = 12
+DOPPLER_MODEL_DWELLS = 24
+DOPPLER_NOMINAL_DWELLS = 8
 DOPPLER_CODE = 3333
 DOPPLER_MULT = {16: int(2.2 * 256), 2: 4 * 256}
 
@@ -766,22 +770,23 @@ def model_dwell_values(lanes, code, ms, rounds, centre_code, centre, signals, dw
     tick = np.arange(-half, total + half, dtype=np.int64)
     sigma_in = NOISE_SIGMA if taps is None else NOISE_SIGMA / math.sqrt(float(np.sum(np.square(taps))))
     replica = am.replica_table(code)
-    groups = {}
+    members = {}
     for number, signal in enumerate(signals):
-        plain = {key: value for key, value in signal.items() if key != "phases"}
-        plain.update(phase=0.0, ref=int(starts[first]))
-        cycles = np.mod(tick.astype(np.float64) * signal["doppler"] / 2.0**32, 1.0)
-        code_part = (am.signal_part(plain, tick, sigma_in, replica) * np.exp(-2j * np.pi * cycles)).real
-        groups.setdefault(signal["doppler"], []).append((number, code_part))
+        members.setdefault(signal["doppler"], []).append(number)
+    groups = []
+    for doppler, numbers in members.items():
+        codes = np.array([am.signal_code(dict(signals[number], ref=int(starts[first])), tick, sigma_in, replica)
+                          for number in numbers], dtype=np.float32)
+        cycles = np.mod(tick.astype(np.float64) * doppler / 2.0**32, 1.0)
+        groups.append((numbers, codes, np.exp(2j * np.pi * cycles).astype(np.complex64)))
     params = [shift_word(SHIFTS), am.NOMINAL_CODE_RATE, 0, DELAY, 0, 0, 0, 0]
     params[0] = (params[0] & ~(0x3F << (8 * (ms - 1)))) | (shift << (8 * (ms - 1)))
     out = []
     for _ in range(dwells):
         phases = np.exp(2j * np.pi * rng.random(len(signals)))
         value = (rng.standard_normal(len(tick)) + 1j * rng.standard_normal(len(tick))) * sigma_in
-        for doppler, members in groups.items():
-            carrier = np.exp(2j * np.pi * np.mod(tick.astype(np.float64) * doppler / 2.0**32, 1.0))
-            value += carrier * sum(phases[number] * part for number, part in members)
+        for numbers, codes, carrier in groups:
+            value += carrier * (phases[numbers].astype(np.complex64) @ codes)
         if taps is not None:
             value = np.convolve(value, taps, mode="valid")
         sample_i = np.clip(np.rint(value.real), -7, 7)
@@ -878,14 +883,14 @@ def check_doppler(name, folder):
         result = record["result"]
         steps = [int(am.replica_steps(am.code_step(dwell.centre), am.SAMPLES_PER_MS * dwell.ms * dwell.rounds)[-1])
                  for dwell in outcome["dwells"]]
-        dwell = outcome["dwells"][-1] if result["verified"] else outcome["search"]
-        start_tick = int(checker.stream.close[dwell.start_index - 1]) + 1
+        # Cells are numbered in the job's replica frame, which starts at the job's first sample
+        start_tick = int(checker.stream.close[record["accept"] - 1]) + 1
         truth = signal["quarter_offset"] + code_drift(signal, start_tick)
         cell = 2 * result["code_half_chip"] + am.quarter_lead(checker.stream, DELAY)
         error = ((cell - truth + am.QUARTERS // 2) % am.QUARTERS - am.QUARTERS // 2) / 4.0
         print(f"  {name} Hz: detected {result['detected']} verified {result['verified']}, code "
-              f"{result['code_half_chip']}, {error:+.3f} chip from the satellite at the first sample of the "
-              f"reporting dwell; replica steps per dwell {steps}")
+              f"{result['code_half_chip']}, {error:+.3f} chip from the satellite at the job's first sample; replica "
+              f"steps per dwell {steps}")
         if not result["detected"] or (job["verify_n"] and not result["verified"]):
             checker.fail(f"{name} Hz: satellite not found")
         elif abs(error) > 0.25:
@@ -911,8 +916,8 @@ def check_doppler(name, folder):
     for number, centre_hz in enumerate(DOPPLER_CENTRES[1:]):
         centre = hz(centre_hz)
         trial = trial_signals(case.lanes, DOPPLER_CODE, centre, am.STEP[4], DOPPLER_CN0, code_doppler=True)
-        values = model_dwell_values(case.lanes, case.code, 4, 16, DOPPLER_CODE, centre, trial, DOPPLER_MODEL_DWELLS,
-                                    300 + number + 1, None, shift)[:, cells]
+        values = model_dwell_values(case.lanes, case.code, 4, 16, DOPPLER_CODE, centre, trial, DOPPLER_NOMINAL_DWELLS,
+                                    310 + number, None, shift)[:, cells]
         nominal[centre_hz] = float(np.mean(values > fixed))
     am.CODE_DOPPLER = saved
     zero, count = rates[0.0]
@@ -921,7 +926,8 @@ def check_doppler(name, folder):
     for centre_hz in DOPPLER_CENTRES:
         rate, _ = rates[centre_hz]
         interval = 1.96 * math.sqrt(max(rate * (1 - rate), 1e-9) / count)
-        extra = (f", replica at the nominal rate {nominal[centre_hz]:.3f}" if centre_hz in nominal else "")
+        extra = (f", for information with the replica at the nominal rate {nominal[centre_hz]:.3f} "
+                 f"({DOPPLER_NOMINAL_DWELLS * len(cells)} trials)" if centre_hz in nominal else "")
         print(f"    {centre_hz:+6.0f} Hz: Pd {rate:.3f} +/- {interval:.3f}, difference to 0 Hz {rate - zero:+.3f}{extra}")
         if abs(rate - zero) > 0.05:
             checker.fail(f"{centre_hz:+.0f} Hz: Pd {rate:.3f} against {zero:.3f} at 0 Hz")

@@ -80,6 +80,9 @@ module kg_acq
 
   logic open;
   logic [QuarterW-1:0] sample_count;
+  logic [QuarterW-1:0] replica_drift;
+  logic [QuarterW:0] drift_sum;
+  logic [QuarterW-1:0] drift_count;
 
   kg_acq_job_t job;
   logic job_valid;
@@ -152,6 +155,20 @@ module kg_acq
     end
   end
 
+  // The sequencer counts in the job's replica frame, which has gained the
+  // code Doppler of the job's dwells. Both inputs hold still for many cycles
+  // around the samples that the sequencer takes.
+  assign drift_sum = (QuarterW + 1)'(sample_count) + (QuarterW + 1)'(replica_drift);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drift_count <= '0;
+    end else begin
+      drift_count <= (drift_sum >= (QuarterW + 1)'(QuarterChips)) ?
+          QuarterW'(drift_sum - (QuarterW + 1)'(QuarterChips)) : QuarterW'(drift_sum);
+    end
+  end
+
   // Jobs
   kg_acq_queue #(
       .Depth(Cfg.acq_queue_depth)
@@ -179,7 +196,7 @@ module kg_acq
       .param             (param),
       .time_now          (time_now),
       .sample_valid      (sample_valid),
-      .sample_count      (sample_count),
+      .sample_count      (drift_count),
       .job               (job),
       .job_valid         (job_valid),
       .job_ready         (job_ready),
@@ -211,12 +228,14 @@ module kg_acq
   ) u_dwell (
       .clk              (clk),
       .rst_n            (rst_n),
+      .job_active       (ctrl_busy),
       .start            (dwell_start),
       .cfg              (dwell_cfg),
       .base_quarter     (dwell_base_quarter),
       .busy             (dwell_busy),
       .done             (dwell_done),
       .start_count      (dwell_start_count),
+      .drift            (replica_drift),
       .sample           (sample),
       .sample_valid     (sample_valid),
       .sample_count     (sample_count),

@@ -13,12 +13,14 @@ module kg_acq_dwell
     input logic clk,
     input logic rst_n,
 
+    input  logic                      job_active,
     input  logic                      start,
     input  dwell_cfg_t                cfg,
     input  logic       [QuarterW-1:0] base_quarter,
     output logic                      busy,
     output logic                      done,
     output logic       [QuarterW-1:0] start_count,
+    output logic       [QuarterW-1:0] drift,
 
     input kg_acq_sample_t                sample,
     input logic                          sample_valid,
@@ -68,6 +70,8 @@ module kg_acq_dwell
   logic [QuarterW-1:0] start_pair;
   logic [QuarterW-1:0] replica_next;
   logic [QuarterW-1:0] start_ready;
+  logic [QuarterW-1:0] replica_final;
+  logic [QuarterW-1:0] start_final;
 
   // Slot NCO rings
   logic signed [RateW-1:0] slot_rate[NumSlots];
@@ -106,6 +110,7 @@ module kg_acq_dwell
   logic signed [WideW-1:0] code_low;
   logic signed [RateW-1:0] code_step;
   logic [FracW-1:0] replica_frac;
+  logic [QuarterW-1:0] replica_drift;
   logic [FracW+1:0] code_sum;
   logic pop_first;
   logic pop_second;
@@ -129,22 +134,30 @@ module kg_acq_dwell
   end
 
   // Start sample and replica start, modulo one code period of samples. Both
-  // are registered every cycle as a matched pair, one adder per stage.
+  // are registered every cycle as a matched pair, one adder per stage. The
+  // replica start includes the code Doppler gained by earlier dwells of the
+  // job, which only changes while a dwell runs.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      start_lead   <= '0;
-      start_next   <= '0;
-      replica_sum  <= '0;
+      start_lead <= '0;
+      start_next <= '0;
+      replica_sum <= '0;
       replica_next <= '0;
-      start_pair   <= '0;
-      start_ready  <= '0;
+      start_pair <= '0;
+      start_ready <= '0;
+      replica_final <= '0;
+      start_final <= '0;
     end else begin
-      start_lead   <= 17'(sample_count) + 17'(StartLead);
-      start_next   <= QuarterW'(mod_reduce(start_lead, 17'(QuarterChips)));
-      replica_sum  <= 17'(base_reg) + 17'(start_next) + 17'(QuarterChips - DelayLen);
-      start_pair   <= start_next;
+      start_lead <= 17'(sample_count) + 17'(StartLead);
+      start_next <= QuarterW'(mod_reduce(start_lead, 17'(QuarterChips)));
+      replica_sum <= 17'(base_reg) + 17'(start_next) + 17'(QuarterChips - DelayLen);
+      start_pair <= start_next;
       replica_next <= QuarterW'(mod_reduce(replica_sum, 17'(QuarterChips)));
-      start_ready  <= start_pair;
+      start_ready <= start_pair;
+      replica_final <= QuarterW'(mod_reduce(
+          17'(replica_next) + 17'(replica_drift), 17'(QuarterChips)
+      ));
+      start_final <= start_ready;
     end
   end
 
@@ -181,7 +194,7 @@ module kg_acq_dwell
         StRates: begin
           setup_count <= setup_count + 1'b1;
           if (setup_count == 5'(NumSlots + 2)) begin
-            start_sample <= start_ready;
+            start_sample <= start_final;
             preroll_count <= '0;
             state <= StPreroll;
           end
@@ -225,7 +238,7 @@ module kg_acq_dwell
   assign rep_restart = ((state == StRates) && (setup_count == 5'(NumSlots + 2)))
       || ((state == StPreroll) && hit_start);
   assign rep_code_slot = code_slot;
-  assign rep_start_quarter = replica_next;
+  assign rep_start_quarter = replica_final;
   assign stats_clear = rep_restart;
 
   // Slot rates: centre - 8 steps, then one step per slot, scaled to samples
@@ -263,23 +276,34 @@ module kg_acq_dwell
     code_step <= RateW'((code_high - code_low) >>> CodeDopplerShift);
   end
 
-  // Each later sample adds the step, and a carry pops two replica samples and
-  // a borrow none. The fraction starts at one half so that the replica rounds.
+  // Each later sample of a dwell adds the step, and a carry pops two replica
+  // samples and a borrow none. The fraction and the quarter chips gained carry
+  // over from dwell to dwell and restart with every job, at one half so that
+  // the replica rounds.
   assign code_sum = {2'b00, replica_frac} + {{2{code_step[RateW-1]}}, code_step};
+  assign drift = replica_drift;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       replica_frac <= '0;
+      replica_drift <= '0;
       pop_first <= 1'b0;
       pop_second <= 1'b0;
+    end else if (!job_active) begin
+      replica_frac  <= FracW'(1) << (FracW - 1);
+      replica_drift <= '0;
     end else if ((state == StWait) && hit_start) begin
-      replica_frac <= FracW'(1) << (FracW - 1);
-      pop_first <= 1'b1;
+      pop_first  <= 1'b1;
       pop_second <= 1'b0;
     end else if ((state == StRun) && sample_valid) begin
       replica_frac <= code_sum[FracW-1:0];
       pop_first <= (code_sum[FracW+1:FracW] != 2'b11);
       pop_second <= (code_sum[FracW+1:FracW] == 2'b01);
+      if (code_sum[FracW+1:FracW] == 2'b01) begin
+        replica_drift <= (replica_drift == QuarterW'(QuarterChips - 1)) ? '0 : replica_drift + 1'b1;
+      end else if (code_sum[FracW+1:FracW] == 2'b11) begin
+        replica_drift <= (replica_drift == '0) ? QuarterW'(QuarterChips - 1) : replica_drift - 1'b1;
+      end
     end
   end
 
@@ -414,6 +438,8 @@ module kg_acq_dwell
   assert property (@(posedge clk) disable iff (!rst_n) (state == StRun) && sample_valid |-> !emitting);
   a_replica_ready_in_run :
   assert property (@(posedge clk) disable iff (!rst_n) emitting && rep_pop |-> rep_ready);
+  a_drift_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) replica_drift < QuarterW'(QuarterChips));
   a_one_step_per_sample :
   assert property (@(posedge clk) disable iff (!rst_n) !(pop_second && !pop_first));
   a_start_only_idle :

@@ -1,6 +1,7 @@
 # kg_acq verification against the Python reference model: bit-exact maps, false-alarm and
 # detection statistics, aided and cold searches, queue and generation cases
 TESTS += acqv_map acqv_map_full acqv_false_alarm acqv_detect acqv_aided
+LONG_TESTS += acqv_doppler
 
 ACQV_BUILD := $(BUILD)/acqv
 ACQV_SRC := rtl/pkg/kg_pkg.sv $(shell grep -hv kg_pkg.sv rtl/common/kg_common.f rtl/code/kg_code.f rtl/acq/kg_acq.f) \
@@ -27,7 +28,7 @@ define acqv_case
 	$(ACQV_RUN) check $(2) $(ACQV_BUILD)/$(2)
 endef
 
-.PHONY: test-acqv_map test-acqv_map_full test-acqv_false_alarm test-acqv_detect test-acqv_aided
+.PHONY: test-acqv_map test-acqv_map_full test-acqv_false_alarm test-acqv_detect test-acqv_aided test-acqv_doppler
 
 test-acqv_map: $(ACQV_BUILD)/small/Vtb_acqv
 	$(call acqv_case,small,map)
@@ -43,3 +44,8 @@ test-acqv_detect: $(ACQV_BUILD)/small/Vtb_acqv
 
 test-acqv_aided: $(ACQV_BUILD)/small/Vtb_acqv
 	$(call acqv_case,small,aided)
+
+# Two dwells of 64 ms on the RTL and the detection statistics on the model take several minutes
+test-acqv_doppler: $(ACQV_BUILD)/small/Vtb_acqv
+	$(call acqv_case,small,doppler)
+
