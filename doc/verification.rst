@@ -710,7 +710,30 @@ chip off each) and half-way between two slots, a cell of the four around it
 crossed B in 0.017 of 472 trials at 40 dB-Hz and 0.070 at 30 dB-Hz, because
 the BOC(1,1) correlation is 0.25 a quarter chip off its peak.
 
-DOPPLERRESULTS
+Code Doppler in ``make test-acqv_doppler`` (outside CI), dwells of 16 rounds
+of 4 ms at 30 dB-Hz, fixed threshold at cell P_fa 10^-6. The RTL job at
++5 kHz verified with its code phase on the satellite (replica one quarter chip
+ahead in each of its two dwells, both bit-exact). The rates come from 1,416
+model trials per point, with every satellite on its cell at the first sample
+of the dwell:
+
+========== ========== ============ ============== ================================
+Centre     Measured   95 %         Difference to  Replica at the nominal rate,
+           Pd         interval     0 Hz           for information (472 trials)
+========== ========== ============ ============== ================================
+0 Hz       0.996      ±0.003
++5 kHz     0.886      ±0.017       -0.110         0.712
+-5 kHz     0.891      ±0.016       -0.105         0.661
+========== ========== ============ ============== ================================
+
+``acqv_doppler`` fails and is listed in ``dv/tests/known_failures.txt``.
+Following the code Doppler halves the loss, but the replica moves in whole
+quarter chips. At 5 kHz the code gains 0.83 quarter chip over the dwell and
+the replica steps once, at half a quarter chip, so the satellite sits up to an
+eighth of a chip off its lane, where the BOC(1,1) correlation is 0.625. That
+costs about 2 dB on average, while the satellite at 0 Hz stays on its lane. A
+±1 replica on samples a quarter chip long cannot follow the code more
+closely.
 
 Limits of these tests
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1203,7 +1226,7 @@ later draws only add rows. ``make mutants`` runs every row. A failing test
 is a kill, while a build error or a wall-clock time-out is reported as such
 and is not a kill.
 
-Three rows survive their tests, and ``dv/mutants/survivors.csv`` gives their
+Two rows survive their tests, and ``dv/mutants/survivors.csv`` gives their
 disposition:
 
 ===== ======================= =================================================
@@ -1215,14 +1238,15 @@ Row   Disposition             Reason
                               the proof in ``dv/scripts/mutant_equiv.sh``
                               (Yosys ``equiv_simple`` and ``equiv_induct``, RAM
                               wrapper as a black box).
-7     waived                  The clear of ``hit`` at a job's start in
-                              kg_acq_ctrl is redundant, because every dwell
-                              clears it before it is read. The Yosys proof left
-                              the internal register unproven.
 17    waived                  The reset value of ``rsp_err`` in kg_host_cmd is
                               overwritten on the first clock after reset and is
                               read only with ``rsp_valid``.
 ===== ======================= =================================================
+
+Row 7, a redundant clear of ``hit`` in kg_acq_ctrl, left the table with its
+line, because the decision is now formed from the kept cell's value and no
+flag register is left to clear. Rows 31 to 34 were drawn from kg_acq_dwell
+after its replica-rate logic was added, and row 33 lands on it.
 
 Rows 12, 28 and 29 first named a test that does not build the mutated module
 (kg_timebase in ``meas_unit``, kg_handover in ``lock_unit``). Those rows now

@@ -555,9 +555,10 @@ Limits
   job.
 * The testbench runs with D = 0 only, because its source stamps every
   decimated sample with its own tick.
-* The unit tests run one directed case each. The false-alarm rate and the
-  detection probability are measured by ``make test-acqv_false_alarm`` and
-  ``make test-acqv_detect`` (see doc/verification.rst).
+* The unit tests run one directed case each. The false-alarm rate, the
+  detection probability and the detection under code Doppler are measured by
+  ``make test-acqv_false_alarm``, ``make test-acqv_detect`` and
+  ``make test-acqv_doppler`` (see doc/verification.rst).
 
 Testbench
 ---------

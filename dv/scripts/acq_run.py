@@ -881,8 +881,8 @@ def check_doppler(name, folder):
     for (job, record, outcome), name in zip(outcomes, ("+5000",)):
         signal = signals[name]
         result = record["result"]
-        steps = [int(am.replica_steps(am.code_step(dwell.centre), am.SAMPLES_PER_MS * dwell.ms * dwell.rounds)[-1])
-                 for dwell in outcome["dwells"]]
+        steps = [int(am.replica_steps(am.code_step(dwell.centre), am.SAMPLES_PER_MS * dwell.ms * dwell.rounds
+                                      + 2 * case.lanes - 1, dwell.fraction)[-1]) for dwell in outcome["dwells"]]
         # Cells are numbered in the job's replica frame, which starts at the job's first sample
         start_tick = int(checker.stream.close[record["accept"] - 1]) + 1
         truth = signal["quarter_offset"] + code_drift(signal, start_tick)

@@ -26,6 +26,7 @@ make lint elab test
 `make mutants`. `make test-NAME` runs one test, and the test plan is in
 `doc/verification.rst`. Two top-level tests need 15 to 20 minutes each and
 run in `make test-long`, outside CI: `top_e2e` and `top_slip_validity`.
+`acqv_doppler` runs there too, for several minutes.
 
 ## Layout
 
@@ -54,9 +55,10 @@ run in `make test-long`, outside CI: `top_e2e` and `top_slip_validity`.
   second- and third-order PLL and first- and second-order DLL with a
   generated coefficient table, coasting, slip and side-peak detection,
   T_I stepping, E1 reacquisition jobs and E5a handover requests.
-* Acquisition with 256 lanes and 16 Doppler slots, CFAR threshold after the
-  last write, cold and aided zig-zag searches, M-of-N verification and
-  channel loads.
+* Acquisition with 256 lanes and 16 Doppler slots, a replica that follows
+  the code Doppler of the search's centre, CFAR threshold after the last
+  write, cold and aided zig-zag searches, M-of-N verification and channel
+  loads.
 * 10 ms snapshots held until every covering window and the one after it
   are judged, measurement and prompt rings by AXI4 bursts, head pointer
   published after the covered bursts are acknowledged, interrupt coalescing.
@@ -76,8 +78,9 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | E1 pull-in 0 and 180 degrees off, wrong secondary index | synced within 0.104 s, slew equal to the truth | `make test-trk_e1_pullin` |
 | Dump to command, 64 channels dumping in one tick | 2,098 cycles worst against 8,192 to the apply tick (100 us requirement: 9,600 cycles) | `make test-trk_latency` |
 | PLL jitter against the coherent expression, 25 to 40 dB-Hz | see Known issues | `make test-trk_jitter` |
-| False-alarm rate on 102,400 noise cells, three thresholds | 0.97 to 0.99 of exp(-B/2σ²) | `make test-acqv_false_alarm` |
-| Detection against Marcum-Q at 30 and 40 dB-Hz | see Known issues | `make test-acqv_detect` |
+| False-alarm rate on 102,400 noise cells, three thresholds | 0.98 to 0.99 of exp(-B/2σ²) | `make test-acqv_false_alarm` |
+| Detection against Marcum-Q at 40 and 30 dB-Hz, 2,478 trials each | 0.754 against 0.712 (+0.042) and 0.475 against 0.409 (+0.067), see Known issues | `make test-acqv_detect` |
+| Detection at ±5 kHz against 0 Hz, 16 rounds of 4 ms at 30 dB-Hz | 0.886 and 0.891 against 0.996 (0.712 and 0.661 with the replica at the nominal rate), see Known issues | `make test-acqv_doppler` (outside CI) |
 | Noncoherent map against the model, 256 lanes | 4,096 cells bit-exact | `make test-acqv_map_full` |
 | Discriminator throughput | 32 cycles per channel | `make test-disc_unit` |
 | Code RAM arbiter wait, 66 requesters | 72 cycles worst, equal to its bound | `make test-code_mem` |
@@ -99,10 +102,10 @@ Failing tests stay in the suite and are listed in
 * `trk_jitter`: PLL jitter is outside 15% of the reference thesis's coherent
   expression at some points (E5a 25 dB-Hz at 20 ms, E1 30 dB-Hz at 80 ms),
   and the E1 80 ms channel at 25 dB-Hz drops to reacquisition.
-* `acqv_detect`: detection is 0.07 to 0.12 above the Marcum-Q reference,
-  which subtracts a BOC(1,1) correlation loss at 4.092 MHz that an on-cell
-  signal through the integrate-and-dump decimator does not suffer. Against
-  the quantization loss alone it is within 0.03.
+* `acqv_detect`: at 30 dB-Hz detection is 0.067 above the Marcum-Q
+  reference (40 dB-Hz is within 0.05). The reference takes the reference
+  thesis's 0.5 dB correlation loss at 16 MHz, which is the MBOC signal's,
+  while the BOC(1,1) test code loses 0.10 dB in the band limit.
 * `top_e2e` (in `make test-long`): the aided search detects, verifies and
   loads the E1 channel, which reaches phase lock, but the prompt phase then
   stays between -55 and -21 degrees and the channel never leaves pull-in, so
@@ -130,5 +133,7 @@ Failing tests stay in the suite and are listed in
 * kg_coh drops stale dumps without counting them.
 * The handover guard against a rate update between n0 and n1 does not cover
   a host command written to the source with its own apply tick.
-* kg_acq does not follow code Doppler within a dwell (about 0.2 chip after
-  16 rounds of 4 ms at 5 kHz).
+* `acqv_doppler` (in `make test-long`): at ±5 kHz with 16 rounds of 4 ms,
+  detection at 30 dB-Hz is 0.11 below the 0 Hz rate. The replica follows the
+  code Doppler in whole quarter chips, so a moving code sits up to an eighth
+  of a chip off its lane.
