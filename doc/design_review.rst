@@ -225,7 +225,9 @@ Corrections after the first design work
      - The replica advances at the code rate of each dwell's centre Doppler
        in whole quarter chips. The count of quarter chips gained carries over
        through the job's dwells and into the load command.
-     - ``acqv_doppler`` (+5 kHz job verified on the RTL, code phase exact;
-       detection at 0 and ±5 kHz on the model), ``acqv_map`` (replica steps of
-       both signs at ±45 kHz, bit-exact)
+     - ``acqv_doppler`` in ``make test-long``: the +5 kHz job verifies on
+       the RTL with its code phase exact, but detection at ±5 kHz is 0.11
+       below 0 Hz (0.30 below with the old replica), because the replica
+       moves in whole quarter chips. Failing and listed as a known issue.
+       ``acqv_map``: replica steps of both signs at ±45 kHz, bit-exact.
 

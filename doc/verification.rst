@@ -553,8 +553,9 @@ Behind the band limit the requantized samples are correlated. Their
 autocorrelation comes from the FIR's autocorrelation through the Hermite
 series of the quantizer (Price's theorem), and the variance of a cell is the
 sum over tick pairs of that autocorrelation times the replica and carrier
-weights of the two ticks. ``acqv_detect`` checks the figure against
-noise-only model dwells through the same FIR.
+weights of the two ticks. ``acqv_detect`` checks the figure against 32
+noise-only model dwells of 1 ms through the same FIR, and fails if their
+mean map value is more than three standard errors from 2σ^2.
 
 For detection, the reference is Marcum's Q function (the reference thesis,
 section A.1.2.1) from ``scipy.stats.ncx2``, with α/σ = (2 T C/N0)^0.5. The

@@ -194,8 +194,8 @@ after 4,091 is chip 0, so the last word's bits 28 to 31 are never used.
 The delay line takes one replica sample per cycle of the preroll. In the
 dwell it advances at the code rate of the dwell's centre rate f_c, which is
 the nominal rate (one replica sample per decimated sample) plus the carrier
-Doppler over 1,540. A replica NCO with a 32-bit fraction F and a count K of
-the quarter chips gained does this. Both restart with every job, at
+Doppler over 1,540. A replica NCO does this with a 32-bit fraction F and a
+count K of the quarter chips gained. Both restart with every job, at
 F = 2^31 (so that the replica rounds) and K = 0, and carry over from one
 dwell of the job to the next. In a dwell:
 
@@ -220,7 +220,7 @@ into the first dwell. Between dwells K holds still, which leaves out the code
 Doppler of the few hundred samples between them.
 
 Each decimated sample is sent to the lanes as eighteen words: two that may
-shift the delay line (see Replica), then one per slot. They fit between two
+shift the delay line, then one per slot. They fit between two
 strobes, which are at least 20 cycles apart.
 
 Slot NCOs and wipe-off

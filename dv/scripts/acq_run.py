@@ -464,7 +464,7 @@ DETECT_POINTS = (
 DETECT_CODE = 2222
 DETECT_HZ = 2345.0
 DETECT_MULT = 16 * 256
-NOISE_DWELLS = {1: 24, 4: 8}
+NOISE_DWELLS = 32
 
 # Slots whose Doppler differs by a multiple of three steps are orthogonal over a round, so the
 # slots of one residue modulo 3 share lanes. The three classes sit 1.5 chips apart, beyond the
@@ -831,14 +831,17 @@ def check_detect(name, folder):
         fixed = int(round(-2.0 * sigma2_mean * math.log(point["pfa"]) - 0.5))
         centre = hz(DETECT_HZ)
 
-        # The computed noise variance against noise-only model dwells through the same band limit. The
-        # cells of one dwell share its noise, so the error comes from the spread of the dwell means.
-        noise_means = model_dwell_values(case.lanes, case.code, ms, 1, DETECT_CODE, centre, [], NOISE_DWELLS[ms],
-                                         400 + number, case.taps, shift).mean(axis=1) / (2.0 * sigma2_mean)
-        ratio = float(noise_means.mean())
-        spread = float(noise_means.std(ddof=1) / math.sqrt(len(noise_means)))
-        if abs(ratio - 1.0) > 3.0 * spread:
-            checker.fail(f"{point['cn0']:.0f} dB-Hz: noise-only map mean is {ratio:.4f} of 2 sigma^2 (s.e. {spread:.4f})")
+        # The computed noise variance against noise-only model dwells through the same band limit, at
+        # 1 ms where they are cheap; the computation is the same for every T. The cells of one dwell
+        # share its noise, so the error comes from the spread of the dwell means.
+        if ms == 1:
+            noise_means = model_dwell_values(case.lanes, case.code, ms, 1, DETECT_CODE, centre, [], NOISE_DWELLS,
+                                             400, case.taps, shift).mean(axis=1) / (2.0 * sigma2_mean)
+            ratio = float(noise_means.mean())
+            spread = float(noise_means.std(ddof=1) / math.sqrt(len(noise_means)))
+            print(f"  noise-only model dwells: map mean {ratio:.3f} +/- {spread:.3f} of 2 sigma^2")
+            if abs(ratio - 1.0) > 3.0 * spread:
+                checker.fail(f"noise-only map mean is {ratio:.4f} of 2 sigma^2 (s.e. {spread:.4f})")
         signals = trial_signals(case.lanes, DETECT_CODE, centre, am.STEP[ms], point["cn0"])
         model_values = model_dwell_values(case.lanes, case.code, ms, 1, DETECT_CODE, centre, signals,
                                           point["model_dwells"], 100 + number, case.taps, shift)[:, cells]
@@ -852,7 +855,7 @@ def check_detect(name, folder):
         reference = float(marcum_q1(math.sqrt(2.0 * snr), math.sqrt(fixed + 0.5) / sigma))
         print(f"  {point['cn0']:.0f} dB-Hz, T {ms} ms: {trials} trials ({rtl_values.size} on the RTL, Pd there "
               f"{rtl_rate:.3f}); cell noise variance {sigma2_mean:.1f} map units (spread "
-              f"{sigma2.min():.1f} to {sigma2.max():.1f}), noise-only map mean {ratio:.3f} +/- {spread:.3f} of 2 sigma^2, fixed B "
+              f"{sigma2.min():.1f} to {sigma2.max():.1f}), fixed B "
               f"{fixed} (cell Pfa {point['pfa']:g})")
         print(f"    Pd {measured:.3f} +/- {interval:.3f} (95 %), Marcum-Q {reference:.3f}, difference "
               f"{measured - reference:+.3f}")
