@@ -703,8 +703,8 @@ engine loses about what the test signal costs it: the band limit takes
 takes 0.5 dB for the band limit, the thesis's figure for the MBOC signal, so
 it sits about 0.4 dB below the engine, which is 0.04 to 0.07 in Pd at these
 points. No change to the engine can close that gap without making it worse.
-The noise-only model dwells put the computed cell variance at 0.998 ± 0.011
-of the measured one.
+The 32 noise-only model dwells give a mean map value of 1.003 ± 0.009 of
+the computed 2σ^2.
 
 For information, with every satellite half-way between two lanes (a quarter
 chip off each) and half-way between two slots, a cell of the four around it
