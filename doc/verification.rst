@@ -562,16 +562,15 @@ section A.1.2.1) from ``scipy.stats.ncx2``, with α/σ = (2 T C/N0)^0.5. The
 C/N0 is reduced by the losses of the kg_acq section of the specification,
 none of which is fitted to detection results:
 
-============================================== =========
-Loss                                           Value
-============================================== =========
-correlation loss at 16 MHz (reference thesis,  0.5 dB
-section 3.6.1)
-integrate-and-dump decimator                   0 dB
-requantized samples at 2.5 LSB noise           0.061 dB
-32-entry carrier table over a full cycle       0.028 dB
-wiped samples rounded to 6 bits                0.065 dB
-============================================== =========
+============================================================ =========
+Loss                                                         Value
+============================================================ =========
+correlation loss at 16 MHz (reference thesis, section 3.6.1) 0.5 dB
+integrate-and-dump decimator                                 0 dB
+requantized samples at 2.5 LSB noise                         0.061 dB
+32-entry carrier table over a full cycle                     0.028 dB
+wiped samples rounded to 6 bits                              0.065 dB
+============================================================ =========
 
 The thesis's figure at 16 MHz is for the E1 MBOC signal. For information, the
 test checks how much of the BOC(1,1) test code's power the FIR passes: it

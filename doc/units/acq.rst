@@ -74,23 +74,23 @@ Jobs run in queue order, one at a time.
 
 The job fields are used as follows. ``code_half_chip`` must be below 8,184.
 
-================== ============================================================
-Field              Use
-================== ============================================================
-``mode``           cold or aided search
-``code_half_chip`` aided: window centre c. cold: first cell of batch 0.
-``carr_rate``      aided: Doppler of the window. cold: centre of the search.
-                   Both in 2^-32 cycle per tick, as in the channel NCOs.
-``code_slot``      E1-C code of this code-RAM slot is the replica
-``dwell_ms_m1``    coherent round length T = 1 to 4 ms
-``rounds_m1``      noncoherent rounds R = 1 to 16
-``verify_m``,      M-of-N verification. N = 0 runs no verification dwell.
+=================== ============================================================
+Field               Use
+=================== ============================================================
+``mode``            cold or aided search
+``code_half_chip``  aided: window centre c. cold: first cell of batch 0.
+``carr_rate``       aided: Doppler of the window. cold: centre of the search.
+                    Both in 2^-32 cycle per tick, as in the channel NCOs.
+``code_slot``       E1-C code of this code-RAM slot is the replica
+``dwell_ms_m1``     coherent round length T = 1 to 4 ms
+``rounds_m1``       noncoherent rounds R = 1 to 16
+``verify_m``,       M-of-N verification. N = 0 runs no verification dwell.
 ``verify_n``
-``threshold_mult`` threshold multiplier, unsigned 8.8
+``threshold_mult``  threshold multiplier, unsigned 8.8
 ``load``, ``chan``, load the channel once verified, with this generation
 ``gen``
-``id``             copied to the result
-================== ============================================================
+``id``              copied to the result
+=================== ============================================================
 
 Code phase and receiver time
 ----------------------------
@@ -241,7 +241,7 @@ s = ``kg_carr_sin(index)``, and the wiped sample is
 * Q_w = sat((Q c - I s + 8) >>> 4)
 
 where sat limits to ±31, so the wiped sample is 6 bits wide. The products fit
-in 12 bits for any 8-bit input, because |c| + |s| is at most 9. The E1
+in 12 bits for any 8-bit input, because ``|c| + |s|`` is at most 9. The E1
 decimator never delivers more than ±42, which gives at most ±24 after the
 shift, so the limit only acts on inputs outside that range.
 
