@@ -676,8 +676,8 @@ task automatic e2e_flow();
   start_adc(out_dir);
   load_code_memory(1'b0);
 
-  // Acquisition: shifts 8, 9, 10, 10, nominal rate, sample delay 5
-  wr(32'h180, 32'h0A0A_0908);
+  // Acquisition: shifts 0, 1, 2, 2, nominal rate, sample delay 5
+  wr(32'h180, 32'h0202_0100);
   wr(32'h184, 32'd183_072_768);
   wr(32'h188, 32'h0);
   wr(32'h18C, 32'd5);
