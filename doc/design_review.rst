@@ -210,13 +210,13 @@ Corrections after the first design work
        real band limit is the E1 front end's 16 MHz.
      - medium
      - The test signal and its noise pass a 16 MHz band limit. The reference
-       takes the thesis's loss at 16 MHz (0.5 dB), the decimator's own loss
-       derived in the kg_acq section (0 dB) and the quantization loss
-       (0.154 dB). The 0.05 target is unchanged.
-     - ``acqv_detect``: 40 dB-Hz within the target (+0.042), 30 dB-Hz
-       outside it (+0.067), listed as a known issue. The thesis's figure is
-       the MBOC signal's, and the BOC(1,1) test code loses 0.10 dB in the band
-       limit.
+       takes the thesis's correlation loss at 16 MHz for the BOC(1,1) test
+       code (0.168 dB from its spectral integral, not the 0.5 dB table value
+       of the MBOC signal), the decimator's own loss derived in the kg_acq
+       section (0 dB) and the quantization loss (0.154 dB). The 0.05 target
+       is unchanged.
+     - ``acqv_detect``: 40 dB-Hz -0.010, 30 dB-Hz +0.028, both within the
+       target. With the MBOC table value the 30 dB-Hz point was +0.067.
    * - 15
      - The replica ran at the nominal code rate, so at 5 kHz a dwell of 16
        rounds of 4 ms drifted 0.2 chip across the narrow BOC(1,1) peak, and

@@ -565,16 +565,18 @@ none of which is fitted to detection results:
 ============================================================ =========
 Loss                                                         Value
 ============================================================ =========
-correlation loss at 16 MHz (reference thesis, section 3.6.1) 0.5 dB
+correlation loss at 16 MHz (reference thesis, section 3.6.1) 0.168 dB
 integrate-and-dump decimator                                 0 dB
 requantized samples at 2.5 LSB noise                         0.061 dB
 32-entry carrier table over a full cycle                     0.028 dB
 wiped samples rounded to 6 bits                              0.065 dB
 ============================================================ =========
 
-The thesis's figure at 16 MHz is for the E1 MBOC signal. For information, the
-test checks how much of the BOC(1,1) test code's power the FIR passes: it
-loses 0.10 dB.
+The correlation loss is the thesis's integral of the BOC(1,1) power spectral
+density over 16 MHz, because the test code is BOC(1,1). The thesis's table
+value of 0.5 dB is for the E1 MBOC signal, and a first version of the test
+took it by mistake. For information, the test checks how much of the
+BOC(1,1) test code's power the FIR passes: it loses 0.10 dB.
 
 Each dwell of ``acqv_detect`` carries 59 satellites, one on each trial cell.
 Slots whose Doppler differs by a multiple of three steps are orthogonal over
@@ -692,16 +694,14 @@ of them on the RTL), fixed thresholds:
 Point      Measured   95 %         Marcum-Q   Difference   Requirement met
            Pd         interval     reference
 ========== ========== ============ ========== ============ =================
-40 dB-Hz   0.754      ±0.017       0.712      +0.042       yes
-30 dB-Hz   0.475      ±0.020       0.409      +0.067       no
+40 dB-Hz   0.754      ±0.017       0.764      -0.010       yes
+30 dB-Hz   0.475      ±0.020       0.447      +0.028       yes
 ========== ========== ============ ========== ============ =================
 
-``acqv_detect`` fails and is listed in ``dv/tests/known_failures.txt``. The
-engine loses about what the test signal costs it: the band limit takes
-0.10 dB of the BOC(1,1) test code and quantization 0.154 dB. The reference
-takes 0.5 dB for the band limit, the thesis's figure for the MBOC signal, so
-it sits about 0.4 dB below the engine, which is 0.04 to 0.07 in Pd at these
-points. No change to the engine can close that gap without making it worse.
+With the MBOC table value of 0.5 dB the reference sat 0.042 and 0.067 below
+these figures, so the 30 dB-Hz point missed the target. The engine loses
+about what the test signal costs it: 0.10 dB in the band limit and 0.154 dB
+in quantization.
 The 32 noise-only model dwells give a mean map value of 1.003 ± 0.009 of
 the computed 2σ^2.
 
@@ -791,7 +791,7 @@ of the five pilot taps is correlated as the code correlation of their offsets,
 the half prompt shares the prompt's noise in proportion to its ticks, and the
 data prompt and the noise tap carry noise alone. The signal amplitude is set
 from C/N0 less the correlation loss of the reference thesis, section 3.6.1, at
-the front-end bandwidth (0.5 dB for E1 at 16 MHz, 1 dB for E5a at 20 MHz).
+the front-end bandwidth (0.5 dB for E1 at 16 MHz, 1 dB for E5a at 20 MHz, the table values for the E1 MBOC and E5a signals).
 
 The model leaves out quantization, blanking, saturation, data bits, the dump
 collector and the command bus. ``cmd_ready`` and ``txn_ready`` of the

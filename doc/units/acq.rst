@@ -477,8 +477,13 @@ Detection losses
 The detection reference takes the C/N0 less three losses: the correlation
 loss of the E1 front end's 16 MHz band limit, the loss of the decimator for
 that band-limited signal, and the quantization loss of this datapath. The
-first comes from the reference thesis (section 3.6.1, 0.5 dB at 16 MHz). The
-other two are derived here.
+first comes from the reference thesis, section 3.6.1: its correlation-loss
+integral of the normalized BOC power spectral density over the double-sided
+bandwidth. The test code is BOC(1,1), for which the integral over 16 MHz keeps
+0.962 of the power, a loss of 0.168 dB (the script evaluates it on a 8 Hz
+grid). The thesis's table value of 0.5 dB at 16 MHz is for the MBOC(6,1,1/11)
+signal and does not apply to a BOC(1,1) test code. The other two losses are
+derived here.
 
 The decimator has no loss of its own. Its impulse response is a box one
 quarter chip long, which is also the pulse of one replica sample, so the

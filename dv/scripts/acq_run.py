@@ -722,9 +722,20 @@ def marcum_q1(a, b):
     return ncx2.sf(np.square(b), 2, np.square(a))
 
 
-# Correlation loss of the E1 signal at a 16 MHz front-end bandwidth, from the reference thesis,
-# section 3.6.1 (table of correlation loss against front-end bandwidth)
-THESIS_LOSS_16MHZ_DB = 0.5
+FRONT_END_BANDWIDTH = 16.0e6
+
+
+def thesis_correlation_loss_db(beta, subcarrier=1.023e6, chip_rate=1.023e6, points=2_000_000):
+    """Correlation loss of a sine-phased BOC signal over the double-sided bandwidth beta, from the
+    reference thesis's BOC power spectral density and its correlation-loss integral (section 3.6.1).
+    The test code is BOC(1,1), so that is the modulation taken here."""
+    edges = np.linspace(-beta / 2.0, beta / 2.0, points + 1)
+    freq = 0.5 * (edges[:-1] + edges[1:])
+    ratio = np.sin(np.pi * freq / (2.0 * subcarrier)) * np.sin(np.pi * freq / chip_rate)
+    psd = chip_rate * np.square(ratio / (np.pi * freq * np.cos(np.pi * freq / (2.0 * subcarrier))))
+    return -10.0 * math.log10(psd.sum() * (edges[1] - edges[0]))
+
+
 # The integrate-and-dump decimator and the replica together correlate with the unfiltered code,
 # so for signal and noise through the same band limit they lose nothing beyond the correlation
 # loss (kg_acq section of the specification)
@@ -736,7 +747,7 @@ def detect_losses():
     adc = cross**2 / (NOISE_SIGMA**2 * second)
     table = am.carrier_table_efficiency()
     wiped = second * (24.0 / 4.092) * np.mean(np.square(am.COS_TABLE) + np.square(am.SIN_TABLE))
-    return {"correlation_db": THESIS_LOSS_16MHZ_DB, "decimator_db": DECIMATOR_LOSS_DB,
+    return {"correlation_db": thesis_correlation_loss_db(FRONT_END_BANDWIDTH), "decimator_db": DECIMATOR_LOSS_DB,
             "adc_db": -10 * math.log10(adc), "table_db": -10 * math.log10(table),
             "wipe_db": 10 * math.log10(1.0 + am.ROUND_VAR / wiped)}
 

@@ -79,7 +79,7 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Dump to command, 64 channels dumping in one tick | 2,098 cycles worst against 8,192 to the apply tick (100 us requirement: 9,600 cycles) | `make test-trk_latency` |
 | PLL jitter against the coherent expression, 25 to 40 dB-Hz | see Known issues | `make test-trk_jitter` |
 | False-alarm rate on 102,400 noise cells, three thresholds | 0.98 to 0.99 of exp(-B/2σ²) | `make test-acqv_false_alarm` |
-| Detection against Marcum-Q at 40 and 30 dB-Hz, 2,478 trials each | 0.754 against 0.712 (+0.042) and 0.475 against 0.409 (+0.067), see Known issues | `make test-acqv_detect` |
+| Detection against Marcum-Q at 40 and 30 dB-Hz, 2,478 trials each | 0.754 against 0.764 (-0.010) and 0.475 against 0.447 (+0.028) | `make test-acqv_detect` |
 | Detection at ±5 kHz against 0 Hz, 16 rounds of 4 ms at 30 dB-Hz | 0.886 and 0.891 against 0.996 (0.712 and 0.661 with the replica at the nominal rate), see Known issues | `make test-acqv_doppler` (outside CI) |
 | Noncoherent map against the model, 256 lanes | 4,096 cells bit-exact | `make test-acqv_map_full` |
 | Discriminator throughput | 32 cycles per channel | `make test-disc_unit` |
@@ -102,10 +102,6 @@ Failing tests stay in the suite and are listed in
 * `trk_jitter`: PLL jitter is outside 15% of the reference thesis's coherent
   expression at some points (E5a 25 dB-Hz at 20 ms, E1 30 dB-Hz at 80 ms),
   and the E1 80 ms channel at 25 dB-Hz drops to reacquisition.
-* `acqv_detect`: at 30 dB-Hz detection is 0.067 above the Marcum-Q
-  reference (40 dB-Hz is within 0.05). The reference takes the reference
-  thesis's 0.5 dB correlation loss at 16 MHz, which is the MBOC signal's,
-  while the BOC(1,1) test code loses 0.10 dB in the band limit.
 * `top_e2e` (in `make test-long`): the aided search detects, verifies and
   loads the E1 channel, which reaches phase lock, but the prompt phase then
   stays between -55 and -21 degrees and the channel never leaves pull-in, so
