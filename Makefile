@@ -37,8 +37,20 @@ mutants:
 FLOW_ARGS = -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/flow \
 	NUM_CORES=$(JOBS)
 
-synth:
-	$(MAKE) $(FLOW_ARGS) synth
+# Outside CI: every unit synthesized at the shipped size and timed before
+# placement; make -j4 synth runs four units at once
+SYN_UNITS := kg_acq kg_corr kg_fe kg_code_mem kg_coh kg_disc kg_loop kg_lock kg_handover kg_meas kg_host
+SYN_PARAMS_kg_fe := Decimator 1
+SYN_ARGS = -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/flow \
+	NUM_CORES=1 FLOW_VARIANT=$* SYN_TOP=$* SYN_PARAMS="$(SYN_PARAMS_$*)"
+
+synth: $(addprefix synth-,$(SYN_UNITS))
+	python3 syn/report.py $(BUILD)/flow $(SYN_UNITS)
+
+synth-%:
+	rm -f $(BUILD)/flow/reports/ihp-sg13g2/kirkcaldy/$*/sta.rpt
+	$(MAKE) $(SYN_ARGS) synth
+	$(MAKE) $(SYN_ARGS) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=sta
 
 pnr:
 	$(MAKE) $(FLOW_ARGS)

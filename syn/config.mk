@@ -1,10 +1,14 @@
-# OpenROAD flow set-up for the reduced configuration on IHP SG13G2.
-# Use: make -C $(FLOW_HOME) DESIGN_CONFIG=<repo>/syn/config.mk (see the Makefile's pnr target)
-export DESIGN_NAME = kg_top_small
-export DESIGN_NICKNAME = kirkcaldy
+# OpenROAD flow set-up on IHP SG13G2, shared by the layout of the reduced
+# configuration (kg_top_small) and the per-unit synthesis at the shipped size.
+# SYN_TOP picks the top module, SYN_PARAMS sets its parameters.
 export PLATFORM = ihp-sg13g2
-
 export REPO_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+SYN_TOP ?= kg_top_small
+export DESIGN_NAME = $(SYN_TOP)
+export DESIGN_NICKNAME = kirkcaldy
+export VERILOG_TOP_PARAMS = $(SYN_PARAMS)
+
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export VERILOG_DEFINES = -DKG_SRAM_MACROS
@@ -14,16 +18,21 @@ export VERILOG_FILES = $(REPO_DIR)/rtl/pkg/kg_pkg.sv \
 	$(REPO_DIR)/rtl/top/kg_top.sv $(REPO_DIR)/syn/kg_top_small.sv
 export SDC_FILE = $(REPO_DIR)/syn/constraint.sdc
 
-# The macros' Verilog views declare their ports; the flow black-boxes them
+# SRAM macros
+# Only the Liberty views go to synthesis. A non-empty ADDITIONAL_LIBS makes the
+# slang front end black-box every Liberty cell, and the macros' Verilog views
+# stay out of VERILOG_FILES because they are simulation models.
 SRAM_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
 SRAM_MACROS = RM_IHPSG13_1P_8192x32_c4 RM_IHPSG13_1P_512x64_c2_bm_bist RM_IHPSG13_1P_256x32_c2_bm_bist \
 	RM_IHPSG13_1P_4096x16_c3_bm_bist RM_IHPSG13_1P_4096x8_c3_bm_bist RM_IHPSG13_2P_512x32_c2_bm_bist
-export VERILOG_FILES += $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/verilog/$(m).v)
 export ADDITIONAL_LEFS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lef/$(m).lef)
 export ADDITIONAL_GDS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/gds/$(m).gds)
 export ADDITIONAL_SLOW_LIBS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_slow_1p08V_125C.lib)
 export ADDITIONAL_TYP_LIBS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_typ_1p20V_25C.lib)
 export ADDITIONAL_FAST_LIBS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_fast_1p32V_m55C.lib)
+export ADDITIONAL_LIBS = $(ADDITIONAL_TYP_LIBS)
+export SYNTH_BLACKBOXES = $(SRAM_MACROS)
+
 export CORNERS = slow fast
 export HOLD_SLACK_MARGIN = 0.2
 export CORE_UTILIZATION = 35
