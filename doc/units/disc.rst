@@ -3,10 +3,11 @@ kg_disc: discriminators
 
 kg_disc turns each coherent window from kg_coh into the carrier phase error,
 the FLL frequency error, the code error, the five tap magnitudes and the
-prompt and noise powers. Every window runs through the same 32-cycle
-schedule on one iterative CORDIC, which does four micro-rotations per cycle,
+prompt and noise powers. Every window runs through the same schedule on one
+pipelined CORDIC, which does two micro-rotations per stage in eight stages,
 and one pipelined multiplier. A new window can start every 32 cycles, and the
-schedules of two windows overlap by a few cycles at the end.
+results of a window are written 29 cycles after it starts, so the schedules
+of two windows never overlap.
 
 The unit is built from these modules:
 
@@ -15,8 +16,8 @@ Module              Contents
 =================== =========================================================
 ``kg_disc``         schedule, input normalization, result scaling, two-entry
                     output buffer
-``kg_cordic``       16-step CORDIC in vectoring and linear mode, four steps
-                    per cycle
+``kg_cordic``       16-step CORDIC in vectoring and linear mode, eight
+                    stages of two steps with fixed shifts
 ``kg_disc_mul``     four-stage signed 33 x 33 multiplier
 =================== =========================================================
 
@@ -99,7 +100,9 @@ Schedule
 --------
 
 Each operation passes a three-stage input pipeline (select and half-turn,
-leading-bit search, shift) and then takes the CORDIC for four cycles. The
+leading-bit search, shift) and then the eight CORDIC stages, so its result
+is ready 11 cycles after it is selected. The CORDIC accepts an operation in
+every cycle, and the five tap operations enter in consecutive cycles. The
 half-turn negates both components when x is negative, so the CORDIC always
 starts with x >= 0, and adds ±0.5 cycle to the angle in the four-quadrant
 case. The shift places the top bit of the larger component at bit 33 of the
@@ -109,28 +112,28 @@ round(2^32 / K) for the gain K = 1.64676 of 16 steps and shifted back by the
 normalization.
 
 ======= ======================================= ============== ===========
-Cycle   Input stage                             CORDIC         Multiplier
+Cycle   Input stage                             CORDIC start   Multiplier
 ======= ======================================= ============== ===========
-0-8     P (cycle 0), VE (4), E (8)              P at 3         P_I^2, P_Q^2,
+0-8     P (0), VE (1), E (2), L (3), VL (4)     P to VL at 3-7 P_I^2, P_Q^2,
                                                                N_I^2, N_Q^2,
                                                                a_I b_I,
                                                                a_Q b_Q,
                                                                a_I b_Q (0-6),
                                                                a_Q b_I (8)
-7-23    L (12), VL (16), FLL (20)               VE 7, E 11,    gain of P, VE,
-                                                L 15, VL 19,   E, L, VL at
-                                                FLL 23         7, 11, 15,
-                                                               19, 23
-24-26   sums for D (25), division (26)
-29-32                                           division
-34      result written to the output buffer
+11-15                                                          gain of P, VE,
+                                                               E, L, VL
+13      FLL                                     FLL at 16
+16-17   sums for D (16), division (17)          division at 20
+29      result written to the output buffer
 ======= ======================================= ============== ===========
 
 The numerator and denominator of D are formed from the tap magnitudes with
 16 fraction bits, before the gain correction, which cancels in the ratio.
-The next window's cycle 0 is the previous window's cycle 32, and the
-output buffer's two entries and a credit count make sure that both windows
-in flight have room, so the schedule never stalls once started.
+The results of P to VL come out of the CORDIC at cycles 11 to 15, the FLL
+angle at 24 and the quotient at 28. The next window's cycle 0 is the previous
+window's cycle 32 at the earliest, and the output buffer's two entries and a
+credit count make sure that both windows have room, so the schedule never
+stalls once started.
 
 Measured by ``make test-disc_unit``:
 
@@ -138,7 +141,7 @@ Measured by ``make test-disc_unit``:
 Measurement                                     Result
 =============================================== ==========================
 64 windows back to back, output always ready    32 cycles per channel
-accept to output transfer                       36 cycles
+accept to output transfer                       31 cycles
 =============================================== ==========================
 
 Accuracy

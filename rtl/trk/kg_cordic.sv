@@ -1,10 +1,13 @@
-// Iterative CORDIC of kg_disc with four micro-rotations per cycle, so a
-// 16-step operation takes four cycles. Vectoring mode drives y to zero and
-// accumulates the angle in 2^-20 cycle. Linear mode divides y by x (x > 0,
-// |y/x| < 2) and accumulates the quotient in 2^-20.
+// Pipelined CORDIC of kg_disc. The 16 micro-rotations are spread over Stages
+// register stages with fixed shifts, so an operation can start in every cycle
+// and its result is in the outputs Stages cycles later, held until the next
+// result. Vectoring mode drives y to zero and accumulates the angle in 2^-20
+// cycle. Linear mode divides y by x (x > 0, |y/x| < 2) and accumulates the
+// quotient in 2^-20.
 module kg_cordic #(
     parameter int unsigned Width  = 37,
-    parameter int unsigned AngleW = 22
+    parameter int unsigned AngleW = 22,
+    parameter int unsigned Stages = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -15,7 +18,6 @@ module kg_cordic #(
     input logic signed [ Width-1:0] y_in,
     input logic signed [AngleW-1:0] z_in,
 
-    output logic                     busy,
     output logic                     done,
     output logic signed [ Width-1:0] x_out,
     output logic signed [ Width-1:0] y_out,
@@ -23,8 +25,7 @@ module kg_cordic #(
 );
 
   localparam int unsigned Steps = 16;
-  localparam int unsigned StepsPerCycle = 4;
-  localparam int unsigned Rounds = Steps / StepsPerCycle;
+  localparam int unsigned StepsPerStage = Steps / Stages;
 
   // atan(2^-i) in 2^-20 cycle
   localparam int AtanTable[Steps] = '{
@@ -74,59 +75,62 @@ module kg_cordic #(
     return next;
   endfunction
 
-  logic [1:0] round_q;
-  logic linear_q;
-  vec_t vec_q;
-
-  vec_t round_in;
-  vec_t round_out;
-  logic [1:0] round_index;
-
-  always_comb begin
-    round_index = start ? 2'd0 : round_q;
-    round_in = start ? '{x: x_in, y: y_in, z: z_in} : vec_q;
-    round_out = round_in;
-    for (int unsigned j = 0; j < StepsPerCycle; j++) begin
-      round_out =
-          micro_rotate(round_out, start ? linear : linear_q, 32'(round_index) * StepsPerCycle + j);
-    end
-  end
+  logic [Stages-1:0] valid_q;
+  vec_t vec_q[Stages];
+  logic linear_q[Stages];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      busy <= 1'b0;
-      done <= 1'b0;
-      round_q <= '0;
+      valid_q <= '0;
     end else begin
-      done <= busy && (round_q == 2'(Rounds - 1));
-      if (start) begin
-        busy <= 1'b1;
-        round_q <= 2'd1;
-      end else if (busy) begin
-        busy <= (round_q != 2'(Rounds - 1));
-        round_q <= round_q + 1'b1;
+      valid_q <= {valid_q[Stages-2:0], start};
+    end
+  end
+
+  for (genvar s = 0; s < Stages; s++) begin : g_stage
+    logic stage_valid;
+    logic stage_linear;
+    vec_t stage_in;
+    vec_t stage_out;
+
+    if (s == 0) begin : g_first
+      assign stage_valid = start;
+      assign stage_linear = linear;
+      assign stage_in = '{x: x_in, y: y_in, z: z_in};
+    end else begin : g_next
+      assign stage_valid = valid_q[s-1];
+      assign stage_linear = linear_q[s-1];
+      assign stage_in = vec_q[s-1];
+    end
+
+    // Shifts are constants within a stage
+    always_comb begin
+      stage_out = stage_in;
+      for (int unsigned j = 0; j < StepsPerStage; j++) begin
+        stage_out = micro_rotate(stage_out, stage_linear, s * StepsPerStage + j);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (stage_valid) begin
+        vec_q[s] <= stage_out;
+        linear_q[s] <= stage_linear;
       end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (start || busy) begin
-      vec_q <= round_out;
-    end
-    if (start) begin
-      linear_q <= linear;
-    end
-  end
-
-  assign x_out = vec_q.x;
-  assign y_out = vec_q.y;
-  assign z_out = vec_q.z;
+  assign done  = valid_q[Stages-1];
+  assign x_out = vec_q[Stages-1].x;
+  assign y_out = vec_q[Stages-1].y;
+  assign z_out = vec_q[Stages-1].z;
 
   // Assertions
-  a_start_free :
-  assert property (@(posedge clk) disable iff (!rst_n) start |-> !busy);
+  a_done_after_stages :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> ##Stages done);
 
-  a_done_after_four :
-  assert property (@(posedge clk) disable iff (!rst_n) start |-> ##4 done);
+  initial begin
+    assert (Stages > 1 && Steps % Stages == 0)
+    else $fatal(1, "Stages must divide the 16 micro-rotations");
+  end
 
 endmodule

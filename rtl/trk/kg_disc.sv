@@ -1,5 +1,5 @@
 // Discriminators of the tracking pipeline. Every window runs a fixed 32-cycle
-// schedule through one iterative CORDIC (the prompt angle and magnitude, the
+// schedule through one pipelined CORDIC (the prompt angle and magnitude, the
 // four side-tap magnitudes, the FLL angle and the code-error division) and
 // one pipelined multiplier (prompt and noise powers, the FLL dot and cross
 // products, the CORDIC gain correction). Each CORDIC input is first shifted so
@@ -21,7 +21,7 @@ module kg_disc
 );
 
   localparam int unsigned FrameLen = 32;
-  localparam int unsigned SchedLen = 35;
+  localparam int unsigned SchedLen = 31;
   localparam int unsigned CordicW = 37;
   localparam int unsigned AngleW = 22;
   localparam int unsigned NormW = 52;
@@ -34,19 +34,19 @@ module kg_disc
   // Round(2^32 / K) for the gain K of 16 micro-rotations
   localparam logic signed [32:0] InvGain = 33'sd2608131497;
 
-  // Frame cycles at which each operation enters the input stage. A CORDIC
-  // start follows three cycles later and its result four cycles after that.
+  // Input-stage cycle of each operation, whose result comes ResultDelay later
+  localparam int unsigned CordicStages = 8;
   localparam int unsigned CycP = 0;
-  localparam int unsigned CycVe = 4;
-  localparam int unsigned CycE = 8;
-  localparam int unsigned CycL = 12;
-  localparam int unsigned CycVl = 16;
-  localparam int unsigned CycFll = 20;
+  localparam int unsigned CycVe = 1;
+  localparam int unsigned CycE = 2;
+  localparam int unsigned CycL = 3;
+  localparam int unsigned CycVl = 4;
+  localparam int unsigned CycFll = 13;
   localparam int unsigned CycMeta = 24;
-  localparam int unsigned CycSums = 25;
-  localparam int unsigned CycDiv = 26;
-  localparam int unsigned CycOut = 34;
-  localparam int unsigned ResultDelay = 7;
+  localparam int unsigned CycSums = 16;
+  localparam int unsigned CycDiv = 17;
+  localparam int unsigned CycOut = 29;
+  localparam int unsigned ResultDelay = 3 + CordicStages;
   localparam int unsigned MulDelay = 4;
 
   typedef enum logic [2:0] {
@@ -323,7 +323,7 @@ module kg_disc
   logic signed [AngleW-1:0] prep2_z;
   logic signed [ShiftW-1:0] op_shift[NumMagOps];
   logic prep2_zero;
-  logic cordic_zero;
+  logic [CordicStages-1:0] zero_pipe;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -346,9 +346,7 @@ module kg_disc
     prep2_linear <= prep1_linear;
     prep2_z <= prep1_z;
     prep2_zero <= prep1_zero;
-    if (prep2_valid) begin
-      cordic_zero <= prep2_zero;
-    end
+    zero_pipe <= {zero_pipe[CordicStages-2:0], prep2_zero};
     if (prep1_valid && 32'(prep1_op) < NumMagOps) begin
       op_shift[prep1_op] <= prep1_shift;
     end
@@ -358,12 +356,13 @@ module kg_disc
   // CORDIC
   // ---------------------------------------------------------------------------
 
-  logic cordic_busy;
+  logic cordic_zero;
   logic cordic_done;
 
   kg_cordic #(
       .Width (CordicW),
-      .AngleW(AngleW)
+      .AngleW(AngleW),
+      .Stages(CordicStages)
   ) u_cordic (
       .clk   (clk),
       .rst_n (rst_n),
@@ -372,7 +371,6 @@ module kg_disc
       .x_in  (prep2_x),
       .y_in  (prep2_y),
       .z_in  (prep2_z),
-      .busy  (cordic_busy),
       .done  (cordic_done),
       .x_out (cordic_x),
       .y_out (cordic_y),
@@ -382,6 +380,8 @@ module kg_disc
   // ---------------------------------------------------------------------------
   // Results
   // ---------------------------------------------------------------------------
+
+  assign cordic_zero = zero_pipe[CordicStages-1];
 
   function automatic logic signed [15:0] round_angle(input logic signed [AngleW-1:0] angle);
     return 16'((angle + AngleW'(8)) >>> 4);
@@ -398,14 +398,14 @@ module kg_disc
 
   always_ff @(posedge clk) begin
     for (int unsigned k = 0; k < NumMagOps; k++) begin
-      if (sched[4*k+ResultDelay]) begin
+      if (sched[CycP+k+ResultDelay]) begin
         if (int'(op_shift[k]) >= MagFracBits) begin
           raw_mag_q[k] <= NormW'(cordic_x) >>> (int'(op_shift[k]) - MagFracBits);
         end else begin
           raw_mag_q[k] <= NormW'(cordic_x) <<< (MagFracBits - int'(op_shift[k]));
         end
       end
-      if (sched[4*k+ResultDelay+MulDelay]) begin
+      if (sched[CycP+k+ResultDelay+MulDelay]) begin
         logic [63:0] scaled;
         scaled = 64'(product) >> (MagShiftBase + 32'(op_shift[k]));
         mag_q[k] <= (scaled > 64'(32'hFFFF_FFFF)) ? '1 : scaled[CohW-1:0];
@@ -536,9 +536,6 @@ module kg_disc
   a_credit :
   assert property (@(posedge clk) disable iff (!rst_n) 3'(inflight) + 3'(out_count) <= 3'd2);
 
-  a_cordic_free :
-  assert property (@(posedge clk) disable iff (!rst_n) prep2_valid |-> !cordic_busy);
-
   a_cordic_result :
   assert property (@(posedge clk) disable iff (!rst_n)
       sched[CycP+ResultDelay] || sched[CycFll+ResultDelay] || sched[CycDiv+ResultDelay]
@@ -546,7 +543,14 @@ module kg_disc
 
   a_mul_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {sched[8:0], sched[11], sched[15], sched[19], sched[23]}
+      {
+        sched[8:0],
+        sched[CycP+ResultDelay],
+        sched[CycVe+ResultDelay],
+        sched[CycE+ResultDelay],
+        sched[CycL+ResultDelay],
+        sched[CycVl+ResultDelay]
+      }
   ));
 
   a_select_onehot :
