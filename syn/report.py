@@ -147,14 +147,15 @@ def main(argv):
         macro_area = sum(c[1] for c in macros.values())
         std_cells = stat["total"] - macro_count
         std_area = stat["area"] - macro_area
-        if seq != sta["flops"] + sta["latches"]:
-            print(f"report.py: {unit}: {seq} sequential cells in stat, "
+        # The timer counts the clocked macros as registers too
+        if seq + macro_count != sta["flops"] + sta["latches"]:
+            print(f"report.py: {unit}: {seq} sequential cells and {macro_count} macros in stat, "
                   f"{sta['flops'] + sta['latches']} registers in timing", file=sys.stderr)
             return 1
-        totals = [totals[0] + std_cells, totals[1] + sta["flops"], totals[2] + std_area,
+        totals = [totals[0] + std_cells, totals[1] + seq, totals[2] + std_area,
                   totals[3] + macro_count, totals[4] + macro_area]
         worst = sta["wns"] if worst is None else min(worst, sta["wns"])
-        print(f"| {unit} | {std_cells:,} | {sta['flops']:,} | {std_area / 1e6:.3f} | {macro_count} "
+        print(f"| {unit} | {std_cells:,} | {seq:,} | {std_area / 1e6:.3f} | {macro_count} "
               f"| {macro_area / 1e6:.3f} | {sta['wns']:.2f} | {sta['tns']:.1f} | {sta['failing']:,} |")
     print(f"| all units | {totals[0]:,} | {totals[1]:,} | {totals[2] / 1e6:.3f} | {totals[3]} "
           f"| {totals[4] / 1e6:.3f} | {worst:.2f} | | |")
