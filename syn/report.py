@@ -81,8 +81,10 @@ def parse_sta(path):
         if key not in header:
             raise ReportError(f"{path}: no {key} line")
     rest = lines[index:]
-    start = next((l.split(":", 1)[1].strip() for l in rest if l.startswith("Startpoint:")), None)
-    end = next((l.split(":", 1)[1].strip() for l in rest if l.startswith("Endpoint:")), None)
+    start = next((l.split(":", 1)[1].split(" (")[0].strip() for l in rest
+                  if l.startswith("Startpoint:")), None)
+    end = next((l.split(":", 1)[1].split(" (")[0].strip() for l in rest
+                if l.startswith("Endpoint:")), None)
     slack = next((l.split()[0] for l in rest if l.strip().endswith("slack (MET)")
                   or l.strip().endswith("slack (VIOLATED)")), None)
     if start is None or end is None or slack is None:
@@ -94,7 +96,7 @@ def parse_sta(path):
         raise ReportError(f"{path}: path table not found") from error
     stages = []
     for line in rest[first + 1:last]:
-        if "clock network delay" in line or re.search(r"clock \S+ \((rise|fall) edge\)", line):
+        if re.search(r"clock network delay|input external delay|clock \S+ \((rise|fall) edge\)", line):
             continue
         match = PATH_STAGE.match(line)
         if not match:
