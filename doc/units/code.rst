@@ -7,7 +7,8 @@ LFSR tap table, each RAM behind its own round-robin arbiter. ``kg_code_slot``
 is instanced once per channel slot inside the correlator engines. It follows
 the slot's prompt chip K and shows the pilot and data chips at K-1, K and K+1
 with the pilot secondary chip, taking E1 chips from the code RAM and E5a chips
-from its own LFSR pairs. The RAM layouts and the LFSR definition are those of
+from its own LFSR pairs. The four slots of an engine share one LFSR seek,
+``kg_code_seek_share``, which the engine instances next to them. The RAM layouts and the LFSR definition are those of
 the interface specification (Code sources).
 
 =========================== ====================================================
@@ -19,6 +20,8 @@ Module                      Contents
 ``kg_code_slot``            chip index, LFSR pairs and wrap states, output
                             registers
 ``kg_code_e1_reader``       E1 word entries and the slot's code-RAM reads
+``kg_code_seek_share``      one seek for the four slots of an engine, request
+                            queue and the last seek result of each slot
 ``kg_code_seek``            eight-steps-per-cycle LFSR seek
 ``kg_code_sec``             secondary-code buffer and the slot's secondary reads
 =========================== ====================================================
@@ -137,6 +140,9 @@ Port                         Dir   Use
 ``taps_a``, ``taps_b``       in    tap masks of the entry ``cfg.lfsr_set``
 ``prep_valid``               in    one-cycle pulse, a load to ``prep_chip`` and
                                    ``prep_sec`` is pending
+``seek_rsp``                 in    this slot's result from the shared seek:
+                                   done flag, registers at the prepared chip and
+                                   at the last chip
 ``prep_done``                out   the last preparation is complete
 ``load``                     in    move to the prepared chip now
 ``step``                     in    K moves to K+1 (L-1 wraps to 0)
@@ -217,12 +223,34 @@ output. A step back from chip 0 loads the wrap state (the registers at chip
 10,229), whose output is also the chip at K-1 while K is 0. The slot keeps the
 wrap state from its last seek.
 
-The seek in ``kg_code_seek`` starts from the seeds after ``prep_valid`` and
-steps all four registers eight chips per cycle through the whole epoch. On the
-way it captures the state at the prepared chip and the wrap state. Every seek
-therefore takes the same 1,279 cycles (10,229 steps at eight per cycle), and
-``prep_done`` rises 1,281 cycles after ``prep_valid`` (1,281 measured by
-``make test-code_slot``). The running registers keep stepping during a seek.
+The seek in ``kg_code_seek`` starts from the seeds and steps all four
+registers eight chips per cycle through the whole epoch. On the way it
+captures the state at the prepared chip and the wrap state. Every seek
+therefore takes the same 1,279 cycles (10,229 steps at eight per cycle). The
+running registers keep stepping during a seek.
+
+One seek serves the four slots of an engine. ``kg_code_seek_share`` sets a
+pending flag for a slot whose ``prep_valid`` comes with ``cfg.band`` E5a, and
+whenever the seek is idle it starts the next pending slot in round-robin
+order, with that slot's seeds, tap masks and prepared chip. At the end of the
+seek it copies the target and wrap states into the slot's result and raises
+the slot's done flag, which ``prep_done`` waits for. A new request from a slot
+clears its done flag, and if that slot is being served its seek is abandoned
+and queued again, so a result always belongs to the slot's last preparation.
+
+An uncontended preparation takes the 1,279 cycles of the seek and four more
+(queue, start, result copy and the registered ``prep_done``). A request can wait behind one seek from each of the other three slots, so the
+bound is 4 x 1,282 = 5,128 cycles, well inside the 2,048 ticks (8,192 cycles)
+between a load command and its apply tick. ``make test-code_slot`` checks this
+bound on every E5a preparation.
+
+A seek in every slot would cost 64 seek units. Synthesized on its own at the
+shipped size, one ``kg_code_seek`` takes 0.032 mm2 (196 flops) and a whole
+``kg_code_slot`` with its seek 0.108 mm2 (``make synth-kg_code_seek`` and
+``make synth-kg_code_slot`` on the slot with the seek built in), so the seeks
+alone would come to 2.05 mm2. The shared form keeps 16 seeks and moves only
+the two result registers (112 flops) into each slot's share of
+``kg_code_seek_share``.
 
 Secondary sequencer
 ~~~~~~~~~~~~~~~~~~~
@@ -265,7 +293,8 @@ Test                What it checks
                     a reset in mid-traffic and a host read right after it; every
                     response's id, data and cycle; the wait bound for every
                     requester. Run at the shipped size and at eight channels.
-``code_slot``       eight slots (E1 and E5a, reader ids in eight different groups) on
+``code_slot``       eight slots (E1 and E5a, reader ids in eight different groups,
+                    two groups of four sharing a seek as in an engine) on
                     a shipped-size code memory with random codes, secondary codes,
                     tap masks and seeds; steps at about 23.5 and 2.35 ticks per chip,
                     steps back, secondary index jumps, loads at chip 0, L-1, near the
@@ -284,12 +313,12 @@ checked against a plain forward sequence.
 ========================================= ===============================
 Result (``make test-code_slot``, seed 1)  Value
 ========================================= ===============================
-window checks (E1, E5a)                   1,869,466 and 2,078,565
-epoch wraps forward (E1, E5a)             683 and 119
-epoch wraps backward (E1, E5a)            631 and 25
-loads at chip 0 (E1, E5a)                 29 and 31
-loads at chip L-1 (E1, E5a)               24 and 24
-longest preparation, full load (E1, E5a)  582 and 1,281 cycles
+window checks (E1, E5a)                   1,385,378 and 2,526,128
+epoch wraps forward (E1, E5a)             812 and 158
+epoch wraps backward (E1, E5a)            771 and 31
+loads at chip 0 (E1, E5a)                 24 and 31
+loads at chip L-1 (E1, E5a)               20 and 29
+longest preparation, full load (E1, E5a)  565 and 5,123 cycles
 ========================================= ===============================
 
 Not covered here: the slots inside a correlator engine, the acquisition

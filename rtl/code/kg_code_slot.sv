@@ -1,9 +1,8 @@
 // Replica source of one channel slot. It follows the prompt chip K through
 // steps, steps back and loads, and shows the pilot and data chips at K-1, K
 // and K+1 with the pilot secondary chip. E1 chips come from the code-RAM
-// reader, E5a chips from two LFSR pairs that a seek moves to the prepared
-// chip while the slot keeps running. Outputs are registered, so they follow a
-// step or load two cycles later.
+// reader, E5a chips from two LFSR pairs that the engine's shared seek sets to
+// the prepared chip. Outputs follow a step or load two cycles later.
 module kg_code_slot
   import kg_pkg::*;
 #(
@@ -19,10 +18,11 @@ module kg_code_slot
     input logic         [LfsrW-1:0] taps_b,
 
     // Load preparation
-    input  logic             prep_valid,
-    input  logic [ChipW-1:0] prep_chip,
-    input  logic [ SecW-1:0] prep_sec,
-    output logic             prep_done,
+    input  logic                     prep_valid,
+    input  logic         [ChipW-1:0] prep_chip,
+    input  logic         [ SecW-1:0] prep_sec,
+    input  kg_seek_rsp_t             seek_rsp,
+    output logic                     prep_done,
 
     // Apply and move
     input logic            load,
@@ -97,6 +97,14 @@ module kg_code_slot
   logic seek_done;
   logic [LfsrW-1:0] seek_target[4];
   logic [LfsrW-1:0] seek_wrap[4];
+
+  always_comb begin
+    seek_done = seek_rsp.done;
+    for (int index = 0; index < 4; index++) begin
+      seek_target[index] = seek_rsp.target[index];
+      seek_wrap[index]   = seek_rsp.wrap[index];
+    end
+  end
 
   kg_band_e base_band;
   logic [ChipW-1:0] base_chip;
@@ -222,19 +230,6 @@ module kg_code_slot
       .rsp_valid  (rsp_valid),
       .rsp_id     (rsp_id),
       .rsp_data   (rsp_data)
-  );
-
-  kg_code_seek u_seek (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .start       (prep_valid && cfg.band == BandE5a),
-      .target_chip (prep_chip),
-      .taps_a      (taps_a),
-      .taps_b      (taps_b),
-      .seeds       (seeds),
-      .done        (seek_done),
-      .target_state(seek_target),
-      .wrap_state  (seek_wrap)
   );
 
   logic sec_chip_now;

@@ -73,9 +73,7 @@ module kg_corr_engine
 
   typedef logic [1:0] slot_t;
 
-  // ---------------------------------------------------------------------------
-  // Slot NCOs
-  // ---------------------------------------------------------------------------
+  // Slot NCOs and code slots
 
   kg_nco_state_t u_state[SlotsPerEngine];
   logic [TickW-1:0] u_tick[SlotsPerEngine];
@@ -92,6 +90,7 @@ module kg_corr_engine
   logic [SlotsPerEngine-1:0] prep_valid;
   logic [ChipW-1:0] prep_chip[SlotsPerEngine];
   logic [SecW-1:0] prep_sec[SlotsPerEngine];
+  kg_seek_rsp_t seek_rsp[SlotsPerEngine];
   logic [SlotsPerEngine-1:0] slot_cmd_valid;
   logic [SlotsPerEngine-1:0] slot_cmd_accept;
   logic [1:0] slot_late[SlotsPerEngine];
@@ -160,6 +159,7 @@ module kg_corr_engine
         .prep_valid   (prep_valid[s]),
         .prep_chip    (prep_chip[s]),
         .prep_sec     (prep_sec[s]),
+        .seek_rsp     (seek_rsp[s]),
         .prep_done    (prep_done[s]),
         .load         (code_load[s]),
         .step         (code_step[s]),
@@ -565,6 +565,30 @@ module kg_corr_engine
   end
 
   assign snap_pending = |snap_armed;
+
+  // Shared LFSR seek
+  logic [SlotsPerEngine-1:0] seek_start;
+  logic [LfsrW-1:0] seek_taps_a[SlotsPerEngine];
+  logic [LfsrW-1:0] seek_taps_b[SlotsPerEngine];
+
+  always_comb begin
+    for (int s = 0; s < SlotsPerEngine; s++) begin
+      seek_start[s]  = prep_valid[s] && (cfg[s].band == BandE5a);
+      seek_taps_a[s] = lfsr_taps_a[cfg[s].lfsr_set];
+      seek_taps_b[s] = lfsr_taps_b[cfg[s].lfsr_set];
+    end
+  end
+
+  kg_code_seek_share u_seek (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (seek_start),
+      .target_chip(prep_chip),
+      .taps_a     (seek_taps_a),
+      .taps_b     (seek_taps_b),
+      .cfg        (cfg),
+      .rsp        (seek_rsp)
+  );
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -192,6 +192,14 @@ package kg_pkg;
     logic [4:0] sync_max_errors;
   } kg_chan_cfg_t;
 
+  // Last finished LFSR seek of a slot: the registers at the prepared chip and
+  // at the last chip, in the order pilot A, pilot B, data A, data B
+  typedef struct packed {
+    logic done;
+    logic [3:0][LfsrW-1:0] target;
+    logic [3:0][LfsrW-1:0] wrap;
+  } kg_seek_rsp_t;
+
   // ---------------------------------------------------------------------------
   // NCO state and commands
   // ---------------------------------------------------------------------------

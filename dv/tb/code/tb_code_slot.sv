@@ -10,6 +10,8 @@ module tb_code_slot;
   localparam int unsigned SecReaderIdW = $clog2(NumSecReaders);
   localparam int unsigned NumSets = 1 << LfsrSetW;
   localparam int unsigned NumSlots = 8;
+  // A request can wait for the seeks of the three other slots of its group
+  localparam int unsigned SeekBound = SlotsPerEngine * 1282;
   localparam int unsigned RunCycles = 2_000_000;
 
   // Slots sit in different arbiter groups, one per group
@@ -90,6 +92,7 @@ module tb_code_slot;
   logic [NumSlots-1:0] prep_valid;
   logic [ChipW-1:0] prep_chip[NumSlots];
   logic [SecW-1:0] prep_sec[NumSlots];
+  kg_seek_rsp_t seek_rsp[NumSlots];
   logic [NumSlots-1:0] prep_done;
   logic [NumSlots-1:0] load;
   logic [NumSlots-1:0] step;
@@ -119,6 +122,7 @@ module tb_code_slot;
         .prep_valid   (prep_valid[slot]),
         .prep_chip    (prep_chip[slot]),
         .prep_sec     (prep_sec[slot]),
+        .seek_rsp     (seek_rsp[slot]),
         .prep_done    (prep_done[slot]),
         .load         (load[slot]),
         .step         (step[slot]),
@@ -140,6 +144,40 @@ module tb_code_slot;
         .sec_rsp_valid(sec_rsp_valid),
         .sec_rsp_id   (sec_rsp_id),
         .sec_rsp_data (sec_rsp_data)
+    );
+  end
+
+  // One shared seek per four slots, as in an engine
+  for (genvar group = 0; group < NumSlots / SlotsPerEngine; group++) begin : g_seek
+    logic [SlotsPerEngine-1:0] start;
+    logic [ChipW-1:0] chip[SlotsPerEngine];
+    logic [LfsrW-1:0] taps_a[SlotsPerEngine];
+    logic [LfsrW-1:0] taps_b[SlotsPerEngine];
+    kg_chan_cfg_t group_cfg[SlotsPerEngine];
+    kg_seek_rsp_t rsp[SlotsPerEngine];
+
+    always_comb begin
+      for (int member = 0; member < SlotsPerEngine; member++) begin
+        int slot;
+        slot = group * SlotsPerEngine + member;
+        start[member] = prep_valid[slot] && (cfg[slot].band == BandE5a);
+        chip[member] = prep_chip[slot];
+        taps_a[member] = lfsr_taps_a[cfg[slot].lfsr_set];
+        taps_b[member] = lfsr_taps_b[cfg[slot].lfsr_set];
+        group_cfg[member] = cfg[slot];
+        seek_rsp[slot] = rsp[member];
+      end
+    end
+
+    kg_code_seek_share u_seek (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .start      (start),
+        .target_chip(chip),
+        .taps_a     (taps_a),
+        .taps_b     (taps_b),
+        .cfg        (group_cfg),
+        .rsp        (rsp)
     );
   end
 
@@ -381,7 +419,8 @@ module tb_code_slot;
     prep_at[slot] = cycle;
     prep_pending[slot] = 1'b1;
     prep_seen_done[slot] = 1'b0;
-    load_at[slot] = cycle + 1500 + $urandom_range(2500);
+    // An E5a load can come only after the longest wait for the shared seek
+    load_at[slot] = cycle + ((cfg[slot].band == BandE5a) ? SeekBound : 1500) + $urandom_range(2500);
   endfunction
 
   function automatic void check_slot(input int slot);
@@ -455,7 +494,7 @@ module tb_code_slot;
           prep_seen_done[slot] = 1'b1;
           taken = int'(cycle - prep_at[slot]);
           if (taken > prep_cycles_max[cfg[slot].band]) prep_cycles_max[cfg[slot].band] = taken;
-          if (cfg[slot].band == BandE5a && taken > 1282) begin
+          if (cfg[slot].band == BandE5a && taken > SeekBound) begin
             fail($sformatf("slot %0d E5a preparation took %0d cycles", slot, taken));
           end
         end

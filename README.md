@@ -121,7 +121,6 @@ Failing tests stay in the suite and are listed in
   views stops elaboration. No timing or area figure exists.
 * A channel configuration commit applies at once, not at the channel's next
   T_I boundary.
-* The E5a LFSR seek is built into every slot, not shared per engine.
 * A window that declares secondary sync gets a good verdict although its
   slew applies 2,048 ticks later, so a 10 ms snapshot in that gap could be
   valid with the old secondary index (found by reasoning, no test).
