@@ -6,6 +6,7 @@ import sys
 from pathlib import Path
 
 REPORT_DIR = "reports/ihp-sg13g2/kirkcaldy"
+RESULT_DIR = "results/ihp-sg13g2/kirkcaldy"
 
 STAT_SKIP = re.compile(
     r"^(\d+\.\s.*|=== \S+ ===|\s*\+-+.*|\s*\|.*|\s*\d+\s+-\s+(wires|wire bits|public wires|"
@@ -120,6 +121,19 @@ def parse_sta(path):
     }
 
 
+def check_abc_period(path, period):
+    """ABC maps for the period that the flow read from the SDC, which must be the clock's."""
+    if not path.is_file():
+        raise ReportError(f"missing {path}")
+    text = path.read_text().strip()
+    try:
+        abc_ps = float(text)
+    except ValueError as error:
+        raise ReportError(f"{path}: unparsed period {text!r}") from error
+    if abs(abc_ps - period * 1000.0) > 0.5:
+        raise ReportError(f"{path}: ABC mapped for {abc_ps} ps, the clock is {period} ns")
+
+
 def main(argv):
     if len(argv) < 3:
         print("usage: report.py WORK_HOME UNIT...", file=sys.stderr)
@@ -132,6 +146,7 @@ def main(argv):
             sta = parse_sta(work / REPORT_DIR / unit / "sta.rpt")
             if sta["design"] != unit:
                 raise ReportError(f"{unit}: timing report is for {sta['design']}")
+            check_abc_period(work / RESULT_DIR / unit / "clock_period.txt", sta["period"])
             macros = {n: c for n, c in stat["cells"].items() if MACRO_CELL.match(n)}
             seq = sum(c[0] for n, c in stat["cells"].items() if SEQ_CELL.match(n))
             rows.append((unit, stat, sta, macros, seq))
