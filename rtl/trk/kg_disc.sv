@@ -21,7 +21,7 @@ module kg_disc
 );
 
   localparam int unsigned FrameLen = 32;
-  localparam int unsigned SchedLen = 31;
+  localparam int unsigned SchedLen = 46;
   localparam int unsigned CordicW = 37;
   localparam int unsigned AngleW = 22;
   localparam int unsigned NormW = 52;
@@ -35,7 +35,7 @@ module kg_disc
   localparam logic signed [32:0] InvGain = 33'sd2608131497;
 
   // Input-stage cycle of each operation, whose result comes ResultDelay later
-  localparam int unsigned CordicStages = 8;
+  localparam int unsigned CordicStages = 16;
   localparam int unsigned CycP = 0;
   localparam int unsigned CycVe = 1;
   localparam int unsigned CycE = 2;
@@ -43,9 +43,9 @@ module kg_disc
   localparam int unsigned CycVl = 4;
   localparam int unsigned CycFll = 13;
   localparam int unsigned CycMeta = 24;
-  localparam int unsigned CycSums = 16;
-  localparam int unsigned CycDiv = 17;
-  localparam int unsigned CycOut = 29;
+  localparam int unsigned CycSums = 24;
+  localparam int unsigned CycDiv = 25;
+  localparam int unsigned CycOut = 45;
   localparam int unsigned ResultDelay = 3 + CordicStages;
   localparam int unsigned MulDelay = 4;
 
@@ -120,19 +120,19 @@ module kg_disc
     mul_a = '0;
     mul_b = '0;
     case (1'b1)
-      sched[0]: begin
+      sched[9]: begin
         mul_a = 33'(in_q.taps[CohP].i);
         mul_b = 33'(in_q.taps[CohP].i);
       end
-      sched[1]: begin
+      sched[10]: begin
         mul_a = 33'(in_q.taps[CohP].q);
         mul_b = 33'(in_q.taps[CohP].q);
       end
-      sched[2]: begin
+      sched[11]: begin
         mul_a = 33'(in_q.taps[CohN].i);
         mul_b = 33'(in_q.taps[CohN].i);
       end
-      sched[3]: begin
+      sched[12]: begin
         mul_a = 33'(in_q.taps[CohN].q);
         mul_b = 33'(in_q.taps[CohN].q);
       end
@@ -176,11 +176,11 @@ module kg_disc
   logic signed [NormW-1:0] cross_q;
 
   always_ff @(posedge clk) begin
-    if (sched[4] || sched[6] || sched[8] || sched[10]) begin
+    if (sched[8] || sched[10] || sched[13] || sched[15]) begin
       product_even_q <= product;
     end
-    if (sched[5]) power_p_q <= product_even_q + product;
-    if (sched[7]) power_n_q <= product_even_q + product;
+    if (sched[14]) power_p_q <= product_even_q + product;
+    if (sched[16]) power_n_q <= product_even_q + product;
     if (sched[9]) dot_q <= NormW'(product_even_q + product);
     if (sched[12]) cross_q <= NormW'(product_even_q - product);
   end
@@ -544,7 +544,7 @@ module kg_disc
   a_mul_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {
-        sched[8:0],
+        sched[12:4],
         sched[CycP+ResultDelay],
         sched[CycVe+ResultDelay],
         sched[CycE+ResultDelay],
