@@ -50,8 +50,8 @@ register, and the dump collector drains the 64 holding registers in turn.
 
 E1 codes are data in the code RAM, read through a round-robin arbiter by a
 small word buffer in each slot. E5a codes come from two LFSR pairs per slot,
-with tap masks and seeds from the host, and a seek unit that moves them to
-any chip before a load applies.
+with tap masks and seeds from the host, and one seek unit per engine that
+moves them to any chip before a load applies.
 
 Commands
 --------
@@ -71,8 +71,8 @@ Tracking pipeline
 kg_coh wipes the secondary code off each dump and extends the sums to the
 coherent integration time. Before E1 secondary sync it matches the prompt sign
 history against every rotation of the secondary code and its complement.
-kg_disc runs a pipelined CORDIC, two micro-rotations in each of eight stages,
-to produce the ATAN2 phase error, the FLL frequency error, the tap magnitudes
+kg_disc runs a pipelined CORDIC of 16 stages, one micro-rotation each, to
+produce the ATAN2 phase error, the FLL frequency error, the tap magnitudes
 and the normalized VEMLE (E1) or EMLE (E5a) code error. kg_lock judges each window (C/N0, PLI,
 slips, side peaks), runs the channel state machine and only then passes the
 window to kg_loop, which updates the PLL and DLL and issues the rate command.

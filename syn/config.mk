@@ -37,3 +37,4 @@ export CORNERS = slow fast
 export HOLD_SLACK_MARGIN = 0.2
 export CORE_UTILIZATION = 35
 export PLACE_DENSITY = 0.6
+export PDN_TCL = $(REPO_DIR)/syn/pdn.tcl

@@ -4,10 +4,11 @@ kg_disc: discriminators
 kg_disc turns each coherent window from kg_coh into the carrier phase error,
 the FLL frequency error, the code error, the five tap magnitudes and the
 prompt and noise powers. Every window runs through the same schedule on one
-pipelined CORDIC, which does two micro-rotations per stage in eight stages,
-and one pipelined multiplier. A new window can start every 32 cycles, and the
-results of a window are written 29 cycles after it starts, so the schedules
-of two windows never overlap.
+pipelined CORDIC of 16 stages, one micro-rotation each, and one pipelined
+multiplier. A new window can start every 32 cycles. The last result of a
+window is written 45 cycles after it starts, so two windows overlap, and
+every result register of a window is written late enough that the next
+window cannot overwrite it before the output.
 
 The unit is built from these modules:
 
@@ -16,8 +17,8 @@ Module              Contents
 =================== =========================================================
 ``kg_disc``         schedule, input normalization, result scaling, two-entry
                     output buffer
-``kg_cordic``       16-step CORDIC in vectoring and linear mode, eight
-                    stages of two steps with fixed shifts
+``kg_cordic``       16-step CORDIC in vectoring and linear mode, one stage
+                    per step with fixed shifts
 ``kg_disc_mul``     four-stage signed 33 x 33 multiplier
 =================== =========================================================
 
@@ -100,8 +101,8 @@ Schedule
 --------
 
 Each operation passes a three-stage input pipeline (select and half-turn,
-leading-bit search, shift) and then the eight CORDIC stages, so its result
-is ready 11 cycles after it is selected. The CORDIC accepts an operation in
+leading-bit search, shift) and then the 16 CORDIC stages, so its result
+is ready 19 cycles after it is selected. The CORDIC accepts an operation in
 every cycle, and the five tap operations enter in consecutive cycles. The
 half-turn negates both components when x is negative, so the CORDIC always
 starts with x >= 0, and adds ±0.5 cycle to the angle in the four-quadrant
@@ -114,23 +115,27 @@ normalization.
 ======= ======================================= ============== ===========
 Cycle   Input stage                             CORDIC start   Multiplier
 ======= ======================================= ============== ===========
-0-8     P (0), VE (1), E (2), L (3), VL (4)     P to VL at 3-7 P_I^2, P_Q^2,
-                                                               N_I^2, N_Q^2,
-                                                               a_I b_I,
+0-12    P (0), VE (1), E (2), L (3), VL (4)     P to VL at 3-7 a_I b_I,
                                                                a_Q b_Q,
-                                                               a_I b_Q (0-6),
-                                                               a_Q b_I (8)
-11-15                                                          gain of P, VE,
-                                                               E, L, VL
+                                                               a_I b_Q (4-6),
+                                                               a_Q b_I (8),
+                                                               P_I^2, P_Q^2,
+                                                               N_I^2, N_Q^2
+                                                               (9-12)
 13      FLL                                     FLL at 16
-16-17   sums for D (16), division (17)          division at 20
-29      result written to the output buffer
+19-23                                                          gain of P, VE,
+                                                               E, L, VL
+24-25   sums for D (24), division (25)          division at 28
+45      result written to the output buffer
 ======= ======================================= ============== ===========
 
 The numerator and denominator of D are formed from the tap magnitudes with
 16 fraction bits, before the gain correction, which cancels in the ratio.
-The results of P to VL come out of the CORDIC at cycles 11 to 15, the FLL
-angle at 24 and the quotient at 28. The next window's cycle 0 is the previous
+The results of P to VL come out of the CORDIC at cycles 19 to 23, the FLL
+angle at 32 and the quotient at 44. The powers are formed last among the
+products (at 14 and 16), because the next window starts at cycle 32 at the
+earliest and rewrites each register 32 cycles after this window wrote it,
+which must be after cycle 45. The next window's cycle 0 is the previous
 window's cycle 32 at the earliest, and the output buffer's two entries and a
 credit count make sure that both windows have room, so the schedule never
 stalls once started.
@@ -141,7 +146,7 @@ Measured by ``make test-disc_unit``:
 Measurement                                     Result
 =============================================== ==========================
 64 windows back to back, output always ready    32 cycles per channel
-accept to output transfer                       31 cycles
+accept to output transfer                       47 cycles
 =============================================== ==========================
 
 Accuracy
