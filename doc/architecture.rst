@@ -73,10 +73,10 @@ coherent integration time. Before E1 secondary sync it matches the prompt sign
 history against every rotation of the secondary code and its complement.
 kg_disc runs a pipelined CORDIC of 16 stages, one micro-rotation each, to
 produce the ATAN2 phase error, the FLL frequency error, the tap magnitudes
-and the normalized VEMLE (E1) or EMLE (E5a) code error. kg_lock judges each window (C/N0, PLI,
-slips, side peaks), runs the channel state machine and only then passes the
-window to kg_loop, which updates the PLL and DLL and issues the rate command.
-Judging first means a faded or slipped window never moves the loop.
+and the normalized VEMLE (E1) or EMLE (E5a) code error. kg_lock judges each
+window (C/N0, PLI, slips, side peaks), runs the channel state machine and
+only then passes the window to kg_loop, which updates the PLL and DLL and
+issues the rate command. Judging first means a faded or slipped window never moves the loop.
 
 Acquisition
 -----------
