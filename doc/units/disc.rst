@@ -3,10 +3,12 @@ kg_disc: discriminators
 
 kg_disc turns each coherent window from kg_coh into the carrier phase error,
 the FLL frequency error, the code error, the five tap magnitudes and the
-prompt and noise powers. Every window runs through the same 32-cycle
-schedule on one iterative CORDIC, which does four micro-rotations per cycle,
-and one pipelined multiplier. A new window can start every 32 cycles, and the
-schedules of two windows overlap by a few cycles at the end.
+prompt and noise powers. Every window runs through the same schedule on one
+pipelined CORDIC of 16 stages, one micro-rotation each, and one pipelined
+multiplier. A new window can start every 32 cycles. The last result of a
+window is written 45 cycles after it starts, so two windows overlap, and
+every result register of a window is written late enough that the next
+window cannot overwrite it before the output.
 
 The unit is built from these modules:
 
@@ -15,8 +17,8 @@ Module              Contents
 =================== =========================================================
 ``kg_disc``         schedule, input normalization, result scaling, two-entry
                     output buffer
-``kg_cordic``       16-step CORDIC in vectoring and linear mode, four steps
-                    per cycle
+``kg_cordic``       16-step CORDIC in vectoring and linear mode, one stage
+                    per step with fixed shifts
 ``kg_disc_mul``     four-stage signed 33 x 33 multiplier
 =================== =========================================================
 
@@ -99,7 +101,9 @@ Schedule
 --------
 
 Each operation passes a three-stage input pipeline (select and half-turn,
-leading-bit search, shift) and then takes the CORDIC for four cycles. The
+leading-bit search, shift) and then the 16 CORDIC stages, so its result
+is ready 19 cycles after it is selected. The CORDIC accepts an operation in
+every cycle, and the five tap operations enter in consecutive cycles. The
 half-turn negates both components when x is negative, so the CORDIC always
 starts with x >= 0, and adds ±0.5 cycle to the angle in the four-quadrant
 case. The shift places the top bit of the larger component at bit 33 of the
@@ -109,28 +113,32 @@ round(2^32 / K) for the gain K = 1.64676 of 16 steps and shifted back by the
 normalization.
 
 ======= ======================================= ============== ===========
-Cycle   Input stage                             CORDIC         Multiplier
+Cycle   Input stage                             CORDIC start   Multiplier
 ======= ======================================= ============== ===========
-0-8     P (cycle 0), VE (4), E (8)              P at 3         P_I^2, P_Q^2,
-                                                               N_I^2, N_Q^2,
-                                                               a_I b_I,
+0-12    P (0), VE (1), E (2), L (3), VL (4)     P to VL at 3-7 a_I b_I,
                                                                a_Q b_Q,
-                                                               a_I b_Q (0-6),
-                                                               a_Q b_I (8)
-7-23    L (12), VL (16), FLL (20)               VE 7, E 11,    gain of P, VE,
-                                                L 15, VL 19,   E, L, VL at
-                                                FLL 23         7, 11, 15,
-                                                               19, 23
-24-26   sums for D (25), division (26)
-29-32                                           division
-34      result written to the output buffer
+                                                               a_I b_Q (4-6),
+                                                               a_Q b_I (8),
+                                                               P_I^2, P_Q^2,
+                                                               N_I^2, N_Q^2
+                                                               (9-12)
+13      FLL                                     FLL at 16
+19-23                                                          gain of P, VE,
+                                                               E, L, VL
+24-25   sums for D (24), division (25)          division at 28
+45      result written to the output buffer
 ======= ======================================= ============== ===========
 
 The numerator and denominator of D are formed from the tap magnitudes with
 16 fraction bits, before the gain correction, which cancels in the ratio.
-The next window's cycle 0 is the previous window's cycle 32, and the
-output buffer's two entries and a credit count make sure that both windows
-in flight have room, so the schedule never stalls once started.
+The results of P to VL come out of the CORDIC at cycles 19 to 23, the FLL
+angle at 32 and the quotient at 44. The powers are formed last among the
+products (at 14 and 16), because the next window starts at cycle 32 at the
+earliest and rewrites each register 32 cycles after this window wrote it,
+which must be after cycle 45. The next window's cycle 0 is the previous
+window's cycle 32 at the earliest, and the output buffer's two entries and a
+credit count make sure that both windows have room, so the schedule never
+stalls once started.
 
 Measured by ``make test-disc_unit``:
 
@@ -138,7 +146,7 @@ Measured by ``make test-disc_unit``:
 Measurement                                     Result
 =============================================== ==========================
 64 windows back to back, output always ready    32 cycles per channel
-accept to output transfer                       36 cycles
+accept to output transfer                       47 cycles
 =============================================== ==========================
 
 Accuracy
