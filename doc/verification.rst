@@ -1143,9 +1143,6 @@ Open items
 * The accumulated-phase check is exact only where the loop gains are set to
   zero (``top_smoke_small``). With the loops running, the checker compares
   each carrier advance with the truth within 0.1 cycle.
-* A register read is answered on R three edges after the edge that takes AR,
-  where the kg_host section speaks of two cycles. The tests report the figure
-  and do not check it.
 
 Mutants
 -------

@@ -29,13 +29,35 @@ Register access
 The slave takes an address and its data on AW and W in either order and an
 address on AR, holding each until its response has been taken, so one write
 and one read can be outstanding. When both are waiting they take turns on the
-register bus. A request reaches its block in the cycle after both halves are
-held, and a plain register answers in the next cycle, so a read returns on R
-two cycles after AR is taken and a write on B two cycles after the later of
-AW and W. The channel block needs two more cycles for a shadow access and
-about eight for a commit. A command or handover write answers once the unit
-has taken the request, and a window access once its unit answers (see
-Windows).
+register bus.
+
+An access passes three registers. The slave captures the AXI4-Lite request,
+the addressed block decodes it and registers its answer in the next cycle,
+and the slave registers that answer again before it drives R or B. We keep
+the last register on purpose, because it gives the decode and read mux of
+every block a whole cycle and leaves no port with a combinational path into
+the register file. The cost is one cycle per access. Counted from the clock
+edge that completes the AR handshake (for a write, the later of the AW and W
+handshakes), with ``r_ready`` or ``b_ready`` held high, the response
+handshake falls on these edges:
+
+=================================== ==========================================
+Access                              Response handshake
+=================================== ==========================================
+global register, unmapped address,  third edge (``r_valid`` or ``b_valid``
+channel view word                   rises at the second)
+channel shadow word                 fifth edge
+window access                       second edge after the window completes
+kg_fe window read                   sixth edge
+=================================== ==========================================
+
+A window completes at the edge where its unit takes a write, or where its
+unit's ``rsp_valid`` is seen for a read. Its request is offered from the first
+edge, and kg_fe takes it at once and answers two cycles later, which gives the
+sixth edge. A commit needs about eight cycles more than a shadow write, and a
+command or handover write answers once the unit has taken the request. A
+request that waits behind an access in the other direction is offered to the
+register bus in the cycle after that access's block has answered.
 
 The struct types of the bus are parameters (``axil_req_t``, ``axil_rsp_t``,
 ``axi_req_t``, ``axi_rsp_t``), defaulting to the ``kg_pkg`` structs.
@@ -194,4 +216,7 @@ test checks:
   cycles late): the ring reports not running until they are in, then 30
   records follow with no gap,
 * a reset in mid-burst followed by 60 measurement and 200 prompt records
-  with no gap.
+  with no gap,
+* the response edge of a global register read and write, a channel shadow
+  word read, a channel view word read and a front-end window read, each
+  exactly as in the table under Register access (3, 3, 5, 3 and 6 edges).

@@ -119,7 +119,8 @@ module kg_host_axil
         last_was_write <= start_write;
       end
 
-      // Bus response
+      // Bus response, registered once more so that R and B come from flops and
+      // every block's decode and read mux keeps a whole cycle
       if (busy && bus_rsp_valid) begin
         busy <= 1'b0;
         if (busy_write) begin

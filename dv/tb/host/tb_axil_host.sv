@@ -85,6 +85,71 @@ module tb_axil_host
     req.r_ready <= 1'b0;
   endtask
 
+  // Read with R ready held from the start: edges from the AR handshake to the R handshake
+  task automatic read_timed(input logic [31:0] addr, output logic [31:0] data,
+                            output logic [1:0] resp, output int edges);
+    req.ar_valid <= 1'b1;
+    req.ar_addr  <= addr;
+    req.ar_prot  <= 3'b000;
+    req.r_ready  <= 1'b1;
+    edges = 0;
+    forever begin
+      @(posedge clk);
+      if (rsp.ar_ready) break;
+      if (++edges > Timeout) $fatal(1, "axil read %h: no address handshake", addr);
+    end
+    req.ar_valid <= 1'b0;
+    edges = 0;
+    forever begin
+      @(posedge clk);
+      edges++;
+      if (rsp.r_valid) break;
+      if (edges > Timeout) $fatal(1, "axil read %h: no response", addr);
+    end
+    data = rsp.r_data;
+    resp = rsp.r_resp;
+    req.r_ready <= 1'b0;
+  endtask
+
+  // Write with AW and W together and B ready held: edges from the later
+  // handshake to the B handshake
+  task automatic write_timed(input logic [31:0] addr, input logic [31:0] data,
+                             output logic [1:0] resp, output int edges);
+    bit aw_done;
+    bit w_done;
+    aw_done = 1'b0;
+    w_done  = 1'b0;
+    req.aw_valid <= 1'b1;
+    req.aw_addr  <= addr;
+    req.aw_prot  <= 3'b000;
+    req.w_valid  <= 1'b1;
+    req.w_data   <= data;
+    req.w_strb   <= 4'hF;
+    req.b_ready  <= 1'b1;
+    edges = 0;
+    while (!(aw_done && w_done)) begin
+      @(posedge clk);
+      if (req.aw_valid && rsp.aw_ready) begin
+        aw_done = 1'b1;
+        req.aw_valid <= 1'b0;
+      end
+      if (req.w_valid && rsp.w_ready) begin
+        w_done = 1'b1;
+        req.w_valid <= 1'b0;
+      end
+      if (++edges > Timeout) $fatal(1, "axil write %h: no address or data handshake", addr);
+    end
+    edges = 0;
+    forever begin
+      @(posedge clk);
+      edges++;
+      if (rsp.b_valid) break;
+      if (edges > Timeout) $fatal(1, "axil write %h: no response", addr);
+    end
+    resp = rsp.b_resp;
+    req.b_ready <= 1'b0;
+  endtask
+
   // Present a read and a write at once and leave them waiting
   task automatic arm(input logic [31:0] raddr, input logic [31:0] waddr, input logic [31:0] wdata);
     req.ar_valid <= 1'b1;

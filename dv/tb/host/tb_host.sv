@@ -34,6 +34,7 @@ module tb_host;
   localparam logic [31:0] RegChanActive = 32'h2000;
   localparam logic [31:0] RegCmd = 32'h3000;
   localparam logic [31:0] WinCode = 32'h40000;
+  localparam logic [31:0] WinFeE1 = 32'hC0000;
   localparam logic [31:0] WinAcq = 32'h140000;
 
   logic clk = 1'b0;
@@ -198,6 +199,7 @@ module tb_host;
   // ---------------------------------------------------------------------------
 
   bit win_mute[5];
+  bit win_ready_high[5];
   int cmds_seen = 0;
   kg_nco_cmd_t last_cmd;
   longint last_cmd_time;
@@ -228,7 +230,7 @@ module tb_host;
     logic pend;
     logic [31:0] store[logic [15:0]];
     always @(posedge clk) begin
-      win_req_ready[w] <= ($urandom_range(1) == 0);
+      win_req_ready[w] <= ($urandom_range(1) == 0) || win_ready_high[w];
       win_rsp_valid[w] <= 1'b0;
       if (!rst_n) begin
         pend <= 1'b0;
@@ -503,7 +505,10 @@ module tb_host;
     trk_events = '0;
     acq_events = '0;
     meas_events = '0;
-    for (int w = 0; w < 5; w++) win_mute[w] = 1'b0;
+    for (int w = 0; w < 5; w++) begin
+      win_mute[w] = 1'b0;
+      win_ready_high[w] = 1'b0;
+    end
     for (int r = 0; r < 2; r++) begin
       ring_seq_next[r] = 0;
       ring_read[r] = 0;
@@ -879,6 +884,42 @@ module tb_host;
            ring_read[1],
            ring_gaps[1]
            ));
+    end
+
+    // Access latency with R and B ready held high. The window unit takes the
+    // request at once and answers two cycles later, as kg_fe does.
+    begin
+      int edges;
+      logic [1:0] rresp;
+      u_bfm.read_timed(RegId, data, rresp, edges);
+      $display("latency: global register read %0d edges", edges);
+      if (data != 32'h4B47_4E53 || rresp != RespOkay || edges != 3) begin
+        fail($sformatf("global register read: %h, response %0d, %0d edges", data, rresp, edges));
+      end
+      u_bfm.write_timed(RegMeasParam + 32'd8, 32'h0000_0321, rresp, edges);
+      $display("latency: global register write %0d edges", edges);
+      if (rresp != RespOkay || edges != 3 || meas_param[2] != 32'h0000_0321) begin
+        fail($sformatf("global register write: response %0d, %0d edges", rresp, edges));
+      end
+      write_reg(RegChan + 32'h048, 32'h0A0B_0C0D);
+      u_bfm.read_timed(RegChan + 32'h048, data, rresp, edges);
+      $display("latency: channel shadow word read %0d edges", edges);
+      if (data != 32'h0A0B_0C0D || rresp != RespOkay || edges != 5) begin
+        fail($sformatf("channel shadow word read: %h, response %0d, %0d edges", data, rresp, edges
+             ));
+      end
+      u_bfm.read_timed(RegChanActive + 32'h0A4, data, rresp, edges);
+      $display("latency: channel view word read %0d edges", edges);
+      if (data != {16'd3, 16'h2D00} || rresp != RespOkay || edges != 3) begin
+        fail($sformatf("channel view word read: %h, response %0d, %0d edges", data, rresp, edges));
+      end
+      win_ready_high[2] = 1'b1;
+      repeat (2) @(posedge clk);
+      u_bfm.read_timed(WinFeE1 + 32'h14, data, rresp, edges);
+      $display("latency: front-end window read %0d edges", edges);
+      if (data != {8'd2, 8'hA5, 16'h0005} || rresp != RespOkay || edges != 6) begin
+        fail($sformatf("front-end window read: %h, response %0d, %0d edges", data, rresp, edges));
+      end
     end
 
     errors += u_mem.errors;

@@ -110,8 +110,6 @@ Failing tests stay in the suite and are listed in
   level. The same channel started on the truth leaves pull-in normally.
 * The 100 ms slip-validity case has not run at the top level (about 25
   minutes of simulation). `meas_unit` covers the rule at unit level.
-* A register read's R channel answers three edges after AR, where the
-  kg_host section of the specification says two cycles.
 * Blanking and the two notch filters are not built, so the CW interference
   acceptance (requirements use case 4) has no test.
 * `.ci/run` takes about 28 minutes on eight cores (19 for the tests, 9 for
