@@ -10,6 +10,13 @@ VL_TEST_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--x-initial unique --x-assign unique -O2 -CFLAGS -O1 -j $(JOBS)
 VL_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
+# Compiler cache, when installed. Builds of one testbench (parameter sets,
+# mutant copies) share most of their generated C++ and the Verilator runtime.
+OBJCACHE ?= $(shell command -v ccache)
+export OBJCACHE
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR := $(CURDIR)
+
 TESTS :=
 LONG_TESTS :=
 
