@@ -8,6 +8,9 @@ VERILATOR ?= dv/scripts/verilator.sh
 # Test builds: assertions on, random initial state, no -march=native
 VL_TEST_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--x-initial unique --x-assign unique -O2 -CFLAGS -O1 -j $(JOBS)
+# Tests whose simulation takes a second or less spend nearly all their time
+# compiling, so they build without C++ optimization
+VL_SHORT_FLAGS := $(subst -CFLAGS -O1,-CFLAGS -O0,$(VL_TEST_FLAGS))
 VL_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 # Compiler cache, when installed. Builds of one testbench (parameter sets,
@@ -20,6 +23,12 @@ export CCACHE_BASEDIR := $(CURDIR)
 TESTS :=
 LONG_TESTS :=
 
+# Suite parallelism: SUITE_JOBS tests at once, each compiling with TEST_JOBS
+# processes. The tests named in SUITE_FIRST run longest and start first.
+SUITE_JOBS ?= $(shell nproc)
+TEST_JOBS ?= 2
+SUITE_FIRST := top_smoke_shipped top_smoke_small trk_jitter trk_e5a_ti acqv_false_alarm
+
 .PHONY: all lint elab test test-long model mutants pnr synth clean
 all: lint elab test
 
@@ -31,11 +40,14 @@ lint:
 elab:
 	bash dv/scripts/elab.sh
 
+SUITE_ENV = SUITE_JOBS=$(SUITE_JOBS) TEST_JOBS=$(TEST_JOBS)
+
 test:
-	bash dv/scripts/run_suite.sh $(TESTS)
+	$(SUITE_ENV) bash dv/scripts/run_suite.sh $(filter $(TESTS),$(SUITE_FIRST)) \
+		$(filter-out $(SUITE_FIRST),$(TESTS))
 
 test-long:
-	bash dv/scripts/run_suite.sh $(LONG_TESTS)
+	$(SUITE_ENV) bash dv/scripts/run_suite.sh $(LONG_TESTS)
 
 mutants:
 	python3 dv/scripts/mutants.py run

@@ -6,13 +6,15 @@ RTL files (a comma-separated list of .sv files), half from control logic and hal
 operator of the fixed list that applies to each line gives the fault. Rows
 are appended to dv/mutants/table.csv and never rewritten.
 run [ID ...]: applies each row to a copy of the tree under build/mutants/ and
-runs its catching test there. A failing test kills the mutant; a build error
-or a wall-clock time-out is reported as such and is not a kill.
+runs its catching test there, MUTANT_JOBS rows at a time. A failing test kills
+the mutant; a build error or a wall-clock time-out is reported as such and is
+not a kill. Each row's wall and CPU seconds are printed with its outcome.
 """
 import csv
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 from concurrent.futures import ThreadPoolExecutor
@@ -120,25 +122,50 @@ def run_one(row):
         lines = handle.readlines()
     index = int(row["line"]) - 1
     if index >= len(lines) or row["old"] not in lines[index]:
-        return row, "line gone"
+        return row, "line gone", None
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     with open(target, "w") as handle:
         handle.writelines(lines)
+
+    # The copy compiles through the tree's own compiler cache, so only the
+    # generated files that the changed line touches are compiled again
+    env = dict(os.environ)
+    env.setdefault("CCACHE_DIR", os.path.join(ROOT, "build", "ccache"))
+    log_path = os.path.join(copy, "mutant.log")
+    time_path = os.path.join(copy, "mutant.time")
+    command = (f"TIMEFORMAT='%R %U %S'; {{ time make -s test-{row['test']} BUILD=build "
+               f"JOBS={os.environ.get('JOBS', '2')} > {log_path} 2>&1; }} 2> {time_path}")
+    process = subprocess.Popen(["bash", "-c", command], cwd=copy, env=env, start_new_session=True)
     try:
-        result = subprocess.run(["make", "-s", f"test-{row['test']}", "BUILD=build", "JOBS=2"], cwd=copy,
-                                capture_output=True, text=True, timeout=900)
+        returncode = process.wait(timeout=900)
     except subprocess.TimeoutExpired:
-        return row, "time-out (not a kill)"
-    log = result.stdout + result.stderr
-    with open(os.path.join(copy, "mutant.log"), "w") as handle:
-        handle.write(log)
-    if result.returncode == 0:
-        return row, "survived"
+        os.killpg(process.pid, signal.SIGKILL)
+        process.wait()
+        return row, "time-out (not a kill)", None
+    with open(log_path) as handle:
+        log = handle.read()
+    try:
+        with open(time_path) as handle:
+            wall, user, system = (float(value) for value in handle.read().split()[-3:])
+        seconds = (wall, user + system)
+    except (OSError, ValueError):
+        seconds = None
+    if returncode == 0:
+        return row, "survived", seconds
     compile_error = re.search(r"^%Error(-[A-Z0-9_]+)?: (?!.*(Assertion failed|\$fatal|\$stop|\$error))", log,
                               re.MULTILINE)
     if compile_error or re.search(r"\.(cpp|h):\d+:\d+: error", log):
-        return row, "build error (not a kill)"
-    return row, "killed"
+        return row, "build error (not a kill)", seconds
+    return row, "killed", seconds
+
+
+def suite_seconds(test):
+    """Wall seconds of the test in the last suite run, 0 when unknown."""
+    try:
+        with open(os.path.join(ROOT, "build", "results", f"{test}.time")) as handle:
+            return float(handle.read().split()[-3])
+    except (OSError, ValueError, IndexError):
+        return 0.0
 
 
 def run(ids):
@@ -147,15 +174,19 @@ def run(ids):
         print("mutants: table is empty")
         print("0 passed, 1 failed")
         return 1
-    with ThreadPoolExecutor(max_workers=int(os.environ.get("MUTANT_JOBS", "4"))) as pool:
-        results = list(pool.map(run_one, rows))
+    # Longest runs first, so that none of them starts last
+    jobs = int(os.environ.get("MUTANT_JOBS", str(os.cpu_count() or 2)))
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        ordered = list(pool.map(run_one, sorted(rows, key=lambda r: -suite_seconds(r["test"]))))
+    results = sorted(ordered, key=lambda item: int(item[0]["id"]))
     survivors = {}
     with open(os.path.join(ROOT, "dv", "mutants", "survivors.csv")) as handle:
         for entry in csv.DictReader(handle):
             survivors[entry["id"]] = entry
     killed = 0
     accepted = 0
-    for row, outcome in results:
+    cpu_total = 0.0
+    for row, outcome, seconds in results:
         note = ""
         if outcome == "survived" and row["id"] in survivors:
             entry = survivors[row["id"]]
@@ -172,10 +203,15 @@ def run(ids):
                 outcome = "survived, waived"
                 note = f": {entry['detail']}"
                 accepted += 1
-        print(f"{row['id']:>3} {row['unit']:<8} {row['file']}:{row['line']} [{row['test']}] {outcome}{note}")
+        timing = ""
+        if seconds:
+            timing = f" ({seconds[0]:.0f} s wall, {seconds[1]:.0f} s CPU)"
+            cpu_total += seconds[1]
+        print(f"{row['id']:>3} {row['unit']:<8} {row['file']}:{row['line']} [{row['test']}] {outcome}{note}{timing}")
         killed += outcome == "killed"
-    waived = sum(1 for row, outcome in results if row["id"] in survivors
+    waived = sum(1 for row, outcome, seconds in results if row["id"] in survivors
                  and survivors[row["id"]]["disposition"] == "waived")
+    print(f"mutants: {len(results)} runs, {cpu_total:.0f} s CPU (MUTANT_JOBS={jobs})")
     print(f"mutants: {killed} of {len(results)} killed, {accepted} survivors proven equivalent or waived "
           f"({waived} waived, at most 2 allowed)")
     return 0 if killed + accepted == len(results) and waived <= 2 else 1

@@ -1,20 +1,28 @@
 #!/usr/bin/env bash
-# Runs each named test target, then prints one result line per test and a
-# closing count. Tests listed in dv/tests/known_failures.txt may fail without
-# failing the suite; every other failure fails it.
+# Runs each named test target, then prints one result line per test with its
+# wall and CPU seconds, and a closing count. Tests listed in
+# dv/tests/known_failures.txt may fail without failing the suite; every other
+# failure fails it.
 set -u
 cd "$(dirname "$0")/../.."
 results=build/results
 mkdir -p "$results"
-rm -f "$results"/*.status
+rm -f "$results"/*.status "$results"/*.time "$results"/summary.txt
 
+# SUITE_JOBS tests at a time, each building with TEST_JOBS compiler processes
+export SUITE_JOBS=${SUITE_JOBS:-$(nproc)}
+export TEST_JOBS=${TEST_JOBS:-2}
+
+# The time of a test is that of its make target, so a build shared under a
+# lock is charged to the test that made it
 run_one() {
   local name=$1
-  if make -s "test-$name" JOBS=2 >"build/results/$name.log" 2>&1; then
-    echo pass >"build/results/$name.status"
-  else
-    echo fail >"build/results/$name.status"
-  fi
+  local status=fail
+  local TIMEFORMAT="%R %U %S"
+  {
+    time make -s "test-$name" JOBS="$TEST_JOBS" >"build/results/$name.log" 2>&1 && status=pass
+  } 2>"build/results/$name.time"
+  echo "$status" >"build/results/$name.status"
 }
 export -f run_one
 
@@ -24,32 +32,42 @@ if [ "$#" -eq 0 ]; then
   exit 1
 fi
 
-printf '%s\n' "$@" | xargs -P "${SUITE_JOBS:-4}" -I{} bash -c 'run_one {}'
+start=$(date +%s)
+printf '%s\n' "$@" | xargs -P "$SUITE_JOBS" -I{} bash -c 'run_one {}'
+wall=$(($(date +%s) - start))
 
 known=dv/tests/known_failures.txt
 passed=0
 failed=0
 unexpected=0
+cpu_total=0
 for name in "$@"; do
   status=$(cat "$results/$name.status" 2>/dev/null || echo fail)
+  read -r t_wall t_user t_sys < <(tail -n 1 "$results/$name.time" 2>/dev/null || echo "0 0 0")
+  t_cpu=$(awk -v u="${t_user:-0}" -v s="${t_sys:-0}" 'BEGIN { printf "%.1f", u + s }')
+  cpu_total=$(awk -v a="$cpu_total" -v b="$t_cpu" 'BEGIN { printf "%.1f", a + b }')
+  timing=$(printf '%7.1f s wall %7.1f s CPU' "${t_wall:-0}" "$t_cpu")
   if [ "$status" = pass ]; then
     passed=$((passed + 1))
-    echo "PASS  $name"
+    printf 'PASS  %-24s %s\n' "$name" "$timing"
     if [ -f "$known" ] && grep -q "^$name " "$known"; then
       echo "      (listed as a known failure but passed: remove it from $known)"
     fi
   else
     failed=$((failed + 1))
     if [ -f "$known" ] && grep -q "^$name " "$known"; then
-      echo "FAIL  $name (known issue: $(grep "^$name " "$known" | cut -d' ' -f2-))"
+      printf 'FAIL  %-24s %s (known issue: %s)\n' "$name" "$timing" \
+        "$(grep "^$name " "$known" | cut -d' ' -f2-)"
     else
       unexpected=$((unexpected + 1))
-      echo "FAIL  $name"
+      printf 'FAIL  %-24s %s\n' "$name" "$timing"
       tail -n 30 "$results/$name.log" | sed 's/^/      /'
     fi
   fi
 done
-echo "$passed passed, $failed failed"
+echo "run_suite: $# tests in ${wall} s wall, ${cpu_total} s CPU" \
+  "(SUITE_JOBS=$SUITE_JOBS, TEST_JOBS=$TEST_JOBS)"
+echo "$passed passed, $failed failed" | tee "$results/summary.txt"
 if [ "$unexpected" -ne 0 ]; then
   echo "run_suite: $unexpected failure(s) not in the known-issues list" >&2
   exit 1

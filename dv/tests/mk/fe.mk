@@ -14,7 +14,7 @@ test-fe_unit: $(FE_BUILD)/unit/Vkg_fe_tb
 	$(FE_BUILD)/unit/Vkg_fe_tb $(VL_RUN_FLAGS)
 
 $(FE_BUILD)/fifo/Vkg_fifo_tb: rtl/common/kg_ram_dp.sv rtl/common/kg_fifo.sv dv/tb/fe/kg_fifo_tb.sv
-	$(VERILATOR) $(VL_TEST_FLAGS) --Mdir $(FE_BUILD)/fifo --top-module kg_fifo_tb \
+	$(VERILATOR) $(VL_SHORT_FLAGS) --Mdir $(FE_BUILD)/fifo --top-module kg_fifo_tb \
 		rtl/common/kg_ram_dp.sv rtl/common/kg_fifo.sv dv/tb/fe/kg_fifo_tb.sv
 
 .PHONY: test-fifo_unit

@@ -24,7 +24,7 @@ test-meas_unit:
 	grep -q "^PASS tb_meas" $(HOST_BUILD)/meas_full/run.log
 
 test-host_unit:
-	$(VERILATOR) $(VL_TEST_FLAGS) --top-module tb_host --Mdir $(HOST_BUILD)/unit -o Vtb_host \
+	$(VERILATOR) $(VL_SHORT_FLAGS) --top-module tb_host --Mdir $(HOST_BUILD)/unit -o Vtb_host \
 		$(HOST_COMMON) $(shell cat rtl/host/kg_host.f) \
 		dv/tb/host/tb_axil_host.sv dv/tb/host/tb_axi_mem.sv dv/tb/host/tb_host.sv
 	$(HOST_BUILD)/unit/Vtb_host $(VL_RUN_FLAGS) | tee $(HOST_BUILD)/unit/run.log
