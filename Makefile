@@ -11,6 +11,9 @@ VL_TEST_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 # Tests whose simulation takes a second or less spend nearly all their time
 # compiling, so they build without C++ optimization
 VL_SHORT_FLAGS := $(subst -CFLAGS -O1,-CFLAGS -O0,$(VL_TEST_FLAGS))
+# Unit testbenches compile one object per generated file, so that a mutant
+# copy recompiles only the files that its changed line reaches
+VL_UNGROUPED := --output-groups 0
 VL_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 # Compiler cache, when installed. Builds of one testbench (parameter sets,

@@ -13,6 +13,7 @@ not a kill. Each row's wall and CPU seconds are printed with its outcome.
 import csv
 import os
 import re
+import resource
 import shutil
 import signal
 import subprocess
@@ -168,50 +169,67 @@ def suite_seconds(test):
         return 0.0
 
 
+def read_survivors():
+    survivors = {}
+    with open(os.path.join(ROOT, "dv", "mutants", "survivors.csv")) as handle:
+        for entry in csv.DictReader(handle):
+            survivors[entry["id"]] = entry
+    return survivors
+
+
+def judge(row, outcome, survivors):
+    """Outcome, note and acceptance of a row, running its equivalence proof
+    when the row survived and its disposition names one."""
+    if outcome != "survived" or row["id"] not in survivors:
+        return outcome, "", False
+    entry = survivors[row["id"]]
+    if entry["disposition"] == "equivalent":
+        top, *others = entry["detail"].split()
+        proof = subprocess.run(["bash", "dv/scripts/mutant_equiv.sh", row["id"], top] + others, cwd=ROOT,
+                               capture_output=True, text=True)
+        if proof.returncode == 0:
+            return "survived, proven equivalent", "", True
+        return outcome, " (equivalence proof failed)", False
+    if entry["disposition"] == "waived":
+        return "survived, waived", f": {entry['detail']}", True
+    return outcome, "", False
+
+
 def run(ids):
     rows = [row for row in read_table() if not ids or row["id"] in ids]
     if not rows:
         print("mutants: table is empty")
         print("0 passed, 1 failed")
         return 1
+    survivors = read_survivors()
+
+    def attempt(row):
+        row, outcome, seconds = run_one(row)
+        outcome, note, accepted = judge(row, outcome, survivors)
+        return row, outcome, seconds, note, accepted
+
     # Longest runs first, so that none of them starts last
     jobs = int(os.environ.get("MUTANT_JOBS", str(os.cpu_count() or 2)))
     with ThreadPoolExecutor(max_workers=jobs) as pool:
-        ordered = list(pool.map(run_one, sorted(rows, key=lambda r: -suite_seconds(r["test"]))))
+        ordered = list(pool.map(attempt, sorted(rows, key=lambda r: -suite_seconds(r["test"]))))
     results = sorted(ordered, key=lambda item: int(item[0]["id"]))
-    survivors = {}
-    with open(os.path.join(ROOT, "dv", "mutants", "survivors.csv")) as handle:
-        for entry in csv.DictReader(handle):
-            survivors[entry["id"]] = entry
+
     killed = 0
     accepted = 0
+    waived = 0
     cpu_total = 0.0
-    for row, outcome, seconds in results:
-        note = ""
-        if outcome == "survived" and row["id"] in survivors:
-            entry = survivors[row["id"]]
-            if entry["disposition"] == "equivalent":
-                top, *others = entry["detail"].split()
-                proof = subprocess.run(["bash", "dv/scripts/mutant_equiv.sh", row["id"], top] + others, cwd=ROOT,
-                                       capture_output=True, text=True)
-                if proof.returncode == 0:
-                    outcome, note = "survived, proven equivalent", ""
-                    accepted += 1
-                else:
-                    note = " (equivalence proof failed)"
-            elif entry["disposition"] == "waived":
-                outcome = "survived, waived"
-                note = f": {entry['detail']}"
-                accepted += 1
+    for row, outcome, seconds, note, ok in results:
         timing = ""
         if seconds:
             timing = f" ({seconds[0]:.0f} s wall, {seconds[1]:.0f} s CPU)"
             cpu_total += seconds[1]
         print(f"{row['id']:>3} {row['unit']:<8} {row['file']}:{row['line']} [{row['test']}] {outcome}{note}{timing}")
         killed += outcome == "killed"
-    waived = sum(1 for row, outcome, seconds in results if row["id"] in survivors
-                 and survivors[row["id"]]["disposition"] == "waived")
-    print(f"mutants: {len(results)} runs, {cpu_total:.0f} s CPU (MUTANT_JOBS={jobs})")
+        accepted += ok
+        waived += outcome == "survived, waived"
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    print(f"mutants: {len(results)} runs, {cpu_total:.0f} s CPU in the runs and "
+          f"{usage.ru_utime + usage.ru_stime:.0f} s with the proofs (MUTANT_JOBS={jobs})")
     print(f"mutants: {killed} of {len(results)} killed, {accepted} survivors proven equivalent or waived "
           f"({waived} waived, at most 2 allowed)")
     return 0 if killed + accepted == len(results) and waived <= 2 else 1

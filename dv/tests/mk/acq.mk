@@ -7,7 +7,7 @@ ACQ_SRC := rtl/pkg/kg_pkg.sv $(shell cat rtl/common/kg_common.f rtl/acq/kg_acq.f
 
 .PHONY: test-acq_unit test-acq_full
 test-acq_unit:
-	$(VERILATOR) $(VL_TEST_FLAGS) --top-module tb_acq -GLanes=32 --Mdir $(ACQ_BUILD)/unit \
+	$(VERILATOR) $(VL_TEST_FLAGS) $(VL_UNGROUPED) --top-module tb_acq -GLanes=32 --Mdir $(ACQ_BUILD)/unit \
 		-o Vtb_acq $(ACQ_SRC)
 	$(ACQ_BUILD)/unit/Vtb_acq $(VL_RUN_FLAGS)
 

@@ -8,9 +8,9 @@ CODE_RTL := rtl/pkg/kg_pkg.sv rtl/common/kg_ram_sp.sv $(shell cat rtl/code/kg_co
 
 # Shipped size (65 code readers) and the two-engine size (9 code readers)
 test-code_mem:
-	$(VERILATOR) $(VL_SHORT_FLAGS) --top-module tb_code_mem --Mdir $(CODE_BUILD)/mem \
+	$(VERILATOR) $(VL_SHORT_FLAGS) $(VL_UNGROUPED) --top-module tb_code_mem --Mdir $(CODE_BUILD)/mem \
 		$(CODE_RTL) dv/tb/code/tb_code_mem.sv -o tb_code_mem
-	$(VERILATOR) $(VL_SHORT_FLAGS) --top-module tb_code_mem --Mdir $(CODE_BUILD)/mem_small \
+	$(VERILATOR) $(VL_SHORT_FLAGS) $(VL_UNGROUPED) --top-module tb_code_mem --Mdir $(CODE_BUILD)/mem_small \
 		-GNumReaders=9 -GNumSecReaders=8 $(CODE_RTL) dv/tb/code/tb_code_mem.sv -o tb_code_mem
 	$(CODE_BUILD)/mem/tb_code_mem $(VL_RUN_FLAGS) | tee $(CODE_BUILD)/mem/run.log
 	$(CODE_BUILD)/mem_small/tb_code_mem $(VL_RUN_FLAGS) | tee $(CODE_BUILD)/mem_small/run.log
@@ -18,7 +18,7 @@ test-code_mem:
 	grep -q "^PASS tb_code_mem" $(CODE_BUILD)/mem_small/run.log
 
 test-code_slot:
-	$(VERILATOR) $(VL_TEST_FLAGS) --top-module tb_code_slot --Mdir $(CODE_BUILD)/slot \
+	$(VERILATOR) $(VL_TEST_FLAGS) $(VL_UNGROUPED) --top-module tb_code_slot --Mdir $(CODE_BUILD)/slot \
 		$(CODE_RTL) dv/tb/code/tb_code_slot.sv -o tb_code_slot
 	$(CODE_BUILD)/slot/tb_code_slot $(VL_RUN_FLAGS) | tee $(CODE_BUILD)/slot/run.log
 	grep -q "^PASS tb_code_slot" $(CODE_BUILD)/slot/run.log
