@@ -82,7 +82,6 @@ module kg_lock
   logic [NumChan-1:0] issued_q;
   logic [TiStepW-1:0] ti_q[NumChan];
 
-
   // ---------------------------------------------------------------------------
   // Sequencer
   // ---------------------------------------------------------------------------
@@ -354,7 +353,8 @@ module kg_lock
   logic cn0_ok_q;
   logic cn0_back_q;
   logic pli_ok_q;
-  logic slip_phase_q;
+  logic signed [LockPhasorW-1:0] phasor_re_q;
+  logic signed [LockPhasorW-1:0] phasor_im_q;
   logic jump_q;
   logic side_early_q;
   logic side_late_q;
@@ -399,7 +399,6 @@ module kg_lock
       cn0_ok_q <= 1'b0;
       cn0_back_q <= 1'b0;
       pli_ok_q <= 1'b0;
-      slip_phase_q <= 1'b0;
       jump_q <= 1'b0;
       side_early_q <= 1'b0;
       side_late_q <= 1'b0;
@@ -414,7 +413,6 @@ module kg_lock
       cn0_ok_q <= cn0_new >= prm.cn0_lock;
       cn0_back_q <= 17'(cn0_new) >= 17'(prm.cn0_lock) + 17'(prm.cn0_hyst);
       pli_ok_q <= pli_new_q >= $signed(prm.pli_lock);
-      slip_phase_q <= magnitude(t_q.phase_err) > prm.slip_phase;
       jump_q <= misc_b_q.prev_valid && quiet && (magnitude(jump) > prm.jump_phase);
       side_early_q <= (t_q.band == BandE1)
           && (33'(t_q.mag_ve) > 33'(t_q.mag_p) + 33'(t_q.mag_p >> prm.side_margin));
@@ -441,6 +439,7 @@ module kg_lock
   logic synced_new;
   logic phase_lock_new;
   logic slip;
+  logic good;
   logic slew_sync;
   logic slew_side;
   logic want_job;
@@ -482,7 +481,7 @@ module kg_lock
       .cn0_ok         (cn0_ok_q),
       .cn0_back       (cn0_back_q),
       .pli_ok         (pli_ok_q),
-      .slip_phase     (slip_phase_q),
+      .phasor         ({phasor_re_q, phasor_im_q}),
       .jump           (jump_q),
       .side_early     (side_early_q),
       .side_late      (side_late_q),
@@ -504,6 +503,7 @@ module kg_lock
       .ti_new         (ti_new),
       .mode_new       (mode_new),
       .slip           (slip),
+      .good           (good),
       .slew_sync      (slew_sync),
       .slew_side      (slew_side),
       .want_job       (want_job),
@@ -571,7 +571,7 @@ module kg_lock
         verdict.gen <= t_q.gen;
         verdict.tick <= t_q.tick;
         verdict.slip <= slip;
-        verdict.good <= (state_new == ChTrack) && synced_new && phase_lock_new && !slip && !t_q.sat;
+        verdict.good <= good && !t_q.sat;
         cmd_q <= '0;
         cmd_q.op <= CmdSlew;
         cmd_q.src <= SrcLock;
@@ -606,6 +606,31 @@ module kg_lock
       sec_slew_of = $signed(rotation);
     end
   endfunction
+
+  // ---------------------------------------------------------------------------
+  // Slip phasor: the window's unit phasor averaged with a shift that grows as
+  // the window SNR falls
+  // ---------------------------------------------------------------------------
+
+  logic [ 2:0] phasor_shift;
+  logic [15:0] phase_round;
+
+  assign phasor_shift = kg_lock_phasor_shift(window_snr);
+  assign phase_round  = t_q.phase_err + 16'sd512;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phasor_re_q <= '0;
+      phasor_im_q <= '0;
+    end else if (stage_q == StCond) begin
+      phasor_re_q <= kg_lock_phasor_step(
+          misc_b_q.phasor_re, kg_lock_cos(phase_round[15:10]), phasor_shift
+      );
+      phasor_im_q <= kg_lock_phasor_step(
+          misc_b_q.phasor_im, kg_lock_cos(phase_round[15:10] - 6'd16), phasor_shift
+      );
+    end
+  end
 
   // Per-channel flops
   logic request_sent;

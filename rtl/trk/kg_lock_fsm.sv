@@ -34,7 +34,7 @@ module kg_lock_fsm
     input logic cn0_ok,
     input logic cn0_back,
     input logic pli_ok,
-    input logic slip_phase,
+    input logic [2*LockPhasorW-1:0] phasor,
     input logic jump,
     input logic side_early,
     input logic side_late,
@@ -58,6 +58,7 @@ module kg_lock_fsm
     output logic            [TiStepW-1:0] ti_new,
     output kg_loop_mode_e                 mode_new,
     output logic                          slip,
+    output logic                          good,
     output logic                          slew_sync,
     output logic                          slew_side,
     output logic                          want_job,
@@ -95,6 +96,12 @@ module kg_lock_fsm
   logic [LockCountW-1:0] avg_windows;
   logic settled;
   logic [4:0] fade_score;
+  logic signed [LockPhasorW-1:0] phasor_re;
+  logic signed [LockPhasorW-1:0] phasor_im;
+  logic phase_out;
+  logic side_suspect;
+
+  assign {phasor_re, phasor_im} = phasor;
 
   assign state_now = fresh ? ChPullIn : state_old;
   assign synced_now = fresh ? 1'b0 : synced_old;
@@ -128,7 +135,10 @@ module kg_lock_fsm
     misc_a_new.last_ti = window_ti;
     misc_a_new.state_ms = state_ms_sum;
     misc_b_new.prev_valid = 1'b1;
-    misc_b_new.reserved = '0;
+    misc_b_new.phasor_re = LockPhasorOne;
+    misc_b_new.phasor_im = '0;
+    misc_b_new.phase_out = 1'b0;
+    phase_out = 1'b0;
     misc_b_new.avg_count = avg_windows;
     misc_b_new.shift_count = bump(misc_b.shift_count);
 
@@ -192,7 +202,13 @@ module kg_lock_fsm
           misc_a_new.state_ms = '0;
           misc_a_new.lock_count = '0;
         end else begin
-          slip = slip_phase || jump;
+          // One slip per excursion of the averaged phase beyond 60 degrees,
+          // and no good verdict until it is back
+          phase_out = kg_lock_phasor_out(phasor_re, phasor_im);
+          misc_b_new.phasor_re = phasor_re;
+          misc_b_new.phasor_im = phasor_im;
+          misc_b_new.phase_out = phase_out;
+          slip = (phase_out && !misc_b.phase_out) || jump;
           misc_b_new.stress_count = stress ? bump(misc_b.stress_count) : '0;
           if ((misc_b_new.stress_count >= stress_windows || ti_now > cfg_ti_target)
               && ti_now != '0) begin
@@ -269,6 +285,14 @@ module kg_lock_fsm
     if (slew_sync || state_new == ChCoast) misc_b_new.prev_valid = 1'b0;
 
     phase_lock_new = locked && (state_new != ChCoast) && (state_new != ChReacq);
+
+    // Verdict. A sync or side slew applies 2,048 ticks after this window, so
+    // the window that orders it cannot vouch for a snapshot taken before
+    // then. Windows with a side tap seen twice in a row may sit on a side
+    // peak.
+    side_suspect = slew_side || (misc_a_new.side_count > 4'd1);
+    good = (state_new == ChTrack) && synced_new && phase_lock_new && !slip && !phase_out
+        && !slew_sync && !side_suspect;
 
     unique case (state_new)
       ChPullIn: mode_new = fll_quiet ? LoopPullIn : LoopTrack;

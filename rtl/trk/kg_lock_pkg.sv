@@ -42,8 +42,13 @@ package kg_lock_pkg;
     logic signed [15:0] pli;
   } kg_lock_misc_a_t;
 
+  // Averaged phase phasor of the slip test, 2^-13 per unit
+  localparam int unsigned LockPhasorW = 15;
+
   typedef struct packed {
-    logic [30:0] reserved;
+    logic signed [LockPhasorW-1:0] phasor_re;
+    logic signed [LockPhasorW-1:0] phasor_im;
+    logic phase_out;
     logic climbed;
     logic [LockHoldW-1:0] sat_hold;
     logic [LockHoldW-1:0] coast_hold;
@@ -97,6 +102,41 @@ package kg_lock_pkg;
         kg_lock_noise_ratio = (from_step == to_step) ? {1'b1, 16'd8192} : '0;
       end
     endcase
+  endfunction
+
+  localparam logic signed [LockPhasorW-1:0] LockPhasorOne = 15'sd8192;
+
+  // One more halving of the slip phasor for every 3 dB of window SNR below
+  // 12 dB, up to six, which keeps a false slip below 1e-4 per window
+  function automatic logic [2:0] kg_lock_phasor_shift(input logic signed [17:0] snr);
+    logic [2:0] steps;
+    steps = '0;
+    for (int knee = 0; knee < 6; knee++) begin
+      if (snr < $signed(18'(3072 - knee * 768))) steps = steps + 3'd1;
+    end
+    kg_lock_phasor_shift = steps;
+  endfunction
+
+  // Average update, X + (u/2 - X) / 2^s with the unit value u in 2^-14
+  function automatic logic signed [LockPhasorW-1:0] kg_lock_phasor_step(
+      input logic signed [LockPhasorW-1:0] average, input logic signed [15:0] unit,
+      input logic [2:0] shift);
+    logic signed [16:0] diff;
+    diff = 17'(unit >>> 1) - 17'(average);
+    kg_lock_phasor_step = LockPhasorW'(17'(average) + (diff >>> shift));
+  endfunction
+
+  // Angle of the phasor beyond 60 degrees: negative real part, or sqrt(3)
+  // times it below the imaginary magnitude (sqrt(3) as 1 + 1/2 + 1/4 - 1/64
+  // - 1/256, 0.1% low)
+  function automatic logic kg_lock_phasor_out(input logic signed [LockPhasorW-1:0] re,
+                                              input logic signed [LockPhasorW-1:0] im);
+    logic [LockPhasorW+1:0] scaled;
+    logic [LockPhasorW-1:0] im_mag;
+    scaled = (LockPhasorW + 2)'(re) + (LockPhasorW + 2)'(re >>> 1) + (LockPhasorW + 2)'(re >>> 2)
+        - (LockPhasorW + 2)'(re >>> 6) - (LockPhasorW + 2)'(re >>> 8);
+    im_mag = im[LockPhasorW-1] ? LockPhasorW'(-im) : LockPhasorW'(im);
+    kg_lock_phasor_out = re[LockPhasorW-1] || (scaled < (LockPhasorW + 2)'(im_mag));
   endfunction
 
   // A zero field selects its default
