@@ -414,9 +414,9 @@ module kg_lock
       cn0_back_q <= 17'(cn0_new) >= 17'(prm.cn0_lock) + 17'(prm.cn0_hyst);
       pli_ok_q <= pli_new_q >= $signed(prm.pli_lock);
       jump_q <= misc_b_q.prev_valid && quiet && (magnitude(jump) > prm.jump_phase);
-      side_early_q <= (t_q.band == BandE1)
+      side_early_q <= (t_q.band == BandE1) && (t_q.mag_ve >= t_q.mag_vl)
           && (33'(t_q.mag_ve) > 33'(t_q.mag_p) + 33'(t_q.mag_p >> prm.side_margin));
-      side_late_q <= (t_q.band == BandE1)
+      side_late_q <= (t_q.band == BandE1) && (t_q.mag_vl > t_q.mag_ve)
           && (33'(t_q.mag_vl) > 33'(t_q.mag_p) + 33'(t_q.mag_p >> prm.side_margin));
       stress_q <= quiet && (magnitude(t_q.phase_err) > prm.stress_phase);
       fll_quiet_q <= fll_quiet;

@@ -588,6 +588,8 @@ module tb_trk #(
 
   localparam int TiMs[8] = '{1, 4, 10, 20, 40, 60, 80, 100};
 
+  `include "trk_tests_integrity.svh"
+
   // Use case 1 acceptance on E5a-Q: one channel per T_I step
   task automatic test_e5a_ti(input int seed, input real seconds);
     int failures;
@@ -836,11 +838,13 @@ module tb_trk #(
     string test;
     int seed;
     real seconds;
+    string scenario;
 
     if (!$value$plusargs("test=%s", test)) test = "e5a_ti";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("seconds=%f", seconds)) seconds = 5.0;
     if (!$value$plusargs("trace_ms=%d", trace_ms)) trace_ms = 0;
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "all";
 
     for (int chan = 0; chan < NumChan; chan++) begin
       chan_cfg[chan] = '0;
@@ -878,6 +882,12 @@ module tb_trk #(
       "jitter": test_jitter(seed, seconds);
       "restart": test_restart(seed);
       "latency": test_latency(seed, seconds);
+      "boc_shape": test_boc_shape(seed);
+      "side_peak": test_side_peak(seed);
+      "slip": test_slip(seed, seconds);
+      "slip_rate": test_slip_rate(seed, seconds);
+      "sync_gap": test_sync_gap(seed);
+      "scint": test_scint(seed, seconds, scenario);
       default: begin
         $display("ERROR unknown test %s", test);
         errors++;

@@ -12,6 +12,11 @@
 #include <random>
 #include <vector>
 
+// Scintillation and phase events, trk_scint.cpp
+extern "C" double trk_extra_phase(int chan, double tick);
+extern "C" double trk_extra_gain(int chan, double tick);
+extern "C" void trk_scint_clear(int chan);
+
 namespace {
 
 constexpr double kTickHz = 24.0e6;
@@ -154,6 +159,7 @@ void trk_init(int chan, int is_e1, double cn0_dbhz, double loss_db, double doppl
               long long start_tick, int gen) {
   Channel &ch = channels[chan];
   ch = Channel();
+  trk_scint_clear(chan);
   ch.is_e1 = is_e1 != 0;
   ch.code_len = ch.is_e1 ? 4092 : 10230;
   ch.sec_len = ch.is_e1 ? 25 : 100;
@@ -250,10 +256,10 @@ void trk_epoch(int chan, int off_ve, int off_e, int off_l, int off_vl, int *out)
     double code_err = truth_code - nco_code;
     if (code_err > ch.code_len / 2.0) code_err -= ch.code_len;
     if (code_err < -ch.code_len / 2.0) code_err += ch.code_len;
-    double phase_err = true_phase(ch, mid) - nco_phase;
-    double gain = 1.0;
+    double phase_err = true_phase(ch, mid) + trk_extra_phase(chan, mid) - nco_phase;
+    double gain = trk_extra_gain(chan, mid);
     for (const auto &level : ch.levels)
-      if (mid >= level.first) gain = level.second;
+      if (mid >= level.first) gain = level.second * trk_extra_gain(chan, mid);
     long long true_epoch = static_cast<long long>(std::floor(true_code(ch, mid) / ch.code_len));
     int true_sec = wrap_sec(ch, true_epoch + ch.true_sec0);
     double amp = ch.amplitude * gain * kMixGain * span * (ch.sec_code[true_sec] ? -1.0 : 1.0);
@@ -348,7 +354,8 @@ double trk_freq_err(int chan) { return channels[chan].last_freq_err; }
 // not wrapped, so a slip shows as a step of a whole cycle
 double trk_phase_unwrapped(int chan) {
   const Channel &ch = channels[chan];
-  return true_phase(ch, static_cast<double>(ch.tick)) - static_cast<double>(ch.carr_phase) / kTwoPow32;
+  return true_phase(ch, static_cast<double>(ch.tick)) + trk_extra_phase(chan, static_cast<double>(ch.tick)) -
+         static_cast<double>(ch.carr_phase) / kTwoPow32;
 }
 
 // Secondary chips by which the sequencer must move forward to match the signal

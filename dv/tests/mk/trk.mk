@@ -3,7 +3,7 @@
 TRK_BUILD := $(BUILD)/trk
 TRK_RTL := rtl/pkg/kg_pkg.sv rtl/common/kg_ram_sp.sv \
 	$(shell cat rtl/trk/kg_cohdisc.f rtl/trk/kg_trk.f | awk '!seen[$$0]++')
-TRK_SRC := $(TRK_RTL) dv/tb/trk/tb_trk.sv dv/tb/trk/trk_signal.cpp
+TRK_SRC := $(TRK_RTL) dv/tb/trk/tb_trk.sv dv/tb/trk/trk_signal.cpp dv/tb/trk/trk_scint.cpp
 
 TESTS += trk_e5a_ti trk_e1_pullin trk_fade trk_jitter trk_restart trk_latency
 
@@ -14,12 +14,12 @@ TESTS += trk_e5a_ti trk_e1_pullin trk_fade trk_jitter trk_restart trk_latency
 trk-build-small:
 	mkdir -p $(TRK_BUILD)
 	flock $(TRK_BUILD)/small.lock $(VERILATOR) $(VL_TEST_FLAGS) --Mdir $(TRK_BUILD)/small \
-		--top-module tb_trk $(TRK_SRC) -o tb_trk
+		--top-module tb_trk +incdir+dv/tb/trk $(TRK_SRC) -o tb_trk
 
 trk-build-shipped:
 	mkdir -p $(TRK_BUILD)
 	flock $(TRK_BUILD)/shipped.lock $(VERILATOR) $(VL_TEST_FLAGS) --Mdir $(TRK_BUILD)/shipped \
-		--top-module tb_trk -GShipped=1 $(TRK_SRC) -o tb_trk
+		--top-module tb_trk -GShipped=1 +incdir+dv/tb/trk $(TRK_SRC) -o tb_trk
 
 # $(1) build, $(2) test, $(3) plusargs
 define trk_run
