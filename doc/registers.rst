@@ -135,7 +135,7 @@ Bit   Event                            Source
 1     notch event, E1                  ``fe_e1_ext_events.notch``
 2     blanking pulse, E5a              ``fe_e5a_ext_events.blank_pulse``
 3     notch event, E5a                 ``fe_e5a_ext_events.notch``
-4     stale dump dropped in kg_coh     kg_coh
+4     stale dump dropped in kg_coh     ``u_coh.stale_drop``
 5-7   reserved, read as zero
 ===== ================================ =====================================
 

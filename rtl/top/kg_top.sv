@@ -357,7 +357,8 @@ module kg_top
       .dump_ready (dump_ready),
       .txn        (coh_txn),
       .txn_valid  (coh_txn_valid),
-      .txn_ready  (coh_txn_ready)
+      .txn_ready  (coh_txn_ready),
+      .stale_drop (coh_stale_drop)
   );
 
   kg_disc_txn_t disc_txn;
@@ -486,7 +487,6 @@ module kg_top
   end
 
   // Events of the extended status word
-  assign coh_stale_drop = 1'b0;
   assign ext_events = {3'b000, coh_stale_drop, fe_e5a_ext_events, fe_e1_ext_events};
 
   // ---------------------------------------------------------------------------

@@ -10,9 +10,8 @@ module kg_coh
 #(
     parameter kg_cfg_t Cfg = KgCfgShipped
 ) (
-    input logic clk,
-    input logic rst_n,
-
+    input logic         clk,
+    input logic         rst_n,
     input kg_chan_cfg_t chan_cfg[Cfg.num_engines * SlotsPerEngine],
     input kg_coh_ctrl_t ctrl    [Cfg.num_engines * SlotsPerEngine],
 
@@ -22,7 +21,8 @@ module kg_coh
 
     output kg_coh_txn_t txn,
     output logic        txn_valid,
-    input  logic        txn_ready
+    input  logic        txn_ready,
+    output logic        stale_drop
 );
 
   localparam int unsigned NumChan = Cfg.num_engines * SlotsPerEngine;
@@ -491,6 +491,15 @@ module kg_coh
   end
 
   assign txn_valid = (job_state == JobFull);
+
+  // One pulse per dump dropped for a stale generation
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stale_drop <= 1'b0;
+    end else begin
+      stale_drop <= finish && stale_q;
+    end
+  end
 
   // Fields of the configuration and the dump that this unit does not use
   logic unused;

@@ -23,6 +23,7 @@ module tb_coh;
   kg_coh_txn_t txn;
   logic txn_valid;
   logic txn_ready;
+  logic stale_drop;
 
   kg_coh #(
       .Cfg(Cfg)
@@ -36,8 +37,15 @@ module tb_coh;
       .dump_ready(dump_ready),
       .txn       (txn),
       .txn_valid (txn_valid),
-      .txn_ready (txn_ready)
+      .txn_ready (txn_ready),
+      .stale_drop(stale_drop)
   );
+
+  // Stale drop events, one pulse per dropped dump
+  int stale_events = 0;
+  always @(posedge clk) begin
+    if (rst_n && stale_drop) stale_events <= stale_events + 1;
+  end
 
   // ---------------------------------------------------------------------------
   // Model
@@ -517,6 +525,12 @@ module tb_coh;
 
     run_sums(6000);
     $display("sums: %0d windows checked, %0d stale dumps dropped", checked, dropped);
+    repeat (20) @(posedge clk);
+    $display("stale: %0d drop events for %0d dropped dumps", stale_events, dropped);
+    if (stale_events != dropped || dropped == 0) begin
+      $display("ERROR: stale drop events do not match the dropped dumps");
+      errors++;
+    end
 
     synced_windows = sync_found_seen;
     run_sync(BandE1, 3);

@@ -291,6 +291,17 @@ task automatic count_windows(input int chan, input longint from_tick, input long
   end
 endtask
 
+// Truth error at the last snapshot at or before a tick
+function automatic real err_at(input int chan, input longint tick);
+  real value;
+  value = 0.0;
+  for (int k = 0; k < snap_tick[chan].size(); k++) begin
+    if (snap_tick[chan][k] > tick) break;
+    value = snap_err[chan][k];
+  end
+  return value;
+endfunction
+
 task automatic test_slip(input int seed, input real quiet_s);
   localparam int Cases = 8;
   localparam real Settle = 2.0;
@@ -320,7 +331,7 @@ task automatic test_slip(input int seed, input real quiet_s);
   end
   integrity_run();
   caught = 0;
-  $display("TRK band ti_ms quiet_windows false_slips not_good step_slips ramp_slips reacq result");
+  $display("TRK band ti_ms quiet_windows false_slips not_good step_slips step_cycles ramp_slips ramp_cycles reacq result");
   for (int chan = 0; chan < Cases; chan++) begin
     int windows;
     int slips;
@@ -331,6 +342,8 @@ task automatic test_slip(input int seed, input real quiet_s);
     int unused_bad;
     longint base;
     longint span;
+    real step_cycles;
+    real ramp_cycles;
     bit ok;
     base = start_tick[chan];
     span = longint'((TiMs[chan] * 5 > 500 ? TiMs[chan] * 5 : 500) * 24_000);
@@ -342,9 +355,14 @@ task automatic test_slip(input int seed, input real quiet_s);
     total_windows[chan] += windows;
     total_slips[chan] += slips;
     total_bad[chan] += bad;
+    // Cycles the loop lost or gained against the truth over each event
+    step_cycles = err_at(chan, base + longint'((ramp_at - 0.1) * TickHz))
+        - err_at(chan, base + longint'((step_at - 0.05) * TickHz));
+    ramp_cycles = err_at(chan, base + longint'((stop_at - 0.1) * TickHz))
+        - err_at(chan, base + longint'((ramp_at - 0.05) * TickHz));
     ok = slips * 1000 < windows && step_slips > 0 && ramp_slips > 0 && windows > 0;
-    $display("TRK %4s %5d %13d %11d %8d %10d %10d %5d %s", "e5a", TiMs[chan], windows, slips, bad, step_slips,
-             ramp_slips, flags[chan].state == ChReacq, ok ? "pass" : "FAIL");
+    $display("TRK %4s %5d %13d %11d %8d %10d %11.2f %10d %11.2f %5d %s", "e5a", TiMs[chan], windows, slips, bad,
+             step_slips, step_cycles, ramp_slips, ramp_cycles, flags[chan].state == ChReacq, ok ? "pass" : "FAIL");
     if (!ok) errors++;
   end
 endtask
