@@ -460,6 +460,8 @@ module kg_top
       .chan_cfg         (chan_cfg),
       .lock_flags       (lock_flags),
       .time_now         (time_now[TickW-1:0]),
+      .host_cmd         (host_cmd),
+      .host_cmd_valid   (host_cmd_valid && host_cmd_ready),
       .host_req         (host_ho_req),
       .host_req_valid   (host_ho_req_valid),
       .host_req_ready   (host_ho_req_ready),

@@ -14,10 +14,11 @@ module kg_handover
 ) (
     input logic clk,
     input logic rst_n,
-
     input kg_chan_cfg_t chan_cfg[NumChan],
     input kg_lock_flags_t lock_flags[NumChan],
     input logic [TickW-1:0] time_now,
+    input kg_nco_cmd_t host_cmd,
+    input logic host_cmd_valid,
 
     input  kg_handover_req_t host_req,
     input  logic             host_req_valid,
@@ -176,11 +177,10 @@ module kg_handover
   // ---------------------------------------------------------------------------
 
   logic fail_now;
+  logic load_due;
+  logic host_hit;
 
-  always_comb begin
-    fail_now = 1'b0;
-    if (!bands_ok || !offset_ok || !source_ok) fail_now = 1'b1;
-  end
+  assign fail_now = !bands_ok || !offset_ok || !source_ok;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -220,8 +220,8 @@ module kg_handover
         StNorm2: stage_q <= StNorm1;
         StNorm1: stage_q <= StIndex;
         StIndex: stage_q <= StCarrier;
-        StCarrier: stage_q <= StCmd;
-        StCmd: if (cmd_ready) stage_q <= StRespond;
+        StCarrier: if (load_due) stage_q <= StCmd;
+        StCmd: if (cmd_ready || host_hit) stage_q <= StRespond;
         StRespond: stage_q <= StIdle;
         default: stage_q <= StIdle;
       endcase
@@ -390,7 +390,7 @@ module kg_handover
     cmd.nco.code_rate = code_rate_e5;
   end
 
-  assign cmd_valid = (stage_q == StCmd);
+  assign cmd_valid = (stage_q == StCmd) && !host_hit;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -399,7 +399,59 @@ module kg_handover
     end else begin
       rsp_valid  <= (stage_q == StRespond);
       rsp.target <= req_q.target;
-      rsp.status <= status_q;
+      rsp.status <= host_hit_q ? HoNotSynced : status_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Host commands to the source
+  // ---------------------------------------------------------------------------
+
+  // A host start or stop carries its own apply tick, which the epoch guard
+  // does not cover. A channel stays marked from its host command until the
+  // latest apply tick has passed. A source still marked when its probe is in,
+  // or given a host command between the probe and the load, is refused
+  // without a load, and the load leaves only LoadLead ticks before n1 so that
+  // few host commands can still come after it.
+  localparam logic [TickW-1:0] LoadLead = 32'd512;
+
+  logic [NumChan-1:0] host_pending_q;
+  logic [TickW-1:0] host_until_q[NumChan];
+  logic [ChanW-1:0] sweep_q;
+  logic host_hit_q;
+  logic host_to_source;
+
+  assign load_due = kg_tick_reached(time_now, source_q.tick + TickW'(ApplyDelay) - LoadLead);
+  assign host_to_source = host_cmd_valid && (host_cmd.chan == req_q.source);
+  assign host_hit = (stage_q == StCmd) && (host_hit_q || host_to_source);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_pending_q <= '0;
+      sweep_q <= '0;
+      host_hit_q <= 1'b0;
+      for (int index = 0; index < NumChan; index++) host_until_q[index] <= '0;
+    end else begin
+      // One channel a cycle is cleared once its last apply tick has passed
+      sweep_q <= (32'(sweep_q) == NumChan - 1) ? '0 : sweep_q + 1'b1;
+      if (host_pending_q[sweep_q] && kg_tick_reached(time_now, host_until_q[sweep_q] + 1'b1)) begin
+        host_pending_q[sweep_q] <= 1'b0;
+      end
+      if (host_cmd_valid) begin
+        host_pending_q[host_cmd.chan] <= 1'b1;
+        if (!host_pending_q[host_cmd.chan] || kg_tick_reached(
+                host_cmd.apply_tick, host_until_q[host_cmd.chan]
+            )) begin
+          host_until_q[host_cmd.chan] <= host_cmd.apply_tick;
+        end
+      end
+      if (stage_q == StCheck) begin
+        host_hit_q <= 1'b0;
+      end else if (stage_q == StGuard && host_pending_q[req_q.source]) begin
+        host_hit_q <= 1'b1;
+      end else if (stage_q != StIdle && stage_q != StRespond && host_to_source) begin
+        host_hit_q <= 1'b1;
+      end
     end
   end
 
@@ -420,6 +472,9 @@ module kg_handover
                    stage_q == StWaitSource && probe_rsp_valid && probe_rsp.chan == req_q.source
                    |-> probe_rsp.active && probe_rsp.band == BandE1);
   assert property (@(posedge clk) disable iff (!rst_n) cmd_valid |-> !in_guard);
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid |-> !host_hit_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   host_cmd_valid |-> 32'(host_cmd.chan) < NumChan);
   assert property (@(posedge clk) disable iff (!rst_n)
                    cmd_valid |-> e5_index_q >= 0 && e5_index_q < (SecW + 2)'(E5SecLen)
                    && e5_pos_q >= 0 && e5_pos_q < E5Epoch1);

@@ -24,6 +24,8 @@ module tb_handover;
   kg_chan_cfg_t chan_cfg[NumChan];
   kg_lock_flags_t lock_flags[NumChan];
   logic [TickW-1:0] time_now;
+  kg_nco_cmd_t host_cmd;
+  logic host_cmd_valid;
   kg_handover_req_t host_req;
   logic host_req_valid;
   logic host_req_ready;
@@ -49,6 +51,8 @@ module tb_handover;
       .chan_cfg       (chan_cfg),
       .lock_flags     (lock_flags),
       .time_now       (time_now),
+      .host_cmd       (host_cmd),
+      .host_cmd_valid (host_cmd_valid),
       .host_req       (host_req),
       .host_req_valid (host_req_valid),
       .host_req_ready (host_req_ready),
@@ -219,7 +223,7 @@ module tb_handover;
 
   task automatic wait_rsp(output kg_handover_rsp_t r);
     int guard = 0;
-    while (rsps.size() == 0 && guard < 5000) begin
+    while (rsps.size() == 0 && guard < 20000) begin
       step();
       guard++;
     end
@@ -288,6 +292,18 @@ module tb_handover;
         $sformatf("%s: carrier %0d for %0.2f", name, c.nco.carr_rate, carrier));
   endtask
 
+  // A host command seen on the command bus, as kg_host issues it
+  task automatic host_command(input int chan, input logic [TickW-1:0] apply_tick);
+    host_cmd = '0;
+    host_cmd.op = CmdStop;
+    host_cmd.src = SrcHost;
+    host_cmd.chan = ChanW'(chan);
+    host_cmd.apply_tick = apply_tick;
+    host_cmd_valid = 1'b1;
+    step();
+    host_cmd_valid = 1'b0;
+  endtask
+
   task automatic expect_reject(input int source, input int target,
                                input kg_handover_status_e status, input string name);
     kg_handover_rsp_t r;
@@ -320,6 +336,8 @@ module tb_handover;
     lock_req = '0;
     host_req_valid = 1'b0;
     lock_req_valid = 1'b0;
+    host_cmd = '0;
+    host_cmd_valid = 1'b0;
     repeat (5) step();
     rst_n = 1'b1;
     repeat (2) step();
@@ -384,6 +402,34 @@ module tb_handover;
     s.code_frac = '0;
     s.code_rate = 32'd183073014;
     handover(s, 0, "source just past an epoch boundary");
+
+    // Host commands with their own apply tick. One to another channel, or
+    // one to the source that has applied before n0, leaves the handover
+    // alone. One to the source that applies after n0, written before the
+    // request or between the probe and the load, refuses it without a load.
+    host_command(3, time_now + 32'd1000);
+    handover(s, 0, "host command to another channel");
+    host_command(0, time_now + 32'd20);
+    repeat (200) step();
+    handover(s, 0, "host command to the source applied before n0");
+    host_command(0, time_now + 32'd1500);
+    probed = '0;
+    request(0, 1, 1'b0);
+    wait_rsp(r);
+    check(r.status == HoNotSynced && r.target == 1, "source with a host command pending refused");
+    check(cmds.size() == 0, "no load while the source has a host command pending");
+    repeat (6000) step();
+    probed = '0;
+    probe_tick_seen.delete();
+    request(0, 1, 1'b0);
+    while (probe_tick_seen.size() == 0) step();
+    repeat (10) step();
+    host_command(0, probe_tick_seen[0] + 32'd1000);
+    wait_rsp(r);
+    check(r.status == HoNotSynced && r.target == 1, "host command between n0 and n1 refuses the handover");
+    check(cmds.size() == 0, "no load after a host command between n0 and n1");
+    repeat (6000) step();
+    handover(s, 0, "after the host commands have applied");
 
     // Host and kg_lock requests together are both served
     fork

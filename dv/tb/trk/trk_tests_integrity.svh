@@ -131,7 +131,7 @@ endfunction
 // fixed at the start of each run of valid snapshots, and a valid snapshot
 // more than 60 degrees from it is a miss
 task automatic score_snapshots(input string label, input int chan, input longint from_tick, inout int valid,
-                               inout int invalid, inout int misses);
+                               inout int invalid, inout int misses, inout int withheld);
   bit in_run;
   real ambiguity;
   in_run = 1'b0;
@@ -144,6 +144,9 @@ task automatic score_snapshots(input string label, input int chan, input longint
     good = verdicts_good(chan, snap_tick[chan][k], snap_tick[chan][k-1], resolved);
     if (!resolved) continue;
     if (!(good && snap_flags_ok[chan][k])) begin
+      // Invalid records that would have been misses against the last run
+      dev = snap_err[chan][k] - ambiguity;
+      if (dev > SixtyDeg || dev < -SixtyDeg) withheld++;
       invalid++;
       in_run = 1'b0;
       continue;
@@ -486,11 +489,12 @@ task automatic test_scint(input int seed, input real seconds, input string which
   channels = NumChan;
   all_valid = 0;
   all_misses = 0;
-  $display("TRK scenario band cn0 channels s4 sigma_phi valid invalid misses");
+  $display("TRK scenario band cn0 channels s4_set s4 sigma_phi_set sigma_phi valid invalid misses withheld_bad");
   for (int index = 0; index < 5; index++) begin
     int valid[2][2];
     int invalid[2][2];
     int misses[2][2];
+    int withheld[2][2];
     real s4_sum;
     real phi_sum;
     if (which != "all" && which != name[index]) continue;
@@ -501,6 +505,7 @@ task automatic test_scint(input int seed, input real seconds, input string which
         valid[band][level] = 0;
         invalid[band][level] = 0;
         misses[band][level] = 0;
+        withheld[band][level] = 0;
       end
     end
     for (int chan = 0; chan < channels; chan++) begin
@@ -525,14 +530,15 @@ task automatic test_scint(input int seed, input real seconds, input string which
       band = chan % 2;
       level = (chan / 2) % 2;
       score_snapshots(name[index], chan, start_tick[chan] + longint'(Settle * TickHz), valid[band][level],
-                      invalid[band][level], misses[band][level]);
+                      invalid[band][level], misses[band][level], withheld[band][level]);
       stop_channel(chan);
     end
     for (int band = 0; band < 2; band++) begin
       for (int level = 0; level < 2; level++) begin
-        $display("TRK %8s %4s %3d %8d %5.2f %9.2f %6d %7d %6d", name[index], band == 1 ? "e1" : "e5a",
-                 level == 0 ? 30 : 40, channels / 4, s4_sum / channels, phi_sum / channels, valid[band][level],
-                 invalid[band][level], misses[band][level]);
+        $display("TRK %8s %4s %3d %8d %6.2f %5.2f %13.2f %9.2f %6d %7d %6d %12d", name[index],
+                 band == 1 ? "e1" : "e5a", level == 0 ? 30 : 40, channels / 4, s4[index], s4_sum / channels,
+                 sigma_phi[index], phi_sum / channels, valid[band][level], invalid[band][level],
+                 misses[band][level], withheld[band][level]);
         all_valid += valid[band][level];
         all_misses += misses[band][level];
       end

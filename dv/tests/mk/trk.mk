@@ -45,3 +45,32 @@ test-trk_restart: trk-build-small
 
 test-trk_latency: trk-build-shipped
 	$(call trk_run,shipped,latency,+seconds=0.5)
+
+# Integrity: model correlation shape, side peak start, slips, sync verdict and
+# scintillation (short runs here, the full sets in test-long)
+TESTS += trk_boc_shape trk_side_peak trk_slip trk_sync_gap trk_scint
+LONG_TESTS += trk_slip_rate trk_scint_full
+
+.PHONY: test-trk_boc_shape test-trk_side_peak test-trk_slip test-trk_sync_gap test-trk_scint \
+	test-trk_slip_rate test-trk_scint_full
+
+test-trk_boc_shape: trk-build-small
+	$(call trk_run,small,boc_shape,)
+
+test-trk_side_peak: trk-build-small
+	$(call trk_run,small,side_peak,)
+
+test-trk_slip: trk-build-small
+	$(call trk_run,small,slip,+seconds=1.5)
+
+test-trk_sync_gap: trk-build-small
+	$(call trk_run,small,sync_gap,)
+
+test-trk_scint: trk-build-small
+	$(call trk_run,small,scint,+seconds=3 +scenario=severe)
+
+test-trk_slip_rate: trk-build-shipped
+	$(call trk_run,shipped,slip_rate,+seconds=25)
+
+test-trk_scint_full: trk-build-shipped
+	$(call trk_run,shipped,scint,+seconds=3)
