@@ -189,3 +189,56 @@ Second review
        stops, with a stated priority.
      - ``corr_unit`` (rate and slew in one tick, load wins, stop wins),
        ``engine_cmd_mix``, ``engine_host_burst``
+
+Found in tracking integrity work
+--------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - T1
+     - The window that declares secondary sync was judged good, but its slew
+       applies 2,048 ticks later. A 10 ms snapshot in between went out valid
+       with the old secondary index.
+     - high
+     - The window that orders a sync or side-peak slew is never good, so
+       every snapshot it covers is invalid. The next window ends after the
+       slew.
+     - ``trk_sync_gap`` (six E1 and two E5a channels: the sync window is not
+       good and a snapshot in the gap is invalid under the kg_meas rule)
+   * - T2
+     - At one-epoch T_I and 30 dB-Hz the 60-degree test saw the
+       discriminator's own noise (about 45 degrees rms at 1 ms) and flagged
+       985 of 5,000 windows as slips, so every record was invalid and the slip
+       count meant nothing.
+     - high
+     - The test judges the averaged unit phasor of the window errors, with an
+       averaging shift set from the window SNR so that a false slip stays
+       below 1e-4 per window, and counts one slip per excursion beyond 60
+       degrees.
+     - ``trk_slip`` (no false slip at any T_I, half-cycle step flagged at
+       every T_I, one-cycle ramp flagged at 40 ms and above only, failing and
+       listed as a known issue), ``trk_slip_rate`` in ``make test-long``
+   * - T3
+     - Between a BOC side peak and the main peak the prompt passes through
+       zero and both VE and VL exceed it, so the side count restarted on
+       every other window and a channel on the late side peak never slewed.
+     - medium
+     - Only the larger of VE and VL counts as the side tap.
+     - ``trk_side_peak`` (both sides at 30 and 40 dB-Hz, two noise seeds
+       each)
+   * - T4
+     - A host start or stop of a handover source with its own apply tick
+       between n0 and n1 was not covered by the epoch guard.
+     - medium
+     - kg_handover marks channels with a host command due and refuses a
+       source marked at its probe or given a host command before the load.
+       The load leaves 512 ticks before n1.
+     - ``handover_unit`` (commands before the request and between the probe
+       and the load refused, others not)

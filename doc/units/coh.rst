@@ -33,6 +33,8 @@ ctrl           in        kg_coh_ctrl_t[]  per channel from kg_lock: T_I step,
                                           synced, restart
 dump           in        kg_dump_t        epoch dump, valid/ready
 txn            out       kg_coh_txn_t     completed window, valid/ready
+stale_drop     out       logic            one-cycle pulse per dropped stale
+                                          dump
 ============== ========= ================ =====================================
 
 ``ctrl[c]`` and ``chan_cfg[c]`` are sampled in the cycle the dump of channel
@@ -84,8 +86,10 @@ Restarts, fresh starts and stale dumps
 A dump with ``first`` set never uses what the RAM holds for its channel. It
 starts zero sums, a one-epoch window and an empty sign history, and stores its
 own generation. Any later dump whose generation differs from the stored one
-is stale. It is accepted and dropped with no result and no change of state.
-The unit has no event port, so stale drops are not counted here.
+is stale. It is accepted and dropped with no result and no change of state,
+and ``stale_drop`` pulses for one cycle in the cycle after its last step, so
+every dropped dump gives exactly one pulse. kg_top counts these as bit 4 of
+``STATUS_EXT`` (see the register map).
 
 ``ctrl.restart`` is a level. Every dump accepted while it is high opens a new
 window and clears the sign history, so kg_lock holds it for exactly the one
@@ -211,14 +215,15 @@ and indices, random T_I steps, restarts, stale generations, fresh starts and
 loss of sync. It then runs the sign history at every rotation and both
 polarities of a random E1 and E5a code with up to ``sync_max_errors`` injected
 sign errors (3 for E1, 10 for E5a), plus twenty cases per band with more errors
-than that, and compares the model's found, complement and rotation. A reset in
+than that, and compares the model's found, complement and rotation. The
+number of ``stale_drop`` pulses must equal the number of stale dumps the
+model dropped (164 on seed 1). A reset in
 mid-traffic follows, then the throughput runs above. The 32-bit saturation is
 not exercised, because legal dumps cannot reach it.
 
 Known limits
 ------------
 
-* Stale drops are not counted, because kg_coh has no event port.
 * If a ``first`` dump is lost (for example to a collector overrun), every
   later dump of that run is stale and dropped until the next start.
 * A slew of the secondary index without a restart leaves earlier signs in

@@ -6,8 +6,9 @@ channel of the same satellite. It takes one request at a time, from the host
 or from kg_lock, probes the E1 source at a tick n0 a little ahead of now,
 extrapolates its code position to n1 = n0 + 2,048 ticks, converts it to an
 E5a position within the 100 ms secondary period, and sends a load command for
-n1 to the target. n0 is chosen so that no command of the source can apply
-between n0 and n1, which makes the extrapolation exact. Every request gets
+n1 to the target. n0 is chosen so that no loop or lock command of the source
+can apply between n0 and n1, and a source with a host command due is
+refused, which makes the extrapolation exact. Every request gets
 exactly one response.
 
 Ports
@@ -20,6 +21,8 @@ chan_cfg            in    band of source and target, ``band_offset`` of the
                           target (E5a chips, signed)
 lock_flags          in    state and ``synced`` of the source
 time_now            in    low 32 bits of the tick count
+host_cmd,           in    every host command as the command bus takes it
+host_cmd_valid
 host_req, _valid,   in,   request from the host (``from_host`` set)
 host_req_ready      out
 lock_req, _valid,   in,   request from kg_lock (``from_host`` clear)
@@ -47,7 +50,9 @@ Status          Condition
 =============== ==============================================================
 HoBadBand       the source is not an E1 channel or the target not an E5a one
 HoBadOffset     the target's ``band_offset`` is outside ±10,230 E5a chips
-HoNotSynced     the source is not in track with ``synced`` in ``lock_flags``
+HoNotSynced     the source is not in track with ``synced`` in ``lock_flags``,
+                or it has a host command due (checked after the probes, see
+                Host commands)
 HoBadBand       the target's probe reports it inactive (checked after the
                 probes, see below)
 HoDone          all checks passed and the load was sent
@@ -78,8 +83,35 @@ drops the load as stale. A target that the probe reports inactive is refused
 with ``HoBadBand`` and gets no load, because the engine drops a load to an
 inactive slot. The host must start an E5a channel before handing it over, and
 kg_lock asks only for its own active channels. After the target's answer the
-position and rates take nine cycles, the command is offered, and the response
-pulses one cycle after the command is taken.
+position and rates take nine cycles. The command is then held until
+``time_now`` reaches n1 - 512, offered, and the response pulses one cycle
+after the command is taken. The 512 ticks (2,048 cycles) cover the command
+bus and the target's LFSR seek of at most 1,279 cycles, so the load still
+lands before n1. A handover therefore takes about 1,600 ticks (67 us) from
+request to response.
+
+Host commands
+-------------
+
+A host start or stop carries its own apply tick, so the epoch guard above
+does not cover it. A host start of the source between n0 and n1 would replace
+the state the load was extrapolated from. The unit watches the command bus
+(``host_cmd_valid`` is the bus handshake of kg_host's command) and marks
+every channel that has a host command still to apply. The mark stays until
+``time_now`` has passed the latest apply tick of that channel's host
+commands, and a sweep of one channel per cycle clears it, so a mark can
+outlive its tick by up to one sweep (64 cycles at the shipped size). The
+handover is refused with ``HoNotSynced``, without a load, when
+
+* the source is marked when its last probe is in (a command written before
+  the request and due after n0, or far in the future), or
+* a host command for the source is taken by the bus between the source's
+  probe and the load.
+
+For example, the host stops the source with apply tick n0 + 1,000 while the
+handover waits for its target's probe: the handover answers ``HoNotSynced``
+and the target keeps its state. A host command for another channel, or one
+for the source that applied before the probe, does not matter.
 
 Position arithmetic
 -------------------
@@ -154,7 +186,10 @@ division), not by the unit's steps. The cases are the end of the period
 index 0 (-10,230 and -17), 60 random positions, rates and offsets, rejection
 of an unsynchronized, a coasting, an out-of-range offset (both signs) and an
 E5a source, refusal of a target whose probe reports it inactive (after the
-probes, no load), a source 40 chips past an epoch boundary, a host and a
+probes, no load), a source 40 chips past an epoch boundary, host commands
+(to another channel and to the source before n0, both leaving the handover
+done, and to the source due after n0, written before the request or between
+the probe and the load, both refused with no load), a host and a
 kg_lock request together, and a reset while a
 handover waits for its probes (no load or response from it, nothing accepted
 in the first cycle after the release, a correct handover after it). Every
@@ -164,15 +199,18 @@ moves a channel probed twice in one handover on by its code rate over the
 ticks between the probes, and every handover is checked to have used a source
 state more than 2,048 ticks of code past its epoch boundary, with a second
 probe exactly when the first was within 2,112 ticks of it. On seed 1 the test
-makes 751 checks and all pass.
+makes 790 checks and all pass.
 
 Known limitations
 -----------------
 
 * ``kg_handover_status_e`` has no code of its own for an inactive target, so
   it shares ``HoBadBand`` with a wrong band.
-* The guard assumes that every command of the source applies 2,048 ticks
-  after a dump. A host rate or slew written to a tracking source with its own
-  apply tick is not covered.
+* A host command for the source that the bus takes after the load left
+  (within the last 512 ticks before n1) and that applies at or before n1 is
+  not covered. Only a timed command written less than 512 ticks before its
+  apply tick can do this.
+* A source with a host command due long after n1 is refused as well, although
+  its extrapolation would hold.
 * The assertions expect ``from_host`` set on every host request and clear on
   every kg_lock request.

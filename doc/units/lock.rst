@@ -199,28 +199,73 @@ The phase-jump test skips the next window.
 Slips
 -----
 
+A single window's ATAN2 phase is too noisy at low window SNR to be judged on
+its own. At 30 dB-Hz an E5a window of 1 ms has a window SNR near 0 dB, and
+more than one window in six lies beyond 60 degrees with no slip at all. So
+kg_lock judges an average instead. In track it keeps, per channel, the mean
+unit phasor of the window errors::
+
+   Z' = Z + (u - Z) / 2^s,   u = (cos phase_err, sin phase_err)
+
+in 2^-13 per unit. The cosine and sine come from the 64-entry cosine table
+(``kg_lock_cos``) at ``phase_err`` rounded to 1/64 cycle. The shift s follows
+the window SNR (C/N0 estimate times T_I): it is 0 at 12 dB and above and
+grows by one for every 3 dB below, up to 6 below -3 dB. The averaged phase
+is beyond 60 degrees (the ATAN2 threshold of the reference thesis, section
+3.6.2) when Re Z < 0 or sqrt(3) Re Z < |Im Z|. We form sqrt(3) Re Z as Re Z
+(1 + 1/2 + 1/4 - 1/64 - 1/256), 0.1% low, so no multiplier is needed. At
+s = 0 the test is the plain 60-degree test on the window's own phase.
+
+The shifts come from the false-alarm rate of this test on white phase noise,
+computed by ``python3 dv/scripts/slip_threshold.py`` (10^5 windows per point,
+seed 1, no loop). A zero means no window of the 10^5 was beyond 60 degrees.
+The knee of each shift sits where its rate has fallen below 10^-4:
+
+========== ======== ======== ======== ======== ======== ======== ========
+Window SNR s = 0    s = 1    s = 2    s = 3    s = 4    s = 5    s = 6
+========== ======== ======== ======== ======== ======== ======== ========
+-4 dB      0.34     0.22     0.07     7.9e-03  4.0e-05  0        0
+-2 dB      0.27     0.14     0.02     1.1e-03  0        0        0
+0 dB       0.18     0.07     5.2e-03  5.1e-05  0        0        0
+2 dB       0.11     0.03     6.3e-04  0        0        0        0
+4 dB       0.05     7.0e-03  3.0e-05  0        0        0        0
+6 dB       0.01     1.1e-03  0        0        0        0        0
+8 dB       2.0e-03  6.1e-05  0        0        0        0        0
+10 dB      9.1e-05  0        0        0        0        0        0
+12 dB      0        0        0        0        0        0        0
+========== ======== ======== ======== ======== ======== ======== ========
+
+For example, E5a at 1 ms and 30 dB-Hz (window SNR about -1 dB with the
+1 dB correlation loss) uses s = 5, E1 at 4 ms (5.5 dB) uses s = 3, and every
+T_I of 40 ms and above uses s = 0. The loop's own jitter adds to the
+window's phase noise but is well below it at these SNRs.
+
 In track, a window flags a slip when
 
-* ``|phase_err|`` exceeds ``slip_phase`` (default 60 degrees, the ATAN2
-  threshold of the reference thesis, section 3.6.2), or
+* its averaged phase goes beyond 60 degrees and the previous window's was
+  not, so one excursion counts once, or
 * ``|phase_err - previous phase_err|`` exceeds ``jump_phase`` (default 45
   degrees). The loop removes only part of an error within one window, so the
   previous window's error is what it predicts for this one. The test is off
   for the first window after a fresh start, a sync slew or a coast, and in
-  any window whose own SNR, C/N0 times T_I, is below ``quiet_snr`` (default
-  13 dB). Below that the window's phase noise alone (about 9 degrees at 13 dB,
-  20 degrees at 30 dB-Hz and 4 ms) would make false jumps common.
+  any window whose own SNR is below ``quiet_snr`` (default 13 dB), where the
+  difference of two windows' phase noise (about 13 degrees at 13 dB) would
+  make false jumps common.
 
-The first window after every coast also reports a slip, because phase
-continuity through the fade cannot be shown. A slip increments
+Every window whose averaged phase is beyond 60 degrees is judged not good,
+slip or not. The phasor restarts at (1, 0) outside track, on a sync slew and
+on every coast, and the first window after a coast reports a slip because
+phase continuity through the fade cannot be shown. A slip increments
 ``slip_count`` (16 bits, wrapping), pulses ``events.slip`` and sets
-``verdict.slip``.
+``verdict.slip``. ``slip_phase`` (word 2, bits 15:0) is no longer used.
 
 Side peaks
 ----------
 
-On E1, a window has a side tap when VE or VL exceeds the prompt magnitude by
-more than 1/2^``side_margin`` of it. While C/N0 is in lock and the channel is
+On E1, a window has a side tap when the larger of VE and VL exceeds the
+prompt magnitude by more than 1/2^``side_margin`` of it. Between the side
+peak and the main peak the prompt passes through zero, and there both
+outer taps exceed it, so only the larger one counts (VE on a tie). While C/N0 is in lock and the channel is
 in pull-in, secondary sync or track, consecutive windows with a side tap on
 the same side are counted, and any other window clears the count. At
 ``side_windows`` windows kg_lock sends a slew of half a chip toward that tap
@@ -328,9 +373,21 @@ Verdicts and flags
 ------------------
 
 Every judged window gives one verdict: channel, generation, window end tick,
-``slip``, and ``good`` = state after the window is track, synced, in phase
-lock, no slip and no saturation. A window that coasts, pulls in or waits for
-sync is never good. No verdict is sent for a dropped window or for a window
+``slip``, and ``good`` when all of these hold:
+
+* the state after the window is track, synced and in phase lock,
+* no slip, and the averaged phase is within 60 degrees (see Slips),
+* no saturation,
+* the window orders no slew, and its side-tap count is below two.
+
+A window that coasts, pulls in or waits for sync is never good. A slew
+applies 2,048 ticks after the window that orders it, so a 10 ms snapshot in
+between still carries the old secondary index or code phase. Because kg_meas
+includes the first window that ends after the snapshot's predecessor, the
+bad verdict of the ordering window makes that snapshot invalid. The next
+window of the channel ends at least 1 ms later, after the slew. A window
+with a side tap seen twice in a row may sit on a side peak, half a chip off,
+so it is not good either. No verdict is sent for a dropped window or for a window
 whose channel was stopped or restarted while it was being judged.
 
 The flags of a channel change at the decision of each of its windows:
@@ -366,7 +423,7 @@ Word Bits    Field            Default     Meaning
 1    19:16   pli_shift        3           PLI averaging shift
 1    22:20   avg_max_shift    6           largest prompt averaging shift
 1    31:24   lock_windows     8           locked windows that end pull-in
-2    15:0    slip_phase       10,923      slip threshold, 2^-16 cycle (60 deg)
+2    15:0    slip_phase       10,923      not used (see Slips)
 2    31:16   jump_phase       8,192       jump threshold, 2^-16 cycle (45 deg)
 3    7:0     coast_default    100         coast limit, 10 ms units
 3    15:8    pullin_limit     50          pull-in and sync limit, 100 ms units
@@ -399,8 +456,8 @@ Channel *c* uses words 8c to 8c+3 of the ``kg_ram_sp`` of ``trk_ram_depth`` x
 64: the prompt power average, the noise power average, and two counter words
 (PLI, previous phase error, time in state, lock, side and step counts, the
 previous T_I step, the stress and retry counts, the jump-test enable, the
-hold times of the coast and saturation flags and the bit that ends the fast
-climb). They
+hold times of the coast and saturation flags, the bit that ends the fast
+climb, the slip phasor and its beyond-60-degrees bit). They
 are read in the accepting cycle and the three after it and written in cycles
 11 to 14 after acceptance. Per-channel flags, ``synced``, restart and the
 request-sent bit, and the last generation seen, are flops.
@@ -415,7 +472,8 @@ and slew outputs, and checks states, loop modes, verdicts, flags, commands
 and requests after each step:
 
 * E1 pull-in, secondary sync on a complement at rotation 17 (slew fields,
-  apply tick, restart for one window), track with good verdicts;
+  apply tick, restart for one window, the sync window not good), track with
+  good verdicts;
 * a new run on an active channel that is synced, with a restart pending and a
   saturation seen: two cycles after ``chan_gen`` changes, ``coh_ctrl`` and
   every flag are fresh, and the run's first window, reported matched as kg_coh
@@ -430,7 +488,8 @@ and requests after each step:
 * C/N0 within 0.2 dB of 40 dB-Hz at 4 ms and 40 ms and of 27 dB-Hz at 40 ms;
 * T_I stepping up to the target and holding there, no step down at 27 dB-Hz,
   one step down after three stressed windows (52 degrees);
-* a 70-degree window: slip, verdict not good, slip counted, T_I kept;
+* a 70-degree window: slip, verdict not good, slip counted, T_I kept, and a
+  second one: not good, no second slip;
 * a 50-degree jump ignored at 30 dB-Hz and 4 ms and flagged at 45 dB-Hz;
 * fade, coast with frozen loop, return to track with a reported slip;
 * the fade score: faded E5a windows two good windows apart stay in track,
@@ -449,7 +508,7 @@ and requests after each step:
 * the window latency (15 cycles) and the verdict latency (11 cycles) on every
   window, 17 cycles more on a window whose T_I step changed.
 
-On seed 1 the test makes 1,142 checks and all pass. It is a directed test
+On seed 1 the test makes 1,255 checks and all pass. It is a directed test
 written from this section, not a comparison with an independent model of the
 whole state machine.
 
@@ -480,9 +539,14 @@ Known limitations
   windows, so right after a large sudden drop the estimate is still short and
   noisy and can start false coasts (seen for E5a at 20 ms when the level falls
   from 40 to 25 dB-Hz in ``make test-trk_jitter``).
-* At a window SNR below about 10 dB the window's own phase noise exceeds 60
-  degrees often enough that many windows are flagged as slips and are not
-  good (985 of 5,000 windows of E5a at 1 ms and 30 dB-Hz in the
-  ``make test-trk_e5a_ti`` run on seed 1).
-* The side-peak path and the stress rule are tested with directed windows
-  only, not in closed loop.
+* A one-cycle slip that the signal completes within a few windows is not
+  flagged at T_I of 20 ms and below. The averaged phasor turns through the
+  whole circle and never leaves the 60-degree cone, and a single window's
+  phase is too noisy to show it. In ``make test-trk_slip`` a one-cycle ramp
+  over max(20 ms, 2 T_I) at 30 dB-Hz makes the loop lose the cycle at every
+  T_I, and it is flagged at 40 ms and above only. A half-cycle step is
+  flagged at every T_I.
+* The stress rule is tested with directed windows only, not in closed loop.
+* At 30 dB-Hz the VEMLE DLL leaves an E1 side peak on its own within about
+  0.2 s, before eight side-tap windows in a row are seen, so the half-chip
+  slew fires only at 40 dB-Hz in ``make test-trk_side_peak``.

@@ -282,6 +282,7 @@ module tb_lock;
     window(0, 1'b0, 40.0, 2.0, 1'b1, 1'b1, 17);
     check(flags[0].state == ChTrack && flags[0].synced, "sync moves the channel to track");
     check(coh_ctrl[0].synced && coh_ctrl[0].restart, "kg_coh told to restart synced");
+    check(last_verdict_ok && !last_verdict.good, "the window that orders the sync slew is not good");
     check(cmd_seen.size() == count_before + 1, "one slew for the sync");
     if (cmd_seen.size() == count_before + 1) begin
       c = cmd_seen.pop_back();
@@ -325,6 +326,10 @@ module tb_lock;
     check(slip_events == events_before + 1, "slip event pulsed once");
     check(flags[0].ti_step == 3'd3, "a slip alone does not step T_I down");
     check(flags[0].slip_count == 16'(count_before + 1), "slip counted");
+    window(0, 1'b0, 40.0, 70.0);
+    check(last_verdict_ok && !last_verdict.slip && !last_verdict.good,
+          "a second window beyond 60 degrees is not good and no second slip");
+    check(flags[0].slip_count == 16'(count_before + 1), "one slip per excursion");
     window(0, 1'b0, 40.0, 2.0);
     window(0, 1'b0, 40.0, 2.0);
     check(last_verdict.good, "good again after the slip");
