@@ -46,10 +46,15 @@ Channel configuration
 Writes to a channel's six configuration words go to a shadow RAM
 (``kg_ram_sp``, 8 words per channel) with a written flag per word, so words
 never written since reset read and commit as zero. A write to the commit
-register reads the six words in seven cycles and loads the channel's
-``chan_cfg`` in one cycle. The active copy changes only at a commit, at once,
-and not at the channel's T_I boundary. A host write to the shadow therefore
-never meets a unit's use of the configuration.
+register reads the six words in seven cycles. For an inactive channel they
+load its ``chan_cfg`` in the next cycle. For an active channel they are held
+and load ``chan_cfg`` one cycle after the channel's next window verdict from
+kg_lock (``verdict_valid`` with ``verdict.chan``), which is its next T_I
+boundary, or at once if the channel stops first. The write response does not
+wait for the verdict. One commit can be held at a time: a commit to another
+channel while one is held keeps its write response until the held one has
+loaded, at most one T_I of the held channel (100 ms). A host write to the
+shadow never meets a unit's use of the configuration.
 
 Commands
 --------

@@ -35,6 +35,8 @@ module kg_host
     input logic           [NumChan-1:0] chan_active,
     input logic           [   GenW-1:0] chan_gen   [NumChan],
     input kg_lock_flags_t               lock_flags [NumChan],
+    input kg_verdict_t                  verdict,
+    input logic                         verdict_valid,
 
     // Commands, handover and acquisition
     output kg_nco_cmd_t      host_cmd,
@@ -291,7 +293,9 @@ module kg_host
       .chan_cfg   (chan_cfg),
       .chan_active(chan_active),
       .chan_gen   (chan_gen),
-      .lock_flags (lock_flags)
+      .lock_flags (lock_flags),
+      .verdict    (verdict),
+      .verdict_valid(verdict_valid)
   );
 
   logic cmd_rsp_valid;

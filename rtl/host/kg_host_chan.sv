@@ -1,6 +1,7 @@
 // Channel configuration registers. Host writes land in a shadow RAM of six
 // words per channel, and a write to the channel's commit register copies the
-// six words into the active configuration in one cycle. The active copy and
+// six words into the active configuration: at once for an inactive channel,
+// at the channel's next window verdict for an active one. The active copy and
 // the channel's live flags can be read back in a second window.
 module kg_host_chan
   import kg_pkg::*;
@@ -21,10 +22,12 @@ module kg_host_chan
     output logic [  AxilDataW-1:0] rsp_data,
     output logic                   rsp_err,
 
-    output kg_chan_cfg_t   chan_cfg   [NumChan],
-    input  logic [NumChan-1:0] chan_active,
-    input  logic [GenW-1:0] chan_gen  [NumChan],
-    input  kg_lock_flags_t lock_flags [NumChan]
+    output kg_chan_cfg_t                 chan_cfg     [NumChan],
+    input  logic           [NumChan-1:0] chan_active,
+    input  logic           [   GenW-1:0] chan_gen     [NumChan],
+    input  kg_lock_flags_t               lock_flags   [NumChan],
+    input  kg_verdict_t                  verdict,
+    input  logic                         verdict_valid
 );
 
   localparam int unsigned ChanAddrW = $clog2(NumChan);
@@ -37,7 +40,8 @@ module kg_host_chan
     StRead,
     StMerge,
     StCommit,
-    StApply
+    StApply,
+    StHold
   } state_e;
 
   function automatic kg_chan_cfg_t words_to_cfg(input logic [31:0] word[CfgWords]);
@@ -137,6 +141,16 @@ module kg_host_chan
   logic [31:0] commit_word[CfgWords];
   logic read_was_written;
 
+  // One commit of an active channel waits here for the channel's next
+  // window verdict. The words stay in commit_word until then.
+  logic staged_q;
+  logic [ChanAddrW-1:0] staged_chan_q;
+  logic boundary_q;
+  logic staged_apply;
+
+  assign staged_apply = staged_q && (boundary_q || !chan_active[staged_chan_q])
+      && (state != StCommit) && (state != StApply);
+
   always_comb begin
     ram_en = 1'b0;
     ram_we = 1'b0;
@@ -178,10 +192,22 @@ module kg_host_chan
         written[c]  <= '0;
         chan_cfg[c] <= '0;
       end
+      staged_q <= 1'b0;
+      staged_chan_q <= '0;
+      boundary_q <= 1'b0;
     end else begin
       rsp_valid <= 1'b0;
       rsp_data  <= '0;
       rsp_err   <= 1'b0;
+
+      // Staged commit, applied after the channel's next window verdict
+      if (staged_q && verdict_valid && verdict.chan == ChanW'(staged_chan_q)) boundary_q <= 1'b1;
+      if (staged_apply) begin
+        chan_cfg[staged_chan_q] <= words_to_cfg(commit_word);
+        staged_q <= 1'b0;
+        boundary_q <= 1'b0;
+      end
+
       unique case (state)
         StIdle: begin
           if (sel) begin
@@ -221,7 +247,9 @@ module kg_host_chan
                 rsp_err <= 1'b1;
               end
             end else if (word_field == CommitWord) begin
-              if (write) begin
+              if (write && staged_q && staged_chan_q != chan) begin
+                state <= StHold;
+              end else if (write) begin
                 commit_index <= '0;
                 state <= StCommit;
               end else begin
@@ -257,9 +285,20 @@ module kg_host_chan
             state <= StApply;
           end
         end
+        StHold: begin
+          // A second active channel's commit waits for the staged one
+          if (!staged_q) begin
+            commit_index <= '0;
+            state <= StCommit;
+          end
+        end
         StApply: begin
           rsp_valid <= 1'b1;
-          if (op_write) begin
+          if (op_write && chan_active[op_chan]) begin
+            if (!staged_q) boundary_q <= 1'b0;
+            staged_q <= 1'b1;
+            staged_chan_q <= op_chan;
+          end else if (op_write) begin
             chan_cfg[op_chan] <= words_to_cfg(commit_word);
           end else begin
             rsp_data <= read_was_written ? ram_rdata : '0;
@@ -274,6 +313,9 @@ module kg_host_chan
   // Assertions
   a_sel_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) sel |-> state == StIdle);
+  a_staged_one_channel :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    state == StApply && op_write && staged_q |-> staged_chan_q == op_chan);
   a_commit_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
     state == StCommit |-> commit_index <= 3'(CfgWords));

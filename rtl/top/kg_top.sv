@@ -608,6 +608,8 @@ module kg_top
       .chan_active        (chan_active),
       .chan_gen           (chan_gen),
       .lock_flags         (lock_flags),
+      .verdict            (verdict),
+      .verdict_valid      (verdict_valid),
       .host_cmd           (host_cmd),
       .host_cmd_valid     (host_cmd_valid),
       .host_cmd_ready     (host_cmd_ready),

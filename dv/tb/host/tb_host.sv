@@ -77,6 +77,8 @@ module tb_host;
   kg_word_t acq_param[AcqParamWords];
   kg_word_t meas_param[MeasParamWords];
   logic [NumChan-1:0] chan_active;
+  kg_verdict_t verdict = '0;
+  logic verdict_valid = 1'b0;
   logic [GenW-1:0] chan_gen[NumChan];
   kg_lock_flags_t lock_flags[NumChan];
   kg_nco_cmd_t host_cmd;
@@ -130,6 +132,8 @@ module tb_host;
       .acq_param          (acq_param),
       .meas_param         (meas_param),
       .chan_active        (chan_active),
+      .verdict            (verdict),
+      .verdict_valid      (verdict_valid),
       .chan_gen           (chan_gen),
       .lock_flags         (lock_flags),
       .host_cmd           (host_cmd),
@@ -600,6 +604,28 @@ module tb_host;
     expect_reg(RegChanActive + 32'h080 + 32'h20, {8'd0, 8'd12, 1'b1, 4'd0, 3'd0, 5'd0, 3'(ChTrack)},
                "channel status word");
     expect_reg(RegChanActive + 32'h080 + 32'h24, {16'd3, 16'h2D00}, "channel C/N0 word");
+
+    // A commit to an active channel (2) waits for that channel's next verdict
+    write_reg(RegChan + 32'h080 + 32'h14, 32'h0000_0005);
+    write_reg(RegChan + 32'h080 + 32'h3C, 32'd1);
+    repeat (10) @(posedge clk);
+    if (chan_cfg[2] != '0) fail("active channel's commit applied before its verdict");
+    @(negedge clk);
+    verdict.chan = 6'd3;
+    verdict_valid = 1'b1;
+    @(negedge clk);
+    verdict_valid = 1'b0;
+    repeat (10) @(posedge clk);
+    if (chan_cfg[2] != '0) fail("active channel's commit applied on another channel's verdict");
+    expect_reg(RegChanActive + 32'h080 + 32'h14, 32'h0, "active view before the verdict");
+    @(negedge clk);
+    verdict.chan = 6'd2;
+    verdict_valid = 1'b1;
+    @(negedge clk);
+    verdict_valid = 1'b0;
+    repeat (4) @(posedge clk);
+    if (chan_cfg[2].ti_target != 3'd5) fail("active channel's commit applied at its verdict");
+    expect_reg(RegChanActive + 32'h080 + 32'h14, 32'h5, "active view after the verdict");
 
     // Host start at write tick plus 2,048, and a timed stop
     write_reg(RegCmd + 32'h000, 32'hFFFF_FFFE);
