@@ -429,11 +429,11 @@ def check_verdict(logs):
     phase. coh_ctrl.restart is high for exactly the first dump of the channel
     after each sync slew. A run (one generation of a channel) takes its secondary phase only
     from its own sync: no dump after the run's first one may arrive with
-    coh_ctrl.synced high before a window of the run was matched. And no window
+    coh_ctrl.synced high before a window of the run was matched. No window
     wiped with a secondary phase other than the signal's may get a good
-    verdict, apart from the window whose match decides the sync, because its
-    slew applies only 2,048 ticks after it. The truth comes from the signal
-    model, so replayed runs are skipped."""
+    verdict, and neither may the window whose match decides the sync, because
+    its slew applies only 2,048 ticks after it. The truth comes from the
+    signal model, so replayed runs are skipped."""
     rep = Report("trkpipe_verdict")
     for path in logs:
         log = read_log(path)
@@ -499,6 +499,8 @@ def check_verdict(logs):
             covered = run[end - window["epochs"] + 1:end + 1]
             if (chan, gen, tick) in deciding:
                 decided += 1
+                rep.fail(f"{scen} chan {chan} gen {gen}: good verdict for the window ending at "
+                         f"tick {tick}, which orders the sync slew")
                 continue
             if max(abs(phase[(chan, gen, t)]) for t in covered) > 1.0 / 6.0:
                 beyond += 1
@@ -509,9 +511,9 @@ def check_verdict(logs):
                          f"tick {tick}, wiped with the secondary code {wrong[0]} chips off")
         print(f"{scen}: {len(matched)} runs matched, {len(carried)} runs with a carried-over "
               f"sync, {good} good verdicts, {bad} on windows with a wrong secondary phase")
-        print(f"{scen}: for information, {decided} good verdicts on windows that decide a "
-              f"sync, and {beyond} others cover an epoch whose true mean phase error exceeds "
-              "60 degrees")
+        print(f"{scen}: {decided} good verdicts on windows that decide a sync; for "
+              f"information, {beyond} others cover an epoch whose true mean phase error "
+              "exceeds 60 degrees")
     return rep.finish()
 
 

@@ -178,7 +178,7 @@ SCENARIOS = {"mixed": scenario_mixed, "random": scenario_random, "replay": scena
 
 SOURCES = [
     "rtl/pkg/kg_pkg.sv", "rtl/common/kg_ram_sp.sv", "dv/tb/trkpipe/tb_trkpipe.sv",
-    "dv/tb/trk/trk_signal.cpp", "dv/scripts/trkpipe_run.py",
+    "dv/tb/trk/trk_signal.cpp", "dv/tb/trk/trk_scint.cpp", "dv/scripts/trkpipe_run.py",
 ]
 
 
@@ -213,7 +213,7 @@ def sim(build, seed):
     if os.path.exists(stamp_path):
         os.remove(stamp_path)
     sources = ["rtl/pkg/kg_pkg.sv", "rtl/common/kg_ram_sp.sv"] + rtl_files() + [
-        "dv/tb/trkpipe/tb_trkpipe.sv", "dv/tb/trk/trk_signal.cpp"]
+        "dv/tb/trkpipe/tb_trkpipe.sv", "dv/tb/trk/trk_signal.cpp", "dv/tb/trk/trk_scint.cpp"]
     cmd = ([verilator] + flags.split() +
            ["--Mdir", os.path.join(build, "obj"), "--top-module", "tb_trkpipe"] +
            [os.path.join(ROOT, s) for s in sources])
