@@ -231,8 +231,9 @@ Found in tracking integrity work
        every other window and a channel on the late side peak never slewed.
      - medium
      - Only the larger of VE and VL counts as the side tap.
-     - ``trk_side_peak`` (both sides at 30 and 40 dB-Hz, two noise seeds
-       each)
+     - ``lock_unit`` (both outer taps above the prompt, VL larger: one slew
+       toward VL), ``trk_side_peak`` (both sides at 30 and 40 dB-Hz, two
+       noise seeds each)
    * - T4
      - A host start or stop of a handover source with its own apply tick
        between n0 and n1 was not covered by the epoch guard.

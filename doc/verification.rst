@@ -877,11 +877,102 @@ Test                      Case and pass condition
                           secondary sync (slews included). Every command must
                           be produced within 8,192 cycles of its batch start
                           and carry its apply tick. The worst time is printed.
+``trk_boc_shape``         The signal model alone: E1 epochs at 75 dB-Hz with
+                          the code 1.5 chip early to 1.5 chip late in steps of
+                          1/16 chip. Every tap (VE, E, P, L, VL at +8, +4, 0,
+                          -4, -8 sixteenths) must follow the BOC(1,1)
+                          function, with its side peaks of -0.5 at ±0.5
+                          chip, within 0.02 of the prompt's peak.
+``trk_side_peak``         E1 channels started on the side peak, code 0.5 chip
+                          ahead and behind, at 30 and 40 dB-Hz, two noise
+                          seeds each, for 2.5 s. Each must reach the main
+                          peak (code error below 0.15 chip, staying below 0.3)
+                          within 2 s, with at most one half-chip slew toward
+                          the main peak, no reacquisition, and end in track
+                          and synced. No window that ends before the slew
+                          applies (or before the main peak is reached, when
+                          there is no slew) may be good.
+``trk_slip``              E5a at 30 dB-Hz, one channel per T_I step, started at
+                          40 dB-Hz and dropped at 1 s. From 2 s to 3.5 s no
+                          more than 1 in 1,000 windows may flag a slip. At
+                          3.5 s the signal's carrier phase steps by half a
+                          cycle, and at 5 s it turns by one cycle over
+                          max(20 ms, 2 T_I). Each event must be flagged by a
+                          slip within max(0.5 s, 5 T_I). The cycles the loop
+                          lost against the truth over each event are printed.
+``trk_sync_gap``          Six E1 and two E5a channels pull in at 40 dB-Hz with
+                          wrong secondary indices, 0 and 180 degrees off.
+                          The window that orders the sync slew must not be
+                          good, and a snapshot half-way between its end and
+                          the slew's apply tick must be invalid under the
+                          kg_meas rule (see below). Later windows must be
+                          good.
+``trk_scint``             The severe scintillation scenario (below) on eight
+                          channels (E1 and E5a at 30 and 40 dB-Hz, T_I of one
+                          epoch and the next step) for 3 s after 1.5 s of
+                          settling. Fewer than 1 in 1,000 valid 10 ms
+                          snapshots may be a miss.
+``trk_slip_rate``         ``make test-long`` only. The shipped size: 64
+                          channels at 30 dB-Hz, on both bands, more channels
+                          at the longer steps (1, 1, 2, 3, 5, 6, 7, 7 per
+                          step), for 25 s. Per T_I step, both bands together,
+                          fewer than 1 in 1,000 windows after 2 s may flag a
+                          slip.
+``trk_scint_full``        ``make test-long`` only. All five scenarios at the
+                          shipped size (16 channels each of E1 and E5a at 30
+                          and 40 dB-Hz, T_I steps 0 to 3), 3 s each after
+                          1.5 s of settling, with the same pass condition
+                          over all valid snapshots.
 ========================= =====================================================
 
 Each test prints its figures on lines starting with ``TRK`` and passes on
 ``TEST PASSED``. ``make test-NAME`` builds and runs it. The small size
-(eight channels) is used for all tests but ``trk_latency``.
+(eight channels) is used for all tests but ``trk_latency``, ``trk_slip_rate``
+and ``trk_scint_full``.
+
+Scintillation and measurement validity
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The scintillation generator (``dv/tb/trk/trk_scint.cpp``) multiplies a
+channel's signal by a complex factor sampled every 0.5 ms and interpolated
+linearly. The amplitude part is a Rician field, a fixed term plus a complex
+Gaussian term whose power spectrum is exp(-(pi f tau)^2), so its
+autocorrelation falls as exp(-(t/tau)^2) with decorrelation time tau. The
+Rician factor K = ((1 - S4^2) + sqrt(1 - S4^2)) / S4^2 gives the chosen S4,
+and the mean power is one. Through a deep fade the field passes near zero,
+so its own phase turns quickly, which is what provokes slips in strong
+scintillation. On top of it comes a refractive phase, Gaussian with a power
+spectrum (0.25 + f^2)^-1.3 (slope -2.6 above 0.5 Hz), scaled to rms
+sigma_phi. Both are drawn by FFT over the run. The truth carrier phase is
+the Doppler ramp plus the unwrapped phase of the field plus the refractive
+phase, and each test prints the S4 and phase rms it realized.
+
+============ ====== ============= ========
+Scenario     S4     sigma_phi     tau
+                    (rad)         (s)
+============ ====== ============= ========
+weak         0.2    0.1           1.0
+moderate     0.4    0.3           0.8
+mid          0.6    0.5           0.6
+strong       0.8    0.8           0.5
+severe       0.9    1.0           0.4
+============ ====== ============= ========
+
+The testbench takes a snapshot of every channel at every 10 ms tick of the
+receiver grid, with the flags of kg_lock as they stood after the last window
+judged before it, and the truth error of the NCO's carrier phase
+interpolated between the two epoch ends around it. A snapshot is valid when
+the flags show track, phase lock and sync with no coast or saturation seen,
+the previous snapshot did not show a coast, and every verdict of the channel
+for the windows ending after the previous snapshot, up to the first ending
+at or after this one and the one after that, is good. This is the rule of
+the kg_meas section. The integer cycle is fixed at the start of each run of
+valid snapshots, and a valid snapshot whose truth error then lies more than
+60 degrees from it is a miss (an undetected slip or a phase error beyond the
+reference thesis's ATAN2 threshold). Each miss is printed on a ``MISS`` line
+with scenario, channel, epoch, error and flags, and every scenario prints
+its valid and invalid counts per band and C/N0. Invalid snapshots that would
+have been misses are counted as withheld.
 
 Results
 ~~~~~~~

@@ -500,8 +500,10 @@ and requests after each step:
   handover request while its partner is in reacquisition, then a request held
   until accepted once the partner is tracking and synced;
 * a stale window dropped and counted, an E1 side peak giving one half-chip
-  slew toward VE, pull-in without the FLL at 28 dB-Hz and with it at 45
-  dB-Hz (4 ms), a stopped channel returning to idle;
+  slew toward VE, and with both VE and VL above the prompt (VL larger) one
+  slew toward VL and no good verdict from the second such window on,
+  pull-in without the FLL at 28 dB-Hz and with it at 45 dB-Hz (4 ms), a
+  stopped channel returning to idle;
 * a reset in the middle of a window: outputs low, nothing accepted in the
   first cycle after the release, and the channel's next window (without
   ``first``) starts fresh and reaches kg_loop as ``first``;

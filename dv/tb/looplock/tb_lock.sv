@@ -190,7 +190,9 @@ module tb_lock;
     t.power_n = 64'(longint'(noise));
     t.power_p = 64'(longint'(noise * (1.0 + (10.0 ** (cn0_db / 10.0)) * ti)));
     t.mag_p = 32'd100000;
-    t.mag_ve = (side > 0) ? 32'd130000 : 32'd50000;
+    // side -2: both outer taps above the prompt, VL the larger, as between a
+    // side peak and the main peak
+    t.mag_ve = (side > 0) ? 32'd130000 : (side == -2) ? 32'd120000 : 32'd50000;
     t.mag_vl = (side < 0) ? 32'd130000 : 32'd50000;
     sent_cmds = cmd_seen.size();
     step();
@@ -440,6 +442,16 @@ module tb_lock;
       c = cmd_seen.pop_back();
       check(c.op == CmdSlew && c.code_slew == 32'sh7FFF_FFFF && c.carr_slew == 0,
             "half chip toward the early tap");
+    end
+    count_before = cmd_seen.size();
+    for (int w = 0; w < 8; w++) begin
+      window(2, 1'b0, 40.0, 1.0, 1'b0, 1'b0, 0, -2);
+      if (w > 0) check(last_verdict_ok && !last_verdict.good, "a window on a side peak is not good");
+    end
+    check(cmd_seen.size() == count_before + 1, "both outer taps above the prompt: one slew");
+    if (cmd_seen.size() == count_before + 1) begin
+      c = cmd_seen.pop_back();
+      check(c.op == CmdSlew && c.code_slew == 32'sh8000_0000, "half chip toward the larger, late tap");
     end
 
     // Phase jumps are judged only when the window's SNR is high: at 30 dB-Hz
