@@ -1047,6 +1047,31 @@ new run holds lock. kg_lock counted one stale drop per restart.
 ``make test-trk_latency`` (64 channels): the worst time from a batch of dumps
 to a command is 2,098 cycles against 8,192, with every apply tick right.
 
+``make test-trk_scint_full`` (outside CI, 447 CPU seconds): misses and
+valid 10 ms snapshots per scenario, over E1 and E5a at 30 and 40 dB-Hz,
+16 channels each, 3 s. S4 and phase rms are the values realized over the
+run, averaged over the channels (the phase rms includes the field's own
+phase).
+
+========= ======= ========= ======== ========= =======
+Scenario  S4      Phase rms Valid    Invalid   Misses
+                  (rad)
+========= ======= ========= ======== ========= =======
+weak      0.19    0.13      17,902   1,241     0
+moderate  0.36    0.34      17,721   1,422     0
+mid       0.55    0.61      16,615   2,529     5
+strong    0.74    1.14      15,144   4,000     15
+severe    0.81    1.64      13,953   5,193     43
+all                         81,335   14,385    63
+========= ======= ========= ======== ========= =======
+
+63 misses in 81,335 valid snapshots is 0.77 in 1,000, within the
+requirement over the scenarios together. The severe scenario alone has 3.1
+in 1,000 and the strong one 1.0. 44 of the 63 misses lie between 60 and
+75 degrees. One E1 channel at 30 dB-Hz and 12 ms (strong) turned a whole
+cycle over 100 ms while still judged good. The realized S4 of the severe scenario is 0.81 against 0.9
+set, because 3 s holds only a few decorrelation times.
+
 Known issues
 ~~~~~~~~~~~~
 
@@ -1055,10 +1080,9 @@ Known issues
 * ``trk_jitter`` misses at 25 dB-Hz on both bands (ratios 1.26 and 1.40, and
   the E1 channel reaches reacquisition) and by 0.001 at E5a 40 dB-Hz (0.849).
   E1 at 80 ms reads 10 to 22 % high at 30 and 35 dB-Hz over seeds 1 to 3.
-* kg_lock flags slips on noise at short T_I. The 1 ms channel of
-  ``trk_e5a_ti`` flagged 985 slips in 4 s with no true slip, because the
-  60-degree test sees the 1 ms discriminator's own noise (about 45 degrees rms
-  at 30 dB-Hz). Every such window is reported invalid.
+* ``trk_slip`` fails: a one-cycle ramp makes the loop lose the cycle at
+  every T_I, but at 1 to 20 ms it is not flagged (see the kg_lock section,
+  Known limitations).
 * The steady phase error on the ramp is several times that of a second-order
   loop of the same noise bandwidth with a damping of 0.707 (about 3 degrees at
   100 ms), which uses up part of the 60-degree margin.

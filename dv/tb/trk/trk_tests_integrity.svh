@@ -379,6 +379,7 @@ task automatic test_slip_rate(input int seed, input real seconds);
   int windows[2][8];
   int slips[2][8];
   int bad[2][8];
+  int coast_count[2][8];
   int chan;
   chan = 0;
   for (int band = 0; band < 2; band++) begin
@@ -386,6 +387,7 @@ task automatic test_slip_rate(input int seed, input real seconds);
       windows[band][step] = 0;
       slips[band][step] = 0;
       bad[band][step] = 0;
+      coast_count[band][step] = 0;
       for (int copy = 0; copy < per_step[step] && chan < NumChan; copy++) begin
         chan_step[chan] = step;
         chan_e1[chan] = band == 1;
@@ -409,18 +411,20 @@ task automatic test_slip_rate(input int seed, input real seconds);
     windows[band][chan_step[c]] += w;
     slips[band][chan_step[c]] += s;
     bad[band][chan_step[c]] += b;
+    coast_count[band][chan_step[c]] += coasts[c];
     if (flags[c].state != ChTrack) $display("TRK chan=%0d ends in state %0d", c, flags[c].state);
   end
-  $display("TRK band step ti_ms windows false_slips not_good result");
+  // Every coast exit reports a possible slip, so coasts are counted beside
+  $display("TRK band step ti_ms windows false_slips not_good coasts result");
   for (int step = 0; step < 8; step++) begin
     int all_windows;
     int all_slips;
     all_windows = windows[0][step] + windows[1][step];
     all_slips = slips[0][step] + slips[1][step];
     for (int band = 0; band < 2; band++) begin
-      $display("TRK %4s %4d %5d %7d %11d %8d", band == 1 ? "e1" : "e5a", step,
+      $display("TRK %4s %4d %5d %7d %11d %8d %6d", band == 1 ? "e1" : "e5a", step,
                band == 1 ? (step == 0 ? 4 : step == 2 ? 12 : TiMs[step]) : TiMs[step], windows[band][step],
-               slips[band][step], bad[band][step]);
+               slips[band][step], bad[band][step], coast_count[band][step]);
     end
     $display("TRK both %4d windows=%0d false_slips=%0d %s", step, all_windows, all_slips,
              all_slips * 1000 < all_windows ? "pass" : "FAIL");

@@ -74,6 +74,11 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | E5a acceptance, 30 dB-Hz, -0.8 Hz/s from 2 kHz, 3 Hz error, 5 s | see Known issues | `make test-trk_e5a_ti` |
 | Phase lock after a 200 ms fade 25 dB deep | regained within 0.1 s, no reacquisition, no slip | `make test-trk_fade` |
 | E1 pull-in 0 and 180 degrees off, wrong secondary index | synced within 0.104 s, slew equal to the truth | `make test-trk_e1_pullin` |
+| E1 started on a BOC side peak, ±0.5 chip, 30 and 40 dB-Hz, two seeds | main peak within 0.22 s, at most one half-chip slew, no reacquisition, no good verdict before | `make test-trk_side_peak` |
+| Slip detection at 30 dB-Hz, every T_I | half-cycle step flagged at every T_I, one-cycle ramp at 40 to 100 ms only (see Known issues) | `make test-trk_slip` |
+| Window that orders the sync slew | not good, a snapshot before the slew applies is invalid | `make test-trk_sync_gap` |
+| Scintillation, five scenarios from S4 0.2 to 0.9, E1 and E5a at 30 and 40 dB-Hz, 64 channels for 3 s each | 63 misses in 81,335 valid epochs (0.77 in 1,000); severe alone 43 in 13,953 | `make test-trk_scint_full` (outside CI) |
+| Scintillation, severe scenario, eight channels for 3 s | no miss in 1,646 valid epochs | `make test-trk_scint` |
 | Dump to command, 64 channels dumping in one tick | 2,098 cycles worst against 8,192 to the apply tick (100 us requirement: 9,600 cycles) | `make test-trk_latency` |
 | PLL jitter against the coherent expression, 25 to 40 dB-Hz | see Known issues | `make test-trk_jitter` |
 | False-alarm rate on 102,400 noise cells, three thresholds | 0.97 to 0.99 of exp(-B/2σ²) | `make test-acqv_false_alarm` |
@@ -119,16 +124,14 @@ Failing tests stay in the suite and are listed in
 * The coverage and formal targets are not set up. `make synth` and
   `make pnr` have not completed: the flow's read of the SRAM macros' Verilog
   views stops elaboration. No timing or area figure exists.
-* A channel configuration commit applies at once, not at the channel's next
-  T_I boundary.
 * The E5a LFSR seek is built into every slot, not shared per engine.
-* A window that declares secondary sync gets a good verdict although its
-  slew applies 2,048 ticks later, so a 10 ms snapshot in that gap could be
-  valid with the old secondary index (found by reasoning, no test).
-* At one-epoch T_I and 30 dB-Hz the 60-degree test flags most windows as
-  slips, so those windows are invalid.
-* kg_coh drops stale dumps without counting them.
-* The handover guard against a rate update between n0 and n1 does not cover
-  a host command written to the source with its own apply tick.
+* `trk_slip`: a one-cycle slip that the signal completes within a few
+  windows is flagged only at T_I of 40 ms and above. At 1 to 20 ms and
+  30 dB-Hz the loop loses the cycle on a one-cycle ramp over 20 to 40 ms
+  and kg_lock's averaged phase test does not see it. Half-cycle steps are
+  flagged at every T_I, and no window flags a slip without one.
+* A host command to a handover source that the command bus takes in the
+  last 512 ticks before n1 and that applies at or before n1 is not caught
+  by kg_handover.
 * kg_acq does not follow code Doppler within a dwell (about 0.2 chip after
   16 rounds of 4 ms at 5 kHz).
