@@ -223,7 +223,7 @@ Found in tracking integrity work
        below 1e-4 per window, and counts one slip per excursion beyond 60
        degrees.
      - ``trk_slip`` (no false slip at any T_I, half-cycle step flagged at
-       every T_I, one-cycle ramp flagged at 40 ms and above only, failing and
+       every T_I, one-cycle ramp missed at 1, 4 and 10 ms, failing and
        listed as a known issue), ``trk_slip_rate`` in ``make test-long``
    * - T3
      - Between a BOC side peak and the main peak the prompt passes through

@@ -1081,7 +1081,7 @@ Known issues
   the E1 channel reaches reacquisition) and by 0.001 at E5a 40 dB-Hz (0.849).
   E1 at 80 ms reads 10 to 22 % high at 30 and 35 dB-Hz over seeds 1 to 3.
 * ``trk_slip`` fails: a one-cycle ramp makes the loop lose the cycle at
-  every T_I, but at 1 to 20 ms it is not flagged (see the kg_lock section,
+  every T_I, but at 1, 4 and 10 ms it is not flagged (see the kg_lock section,
   Known limitations).
 * The steady phase error on the ramp is several times that of a second-order
   loop of the same noise bandwidth with a damping of 0.707 (about 3 degrees at

@@ -514,6 +514,12 @@ On seed 1 the test makes 1,255 checks and all pass. It is a directed test
 written from this section, not a comparison with an independent model of the
 whole state machine.
 
+The slip test, the side-peak path and the verdict rule also run in closed
+loop at dump level (see the test plan): ``make test-trk_slip`` (false slips
+and injected phase steps and ramps at every T_I), ``make test-trk_side_peak``,
+``make test-trk_sync_gap``, ``make test-trk_scint`` and, in ``make
+test-long``, ``trk_slip_rate`` and ``trk_scint_full``.
+
 Known limitations
 -----------------
 
@@ -542,11 +548,12 @@ Known limitations
   noisy and can start false coasts (seen for E5a at 20 ms when the level falls
   from 40 to 25 dB-Hz in ``make test-trk_jitter``).
 * A one-cycle slip that the signal completes within a few windows is not
-  flagged at T_I of 20 ms and below. The averaged phasor turns through the
+  flagged at short T_I. The averaged phasor turns through the
   whole circle and never leaves the 60-degree cone, and a single window's
   phase is too noisy to show it. In ``make test-trk_slip`` a one-cycle ramp
   over max(20 ms, 2 T_I) at 30 dB-Hz makes the loop lose the cycle at every
-  T_I, and it is flagged at 40 ms and above only. A half-cycle step is
+  T_I, and on seed 1 it is missed at 1, 4 and 10 ms (at 20 ms it was
+  flagged in one run and missed in a longer one). A half-cycle step is
   flagged at every T_I.
 * The stress rule is tested with directed windows only, not in closed loop.
 * At 30 dB-Hz the VEMLE DLL leaves an E1 side peak on its own within about
