@@ -510,7 +510,7 @@ and requests after each step:
 * the window latency (15 cycles) and the verdict latency (11 cycles) on every
   window, 17 cycles more on a window whose T_I step changed.
 
-On seed 1 the test makes 1,255 checks and all pass. It is a directed test
+On seed 1 the test makes 1,304 checks and all pass. It is a directed test
 written from this section, not a comparison with an independent model of the
 whole state machine.
 
