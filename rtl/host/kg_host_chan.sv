@@ -147,6 +147,9 @@ module kg_host_chan
   logic [ChanAddrW-1:0] staged_chan_q;
   logic boundary_q;
   logic staged_apply;
+  logic unused_verdict;
+
+  assign unused_verdict = ^{verdict.gen, verdict.tick, verdict.slip, verdict.good};
 
   assign staged_apply = staged_q && (boundary_q || !chan_active[staged_chan_q])
       && (state != StCommit) && (state != StApply);

@@ -179,7 +179,7 @@ module kg_handover
   logic fail_now;
   logic load_due;
   logic host_hit;
-
+  logic host_hit_q;
   assign fail_now = !bands_ok || !offset_ok || !source_ok;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -418,11 +418,30 @@ module kg_handover
   logic [NumChan-1:0] host_pending_q;
   logic [TickW-1:0] host_until_q[NumChan];
   logic [ChanW-1:0] sweep_q;
-  logic host_hit_q;
   logic host_to_source;
+  logic host_seen_q;
+  logic [ChanW-1:0] host_chan_q;
+  logic [TickW-1:0] host_tick_q;
+  logic unused_host_cmd;
+
+  // The bus handshake depends on this unit's command valid, so the snoop is
+  // registered to keep the handshake free of a loop
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_seen_q <= 1'b0;
+      host_chan_q <= '0;
+      host_tick_q <= '0;
+    end else begin
+      host_seen_q <= host_cmd_valid;
+      host_chan_q <= host_cmd.chan;
+      host_tick_q <= host_cmd.apply_tick;
+    end
+  end
+
+  assign unused_host_cmd = ^host_cmd;
 
   assign load_due = kg_tick_reached(time_now, source_q.tick + TickW'(ApplyDelay) - LoadLead);
-  assign host_to_source = host_cmd_valid && (host_cmd.chan == req_q.source);
+  assign host_to_source = host_seen_q && (host_chan_q == req_q.source);
   assign host_hit = (stage_q == StCmd) && (host_hit_q || host_to_source);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -437,12 +456,12 @@ module kg_handover
       if (host_pending_q[sweep_q] && kg_tick_reached(time_now, host_until_q[sweep_q] + 1'b1)) begin
         host_pending_q[sweep_q] <= 1'b0;
       end
-      if (host_cmd_valid) begin
-        host_pending_q[host_cmd.chan] <= 1'b1;
-        if (!host_pending_q[host_cmd.chan] || kg_tick_reached(
-                host_cmd.apply_tick, host_until_q[host_cmd.chan]
+      if (host_seen_q) begin
+        host_pending_q[host_chan_q] <= 1'b1;
+        if (!host_pending_q[host_chan_q] || kg_tick_reached(
+                host_tick_q, host_until_q[host_chan_q]
             )) begin
-          host_until_q[host_cmd.chan] <= host_cmd.apply_tick;
+          host_until_q[host_chan_q] <= host_tick_q;
         end
       end
       if (stage_q == StCheck) begin

@@ -614,6 +614,11 @@ module kg_lock
 
   logic [ 2:0] phasor_shift;
   logic [15:0] phase_round;
+  logic        unused_slip;
+
+  // The phasor takes the top six bits of the rounded phase, and slip_phase
+  // has no use since the phasor test replaced the plain 60-degree test
+  assign unused_slip  = ^{phase_round[9:0], prm.slip_phase};
 
   assign phasor_shift = kg_lock_phasor_shift(window_snr);
   assign phase_round  = t_q.phase_err + 16'sd512;
