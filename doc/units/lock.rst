@@ -248,9 +248,12 @@ In track, a window flags a slip when
   degrees). The loop removes only part of an error within one window, so the
   previous window's error is what it predicts for this one. The test is off
   for the first window after a fresh start, a sync slew or a coast, and in
-  any window whose own SNR is below ``quiet_snr`` (default 13 dB), where the
-  difference of two windows' phase noise (about 13 degrees at 13 dB) would
-  make false jumps common.
+  any window whose own SNR is below ``quiet_snr`` plus 3 dB (16 dB by
+  default). The difference of two windows' phase noise is about 14 degrees
+  rms at 13 dB and 10 degrees at 16 dB, so 45 degrees is 3.1 and 4.5
+  standard deviations. With the threshold at 13 dB, ``make
+  test-trk_slip_rate`` flagged 6 false slips in 3,450 E5a windows at 20 ms
+  and 30 dB-Hz (about 12 dB).
 
 Every window whose averaged phase is beyond 60 degrees is judged not good,
 slip or not. The phasor restarts at (1, 0) outside track, on a sync slew and
@@ -436,8 +439,9 @@ Word Bits    Field            Default     Meaning
                                           coast, 2 fade_windows - 1
 5    15:0    stress_phase     8,192       stress threshold, 2^-16 cycle (45 deg)
 5    23:16   retry_windows    250         windows before a request is resent
-7    15:0    quiet_snr        3,328       window SNR for jump and stress
-                                          tests, 2^-8 dB (13 dB)
+7    15:0    quiet_snr        3,328       window SNR for the stress test,
+                                          3 dB below the jump test's, 2^-8
+                                          dB (13 dB)
 7    31:16   fll_snr          3,840       window SNR for the FLL in pull-in,
                                           2^-8 dB (15 dB)
 6    1:0     dwell_ms_m1      —           aided job dwell, ms - 1

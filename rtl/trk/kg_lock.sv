@@ -82,6 +82,7 @@ module kg_lock
   logic [NumChan-1:0] issued_q;
   logic [TiStepW-1:0] ti_q[NumChan];
 
+
   // ---------------------------------------------------------------------------
   // Sequencer
   // ---------------------------------------------------------------------------
@@ -356,6 +357,7 @@ module kg_lock
   logic signed [LockPhasorW-1:0] phasor_re_q;
   logic signed [LockPhasorW-1:0] phasor_im_q;
   logic jump_q;
+  logic jump_quiet;
   logic side_early_q;
   logic side_late_q;
   logic stress_q;
@@ -399,7 +401,6 @@ module kg_lock
       cn0_ok_q <= 1'b0;
       cn0_back_q <= 1'b0;
       pli_ok_q <= 1'b0;
-      jump_q <= 1'b0;
       side_early_q <= 1'b0;
       side_late_q <= 1'b0;
       stress_q <= 1'b0;
@@ -413,7 +414,6 @@ module kg_lock
       cn0_ok_q <= cn0_new >= prm.cn0_lock;
       cn0_back_q <= 17'(cn0_new) >= 17'(prm.cn0_lock) + 17'(prm.cn0_hyst);
       pli_ok_q <= pli_new_q >= $signed(prm.pli_lock);
-      jump_q <= misc_b_q.prev_valid && quiet && (magnitude(jump) > prm.jump_phase);
       side_early_q <= (t_q.band == BandE1) && (t_q.mag_ve >= t_q.mag_vl)
           && (33'(t_q.mag_ve) > 33'(t_q.mag_p) + 33'(t_q.mag_p >> prm.side_margin));
       side_late_q <= (t_q.band == BandE1) && (t_q.mag_vl > t_q.mag_ve)
@@ -623,11 +623,18 @@ module kg_lock
   assign phasor_shift = kg_lock_phasor_shift(window_snr);
   assign phase_round  = t_q.phase_err + 16'sd512;
 
+  // The jump test compares two windows, so it waits for 3 dB more than
+  // quiet_snr. Near 13 dB the difference of two windows' noise alone passes
+  // 45 degrees too often.
+  assign jump_quiet   = window_snr >= $signed({2'b00, prm.quiet_snr}) + 18'sd768;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phasor_re_q <= '0;
       phasor_im_q <= '0;
+      jump_q <= 1'b0;
     end else if (stage_q == StCond) begin
+      jump_q <= misc_b_q.prev_valid && jump_quiet && (magnitude(jump) > prm.jump_phase);
       phasor_re_q <= kg_lock_phasor_step(
           misc_b_q.phasor_re, kg_lock_cos(phase_round[15:10]), phasor_shift
       );
