@@ -1047,6 +1047,26 @@ new run holds lock. kg_lock counted one stale drop per restart.
 ``make test-trk_latency`` (64 channels): the worst time from a batch of dumps
 to a command is 2,098 cycles against 8,192, with every apply tick right.
 
+``make test-trk_boc_shape``: 245 tap values, the largest difference from the
+BOC(1,1) function 0.0033 of the peak.
+
+``make test-trk_side_peak``: every channel is on the main peak 0.048 to
+0.184 s after its start, with no reacquisition and no good verdict before.
+The four 40 dB-Hz channels slew half a chip toward the main peak after eight
+windows (0.032 s). At 30 dB-Hz the DLL leaves the side peak before eight
+side-tap windows in a row are seen, so no slew is sent.
+
+``make test-trk_sync_gap``: on all eight channels the sync window's verdict
+is not good, the snapshot in the gap is invalid and later windows are good.
+
+``make test-trk_slip`` (1.5 s quiet span): no false slip in 2,197 windows
+(1,500 of them at 1 ms). The half-cycle step is flagged at every T_I. The
+one-cycle ramp makes the loop lose a cycle at every T_I (0.95 to 1.03 cycle
+against the truth) and is flagged at 20 ms and above but not at 1, 4 and
+10 ms, so the test fails (known issue).
+
+``make test-trk_scint``: 1,647 valid snapshots, no miss.
+
 ``make test-trk_scint_full`` (outside CI, 447 CPU seconds): misses and
 valid 10 ms snapshots per scenario, over E1 and E5a at 30 and 40 dB-Hz,
 16 channels each, 3 s. S4 and phase rms are the values realized over the
