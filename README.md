@@ -75,6 +75,7 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Phase lock after a 200 ms fade 25 dB deep | regained within 0.1 s, no reacquisition, no slip | `make test-trk_fade` |
 | E1 pull-in 0 and 180 degrees off, wrong secondary index | synced within 0.104 s, slew equal to the truth | `make test-trk_e1_pullin` |
 | E1 started on a BOC side peak, ±0.5 chip, 30 and 40 dB-Hz, two seeds | main peak within 0.22 s, at most one half-chip slew, no reacquisition, no good verdict before | `make test-trk_side_peak` |
+| False slips at 30 dB-Hz, 64 channels for 25 s, per T_I (both bands) | at most 0.72 in 1,000 windows (20 ms: 5 in 6,900); none at 1, 4 and 60 to 100 ms | `make test-trk_slip_rate` (outside CI) |
 | Slip detection at 30 dB-Hz, every T_I | half-cycle step flagged at every T_I, one-cycle ramp at 20 to 100 ms only (see Known issues) | `make test-trk_slip` |
 | Window that orders the sync slew | not good, a snapshot before the slew applies is invalid | `make test-trk_sync_gap` |
 | Scintillation, five scenarios from S4 0.2 to 0.9, E1 and E5a at 30 and 40 dB-Hz, 64 channels for 3 s each | 63 misses in 81,335 valid epochs (0.77 in 1,000); severe alone 43 in 13,953 | `make test-trk_scint_full` (outside CI) |
