@@ -132,6 +132,10 @@ Failing tests stay in the suite and are listed in
   averaged phase test does not see it. At 20 ms it was flagged in one run
   and missed in another. Half-cycle steps are
   flagged at every T_I, and no window flags a slip without one.
+* E1 alone at 30 dB-Hz and T_I of 12 to 40 ms flags 1.0 to 1.2 false slips
+  per 1,000 windows in `trk_slip_rate`, nearly all at the exit of a false
+  coast (the first window after a coast reports a possible slip). The two
+  bands together stay below 1 in 1,000 at every T_I.
 * A host command to a handover source that the command bus takes in the
   last 512 ticks before n1 and that applies at or before n1 is not caught
   by kg_handover.
