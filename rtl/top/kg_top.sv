@@ -357,7 +357,8 @@ module kg_top
       .dump_ready (dump_ready),
       .txn        (coh_txn),
       .txn_valid  (coh_txn_valid),
-      .txn_ready  (coh_txn_ready)
+      .txn_ready  (coh_txn_ready),
+      .stale_drop (coh_stale_drop)
   );
 
   kg_disc_txn_t disc_txn;
@@ -459,6 +460,8 @@ module kg_top
       .chan_cfg         (chan_cfg),
       .lock_flags       (lock_flags),
       .time_now         (time_now[TickW-1:0]),
+      .host_cmd         (host_cmd),
+      .host_cmd_valid   (host_cmd_valid && host_cmd_ready),
       .host_req         (host_ho_req),
       .host_req_valid   (host_ho_req_valid),
       .host_req_ready   (host_ho_req_ready),
@@ -486,7 +489,6 @@ module kg_top
   end
 
   // Events of the extended status word
-  assign coh_stale_drop = 1'b0;
   assign ext_events = {3'b000, coh_stale_drop, fe_e5a_ext_events, fe_e1_ext_events};
 
   // ---------------------------------------------------------------------------
@@ -606,6 +608,8 @@ module kg_top
       .chan_active        (chan_active),
       .chan_gen           (chan_gen),
       .lock_flags         (lock_flags),
+      .verdict            (verdict),
+      .verdict_valid      (verdict_valid),
       .host_cmd           (host_cmd),
       .host_cmd_valid     (host_cmd_valid),
       .host_cmd_ready     (host_cmd_ready),

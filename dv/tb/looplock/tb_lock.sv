@@ -190,7 +190,9 @@ module tb_lock;
     t.power_n = 64'(longint'(noise));
     t.power_p = 64'(longint'(noise * (1.0 + (10.0 ** (cn0_db / 10.0)) * ti)));
     t.mag_p = 32'd100000;
-    t.mag_ve = (side > 0) ? 32'd130000 : 32'd50000;
+    // side -2: both outer taps above the prompt, VL the larger, as between a
+    // side peak and the main peak
+    t.mag_ve = (side > 0) ? 32'd130000 : (side == -2) ? 32'd120000 : 32'd50000;
     t.mag_vl = (side < 0) ? 32'd130000 : 32'd50000;
     sent_cmds = cmd_seen.size();
     step();
@@ -282,6 +284,7 @@ module tb_lock;
     window(0, 1'b0, 40.0, 2.0, 1'b1, 1'b1, 17);
     check(flags[0].state == ChTrack && flags[0].synced, "sync moves the channel to track");
     check(coh_ctrl[0].synced && coh_ctrl[0].restart, "kg_coh told to restart synced");
+    check(last_verdict_ok && !last_verdict.good, "the window that orders the sync slew is not good");
     check(cmd_seen.size() == count_before + 1, "one slew for the sync");
     if (cmd_seen.size() == count_before + 1) begin
       c = cmd_seen.pop_back();
@@ -325,6 +328,10 @@ module tb_lock;
     check(slip_events == events_before + 1, "slip event pulsed once");
     check(flags[0].ti_step == 3'd3, "a slip alone does not step T_I down");
     check(flags[0].slip_count == 16'(count_before + 1), "slip counted");
+    window(0, 1'b0, 40.0, 70.0);
+    check(last_verdict_ok && !last_verdict.slip && !last_verdict.good,
+          "a second window beyond 60 degrees is not good and no second slip");
+    check(flags[0].slip_count == 16'(count_before + 1), "one slip per excursion");
     window(0, 1'b0, 40.0, 2.0);
     window(0, 1'b0, 40.0, 2.0);
     check(last_verdict.good, "good again after the slip");
@@ -435,6 +442,16 @@ module tb_lock;
       c = cmd_seen.pop_back();
       check(c.op == CmdSlew && c.code_slew == 32'sh7FFF_FFFF && c.carr_slew == 0,
             "half chip toward the early tap");
+    end
+    count_before = cmd_seen.size();
+    for (int w = 0; w < 8; w++) begin
+      window(2, 1'b0, 40.0, 1.0, 1'b0, 1'b0, 0, -2);
+      if (w > 0) check(last_verdict_ok && !last_verdict.good, "a window on a side peak is not good");
+    end
+    check(cmd_seen.size() == count_before + 1, "both outer taps above the prompt: one slew");
+    if (cmd_seen.size() == count_before + 1) begin
+      c = cmd_seen.pop_back();
+      check(c.op == CmdSlew && c.code_slew == 32'sh8000_0000, "half chip toward the larger, late tap");
     end
 
     // Phase jumps are judged only when the window's SNR is high: at 30 dB-Hz
