@@ -982,7 +982,7 @@ engines, eight channels) between models of everything it meets, and works it
 the way software would: through the registers, the code window and the two
 rings. Expected values come from the sample generator's description of the
 signal, never from the design. ``top_smoke_shipped`` repeats the smoke test
-at the shipped size.
+at the shipped size, and ``top_loop_latency`` also runs there.
 
 Testbench
 ~~~~~~~~~
@@ -1071,15 +1071,70 @@ Test                   What it does and checks
                        sync and track, a host handover to E5a channel 6, E5a
                        phase lock, sync and track, then records. The checker
                        compares code phase, carrier advance and prompt ticks
-                       with the truth.
+                       with the truth, and every valid record with the
+                       bounds below. 48 dB-Hz, T_I target 12 ms (E1) and
+                       10 ms (E5a), default limits, 320 ms of samples.
+``top_e2e_short``      The ``top_e2e`` flow at 45 dB-Hz with a T_I target of
+                       one step (4 ms on both bands), coast limits of 50 ms,
+                       an E5a sync limit of 10 errors and a pull-in timeout
+                       of 100 ms, on 270 ms of samples, about the least that
+                       the two 100 ms secondary syncs leave.
 ``top_slip_validity``  Channel 2 is started on the truth of an E1 signal,
-                       synchronizes and steps up to T_I = 20 ms. The carrier
-                       then steps by 0.35 cycle in the middle of a window.
-                       Every record in the 20 ms after the step must be
-                       invalid, and records before it must have been valid.
+                       synchronizes and steps up to T_I = 100 ms. The carrier
+                       then steps by 0.35 cycle in the middle of an epoch
+                       near 400 ms. Every record of the 100 ms before the
+                       step and the first one after it must be invalid, the
+                       slip count must rise, and records up to 200 ms before
+                       the step must have been valid.
+``top_side_peak``      Channels 2 and 3 start on the truth of a 40 dB-Hz E1
+                       signal, but half a chip late and early, so each
+                       prompt sits on a BOC(1,1) side peak. Each must move to
+                       the main peak within 2 s by one half-chip slew, seen
+                       in the prompt magnitude (median of three dumps), with
+                       no reacquisition and no new generation. Records before
+                       the slew must be invalid and lie within 1/6 chip of
+                       the half-chip offset, records after it within 1/6
+                       chip of the truth.
+``top_loop_latency``   Shipped size. All 64 channels start in one tick on
+                       the truth of a 50 dB-Hz E5a signal with the loops
+                       running, so every channel dumps in the same tick each
+                       millisecond and every loop update of a dump shares one
+                       apply tick. Over 7 ms every prompt record must arrive
+                       on the truth's dump ticks with identical values on all
+                       channels, the 10 ms snapshot must give 64 records with
+                       one NCO state and a rate moved by the loop, and the
+                       late-command, overrun, stale and drop counters must
+                       read zero.
 ``top_smoke_shipped``  The smoke steps at the shipped size, up to the first
                        prompt record of the started channel in host memory.
 ====================== ========================================================
+
+In the end-to-end tests every valid record must lie within these bounds of
+the generator's truth:
+
+==================== ============ ==============================================
+Quantity             Bound        Reason
+==================== ============ ==============================================
+code phase           0.1 chip     about ten times the thermal jitter of a 5 Hz
+                                  early-late DLL at 45 dB-Hz (0.009 chip at the
+                                  1-chip spacing of E5a, less for E1)
+carrier phase        60 degrees   the ATAN2 slip threshold, taken modulo a
+                                  cycle against the truth's phase
+Doppler              3 Hz         the initial frequency error that the loops
+                                  must remove in the tracking acceptance
+==================== ============ ==============================================
+
+The side-peak test uses 1/6 chip, half the distance from the main peak of
+BOC(1,1) to its first zero, so a record can only pass on the peak it is
+checked against.
+
+The host cannot see an apply directly. A command that reaches its slot after
+its apply tick is applied at once and counted as late, so in
+``top_loop_latency`` a late count of zero means that every loop update applied
+at its dump tick plus 2,048 ticks, 85.3 us after the dump, against the 100 us
+of the requirement. All 64 channels see the same samples from the same state,
+so an update applied at another tick on one channel would also make its later
+prompts and its snapshot differ from the others.
 
 Results
 ~~~~~~~

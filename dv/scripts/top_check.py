@@ -227,6 +227,40 @@ def wrap(x, period):
     return x - period if x > period / 2 else x
 
 
+# Bounds on a valid record against the truth: code phase within 0.1 chip,
+# about ten times the thermal jitter of a 5 Hz early-late DLL at 45 dB-Hz;
+# carrier phase within 60 degrees of the truth modulo a cycle, the ATAN2 slip
+# threshold; Doppler within 3 Hz, the initial error that the loops are
+# required to remove
+CODE_BOUND = 0.1
+CARRIER_BOUND = 1.0 / 6.0
+DOPPLER_BOUND = 3.0 / top_gen.FS * TWO32
+
+
+def check_valid_truth(chk, name, valid, sat, band):
+    length, nsec = (top_gen.E1_LEN, top_gen.E1_SEC) if band == 0 else (top_gen.E5_LEN,
+                                                                        top_gen.E5_SEC)
+    freq, theta = (sat.f1, sat.theta1) if band == 0 else (sat.f5, sat.theta5)
+    chk.check(len(valid) > 0, f"{name}: no valid record")
+    worst = [0.0, 0.0, 0.0]
+    for m in valid:
+        chips = ((m["period"] * nsec + m["sec"]) * length + m["chip"]) + m["frac24"] / (1 << 24)
+        code = wrap(chips - sat.position(band, m["time"]) / TWO32, length * nsec)
+        carrier = wrap((m["carr"] - theta - freq * m["time"]) / TWO32, 1.0)
+        doppler = m["carr_rate"] - s32(freq)
+        worst = [max(worst[0], abs(code)), max(worst[1], abs(carrier)),
+                 max(worst[2], abs(doppler))]
+        chk.check(abs(code) <= CODE_BOUND, f"{name} t={m['time']}: valid record {code:+.3f} chips "
+                                           f"from the truth")
+        chk.check(abs(carrier) <= CARRIER_BOUND, f"{name} t={m['time']}: valid record carrier "
+                                                 f"{carrier:+.3f} cycles from the truth")
+        chk.check(abs(doppler) <= DOPPLER_BOUND, f"{name} t={m['time']}: valid record Doppler "
+                                                 f"{doppler * top_gen.FS / TWO32:+.2f} Hz from "
+                                                 f"the truth")
+    print(f"{name}: {len(valid)} valid records, worst code {worst[0]:.4f} chips, carrier "
+          f"{worst[1]:.4f} cycles, Doppler {worst[2] * top_gen.FS / TWO32:.3f} Hz from the truth")
+
+
 def e2e(args, chk):
     kv = load_setup(os.path.join(args.dir, "setup.txt"))
     _, sats, _, _ = top_gen.build(args.scenario, args.seed)
@@ -266,6 +300,7 @@ def e2e(args, chk):
         for m in valid:
             chk.check(m["state"] == 3 and m["flags"] & 0x06 == 0x06,
                       f"{name} t={m['time']}: valid record in state {m['state']} flags {m['flags']:#x}")
+        check_valid_truth(chk, name, valid, sat, band)
         print(f"{name}: worst code error {worst_code:.3f} chips, worst carrier advance error "
               f"{worst_carr:.4f} cycles")
         mine = [p for p in prompts if p["chan"] == chan and p["gen"] == 2]
@@ -289,18 +324,144 @@ def slip(args, chk):
     for m in recs:
         print(f"t={m['time']} state {m['state']} T_I step {m['ti_step']} flags {m['flags']:#04x} "
               f"slips {m['slips']} C/N0 {m['cn0']:.1f}")
-    window = 20 * 24_000
-    covered = [m for m in recs if slip_tick < m["time"] <= slip_tick + window]
-    before = [m for m in recs if m["time"] < slip_tick - window and m["flags"] & 1]
-    at_20 = [m for m in recs if m["time"] < slip_tick and m["ti_step"] == 3]
-    chk.check(len(at_20) > 0, "the channel never ran at T_I = 20 ms before the slip")
-    chk.check(len(before) >= 2, f"only {len(before)} valid records before the slip")
-    chk.check(len(covered) >= 2, f"only {len(covered)} records in the 20 ms after the slip")
+    # A snapshot is covered by every window that ends after the previous
+    # snapshot, up to the first one ending at or after it, and by the window
+    # after that. With 100 ms windows this takes in every snapshot of the
+    # 100 ms before the slip and the first snapshot after it.
+    window = 100 * 24_000
+    epoch = 240_000
+    covered = [m for m in recs if slip_tick - window < m["time"] <= slip_tick + epoch]
+    before = [m for m in recs if m["time"] <= slip_tick - 2 * window and m["flags"] & 1]
+    at_100 = [m for m in recs if m["time"] < slip_tick and m["ti_step"] == 7]
+    chk.check(len(at_100) > 0, "the channel never ran at T_I = 100 ms before the slip")
+    chk.check(len(before) >= 2, f"only {len(before)} valid records up to 200 ms before the slip")
+    chk.check(len(covered) >= 10, f"only {len(covered)} records in the 100 ms before the slip "
+                                  f"and the 10 ms after it")
     for m in covered:
         chk.check(not m["flags"] & 1, f"t={m['time']}: valid record {m['time'] - slip_tick} ticks "
-                                      f"after the slip")
+                                      f"from the slip")
+    slips_before = max([m["slips"] for m in recs if m["time"] < slip_tick] + [0])
     after = [m for m in recs if m["time"] > slip_tick]
-    chk.check(any(m["slips"] > 0 for m in after), "no slip counted after the step")
+    chk.check(any(m["slips"] > slips_before for m in after),
+              f"slip count stays at {slips_before} after the step")
+    print(f"slip at tick {slip_tick}: {len(covered)} covered records, all checked invalid, "
+          f"slip count {slips_before} before, {max([m['slips'] for m in after] + [0])} at the end")
+
+
+def side_peak(args, chk):
+    kv = load_setup(os.path.join(args.dir, "setup.txt"))
+    _, sats, _, _ = top_gen.build(args.scenario, args.seed)
+    sat = sats[0]
+    meas = [meas_fields(w) for w in read_records(os.path.join(args.dir, "meas.txt"))]
+    prompts = [prompt_fields(w) for w in read_records(os.path.join(args.dir, "prompt.txt"))]
+    length = top_gen.E1_LEN
+    period = length * top_gen.E1_SEC
+    for index in range(2):
+        chan = kv[("side_chan", index)]
+        offset = s64(kv[("code_offset", chan)]) / TWO32
+        start = kv[("start_tick", chan)]
+
+        # Prompt magnitude against a full-epoch main peak: about 0.5 on the
+        # side peak and 1 on the main peak. The median of three dumps sets
+        # the side, and the slew is the first dump from which every later
+        # median is on the main peak.
+        mine = [p for p in prompts if p["chan"] == chan]
+        chk.check(all(p["gen"] == 1 for p in mine), f"channel {chan}: prompt of another run")
+        full = 6.0 * sat.amp * 96_000
+        level = [abs(complex(p["pilot_i"], p["pilot_q"])) / full for p in mine]
+        median = [sorted(level[k:k + 3])[1] for k in range(1, len(level) - 2)]
+        main = [m > 0.75 for m in median]
+        sides = sum(1 for a, b in zip(main, main[1:]) if a != b)
+        if not main or not main[-1]:
+            chk.check(False, f"channel {chan}: prompt not on the main peak at the end")
+            continue
+        first_main = len(main) - 1
+        while first_main > 0 and main[first_main - 1]:
+            first_main -= 1
+        slew_tick = mine[first_main + 1]["tick"]
+        chk.check(not main[0], f"channel {chan}: first prompts already on the main peak")
+        chk.check(sides == 1, f"channel {chan}: prompt changed peak {sides} times")
+        chk.check(slew_tick - start <= 2 * top_gen.FS,
+                  f"channel {chan}: main peak reached {(slew_tick - start) / top_gen.FS:.3f} s "
+                  f"after the start")
+
+        # Records: the code offset before the slew, the main peak after it
+        recs = [m for m in meas if m["kind"] == 1 and m["chan"] == chan]
+        chk.check(len(recs) >= 3, f"channel {chan}: only {len(recs)} records")
+        worst_after = 0.0
+        for m in recs:
+            chips = ((m["period"] * top_gen.E1_SEC + m["sec"]) * length + m["chip"]
+                     + m["frac24"] / (1 << 24))
+            err = wrap(chips - sat.position(0, m["time"]) / TWO32, period)
+            chk.check(m["gen"] == 1 and m["state"] not in (0, 5),
+                      f"channel {chan} t={m['time']}: generation {m['gen']} state {m['state']}")
+            if m["time"] < slew_tick:
+                chk.check(not m["flags"] & 1, f"channel {chan} t={m['time']}: valid record "
+                                              f"before the slew")
+                chk.check(abs(err - offset) < 1.0 / 6.0,
+                          f"channel {chan} t={m['time']}: {err:+.3f} chips from the truth "
+                          f"before the slew")
+            elif m["time"] > slew_tick:
+                worst_after = max(worst_after, abs(err))
+                chk.check(abs(err) < 1.0 / 6.0, f"channel {chan} t={m['time']}: {err:+.3f} chips "
+                                                f"from the truth after the slew")
+            print(f"channel {chan} t={m['time']}: state {m['state']} flags {m['flags']:#04x} "
+                  f"code {err:+.4f} chips")
+        after = [m for m in recs if m["time"] > slew_tick]
+        chk.check(len(after) > 0, f"channel {chan}: no record after the slew")
+        print(f"channel {chan} started {offset:+.1f} chip: main peak from tick {slew_tick} "
+              f"({(slew_tick - start) / top_gen.FS * 1e3:.1f} ms after the start), {sides} change "
+              f"of peak, worst code error after it {worst_after:.4f} chips, "
+              f"{sum(1 for m in after if m['flags'] & 1)} of {len(after)} later records valid")
+
+
+def latency(args, chk):
+    kv = load_setup(os.path.join(args.dir, "setup.txt"))
+    _, sats, _, _ = top_gen.build(args.scenario, args.seed)
+    sat = sats[0]
+    meas = [meas_fields(w) for w in read_records(os.path.join(args.dir, "meas.txt"))]
+    prompts = [prompt_fields(w) for w in read_records(os.path.join(args.dir, "prompt.txt"))]
+    start = kv[("start_tick", 0)]
+    chans = 64
+    # Dumps in the last 0.2 ms of the run may still be on their way
+    last = kv[("ticks", 0)] - 4_800
+    expect = [t & 0xFFFFFFFF for t, _ in dump_ticks(sat, 1, start, last)]
+    by_tick = {}
+    for chan in range(chans):
+        mine = [p for p in prompts if p["chan"] == chan and p["tick"] <= last]
+        ticks = [p["tick"] for p in mine]
+        chk.check(ticks == expect, f"channel {chan}: prompt ticks {ticks[:8]}, expected "
+                                   f"{expect[:8]}")
+        for p in mine:
+            by_tick.setdefault(p["tick"], []).append(p)
+
+    # Every channel sees the same samples from the same state, so any update
+    # applied at another tick would show in the prompts that follow it
+    for tick, group in sorted(by_tick.items()):
+        values = {(p["pilot_i"], p["pilot_q"], p["data_i"], p["data_q"]) for p in group}
+        chk.check(len(group) == chans and len(values) == 1,
+                  f"dump tick {tick}: {len(group)} prompts, {len(values)} distinct values")
+    print(f"prompts: {len(prompts)} records, {len(expect)} dump ticks, all {chans} channels at "
+          f"each")
+
+    headers = [m for m in meas if m["kind"] == 0]
+    recs = [m for m in meas if m["kind"] == 1]
+    chk.check(len(headers) >= 1, "no measurement epoch")
+    loaded = s32(kv[("start", 2)])
+    for h in headers:
+        group = [m for m in recs if m["time"] == h["time"]]
+        chk.check(sorted(m["chan"] for m in group) == list(range(chans)),
+                  f"epoch at tick {h['time']}: records of {len(group)} channels")
+        states = {(m["period"], m["sec"], m["chip"], m["frac24"], m["carr"], m["code_rate"],
+                   m["carr_rate"]) for m in group}
+        chk.check(len(states) == 1, f"epoch at tick {h['time']}: {len(states)} distinct NCO states")
+        chk.check(all(m["carr_rate"] != loaded for m in group),
+                  f"epoch at tick {h['time']}: carrier rate still the loaded one")
+        since = [t for t in expect if t <= h["time"] & 0xFFFFFFFF]
+        print(f"epoch at tick {h['time']}: {len(group)} channel records with one NCO state, "
+              f"{h['time'] - since[-1] if since else -1} ticks after the last dump, Doppler "
+              f"{group[0]['carr_rate'] * top_gen.FS / TWO32:.2f} Hz (truth "
+              f"{sat.f5 * top_gen.FS / TWO32:.2f} Hz)")
 
 
 def main():
@@ -314,8 +475,12 @@ def main():
         smoke(args, chk)
     elif args.scenario in ("rings", "burst"):
         rings(args, chk)
-    elif args.scenario == "e2e":
+    elif args.scenario in ("e2e", "e2e_short"):
         e2e(args, chk)
+    elif args.scenario == "side_peak":
+        side_peak(args, chk)
+    elif args.scenario == "latency":
+        latency(args, chk)
     elif args.scenario == "slip":
         slip(args, chk)
     else:

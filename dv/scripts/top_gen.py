@@ -110,10 +110,10 @@ class Satellite:
             g = 10 * g
         return g
 
-    def state(self, band, tick):
+    def state(self, band, tick, code_offset=0):
         """NCO state (period, sec, chip, frac, carrier phase) at a tick."""
         length, nsec = (E1_LEN, E1_SEC) if band == 0 else (E5_LEN, E5_SEC)
-        g = self.position(band, tick)
+        g = self.position(band, tick) + code_offset
         chips, frac = divmod(g, TWO32)
         epoch, chip = divmod(chips, length)
         period, sec = divmod(epoch, nsec)
@@ -197,9 +197,10 @@ def chan_cfg(setup, chan, band, slot, lfsr_set=0, seeds=(0, 0, 0, 0), partner=0,
         setup.add("cfg", chan * 8 + w, value)
 
 
-def start_state(setup, chan, sat, band, tick, period_base, cycles, delta=0):
-    """Start at tick with the satellite's state of tick + delta."""
-    period, sec, chip, frac, phase = sat.state(band, tick + delta)
+def start_state(setup, chan, sat, band, tick, period_base, cycles, delta=0, code_offset=0):
+    """Start at tick with the satellite's state of tick + delta, the code
+    moved on by code_offset (2^-32 chip)."""
+    period, sec, chip, frac, phase = sat.state(band, tick + delta, code_offset)
     rate_c = sat.r1 if band == 0 else sat.r5
     rate_f = sat.f1 if band == 0 else sat.f5
     fields = (cycles, phase, rate_f, frac, rate_c, chip | (sec << 16), period + period_base)
@@ -243,19 +244,47 @@ def build(scenario, seed, ms=0.0):
                 chan_cfg(setup, extra, 1, 3, lfsr_set=3, seeds=sat.seeds)
                 start_state(setup, extra, sat, 1, start_tick, period_base=0, cycles=0,
                             delta=delta)
-    elif scenario in ("e2e", "slip"):
+    elif scenario == "latency":
+        # Shipped size: every channel on one E5a signal with the same start
+        # state, so all of them dump in the same tick every millisecond
         masks = maximal_masks(rng, 2)
+        sat = Satellite(rng, slot=3, doppler_hz=1834.0,
+                        start_chip_e1=float(rng.uniform(0, 102300)), cn0_db=50.0)
+        sat.e5_codes(rng, tuple(masks), lfsr_set=3)
+        sats.append(sat)
+        sat.memory(setup, e5_slot=3)
+        setup.add("mem", 0x2100 + 3, masks[0] | (masks[1] << 16))
+        start_tick = 72_000
+        for chan in range(64):
+            chan_cfg(setup, chan, 1, 3, lfsr_set=3, seeds=sat.seeds, sync_errors=10)
+            start_state(setup, chan, sat, 1, start_tick, period_base=0, cycles=0)
+        # Snapshot on the apply tick of the sixth dump after the start
+        period = E5_LEN * TWO32
+        first_end = sat.position(1, start_tick) // period + 1
+        dumps = [-(-((first_end + k) * period - sat.position(1, 0)) // sat.r5) for k in range(6)]
+        setup.add("snap_tick", 0, dumps[5] + 2048)
+        default_ms = 11.5
+    elif scenario in ("e2e", "e2e_short", "slip", "side_peak"):
+        masks = maximal_masks(rng, 2)
+        cn0 = {"e2e_short": 45.0, "side_peak": 40.0}.get(scenario, 48.0)
         sat = Satellite(rng, slot=9, doppler_hz=-2210.0,
-                        start_chip_e1=float(rng.uniform(0, 102300)), cn0_db=48.0)
+                        start_chip_e1=float(rng.uniform(0, 102300)), cn0_db=cn0)
         sat.e5_codes(rng, tuple(masks), lfsr_set=2)
         sats.append(sat)
         sat.memory(setup)
         # E5a secondary codes live in code slot 10
         sat.memory(setup, e5_slot=10)
         setup.add("mem", 0x2100 + 2, masks[0] | (masks[1] << 16))
-        target = 3 if scenario == "slip" else 2
-        chan_cfg(setup, 2, 0, 9, ti_target=target)
-        chan_cfg(setup, 6, 1, 10, lfsr_set=2, seeds=sat.seeds, partner=2, ti_target=target)
+        target = {"slip": 7, "e2e_short": 1, "side_peak": 1}.get(scenario, 2)
+        if scenario == "e2e_short":
+            # Coast limits of 50 ms, ten sign errors for the 100-chip E5a match
+            chan_cfg(setup, 2, 0, 9, ti_target=target, coast=5)
+            chan_cfg(setup, 6, 1, 10, lfsr_set=2, seeds=sat.seeds, partner=2,
+                     ti_target=target, sync_errors=10, coast=5)
+            setup.add("pullin_ticks", 0, 100 * 24_000)
+        else:
+            chan_cfg(setup, 2, 0, 9, ti_target=target)
+            chan_cfg(setup, 6, 1, 10, lfsr_set=2, seeds=sat.seeds, partner=2, ti_target=target)
         setup.add("e1_chan", 0, 2)
         setup.add("e5_chan", 0, 6)
         # Aided job centre: half-chip code phase at ticks that are multiples of 96,000
@@ -263,14 +292,27 @@ def build(scenario, seed, ms=0.0):
         half = int(round(2 * (chip + frac / TWO32))) % 8184
         setup.add("acq_half", 0, half)
         setup.add("acq_rate", 0, sat.f1 & 0xFFFFFFFF)
-        default_ms = {"e2e": 160.0, "slip": 215.0}[scenario]
+        default_ms = {"e2e": 320.0, "e2e_short": 270.0, "side_peak": 200.0}.get(scenario)
         if scenario == "slip":
-            # The E1 channel starts on the truth, and its carrier steps by
-            # 0.35 cycle once it runs at T_I = 20 ms
+            # The E1 channel starts on the truth, and once it runs at
+            # T_I = 100 ms its carrier steps by 0.35 cycle in the middle of an
+            # epoch near 400 ms
             start_state(setup, 2, sat, 0, 48_000, period_base=0, cycles=0)
-            slip_tick = 150 * 24_000 + 7_000
+            near = 400 * 24_000
+            since_epoch = (sat.position(0, near) % (E1_LEN * TWO32)) // sat.r1
+            slip_tick = near - since_epoch + 48_000
             sat.slip = (0, slip_tick, 0.35)
             setup.add("slip_tick", 0, slip_tick)
+            default_ms = slip_tick / 24_000 + 215.0
+        if scenario == "side_peak":
+            # Channels 2 and 3 start on the truth but half a chip late and
+            # early, so their prompts sit on the two side peaks of BOC(1,1)
+            chan_cfg(setup, 3, 0, 9, ti_target=target)
+            for index, (chan, offset) in enumerate(((2, 1 << 31), (3, -(1 << 31)))):
+                start_state(setup, chan, sat, 0, 48_000, period_base=0, cycles=0,
+                            code_offset=offset)
+                setup.add("side_chan", index, chan)
+                setup.add("code_offset", chan, offset)
     else:
         raise SystemExit(f"unknown scenario {scenario}")
 

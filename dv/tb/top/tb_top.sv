@@ -85,6 +85,7 @@ module tb_top
 
   `include "top_infra.svh"
   `include "top_tests.svh"
+  `include "top_tests_trk.svh"
 
   initial begin
     string test;
@@ -98,6 +99,9 @@ module tb_top
       "top_smoke_shipped": test_smoke_shipped();
       "top_rings": test_rings();
       "top_e2e": test_e2e();
+      "top_e2e_short": test_e2e();
+      "top_loop_latency": test_loop_latency();
+      "top_side_peak": test_side_peak();
       "top_slip_validity": test_slip_validity();
       "top_prompt_burst": test_prompt_burst();
       default: fail($sformatf("unknown test %s", test));

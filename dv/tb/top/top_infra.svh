@@ -189,6 +189,10 @@ function automatic longint unsigned kv(input string key, input int unsigned inde
   return setup_kv[name];
 endfunction
 
+function automatic longint unsigned kv_or(input string key, input longint unsigned fallback);
+  return setup_kv.exists($sformatf("%s.0", key)) ? setup_kv[$sformatf("%s.0", key)] : fallback;
+endfunction
+
 // Writes every "mem" line through the code window and reads each back
 task automatic load_code_memory(input logic verify);
   int unsigned count = 0;

@@ -743,7 +743,7 @@ task automatic e2e_flow();
   if (step_failed) return;
 
   step_begin("pull-in");
-  poll_state(e1, 32'h10, 32'h10, 250 * 24_000, state, 8);
+  poll_state(e1, 32'h10, 32'h10, kv_or("pullin_ticks", 250 * 24_000), state, 8);
   if (step_failed) return;
   rd(32'h2000 + 32'h40 * e1 + 32'h24, data);
   note($sformatf("E1 phase lock, C/N0 %0d/256 dB-Hz, state %h", data[15:0], state));
@@ -803,7 +803,7 @@ task automatic test_e2e();
 endtask
 // ---------------------------------------------------------------------------
 // top_slip_validity: the E1 channel starts on the truth and steps up to
-// T_I = 20 ms, then its carrier steps by 0.35 cycle in the middle of a window
+// T_I = 100 ms, then its carrier steps by 0.35 cycle in the middle of a window
 // ---------------------------------------------------------------------------
 
 task automatic test_slip_validity();
@@ -826,8 +826,8 @@ task automatic test_slip_validity();
   step_begin("secondary sync");
   poll_state(e1, 32'h0F, 32'h0B, 160 * 24_000, state);
   if (!step_failed) begin
-    step_begin("T_I 20 ms");
-    poll_state(e1, 32'h700, 32'h300, slip_tick - 24_000 - tb_time, state);
+    step_begin("T_I 100 ms");
+    poll_state(e1, 32'h700, 32'h700, slip_tick - 24_000 - tb_time, state);
   end
   if (!step_failed) begin
     step_begin("slip and release");

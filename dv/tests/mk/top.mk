@@ -1,5 +1,5 @@
 # Top-level tests: kg_top with the testbench's ADC, AXI4-Lite, AXI4 memory and
-# PPS models. The small build serves five tests and the shipped build one, so
+# PPS models. The small build serves seven tests and the shipped build two, so
 # each build is made once under a lock when the suite runs tests in parallel.
 TESTS += top_smoke_small top_rings top_prompt_burst top_smoke_shipped
 
@@ -7,14 +7,19 @@ TESTS += top_smoke_small top_rings top_prompt_burst top_smoke_shipped
 # simulation each, so they run in make test-long, outside CI
 LONG_TESTS += top_e2e top_slip_validity
 
+# Tracking scenarios
+TESTS += top_loop_latency
+LONG_TESTS += top_e2e_short top_side_peak
+
 TOP_BUILD := $(BUILD)/top
 TOP_TB := dv/tb/top/top_axil_host.sv dv/tb/top/top_axi_mem.sv dv/tb/top/top_adc_src.sv \
 	dv/tb/top/top_pps_src.sv dv/tb/top/tb_top.sv
-TOP_DEPS := $(TOP_TB) dv/tb/top/top_infra.svh dv/tb/top/top_tests.svh \
+TOP_DEPS := $(TOP_TB) dv/tb/top/top_infra.svh dv/tb/top/top_tests.svh dv/tb/top/top_tests_trk.svh \
 	$(wildcard rtl/*/*.sv rtl/*/*.f rtl/*.f)
 
 .PHONY: test-top_smoke_small test-top_rings test-top_prompt_burst test-top_e2e \
-	test-top_slip_validity test-top_smoke_shipped
+	test-top_slip_validity test-top_smoke_shipped test-top_e2e_short test-top_loop_latency \
+	test-top_side_peak
 
 define top_build
 	mkdir -p $(TOP_BUILD)
@@ -58,3 +63,12 @@ test-top_slip_validity: $(TOP_BUILD)/small/Vtb_top
 
 test-top_smoke_shipped: $(TOP_BUILD)/shipped/Vtb_top
 	$(call top_run,top_smoke_shipped,shipped,shipped)
+
+test-top_e2e_short: $(TOP_BUILD)/small/Vtb_top
+	$(call top_run,top_e2e_short,e2e_short,small)
+
+test-top_side_peak: $(TOP_BUILD)/small/Vtb_top
+	$(call top_run,top_side_peak,side_peak,small)
+
+test-top_loop_latency: $(TOP_BUILD)/shipped/Vtb_top
+	$(call top_run,top_loop_latency,latency,shipped)

@@ -1,0 +1,150 @@
+// Top-level tracking scenarios, included in tb_top
+
+// Event counters by STATUS bit
+localparam int unsigned EvOverrun = 9;
+localparam int unsigned EvCorrStale = 10;
+localparam int unsigned EvLateCmd = 11;
+localparam int unsigned EvReacq = 14;
+localparam int unsigned EvLockLost = 15;
+localparam int unsigned EvSlip = 16;
+localparam int unsigned EvTrkStale = 17;
+
+task automatic read_event(input int unsigned bit_index, output logic [31:0] count);
+  rd(32'h200 + 4 * bit_index, count);
+endtask
+
+// ---------------------------------------------------------------------------
+// top_loop_latency: every channel of the shipped size tracks the same E5a
+// signal from the same state, so all of them dump in the same tick each
+// millisecond and their loop updates share one apply tick
+// ---------------------------------------------------------------------------
+
+task automatic test_loop_latency();
+  logic [31:0] data, late, overrun, corr_stale, trk_stale, reacq;
+  logic [31:0] drop_full[2], drop_fifo[2];
+  longint unsigned snap_tick, active;
+  int unsigned headers, channels;
+
+  load_setup({out_dir, "/setup.txt"});
+  snap_tick = kv("snap_tick");
+  reset_with_waiting_access(32'h010, 32'h0, 32'h000, data);
+  start_adc(out_dir);
+  load_code_memory(1'b0);
+  for (int c = 0; c < NumChan; c++) configure_channel(c);
+  ring_start(0, MeasBase, 256, MeasHead, 1, 0);
+  ring_start(1, PromptBase, 512, PromptHead, 1, 0);
+
+  // The grid starts at the tick GRID_EN is seen, so the epoch lands on the
+  // apply tick of the sixth dump give or take the write's few cycles
+  meas_grid_on(int'(snap_tick - tb_time));
+  for (int c = 0; c < NumChan; c++) start_channel(c);
+  wait_tick(kv("start_tick", 0) + 8);
+  rd(32'h030, data);
+  active = data;
+  rd(32'h034, data);
+  active |= longint'(data) << 32;
+  check(active == {64{1'b1}}, $sformatf("CHAN_ACTIVE %h after the starts", active));
+
+  run_ticks(kv("ticks") - tb_time - 200);
+  ring_service(0);
+  ring_service(1);
+
+  read_event(EvLateCmd, late);
+  read_event(EvOverrun, overrun);
+  read_event(EvCorrStale, corr_stale);
+  read_event(EvTrkStale, trk_stale);
+  read_event(EvReacq, reacq);
+  for (int r = 0; r < 2; r++) begin
+    rd(32'h400 + 32'h40 * r + 32'h20, drop_full[r]);
+    rd(32'h400 + 32'h40 * r + 32'h24, drop_fifo[r]);
+    check(drop_full[r] == 0 && drop_fifo[r] == 0, $sformatf(
+          "ring %0d dropped %0d records (full) and %0d (FIFO)", r, drop_full[r], drop_fifo[r]));
+  end
+  check(late == 0, $sformatf("%0d late commands", late));
+  check(overrun == 0, $sformatf("%0d holding register overruns", overrun));
+  check(corr_stale == 0 && trk_stale == 0, $sformatf(
+        "stale drops: %0d at the engines, %0d in the pipeline", corr_stale, trk_stale));
+  check(reacq == 0, $sformatf("%0d reacquisitions", reacq));
+
+  dump_records(0, "meas.txt");
+  dump_records(1, "prompt.txt");
+  check(!u_adc_e1.exhausted && !u_adc_e5a.exhausted, "sample files ran out");
+  check_sequence(1, 0, "prompt ring");
+  check_sequence(0, 0, "measurement ring");
+  check_meas_structure(headers, channels);
+  check(headers >= 1 && channels == headers * NumChan, $sformatf(
+        "%0d headers and %0d channel records", headers, channels));
+
+  // A command that reaches its slot after its apply tick is applied at once
+  // and counted, so with no late count every update applied at dump + 2,048
+  note($sformatf(
+       "%0d prompt records, %0d headers, %0d channel records, late commands %0d",
+       ring_records[1].size(),
+       headers,
+       channels,
+       late
+       ));
+  if (late == 0) note("dump to apply: 2048 ticks (85.33 us) for every loop update, against 100 us");
+endtask
+
+// ---------------------------------------------------------------------------
+// top_side_peak: two E1 channels start half a chip late and early on a
+// 40 dB-Hz signal, so each prompt sits on a BOC(1,1) side peak
+// ---------------------------------------------------------------------------
+
+task automatic test_side_peak();
+  logic [31:0] data, state, reacq, lock_lost;
+  int unsigned chans[2];
+  int unsigned headers, channels;
+  logic [2:0] last_state[2];
+
+  load_setup({out_dir, "/setup.txt"});
+  chans[0] = int'(kv("side_chan", 0));
+  chans[1] = int'(kv("side_chan", 1));
+  reset_with_waiting_access(32'h010, 32'h0, 32'h000, data);
+  start_adc(out_dir);
+  load_code_memory(1'b0);
+  foreach (chans[k]) configure_channel(chans[k]);
+  ring_start(0, MeasBase, 64, MeasHead, 4, 20_000);
+  ring_start(1, PromptBase, 256, PromptHead, 16, 20_000);
+  meas_grid_on(1000);
+  foreach (chans[k]) start_channel(chans[k]);
+  wait_tick(kv("start_tick", chans[0]) + 8);
+
+  // Poll both channels every 0.5 ms: never idle or in reacquisition, and
+  // never a new generation
+  last_state = '{default: 3'd0};
+  while (tb_time + 12_200 < kv(
+      "ticks"
+  )) begin
+    run_ticks(12_000);
+    foreach (chans[k]) begin
+      rd(32'h2000 + 32'h40 * chans[k] + 32'h20, state);
+      check(state[15] && state[23:16] == 8'd1 && state[2:0] != 3'd0 && state[2:0] != 3'd5,
+            $sformatf("channel %0d state %h", chans[k], state));
+      if (state[2:0] != last_state[k])
+        note($sformatf("channel %0d state %0d at tick %0d", chans[k], state[2:0], tb_time));
+      last_state[k] = state[2:0];
+    end
+  end
+  ring_service(0);
+  ring_service(1);
+
+  read_event(EvReacq, reacq);
+  read_event(EvLockLost, lock_lost);
+  check(reacq == 0, $sformatf("%0d reacquisitions", reacq));
+  dump_records(0, "meas.txt");
+  dump_records(1, "prompt.txt");
+  check(!u_adc_e1.exhausted && !u_adc_e5a.exhausted, "sample files ran out");
+  check_sequence(1, 0, "prompt ring");
+  check_sequence(0, 0, "measurement ring");
+  check_meas_structure(headers, channels);
+  note($sformatf(
+       "%0d prompt records, %0d channel records, lock lost %0d, final states %0d and %0d",
+       ring_records[1].size(),
+       channels,
+       lock_lost,
+       last_state[0],
+       last_state[1]
+       ));
+endtask
