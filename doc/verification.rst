@@ -1101,10 +1101,10 @@ Test                   What it does and checks
                        millisecond and every loop update of a dump shares one
                        apply tick. Over 7 ms every prompt record must arrive
                        on the truth's dump ticks with identical values on all
-                       channels, the 10 ms snapshot must give 64 records with
-                       one NCO state and a rate moved by the loop, and the
-                       late-command, overrun, stale and drop counters must
-                       read zero.
+                       channels, a snapshot near an apply tick must give 64
+                       records with one NCO state and a rate moved by the
+                       loop, and the late-command, overrun, stale and drop
+                       counters must read zero.
 ``top_smoke_shipped``  The smoke steps at the shipped size, up to the first
                        prompt record of the started channel in host memory.
 ====================== ========================================================

@@ -422,7 +422,7 @@ def latency(args, chk):
     meas = [meas_fields(w) for w in read_records(os.path.join(args.dir, "meas.txt"))]
     prompts = [prompt_fields(w) for w in read_records(os.path.join(args.dir, "prompt.txt"))]
     start = kv[("start_tick", 0)]
-    chans = 64
+    chans = kv[("channels", 0)]
     # Dumps in the last 0.2 ms of the run may still be on their way
     last = kv[("ticks", 0)] - 4_800
     expect = [t & 0xFFFFFFFF for t, _ in dump_ticks(sat, 1, start, last)]
@@ -479,7 +479,7 @@ def main():
         e2e(args, chk)
     elif args.scenario == "side_peak":
         side_peak(args, chk)
-    elif args.scenario == "latency":
+    elif args.scenario in ("latency", "latency_small"):
         latency(args, chk)
     elif args.scenario == "slip":
         slip(args, chk)

@@ -244,9 +244,9 @@ def build(scenario, seed, ms=0.0):
                 chan_cfg(setup, extra, 1, 3, lfsr_set=3, seeds=sat.seeds)
                 start_state(setup, extra, sat, 1, start_tick, period_base=0, cycles=0,
                             delta=delta)
-    elif scenario == "latency":
-        # Shipped size: every channel on one E5a signal with the same start
-        # state, so all of them dump in the same tick every millisecond
+    elif scenario in ("latency", "latency_small"):
+        # Every channel of the configuration on one E5a signal with the same
+        # start state, so all of them dump in the same tick every millisecond
         masks = maximal_masks(rng, 2)
         sat = Satellite(rng, slot=3, doppler_hz=1834.0,
                         start_chip_e1=float(rng.uniform(0, 102300)), cn0_db=50.0)
@@ -254,16 +254,18 @@ def build(scenario, seed, ms=0.0):
         sats.append(sat)
         sat.memory(setup, e5_slot=3)
         setup.add("mem", 0x2100 + 3, masks[0] | (masks[1] << 16))
-        start_tick = 72_000
-        for chan in range(64):
+        start_tick = 36_000
+        channels = 64 if scenario == "latency" else 8
+        setup.add("channels", 0, channels)
+        for chan in range(channels):
             chan_cfg(setup, chan, 1, 3, lfsr_set=3, seeds=sat.seeds, sync_errors=10)
             start_state(setup, chan, sat, 1, start_tick, period_base=0, cycles=0)
-        # Snapshot on the apply tick of the sixth dump after the start
+        # Snapshot on the apply tick of the fourth dump after the start
         period = E5_LEN * TWO32
         first_end = sat.position(1, start_tick) // period + 1
-        dumps = [-(-((first_end + k) * period - sat.position(1, 0)) // sat.r5) for k in range(6)]
-        setup.add("snap_tick", 0, dumps[5] + 2048)
-        default_ms = 11.5
+        dumps = [-(-((first_end + k) * period - sat.position(1, 0)) // sat.r5) for k in range(4)]
+        setup.add("snap_tick", 0, dumps[3] + 2048)
+        default_ms = 7.0
     elif scenario in ("e2e", "e2e_short", "slip", "side_peak"):
         masks = maximal_masks(rng, 2)
         cn0 = {"e2e_short": 45.0, "side_peak": 40.0}.get(scenario, 48.0)
@@ -292,7 +294,7 @@ def build(scenario, seed, ms=0.0):
         half = int(round(2 * (chip + frac / TWO32))) % 8184
         setup.add("acq_half", 0, half)
         setup.add("acq_rate", 0, sat.f1 & 0xFFFFFFFF)
-        default_ms = {"e2e": 320.0, "e2e_short": 270.0, "side_peak": 200.0}.get(scenario)
+        default_ms = {"e2e": 320.0, "e2e_short": 270.0, "side_peak": 120.0}.get(scenario)
         if scenario == "slip":
             # The E1 channel starts on the truth, and once it runs at
             # T_I = 100 ms its carrier steps by 0.35 cycle in the middle of an

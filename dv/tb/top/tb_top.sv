@@ -101,6 +101,7 @@ module tb_top
       "top_e2e": test_e2e();
       "top_e2e_short": test_e2e();
       "top_loop_latency": test_loop_latency();
+      "top_latency_small": test_loop_latency();
       "top_side_peak": test_side_peak();
       "top_slip_validity": test_slip_validity();
       "top_prompt_burst": test_prompt_burst();

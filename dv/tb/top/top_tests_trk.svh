@@ -14,7 +14,7 @@ task automatic read_event(input int unsigned bit_index, output logic [31:0] coun
 endtask
 
 // ---------------------------------------------------------------------------
-// top_loop_latency: every channel of the shipped size tracks the same E5a
+// top_loop_latency and top_latency_small: every channel tracks the same E5a
 // signal from the same state, so all of them dump in the same tick each
 // millisecond and their loop updates share one apply tick
 // ---------------------------------------------------------------------------
@@ -27,6 +27,8 @@ task automatic test_loop_latency();
 
   load_setup({out_dir, "/setup.txt"});
   snap_tick = kv("snap_tick");
+  check(kv("channels") == NumChan, $sformatf(
+        "set-up for %0d channels, configuration has %0d", kv("channels"), NumChan));
   reset_with_waiting_access(32'h010, 32'h0, 32'h000, data);
   start_adc(out_dir);
   load_code_memory(1'b0);
@@ -35,7 +37,7 @@ task automatic test_loop_latency();
   ring_start(1, PromptBase, 512, PromptHead, 1, 0);
 
   // The grid starts at the tick GRID_EN is seen, so the epoch lands on the
-  // apply tick of the sixth dump give or take the write's few cycles
+  // apply tick of the fourth dump give or take the write's few cycles
   meas_grid_on(int'(snap_tick - tb_time));
   for (int c = 0; c < NumChan; c++) start_channel(c);
   wait_tick(kv("start_tick", 0) + 8);
@@ -43,7 +45,8 @@ task automatic test_loop_latency();
   active = data;
   rd(32'h034, data);
   active |= longint'(data) << 32;
-  check(active == {64{1'b1}}, $sformatf("CHAN_ACTIVE %h after the starts", active));
+  check(active == ({64{1'b1}} >> (64 - NumChan)), $sformatf(
+        "CHAN_ACTIVE %h after the starts", active));
 
   run_ticks(kv("ticks") - tb_time - 200);
   ring_service(0);

@@ -1,5 +1,5 @@
 # Top-level tests: kg_top with the testbench's ADC, AXI4-Lite, AXI4 memory and
-# PPS models. The small build serves seven tests and the shipped build two, so
+# PPS models. The small build serves eight tests and the shipped build two, so
 # each build is made once under a lock when the suite runs tests in parallel.
 TESTS += top_smoke_small top_rings top_prompt_burst top_smoke_shipped
 
@@ -8,8 +8,8 @@ TESTS += top_smoke_small top_rings top_prompt_burst top_smoke_shipped
 LONG_TESTS += top_e2e top_slip_validity
 
 # Tracking scenarios
-TESTS += top_loop_latency
-LONG_TESTS += top_e2e_short top_side_peak
+TESTS += top_latency_small
+LONG_TESTS += top_loop_latency top_e2e_short top_side_peak
 
 TOP_BUILD := $(BUILD)/top
 TOP_TB := dv/tb/top/top_axil_host.sv dv/tb/top/top_axi_mem.sv dv/tb/top/top_adc_src.sv \
@@ -19,7 +19,7 @@ TOP_DEPS := $(TOP_TB) dv/tb/top/top_infra.svh dv/tb/top/top_tests.svh dv/tb/top/
 
 .PHONY: test-top_smoke_small test-top_rings test-top_prompt_burst test-top_e2e \
 	test-top_slip_validity test-top_smoke_shipped test-top_e2e_short test-top_loop_latency \
-	test-top_side_peak
+	test-top_side_peak test-top_latency_small
 
 define top_build
 	mkdir -p $(TOP_BUILD)
@@ -72,3 +72,6 @@ test-top_side_peak: $(TOP_BUILD)/small/Vtb_top
 
 test-top_loop_latency: $(TOP_BUILD)/shipped/Vtb_top
 	$(call top_run,top_loop_latency,latency,shipped)
+
+test-top_latency_small: $(TOP_BUILD)/small/Vtb_top
+	$(call top_run,top_latency_small,latency_small,small)
