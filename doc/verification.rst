@@ -1105,6 +1105,8 @@ Test                   What it does and checks
                        records with one NCO state and a rate moved by the
                        loop, and the late-command, overrun, stale and drop
                        counters must read zero.
+``top_latency_small``  The ``top_loop_latency`` scenario on the eight
+                       channels of the small configuration.
 ``top_smoke_shipped``  The smoke steps at the shipped size, up to the first
                        prompt record of the started channel in host memory.
 ====================== ========================================================

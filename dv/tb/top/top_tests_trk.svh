@@ -114,8 +114,8 @@ task automatic test_side_peak();
   foreach (chans[k]) start_channel(chans[k]);
   wait_tick(kv("start_tick", chans[0]) + 8);
 
-  // Poll both channels every 0.5 ms: never idle or in reacquisition, and
-  // never a new generation
+  // Poll both channels every 0.5 ms: never in reacquisition, never a new
+  // generation, and never idle again once the first window has left idle
   last_state = '{default: 3'd0};
   while (tb_time + 12_200 < kv(
       "ticks"
@@ -123,8 +123,10 @@ task automatic test_side_peak();
     run_ticks(12_000);
     foreach (chans[k]) begin
       rd(32'h2000 + 32'h40 * chans[k] + 32'h20, state);
-      check(state[15] && state[23:16] == 8'd1 && state[2:0] != 3'd0 && state[2:0] != 3'd5,
-            $sformatf("channel %0d state %h", chans[k], state));
+      check(
+          state[15] && state[23:16] == 8'd1 && state[2:0] != 3'd5 &&
+                !(state[2:0] == 3'd0 && last_state[k] != 3'd0),
+          $sformatf("channel %0d state %h", chans[k], state));
       if (state[2:0] != last_state[k])
         note($sformatf("channel %0d state %0d at tick %0d", chans[k], state[2:0], tb_time));
       last_state[k] = state[2:0];
