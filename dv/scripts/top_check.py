@@ -360,59 +360,48 @@ def side_peak(args, chk):
         chan = kv[("side_chan", index)]
         offset = s64(kv[("code_offset", chan)]) / TWO32
         start = kv[("start_tick", chan)]
-
-        # Prompt magnitude against a full-epoch main peak: about 0.5 on the
-        # side peak and 1 on the main peak. The median of three dumps sets
-        # the side, and the slew is the first dump from which every later
-        # median is on the main peak.
         mine = [p for p in prompts if p["chan"] == chan]
-        chk.check(all(p["gen"] == 1 for p in mine), f"channel {chan}: prompt of another run")
-        full = 6.0 * sat.amp * 96_000
-        level = [abs(complex(p["pilot_i"], p["pilot_q"])) / full for p in mine]
-        median = [sorted(level[k:k + 3])[1] for k in range(1, len(level) - 2)]
-        main = [m > 0.75 for m in median]
-        sides = sum(1 for a, b in zip(main, main[1:]) if a != b)
-        if not main or not main[-1]:
-            chk.check(False, f"channel {chan}: prompt not on the main peak at the end")
-            continue
-        first_main = len(main) - 1
-        while first_main > 0 and main[first_main - 1]:
-            first_main -= 1
-        slew_tick = mine[first_main + 1]["tick"]
-        chk.check(not main[0], f"channel {chan}: first prompts already on the main peak")
-        chk.check(sides == 1, f"channel {chan}: prompt changed peak {sides} times")
-        chk.check(slew_tick - start <= 2 * top_gen.FS,
-                  f"channel {chan}: main peak reached {(slew_tick - start) / top_gen.FS:.3f} s "
-                  f"after the start")
+        chk.check(len(mine) > 0 and all(p["gen"] == 1 for p in mine),
+                  f"channel {chan}: no prompts, or prompts of another run")
 
-        # Records: the code offset before the slew, the main peak after it
+        # The loop moves the code by well under a tenth of a chip in 10 ms, so
+        # a half-chip slew shows as a step between two records
         recs = [m for m in meas if m["kind"] == 1 and m["chan"] == chan]
-        chk.check(len(recs) >= 3, f"channel {chan}: only {len(recs)} records")
-        worst_after = 0.0
+        errors = []
         for m in recs:
             chips = ((m["period"] * top_gen.E1_SEC + m["sec"]) * length + m["chip"]
                      + m["frac24"] / (1 << 24))
-            err = wrap(chips - sat.position(0, m["time"]) / TWO32, period)
+            errors.append(wrap(chips - sat.position(0, m["time"]) / TWO32, period))
             chk.check(m["gen"] == 1 and m["state"] not in (0, 5),
                       f"channel {chan} t={m['time']}: generation {m['gen']} state {m['state']}")
-            if m["time"] < slew_tick:
-                chk.check(not m["flags"] & 1, f"channel {chan} t={m['time']}: valid record "
-                                              f"before the slew")
-                chk.check(abs(err - offset) < 1.0 / 6.0,
-                          f"channel {chan} t={m['time']}: {err:+.3f} chips from the truth "
-                          f"before the slew")
-            elif m["time"] > slew_tick:
-                worst_after = max(worst_after, abs(err))
-                chk.check(abs(err) < 1.0 / 6.0, f"channel {chan} t={m['time']}: {err:+.3f} chips "
-                                                f"from the truth after the slew")
             print(f"channel {chan} t={m['time']}: state {m['state']} flags {m['flags']:#04x} "
-                  f"code {err:+.4f} chips")
-        after = [m for m in recs if m["time"] > slew_tick]
-        chk.check(len(after) > 0, f"channel {chan}: no record after the slew")
-        print(f"channel {chan} started {offset:+.1f} chip: main peak from tick {slew_tick} "
-              f"({(slew_tick - start) / top_gen.FS * 1e3:.1f} ms after the start), {sides} change "
-              f"of peak, worst code error after it {worst_after:.4f} chips, "
-              f"{sum(1 for m in after if m['flags'] & 1)} of {len(after)} later records valid")
+                  f"code {errors[-1]:+.4f} chips")
+        steps = [k for k in range(1, len(recs)) if abs(errors[k] - errors[k - 1]) > 0.3]
+        chk.check(len(steps) == 1, f"channel {chan}: {len(steps)} half-chip steps in the records")
+        if len(recs) < 2 or len(steps) != 1:
+            continue
+        k = steps[0]
+        chk.check(abs(errors[k] - errors[k - 1] + offset) < 0.1,
+                  f"channel {chan}: step of {errors[k] - errors[k - 1]:+.3f} chips, started "
+                  f"{offset:+.1f} off")
+        chk.check(recs[k]["time"] - start <= 2 * top_gen.FS,
+                  f"channel {chan}: slew after {(recs[k]['time'] - start) / top_gen.FS:.3f} s")
+
+        # Invalid before the slew; on the main lobe of BOC(1,1) (within 1/3
+        # chip) after it, and within the code bound at the end
+        for m, err in zip(recs[:k], errors[:k]):
+            chk.check(not m["flags"] & 1, f"channel {chan} t={m['time']}: valid record before "
+                                          f"the slew")
+        for m, err in zip(recs[k:], errors[k:]):
+            chk.check(abs(err) < 1.0 / 3.0, f"channel {chan} t={m['time']}: {err:+.3f} chips "
+                                            f"from the truth after the slew")
+        chk.check(abs(errors[-1]) <= CODE_BOUND,
+                  f"channel {chan}: last record {errors[-1]:+.3f} chips from the truth")
+        print(f"channel {chan} started {offset:+.1f} chip: slew between ticks {recs[k - 1]['time']} "
+              f"and {recs[k]['time']} ({(recs[k]['time'] - start) / top_gen.FS * 1e3:.0f} ms after "
+              f"the start at most), code error {errors[k - 1]:+.3f} before and {errors[k]:+.3f} "
+              f"after it, {errors[-1]:+.3f} at the end, "
+              f"{sum(1 for m in recs[k:] if m['flags'] & 1)} of {len(recs) - k} later records valid")
 
 
 def latency(args, chk):

@@ -296,11 +296,14 @@ def build(scenario, seed, ms=0.0):
         setup.add("acq_rate", 0, sat.f1 & 0xFFFFFFFF)
         default_ms = {"e2e": 320.0, "e2e_short": 270.0, "side_peak": 120.0}.get(scenario)
         if scenario == "slip":
-            # The E1 channel starts on the truth, and once it runs at
-            # T_I = 100 ms its carrier steps by 0.35 cycle in the middle of an
-            # epoch near 400 ms
+            # The E1 channel starts on the truth and syncs after 25 epochs,
+            # near 108 ms. T_I then climbs two windows a step (4, 4, 12, 20,
+            # 40, 60 and 80 ms), so the 100 ms windows start near 550 ms. The
+            # carrier steps by 0.35 cycle in the middle of an epoch near
+            # 575 ms, and the records it covers are released once the
+            # window after the slipped one has closed, within 200 ms.
             start_state(setup, 2, sat, 0, 48_000, period_base=0, cycles=0)
-            near = 400 * 24_000
+            near = 575 * 24_000
             since_epoch = (sat.position(0, near) % (E1_LEN * TWO32)) // sat.r1
             slip_tick = near - since_epoch + 48_000
             sat.slip = (0, slip_tick, 0.35)
