@@ -55,7 +55,7 @@ First review
        validity includes those windows' verdicts.
      - ``meas_unit`` (slip late in a 100 ms window, late verdicts: every
        covered record invalid), ``top_slip_validity`` in ``make test-long``
-       (slip inside a 20 ms window at the top level)
+       (slip inside a 100 ms window at the top level, not yet run to the end)
    * - 5
      - The E1 reader refilled its word buffer as the prompt entered a new
        word, while the late taps still read the old word.

@@ -1088,13 +1088,13 @@ Test                   What it does and checks
                        the step must have been valid.
 ``top_side_peak``      Channels 2 and 3 start on the truth of a 40 dB-Hz E1
                        signal, but half a chip late and early, so each
-                       prompt sits on a BOC(1,1) side peak. Each must move to
-                       the main peak within 2 s by one half-chip slew, seen
-                       in the prompt magnitude (median of three dumps), with
-                       no reacquisition and no new generation. Records before
-                       the slew must be invalid and lie within 1/6 chip of
-                       the half-chip offset, records after it within 1/6
-                       chip of the truth.
+                       prompt sits on a BOC(1,1) side peak, for 120 ms. Each
+                       must make exactly one slew within 2 s, seen as a step
+                       of half a chip toward the truth between two 10 ms
+                       records, with no reacquisition and no new generation.
+                       Records before the slew must be invalid, records after
+                       it must lie on the main peak, and the last one within
+                       the code bound below.
 ``top_loop_latency``   Shipped size. All 64 channels start in one tick on
                        the truth of a 50 dB-Hz E5a signal with the loops
                        running, so every channel dumps in the same tick each
@@ -1126,9 +1126,10 @@ Doppler              3 Hz         the initial frequency error that the loops
                                   must remove in the tracking acceptance
 ==================== ============ ==============================================
 
-The side-peak test uses 1/6 chip, half the distance from the main peak of
-BOC(1,1) to its first zero, so a record can only pass on the peak it is
-checked against.
+In the side-peak test a record is on the main peak when its code phase is
+within 1/3 chip of the truth, where the BOC(1,1) correlation has its first
+zero. The loops move the code by well under a tenth of a chip in 10 ms, so a
+slew shows as a step of more than 0.3 chip between two records.
 
 The host cannot see an apply directly. A command that reaches its slot after
 its apply tick is applied at once and counted as late, so in
@@ -1143,9 +1144,14 @@ Results
 
 Seed 1 gives the following. The CPU time is that of the simulation alone, on
 a machine busy with other builds. The build of the small configuration takes
-about four minutes and that of the shipped one about ten. ``top_e2e`` and
-``top_slip_validity`` need 15 to 20 minutes of simulation each, so they run
-in ``make test-long`` and not in CI.
+about four minutes and that of the shipped one about ten. The small
+configuration simulates at about 5 CPU-seconds per millisecond of signal. A
+perf profile of a long run puts nearly all of that in the evaluation of the
+design's sequential logic, mostly the correlator and acquisition units, and
+little in the testbench. The tracking scenarios need hundreds of
+milliseconds of signal, so ``top_e2e``, ``top_e2e_short``,
+``top_slip_validity``, ``top_side_peak`` and ``top_loop_latency`` run in
+``make test-long`` and not in CI.
 
 ====================== ======= ======= ===========================================
 Test                   Result  CPU s   Figures
@@ -1172,12 +1178,42 @@ Test                   Result  CPU s   Figures
                                        Doppler 88 units (0.5 Hz) from the truth,
                                        load applied with generation 2, pull-in to
                                        phase lock. Fails at secondary sync (known
-                                       issue).
-``top_slip_validity``  pass    1,130   Run at T_I = 20 ms, not 100 ms. Sync at
-                                       101 ms, 20 ms windows from 141 ms, step at
-                                       150.3 ms. The records of 160 and 170 ms are
-                                       invalid, those of 110 and 120 ms were
-                                       valid, and the slip count rises.
+                                       issue). Measured on 160 ms of samples. The
+                                       320 ms version has not been run.
+``top_slip_validity``  not run 1,938   The 100 ms case needs 790 ms of samples,
+                                       about 65 CPU minutes, and has not been run
+                                       to the end. A first run with the slip at
+                                       399 ms stopped at the T_I 100 ms step.
+                                       The channel synced at 101 ms and climbed
+                                       two windows a step, as the kg_lock section
+                                       specifies (12 ms at 120 ms, 20 ms near
+                                       150 ms, 40 ms near 190 ms, 60 ms near
+                                       265 ms), and ran at 80 ms when the slip
+                                       came. Its records from 110 to 320 ms were
+                                       valid. The slip now sits near 575 ms.
+``top_side_peak``      fail    790     Channel 3 (started 0.5 chip early) made
+                                       one half-chip slew toward VE within 38 ms,
+                                       after its DLL had already pulled the error
+                                       from -0.47 to -0.33 chip, and ended 0.021
+                                       chip from the truth. Channel 2 (0.5 chip
+                                       late) was pulled by its DLL from +0.47 to
+                                       +0.24 chip, then slewed toward VE, away
+                                       from the main peak, to +0.69 chip (between
+                                       60 and 70 ms), and ended the 120 ms run at
+                                       +0.44 chip. No reacquisition, no new
+                                       generation, records before the slews
+                                       invalid.
+``top_latency_small``  pass    49      Eight channels, five dump ticks: every
+                                       prompt on the truth's tick and equal on all
+                                       channels. The snapshot, 2,053 ticks after a
+                                       dump, gives one NCO state on all eight and
+                                       a Doppler moved by the loop (1,369.01 Hz
+                                       against 1,369.55 Hz). Late commands,
+                                       overruns, stale drops and ring drops 0, so
+                                       every update applied 2,048 ticks (85.3 us)
+                                       after its dump.
+``top_loop_latency``   not run         The shipped build did not complete in the
+                                       time available on a loaded machine.
 ``top_smoke_shipped``  pass    80      One prompt record of the started channel,
                                        with the truth's tick and secondary chip.
 ====================== ======= ======= ===========================================
@@ -1193,10 +1229,19 @@ Open items
   ended the same way after 200 ms of waiting, so the handover and the E5a
   steps have not run at the top level. The same channel started on the truth
   (``top_slip_validity``) leaves pull-in normally.
-* The 100 ms case of ``top_slip_validity`` needs about 550 ms of signal, some
-  25 minutes of simulation at the speed measured here, and has not been run.
-* ``top_e2e`` and ``top_slip_validity`` run for 12 and 17 minutes, far over the
-  few minutes a test should take.
+* ``top_slip_validity`` needs 790 ms of signal and has not been run to the
+  end. Secondary sync takes 25 epochs, T_I then climbs two windows a step up
+  to 100 ms (about 440 ms), and the covered records are released only once
+  the slipped window and the one after it have closed (up to 200 ms), so no
+  shorter scenario meets its statement.
+* ``top_side_peak``: when the DLL has pulled a side-peak channel to about a
+  quarter chip off, both VE and VL exceed the prompt, and the kg_lock section
+  does not say which side counts. The channel started late slewed toward VE,
+  away from the main peak.
+* ``top_loop_latency`` has not been run, so the 64-channel case is covered at
+  the top level only by its eight-channel version, and at dump level by
+  ``trk_latency``.
+* The tracking scenarios are far over the few minutes a test should take.
 * The accumulated-phase check is exact only where the loop gains are set to
   zero (``top_smoke_small``). With the loops running, the checker compares
   each carrier advance with the truth within 0.1 cycle.

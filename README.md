@@ -24,8 +24,9 @@ make lint elab test
 
 `.ci/run` installs what the tests need and runs these three targets and
 `make mutants`. `make test-NAME` runs one test, and the test plan is in
-`doc/verification.rst`. Two top-level tests need 15 to 20 minutes each and
-run in `make test-long`, outside CI: `top_e2e` and `top_slip_validity`.
+`doc/verification.rst`. Five top-level tracking tests need hundreds of
+milliseconds of signal and run in `make test-long`, outside CI: `top_e2e`,
+`top_e2e_short`, `top_slip_validity`, `top_side_peak` and `top_loop_latency`.
 
 ## Layout
 
@@ -84,7 +85,9 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Records under random AXI stalls and out-of-order responses | no gap or duplicate | `make test-host_unit`, `make test-top_smoke_small`, `make test-top_rings` |
 | Code and carrier phase in channel records against the generator's truth (loop gains zero) | equal in every bit | `make test-top_smoke_small` |
 | Eight channels dumping in one tick | all prompt records arrive | `make test-top_prompt_burst` |
-| Slip inside a 20 ms window at the top level | covering records invalid, slip count up | `make test-top_slip_validity` (outside CI) |
+| Slip inside a 100 ms window at the top level | not run to the end, see Known issues | `make test-top_slip_validity` (outside CI) |
+| Loop updates with every channel dumping in one tick, top level | eight channels: late count 0, so every update applied 2,048 ticks (85.3 us) after its dump (100 us requirement), every prompt and record arrived. 64 channels: not run | `make test-top_latency_small`, `make test-top_loop_latency` (outside CI) |
+| E1 channel started on a side peak, 40 dB-Hz, top level | started 0.5 chip early: one slew within 38 ms, 0.021 chip from the truth at 120 ms. Started 0.5 chip late: see Known issues | `make test-top_side_peak` (outside CI) |
 | Mutants | see `doc/verification.rst`, Mutants | `make mutants` |
 
 ## Known issues
@@ -108,8 +111,18 @@ Failing tests stay in the suite and are listed in
   stays between -55 and -21 degrees and the channel never leaves pull-in, so
   the handover and E5a steps of the end-to-end flow have not run at the top
   level. The same channel started on the truth leaves pull-in normally.
-* The 100 ms slip-validity case has not run at the top level (about 25
-  minutes of simulation). `meas_unit` covers the rule at unit level.
+* `top_slip_validity` (in `make test-long`) has not run to the end at
+  T_I = 100 ms. It needs 790 ms of signal (about 65 CPU minutes), because
+  T_I climbs two windows a step after the 100 ms secondary sync. A first run
+  with the slip at 399 ms found the channel still at 80 ms. `meas_unit`
+  covers the rule at unit level.
+* `top_side_peak` (in `make test-long`): an E1 channel started 0.5 chip late
+  is pulled by its DLL to about +0.24 chip, where both VE and VL exceed the
+  prompt, and then slews half a chip toward VE, away from the main peak, to
+  +0.69 chip. The kg_lock section does not say which side counts when both
+  taps exceed the prompt. The channel started 0.5 chip early is fine.
+* `top_loop_latency` (64 channels at the shipped size, in `make test-long`)
+  has not been run. Its eight-channel version passes in `make test`.
 * A register read's R channel answers three edges after AR, where the
   kg_host section of the specification says two cycles.
 * Blanking and the two notch filters are not built, so the CW interference
