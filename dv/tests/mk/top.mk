@@ -3,11 +3,9 @@
 # each build is made once under a lock when the suite runs tests in parallel.
 TESTS += top_smoke_small top_rings top_prompt_burst top_smoke_shipped
 
-# The end-to-end flow and the slip-validity run need 15 to 20 minutes of
-# simulation each, so they run in make test-long, outside CI
+# The tracking scenarios need hundreds of milliseconds of signal at about 5
+# CPU-seconds per millisecond, so they run in make test-long, outside CI
 LONG_TESTS += top_e2e top_slip_validity
-
-# Tracking scenarios
 TESTS += top_latency_small
 LONG_TESTS += top_loop_latency top_e2e_short top_side_peak
 
