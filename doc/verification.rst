@@ -1203,7 +1203,7 @@ Test                   Result  CPU s   Figures
                                        +0.44 chip. No reacquisition, no new
                                        generation, records before the slews
                                        invalid.
-``top_latency_small``  pass    49      Eight channels, five dump ticks: every
+``top_latency_small``  pass    46      Eight channels, five dump ticks: every
                                        prompt on the truth's tick and equal on all
                                        channels. The snapshot, 2,053 ticks after a
                                        dump, gives one NCO state on all eight and
