@@ -1087,8 +1087,9 @@ Test                   What it does and checks
                        slip count must rise, and records up to 200 ms before
                        the step must have been valid.
 ``top_side_peak``      Channels 2 and 3 start on the truth of a 40 dB-Hz E1
-                       signal, but half a chip late and early, so each
-                       prompt sits on a BOC(1,1) side peak, for 120 ms. Each
+                       signal, but with the code half a chip ahead and
+                       behind, so each prompt sits on a BOC(1,1) side peak,
+                       for 120 ms. Each
                        must make exactly one slew within 2 s, seen as a step
                        of half a chip toward the truth between two 10 ms
                        records, with no reacquisition and no new generation.
@@ -1191,12 +1192,12 @@ Test                   Result  CPU s   Figures
                                        265 ms), and ran at 80 ms when the slip
                                        came. Its records from 110 to 320 ms were
                                        valid. The slip now sits near 575 ms.
-``top_side_peak``      fail    790     Channel 3 (started 0.5 chip early) made
+``top_side_peak``      fail    790     Channel 3 (code 0.5 chip behind) made
                                        one half-chip slew toward VE within 38 ms,
                                        after its DLL had already pulled the error
                                        from -0.47 to -0.33 chip, and ended 0.021
-                                       chip from the truth. Channel 2 (0.5 chip
-                                       late) was pulled by its DLL from +0.47 to
+                                       chip from the truth. Channel 2 (code 0.5 chip
+                                       ahead) was pulled by its DLL from +0.47 to
                                        +0.24 chip, then slewed toward VE, away
                                        from the main peak, to +0.69 chip (between
                                        60 and 70 ms), and ended the 120 ms run at

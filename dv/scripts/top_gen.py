@@ -310,8 +310,9 @@ def build(scenario, seed, ms=0.0):
             setup.add("slip_tick", 0, slip_tick)
             default_ms = slip_tick / 24_000 + 215.0
         if scenario == "side_peak":
-            # Channels 2 and 3 start on the truth but half a chip late and
-            # early, so their prompts sit on the two side peaks of BOC(1,1)
+            # Channels 2 and 3 start on the truth but with the code half a
+            # chip ahead and behind, so their prompts sit on the two side
+            # peaks of BOC(1,1)
             chan_cfg(setup, 3, 0, 9, ti_target=target)
             for index, (chan, offset) in enumerate(((2, 1 << 31), (3, -(1 << 31)))):
                 start_state(setup, chan, sat, 0, 48_000, period_base=0, cycles=0,

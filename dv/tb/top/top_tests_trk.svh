@@ -6,7 +6,6 @@ localparam int unsigned EvCorrStale = 10;
 localparam int unsigned EvLateCmd = 11;
 localparam int unsigned EvReacq = 14;
 localparam int unsigned EvLockLost = 15;
-localparam int unsigned EvSlip = 16;
 localparam int unsigned EvTrkStale = 17;
 
 task automatic read_event(input int unsigned bit_index, output logic [31:0] count);
@@ -36,8 +35,8 @@ task automatic test_loop_latency();
   ring_start(0, MeasBase, 256, MeasHead, 1, 0);
   ring_start(1, PromptBase, 512, PromptHead, 1, 0);
 
-  // The grid starts at the tick GRID_EN is seen, so the epoch lands on the
-  // apply tick of the fourth dump give or take the write's few cycles
+  // The grid starts at the tick GRID_EN is seen, a few ticks after this
+  // point, so the epoch lands a few ticks after the fourth dump's apply tick
   meas_grid_on(int'(snap_tick - tb_time));
   for (int c = 0; c < NumChan; c++) start_channel(c);
   wait_tick(kv("start_tick", 0) + 8);
@@ -91,8 +90,8 @@ task automatic test_loop_latency();
 endtask
 
 // ---------------------------------------------------------------------------
-// top_side_peak: two E1 channels start half a chip late and early on a
-// 40 dB-Hz signal, so each prompt sits on a BOC(1,1) side peak
+// top_side_peak: two E1 channels start with their code half a chip ahead of
+// and behind a 40 dB-Hz signal, so each prompt sits on a BOC(1,1) side peak
 // ---------------------------------------------------------------------------
 
 task automatic test_side_peak();

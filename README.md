@@ -87,7 +87,7 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Eight channels dumping in one tick | all prompt records arrive | `make test-top_prompt_burst` |
 | Slip inside a 100 ms window at the top level | not run to the end, see Known issues | `make test-top_slip_validity` (outside CI) |
 | Loop updates with every channel dumping in one tick, top level | eight channels: late count 0, so every update applied 2,048 ticks (85.3 us) after its dump (100 us requirement), every prompt and record arrived. 64 channels: not run | `make test-top_latency_small`, `make test-top_loop_latency` (outside CI) |
-| E1 channel started on a side peak, 40 dB-Hz, top level | started 0.5 chip early: one slew within 38 ms, 0.021 chip from the truth at 120 ms. Started 0.5 chip late: see Known issues | `make test-top_side_peak` (outside CI) |
+| E1 channel started on a side peak, 40 dB-Hz, top level | code phase started 0.5 chip behind the signal: one slew within 38 ms, 0.021 chip from the truth at 120 ms. Started 0.5 chip ahead: see Known issues | `make test-top_side_peak` (outside CI) |
 | Mutants | see `doc/verification.rst`, Mutants | `make mutants` |
 
 ## Known issues
@@ -116,11 +116,11 @@ Failing tests stay in the suite and are listed in
   T_I climbs two windows a step after the 100 ms secondary sync. A first run
   with the slip at 399 ms found the channel still at 80 ms. `meas_unit`
   covers the rule at unit level.
-* `top_side_peak` (in `make test-long`): an E1 channel started 0.5 chip late
-  is pulled by its DLL to about +0.24 chip, where both VE and VL exceed the
+* `top_side_peak` (in `make test-long`): an E1 channel whose code phase
+  starts 0.5 chip ahead of the signal is pulled by its DLL to about +0.24 chip, where both VE and VL exceed the
   prompt, and then slews half a chip toward VE, away from the main peak, to
   +0.69 chip. The kg_lock section does not say which side counts when both
-  taps exceed the prompt. The channel started 0.5 chip early is fine.
+  taps exceed the prompt. The channel started 0.5 chip behind is fine.
 * `top_loop_latency` (64 channels at the shipped size, in `make test-long`)
   has not been run. Its eight-channel version passes in `make test`.
 * A register read's R channel answers three edges after AR, where the
