@@ -1,20 +1,23 @@
 # Top-level tests: kg_top with the testbench's ADC, AXI4-Lite, AXI4 memory and
-# PPS models. The small build serves five tests and the shipped build one, so
+# PPS models. The small build serves eight tests and the shipped build two, so
 # each build is made once under a lock when the suite runs tests in parallel.
 TESTS += top_smoke_small top_rings top_prompt_burst top_smoke_shipped
 
-# The end-to-end flow and the slip-validity run need 15 to 20 minutes of
-# simulation each, so they run in make test-long, outside CI
+# The tracking scenarios need hundreds of milliseconds of signal at about 5
+# CPU-seconds per millisecond, so they run in make test-long, outside CI
 LONG_TESTS += top_e2e top_slip_validity
+TESTS += top_latency_small
+LONG_TESTS += top_loop_latency top_e2e_short top_side_peak
 
 TOP_BUILD := $(BUILD)/top
 TOP_TB := dv/tb/top/top_axil_host.sv dv/tb/top/top_axi_mem.sv dv/tb/top/top_adc_src.sv \
 	dv/tb/top/top_pps_src.sv dv/tb/top/tb_top.sv
-TOP_DEPS := $(TOP_TB) dv/tb/top/top_infra.svh dv/tb/top/top_tests.svh \
+TOP_DEPS := $(TOP_TB) dv/tb/top/top_infra.svh dv/tb/top/top_tests.svh dv/tb/top/top_tests_trk.svh \
 	$(wildcard rtl/*/*.sv rtl/*/*.f rtl/*.f)
 
 .PHONY: test-top_smoke_small test-top_rings test-top_prompt_burst test-top_e2e \
-	test-top_slip_validity test-top_smoke_shipped
+	test-top_slip_validity test-top_smoke_shipped test-top_e2e_short test-top_loop_latency \
+	test-top_side_peak test-top_latency_small
 
 define top_build
 	mkdir -p $(TOP_BUILD)
@@ -58,3 +61,15 @@ test-top_slip_validity: $(TOP_BUILD)/small/Vtb_top
 
 test-top_smoke_shipped: $(TOP_BUILD)/shipped/Vtb_top
 	$(call top_run,top_smoke_shipped,shipped,shipped)
+
+test-top_e2e_short: $(TOP_BUILD)/small/Vtb_top
+	$(call top_run,top_e2e_short,e2e_short,small)
+
+test-top_side_peak: $(TOP_BUILD)/small/Vtb_top
+	$(call top_run,top_side_peak,side_peak,small)
+
+test-top_loop_latency: $(TOP_BUILD)/shipped/Vtb_top
+	$(call top_run,top_loop_latency,latency,shipped)
+
+test-top_latency_small: $(TOP_BUILD)/small/Vtb_top
+	$(call top_run,top_latency_small,latency_small,small)
