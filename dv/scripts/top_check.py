@@ -303,6 +303,64 @@ def slip(args, chk):
     chk.check(any(m["slips"] > 0 for m in after), "no slip counted after the step")
 
 
+def acq_cold(args, chk):
+    """Cold result against the truth: the code phase within one half chip plus
+    the code Doppler over the job that the replica did not follow (the job's
+    centre is 0 Hz), and the Doppler within one verification slot spacing."""
+    kv = load_setup(os.path.join(args.dir, "setup.txt"))
+    path = os.path.join(args.dir, "acq_result.txt")
+    if not os.path.exists(path):
+        chk.check(False, "no acq_result.txt")
+        return
+    with open(path) as f:
+        fields = f.read().split()
+    submit = int(fields[0])
+    result = [int(w, 16) for w in fields[1:7]]
+    g1, r1 = kv[("truth_g1", 0)], kv[("truth_r1", 0)]
+    f1 = s32(kv[("truth_f1", 0)])
+    nominal = 183_072_768
+    chips = ((g1 + r1 * submit) % (top_gen.E1_LEN * TWO32)) / TWO32
+    half_true = (2 * chips - (submit % 96_000) * 8184 / 96_000) % 8184
+    half = result[1] & 0x3FFF
+    drift = 2 * (r1 - nominal) / TWO32 * ((result[5] - submit) % TWO32)
+    error = (half - half_true + 4092) % 8184 - 4092
+    bound = 1.0 + abs(drift)
+    print(f"acq_cold: result half chip {half}, truth {half_true:.3f} at tick {submit}, "
+          f"error {error:+.3f}, bound {bound:.3f} (code Doppler drift {drift:+.3f})")
+    chk.check(abs(error) <= bound, f"code phase {half} is {error:+.3f} half chips from the "
+                                   f"truth {half_true:.3f}, bound {bound:.3f}")
+    rate_error = s32(result[2] - f1)
+    step_verify = 119_305 >> 2
+    print(f"acq_cold: result rate {s32(result[2])}, truth {f1}, error {rate_error} "
+          f"({rate_error / TWO32 * 24e6:+.1f} Hz), bound {step_verify}")
+    chk.check(abs(rate_error) <= step_verify, f"Doppler error {rate_error}, bound {step_verify}")
+    chk.check(result[0] & 3 == 3, f"result word 0 {result[0]:08x}: not detected and verified")
+
+
+def acq_queue(args, chk, reacq):
+    """Results in queue order: host jobs 1 to 9, then the E1 channel's
+    reacquisition job {01, channel}, and nothing from the E5a channel."""
+    kv = load_setup(os.path.join(args.dir, "setup.txt"))
+    path = os.path.join(args.dir, "acq_results.txt")
+    if not os.path.exists(path):
+        chk.check(False, "no acq_results.txt")
+        return
+    with open(path) as f:
+        results = [[int(w, 16) for w in line.split()] for line in f if line.strip()]
+    ids = [r[0] >> 24 for r in results]
+    expected = list(range(1, 10))
+    e1 = kv[("e1_chan", 0)]
+    if reacq:
+        expected.append(0x40 | e1)
+    print(f"acq_queue: result ids {[hex(i) for i in ids]}")
+    chk.check(ids == expected, f"result ids {ids}, expected {expected}")
+    for r in results:
+        if r[0] >> 24 == (0x40 | e1):
+            chk.check((r[0] >> 8) & 0x3F == e1 and (r[0] >> 16) & 0xFF == 1,
+                      f"reacquisition result {r[0]:08x}: channel or generation")
+            chk.check(r[0] & 3 == 0, f"reacquisition result {r[0]:08x} detected on noise")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("scenario")
@@ -318,6 +376,10 @@ def main():
         e2e(args, chk)
     elif args.scenario == "slip":
         slip(args, chk)
+    elif args.scenario == "acq_cold":
+        acq_cold(args, chk)
+    elif args.scenario in ("acq_queue", "acq_refuse"):
+        acq_queue(args, chk, args.scenario == "acq_queue")
     else:
         chk.check(False, f"no checker for {args.scenario}")
     return chk.done()

@@ -271,6 +271,43 @@ def build(scenario, seed, ms=0.0):
             slip_tick = 150 * 24_000 + 7_000
             sat.slip = (0, slip_tick, 0.35)
             setup.add("slip_tick", 0, slip_tick)
+    elif scenario == "acq_cold":
+        # E1 satellite at 40 dB-Hz near +4 kHz, its half-chip code phase at
+        # tick 0 drawn inside the four cold batches of 32 lanes from c0
+        batches, lanes = 4, 32
+        first_cell = int(rng.integers(0, 8184))
+        half = (first_cell + float(rng.uniform(0.0, batches * lanes))) % 8184
+        period = int(rng.integers(0, E1_SEC))
+        sat = Satellite(rng, slot=9, doppler_hz=4100.0,
+                        start_chip_e1=period * E1_LEN + half / 2, cn0_db=40.0)
+        sat.e5_codes(rng, tuple(maximal_masks(rng, 2)), lfsr_set=2)
+        sats.append(sat)
+        sat.memory(setup)
+        chan_cfg(setup, 2, 0, 9)
+        setup.add("e1_chan", 0, 2)
+        setup.add("acq_c0", 0, first_cell)
+        setup.add("acq_batches", 0, batches)
+        setup.add("truth_g1", 0, sat.g1)
+        setup.add("truth_r1", 0, sat.r1)
+        setup.add("truth_f1", 0, sat.f1 & 0xFFFFFFFF)
+        default_ms = 165.0
+    elif scenario in ("acq_queue", "acq_refuse"):
+        # Noise only. E1 channel 2 and E5a channel 6 (partner 2) have codes
+        # but no signal, so a started channel stays in pull-in
+        masks = maximal_masks(rng, 2)
+        sat = Satellite(rng, slot=9, doppler_hz=0.0,
+                        start_chip_e1=float(rng.uniform(0, 102300)), cn0_db=0.0)
+        sat.e5_codes(rng, tuple(masks), lfsr_set=2)
+        sat.memory(setup)
+        sat.memory(setup, e5_slot=10)
+        setup.add("mem", 0x2100 + 2, masks[0] | (masks[1] << 16))
+        chan_cfg(setup, 2, 0, 9)
+        chan_cfg(setup, 6, 1, 10, lfsr_set=2, seeds=sat.seeds, partner=2)
+        start_state(setup, 2, sat, 0, 48_000, period_base=0, cycles=0)
+        start_state(setup, 6, sat, 1, 48_000, period_base=0, cycles=0)
+        setup.add("e1_chan", 0, 2)
+        setup.add("e5_chan", 0, 6)
+        default_ms = {"acq_queue": 150.0, "acq_refuse": 24.0}[scenario]
     else:
         raise SystemExit(f"unknown scenario {scenario}")
 

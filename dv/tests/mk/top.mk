@@ -7,14 +7,20 @@ TESTS += top_smoke_small top_rings top_prompt_burst top_smoke_shipped
 # simulation each, so they run in make test-long, outside CI
 LONG_TESTS += top_e2e top_slip_validity
 
+# Acquisition at the top level. The cold search and the reacquisition behind a
+# full queue need 110 to 165 ms of samples, so they run in make test-long
+TESTS += top_acq_refuse
+LONG_TESTS += top_acq_cold top_acq_queue
+
 TOP_BUILD := $(BUILD)/top
 TOP_TB := dv/tb/top/top_axil_host.sv dv/tb/top/top_axi_mem.sv dv/tb/top/top_adc_src.sv \
 	dv/tb/top/top_pps_src.sv dv/tb/top/tb_top.sv
-TOP_DEPS := $(TOP_TB) dv/tb/top/top_infra.svh dv/tb/top/top_tests.svh \
+TOP_DEPS := $(TOP_TB) dv/tb/top/top_infra.svh dv/tb/top/top_tests.svh dv/tb/top/top_tests_acq.svh \
 	$(wildcard rtl/*/*.sv rtl/*/*.f rtl/*.f)
 
 .PHONY: test-top_smoke_small test-top_rings test-top_prompt_burst test-top_e2e \
-	test-top_slip_validity test-top_smoke_shipped
+	test-top_slip_validity test-top_smoke_shipped test-top_acq_cold test-top_acq_refuse \
+	test-top_acq_queue
 
 define top_build
 	mkdir -p $(TOP_BUILD)
@@ -58,3 +64,12 @@ test-top_slip_validity: $(TOP_BUILD)/small/Vtb_top
 
 test-top_smoke_shipped: $(TOP_BUILD)/shipped/Vtb_top
 	$(call top_run,top_smoke_shipped,shipped,shipped)
+
+test-top_acq_cold: $(TOP_BUILD)/small/Vtb_top
+	$(call top_run,top_acq_cold,acq_cold,small)
+
+test-top_acq_refuse: $(TOP_BUILD)/small/Vtb_top
+	$(call top_run,top_acq_refuse,acq_refuse,small)
+
+test-top_acq_queue: $(TOP_BUILD)/small/Vtb_top
+	$(call top_run,top_acq_queue,acq_queue,small)

@@ -1,0 +1,256 @@
+// Acquisition scenarios of the top-level tests, included in tb_top
+
+localparam logic [31:0] AcqWindow = 32'h0014_0000;
+localparam logic [31:0] AcqNominalRate = 32'd183_072_768;
+
+// Acquisition parameters: shifts 0, 1, 2, 2, nominal code rate, sample delay 6
+task automatic acq_params(input logic [15:0] batches);
+  wr(32'h180, 32'h0202_0100);
+  wr(32'h184, AcqNominalRate);
+  wr(32'h188, 32'(batches));
+  wr(32'h18C, 32'd6);
+endtask
+
+task automatic acq_stage(input logic [31:0] job0, input logic [31:0] job1,
+                         input logic [31:0] rate, input logic [15:0] mult);
+  wr(32'h3080, job0);
+  wr(32'h3084, job1);
+  wr(32'h3088, rate);
+  wr(32'h308C, 32'(mult));
+endtask
+
+// Submit the staged job and return bit 0 of ACQ_STATUS
+task automatic acq_submit(output logic refused);
+  logic [31:0] status;
+  wr(32'h3090, 32'h1);
+  rd(32'h3094, status);
+  refused = status[0];
+endtask
+
+// Oldest result from ACQ_RESULT0 to ACQ_RESULT5, then popped
+task automatic acq_take(output logic [31:0] result[6]);
+  for (int k = 0; k < 6; k++) rd(32'h30A0 + 4 * k, result[k]);
+  wr(32'h30B8, 32'h1);
+endtask
+
+// Waits until a result is held, polling every 0.25 ms up to the given tick
+task automatic acq_wait_result(input longint unsigned limit, output logic held);
+  logic [31:0] status;
+  do begin
+    run_ticks(6000);
+    rd(32'h3094, status);
+  end while (!status[1] && tb_time < limit);
+  held = status[1];
+endtask
+
+function automatic logic [31:0] acq_job1(input int unsigned half, input int unsigned dwell_ms,
+                                         input int unsigned rounds, input int unsigned m,
+                                         input int unsigned n);
+  return 32'(half) | (32'(dwell_ms - 1) << 16) | (32'(rounds - 1) << 20) | (32'(m) << 24) |
+      (32'(n) << 28);
+endfunction
+
+// ---------------------------------------------------------------------------
+// top_acq_cold: cold E1 search over four batches, 2-of-3 verification and the
+// load of channel 2. The checker compares the result with the truth.
+// ---------------------------------------------------------------------------
+
+task automatic test_acq_cold();
+  logic [31:0] data, state, result[6], window[5];
+  logic refused, held;
+  int unsigned e1;
+  logic [7:0] gen;
+  longint unsigned submit_tick, load_tick;
+  int fd;
+
+  load_setup({out_dir, "/setup.txt"});
+  e1 = int'(kv("e1_chan"));
+  reset_with_waiting_access(32'h010, 32'h0, 32'h000, data);
+  start_adc(out_dir);
+  load_code_memory(1'b0);
+  acq_params(16'(kv("acq_batches")));
+  configure_channel(e1);
+
+  // The load needs an active channel, so the channel is started rough first
+  step_begin("rough start");
+  start_rough(e1, AcqNominalRate);
+  wait_ticks(2100);
+  rd(32'h2000 + 32'h40 * e1 + 32'h20, state);
+  gen = state[23:16];
+  check(state[15] && gen == 8'd1, $sformatf("rough start: state %h", state));
+
+  // Cold, 1 ms by 16 rounds, 2 of 3, threshold 2.5 times the mean
+  step_begin("cold search");
+  acq_stage(32'h31 | (32'h0 << 8) | (32'h1 << 9) | (32'(e1) << 10) | (32'(gen) << 16) |
+                (32'd9 << 24), acq_job1(int'(kv("acq_c0")), 1, 16, 2, 3), 32'h0, 16'h0280);
+  acq_submit(refused);
+  submit_tick = tb_time;
+  if (refused) step_fail("job refused");
+  acq_wait_result(kv("ticks") - 30 * 24_000, held);
+  if (!held) step_fail("no result before the last 30 ms of samples");
+  if (step_failed) return;
+  acq_take(result);
+  for (int k = 0; k < 5; k++) rd(AcqWindow + 4 * (32'h1008 + k), window[k]);
+  note($sformatf(
+       "result %h, half chip %0d, rate %0d, peak %0d, threshold %0d, tick %0d (submitted %0d)",
+       result[0],
+       result[1][13:0],
+       $signed(result[2]),
+       result[3],
+       result[4],
+       result[5],
+       submit_tick
+       ));
+  fd = $fopen({out_dir, "/acq_result.txt"}, "w");
+  $fwrite(fd, "%0d %h %h %h %h %h %h\n", submit_tick, result[0], result[1], result[2], result[3],
+          result[4], result[5]);
+  $fclose(fd);
+
+  // Result registers against the job and the unit's own result words
+  if (!(result[0][0] && result[0][1]))
+    step_fail($sformatf("not detected and verified: %h", result[0]));
+  check(result[0][31:24] == 8'h31 && result[0][23:16] == gen && result[0][13:8] == 6'(e1),
+        $sformatf("ACQ_RESULT0 %h: id, generation or channel", result[0]));
+  check(window[0][7:0] == 8'h31 && window[0][9:8] == {result[0][1], result[0][0]} &&
+          window[0][21:16] == 6'(e1) && window[0][31:24] == gen,
+        $sformatf("window word 0x1008 %h against ACQ_RESULT0 %h", window[0], result[0]));
+  check(window[1][13:0] == result[1][13:0] && window[2] == result[2] &&
+          window[3][23:0] == result[3][23:0] && window[4] == result[5],
+        "window words 0x1009 to 0x100C differ from ACQ_RESULT1 to ACQ_RESULT5");
+  rd(32'h00C, data);
+  check(data[20] && !data[18], $sformatf("STATUS %h: job done or load dropped", data));
+  if (step_failed) return;
+
+  // The load applies 2,048 ticks after the result
+  step_begin("load");
+  load_tick = longint'(result[5]) + 2048;
+  wait_tick(load_tick + 100);
+  rd(32'h2000 + 32'h40 * e1 + 32'h20, state);
+  if (!(state[15] && state[23:16] == gen + 8'd1))
+    step_fail($sformatf("state after the load tick: %h", state));
+  if (step_failed) return;
+
+  // Five 4 ms windows later the channel pulls in on the signal
+  step_begin("running");
+  run_ticks(20 * 24_000);
+  rd(32'h2000 + 32'h40 * e1 + 32'h20, state);
+  rd(32'h2000 + 32'h40 * e1 + 32'h24, data);
+  note($sformatf("state %h, C/N0 %0d/256 dB-Hz", state, data[15:0]));
+  if (!(state[15] && state[23:16] == gen + 8'd1 && state[2:0] == ChPullIn))
+    step_fail($sformatf("state 20 ms after the load: %h", state));
+  if (data[15:0] < 16'd5120) step_fail($sformatf("C/N0 %0d/256 dB-Hz below cn0_lock", data[15:0]));
+endtask
+
+// ---------------------------------------------------------------------------
+// top_acq_refuse and top_acq_queue: a running job and eight waiting host jobs
+// fill the queue, and a tenth submit is refused. In top_acq_queue both
+// channels reach reacquisition at the pull-in limit while the queue is full,
+// so the E1 channel's job waits and must run after the host jobs, and the
+// E5a channel must raise no job.
+// ---------------------------------------------------------------------------
+
+task automatic test_acq_queue(input logic reacq);
+  logic [31:0] data, status, state, result[6];
+  logic refused, held;
+  int unsigned e1, e5, expected, taken;
+  longint unsigned limit;
+  int fd;
+
+  load_setup({out_dir, "/setup.txt"});
+  e1 = int'(kv("e1_chan"));
+  e5 = int'(kv("e5_chan"));
+  reset_with_waiting_access(32'h010, 32'h0, 32'h000, data);
+  start_adc(out_dir);
+  load_code_memory(1'b0);
+  acq_params(16'd0);
+
+  if (reacq) begin
+    // Pull-in limit 100 ms. Reacquisition jobs: 1 ms, one round, 1 of 1, 8.0
+    wr(32'h14C, 32'h0000_0100);
+    wr(32'h158, (32'h0800 << 14) | (32'd1 << 10) | (32'd1 << 6));
+    configure_channel(e1);
+    configure_channel(e5);
+    start_channel(e1);
+    start_channel(e5);
+    wait_tick(60 * 24_000);
+  end
+
+  // Job 1 runs (4 ms by 16 rounds, or 1 ms by 4), jobs 2 to 9 wait, 10 is refused
+  step_begin("fill");
+  for (int k = 1; k <= 10; k++) begin
+    if (k == 1)
+      acq_stage(32'(k) | (32'h1 << 8) | (32'd9 << 24), reacq ? acq_job1(100, 4, 16, 0, 0) :
+                    acq_job1(100, 1, 4, 0, 0), 32'h0, 16'h0800);
+    else acq_stage(32'(k) | (32'h1 << 8) | (32'd9 << 24), acq_job1(100, 1, 1, 0, 0), 32'h0, 16'h0800);
+    acq_submit(refused);
+    if (refused != (k == 10))
+      step_fail($sformatf("submit %0d: ACQ_STATUS bit 0 is %0d", k, refused));
+  end
+  rd(AcqWindow + 4 * 32'h1004, data);
+  note($sformatf("acquisition status word %h after the fill", data));
+  if (!(data[31:24] == 8'd8 && data[23:16] == 8'd1 && data[8]))
+    step_fail($sformatf("queue count, running id or running bit: %h", data));
+  rd(32'h00C, status);
+  check(status[19], $sformatf("STATUS %h: queue full not set", status));
+  rd_expect(32'h200 + 4 * 19, 32'd1);
+
+  // A later submit that fits clears the refused bit, so the status of the
+  // tenth submit is only read here
+  if (reacq) begin
+    step_begin("reacquisition while full");
+    limit = 125 * 24_000;
+    do begin
+      run_ticks(12_000);
+      rd(32'h200 + 4 * 14, data);
+    end while (data < 2 && tb_time < limit);
+    rd(32'h2000 + 32'h40 * e1 + 32'h20, state);
+    if (state[2:0] != ChReacq) step_fail($sformatf("E1 channel state %h", state));
+    rd(32'h2000 + 32'h40 * e5 + 32'h20, state);
+    if (state[2:0] != ChReacq) step_fail($sformatf("E5a channel state %h", state));
+    check(data == 2, $sformatf("%0d reacquisition events, expected 2", data));
+    run_ticks(24_000);
+    rd(AcqWindow + 4 * 32'h1004, data);
+    rd(32'h3094, status);
+    note($sformatf("tick %0d: status word %h, ACQ_STATUS %h", tb_time, data, status));
+    if (!(data[31:24] == 8'd8 && data[23:16] == 8'd1 && !status[1]))
+      step_fail($sformatf("queue no longer full with job 1 running: %h, ACQ_STATUS %h", data,
+                          status));
+  end
+
+  // Drain: every result in queue order, popped as it comes
+  step_begin("drain");
+  expected = reacq ? 10 : 9;
+  taken = 0;
+  fd = $fopen({out_dir, "/acq_results.txt"}, "w");
+  limit = kv("ticks") - 3 * 24_000;
+  while (taken < expected) begin
+    acq_wait_result(limit, held);
+    if (!held) break;
+    acq_take(result);
+    $fwrite(fd, "%h %h %h %h %h %h\n", result[0], result[1], result[2], result[3], result[4],
+            result[5]);
+    taken++;
+  end
+  if (taken < expected) step_fail($sformatf("%0d of %0d results by tick %0d", taken, expected,
+                                            tb_time));
+
+  // Nothing more arrives, in particular no job of the E5a channel
+  run_ticks(2 * 24_000);
+  rd(32'h3094, status);
+  while (status[1]) begin
+    acq_take(result);
+    $fwrite(fd, "%h %h %h %h %h %h\n", result[0], result[1], result[2], result[3], result[4],
+            result[5]);
+    rd(32'h3094, status);
+  end
+  $fclose(fd);
+  rd(AcqWindow + 4 * 32'h1004, data);
+  check(data[31:24] == 8'd0 && !data[8], $sformatf("queue not empty at the end: %h", data));
+  rd(32'h00C, status);
+  note($sformatf("STATUS %h after the drain", status));
+  if (reacq) begin
+    check(status[18], "reacquisition job not verified, but no load-dropped event");
+    check(!status[31], "handover response without a synced partner");
+    rd_expect(32'h200 + 4 * 14, 32'd2);
+  end
+endtask
