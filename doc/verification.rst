@@ -1144,6 +1144,36 @@ Test                   What it does and checks
                        invalid, and records before it must have been valid.
 ``top_smoke_shipped``  The smoke steps at the shipped size, up to the first
                        prompt record of the started channel in host memory.
+``top_acq_cold``       A cold E1 search (1 ms, 16 rounds, 2 of 3, threshold
+                       2.5) for a 40 dB-Hz satellite at +4,100 Hz, centred on
+                       0 Hz, so its sixteen slots span ±5.3 kHz. The code
+                       phase is drawn from the seed inside four batches of
+                       32 lanes from a first cell that is drawn too, and
+                       parameter word 2 limits the search to those batches.
+                       The host reads the result registers and the unit's
+                       result words through the acquisition window, and the
+                       checker compares the result with the truth at the
+                       submit tick: code phase within one half chip plus the
+                       code Doppler of 4,100 Hz over the job, which the
+                       replica does not follow at a centre of 0 Hz, and
+                       Doppler within one verification slot (29,826 units,
+                       166.7 Hz). The load of channel 2 must apply with the
+                       next generation, and 20 ms later the channel must be
+                       in pull-in with a C/N0 of at least ``cn0_lock``.
+``top_acq_refuse``     A running aided job and eight waiting host jobs fill
+                       the queue. The tenth submit must set ``ACQ_STATUS``
+                       bit 0, ``STATUS`` bit 19 and a count of one, and the
+                       unit's status word must show eight queued behind job 1.
+                       The nine results must come back in submit order.
+``top_acq_queue``      As ``top_acq_refuse``, with the first job 64 ms long,
+                       while E1 channel 2 and E5a channel 6 (partner 2) pull
+                       in on noise with a pull-in limit of 100 ms. Both must
+                       reach reacquisition while the queue is full, the queue
+                       must stay at eight, and the E1 channel's job
+                       ({01, channel}) must come back after the nine host
+                       results, not detected, with a load-dropped event. The
+                       E5a channel must raise no job and, with its partner
+                       not synced, no handover.
 ====================== ========================================================
 
 Results

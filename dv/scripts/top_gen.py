@@ -307,7 +307,7 @@ def build(scenario, seed, ms=0.0):
         start_state(setup, 6, sat, 1, 48_000, period_base=0, cycles=0)
         setup.add("e1_chan", 0, 2)
         setup.add("e5_chan", 0, 6)
-        default_ms = {"acq_queue": 150.0, "acq_refuse": 24.0}[scenario]
+        default_ms = {"acq_queue": 155.0, "acq_refuse": 24.0}[scenario]
     else:
         raise SystemExit(f"unknown scenario {scenario}")
 

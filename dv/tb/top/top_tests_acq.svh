@@ -37,7 +37,7 @@ endtask
 task automatic acq_wait_result(input longint unsigned limit, output logic held);
   logic [31:0] status;
   do begin
-    run_ticks(6000);
+    run_ticks(6000, 1'b0);
     rd(32'h3094, status);
   end while (!status[1] && tb_time < limit);
   held = status[1];
@@ -132,7 +132,7 @@ task automatic test_acq_cold();
 
   // Five 4 ms windows later the channel pulls in on the signal
   step_begin("running");
-  run_ticks(20 * 24_000);
+  run_ticks(20 * 24_000, 1'b0);
   rd(32'h2000 + 32'h40 * e1 + 32'h20, state);
   rd(32'h2000 + 32'h40 * e1 + 32'h24, data);
   note($sformatf("state %h, C/N0 %0d/256 dB-Hz", state, data[15:0]));
@@ -200,7 +200,7 @@ task automatic test_acq_queue(input logic reacq);
     step_begin("reacquisition while full");
     limit = 125 * 24_000;
     do begin
-      run_ticks(12_000);
+      run_ticks(12_000, 1'b0);
       rd(32'h200 + 4 * 14, data);
     end while (data < 2 && tb_time < limit);
     rd(32'h2000 + 32'h40 * e1 + 32'h20, state);
@@ -208,7 +208,7 @@ task automatic test_acq_queue(input logic reacq);
     rd(32'h2000 + 32'h40 * e5 + 32'h20, state);
     if (state[2:0] != ChReacq) step_fail($sformatf("E5a channel state %h", state));
     check(data == 2, $sformatf("%0d reacquisition events, expected 2", data));
-    run_ticks(24_000);
+    run_ticks(24_000, 1'b0);
     rd(AcqWindow + 4 * 32'h1004, data);
     rd(32'h3094, status);
     note($sformatf("tick %0d: status word %h, ACQ_STATUS %h", tb_time, data, status));
@@ -235,7 +235,7 @@ task automatic test_acq_queue(input logic reacq);
                                             tb_time));
 
   // Nothing more arrives, in particular no job of the E5a channel
-  run_ticks(2 * 24_000);
+  run_ticks(2 * 24_000, 1'b0);
   rd(32'h3094, status);
   while (status[1]) begin
     acq_take(result);
