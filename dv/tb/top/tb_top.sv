@@ -86,6 +86,7 @@ module tb_top
   `include "top_infra.svh"
   `include "top_tests.svh"
   `include "top_tests_trk.svh"
+  `include "top_tests_acq.svh"
 
   initial begin
     string test;
@@ -105,6 +106,9 @@ module tb_top
       "top_side_peak": test_side_peak();
       "top_slip_validity": test_slip_validity();
       "top_prompt_burst": test_prompt_burst();
+      "top_acq_cold": test_acq_cold();
+      "top_acq_refuse": test_acq_queue(1'b0);
+      "top_acq_queue": test_acq_queue(1'b1);
       default: fail($sformatf("unknown test %s", test));
     endcase
     finish_test(test);

@@ -9,15 +9,20 @@ LONG_TESTS += top_e2e top_slip_validity
 TESTS += top_latency_small
 LONG_TESTS += top_loop_latency top_e2e_short top_side_peak
 
+# Acquisition at the top level. The cold search and the reacquisition behind a
+# full queue need 110 to 165 ms of samples, so they run in make test-long
+TESTS += top_acq_refuse
+LONG_TESTS += top_acq_cold top_acq_queue
+
 TOP_BUILD := $(BUILD)/top
 TOP_TB := dv/tb/top/top_axil_host.sv dv/tb/top/top_axi_mem.sv dv/tb/top/top_adc_src.sv \
 	dv/tb/top/top_pps_src.sv dv/tb/top/tb_top.sv
-TOP_DEPS := $(TOP_TB) dv/tb/top/top_infra.svh dv/tb/top/top_tests.svh dv/tb/top/top_tests_trk.svh \
-	$(wildcard rtl/*/*.sv rtl/*/*.f rtl/*.f)
+TOP_DEPS := $(TOP_TB) $(wildcard dv/tb/top/*.svh) $(wildcard rtl/*/*.sv rtl/*/*.f rtl/*.f)
 
 .PHONY: test-top_smoke_small test-top_rings test-top_prompt_burst test-top_e2e \
 	test-top_slip_validity test-top_smoke_shipped test-top_e2e_short test-top_loop_latency \
-	test-top_side_peak test-top_latency_small
+	test-top_side_peak test-top_latency_small test-top_acq_cold test-top_acq_refuse \
+	test-top_acq_queue
 
 define top_build
 	mkdir -p $(TOP_BUILD)
@@ -73,3 +78,11 @@ test-top_loop_latency: $(TOP_BUILD)/shipped/Vtb_top
 
 test-top_latency_small: $(TOP_BUILD)/small/Vtb_top
 	$(call top_run,top_latency_small,latency_small,small)
+test-top_acq_cold: $(TOP_BUILD)/small/Vtb_top
+	$(call top_run,top_acq_cold,acq_cold,small)
+
+test-top_acq_refuse: $(TOP_BUILD)/small/Vtb_top
+	$(call top_run,top_acq_refuse,acq_refuse,small)
+
+test-top_acq_queue: $(TOP_BUILD)/small/Vtb_top
+	$(call top_run,top_acq_queue,acq_queue,small)
