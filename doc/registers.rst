@@ -299,7 +299,8 @@ A window passes word address *a* = (offset within the window) / 4 to its
 unit as ``kg_mem_req_t.addr`` with the write flag and data. The unit's own
 document defines the words. For example, the code window puts the code RAM at
 word 0, the secondary RAM at word 0x2000 and the LFSR tap table at word
-0x2100, so secondary word 1 is at byte offset 0x048004. A write completes when
+0x2100, so secondary word 1 is at byte offset 0x048004, and the E1 blanked
+sample counter (front-end word 0x30) is at byte offset 0x0C00C0. A write completes when
 the unit takes it. A read completes with the unit's answer, or with SLVERR if
 the unit has not answered 4,096 cycles after taking the request.
 

@@ -182,6 +182,16 @@
 #define KG_WIN_ACQ_MAP            0x140000u
 #define KG_WIN_WORD(win, a)       ((win) + 4u * (uint32_t)(a))
 
+/* Front-end window words and the blanking parameter words 2 and 3 */
+#define KG_FE_BLANK_SAMPLES       0x30u
+#define KG_FE_BLANK_PULSES        0x31u
+#define KG_FE_BLANK_ENABLE        (1u << 0)
+#define KG_FE_BLANK_CLEAR         (1u << 1)
+#define KG_FE_BLANK_WINDOW(w)     ((((uint32_t)(w) - 1u) & 0xFu) << 8)  /* w = 1..16 */
+#define KG_FE_BLANK_MIN_COUNT(k)  (((uint32_t)(k) & 0x1Fu) << 16)
+#define KG_FE_BLANK_PRE(p)        (((uint32_t)(p) & 0xFu) << 24)       /* p = 0..15 */
+#define KG_FE_BLANK_HOLD(h)       ((uint32_t)(h) & 0xFFFFu)
+
 /* DMA records, as they lie in little-endian host memory */
 
 /* Measurement record, 64 bytes. kind 0 is the epoch header, kind 1 a channel */

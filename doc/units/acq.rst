@@ -119,8 +119,8 @@ signal whose quarter-chip position at the sample of count S is
 
 The tick of a decimated sample is ``time_now`` in the cycle of its strobe
 less the sample delay D of parameter word 3. The E1 decimator strobes a sum
-about 5.5 ticks after the middle of the samples it holds (see the kg_fe
-section), so D of 6 places the sample at its own time. With D of 5 the
+about 21.5 ticks after the middle of the samples it holds (see the kg_fe
+section), so D of 22 places the sample at its own time. With D of 21 the
 rounding of the time link falls on a quarter-chip boundary, and O then
 changes by one quarter chip with the job's start sample.
 

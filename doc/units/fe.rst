@@ -1,14 +1,14 @@
 Front end (kg_fe) and time base (kg_timebase)
 =============================================
 
-Each band has its own ``kg_fe``. It captures one ADC sample per tick, removes
-DC, requantizes the sample to the correlator range of -7 to +7 and releases
-it to the engines, stamped with the tick it was captured in. Beside the
-sample path it keeps ADC histograms, drives the gain word of its RF front end
-and, in the E1 instance, feeds the 4.092 MSPS decimated stream to
-``kg_acq``. Saturation-triggered blanking and the two adaptive notch filters
-have their places in the pipeline, but in this release both places pass the
-sample through unchanged.
+Each band has its own ``kg_fe``. It captures one ADC sample per tick, blanks
+pulses that saturate the ADC, removes DC, requantizes the sample to the
+correlator range of -7 to +7 and releases it to the engines, stamped with the
+tick it was captured in. Beside the sample path it keeps ADC histograms,
+drives the gain word of its RF front end and, in the E1 instance, feeds the
+4.092 MSPS decimated stream to ``kg_acq``. The two adaptive notch filters have
+their place in the pipeline, but in this release it passes the sample through
+unchanged.
 
 ``kg_timebase`` sits in ``kg_meas`` and gives every unit the tick phase and
 the tick count. It is described here because the front ends depend on it
@@ -47,22 +47,60 @@ The stages then follow one another cycle by cycle:
 Stage                       Done in                Operation
 =========================== ====================== ==============================
 capture                     tick *n*, phase 3      window closes
-saturation blanking         tick *n* + 1, phase 0  pass-through
-DC removal, difference      tick *n* + 1, phase 1  d = x·2^16 - e
-DC removal, estimate        tick *n* + 1, phase 2  e += d >>> s, y = d >>> 12
-adaptive notch filters      tick *n* + 1, phase 3  pass-through
-requantization              tick *n* + 2, phase 0  round and clamp to ±7
-release                     tick *n* + 2, phase 3  output register loaded
+blanking, trigger           tick *n* + 1, phase 2  full-scale count, hold
+blanking, delay line out    tick *n* + 17, phase 0 zero if blanked
+DC removal, difference      tick *n* + 17, phase 1 d = x·2^16 - e
+DC removal, estimate        tick *n* + 17, phase 2 e += d >>> s, y = d >>> 12
+adaptive notch filters      tick *n* + 17, phase 3 pass-through
+requantization              tick *n* + 18, phase 0 round and clamp to ±7
+release                     tick *n* + 18, phase 3 output register loaded
 =========================== ====================== ==============================
 
-Sample *n* is therefore on ``sample`` during the four cycles of tick *n* + 3,
-with ``sample_tick`` = *n*, and ``sample_valid`` is high in all four of them,
+Sample *n* is therefore on ``sample`` during the four cycles of tick *n* +
+19, with ``sample_tick`` = *n*, and ``sample_valid`` is high in all four of them,
 because each engine slot takes the sample in its own cycle of the tick. A new
 sample is released every tick, so once the pipeline has filled
 ``sample_valid`` stays high until the next reset. A consumer that wants one
 strobe per tick takes ``sample_valid`` in phase 0. The latency is three ticks
 in both bands, so ``kg_top`` pairs the two bands' samples by taking both in
-the same cycle. The first sample after reset (sample 0) is released in tick 3.
+the same cycle. The first sample after reset (sample 0) is released in tick
+19. The 16 ticks of the blanking delay line are part of this latency whether
+blanking is on or off.
+
+Saturation blanking
+~~~~~~~~~~~~~~~~~~~
+
+A pulse that drives the ADC into saturation carries far more power than the
+noise, so we zero the samples it covers and let the correlators count them
+through the ``blank`` flag. The trigger is saturation itself: a sample is at
+full scale when its I or Q code is -8 or +7. A single full-scale code is
+common in noise, so a sample *triggers* only when at least ``min_count`` of
+the last ``window`` samples, itself included, were at full scale. Missing
+samples are never at full scale. The hold then keeps blanking: sample *n* is
+*held* when some sample *t* with *n* - ``hold`` <= *t* <= *n* triggered, so a
+new trigger restarts the hold.
+
+The leading edge of a pulse rises through the ADC range before it saturates,
+so every sample first passes a delay line of 16 ticks. When sample *m* leaves
+it, sample *m* is blanked if any of the samples *m* to *m* + ``pre`` is held.
+A pulse whose first trigger is at sample *t0* and whose last trigger is at
+*t1* is thus blanked from *t0* - ``pre`` to *t1* + ``hold``. For example, with
+``window`` 4, ``min_count`` 2, ``pre`` 6 and ``hold`` 20, full-scale codes at
+samples 300 and 303 trigger at 303 only (sample 304 sees one full-scale code
+in 301 to 304), and samples 297 to 323 are blanked.
+
+A blanked sample leaves the stage with I = Q = 0 and ``blank`` set, as a
+missing sample does. It is kept out of the DC estimates and out of the AGC's
+full-scale count, because both see it as blanked. The histograms count the
+raw codes of every captured sample, blanked or not, so the host sees the
+pulses in the top and bottom bins. Every blanked sample raises
+``events.blank`` for one cycle, and the first sample of every run of blanked
+samples raises ``ext_events.blank_pulse``. Two counters of 32 bits count the
+same two things, stop at 2^32 - 1 and can be read at 0x30 and 0x31.
+
+While ``blank_enable`` is clear no sample is blanked, the hold is cleared and
+the held marks in the delay line are dropped, but the full-scale history keeps
+shifting, so a trigger can follow at once when blanking is switched on.
 
 DC removal
 ~~~~~~~~~~
@@ -93,9 +131,9 @@ Parameter words
 ---------------
 
 ``param[0]`` to ``param[7]`` come from the host's front-end registers of the
-band. Words 2 to 7 are reserved for the blanking and notch stages and are
-ignored. With every word zero, DC removal and the AGC are off, the gain word
-holds its value (32 after reset) and the histograms count.
+band. Words 4 to 7 are reserved for the notch stages and are ignored. With
+every word zero, blanking, DC removal and the AGC are off, the gain word holds
+its value (32 after reset) and the histograms count.
 
 Word 0, control:
 
@@ -126,6 +164,29 @@ Bits   Field               Meaning
 others                     Reserved, ignored.
 ====== =================== ======================================================
 
+Word 2, blanking:
+
+====== =================== ======================================================
+Bits   Field               Meaning
+====== =================== ======================================================
+0      ``blank_enable``    Blanking on.
+1      ``blank_clear``     While set, both blanking counters are zero.
+11:8   ``window_m1``       Trigger window length minus one (``window`` 1 to 16).
+20:16  ``min_count``       Full-scale samples in the window that trigger. 0 acts
+                           as 1, and values above the window never trigger.
+27:24  ``pre``             Samples blanked before a trigger, 0 to 15.
+others                     Reserved, ignored.
+====== =================== ======================================================
+
+Word 3, blanking hold:
+
+====== =================== ======================================================
+Bits   Field               Meaning
+====== =================== ======================================================
+15:0   ``hold``            Samples held after the last trigger.
+others                     Reserved, ignored.
+====== =================== ======================================================
+
 The words are used as they stand, without a shadow of their own, so software
 should change them only through the host's commit. A change of
 ``window_log2`` in the middle of a window gives one window of irregular
@@ -135,7 +196,8 @@ AGC
 ---
 
 The AGC counts full-scale codes, that is I or Q codes of -8 or +7 in
-unblanked samples, so a tick adds 0, 1 or 2. Windows are aligned to tick 0:
+unblanked samples as they leave the blanking stage, so a tick adds 0, 1 or 2,
+and a tick that was blanked or missing adds 0. Windows are aligned to tick 0:
 window *k* covers the samples of ticks k·2^W to (k + 1)·2^W - 1. At the end
 of a window the count is scaled to a fraction f = count >> (W - 11), which is
 the fraction of the window's 2^(W+1) components in units of 2^-12. Then:
@@ -145,18 +207,38 @@ the fraction of the window's 2^(W+1) components in units of 2^-12. Then:
   (not above 63),
 * else it stays.
 
-For a window ending with sample *t*, the new gain word is driven from phase 3
-of tick *t* + 1. The decision uses the parameter words as they are in phase
-2 of that tick. Manual mode sets the gain word every cycle and suppresses the
+For a window ending with sample *t*, the new gain word is driven from phase 0
+of tick *t* + 18. The decision uses the parameter words as they are in phase
+3 of tick *t* + 17. Manual mode sets the gain word every cycle and suppresses the
 decisions, and the AGC continues from the manual value when manual mode ends.
 A higher gain word is assumed to give a larger signal at the ADC.
+
+The gain word moves by one step per window, so after a step of *P* dB in input
+power it settles within ceil(*P* / *g*) + 1 windows, where *g* is the RF front
+end's gain change per step in dB and the extra window is the one in which the
+step happened. The testbench plant has *g* = 0.75 dB, so a 10 dB step settles
+within 15 windows, 1.28 ms at W = 11.
+
+The AGC settles at the gain word whose expected fraction lies within target ±
+tolerance. With a floor-coded ADC, a component x is at full scale when x >= 7
+or x < -7, so for Gaussian noise of standard deviation σ steps the probability
+is p = 2 Q(7/σ), and a target of 205/4096 puts σ near 3.6 steps. Two cases change this point:
+
+* A CW tone of amplitude *A* per component adds to the noise, and p becomes
+  the average of Q((7 - A cos φ)/σ) + Q((7 + A cos φ)/σ) over the tone's
+  phase φ. The tone lifts p, so the gain settles lower than for noise alone.
+* Blanked samples add nothing to the count but stay in the window, so with a
+  fraction *d* of the samples blanked the count is (1 - *d*) p of the window.
+  The gain settles where (1 - *d*) p meets the target, slightly higher than
+  without the pulses, and the pulses themselves do not pull it down.
 
 Histograms
 ----------
 
 Each component has 16 bins of 24 bits. Bin *b* counts the codes *b* - 8, so
-bin 0 counts -8 and bin 15 counts +7. Every unblanked sample increments one I
-bin and one Q bin in phase 1 of tick *n* + 1. A bin stops at 2^24 - 1 (about
+bin 0 counts -8 and bin 15 counts +7. Every captured sample increments one I
+bin and one Q bin in phase 1 of tick *n* + 1, before blanking, so samples that
+the blanking stage zeroes are counted with their ADC codes. A bin stops at 2^24 - 1 (about
 0.7 s of samples). Missing samples are not counted, and neither are samples
 while ``hist_hold`` or ``hist_clear`` is set. A histogram read during counting
 sees each bin as it was in one cycle, so bins read one after another may
@@ -182,6 +264,9 @@ Address         Contents
 0x21            Full-scale count of the last complete AGC window, bits 25:0
 0x22            DC estimate of I, 2^-16 step, sign-extended
 0x23            DC estimate of Q, 2^-16 step, sign-extended
+0x30            Blanked samples since reset or ``blank_clear``
+0x31            Blanking pulses (runs of blanked samples) since reset or
+                ``blank_clear``
 other           Zero
 =============== =============================================================
 
@@ -199,7 +284,7 @@ samples, so I and Q lie within ±42 and fit the eight signed bits of
 ``kg_acq_sample_t``.
 
 When sample *n* closes a sum, ``acq_sample_valid`` is high for one cycle in
-phase 1 of tick *n* + 3, and ``acq_sample`` holds the sum until the next
+phase 1 of tick *n* + 19, and ``acq_sample`` holds the sum until the next
 output. The E5a instance drives ``acq_sample`` and ``acq_sample_valid`` to
 zero.
 
@@ -215,15 +300,21 @@ missing     phase 0 of tick *n* + 1 when the window of tick *n* had no strobe
 extra       one cycle after each strobe that finds its window already filled
 adc_sat     phase 0 of tick *n* + 1 when sample *n* has an I or Q code of -8
             or +7
-blank       driven by the saturation blanking stage, which passes samples
-            through in this release, so the pulse is never raised
+blank       phase 1 of tick *n* + 17 when the blanking stage blanks sample *n*
 =========== ================================================================
+
+``ext_events.blank_pulse`` is raised in the same cycle as ``blank`` for the
+first sample of every run of blanked samples. ``ext_events.notch`` is held low
+in this release.
 
 Reset
 -----
 
-``rst_n`` clears the time base, the capture window, the pipeline valid
-flags, the DC estimates, the histograms, the AGC window and the decimator.
+``rst_n`` clears the time base, the capture window, the blanking delay line,
+full-scale history, hold and counters, the pipeline valid flags, the DC
+estimates, the histograms, the AGC window and the decimator. A pulse being
+blanked when reset is asserted is forgotten, and blanking after reset starts
+only from a new trigger.
 The gain word returns to 32, ``sample`` to a blanked zero with
 ``sample_tick`` 0, and ``acq_sample`` and ``rd_rsp`` to zero. During reset and in the first cycle after it no
 strobe and no read request is accepted, and ``sample_valid``,

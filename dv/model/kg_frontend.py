@@ -1,4 +1,5 @@
-"""Front-end sample capture, DC removal and requantization (no AGC, histograms or decimator)."""
+"""Front-end sample capture, saturation blanking, DC removal and requantization (no AGC,
+histograms or decimator)."""
 
 import numpy as np
 
@@ -57,8 +58,59 @@ def requantize(value):
     return max(-7, min(7, (value + 8) >> 4))
 
 
-def front_end(codes_i, codes_q, blank, shift, enable=True):
-    """Released samples of one band for ADC codes already captured per tick."""
+BLANK_DEPTH = 16
+
+
+class Blanking:
+    """Saturation-triggered blanking of one band, as the front-end document defines it. A sample
+    triggers when at least min_count of the last window samples (itself included) had an I or Q
+    code of -8 or +7, and is held for hold samples after the last trigger. A sample is blanked
+    when it or one of the pre samples after it is triggered or held."""
+
+    def __init__(self, enable=False, window=1, min_count=1, pre=0, hold=0):
+        self.enable = enable
+        self.window = window
+        self.min_count = max(min_count, 1)
+        self.pre = pre
+        self.hold = hold
+
+    def run(self, codes_i, codes_q, missing):
+        """Per-tick codes and missing flags in. Returns, for every sample, the stage's blank
+        decision, and the blanked sample and pulse counts. Sample n leaves the stage when sample
+        n + BLANK_DEPTH arrives, so only the first len - BLANK_DEPTH decisions are released."""
+        count = len(codes_i)
+        codes_i = np.asarray(codes_i, dtype=np.int64)
+        codes_q = np.asarray(codes_q, dtype=np.int64)
+        missing = np.asarray(missing, dtype=bool)
+        full = lambda c: (c == -8) | (c == 7)
+        sat = (~missing) & (full(codes_i) | full(codes_q))
+        held = np.zeros(count, dtype=bool)
+        left = 0
+        for n in range(count):
+            hits = int(np.sum(sat[max(0, n - self.window + 1):n + 1]))
+            trigger = self.enable and hits >= self.min_count
+            if trigger:
+                held[n] = True
+                left = self.hold
+            elif left:
+                held[n] = True
+                left -= 1
+        blanked = np.zeros(count, dtype=bool)
+        if self.enable:
+            for n in range(count):
+                blanked[n] = bool(np.any(held[n:n + self.pre + 1]))
+        released = max(0, count - BLANK_DEPTH)
+        stage = blanked[:released]
+        pulses = int(np.sum(stage & ~np.concatenate(([False], stage[:-1])))) if released else 0
+        return blanked, int(np.sum(stage)), pulses
+
+
+def front_end(codes_i, codes_q, blank, shift, enable=True, blanking=None):
+    """Released samples of one band for ADC codes already captured per tick. With a Blanking
+    stage, the samples it blanks come out as zero and also carry the blank flag."""
+    if blanking is not None:
+        stage, _, _ = blanking.run(codes_i, codes_q, blank)
+        blank = np.asarray(blank, dtype=bool) | stage
     dc_i = DcRemoval(shift, enable)
     dc_q = DcRemoval(shift, enable)
     out_i = np.array([dc_i.step(int(c), int(b)) for c, b in zip(codes_i, blank)], dtype=np.int64)

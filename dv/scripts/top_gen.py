@@ -5,6 +5,8 @@ import os
 
 import numpy as np
 
+import interference
+
 FS = 24_000_000
 E1_LEN, E5_LEN = 4092, 10230
 E1_SEC, E5_SEC = 25, 100
@@ -165,16 +167,22 @@ class Satellite:
                 setup.add("mem", 0x2000 | (e5_slot << 3) | 4 | w, value)
 
 
-def write_band(path, sats, band, ticks, sigma, rng, chunk=1 << 20):
-    with open(path, "wb") as f:
-        for first in range(0, ticks, chunk):
-            count = min(chunk, ticks - first)
-            x = sigma * (rng.standard_normal(count) + 1j * rng.standard_normal(count))
-            for sat in sats:
-                x = x + sat.samples(band, first, count)
-            i = np.clip(np.floor(x.real + 0.5), -7, 7).astype(np.int64)
-            q = np.clip(np.floor(x.imag + 0.5), -7, 7).astype(np.int64)
+def write_band(path, sats, band, ticks, sigma, rng, chunk=1 << 20, low=-7, pulses=None):
+    """With pulses, a second file (name ending in _pulse) gets the same samples plus the pulses."""
+    paths = [path] + ([path.replace(".bin", "_pulse.bin")] if pulses else [])
+    files = [open(name, "wb") for name in paths]
+    for first in range(0, ticks, chunk):
+        count = min(chunk, ticks - first)
+        x = sigma * (rng.standard_normal(count) + 1j * rng.standard_normal(count))
+        for sat in sats:
+            x = x + sat.samples(band, first, count)
+        for k, f in enumerate(files):
+            y = x + pulses.samples(first, count) if k else x
+            i = np.clip(np.floor(y.real + 0.5), low, 7).astype(np.int64)
+            q = np.clip(np.floor(y.imag + 0.5), low, 7).astype(np.int64)
             f.write((((i & 15) << 4) | (q & 15)).astype(np.uint8).tobytes())
+    for f in files:
+        f.close()
 
 
 def chan_cfg(setup, chan, band, slot, lfsr_set=0, seeds=(0, 0, 0, 0), partner=0,
@@ -271,6 +279,24 @@ def build(scenario, seed, ms=0.0):
             slip_tick = 150 * 24_000 + 7_000
             sat.slip = (0, slip_tick, 0.35)
             setup.add("slip_tick", 0, slip_tick)
+    elif scenario in ("dme", "dme_long"):
+        # One satellite at 40 dB-Hz on both bands, an E1 and an E5a channel
+        # started on the truth, DME-like pulse pairs in the _pulse files
+        masks = maximal_masks(rng, 2)
+        sat = Satellite(rng, slot=9, doppler_hz=-1210.0,
+                        start_chip_e1=float(rng.uniform(0, 102300)), cn0_db=40.0)
+        sat.e5_codes(rng, tuple(masks), lfsr_set=2)
+        sats.append(sat)
+        sat.memory(setup)
+        sat.memory(setup, e5_slot=10)
+        setup.add("mem", 0x2100 + 2, masks[0] | (masks[1] << 16))
+        chan_cfg(setup, 2, 0, 9)
+        chan_cfg(setup, 6, 1, 10, lfsr_set=2, seeds=sat.seeds)
+        start_state(setup, 2, sat, 0, 48_000, period_base=0, cycles=0)
+        start_state(setup, 6, sat, 1, 48_000, period_base=0, cycles=0)
+        setup.add("chan", 0, 2)
+        setup.add("chan", 1, 6)
+        default_ms = {"dme": 44.0, "dme_long": 250.0}[scenario]
     else:
         raise SystemExit(f"unknown scenario {scenario}")
 
@@ -288,8 +314,11 @@ def main():
     args = parser.parse_args()
     os.makedirs(args.outdir, exist_ok=True)
     setup, sats, ticks, rng = build(args.scenario, args.seed, args.ms)
-    write_band(os.path.join(args.outdir, "e1.bin"), sats, 0, ticks, 2.0, rng)
-    write_band(os.path.join(args.outdir, "e5a.bin"), sats, 1, ticks, 2.0, rng)
+    dme = args.scenario.startswith("dme")
+    for band, name in ((0, "e1.bin"), (1, "e5a.bin")):
+        pulses = interference.DmePairs(args.seed, band, ticks) if dme else None
+        write_band(os.path.join(args.outdir, name), sats, band, ticks, 2.0, rng,
+                   low=-8 if dme else -7, pulses=pulses)
     setup.write(os.path.join(args.outdir, "setup.txt"))
     print(f"top_gen: {args.scenario}, {ticks} ticks, {len(setup.lines)} set-up lines")
 

@@ -1,4 +1,5 @@
 rtl/fe/kg_fe_capture.sv
+rtl/fe/kg_fe_blank.sv
 rtl/fe/kg_fe_dc.sv
 rtl/fe/kg_fe_hist.sv
 rtl/fe/kg_fe_agc.sv

@@ -1,8 +1,9 @@
-// Front end of one band. It captures one ADC sample per tick, removes DC and
-// requantizes it to the symmetric correlator range. The stages advance one
-// cycle after another from the window end, and sample n is released for the
-// four cycles of tick n + 3. Alongside run the ADC histograms, the AGC and, in
-// the E1 instance, the acquisition decimator.
+// Front end of one band. It captures one ADC sample per tick, blanks
+// saturating pulses, removes DC and requantizes it to the symmetric correlator
+// range. The blanking delay line holds each sample for BlankDepth ticks, the
+// other stages advance one cycle after another, and sample n is released for
+// the four cycles of tick n + 3 + BlankDepth. Alongside run the ADC
+// histograms, the AGC and, in the E1 instance, the acquisition decimator.
 module kg_fe
   import kg_pkg::*;
 #(
@@ -33,7 +34,12 @@ module kg_fe
     output kg_fe_ext_events_t          ext_events
 );
 
-  localparam int unsigned Latency = 3;
+  localparam int unsigned BlankDepth = 16;
+  localparam int unsigned BlankDepthW = $clog2(BlankDepth);
+  localparam int unsigned BlankCountW = $clog2(BlankDepth + 1);
+  localparam int unsigned BlankHoldW = 16;
+  localparam int unsigned BlankCounterW = 32;
+  localparam int unsigned Latency = 3 + BlankDepth;
   localparam int unsigned DcFracW = 16;
   localparam int unsigned WideFracW = 4;
   localparam int unsigned WideW = AdcW + 1 + WideFracW;
@@ -72,13 +78,34 @@ module kg_fe
     logic [4:0]  window_log2;
   } agc_word_t;
 
-  ctrl_word_t ctrl;
-  agc_word_t  agc_cfg;
+  typedef struct packed {
+    logic [3:0] reserved_top;
+    logic [BlankDepthW-1:0] pre;
+    logic [2:0] reserved_mid;
+    logic [BlankCountW-1:0] min_count;
+    logic [3:0] reserved_low;
+    logic [BlankDepthW-1:0] window_m1;
+    logic [5:0] reserved_flags;
+    logic count_clear;
+    logic enable;
+  } blank_word_t;
+
+  typedef struct packed {
+    logic [15:0] reserved;
+    logic [BlankHoldW-1:0] hold;
+  } hold_word_t;
+
+  ctrl_word_t  ctrl;
+  agc_word_t   agc_cfg;
+  blank_word_t blank_cfg;
+  hold_word_t  hold_cfg;
 
   assign ctrl = ctrl_word_t'(param[0]);
   assign agc_cfg = agc_word_t'(param[1]);
+  assign blank_cfg = blank_word_t'(param[2]);
+  assign hold_cfg = hold_word_t'(param[3]);
 
-  // Words 2 to 7 are reserved for the blanking and notch stages
+  // Words 4 to 7 are reserved for the notch stages
   logic unused_param;
   assign unused_param = ^{
       ctrl.reserved_top,
@@ -86,8 +113,11 @@ module kg_fe
       ctrl.reserved_low,
       agc_cfg.reserved_top,
       agc_cfg.reserved_low,
-      param[2],
-      param[3],
+      blank_cfg.reserved_top,
+      blank_cfg.reserved_mid,
+      blank_cfg.reserved_low,
+      blank_cfg.reserved_flags,
+      hold_cfg.reserved,
       param[4],
       param[5],
       param[6],
@@ -124,7 +154,7 @@ module kg_fe
   );
 
   // ---------------------------------------------------------------------------
-  // Saturation blanking (pass-through)
+  // Saturation blanking
   // ---------------------------------------------------------------------------
 
   logic blank_valid;
@@ -132,24 +162,34 @@ module kg_fe
   logic signed [AdcW-1:0] blank_q;
   logic blank_flag;
   logic blank_fired;
+  logic blank_pulse;
+  logic [BlankCounterW-1:0] blank_samples;
+  logic [BlankCounterW-1:0] blank_pulses;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      blank_valid <= 1'b0;
-    end else begin
-      blank_valid <= raw_new;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (raw_new) begin
-      blank_i <= raw_i;
-      blank_q <= raw_q;
-      blank_flag <= raw_blank;
-    end
-  end
-
-  assign blank_fired = 1'b0;
+  kg_fe_blank #(
+      .Depth(BlankDepth)
+  ) u_blank (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .enable       (blank_cfg.enable),
+      .count_clear  (blank_cfg.count_clear),
+      .window_m1    (blank_cfg.window_m1),
+      .min_count    (blank_cfg.min_count),
+      .pre          (blank_cfg.pre),
+      .hold         (hold_cfg.hold),
+      .in_new       (raw_new),
+      .in_i         (raw_i),
+      .in_q         (raw_q),
+      .in_blank     (raw_blank),
+      .out_valid    (blank_valid),
+      .out_i        (blank_i),
+      .out_q        (blank_q),
+      .out_blank    (blank_flag),
+      .out_blanked  (blank_fired),
+      .out_pulse    (blank_pulse),
+      .blanked_count(blank_samples),
+      .pulse_count  (blank_pulses)
+  );
 
   // ---------------------------------------------------------------------------
   // DC removal
@@ -343,10 +383,10 @@ module kg_fe
       .window_log2(agc_cfg.window_log2),
       .target     (agc_cfg.target),
       .tolerance  (agc_cfg.tolerance),
-      .in_new     (raw_new),
-      .in_i       (raw_i),
-      .in_q       (raw_q),
-      .in_blank   (raw_blank),
+      .in_new     (blank_valid),
+      .in_i       (blank_i),
+      .in_q       (blank_q),
+      .in_blank   (blank_flag),
       .gain       (gain),
       .last_count (agc_last_count)
   );
@@ -362,6 +402,8 @@ module kg_fe
   localparam logic [15:0] AddrAgcCount = 16'h0021;
   localparam logic [15:0] AddrDcI = 16'h0022;
   localparam logic [15:0] AddrDcQ = 16'h0023;
+  localparam logic [15:0] AddrBlankSamples = 16'h0030;
+  localparam logic [15:0] AddrBlankPulses = 16'h0031;
 
   logic unused_rd_req;
   assign unused_rd_req = ^{rd_req.write, rd_req.data};
@@ -389,6 +431,10 @@ module kg_fe
           rd_rsp.data <= 32'(dc_estimate_i);
         end else if (rd_addr == AddrDcQ) begin
           rd_rsp.data <= 32'(dc_estimate_q);
+        end else if (rd_addr == AddrBlankSamples) begin
+          rd_rsp.data <= 32'(blank_samples);
+        end else if (rd_addr == AddrBlankPulses) begin
+          rd_rsp.data <= 32'(blank_pulses);
         end else begin
           rd_rsp.data <= '0;
         end
@@ -431,7 +477,7 @@ module kg_fe
   assign events.adc_sat = adc_sat;
   assign events.blank   = blank_fired;
 
-  assign ext_events.blank_pulse = 1'b0;
+  assign ext_events.blank_pulse = blank_pulse;
   assign ext_events.notch = 1'b0;
 
   // Assertions

@@ -5,7 +5,8 @@ module kg_fe_tb;
   localparam int NumBands = 2;
   localparam int E1 = 0;
   localparam int E5 = 1;
-  localparam int Latency = 3;
+  localparam int BlankDepth = 16;
+  localparam int Latency = 3 + BlankDepth;
   localparam longint unsigned DecimStep = 64'd732_291_924;
   localparam longint Watchdog = 64'd80_000_000;
 
@@ -36,6 +37,7 @@ module kg_fe_tb;
   kg_mem_rsp_t rd_rsp[NumBands];
   logic rd_rsp_valid[NumBands];
   kg_fe_events_t events[NumBands];
+  kg_fe_ext_events_t ext_events[NumBands];
 
   kg_timebase u_timebase (
       .clk       (clk),
@@ -70,7 +72,8 @@ module kg_fe_tb;
       .rd_req_ready    (rd_req_ready[E1]),
       .rd_rsp          (rd_rsp[E1]),
       .rd_rsp_valid    (rd_rsp_valid[E1]),
-      .events          (events[E1])
+      .events          (events[E1]),
+      .ext_events      (ext_events[E1])
   );
 
   kg_fe #(
@@ -97,7 +100,8 @@ module kg_fe_tb;
       .rd_req_ready    (rd_req_ready[E5]),
       .rd_rsp          (rd_rsp[E5]),
       .rd_rsp_valid    (rd_rsp_valid[E5]),
-      .events          (events[E5])
+      .events          (events[E5]),
+      .ext_events      (ext_events[E5])
   );
 
   // ---------------------------------------------------------------------------
@@ -132,7 +136,8 @@ module kg_fe_tb;
   typedef enum int {
     CodesUniform,
     CodesNoise,
-    CodesPlant
+    CodesPlant,
+    CodesPattern
   } codes_e;
 
   bit strobes_on = 1'b0;
@@ -144,6 +149,11 @@ module kg_fe_tb;
   real noise_dc_q[NumBands] = '{0.0, 0.0};
   real noise_sigma = 1.0;
   real plant_scale = 1.0;
+  real tone_amp = 0.0;
+  real pulse_amp = 0.0;
+  real pulse_width = 8.0;
+  localparam int PatternPeriod = 1000;
+  localparam real TwoPi = 6.283185307179586;
   bit hold_reset = 1'b1;
   int release_offset = -1;
 
@@ -164,9 +174,21 @@ module kg_fe_tb;
     return AdcW'(int'(level));
   endfunction
 
-  task automatic make_code(input int band, output logic [AdcW-1:0] code_i,
+  // Gaussian pulse at position 500 of every pattern period, its carrier at
+  // 1/16 of the sample rate
+  function automatic real pulse_env(input longint index, input real amp, input real width);
+    real offset = real'(index % PatternPeriod) - 500.0;
+    if (amp == 0.0 || offset > 6.0 * width || offset < -6.0 * width) return 0.0;
+    return amp * $exp(-0.5 * (offset / width) ** 2);
+  endfunction
+
+  task automatic make_code(input int band, input longint index, output logic [AdcW-1:0] code_i,
                            output logic [AdcW-1:0] code_q);
     real sigma;
+    real gain_factor;
+    real env;
+    real turn;
+    int  position;
     unique case (codes)
       CodesUniform: begin
         code_i = AdcW'($urandom);
@@ -176,10 +198,34 @@ module kg_fe_tb;
         code_i = adc_code(noise_dc_i[band] + noise_sigma * gauss());
         code_q = adc_code(noise_dc_q[band] + noise_sigma * gauss());
       end
+      CodesPattern: begin
+        position = int'(index % PatternPeriod);
+        env = pulse_env(index, 40.0, 8.0);
+        turn = TwoPi * real'(position) / 16.0;
+        code_i = adc_code(0.8 * gauss() + env * $cos(turn));
+        code_q = adc_code(0.8 * gauss() + env * $sin(turn));
+        if (position == 100) code_i = 4'd7;
+        if (position == 200 || position == 205) code_q = 4'd8;
+        if (position == 300) code_i = 4'd8;
+        if (position == 303) code_q = 4'd7;
+        if (position inside {700, 702, 716, 718, 740, 742}) code_i = 4'd7;
+      end
       default: begin
-        sigma  = plant_scale * (2.0 ** ((real'(gain[band]) - 32.0) / 8.0));
-        code_i = adc_code(sigma * gauss());
-        code_q = adc_code(sigma * gauss());
+        gain_factor = plant_scale * (2.0 ** ((real'(gain[band]) - 32.0) / 8.0));
+        env = pulse_env(index, pulse_amp, pulse_width);
+        turn = TwoPi * real'(index % 16) / 16.0;
+        code_i = adc_code(
+            gain_factor * (gauss() + tone_amp * $cos(
+                TwoPi * 0.0123 * real'(index)
+            ) + env * $cos(
+                turn))
+        );
+        code_q = adc_code(
+            gain_factor * (gauss() + tone_amp * $sin(
+                TwoPi * 0.0123 * real'(index)
+            ) + env * $sin(
+                turn))
+        );
       end
     endcase
   endtask
@@ -203,7 +249,7 @@ module kg_fe_tb;
       if (regular && $urandom_range(99) < drop_pct) regular = 1'b0;
       if (regular && $urandom_range(99) < extra_pct) extra_pending[b] = 1'b1;
       if (extra) extra_pending[b] = 1'b0;
-      make_code(b, code_i, code_q);
+      make_code(b, next / 4, code_i, code_q);
       adc_valid[b] <= regular || extra;
       adc_i[b] <= code_i;
       adc_q[b] <= code_q;
@@ -265,6 +311,24 @@ module kg_fe_tb;
   int decim_sum_i, decim_sum_q;
   int acq_outputs;
   longint acq_first_tick, acq_last_tick;
+  // blanking: sample history, delay line, hold, counters, and the event
+  // pulses two edges after the close
+  typedef struct {
+    int i;
+    int q;
+    bit missing;
+    bit held;
+    int tick;
+  } bl_entry_t;
+  bit bl_sat[NumBands][$];
+  bl_entry_t bl_line[NumBands][$];
+  int bl_left[NumBands];
+  bit bl_last[NumBands];
+  int bl_count_samples[NumBands], bl_count_pulses[NumBands];
+  bit bl_early_blank[NumBands], bl_late_blank[NumBands], due_blank[NumBands];
+  bit bl_early_pulse[NumBands], bl_late_pulse[NumBands], due_pulse[NumBands];
+  int count_blank[NumBands], count_pulse[NumBands];
+  int log_fd = 0;
   // pairing of E1 and E5a ADC indices per tick
   longint pair_delta;
   bit pair_seen;
@@ -289,6 +353,18 @@ module kg_fe_tb;
     m_armed = 1'b0;
     m_run   = 1'b0;
     for (int b = 0; b < NumBands; b++) begin
+      bl_sat[b].delete();
+      bl_line[b].delete();
+      bl_left[b] = 0;
+      bl_last[b] = 1'b0;
+      bl_count_samples[b] = 0;
+      bl_count_pulses[b] = 0;
+      bl_early_blank[b] = 1'b0;
+      bl_early_pulse[b] = 1'b0;
+      bl_late_blank[b] = 1'b0;
+      bl_late_pulse[b] = 1'b0;
+      due_blank[b] = 1'b0;
+      due_pulse[b] = 1'b0;
       win_have[b] = 1'b0;
       pend_missing[b] = 1'b0;
       due_missing[b] = 1'b0;
@@ -339,20 +415,26 @@ module kg_fe_tb;
         end else if (target >= tolerance && fraction < target - tolerance) begin
           if (agc_gain[b] < 63) agc_gain[b]++;
         end
-        exp_gains[b].push_back('{due: m_start + 4 * n + 7, gain: agc_gain[b]});
+        exp_gains[b].push_back('{due: m_start + 4 * (n + 2 + BlankDepth), gain: agc_gain[b]});
       end
     end
   endfunction
 
   function automatic void model_close(input int b, input int n);
     kg_word_t ctrl = param[b][0];
+    kg_word_t blank_word = param[b][2];
     int code_i = win_have[b] ? win_i[b] : 0;
     int code_q = win_have[b] ? win_q[b] : 0;
     bit blank = !win_have[b];
-    longint wide_i = 0;
-    longint wide_q = 0;
-    int shift = int'(ctrl[11:8]);
-    exp_sample_t out;
+    bit enable = blank_word[0];
+    int window = int'(blank_word[11:8]) + 1;
+    int min_count = int'(blank_word[20:16]);
+    int pre = int'(blank_word[27:24]);
+    int hits = 0;
+    bit trigger;
+    bit held = 1'b0;
+    bit stage = 1'b0;
+    bl_entry_t oldest;
 
     if (blank) pend_missing[b] = 1'b1;
     if (!blank && (full_scale(code_i) || full_scale(code_q))) pend_sat[b] = 1'b1;
@@ -362,6 +444,60 @@ module kg_fe_tb;
       if (hist_i[b][code_i+8] < 24'hFF_FFFF) hist_i[b][code_i+8]++;
       if (hist_q[b][code_q+8] < 24'hFF_FFFF) hist_q[b][code_q+8]++;
     end
+
+    if (log_fd != 0)
+      $fwrite(
+          log_fd,
+          "C %0d %0d %0d %0d %0d %0d\n",
+          b,
+          n,
+          win_have[b] ? win_index[b] : -1,
+          code_i,
+          code_q,
+          blank
+      );
+
+    // blanking trigger and hold
+    bl_sat[b].push_front(!blank && (full_scale(code_i) || full_scale(code_q)));
+    if (bl_sat[b].size() > BlankDepth) void'(bl_sat[b].pop_back());
+    for (int k = 0; k < window && k < bl_sat[b].size(); k++) hits += int'(bl_sat[b][k]);
+    if (min_count == 0) min_count = 1;
+    trigger = enable && hits >= min_count;
+    if (!enable) begin
+      bl_left[b] = 0;
+      foreach (bl_line[b][k]) bl_line[b][k].held = 1'b0;
+    end else if (trigger) begin
+      held = 1'b1;
+      bl_left[b] = int'(param[b][3][15:0]);
+    end else if (bl_left[b] != 0) begin
+      held = 1'b1;
+      bl_left[b]--;
+    end
+    bl_line[b].push_front('{i: code_i, q: code_q, missing: blank, held: held, tick: n});
+    if (bl_line[b].size() <= BlankDepth) return;
+
+    // oldest sample leaves the delay line
+    for (int j = 0; j <= pre; j++) stage |= bl_line[b][BlankDepth-j].held;
+    stage &= enable;
+    oldest = bl_line[b].pop_back();
+    if (stage) begin
+      bl_count_samples[b]++;
+      if (!bl_last[b]) bl_count_pulses[b]++;
+      bl_early_blank[b] = 1'b1;
+      bl_early_pulse[b] = !bl_last[b];
+    end
+    bl_last[b] = stage;
+    model_stage(b, oldest.tick, stage ? 0 : oldest.i, stage ? 0 : oldest.q,
+                stage || oldest.missing);
+  endfunction
+
+  function automatic void model_stage(input int b, input int n, input int code_i, input int code_q,
+                                      input bit blank);
+    kg_word_t ctrl = param[b][0];
+    longint wide_i = 0;
+    longint wide_q = 0;
+    int shift = int'(ctrl[11:8]);
+    exp_sample_t out;
 
     model_agc(b, n, code_i, code_q, blank);
 
@@ -412,6 +548,12 @@ module kg_fe_tb;
       pend_missing[b] = 1'b0;
       pend_extra[b] = 1'b0;
       pend_sat[b] = 1'b0;
+      due_blank[b] = bl_late_blank[b];
+      due_pulse[b] = bl_late_pulse[b];
+      bl_late_blank[b] = bl_early_blank[b];
+      bl_late_pulse[b] = bl_early_pulse[b];
+      bl_early_blank[b] = 1'b0;
+      bl_early_pulse[b] = 1'b0;
     end
     if (!rst_n) begin
       model_reset();
@@ -503,7 +645,7 @@ module kg_fe_tb;
         if (sample_valid[b] || acq_sample_valid[b] || rd_req_ready[b] || rd_rsp_valid[b])
           fail($sformatf("band %0d: output active in reset", b));
         if (gain[b] != GainW'(32)) fail($sformatf("band %0d: gain %0d in reset", b, gain[b]));
-        if (events[b] != '0) fail($sformatf("band %0d: event in reset", b));
+        if (events[b] != '0 || ext_events[b] != '0) fail($sformatf("band %0d: event in reset", b));
       end
       if (tick_run) fail("tick_run in reset");
     end else begin
@@ -521,7 +663,12 @@ module kg_fe_tb;
         if (events[b].missing !== due_missing[b]) fail($sformatf("band %0d: missing pulse", b));
         if (events[b].extra !== due_extra[b]) fail($sformatf("band %0d: extra pulse", b));
         if (events[b].adc_sat !== due_sat[b]) fail($sformatf("band %0d: adc_sat pulse", b));
-        if (events[b].blank !== 1'b0) fail($sformatf("band %0d: blank event", b));
+        if (events[b].blank !== due_blank[b]) fail($sformatf("band %0d: blank event", b));
+        if (ext_events[b].blank_pulse !== due_pulse[b])
+          fail($sformatf("band %0d: blank_pulse event", b));
+        if (ext_events[b].notch !== 1'b0) fail($sformatf("band %0d: notch event", b));
+        count_blank[b] += int'(events[b].blank);
+        count_pulse[b] += int'(ext_events[b].blank_pulse);
         count_missing[b] += int'(events[b].missing);
         count_extra[b] += int'(events[b].extra);
         count_sat[b] += int'(events[b].adc_sat);
@@ -531,6 +678,20 @@ module kg_fe_tb;
           held[b] = exp_samples[b].pop_front();
           held_until[b] = cyc + 3;
           if (sample_valid[b]) released[b]++;
+          if (log_fd != 0)
+            $fwrite(
+                log_fd,
+                "R %0d %0d %0d %0d %0d\n",
+                b,
+                sample_tick[b],
+                sgn4(
+                    sample[b].i
+                ),
+                sgn4(
+                    sample[b].q
+                ),
+                sample[b].blank
+            );
           if (out_stats_on) begin
             out_sum_i[b] += held[b].i;
             out_sum_q[b] += held[b].q;
@@ -636,7 +797,9 @@ module kg_fe_tb;
   task automatic set_params(input int b, input kg_word_t ctrl, input kg_word_t agc);
     param[b][0] = ctrl;
     param[b][1] = agc;
-    for (int w = 2; w < FeParamWords; w++) param[b][w] = $urandom;
+    param[b][2] = '0;
+    param[b][3] = $urandom;
+    for (int w = 4; w < FeParamWords; w++) param[b][w] = $urandom;
   endtask
 
   task automatic expect_counts(input string label, input bit want_missing, input bit want_extra);
@@ -656,11 +819,144 @@ module kg_fe_tb;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Blanking and AGC helpers
+  // ---------------------------------------------------------------------------
+
+  function automatic kg_word_t blank_word(input bit enable, input bit clear, input int window,
+                                          input int min_count, input int pre);
+    blank_word = 32'(enable) | (32'(clear) << 1) | (32'(window - 1) << 8) |
+        (32'(min_count) << 16) | (32'(pre) << 24);
+  endfunction
+
+  task automatic set_blanking(input int b, input kg_word_t word, input int hold);
+    param[b][2] = word;
+    param[b][3] = 32'(hold) | ($urandom & 32'hFFFF_0000);
+  endtask
+
+  task automatic log_params();
+    if (log_fd == 0) return;
+    for (int b = 0; b < NumBands; b++)
+      $fwrite(log_fd, "P %0d %0d %0d %0d\n", b, param[b][0], param[b][2], param[b][3][15:0]);
+  endtask
+
+  task automatic wait_position(input int position);
+    do @(negedge clk); while (int'(((cyc + 1) / 4) % PatternPeriod) != position);
+  endtask
+
+  // Strobes off and the delay lines drained, then both counters against the
+  // model and against the event pulses
+  task automatic check_blank_counters(input string label);
+    logic [31:0] samples;
+    logic [31:0] pulses;
+    strobes_on = 1'b0;
+    wait_ticks(3 * BlankDepth + 70);
+    for (int b = 0; b < NumBands; b++) begin
+      read_word(b, 'h30, samples);
+      read_word(b, 'h31, pulses);
+      $display("%s band %0d: %0d blanked samples in %0d pulses", label, b, samples, pulses);
+      if (log_fd != 0) $fwrite(log_fd, "N %0d %0d %0d\n", b, samples, pulses);
+      if (samples != 32'(bl_count_samples[b]) || pulses != 32'(bl_count_pulses[b]))
+        fail($sformatf(
+             "%s band %0d: counters %0d/%0d, model %0d/%0d",
+             label,
+             b,
+             samples,
+             pulses,
+             bl_count_samples[b],
+             bl_count_pulses[b]
+             ));
+      if (samples != 32'(count_blank[b]) || pulses != 32'(count_pulse[b]))
+        fail($sformatf(
+             "%s band %0d: counters %0d/%0d, events %0d/%0d",
+             label,
+             b,
+             samples,
+             pulses,
+             count_blank[b],
+             count_pulse[b]
+             ));
+      if (samples == 0 || pulses == 0) fail($sformatf("%s band %0d: nothing blanked", label, b));
+    end
+    strobes_on = 1'b1;
+  endtask
+
+  task automatic clear_event_counts();
+    for (int b = 0; b < NumBands; b++) begin
+      count_blank[b] = 0;
+      count_pulse[b] = 0;
+    end
+  endtask
+
+  // erfc after Numerical Recipes (erfcc), fractional error below 1.2e-7
+  function automatic real erfc(input real x);
+    real z = x < 0.0 ? -x : x;
+    real t = 1.0 / (1.0 + 0.5 * z);
+    real r = t * $exp(
+        -z * z - 1.26551223 + t * (1.00002368 + t * (0.37409196 + t * (0.09678418 +
+        t * (-0.18628806 + t * (0.27886807 + t * (-1.13520398 + t * (1.48851587 +
+        t * (-0.82215223 + t * 0.17087277))))))))
+    );
+    return x >= 0.0 ? r : 2.0 - r;
+  endfunction
+
+  // Expected full-scale fraction in 2^-12 at gain word g: each component is
+  // 2^((g - 32) / 8) (n + A cos phi) with unit Gaussian n, floor-coded, and
+  // at full scale when it is at least 7 or below -7
+  function automatic real agc_fraction(input int g, input real tone, input real unblanked);
+    real s = 2.0 ** ((real'(g) - 32.0) / 8.0);
+    real limit = 7.0 / s;
+    real p = 0.0;
+    for (int k = 0; k < 64; k++) begin
+      real a = tone * $cos(TwoPi * (real'(k) + 0.5) / 64.0);
+      p += 0.5 * erfc((limit - a) / $sqrt(2.0)) + 0.5 * erfc((limit + a) / $sqrt(2.0));
+    end
+    return 4096.0 * unblanked * p / 64.0;
+  endfunction
+
+  // Gain words whose expected fraction lies in the dead band
+  task automatic agc_band(input real tone, input real unblanked, input int target,
+                          input int tolerance, output int low, output int high);
+    low  = 64;
+    high = -1;
+    for (int g = 0; g < 64; g++) begin
+      real f = agc_fraction(g, tone, unblanked);
+      if (f >= real'(target - tolerance) && f <= real'(target + tolerance)) begin
+        if (g < low) low = g;
+        if (g > high) high = g;
+      end
+    end
+  endtask
+
+  // The middle of the next AGC window, never the tick already in
+  task automatic next_mid_window();
+    wait_ticks(1);
+    wait_mid_window();
+  endtask
+
+  // Mean gain word of E1 over a number of windows, sampled mid-window
+  task automatic agc_mean(input int windows, output real mean);
+    real sum = 0.0;
+    for (int w = 0; w < windows; w++) begin
+      next_mid_window();
+      sum += real'(gain[E1]);
+    end
+    mean = sum / real'(windows);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Scenarios
   // ---------------------------------------------------------------------------
 
   longint delta_run[3];
   logic [31:0] word;
+  string log_name;
+  string part;
+  real gain_before;
+  real gain_after;
+  real duty;
+  int band_low;
+  int band_high;
+  logic [31:0] blank_start;
 
   initial begin
     real mean_i;
@@ -683,191 +979,352 @@ module kg_fe_tb;
     #1 rst_n = 1'b0;
     model_reset();
 
-    // Alignment: random codes with missing and extra strobes, then a reset in
-    // mid-traffic with the same strobe phases, then other phases
-    $display("alignment, E1 phase 1, E5a phase 3");
-    strobe_offset = '{1, 3};
-    drop_pct = 3;
-    extra_pct = 3;
-    codes = CodesUniform;
-    strobes_on = 1'b1;
-    repeat (13) @(negedge clk);
-    start_reset(1, -1);
-    wait_ticks(3000);
-    delta_run[0] = pair_delta;
-    if (!pair_seen || pair_broken) fail("pairing not constant in run 1");
-    expect_counts("run 1", 1, 1);
+    if (!$value$plusargs("part=%s", part)) part = "all";
 
-    $display("reset in mid-traffic");
-    repeat ($urandom_range(3)) @(negedge clk);
-    pair_seen = 1'b0;
-    start_reset(7, -1);
-    wait_ticks(3000);
-    delta_run[1] = pair_delta;
-    if (!pair_seen || pair_broken) fail("pairing not constant in run 2");
-    if (delta_run[1] != delta_run[0])
-      fail($sformatf("pairing moved across reset: %0d then %0d", delta_run[0], delta_run[1]));
-    expect_counts("run 2", 1, 1);
+    // Capture, histograms, DC removal and AGC (part "base")
+    if (part != "blank") begin
+      // Alignment: random codes with missing and extra strobes, then a reset in
+      // mid-traffic with the same strobe phases, then other phases
+      $display("alignment, E1 phase 1, E5a phase 3");
+      strobe_offset = '{1, 3};
+      drop_pct = 3;
+      extra_pct = 3;
+      codes = CodesUniform;
+      strobes_on = 1'b1;
+      repeat (13) @(negedge clk);
+      start_reset(1, -1);
+      wait_ticks(3000);
+      delta_run[0] = pair_delta;
+      if (!pair_seen || pair_broken) fail("pairing not constant in run 1");
+      expect_counts("run 1", 1, 1);
 
-    // Release so that an E1 strobe and a read fall in the first cycle after reset
-    $display("E1 phase 2, E5a phase 0, strobe and read in the first cycle after reset");
-    strobe_offset = '{2, 0};
-    pair_seen = 1'b0;
-    drop_pct = 0;
-    @(negedge clk);
-    hold_reset = 1'b1;
-    repeat (5) @(negedge clk);
-    while (int'((cyc + 1) % 4) != 1) @(negedge clk);
-    release_offset = 2;
-    hold_reset = 1'b0;
-    @(negedge clk);
-    rd_req[E1].addr  <= 16'h0020;
-    rd_req_valid[E1] <= 1'b1;
-    #4;
-    if (!rst_n) fail("reset not released for the first-cycle check");
-    if (rd_req_ready[E1]) fail("read port ready in the first cycle after reset");
-    if (adc_valid[E1] !== 1'b1) fail("no E1 strobe in the first cycle after reset");
-    @(negedge clk);
-    drop_pct = 3;
-    rd_req_valid[E1] <= 1'b0;
-    repeat (4) begin
+      $display("reset in mid-traffic");
+      repeat ($urandom_range(3)) @(negedge clk);
+      pair_seen = 1'b0;
+      start_reset(7, -1);
+      wait_ticks(3000);
+      delta_run[1] = pair_delta;
+      if (!pair_seen || pair_broken) fail("pairing not constant in run 2");
+      if (delta_run[1] != delta_run[0])
+        fail($sformatf("pairing moved across reset: %0d then %0d", delta_run[0], delta_run[1]));
+      expect_counts("run 2", 1, 1);
+
+      // Release so that an E1 strobe and a read fall in the first cycle after reset
+      $display("E1 phase 2, E5a phase 0, strobe and read in the first cycle after reset");
+      strobe_offset = '{2, 0};
+      pair_seen = 1'b0;
+      drop_pct = 0;
       @(negedge clk);
-      if (rd_rsp_valid[E1]) fail("response to a request that was not accepted");
-    end
-    wait_ticks(3000);
-    if (!pair_seen || pair_broken) fail("pairing not constant in run 3");
-    delta_run[2] = pair_delta;
-    expect_counts("run 3", 1, 1);
-
-    // Histograms: stop the strobes so nothing is in flight, then read
-    $display("histograms");
-    strobe_offset = '{0, 1};
-    drop_pct = 5;
-    extra_pct = 2;
-    start_reset(3, -1);
-    wait_ticks(5000);
-    strobes_on = 1'b0;
-    wait_ticks(8);
-    check_histograms("counts");
-    for (int b = 0; b < NumBands; b++) begin
-      read_word(b, 'h20, word);
-      if (word != 32'(gain[b])) fail("gain read-back");
-      read_word(b, 'h30, word);
-      if (word != 0) fail("unmapped address not zero");
-    end
-    for (int b = 0; b < NumBands; b++) begin
-      set_params(b, ctrl_word(0, 0, 0, 1, 0, 6, 0), agc_word(11, 0, 0));
-      for (int k = 0; k < 16; k++) begin
-        hist_i[b][k] = 0;
-        hist_q[b][k] = 0;
+      hold_reset = 1'b1;
+      repeat (5) @(negedge clk);
+      while (int'((cyc + 1) % 4) != 1) @(negedge clk);
+      release_offset = 2;
+      hold_reset = 1'b0;
+      @(negedge clk);
+      rd_req[E1].addr  <= 16'h0020;
+      rd_req_valid[E1] <= 1'b1;
+      #4;
+      if (!rst_n) fail("reset not released for the first-cycle check");
+      if (rd_req_ready[E1]) fail("read port ready in the first cycle after reset");
+      if (adc_valid[E1] !== 1'b1) fail("no E1 strobe in the first cycle after reset");
+      @(negedge clk);
+      drop_pct = 3;
+      rd_req_valid[E1] <= 1'b0;
+      repeat (4) begin
+        @(negedge clk);
+        if (rd_rsp_valid[E1]) fail("response to a request that was not accepted");
       end
-    end
-    wait_ticks(2);
-    check_histograms("cleared");
-    for (int b = 0; b < NumBands; b++)
-    set_params(b, ctrl_word(0, 0, 0, 0, 1, 6, 0), agc_word(11, 0, 0));
-    strobes_on = 1'b1;
-    wait_ticks(500);
-    strobes_on = 1'b0;
-    wait_ticks(8);
-    check_histograms("held");
-    expect_counts("histograms", 1, 1);
+      wait_ticks(3000);
+      if (!pair_seen || pair_broken) fail("pairing not constant in run 3");
+      delta_run[2] = pair_delta;
+      expect_counts("run 3", 1, 1);
 
-    // DC removal
-    $display("DC removal");
-    for (int b = 0; b < NumBands; b++)
-    set_params(b, ctrl_word(1, 0, 0, 0, 0, 9, 0), agc_word(11, 0, 0));
-    strobe_offset = '{3, 2};
-    drop_pct = 1;
-    extra_pct = 1;
-    codes = CodesNoise;
-    noise_sigma = 1.5;
-    noise_dc_i = '{2.3, -1.2};
-    noise_dc_q = '{-1.7, 3.1};
-    strobes_on = 1'b1;
-    start_reset(2, -1);
-    wait_ticks(4000);
-    out_stats_on = 1'b1;
-    wait_ticks(6000);
-    out_stats_on = 1'b0;
-    for (int b = 0; b < NumBands; b++) begin
-      mean_i = real'(out_sum_i[b]) / real'(out_stat_count[b]);
-      mean_q = real'(out_sum_q[b]) / real'(out_stat_count[b]);
-      read_word(b, 'h22, word);
-      est_i = real'($signed(word)) / 65536.0;
-      read_word(b, 'h23, word);
-      est_q = real'($signed(word)) / 65536.0;
-      $display("band %0d: estimate (%.3f, %.3f), output mean (%.3f, %.3f)", b, est_i, est_q,
-               mean_i, mean_q);
-      // The floor-coded ADC adds -0.5 to the mean of the codes. Integer codes
-      // less a fractional estimate round with a bias of up to half a step, so
-      // the output mean is held to 0.6 against input means above 1.
-      if (est_i - (noise_dc_i[b] - 0.5) > 0.2 || est_i - (noise_dc_i[b] - 0.5) < -0.2)
-        fail("DC estimate I not converged");
-      if (est_q - (noise_dc_q[b] - 0.5) > 0.2 || est_q - (noise_dc_q[b] - 0.5) < -0.2)
-        fail("DC estimate Q not converged");
-      if (mean_i > 0.6 || mean_i < -0.6 || mean_q > 0.6 || mean_q < -0.6)
-        fail("output mean not reduced by DC removal");
-    end
-    expect_counts("dc", 1, 1);
+      // Histograms: stop the strobes so nothing is in flight, then read
+      $display("histograms");
+      strobe_offset = '{0, 1};
+      drop_pct = 5;
+      extra_pct = 2;
+      start_reset(3, -1);
+      wait_ticks(5000);
+      strobes_on = 1'b0;
+      wait_ticks(8);
+      check_histograms("counts");
+      for (int b = 0; b < NumBands; b++) begin
+        read_word(b, 'h20, word);
+        if (word != 32'(gain[b])) fail("gain read-back");
+        read_word(b, 'h3F, word);
+        if (word != 0) fail("unmapped address not zero");
+      end
+      for (int b = 0; b < NumBands; b++) begin
+        set_params(b, ctrl_word(0, 0, 0, 1, 0, 6, 0), agc_word(11, 0, 0));
+        for (int k = 0; k < 16; k++) begin
+          hist_i[b][k] = 0;
+          hist_q[b][k] = 0;
+        end
+      end
+      wait_ticks(2);
+      check_histograms("cleared");
+      for (int b = 0; b < NumBands; b++)
+      set_params(b, ctrl_word(0, 0, 0, 0, 1, 6, 0), agc_word(11, 0, 0));
+      strobes_on = 1'b1;
+      wait_ticks(500);
+      strobes_on = 1'b0;
+      wait_ticks(8);
+      check_histograms("held");
+      expect_counts("histograms", 1, 1);
 
-    // AGC: gain climbs from 32 toward the target, then steps down when the
-    // plant gets louder; manual mode takes over and hands back
-    $display("AGC");
-    for (int b = 0; b < NumBands; b++)
-    set_params(b, ctrl_word(0, 1, 0, 0, 0, 6, 0), agc_word(11, 205, 40));
-    drop_pct = 1;
-    extra_pct = 0;
-    codes = CodesPlant;
-    plant_scale = 1.0;
-    start_reset(2, -1);
-    wait_ticks(2048 * 30);
-    for (int b = 0; b < NumBands; b++) begin
-      $display("band %0d: gain %0d after %0d windows, last fraction %0d/4096", b, gain[b],
-               agc_windows[b], agc_last_fraction[b]);
-      if (gain[b] < 40) fail("AGC did not raise the gain toward target");
-      if (agc_last_fraction[b] < 205 - 40 - 100 || agc_last_fraction[b] > 205 + 40 + 100)
-        fail("AGC fraction not near target");
-    end
-    plant_scale = 2.0;
-    wait_ticks(2048 * 16);
-    for (int b = 0; b < NumBands; b++) begin
-      $display("band %0d: gain %0d after louder input, last fraction %0d/4096", b, gain[b],
-               agc_last_fraction[b]);
-      if (agc_last_fraction[b] < 205 - 40 - 100 || agc_last_fraction[b] > 205 + 40 + 100)
-        fail("AGC fraction not near target after step");
-    end
-    wait_mid_window();
-    param[E1][0] = ctrl_word(0, 1, 1, 0, 0, 6, 10);
-    exp_gains[E1].push_back('{due: cyc + 1, gain: 10});
-    agc_gain[E1] = 10;
-    wait_ticks(2048 * 2);
-    if (gain[E1] != 10) fail("manual gain not applied");
-    wait_mid_window();
-    param[E1][0] = ctrl_word(0, 1, 0, 0, 0, 6, 10);
-    wait_ticks(2048 * 3);
-    if (gain[E1] <= 10) fail("AGC did not resume after manual mode");
-    expect_counts("agc", 1, 0);
+      // DC removal
+      $display("DC removal");
+      for (int b = 0; b < NumBands; b++)
+      set_params(b, ctrl_word(1, 0, 0, 0, 0, 9, 0), agc_word(11, 0, 0));
+      strobe_offset = '{3, 2};
+      drop_pct = 1;
+      extra_pct = 1;
+      codes = CodesNoise;
+      noise_sigma = 1.5;
+      noise_dc_i = '{2.3, -1.2};
+      noise_dc_q = '{-1.7, 3.1};
+      strobes_on = 1'b1;
+      start_reset(2, -1);
+      wait_ticks(4000);
+      out_stats_on = 1'b1;
+      wait_ticks(6000);
+      out_stats_on = 1'b0;
+      for (int b = 0; b < NumBands; b++) begin
+        mean_i = real'(out_sum_i[b]) / real'(out_stat_count[b]);
+        mean_q = real'(out_sum_q[b]) / real'(out_stat_count[b]);
+        read_word(b, 'h22, word);
+        est_i = real'($signed(word)) / 65536.0;
+        read_word(b, 'h23, word);
+        est_q = real'($signed(word)) / 65536.0;
+        $display("band %0d: estimate (%.3f, %.3f), output mean (%.3f, %.3f)", b, est_i, est_q,
+                 mean_i, mean_q);
+        // The floor-coded ADC adds -0.5 to the mean of the codes. Integer codes
+        // less a fractional estimate round with a bias of up to half a step, so
+        // the output mean is held to 0.6 against input means above 1.
+        if (est_i - (noise_dc_i[b] - 0.5) > 0.2 || est_i - (noise_dc_i[b] - 0.5) < -0.2)
+          fail("DC estimate I not converged");
+        if (est_q - (noise_dc_q[b] - 0.5) > 0.2 || est_q - (noise_dc_q[b] - 0.5) < -0.2)
+          fail("DC estimate Q not converged");
+        if (mean_i > 0.6 || mean_i < -0.6 || mean_q > 0.6 || mean_q < -0.6)
+          fail("output mean not reduced by DC removal");
+      end
+      expect_counts("dc", 1, 1);
 
-    // Decimator over a long run
-    $display("decimator");
-    for (int b = 0; b < NumBands; b++)
-    set_params(b, ctrl_word(0, 0, 0, 0, 0, 6, 0), agc_word(11, 0, 0));
-    codes = CodesUniform;
-    drop_pct = 0;
-    extra_pct = 0;
-    acq_outputs = 0;
-    start_reset(2, -1);
-    wait_ticks(6_000_000);
-    begin
-      period = real'(acq_last_tick - acq_first_tick) / real'(acq_outputs - 1);
-      rate = 24.0e6 / period;
-      ppm = (rate / 4.092e6 - 1.0) * 1.0e6;
-      $display("decimator: %0d outputs, %.4f Hz, %.4f ppm from 4.092 MHz", acq_outputs, rate, ppm);
-      if (acq_outputs < 1_000_000) fail("decimator produced too few outputs");
-      if (ppm > 1.0 || ppm < -1.0) fail("decimator rate off by more than 1 ppm");
+      // AGC: gain climbs from 32 toward the target, then steps down when the
+      // plant gets louder; manual mode takes over and hands back
+      $display("AGC");
+      for (int b = 0; b < NumBands; b++)
+      set_params(b, ctrl_word(0, 1, 0, 0, 0, 6, 0), agc_word(11, 205, 40));
+      drop_pct = 1;
+      extra_pct = 0;
+      codes = CodesPlant;
+      plant_scale = 1.0;
+      start_reset(2, -1);
+      wait_ticks(2048 * 30);
+      for (int b = 0; b < NumBands; b++) begin
+        $display("band %0d: gain %0d after %0d windows, last fraction %0d/4096", b, gain[b],
+                 agc_windows[b], agc_last_fraction[b]);
+        if (gain[b] < 40) fail("AGC did not raise the gain toward target");
+        if (agc_last_fraction[b] < 205 - 40 - 100 || agc_last_fraction[b] > 205 + 40 + 100)
+          fail("AGC fraction not near target");
+      end
+      plant_scale = 2.0;
+      wait_ticks(2048 * 16);
+      for (int b = 0; b < NumBands; b++) begin
+        $display("band %0d: gain %0d after louder input, last fraction %0d/4096", b, gain[b],
+                 agc_last_fraction[b]);
+        if (agc_last_fraction[b] < 205 - 40 - 100 || agc_last_fraction[b] > 205 + 40 + 100)
+          fail("AGC fraction not near target after step");
+      end
+      wait_mid_window();
+      param[E1][0] = ctrl_word(0, 1, 1, 0, 0, 6, 10);
+      exp_gains[E1].push_back('{due: cyc + 1, gain: 10});
+      agc_gain[E1] = 10;
+      wait_ticks(2048 * 2);
+      if (gain[E1] != 10) fail("manual gain not applied");
+      wait_mid_window();
+      param[E1][0] = ctrl_word(0, 1, 0, 0, 0, 6, 10);
+      wait_ticks(2048 * 3);
+      if (gain[E1] <= 10) fail("AGC did not resume after manual mode");
+      expect_counts("agc", 1, 0);
     end
-    expect_counts("decimator", 0, 0);
+
+    // Blanking and the AGC under interference (part "blank")
+    if (part != "base") begin
+      // Blanking, directed: isolated and unqualified full-scale codes, a pair
+      // that triggers, a Gaussian pulse and triggers that restart the hold
+      $display("blanking, directed pattern");
+      if (!$value$plusargs("blank_log=%s", log_name)) log_name = "blank_log.txt";
+      log_fd = $fopen(log_name, "w");
+      if (log_fd == 0) fail($sformatf("cannot open %s", log_name));
+      for (int b = 0; b < NumBands; b++)
+      set_params(b, ctrl_word(0, 0, 0, 0, 0, 6, 0), agc_word(11, 0, 0));
+      set_blanking(E1, blank_word(1, 0, 4, 2, 6), 20);
+      set_blanking(E5, blank_word(1, 0, 8, 3, 15), 5);
+      strobe_offset = '{1, 3};
+      drop_pct = 0;
+      extra_pct = 0;
+      codes = CodesPattern;
+      strobes_on = 1'b1;
+      log_params();
+      clear_event_counts();
+      start_reset(2, -1);
+      wait_ticks(3500);
+      check_blank_counters("pattern");
+
+      // Reset inside the held part of the E1 run (positions 696 to 763), where
+      // only the hold keeps blanking
+      $display("blanking, reset in mid-pulse");
+      wait_position(722);
+      clear_event_counts();
+      start_reset(3, -1);
+      for (int b = 0; b < NumBands; b++) begin
+        read_word(b, 'h30, word);
+        if (word != 0) fail("blanked samples not cleared by reset");
+        read_word(b, 'h31, word);
+        if (word != 0) fail("pulses not cleared by reset");
+      end
+      wait_ticks(2300);
+      check_blank_counters("after reset");
+
+      // Counter clear
+      strobes_on = 1'b0;
+      wait_ticks(3 * BlankDepth);
+      for (int b = 0; b < NumBands; b++) param[b][2][1] = 1'b1;
+      wait_ticks(2);
+      for (int b = 0; b < NumBands; b++) begin
+        read_word(b, 'h30, word);
+        if (word != 0) fail("blanked samples not cleared");
+        read_word(b, 'h31, word);
+        if (word != 0) fail("pulses not cleared");
+        param[b][2][1] = 1'b0;
+        bl_count_samples[b] = 0;
+        bl_count_pulses[b] = 0;
+      end
+      clear_event_counts();
+      strobes_on = 1'b1;
+
+      // Blanking, random codes with missing and extra strobes and DC removal
+      $display("blanking, random codes");
+      codes = CodesUniform;
+      drop_pct = 2;
+      extra_pct = 2;
+      for (int b = 0; b < NumBands; b++)
+      set_params(b, ctrl_word(1, 0, 0, 0, 0, 6, 0), agc_word(11, 0, 0));
+      set_blanking(E1, blank_word(1, 0, 16, 5, 15), 3);
+      set_blanking(E5, blank_word(1, 0, 2, 0, 0), 0);
+      log_params();
+      clear_event_counts();
+      start_reset(2, -1);
+      wait_ticks(1500);
+      clear_event_counts();
+      start_reset(2, -1);
+      wait_ticks(1500);
+      check_blank_counters("random");
+      $fclose(log_fd);
+      log_fd = 0;
+      expect_counts("blanking", 1, 1);
+
+      // AGC: a 10 dB step settles within 15 windows of 2^11 ticks
+      $display("AGC, 10 dB step");
+      for (int b = 0; b < NumBands; b++) begin
+        set_params(b, ctrl_word(0, 1, 0, 0, 0, 6, 0), agc_word(11, 205, 40));
+      end
+      codes = CodesPlant;
+      drop_pct = 0;
+      extra_pct = 0;
+      plant_scale = 1.0;
+      start_reset(2, -1);
+      wait_ticks(2048 * 30);
+      agc_mean(10, gain_before);
+      plant_scale = 3.1623;
+      wait_mid_window();
+      begin
+        int trace[40];
+        int settle = -1;
+        for (int w = 0; w < 40; w++) begin
+          trace[w] = int'(gain[E1]);
+          next_mid_window();
+        end
+        agc_mean(20, gain_after);
+        for (int w = 0; w < 40; w++) begin
+          if (settle < 0 && real'(trace[w]) <= gain_after + 1.0) settle = w;
+        end
+        $display("AGC step: gain %.1f before, %.1f after, %0d windows to settle", gain_before,
+                 gain_after, settle);
+        $display("AGC step: gain word by window %p", trace);
+        if (settle < 0 || settle > 15) fail("AGC did not settle within 15 windows after 10 dB");
+        if (gain_before - gain_after < 11.0 || gain_before - gain_after > 15.5)
+          fail("AGC step not near 10 dB / 0.75 dB");
+      end
+
+      // AGC with a CW tone 3 noise sigmas in each component
+      $display("AGC, CW tone");
+      tone_amp = 3.0;
+      plant_scale = 1.0;
+      start_reset(2, -1);
+      wait_ticks(2048 * 35);
+      agc_mean(20, gain_after);
+      agc_band(3.0, 1.0, 205, 40, band_low, band_high);
+      $display("AGC CW: gain %.2f, expected %0d to %0d", gain_after, band_low, band_high);
+      if (band_high < band_low || gain_after < real'(band_low) - 0.5 ||
+        gain_after > real'(band_high) + 0.5)
+        fail("AGC with a CW tone off its expected gain");
+      tone_amp = 0.0;
+
+      // AGC with saturating pulses: blanked samples are not counted, so the
+      // fraction is (1 - d) of the unblanked one
+      $display("AGC, pulses blanked");
+      // At the AGC's target about one sample in ten has a full-scale code, so
+      // the trigger needs 4 of 4 to stay off the noise
+      pulse_amp   = 60.0;
+      pulse_width = 10.0;
+      for (int b = 0; b < NumBands; b++) set_blanking(b, blank_word(1, 0, 4, 4, 15), 24);
+      start_reset(2, -1);
+      wait_ticks(2048 * 35);
+      read_word(E1, 'h30, word);
+      blank_start = word;
+      agc_mean(20, gain_after);
+      read_word(E1, 'h30, word);
+      duty = real'(word - blank_start) / (20.0 * 2048.0);
+      agc_band(0.0, 1.0 - duty, 205, 40, band_low, band_high);
+      $display("AGC pulses: duty %.4f, gain %.2f, expected %0d to %0d", duty, gain_after, band_low,
+               band_high);
+      if (duty < 0.01 || duty > 0.2) fail("pulse duty cycle outside the planned range");
+      if (band_high < band_low || gain_after < real'(band_low) - 0.5 ||
+        gain_after > real'(band_high) + 0.5)
+        fail("AGC with blanked pulses off its expected gain");
+      set_blanking(E1, '0, 0);
+      wait_ticks(2048 * 25);
+      agc_mean(10, gain_after);
+      $display("AGC pulses, blanking off: gain %.2f", gain_after);
+      pulse_amp = 0.0;
+      expect_counts("agc interference", 0, 0);
+    end
+
+    if (part != "blank") begin
+      // Decimator over a long run
+      $display("decimator");
+      for (int b = 0; b < NumBands; b++)
+      set_params(b, ctrl_word(0, 0, 0, 0, 0, 6, 0), agc_word(11, 0, 0));
+      codes = CodesUniform;
+      drop_pct = 0;
+      extra_pct = 0;
+      acq_outputs = 0;
+      start_reset(2, -1);
+      wait_ticks(6_000_000);
+      begin
+        period = real'(acq_last_tick - acq_first_tick) / real'(acq_outputs - 1);
+        rate = 24.0e6 / period;
+        ppm = (rate / 4.092e6 - 1.0) * 1.0e6;
+        $display("decimator: %0d outputs, %.4f Hz, %.4f ppm from 4.092 MHz", acq_outputs, rate,
+                 ppm);
+        if (acq_outputs < 1_000_000) fail("decimator produced too few outputs");
+        if (ppm > 1.0 || ppm < -1.0) fail("decimator rate off by more than 1 ppm");
+      end
+      expect_counts("decimator", 0, 0);
+    end
 
     if (range_violations != 0) fail($sformatf("%0d samples outside +/-7", range_violations));
     if (errors == 0) begin

@@ -676,11 +676,11 @@ task automatic e2e_flow();
   start_adc(out_dir);
   load_code_memory(1'b0);
 
-  // Acquisition: shifts 8, 9, 10, 10, nominal rate, sample delay 5
+  // Acquisition: shifts 8, 9, 10, 10, nominal rate, sample delay 21
   wr(32'h180, 32'h0A0A_0908);
   wr(32'h184, 32'd183_072_768);
   wr(32'h188, 32'h0);
-  wr(32'h18C, 32'd5);
+  wr(32'h18C, 32'd21);
   // Tracking: one window between T_I steps
   wr(32'h150, 32'h0001_0000);
   configure_channel(e1);

@@ -1,16 +1,16 @@
 # Top-level tests: kg_top with the testbench's ADC, AXI4-Lite, AXI4 memory and
 # PPS models. The small build serves five tests and the shipped build one, so
 # each build is made once under a lock when the suite runs tests in parallel.
-TESTS += top_smoke_small top_rings top_prompt_burst top_smoke_shipped
+TESTS += top_smoke_small top_rings top_prompt_burst top_smoke_shipped top_dme
 
 # The end-to-end flow and the slip-validity run need 15 to 20 minutes of
 # simulation each, so they run in make test-long, outside CI
-LONG_TESTS += top_e2e top_slip_validity
+LONG_TESTS += top_e2e top_slip_validity top_dme_long
 
 TOP_BUILD := $(BUILD)/top
 TOP_TB := dv/tb/top/top_axil_host.sv dv/tb/top/top_axi_mem.sv dv/tb/top/top_adc_src.sv \
 	dv/tb/top/top_pps_src.sv dv/tb/top/tb_top.sv
-TOP_DEPS := $(TOP_TB) dv/tb/top/top_infra.svh dv/tb/top/top_tests.svh \
+TOP_DEPS := $(TOP_TB) dv/tb/top/top_infra.svh dv/tb/top/top_tests.svh dv/tb/top/top_tests_blank.svh \
 	$(wildcard rtl/*/*.sv rtl/*/*.f rtl/*.f)
 
 .PHONY: test-top_smoke_small test-top_rings test-top_prompt_burst test-top_e2e \
@@ -58,3 +58,11 @@ test-top_slip_validity: $(TOP_BUILD)/small/Vtb_top
 
 test-top_smoke_shipped: $(TOP_BUILD)/shipped/Vtb_top
 	$(call top_run,top_smoke_shipped,shipped,shipped)
+
+# DME-like pulse pairs: a clean run, then blanking on and off
+.PHONY: test-top_dme test-top_dme_long
+test-top_dme: $(TOP_BUILD)/small/Vtb_top
+	$(call top_run,top_dme,dme,small)
+
+test-top_dme_long: $(TOP_BUILD)/small/Vtb_top
+	$(call top_run,top_dme_long,dme_long,small)

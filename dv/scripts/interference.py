@@ -1,0 +1,89 @@
+"""DME-like pulse pairs for the top-level interference tests, and the check of their C/N0."""
+import math
+import os
+
+import numpy as np
+
+FS = 24_000_000
+PAIR_RATE = 2700.0
+PAIR_SPACING = 12e-6
+PULSE_WIDTH = 3.5e-6
+# Peak amplitude in ADC steps, against a noise sigma of 2 per component, so
+# the peaks saturate the 4-bit ADC by far
+PEAK = 100.0
+# Carrier offset of the pulses from the band centre
+OFFSET_HZ = {0: -1.3e6, 1: 0.7e6}
+
+
+class DmePairs:
+    """Pulse pairs at random times, Poisson at PAIR_RATE, each pulse Gaussian with PULSE_WIDTH at
+    half amplitude and a random carrier phase. The pulses draw from their own generator, so the
+    noise of a run is the same with and without them."""
+
+    def __init__(self, seed, band, ticks):
+        rng = np.random.default_rng([seed, 1000 + band])
+        count = rng.poisson(PAIR_RATE * ticks / FS)
+        self.starts = np.sort(rng.uniform(0.0, ticks / FS, count))
+        self.phases = rng.uniform(0.0, 2 * math.pi, (count, 2))
+        self.offset = OFFSET_HZ[band]
+        self.sigma_t = PULSE_WIDTH / (2.0 * math.sqrt(2.0 * math.log(2.0)))
+
+    def samples(self, first, count):
+        t = (first + np.arange(count)) / FS
+        x = np.zeros(count, dtype=np.complex128)
+        reach = 6.0 * self.sigma_t
+        lo = np.searchsorted(self.starts, t[0] - PAIR_SPACING - reach)
+        hi = np.searchsorted(self.starts, t[-1] + reach)
+        for k in range(lo, hi):
+            for p, centre in enumerate((self.starts[k], self.starts[k] + PAIR_SPACING)):
+                a = np.searchsorted(t, centre - reach)
+                b = np.searchsorted(t, centre + reach)
+                if a == b:
+                    continue
+                u = t[a:b] - centre
+                x[a:b] += (PEAK * np.exp(-0.5 * (u / self.sigma_t) ** 2)
+                           * np.exp(1j * (2 * math.pi * self.offset * u + self.phases[k, p])))
+        return x
+
+
+def read_cn0(path, chan):
+    """C/N0 of a channel's measurement records, in dB-Hz."""
+    out = []
+    if not os.path.exists(path):
+        return out
+    with open(path) as f:
+        for line in f:
+            words = [int(w, 16) for w in line.split()]
+            if len(words) >= 6 and (words[0] >> 24) & 0xFF == 1 and (words[0] >> 16) & 0xFF == chan:
+                out.append((words[5] >> 48) / 256.0)
+    return out
+
+
+def check_dme(directory, kv, chk, limit_db=0.5):
+    """Blanked C/N0 against the clean run less the duty-cycle loss, per band."""
+    counts = {}
+    with open(os.path.join(directory, "blank_counts.txt")) as f:
+        for line in f:
+            run, band, samples, pulses, ticks = line.split()
+            counts[(run, int(band))] = (int(samples), int(pulses), int(ticks))
+    for band, name in ((0, "E1"), (1, "E5a")):
+        chan = kv[("chan", band)]
+        runs = {run: read_cn0(os.path.join(directory, f"meas_{run}.txt"), chan)
+                for run in ("clean", "on", "off")}
+        for run, values in runs.items():
+            chk.check(len(values) >= 2, f"{name} {run}: {len(values)} measurement records")
+        if any(len(v) < 2 for v in runs.values()):
+            continue
+        samples, pulses, ticks = counts[("on", band)]
+        duty = samples / ticks
+        clean, on, off = (float(np.mean(runs[r])) for r in ("clean", "on", "off"))
+        expected = clean + 10 * math.log10(1 - duty)
+        print(f"{name}: clean {clean:.2f} dB-Hz, blanking on {on:.2f} (d = {duty:.4f} from "
+              f"{samples} samples in {pulses} pulses, expected {expected:.2f}, difference "
+              f"{on - expected:+.2f} dB), blanking off {off:.2f} ({off - clean:+.2f} dB)")
+        chk.check(abs(on - expected) <= limit_db,
+                  f"{name}: blanked C/N0 {on:.2f} dB-Hz is {on - expected:+.2f} dB from the clean "
+                  f"run less the duty-cycle loss ({expected:.2f})")
+        chk.check(counts[("off", band)][0] == 0, f"{name}: samples blanked with blanking off")
+        chk.check(counts[("clean", band)][1] <= pulses // 20,
+                  f"{name}: {counts[('clean', band)][1]} pulses blanked in the clean run")
