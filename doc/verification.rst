@@ -1013,6 +1013,10 @@ Part                         Job
                              writes the tail back every 0.1 ms), the scenarios
 ``dv/scripts/top_check.py``  compares the records read from memory with the
                              generator's truth
+``dv/scripts/interference.py`` DME-like pulse pairs for the ``_pulse`` sample
+                             files, from their own random generator so that
+                             the noise is the same with and without them, and
+                             the check of the interference tests
 ============================ ==================================================
 
 The signal is defined in NCO units. At tick *n* the E1 code position is
@@ -1079,6 +1083,24 @@ Test                   What it does and checks
                        invalid, and records before it must have been valid.
 ``top_smoke_shipped``  The smoke steps at the shipped size, up to the first
                        prompt record of the started channel in host memory.
+``top_dme``            A 40 dB-Hz satellite on both bands with DME-like pulse
+                       pairs (Gaussian, 3.5 us at half amplitude, 12 us apart,
+                       2,700 pairs per second at random times, peak 100 ADC
+                       steps against noise of 2, E1 at -1.3 MHz and E5a at
+                       +0.7 MHz, ADC codes -8 to +7). The E1 and E5a channels
+                       start on the truth with loop gains zero, and blanking
+                       runs at 2 of 4 with ``pre`` 12 and ``hold`` 24 for
+                       12 ms. The strobes then stop and both bands' blanked
+                       sample and pulse counters must equal the Python
+                       front-end model on the same codes, and ``STATUS_EXT``
+                       bits 0 and 2 must be set.
+``top_dme_long``       The same signal for 100 ms, run three times from reset:
+                       without pulses, with pulses and blanking, and with
+                       pulses and no blanking. The mean C/N0 of each channel's
+                       records with blanking must be within 0.5 dB of the
+                       clean run's less 10 log10(1 - d), with d the blanked
+                       fraction from the counter. The run without blanking is
+                       reported.
 ====================== ========================================================
 
 Results

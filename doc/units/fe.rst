@@ -61,7 +61,7 @@ Sample *n* is therefore on ``sample`` during the four cycles of tick *n* +
 because each engine slot takes the sample in its own cycle of the tick. A new
 sample is released every tick, so once the pipeline has filled
 ``sample_valid`` stays high until the next reset. A consumer that wants one
-strobe per tick takes ``sample_valid`` in phase 0. The latency is three ticks
+strobe per tick takes ``sample_valid`` in phase 0. The latency is 19 ticks
 in both bands, so ``kg_top`` pairs the two bands' samples by taking both in
 the same cycle. The first sample after reset (sample 0) is released in tick
 19. The 16 ticks of the blanking delay line are part of this latency whether
@@ -101,6 +101,14 @@ same two things, stop at 2^32 - 1 and can be read at 0x30 and 0x31.
 While ``blank_enable`` is clear no sample is blanked, the hold is cleared and
 the held marks in the delay line are dropped, but the full-scale history keeps
 shifting, so a trigger can follow at once when blanking is switched on.
+
+The trigger must stay quiet on noise at the AGC's operating point. At a target
+of 205/4096 about one sample in ten has a full-scale component, so 2 of 4
+triggers on several percent of the noise. Blanked samples leave the AGC's
+count, so the AGC then raises the gain, which blanks more, and in the
+testbench the gain word ran to 63. With 4 of 4 noise triggers about once in
+10^4 samples. Without AGC, at the noise level of the top-level tests (σ = 2
+steps), 2 of 4 triggers on noise about once in 10^5 samples.
 
 DC removal
 ~~~~~~~~~~
@@ -354,6 +362,41 @@ decimator over 6,000,000 ticks                  1,022,999 sums, all exact, rate
 requantized range                               never outside ±7
 =============================================== =================================
 
+``make test-fe_blank`` runs the blanking part of the same testbench. It logs
+every captured code and every released sample, and
+``dv/scripts/fe_blank_check.py`` compares them with the Python front-end
+model (``dv/model/kg_frontend.py``), bit for bit. The same script checks the
+blanked runs of the directed pattern against runs worked out by hand. The
+pattern repeats every 1,000 samples: an isolated full-scale code at 100, two 5
+samples apart at 200 and 205, two 3 apart at 300 and 303, a Gaussian pulse of
+peak 40 steps and σ of 8 samples at 500, and pairs at 700/702, 716/718 and
+740/742. E1 uses 2 of 4 with ``pre`` 6 and ``hold`` 20, E5a 3 of 8 with
+``pre`` 15 and ``hold`` 5. The cycle-level model in the testbench checks every
+sample, event and counter as for the other parts.
+
+=============================================== =================================
+Check (``make test-fe_blank``)                  Result
+=============================================== =================================
+released samples against the Python model,      18,490 samples, all equal
+pattern, reset and random codes with missing
+and extra strobes and DC removal
+E1 pattern runs                                 297 to 323 and 696 to 763 in all
+                                                8 full periods, nothing at 100
+                                                or 200
+E5a pattern runs                                only the pulse
+pulse runs                                      one per period, from before the
+                                                first full-scale code
+reset at position 722, inside the hold          after it only 736 to 763
+counters and event pulses after each part       equal to the model
+AGC, 10 dB louder input, no blanking            gain 47 to 33.3, settled (within
+                                                one step of the final mean) after
+                                                13 windows, limit 15
+AGC, CW tone of 3 σ per component               mean gain 38.2, expected 38
+AGC, pulses of peak 60 σ every 1,000 samples,   duty 0.0875 from the counter,
+4 of 4, ``pre`` 15, ``hold`` 24                 mean gain 47.0, expected 47
+same pulses, blanking off                       gain 43 (for information)
+=============================================== =================================
+
 The rate figure is limited by the whole-tick stamps of the first and last
 output (±0.17 ppm over this run). The accumulator's own error is 0.00004 ppm.
 The model follows this document, as the design does, so it checks the design
@@ -366,9 +409,11 @@ per cycle over 2,000 cycles with both sides always willing.
 Open items
 ~~~~~~~~~~
 
-* Saturation-triggered blanking and the two adaptive notch filters are not
-  built. Their stages pass the sample through and ``events.blank`` is never
-  raised.
+* The two adaptive notch filters are not built. Their stage passes the sample
+  through.
+* A blanking burst that straddles a correlator dump is not run through
+  ``kg_fe``. ``make test-engine_blank`` drives blank flags straight into the
+  engines, with bursts across E1 and E5a dumps.
 * Histogram saturation at 2^24 - 1 is built but not exercised by the test.
 * The AGC is checked with a testbench plant whose amplitude doubles every
   eight gain steps. The gain law of the real RF front end is not modelled.

@@ -83,22 +83,20 @@ class Blanking:
         codes_q = np.asarray(codes_q, dtype=np.int64)
         missing = np.asarray(missing, dtype=bool)
         full = lambda c: (c == -8) | (c == 7)
-        sat = (~missing) & (full(codes_i) | full(codes_q))
-        held = np.zeros(count, dtype=bool)
-        left = 0
-        for n in range(count):
-            hits = int(np.sum(sat[max(0, n - self.window + 1):n + 1]))
-            trigger = self.enable and hits >= self.min_count
-            if trigger:
-                held[n] = True
-                left = self.hold
-            elif left:
-                held[n] = True
-                left -= 1
-        blanked = np.zeros(count, dtype=bool)
-        if self.enable:
-            for n in range(count):
-                blanked[n] = bool(np.any(held[n:n + self.pre + 1]))
+        sat = ((~missing) & (full(codes_i) | full(codes_q))).astype(np.int64)
+
+        def window_sum(x, back, ahead):
+            """Sum of x over [n - back, n + ahead] for every n, zero outside the run."""
+            total = np.concatenate(([0], np.cumsum(x)))
+            high = np.minimum(np.arange(count) + ahead + 1, count)
+            low = np.maximum(np.arange(count) - back, 0)
+            return total[high] - total[low]
+
+        if not self.enable:
+            return np.zeros(count, dtype=bool), 0, 0
+        trigger = window_sum(sat, self.window - 1, 0) >= self.min_count
+        held = window_sum(trigger.astype(np.int64), self.hold, 0) > 0
+        blanked = window_sum(held.astype(np.int64), 0, self.pre) > 0
         released = max(0, count - BLANK_DEPTH)
         stage = blanked[:released]
         pulses = int(np.sum(stage & ~np.concatenate(([False], stage[:-1])))) if released else 0

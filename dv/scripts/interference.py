@@ -1,8 +1,12 @@
 """DME-like pulse pairs for the top-level interference tests, and the check of their C/N0."""
 import math
 import os
+import sys
 
 import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
+import kg_frontend  # noqa: E402
 
 FS = 24_000_000
 PAIR_RATE = 2700.0
@@ -59,13 +63,50 @@ def read_cn0(path, chan):
     return out
 
 
+def read_codes(path, count):
+    raw = np.fromfile(path, dtype=np.uint8, count=count).astype(np.int64)
+    codes_i, codes_q = raw >> 4, raw & 15
+    return np.where(codes_i > 7, codes_i - 16, codes_i), np.where(codes_q > 7, codes_q - 16, codes_q)
+
+
+def model_counts(path, sent, enable):
+    """Blanked samples and pulses of the front-end model over the sent samples, with the missing
+    samples after the strobes stop, which release every decision."""
+    codes_i, codes_q = read_codes(path, sent)
+    tail = BLANK_TAIL
+    codes_i = np.concatenate((codes_i, np.zeros(tail, dtype=np.int64)))
+    codes_q = np.concatenate((codes_q, np.zeros(tail, dtype=np.int64)))
+    missing = np.concatenate((np.zeros(sent, dtype=bool), np.ones(tail, dtype=bool)))
+    stage = kg_frontend.Blanking(enable=enable, **BLANK)
+    _, samples, pulses = stage.run(codes_i, codes_q, missing)
+    return samples, pulses
+
+
+# The blanking words that the testbench writes (DmeBlankWord, DmeHoldWord), and
+# the missing samples that follow the last strobe before the counters are read
+BLANK = {"window": 4, "min_count": 2, "pre": 12, "hold": 24}
+BLANK_TAIL = 200
+
+
 def check_dme(directory, kv, chk, limit_db=0.5):
-    """Blanked C/N0 against the clean run less the duty-cycle loss, per band."""
+    """Blanking counters against the front-end model on the same ADC codes and, with a clean run,
+    the blanked C/N0 against the clean run less the duty-cycle loss, per band."""
     counts = {}
     with open(os.path.join(directory, "blank_counts.txt")) as f:
         for line in f:
-            run, band, samples, pulses, ticks = line.split()
-            counts[(run, int(band))] = (int(samples), int(pulses), int(ticks))
+            run, band, samples, pulses, sent = line.split()
+            counts[(run, int(band))] = (int(samples), int(pulses), int(sent))
+    chk.check(("on", 0) in counts and ("on", 1) in counts, "no counters of the blanked run")
+    for (run, band), (samples, pulses, sent) in sorted(counts.items()):
+        name = ("e1", "e5a")[band]
+        path = os.path.join(directory, f"{name}{'' if run == 'clean' else '_pulse'}.bin")
+        want = model_counts(path, sent, run != "off")
+        print(f"{name} {run}: {samples} blanked samples in {pulses} pulses of {sent} samples, "
+              f"model {want[0]} in {want[1]}")
+        chk.check((samples, pulses) == want, f"{name} {run}: counters {samples}/{pulses}, model "
+                                             f"{want[0]}/{want[1]}")
+    if ("clean", 0) not in counts:
+        return
     for band, name in ((0, "E1"), (1, "E5a")):
         chan = kv[("chan", band)]
         runs = {run: read_cn0(os.path.join(directory, f"meas_{run}.txt"), chan)
@@ -74,16 +115,13 @@ def check_dme(directory, kv, chk, limit_db=0.5):
             chk.check(len(values) >= 2, f"{name} {run}: {len(values)} measurement records")
         if any(len(v) < 2 for v in runs.values()):
             continue
-        samples, pulses, ticks = counts[("on", band)]
-        duty = samples / ticks
+        samples, pulses, sent = counts[("on", band)]
+        duty = samples / sent
         clean, on, off = (float(np.mean(runs[r])) for r in ("clean", "on", "off"))
         expected = clean + 10 * math.log10(1 - duty)
-        print(f"{name}: clean {clean:.2f} dB-Hz, blanking on {on:.2f} (d = {duty:.4f} from "
-              f"{samples} samples in {pulses} pulses, expected {expected:.2f}, difference "
-              f"{on - expected:+.2f} dB), blanking off {off:.2f} ({off - clean:+.2f} dB)")
+        print(f"{name}: clean {clean:.2f} dB-Hz, blanking on {on:.2f} (d = {duty:.4f}, expected "
+              f"{expected:.2f}, difference {on - expected:+.2f} dB), blanking off {off:.2f} "
+              f"({off - clean:+.2f} dB), {len(runs['on'])} records per run")
         chk.check(abs(on - expected) <= limit_db,
                   f"{name}: blanked C/N0 {on:.2f} dB-Hz is {on - expected:+.2f} dB from the clean "
                   f"run less the duty-cycle loss ({expected:.2f})")
-        chk.check(counts[("off", band)][0] == 0, f"{name}: samples blanked with blanking off")
-        chk.check(counts[("clean", band)][1] <= pulses // 20,
-                  f"{name}: {counts[('clean', band)][1]} pulses blanked in the clean run")

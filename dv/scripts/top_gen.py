@@ -296,7 +296,8 @@ def build(scenario, seed, ms=0.0):
         start_state(setup, 6, sat, 1, 48_000, period_base=0, cycles=0)
         setup.add("chan", 0, 2)
         setup.add("chan", 1, 6)
-        default_ms = {"dme": 44.0, "dme_long": 250.0}[scenario]
+        setup.add("runs", 0, 1 if scenario == "dme" else 3)
+        default_ms = {"dme": 12.0, "dme_long": 100.0}[scenario]
     else:
         raise SystemExit(f"unknown scenario {scenario}")
 

@@ -18,11 +18,11 @@ endtask
 
 // One run over a pair of sample files: reset, set-up, both channels started on
 // the truth, records and blanking counters written to the test directory
-task automatic dme_run(input string run, input string suffix, input logic blank_on);
+task automatic dme_run(input string run, input string suffix, input logic blank_on,
+                       input logic first);
   logic [31:0] samples;
   logic [31:0] pulses;
   longint unsigned ticks = kv("ticks");
-  longint unsigned now;
   int fd;
 
   do_reset(6);
@@ -60,15 +60,20 @@ task automatic dme_run(input string run, input string suffix, input logic blank_
   check_sequence(0, 0, {"measurement ring, ", run});
   dump_records(0, {"meas_", run, ".txt"});
 
-  fd = $fopen({out_dir, "/blank_counts.txt"}, run == "clean" ? "w" : "a");
+  // Strobes stop, so every sent sample leaves the delay line and the hold
+  // ends before the counters are read
+  u_adc_e1.stop();
+  u_adc_e5a.stop();
+  wait_ticks(200);
+  fd = $fopen({out_dir, "/blank_counts.txt"}, first ? "w" : "a");
   for (int band = 0; band < 2; band++) begin
     logic [31:0] window = band == 0 ? FeWindowE1 : FeWindowE5a;
+    longint unsigned sent = band == 0 ? u_adc_e1.sent : u_adc_e5a.sent;
     rd(window + 4 * 32'h30, samples);
     rd(window + 4 * 32'h31, pulses);
-    read_time(now);
-    $fwrite(fd, "%s %0d %0d %0d %0d\n", run, band, samples, pulses, now);
-    note($sformatf("%s band %0d: %0d blanked samples in %0d pulses by tick %0d", run, band, samples,
-                   pulses, now));
+    $fwrite(fd, "%s %0d %0d %0d %0d\n", run, band, samples, pulses, sent);
+    note($sformatf("%s band %0d: %0d blanked samples in %0d pulses, %0d samples sent", run, band,
+                   samples, pulses, sent));
   end
   $fclose(fd);
   rd(32'h040, samples);
@@ -78,11 +83,14 @@ task automatic dme_run(input string run, input string suffix, input logic blank_
   if (!blank_on) check(samples[2:0] == '0, $sformatf("%s: STATUS_EXT %h", run, samples));
 endtask
 
-// Clean run, pulses with blanking, pulses without
+// Pulses with blanking, and in the long test before it a clean run and after
+// it the pulses without blanking
 task automatic test_dme();
+  logic long_test;
   load_setup({out_dir, "/setup.txt"});
-  max_cycles = 3 * (4 * kv("ticks") + 64'd2_400_000);
-  dme_run("clean", "", 1'b1);
-  dme_run("on", "_pulse", 1'b1);
-  dme_run("off", "_pulse", 1'b0);
+  long_test = kv("runs") == 3;
+  max_cycles = kv("runs") * (4 * kv("ticks") + 64'd2_400_000);
+  if (long_test) dme_run("clean", "", 1'b1, 1'b1);
+  dme_run("on", "_pulse", 1'b1, !long_test);
+  if (long_test) dme_run("off", "_pulse", 1'b0, 1'b0);
 endtask

@@ -40,8 +40,11 @@ run in `make test-long`, outside CI: `top_e2e` and `top_slip_validity`.
 ## Features
 
 * Two front ends with capture aligned to the first E1 strobe, missing and
-  extra sample counting, DC removal, requantization to ±7, ADC histograms,
-  AGC and the E1 decimator to 4.092 MSPS.
+  extra sample counting, saturation-triggered pulse blanking (K of W
+  full-scale samples, up to 15 samples before the trigger, a hold that
+  restarts, sample and pulse counters), DC removal, requantization to ±7, ADC
+  histograms, AGC that counts no blanked sample and the E1 decimator to
+  4.092 MSPS.
 * 16 correlator engines of four slots: 32-bit carrier and code NCOs,
   seven complex correlators plus the first-half prompt, BOC(1,1) per tap,
   24-bit saturating dumps, separate pending registers for rates, slews,
@@ -81,6 +84,9 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Noncoherent map against the model, 256 lanes | 4,096 cells bit-exact | `make test-acqv_map_full` |
 | Discriminator throughput | 32 cycles per channel | `make test-disc_unit` |
 | Code RAM arbiter wait, 66 requesters | 72 cycles worst, equal to its bound | `make test-code_mem` |
+| Blanking against the Python front-end model | 18,490 released samples equal, hand-worked runs in 8 pattern periods and after a reset in mid-pulse | `make test-fe_blank` |
+| AGC after a 10 dB step (0.75 dB per gain step, windows of 2^11 ticks) | settled in 13 windows against 15 | `make test-fe_blank` |
+| AGC with a CW tone, and with blanked pulses (duty 0.0875) | mean gain 38.2 and 47.0, expected 38 and 47 | `make test-fe_blank` |
 | Records under random AXI stalls and out-of-order responses | no gap or duplicate | `make test-host_unit`, `make test-top_smoke_small`, `make test-top_rings` |
 | Code and carrier phase in channel records against the generator's truth (loop gains zero) | equal in every bit | `make test-top_smoke_small` |
 | Eight channels dumping in one tick | all prompt records arrive | `make test-top_prompt_burst` |
@@ -112,8 +118,13 @@ Failing tests stay in the suite and are listed in
   minutes of simulation). `meas_unit` covers the rule at unit level.
 * A register read's R channel answers three edges after AR, where the
   kg_host section of the specification says two cycles.
-* Blanking and the two notch filters are not built, so the CW interference
-  acceptance (requirements use case 4) has no test.
+* The two notch filters are not built, so the CW interference acceptance
+  (requirements use case 4) has no test.
+* Blanking whose trigger fires on noise at the AGC's operating point (2 of 4
+  at a target of 205/4096) makes the AGC raise the gain until nearly every
+  sample is blanked, because blanked samples leave its count. The trigger
+  must be set to stay quiet on noise (4 of 4 there). Nothing in the design
+  prevents the runaway.
 * `.ci/run` takes about 28 minutes on eight cores (19 for the tests, 9 for
   the mutants), over the ten-minute aim.
 * The coverage and formal targets are not set up. `make synth` and
