@@ -88,7 +88,36 @@ BLANK = {"window": 4, "min_count": 2, "pre": 12, "hold": 24}
 BLANK_TAIL = 200
 
 
-def check_dme(directory, kv, chk, limit_db=0.5):
+def model_snr(directory, kv, counts, seed):
+    """For information: the signal-to-noise ratio of the samples that the front-end model releases
+    from the same codes, against the generator's signal, relative to the clean run. It shows what
+    blanking costs before the correlators and kg_lock's estimator."""
+    import top_gen
+    _, sats, _, _ = top_gen.build(kv_scenario(kv), seed)
+    for band, name in ((0, "e1"), (1, "e5a")):
+        sent = counts[("clean", band)][2]
+        signal = sats[0].samples(band, 0, sent)
+        snr = {}
+        for run, suffix, enable in (("clean", "", True), ("on", "_pulse", True),
+                                    ("off", "_pulse", False)):
+            codes_i, codes_q = read_codes(os.path.join(directory, f"{name}{suffix}.bin"), sent)
+            missing = np.zeros(sent, dtype=bool)
+            stage = kg_frontend.Blanking(enable=enable, **BLANK)
+            out_i, out_q = kg_frontend.front_end(codes_i, codes_q, missing, 6, False, stage)
+            keep = ~stage.run(codes_i, codes_q, missing)[0]
+            y, s = (out_i + 1j * out_q)[keep], signal[keep]
+            gain = np.vdot(s, y) / np.vdot(s, s)
+            snr[run] = abs(gain) ** 2 * keep.mean() / np.mean(np.abs(y - gain * s) ** 2)
+            duty = 1 - keep.mean()
+            print(f"{name} {run}: model SNR {10 * math.log10(snr[run] / snr['clean']):+.3f} dB "
+                  f"from the clean run, duty-cycle loss {10 * math.log10(1 - duty):+.3f} dB")
+
+
+def kv_scenario(kv):
+    return "dme" if kv[("runs", 0)] == 1 else "dme_long"
+
+
+def check_dme(directory, kv, chk, seed, limit_db=0.5):
     """Blanking counters against the front-end model on the same ADC codes and, with a clean run,
     the blanked C/N0 against the clean run less the duty-cycle loss, per band."""
     counts = {}
@@ -107,6 +136,7 @@ def check_dme(directory, kv, chk, limit_db=0.5):
                                              f"{want[0]}/{want[1]}")
     if ("clean", 0) not in counts:
         return
+    model_snr(directory, kv, counts, seed)
     for band, name in ((0, "E1"), (1, "E5a")):
         chan = kv[("chan", band)]
         runs = {run: read_cn0(os.path.join(directory, f"meas_{run}.txt"), chan)

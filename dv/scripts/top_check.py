@@ -320,7 +320,8 @@ def main():
     elif args.scenario == "slip":
         slip(args, chk)
     elif args.scenario.startswith("dme"):
-        interference.check_dme(args.dir, load_setup(os.path.join(args.dir, "setup.txt")), chk)
+        interference.check_dme(args.dir, load_setup(os.path.join(args.dir, "setup.txt")), chk,
+                               args.seed)
     else:
         chk.check(False, f"no checker for {args.scenario}")
     return chk.done()

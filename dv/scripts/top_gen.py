@@ -297,7 +297,7 @@ def build(scenario, seed, ms=0.0):
         setup.add("chan", 0, 2)
         setup.add("chan", 1, 6)
         setup.add("runs", 0, 1 if scenario == "dme" else 3)
-        default_ms = {"dme": 12.0, "dme_long": 100.0}[scenario]
+        default_ms = {"dme": 8.0, "dme_long": 100.0}[scenario]
     else:
         raise SystemExit(f"unknown scenario {scenario}")
 
