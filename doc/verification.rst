@@ -1145,6 +1145,9 @@ Test                   Result  CPU s   Figures
                                        valid, and the slip count rises.
 ``top_smoke_shipped``  pass    80      One prompt record of the started channel,
                                        with the truth's tick and secondary chip.
+``top_dme``            pass    58      E1 6,995 blanked samples in 35 pulses and
+                                       E5a 6,159 in 31, of 191,801 samples, equal
+                                       to the model.
 ====================== ======= ======= ===========================================
 
 Open items
