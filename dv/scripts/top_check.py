@@ -7,6 +7,7 @@ import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import top_gen  # noqa: E402
+import interference  # noqa: E402
 
 TWO32 = 1 << 32
 TWO64 = 1 << 64
@@ -534,6 +535,9 @@ def main():
         acq_cold(args, chk)
     elif args.scenario in ("acq_queue", "acq_refuse"):
         acq_queue(args, chk, args.scenario == "acq_queue")
+    elif args.scenario.startswith("dme"):
+        interference.check_dme(args.dir, load_setup(os.path.join(args.dir, "setup.txt")), chk,
+                               args.seed)
     else:
         chk.check(False, f"no checker for {args.scenario}")
     return chk.done()

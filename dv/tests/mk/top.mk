@@ -1,11 +1,11 @@
 # Top-level tests: kg_top with the testbench's ADC, AXI4-Lite, AXI4 memory and
 # PPS models. The small build serves eight tests and the shipped build two, so
 # each build is made once under a lock when the suite runs tests in parallel.
-TESTS += top_smoke_small top_rings top_prompt_burst top_smoke_shipped
+TESTS += top_smoke_small top_rings top_prompt_burst top_smoke_shipped top_dme
 
 # The tracking scenarios need hundreds of milliseconds of signal at about 5
 # CPU-seconds per millisecond, so they run in make test-long, outside CI
-LONG_TESTS += top_e2e top_slip_validity
+LONG_TESTS += top_e2e top_slip_validity top_dme_long
 TESTS += top_latency_small
 LONG_TESTS += top_loop_latency top_e2e_short top_side_peak
 
@@ -86,3 +86,11 @@ test-top_acq_refuse: $(TOP_BUILD)/small/Vtb_top
 
 test-top_acq_queue: $(TOP_BUILD)/small/Vtb_top
 	$(call top_run,top_acq_queue,acq_queue,small)
+
+# DME-like pulse pairs: a clean run, then blanking on and off
+.PHONY: test-top_dme test-top_dme_long
+test-top_dme: $(TOP_BUILD)/small/Vtb_top
+	$(call top_run,top_dme,dme,small)
+
+test-top_dme_long: $(TOP_BUILD)/small/Vtb_top
+	$(call top_run,top_dme_long,dme_long,small)
