@@ -1,0 +1,419 @@
+// One adaptive complex notch, y[n] = x[n] + z (r y[n-1] - x[n-1]), with its
+// zero z = exp(jw) on the unit circle and its pole at radius r = 1 - 2^-k.
+// The phase word w follows the tone by a gradient step on the output power,
+// w += Im(y conj(x)) >> s, and z is rebuilt from w through a quarter-wave sine
+// table with a first-order correction. Input and output power are summed over
+// a window, and the converged flag compares them.
+module kg_fe_notch
+  import kg_pkg::*;
+  import kg_fe_notch_pkg::*;
+#(
+    parameter int unsigned DataW = 16
+) (
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  kg_word_t                 control,
+    input  kg_word_t                 start_freq,
+    input  logic                     in_valid,
+    input  logic signed [ DataW-1:0] in_i,
+    input  logic signed [ DataW-1:0] in_q,
+    input  logic                     in_blank,
+    output logic                     out_valid,
+    output logic signed [ DataW-1:0] out_i,
+    output logic signed [ DataW-1:0] out_q,
+    output logic                     out_blank,
+    output logic        [PhaseW-1:0] frequency,
+    output logic                     converged,
+    output logic        [       7:0] converge_count,
+    output logic        [       7:0] loss_count,
+    output logic        [      31:0] power_in,
+    output logic        [      31:0] power_out,
+    output logic                     notch_event
+);
+
+  localparam int unsigned StateW = DataW + 1;
+  localparam int unsigned ZFracW = NotchSineFracW;
+  localparam int unsigned ZW = ZFracW + 2;
+  localparam int unsigned ProdW = ZW + StateW;
+  localparam int unsigned SumW = ProdW - ZFracW + 1;
+  localparam int unsigned SquareW = 2 * DataW;
+  localparam int unsigned GradW = 2 * DataW + 1;
+  localparam int unsigned IndexW = 10;
+  localparam int unsigned ResidueW = 16;
+  localparam int unsigned PhiW = 18;
+  localparam int unsigned PhiShift = 14;
+  localparam int unsigned CorrShift = 24;
+  localparam int unsigned PowerDrop = 8;
+  localparam int unsigned PowerW = SquareW + 1 - PowerDrop;
+  localparam int unsigned WindowMax = 20;
+  localparam int unsigned AccW = PowerW + WindowMax;
+  localparam int unsigned DepthW = 4;
+  localparam int unsigned CompareW = AccW + (1 << DepthW) - 1;
+
+  // pi/2 in 2^-14, turns the phase residue (2^-26 cycle) into 2^-24 rad
+  localparam logic [14:0] PiHalf = 15'd25736;
+  localparam logic signed [DataW-1:0] DataMax = {1'b0, {(DataW - 1) {1'b1}}};
+  localparam logic signed [DataW-1:0] DataMin = {1'b1, {(DataW - 1) {1'b0}}};
+  localparam logic signed [ZW-1:0] ZOne = ZW'(1 << ZFracW);
+
+  typedef struct packed {
+    logic [2:0] out_shift;
+    logic       reserved_top;
+    logic [3:0] depth;
+    logic [2:0] reserved_window;
+    logic [4:0] window_log2;
+    logic [2:0] reserved_step;
+    logic [4:0] step_shift;
+    logic [3:0] radius_shift;
+    logic [1:0] reserved_low;
+    logic       freeze;
+    logic       enable;
+  } notch_ctrl_t;
+
+  function automatic logic signed [DataW-1:0] saturate(input logic signed [SumW+7:0] value);
+    if (value > (SumW + 8)'(DataMax)) begin
+      saturate = DataMax;
+    end else if (value < (SumW + 8)'(DataMin)) begin
+      saturate = DataMin;
+    end else begin
+      saturate = DataW'(value);
+    end
+  endfunction
+
+  notch_ctrl_t ctrl_live;
+  notch_ctrl_t ctrl;
+  assign ctrl_live = notch_ctrl_t'(control);
+
+  logic unused_ctrl;
+  assign unused_ctrl = ^{
+      ctrl.freeze,
+      ctrl.reserved_top,
+      ctrl.reserved_window,
+      ctrl.reserved_step,
+      ctrl.reserved_low,
+      ctrl_live.reserved_top,
+      ctrl_live.reserved_window,
+      ctrl_live.reserved_step,
+      ctrl_live.reserved_low,
+      ctrl_live.out_shift,
+      ctrl_live.depth,
+      ctrl_live.window_log2,
+      ctrl_live.step_shift,
+      ctrl_live.radius_shift
+  };
+
+  // Stage valids, one cycle each after the input
+  logic valid_1;
+  logic valid_2;
+  logic valid_3;
+  logic window_end;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_1 <= 1'b0;
+      valid_2 <= 1'b0;
+      valid_3 <= 1'b0;
+    end else begin
+      valid_1 <= in_valid;
+      valid_2 <= valid_1;
+      valid_3 <= valid_2;
+    end
+  end
+
+  assign out_valid = valid_3;
+
+  // Filter state
+  logic signed [ZW-1:0] z_re;
+  logic signed [ZW-1:0] z_im;
+  logic signed [StateW-1:0] u_re;
+  logic signed [StateW-1:0] u_im;
+  logic [PhaseW-1:0] step;
+
+  // ---------------------------------------------------------------------------
+  // Cycle 0: products z u, phase step
+  // ---------------------------------------------------------------------------
+
+  logic signed [DataW-1:0] x_i;
+  logic signed [DataW-1:0] x_q;
+  logic blank;
+  logic signed [ProdW-1:0] prod_rr;
+  logic signed [ProdW-1:0] prod_ii;
+  logic signed [ProdW-1:0] prod_ri;
+  logic signed [ProdW-1:0] prod_ir;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl  <= '0;
+      blank <= 1'b1;
+    end else if (in_valid) begin
+      ctrl  <= ctrl_live;
+      blank <= in_blank;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      x_i <= in_i;
+      x_q <= in_q;
+      prod_rr <= z_re * u_re;
+      prod_ii <= z_im * u_im;
+      prod_ri <= z_re * u_im;
+      prod_ir <= z_im * u_re;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frequency <= '0;
+    end else if (in_valid) begin
+      if (!ctrl_live.enable) begin
+        frequency <= start_freq;
+      end else if (!in_blank && !ctrl_live.freeze) begin
+        frequency <= frequency + step;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Cycle 1: output sum, table look-up
+  // ---------------------------------------------------------------------------
+
+  logic signed [ SumW-1:0] sum_re;
+  logic signed [ SumW-1:0] sum_im;
+  logic signed [DataW-1:0] y_i;
+  logic signed [DataW-1:0] y_q;
+
+  assign sum_re = SumW'((prod_rr - prod_ii) >>> ZFracW);
+  assign sum_im = SumW'((prod_ri + prod_ir) >>> ZFracW);
+
+  always_ff @(posedge clk) begin
+    if (valid_1) begin
+      y_i <= saturate((SumW + 8)'(x_i) + (SumW + 8)'(sum_re));
+      y_q <= saturate((SumW + 8)'(x_q) + (SumW + 8)'(sum_im));
+    end
+  end
+
+  logic [1:0] quadrant;
+  logic [7:0] octant_index;
+  logic [8:0] index_up;
+  logic [8:0] index_down;
+  logic signed [ZW-1:0] sine_up;
+  logic signed [ZW-1:0] sine_down;
+  logic [ResidueW-1:0] residue;
+  logic [ResidueW+14:0] phi_wide;
+  logic signed [ZW-1:0] table_cos;
+  logic signed [ZW-1:0] table_sin;
+  logic signed [PhiW-1:0] phi;
+
+  assign quadrant = frequency[PhaseW-1-:2];
+  assign octant_index = frequency[PhaseW-3-:IndexW-2];
+  assign residue = frequency[PhaseW-1-IndexW-:ResidueW];
+  assign index_up = {1'b0, octant_index};
+  assign index_down = 9'(NotchSineSteps) - index_up;
+  assign sine_up = ZW'(kg_fe_notch_sine(index_up));
+  assign sine_down = ZW'(kg_fe_notch_sine(index_down));
+  assign phi_wide = residue * PiHalf;
+
+  logic unused_frequency;
+  assign unused_frequency = ^{frequency[PhaseW-1-IndexW-ResidueW:0], phi_wide[PhiShift-1:0]};
+
+  always_ff @(posedge clk) begin
+    if (valid_1) begin
+      unique case (quadrant)
+        2'd0: begin
+          table_cos <= sine_down;
+          table_sin <= sine_up;
+        end
+        2'd1: begin
+          table_cos <= -sine_up;
+          table_sin <= sine_down;
+        end
+        2'd2: begin
+          table_cos <= -sine_down;
+          table_sin <= -sine_up;
+        end
+        default: begin
+          table_cos <= sine_up;
+          table_sin <= -sine_down;
+        end
+      endcase
+      phi <= PhiW'(phi_wide >> PhiShift);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Cycle 2: output, next state, gradient and correction products
+  // ---------------------------------------------------------------------------
+
+  logic signed [DataW+7:0] gained_i;
+  logic signed [DataW+7:0] gained_q;
+  logic signed [GradW-2:0] grad_qi;
+  logic signed [GradW-2:0] grad_iq;
+  logic [SquareW-1:0] square_x;
+  logic [SquareW-1:0] square_y;
+  logic signed [ZW+PhiW-1:0] corr_cos;
+  logic signed [ZW+PhiW-1:0] corr_sin;
+
+  logic signed [SquareW-1:0] wide_x_i;
+  logic signed [SquareW-1:0] wide_x_q;
+  logic signed [SquareW-1:0] wide_y_i;
+  logic signed [SquareW-1:0] wide_y_q;
+
+  assign wide_x_i = SquareW'(x_i);
+  assign wide_x_q = SquareW'(x_q);
+  assign wide_y_i = SquareW'(y_i);
+  assign wide_y_q = SquareW'(y_q);
+  assign gained_i = (DataW + 8)'(y_i) <<< ctrl.out_shift;
+  assign gained_q = (DataW + 8)'(y_q) <<< ctrl.out_shift;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      u_re <= '0;
+      u_im <= '0;
+    end else if (valid_2) begin
+      if (!ctrl.enable) begin
+        u_re <= '0;
+        u_im <= '0;
+      end else if (!blank) begin
+        u_re <= (StateW'(y_i) - (StateW'(y_i) >>> ctrl.radius_shift)) - StateW'(x_i);
+        u_im <= (StateW'(y_q) - (StateW'(y_q) >>> ctrl.radius_shift)) - StateW'(x_q);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_2) begin
+      out_blank <= blank;
+      if (blank) begin
+        out_i <= '0;
+        out_q <= '0;
+      end else if (!ctrl.enable) begin
+        out_i <= x_i;
+        out_q <= x_q;
+      end else begin
+        out_i <= saturate((SumW + 8)'(gained_i));
+        out_q <= saturate((SumW + 8)'(gained_q));
+      end
+      grad_qi  <= y_q * x_i;
+      grad_iq  <= y_i * x_q;
+      square_x <= SquareW'(wide_x_i * wide_x_i) + SquareW'(wide_x_q * wide_x_q);
+      square_y <= SquareW'(wide_y_i * wide_y_i) + SquareW'(wide_y_q * wide_y_q);
+      corr_cos <= table_cos * phi;
+      corr_sin <= table_sin * phi;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Cycle 3: phase step, rebuilt zero, power sums
+  // ---------------------------------------------------------------------------
+
+  logic signed [GradW-1:0] gradient;
+  assign gradient = GradW'(grad_qi) - GradW'(grad_iq);
+
+  logic unused_square;
+  assign unused_square = ^{square_x[PowerDrop-1:0], square_y[PowerDrop-1:0]};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step <= '0;
+      z_re <= ZOne;
+      z_im <= '0;
+    end else if (valid_3) begin
+      if (!ctrl.enable) begin
+        step <= '0;
+      end else if (!blank) begin
+        step <= PhaseW'(gradient >>> ctrl.step_shift);
+      end
+      z_re <= table_cos - ZW'(corr_sin >>> CorrShift);
+      z_im <= table_sin + ZW'(corr_cos >>> CorrShift);
+    end
+  end
+
+  logic [4:0] window_log2;
+  logic [AccW-1:0] window_length;
+  logic [AccW-1:0] acc_in;
+  logic [AccW-1:0] acc_out;
+  logic [WindowMax:0] window_count;
+  logic [CompareW-1:0] acc_out_scaled;
+  logic good;
+
+  assign window_log2 = (ctrl.window_log2 > 5'(WindowMax)) ? 5'(WindowMax) : ctrl.window_log2;
+  assign window_length = AccW'(1) << window_log2;
+  assign acc_out_scaled = CompareW'(acc_out) << ctrl.depth;
+  assign good = acc_out_scaled <= CompareW'(acc_in);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_in <= '0;
+      acc_out <= '0;
+      window_count <= '0;
+      window_end <= 1'b0;
+    end else if (valid_3 && !ctrl.enable) begin
+      acc_in <= '0;
+      acc_out <= '0;
+      window_count <= '0;
+      window_end <= 1'b0;
+    end else if (valid_3 && !blank) begin
+      acc_in <= acc_in + AccW'(square_x >> PowerDrop);
+      acc_out <= acc_out + AccW'(square_y >> PowerDrop);
+      window_end <= AccW'(window_count) + AccW'(1) >= window_length;
+      window_count <= (AccW'(window_count) + AccW'(1) >= window_length) ? '0 : window_count + 1'b1;
+    end else if (window_end) begin
+      acc_in <= '0;
+      acc_out <= '0;
+      window_end <= 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Window end: converged flag, events, mean powers
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      converged <= 1'b0;
+      converge_count <= '0;
+      loss_count <= '0;
+      notch_event <= 1'b0;
+      power_in <= '0;
+      power_out <= '0;
+    end else begin
+      notch_event <= 1'b0;
+      if (valid_3 && !ctrl.enable) begin
+        converged <= 1'b0;
+      end else if (window_end) begin
+        converged   <= good;
+        notch_event <= good != converged;
+        if (good && !converged) begin
+          converge_count <= converge_count + 1'b1;
+        end
+        if (!good && converged) begin
+          loss_count <= loss_count + 1'b1;
+        end
+        power_in  <= 32'(acc_in >> window_log2);
+        power_out <= 32'(acc_out >> window_log2);
+      end
+    end
+  end
+
+  // Assertions
+  a_sample_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |=> !in_valid [* 3]);
+  a_blank_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_valid && out_blank |-> (out_i == '0) && (out_q == '0));
+  a_bypass_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    in_valid && !ctrl_live.enable && !in_blank |-> ##3 (out_i == $past(
+      in_i, 3
+  )) && (out_q == $past(
+      in_q, 3
+  )));
+  a_zero_near_unit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (z_re <= ZOne + ZW'(2)) && (z_re >= -ZOne - ZW'(2)) && (z_im <= ZOne + ZW'(2)) &&
+      (z_im >= -ZOne - ZW'(2)));
+  a_window_end_once :
+  assert property (@(posedge clk) disable iff (!rst_n) window_end |=> !window_end);
+
+endmodule
