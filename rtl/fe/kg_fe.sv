@@ -33,10 +33,13 @@ module kg_fe
     output kg_fe_ext_events_t          ext_events
 );
 
-  localparam int unsigned Latency = 3;
+  localparam int unsigned Latency = 4;
   localparam int unsigned DcFracW = 16;
   localparam int unsigned WideFracW = 4;
   localparam int unsigned WideW = AdcW + 1 + WideFracW;
+  localparam int unsigned NotchFracW = 8;
+  localparam int unsigned NotchW = 16;
+  localparam int unsigned Notches = 2;
   localparam int unsigned DcEstW = AdcW + 1 + DcFracW;
   localparam int unsigned HistW = 24;
   localparam int unsigned AgcCountW = 26;
@@ -78,7 +81,7 @@ module kg_fe
   assign ctrl = ctrl_word_t'(param[0]);
   assign agc_cfg = agc_word_t'(param[1]);
 
-  // Words 2 to 7 are reserved for the blanking and notch stages
+  // Words 2 and 3 are reserved for the blanking stage
   logic unused_param;
   assign unused_param = ^{
       ctrl.reserved_top,
@@ -87,11 +90,7 @@ module kg_fe
       agc_cfg.reserved_top,
       agc_cfg.reserved_low,
       param[2],
-      param[3],
-      param[4],
-      param[5],
-      param[6],
-      param[7]
+      param[3]
   };
 
   // ---------------------------------------------------------------------------
@@ -199,40 +198,83 @@ module kg_fe
   );
 
   // ---------------------------------------------------------------------------
-  // Adaptive notch filters (pass-through)
+  // Adaptive notch filters, words 4 and 5 for the first, 6 and 7 for the second
   // ---------------------------------------------------------------------------
 
   logic notch_valid;
-  logic signed [WideW-1:0] notch_i;
-  logic signed [WideW-1:0] notch_q;
+  logic signed [NotchW-1:0] notch_i;
+  logic signed [NotchW-1:0] notch_q;
   logic notch_blank;
+  logic first_valid;
+  logic signed [NotchW-1:0] first_i;
+  logic signed [NotchW-1:0] first_q;
+  logic first_blank;
+  logic [31:0] notch_frequency[Notches];
+  logic notch_converged[Notches];
+  logic [7:0] notch_converge_count[Notches];
+  logic [7:0] notch_loss_count[Notches];
+  logic [31:0] notch_power_in[Notches];
+  logic [31:0] notch_power_out[Notches];
+  logic notch_event[Notches];
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      notch_valid <= 1'b0;
-    end else begin
-      notch_valid <= dc_valid;
-    end
-  end
+  kg_fe_notch #(
+      .DataW(NotchW)
+  ) u_notch_first (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .control       (param[4]),
+      .start_freq    (param[5]),
+      .in_valid      (dc_valid),
+      .in_i          (NotchW'(dc_i) <<< (NotchFracW - WideFracW)),
+      .in_q          (NotchW'(dc_q) <<< (NotchFracW - WideFracW)),
+      .in_blank      (dc_blank),
+      .out_valid     (first_valid),
+      .out_i         (first_i),
+      .out_q         (first_q),
+      .out_blank     (first_blank),
+      .frequency     (notch_frequency[0]),
+      .converged     (notch_converged[0]),
+      .converge_count(notch_converge_count[0]),
+      .loss_count    (notch_loss_count[0]),
+      .power_in      (notch_power_in[0]),
+      .power_out     (notch_power_out[0]),
+      .notch_event   (notch_event[0])
+  );
 
-  always_ff @(posedge clk) begin
-    if (dc_valid) begin
-      notch_i <= dc_i;
-      notch_q <= dc_q;
-      notch_blank <= dc_blank;
-    end
-  end
+  kg_fe_notch #(
+      .DataW(NotchW)
+  ) u_notch_second (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .control       (param[6]),
+      .start_freq    (param[7]),
+      .in_valid      (first_valid),
+      .in_i          (first_i),
+      .in_q          (first_q),
+      .in_blank      (first_blank),
+      .out_valid     (notch_valid),
+      .out_i         (notch_i),
+      .out_q         (notch_q),
+      .out_blank     (notch_blank),
+      .frequency     (notch_frequency[1]),
+      .converged     (notch_converged[1]),
+      .converge_count(notch_converge_count[1]),
+      .loss_count    (notch_loss_count[1]),
+      .power_in      (notch_power_in[1]),
+      .power_out     (notch_power_out[1]),
+      .notch_event   (notch_event[1])
+  );
 
   // ---------------------------------------------------------------------------
   // Requantization to -7 .. +7, rounding half up
   // ---------------------------------------------------------------------------
 
-  function automatic logic signed [SampleW-1:0] requantize(input logic signed [WideW-1:0] value);
-    logic signed [WideW:0] rounded;
-    rounded = ((WideW + 1)'(value) + (WideW + 1)'(1 << (WideFracW - 1))) >>> WideFracW;
-    if (rounded > (WideW + 1)'(SampleMax)) begin
+  function automatic logic signed [SampleW-1:0] requantize(input logic signed [NotchW-1:0] value);
+    logic signed [NotchW:0] rounded;
+    rounded = ((NotchW + 1)'(value) + (NotchW + 1)'(1 << (NotchFracW - 1))) >>> NotchFracW;
+    if (rounded > (NotchW + 1)'(SampleMax)) begin
       requantize = QuantMax;
-    end else if (rounded < -(WideW + 1)'(SampleMax)) begin
+    end else if (rounded < -(NotchW + 1)'(SampleMax)) begin
       requantize = -QuantMax;
     end else begin
       requantize = SampleW'(rounded);
@@ -362,6 +404,29 @@ module kg_fe
   localparam logic [15:0] AddrAgcCount = 16'h0021;
   localparam logic [15:0] AddrDcI = 16'h0022;
   localparam logic [15:0] AddrDcQ = 16'h0023;
+  localparam logic [15:0] AddrNotch = 16'h0040;
+
+  // Notch window: 16 words per notch
+  logic [31:0] notch_read;
+  logic notch_select;
+  assign notch_select = rd_addr[4];
+
+  always_comb begin
+    unique case (rd_addr[3:0])
+      4'h0: notch_read = notch_frequency[notch_select];
+      4'h1:
+      notch_read = {
+        8'd0,
+        notch_loss_count[notch_select],
+        notch_converge_count[notch_select],
+        7'd0,
+        notch_converged[notch_select]
+      };
+      4'h2: notch_read = notch_power_in[notch_select];
+      4'h3: notch_read = notch_power_out[notch_select];
+      default: notch_read = '0;
+    endcase
+  end
 
   logic unused_rd_req;
   assign unused_rd_req = ^{rd_req.write, rd_req.data};
@@ -389,6 +454,8 @@ module kg_fe
           rd_rsp.data <= 32'(dc_estimate_i);
         end else if (rd_addr == AddrDcQ) begin
           rd_rsp.data <= 32'(dc_estimate_q);
+        end else if (rd_addr[15:5] == AddrNotch[15:5]) begin
+          rd_rsp.data <= notch_read;
         end else begin
           rd_rsp.data <= '0;
         end
@@ -427,12 +494,12 @@ module kg_fe
   // ---------------------------------------------------------------------------
 
   assign events.missing = missing;
-  assign events.extra   = extra;
+  assign events.extra = extra;
   assign events.adc_sat = adc_sat;
-  assign events.blank   = blank_fired;
+  assign events.blank = blank_fired;
 
   assign ext_events.blank_pulse = 1'b0;
-  assign ext_events.notch = 1'b0;
+  assign ext_events.notch = notch_event[0] || notch_event[1];
 
   // Assertions
   a_valid_from_tick_start :
@@ -458,7 +525,7 @@ module kg_fe
   assert property (@(posedge clk) disable iff (!rst_n)
     sample_valid && sample.blank |-> (sample.i == '0) && (sample.q == '0));
   a_quant_in_phase :
-  assert property (@(posedge clk) disable iff (!rst_n) notch_valid |-> tick_phase == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) notch_valid |-> tick_phase == 2'd1);
   a_components_in_step :
   assert property (@(posedge clk) disable iff (!rst_n)
     (dc_valid == dc_valid_q) && (!dc_valid || (dc_blank == dc_blank_q)));

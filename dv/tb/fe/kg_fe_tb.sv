@@ -5,7 +5,7 @@ module kg_fe_tb;
   localparam int NumBands = 2;
   localparam int E1 = 0;
   localparam int E5 = 1;
-  localparam int Latency = 3;
+  localparam int Latency = 4;
   localparam longint unsigned DecimStep = 64'd732_291_924;
   localparam longint Watchdog = 64'd80_000_000;
 
@@ -636,7 +636,7 @@ module kg_fe_tb;
   task automatic set_params(input int b, input kg_word_t ctrl, input kg_word_t agc);
     param[b][0] = ctrl;
     param[b][1] = agc;
-    for (int w = 2; w < FeParamWords; w++) param[b][w] = $urandom;
+    for (int w = 2; w < FeParamWords; w++) param[b][w] = (w < 4) ? $urandom : 0;
   endtask
 
   task automatic expect_counts(input string label, input bit want_missing, input bit want_extra);
