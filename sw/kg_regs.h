@@ -182,6 +182,25 @@
 #define KG_WIN_ACQ_MAP            0x140000u
 #define KG_WIN_WORD(win, a)       ((win) + 4u * (uint32_t)(a))
 
+/* Front-end notch filters: words 4 and 5 (first), 6 and 7 (second) */
+#define KG_FE_NOTCH_CTRL(k)       (4u + 2u * (k))  /* k = 0, 1 */
+#define KG_FE_NOTCH_START(k)      (5u + 2u * (k))  /* 2^-32 cycle per sample */
+#define KG_FE_NOTCH_ENABLE        (1u << 0)
+#define KG_FE_NOTCH_FREEZE        (1u << 1)
+#define KG_FE_NOTCH_RADIUS(k)     (((uint32_t)(k) & 0xFu) << 4)   /* r = 1 - 2^-k */
+#define KG_FE_NOTCH_STEP(s)       (((uint32_t)(s) & 0x1Fu) << 8)  /* gradient >> s */
+#define KG_FE_NOTCH_WINDOW(w)     (((uint32_t)(w) & 0x1Fu) << 16) /* 2^w samples */
+#define KG_FE_NOTCH_DEPTH(d)      (((uint32_t)(d) & 0xFu) << 24)  /* 2^d power ratio */
+#define KG_FE_NOTCH_GAIN(g)       (((uint32_t)(g) & 0x7u) << 29)  /* output x 2^g */
+/* Notch k in the front-end window, word addresses */
+#define KG_FE_WIN_NOTCH_FREQ(k)   (0x40u + 0x10u * (k))
+#define KG_FE_WIN_NOTCH_STATUS(k) (0x41u + 0x10u * (k))
+#define KG_FE_WIN_NOTCH_PIN(k)    (0x42u + 0x10u * (k))
+#define KG_FE_WIN_NOTCH_POUT(k)   (0x43u + 0x10u * (k))
+#define KG_FE_NOTCH_CONVERGED     (1u << 0)
+#define KG_FE_NOTCH_CONVERGE_COUNT(s) (((s) >> 8) & 0xFFu)
+#define KG_FE_NOTCH_LOSS_COUNT(s) (((s) >> 16) & 0xFFu)
+
 /* DMA records, as they lie in little-endian host memory */
 
 /* Measurement record, 64 bytes. kind 0 is the epoch header, kind 1 a channel */

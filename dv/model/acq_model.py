@@ -95,7 +95,7 @@ def replica_table(code_bits):
 
 class Stream:
     """Decimated samples as the E1 front end delivers them. Sample j closes at tick close[j], is
-    strobed in tick close[j] + 3 and holds width[j] requantized samples."""
+    strobed in tick close[j] + 4 and holds width[j] requantized samples."""
 
     def __init__(self, close, width, i, q):
         self.close = close
@@ -105,7 +105,7 @@ class Stream:
 
     @property
     def strobe(self):
-        return self.close + 3
+        return self.close + 4
 
     def __len__(self):
         return len(self.close)

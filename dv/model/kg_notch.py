@@ -62,6 +62,7 @@ class Notch:
 
     def reset(self):
         self.frequency = 0
+        self.running = 0
         self.step_word = 0
         self.z = (Z_ONE, 0)
         self.u = (0, 0)
@@ -83,10 +84,11 @@ class Notch:
         # Products and phase step
         sum_re = (z_re * u_re - z_im * u_im) >> Z_FRAC
         sum_im = (z_re * u_im + z_im * u_re) >> Z_FRAC
-        if not c["enable"]:
+        if not c["enable"] or not self.running:
             self.frequency = start & MASK32
         elif not blank and not c["freeze"]:
             self.frequency = (self.frequency + self.step_word) & MASK32
+        self.running = c["enable"]
 
         # Output
         y_i = saturate(x_i + sum_re)

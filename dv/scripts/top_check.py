@@ -7,6 +7,7 @@ import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import top_gen  # noqa: E402
+import cw_tones  # noqa: E402
 
 TWO32 = 1 << 32
 TWO64 = 1 << 64
@@ -318,6 +319,10 @@ def main():
         e2e(args, chk)
     elif args.scenario == "slip":
         slip(args, chk)
+    elif args.scenario.startswith("cw_"):
+        kv = load_setup(os.path.join(args.dir, "setup.txt"))
+        meas = [meas_fields(w) for w in read_records(os.path.join(args.dir, "meas.txt"))]
+        cw_tones.check(args, chk, meas, kv)
     else:
         chk.check(False, f"no checker for {args.scenario}")
     return chk.done()

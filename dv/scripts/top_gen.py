@@ -5,6 +5,8 @@ import os
 
 import numpy as np
 
+import cw_tones
+
 FS = 24_000_000
 E1_LEN, E5_LEN = 4092, 10230
 E1_SEC, E5_SEC = 25, 100
@@ -214,6 +216,9 @@ def build(scenario, seed, ms=0.0):
     rng = np.random.default_rng(seed)
     setup = Setup()
     sats = []
+    cw_name = scenario if scenario.startswith("cw_") else None
+    if cw_name:
+        scenario = "smoke"
 
     if scenario in ("smoke", "shipped", "rings", "burst"):
         # E5a satellite on code slot 3; channel 5 starts on it at a known state
@@ -274,6 +279,8 @@ def build(scenario, seed, ms=0.0):
     else:
         raise SystemExit(f"unknown scenario {scenario}")
 
+    if cw_name:
+        default_ms = cw_tones.setup(setup, cw_name)
     ticks = int((ms if ms else default_ms) * 24_000)
     setup.add("ticks", 0, ticks)
     return setup, sats, ticks, rng
@@ -289,7 +296,10 @@ def main():
     os.makedirs(args.outdir, exist_ok=True)
     setup, sats, ticks, rng = build(args.scenario, args.seed, args.ms)
     write_band(os.path.join(args.outdir, "e1.bin"), sats, 0, ticks, 2.0, rng)
-    write_band(os.path.join(args.outdir, "e5a.bin"), sats, 1, ticks, 2.0, rng)
+    if args.scenario.startswith("cw_"):
+        cw_tones.write_band(os.path.join(args.outdir, "e5a.bin"), sats, ticks, rng, args.scenario)
+    else:
+        write_band(os.path.join(args.outdir, "e5a.bin"), sats, 1, ticks, 2.0, rng)
     setup.write(os.path.join(args.outdir, "setup.txt"))
     print(f"top_gen: {args.scenario}, {ticks} ticks, {len(setup.lines)} set-up lines")
 

@@ -162,11 +162,17 @@ module kg_fe_notch
     end
   end
 
+  // The first enabled sample after reset or a disabled one starts from the
+  // start frequency, whatever the disabled samples saw
+  logic running;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frequency <= '0;
+      running <= 1'b0;
     end else if (in_valid) begin
-      if (!ctrl_live.enable) begin
+      running <= ctrl_live.enable;
+      if (!ctrl_live.enable || !running) begin
         frequency <= start_freq;
       end else if (!in_blank && !ctrl_live.freeze) begin
         frequency <= frequency + step;

@@ -85,6 +85,7 @@ module tb_top
 
   `include "top_infra.svh"
   `include "top_tests.svh"
+  `include "top_tests_notch.svh"
 
   initial begin
     string test;
@@ -100,6 +101,7 @@ module tb_top
       "top_e2e": test_e2e();
       "top_slip_validity": test_slip_validity();
       "top_prompt_burst": test_prompt_burst();
+      "top_cw": test_cw();
       default: fail($sformatf("unknown test %s", test));
     endcase
     finish_test(test);

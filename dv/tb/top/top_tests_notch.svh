@@ -1,0 +1,72 @@
+// CW interference scenarios: E5a notches from the set-up file, C/N0 records and
+// the notch window, included in tb_top
+
+localparam logic [31:0] FeParamE5a = 32'h120;
+localparam logic [31:0] StatusExt = 32'h040;
+localparam logic [31:0] NotchWindowE5a = 32'h10_0000 + 4 * 32'h40;
+localparam longint unsigned NotchReadTicks = 12_000;
+
+// Both notches of the E5a window: frequency, status, input and output power
+task automatic read_notches(input int fd);
+  logic [31:0] data;
+  $fwrite(fd, "%h", tb_time);
+  for (int k = 0; k < 2; k++) begin
+    for (int w = 0; w < 4; w++) begin
+      rd(NotchWindowE5a + 4 * (16 * k + w), data);
+      $fwrite(fd, " %h", data);
+    end
+  end
+  $fwrite(fd, "\n");
+endtask
+
+task automatic test_cw();
+  logic [31:0] data;
+  int unsigned chan;
+  longint unsigned ticks;
+  int fd;
+  logic notch_on;
+
+  load_setup({out_dir, "/setup.txt"});
+  chan = int'(kv("chan"));
+  ticks = kv("ticks");
+  do_reset(6);
+  repeat (4) @(posedge clk);
+
+  // Notch words first, so both notches run from the first sample
+  for (int w = 4; w < 8; w++) begin
+    wr(FeParamE5a + 4 * w, 32'(kv("notch", w)));
+    rd_expect(FeParamE5a + 4 * w, 32'(kv("notch", w)));
+  end
+  notch_on = kv("notch", 4) & 1;
+  wr(StatusExt, 32'hFF);
+
+  start_adc(out_dir);
+  load_code_memory(1'b0);
+  configure_channel(chan);
+  zero_e5a_loop_gains();
+  ring_start(0, MeasBase, 6, MeasHead, 1, 0);
+  ring_start(1, PromptBase, 24, PromptHead, 1, 0);
+  meas_grid_on(1000);
+  start_channel(chan);
+
+  fd = $fopen({out_dir, "/notch.txt"}, "w");
+  while (tb_time + NotchReadTicks + 200 < ticks) begin
+    run_ticks(NotchReadTicks);
+    read_notches(fd);
+  end
+  run_ticks(ticks - tb_time - 200);
+  read_notches(fd);
+  $fclose(fd);
+  ring_service(0);
+  ring_service(1);
+  dump_records(0, "meas.txt");
+
+  check(!u_adc_e1.exhausted && !u_adc_e5a.exhausted, "sample files ran out");
+  check_sequence(0, 0, "measurement ring");
+
+  // Notch events reach STATUS_EXT bit 3 (E5a) and never bit 1 (E1, off)
+  rd(StatusExt, data);
+  note($sformatf("STATUS_EXT %h", data));
+  check(data[3] == notch_on, $sformatf("E5a notch event bit %b, notch on %b", data[3], notch_on));
+  check(!data[1], "E1 notch event with the E1 notches off");
+endtask
