@@ -2,6 +2,8 @@
 
 import numpy as np
 
+import kg_notch
+
 
 def capture(cycle_valid, cycle_i, cycle_q, first_cycle):
     """Per-cycle strobe and sample arrays in, one sample per tick out, from the window starting
@@ -42,14 +44,18 @@ class DcRemoval:
         self.estimate = 0
 
     def step(self, code, blank):
+        return 0 if blank else requantize(self.wide(code, blank))
+
+    def wide(self, code, blank):
+        """Output before requantization, 2^-4 step."""
         if blank:
             return 0
         if not self.enable:
             self.estimate = 0
-            return requantize(code * 16)
+            return code * 16
         difference = code * (1 << 16) - self.estimate
         self.estimate += difference >> self.shift
-        return requantize(difference >> 12)
+        return difference >> 12
 
 
 def requantize(value):
@@ -57,10 +63,13 @@ def requantize(value):
     return max(-7, min(7, (value + 8) >> 4))
 
 
-def front_end(codes_i, codes_q, blank, shift, enable=True):
-    """Released samples of one band for ADC codes already captured per tick."""
+def front_end(codes_i, codes_q, blank, shift, enable=True, notches=None):
+    """Released samples of one band for ADC codes already captured per tick. notches holds the
+    (control, start) words of the two notch filters, or None when both are off."""
     dc_i = DcRemoval(shift, enable)
     dc_q = DcRemoval(shift, enable)
+    if notches:
+        return kg_notch.front_end(codes_i, codes_q, blank, dc_i, dc_q, notches, requantize)
     out_i = np.array([dc_i.step(int(c), int(b)) for c, b in zip(codes_i, blank)], dtype=np.int64)
     out_q = np.array([dc_q.step(int(c), int(b)) for c, b in zip(codes_q, blank)], dtype=np.int64)
     return out_i, out_q

@@ -2,6 +2,8 @@
 
 import math
 
+import numpy as np
+
 DATA_W = 16
 DATA_MAX = (1 << (DATA_W - 1)) - 1
 DATA_MIN = -(1 << (DATA_W - 1))
@@ -135,6 +137,22 @@ class Notch:
 
     def status(self):
         return (self.converged | (self.converge_count << 8) | (self.loss_count << 16))
+
+
+def front_end(codes_i, codes_q, blank, dc_i, dc_q, notches, requantize):
+    """DC removal, both notches and requantization of one band, per tick."""
+    first, second = Notch(), Notch()
+    out_i = np.zeros(len(codes_i), dtype=np.int64)
+    out_q = np.zeros(len(codes_i), dtype=np.int64)
+    for n, (c_i, c_q, b) in enumerate(zip(codes_i, codes_q, blank)):
+        x_i = dc_i.wide(int(c_i), int(b)) << 4
+        x_q = dc_q.wide(int(c_q), int(b)) << 4
+        v = first.step(x_i, x_q, int(b), *notches[0])
+        v = second.step(v[0], v[1], int(b), *notches[1])
+        if not b:
+            out_i[n] = requantize(v[0] >> 4)
+            out_q[n] = requantize(v[1] >> 4)
+    return out_i, out_q
 
 
 def frequency_word(hz, rate=24e6):
