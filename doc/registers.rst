@@ -75,7 +75,10 @@ Offset      Name              Access Reset      Meaning
 
 The parameter words go to their units as they are, and each unit's document
 gives their fields. The measurement words are described in the kg_meas
-document.
+document. Front-end words 4 to 7 set the band's two notch filters, whose
+frequency, status and powers are read in the front-end window at word
+addresses 0x40 to 0x5F (byte offsets 0x100 to 0x17C), as the kg_fe document
+describes.
 
 The interrupt line is high while ``IRQ_EN`` is set and any bit of
 ``IRQ_PENDING`` or ``IRQ_PENDING_EXT`` is set. It follows the registers one cycle later. A status

@@ -412,6 +412,37 @@ output (±0.17 ppm over this run). The accumulator's own error is 0.00004 ppm.
 The model follows this document, as the design does, so it checks the design
 against the document but cannot find a fault in the document itself.
 
+``make test-fe_notch`` runs ``dv/tb/fe/tb_fe_notch.sv``, two ``kg_fe_notch``
+in series as in ``kg_fe``, driven from a stimulus file that
+``dv/scripts/notch_run.py`` writes. The samples come one every four to nine
+cycles. The checker runs the bit-exact model ``dv/model/kg_notch.py``,
+written from this document, and compares every output sample, blank flag,
+frequency word, status word and window power of both notches, and the count
+of event pulses. The stimulus has three parts:
+
+* 12,000 samples of random full-range values, small values and a loud
+  tone, 5 % blanked, with random control and start words every 400 samples
+  (enable, freeze, every radius, step, window, depth and gain), and two
+  resets that cut samples off in both notches,
+* 30,000 samples of one tone 40 dB over the noise at 1.5 MHz, 5.5 steps,
+  through the 4-bit ADC, with the first notch started 200 kHz below it, then
+  frozen, disabled for 10 samples, restarted and reset,
+* 30,000 samples of two tones (1.5 MHz at 4 steps and -3.1 MHz at 3 steps)
+  with 100 blanked samples, one notch started near each.
+
+================================================ ================================
+Check (``make test-fe_notch``)                   Result
+================================================ ================================
+records against the model, both notches          143,991 equal, 3 samples cut
+                                                 off at each reset
+event pulses against the model                   201 and 7, equal
+one tone: time to the 30 dB error (7.6 kHz),      5,232 samples against 4,971
+k = 4, s = 6, limit ±25 %                        (ratio 1.05)
+two tones: each notch within 10 kHz of its tone  1,493.4 and -3,099.8 kHz
+================================================ ================================
+
+The test takes 33 CPU seconds, build included.
+
 ``make test-fifo_unit`` checks ``kg_fifo`` at depths 4, 16 and 512 for order,
 count, reset in mid-traffic and readiness after reset, and measures one pop
 per cycle over 2,000 cycles with both sides always willing.
@@ -419,9 +450,14 @@ per cycle over 2,000 cycles with both sides always willing.
 Open items
 ~~~~~~~~~~
 
-* Saturation-triggered blanking and the two adaptive notch filters are not
-  built. Their stages pass the sample through and ``events.blank`` is never
-  raised.
+* Saturation-triggered blanking is not built. Its stage passes the sample
+  through and ``events.blank`` is never raised.
+* ``fe_unit`` runs with both notches disabled. The notches inside
+  ``kg_fe`` are exercised by the top-level CW tests, which check the notch
+  frequencies, flags and events but do not compare ``kg_fe``'s samples with
+  the model's ``front_end`` bit for bit.
+* Each notch has its own nine multipliers and four squarers. Sharing them
+  over the four cycles of a tick would cut the area and is not done.
 * Histogram saturation at 2^24 - 1 is built but not exercised by the test.
 * The AGC is checked with a testbench plant whose amplitude doubles every
   eight gain steps. The gain law of the real RF front end is not modelled.
