@@ -1079,6 +1079,23 @@ Test                   What it does and checks
                        invalid, and records before it must have been valid.
 ``top_smoke_shipped``  The smoke steps at the shipped size, up to the first
                        prompt record of the started channel in host memory.
+``top_notch``          The smoke scenario's E5a signal at 50 dB-Hz with a CW
+                       tone 40 dB over the noise (full 24 MHz band) at
+                       2.7183 MHz, scaled as an AGC would, to 6.5 steps RMS.
+                       The first E5a notch starts 150 kHz below the tone. Over
+                       9 ms the notch must end within 10 kHz of the tone with
+                       its converged flag set, ``STATUS_EXT`` must hold the E5a
+                       notch bit and not the E1 one, and a measurement record
+                       must arrive. Its C/N0 is reported.
+``top_cw``             The CW acceptance: the ``top_notch`` run and the same
+                       run without the tone, each 9 ms with one record, and
+                       the C/N0 with the tone within 1 dB of the clean one.
+``top_cw_sweep``       The acceptance over 45 ms runs (records at 20, 30 and
+                       40 ms averaged) for the tone without a notch, at
+                       2.7183 MHz, at 618 kHz, at 4.1421 MHz drifting at
+                       10 kHz/s, two tones (2.7183 and -3.3166 MHz, one notch
+                       each), and one tone at 20, 25, 30 and 35 dB. In
+                       ``make test-long``.
 ====================== ========================================================
 
 Results

@@ -46,7 +46,9 @@ task automatic test_cw();
   zero_e5a_loop_gains();
   ring_start(0, MeasBase, 6, MeasHead, 1, 0);
   ring_start(1, PromptBase, 24, PromptHead, 1, 0);
-  meas_grid_on(1000);
+  // A short run takes its one epoch 3 ms before the end, which leaves time for
+  // the hold of the snapshot and its record
+  meas_grid_on(ticks < 240_000 ? 32'(ticks - 72_000 - tb_time) : 32'd1000);
   start_channel(chan);
 
   fd = $fopen({out_dir, "/notch.txt"}, "w");
