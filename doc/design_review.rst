@@ -109,8 +109,8 @@ First review
      - target at risk
      - None within four-bit input. The test reports its figure and a miss is
        listed. The target is unchanged.
-     - Not run: blanking and the notch filters are not built yet, so the CW
-       test does not exist.
+     - ``top_cw`` (in CI) and ``top_cw_sweep`` (``make test-long``), failing
+       and listed as known issues: 13.9 dB at 40 dB with the notch converged.
    * - 12
      - One CORDIC micro-rotation per cycle needs up to 9,200 cycles for 64
        channels against 8,192 to the apply tick.

@@ -119,8 +119,8 @@ q   c                      s
 === ====================== ======================
 
 φ = (ρ · 25,736) >> 14 is the residue in 2^-24 rad, and z = (c - ((s·φ) >>>
-24)) + j(s + ((c·φ) >>> 24)) in 2^-16. The correction leaves |z| within
-3·10^-5 of one, which keeps the notch depth limit far below the ADC's own
+24)) + j(s + ((c·φ) >>> 24)) in 2^-16. The correction leaves the magnitude
+of z within 3·10^-5 of one, which keeps the notch depth limit far below the ADC's own
 quantization noise.
 
 For every sample the notch does the following, in this order. Shifts are
@@ -133,17 +133,18 @@ arithmetic (floor), and ``sat`` clamps to the 16-bit range.
    The first enabled sample after reset or after a disabled sample also sets
    it to the start word. Later samples add the step of the previous
    unblanked sample, unless the sample is blanked or ``freeze`` is set.
-#. The output is x while disabled, zero for a blanked sample, and sat(y·2^g)
-   otherwise.
+#. The output is zero for a blanked sample, x for any other sample while
+   disabled, and sat(y·2^g) otherwise.
 #. For an unblanked enabled sample the state becomes u = (y - (y >>> k)) -
    x and the next step (y_q·x_i - y_i·x_q) >>> s, taken modulo 2^32. A
    disabled sample clears both, and a blanked one leaves them.
 #. The zero is rebuilt from the new frequency word for the next sample.
 
-The step is the gradient of |y|² with respect to ω for a fixed state, since
-∂y/∂ω = j·(y - x) and so -∂|y|²/∂ω = 2·Im(y·conj(x)). Because the zero for
-sample *n* comes from the word after sample *n* - 1, the loop runs with one
-sample of delay, which does not matter at the step sizes that are useful.
+The step follows the gradient of the output power with respect to ω for a
+fixed state. Since ∂y/∂ω = j·(y - x), the power falls along
+2·Im(y·conj(x)). Because the zero for sample *n* comes from the word after
+sample *n* - 1, the loop runs with one sample of delay, which does not
+matter at the step sizes that are useful.
 A blanked sample is skipped altogether, so the filter state and the
 frequency carry over a blanking burst unchanged.
 

@@ -6,7 +6,7 @@ TESTS += top_notch top_cw
 LONG_TESTS += top_cw_sweep
 
 CW_BUILD := $(TOP_BUILD)/cw
-CW_SWEEP := cw_off cw_one cw_centre cw_drift cw_two cw_j20 cw_j25 cw_j30 cw_j35
+CW_SWEEP := cw_off cw_one cw_centre cw_drift cw_two cw_j10 cw_j15 cw_j20 cw_j30
 CW_SHORT_MS := 9
 CW_SWEEP_MS := 45
 
