@@ -1094,8 +1094,9 @@ Test                   What it does and checks
                        40 ms averaged) for the tone without a notch, at
                        2.7183 MHz, at 618 kHz, at 4.1421 MHz drifting at
                        10 kHz/s, two tones (2.7183 and -3.3166 MHz, one notch
-                       each), and one tone at 20, 25, 30 and 35 dB. In
-                       ``make test-long``.
+                       each), and one tone at 10, 15, 20 and 30 dB. The
+                       converged flag is required where the tone is at least
+                       18 dB over the noise. In ``make test-long``.
 ====================== ========================================================
 
 Results
@@ -1140,7 +1141,46 @@ Test                   Result  CPU s   Figures
                                        valid, and the slip count rises.
 ``top_smoke_shipped``  pass    80      One prompt record of the started channel,
                                        with the truth's tick and secondary chip.
+``top_notch``          pass    54      Notch at 2,718.34 kHz for the 2,718.30 kHz
+                                       tone, within 10 kHz at the first read
+                                       (0.55 ms), converged, E5a notch bit set.
+                                       C/N0 38.5 dB-Hz.
+``top_cw``             fail    115     Clean 49.4 dB-Hz, with the tone 38.5
+                                       dB-Hz: 10.9 dB lost against the 1 dB
+                                       limit (one record each, four windows
+                                       after the start, so about ±2 dB).
+``top_cw_sweep``       fail    see     45 ms runs, three records each, clean run
+                               below   51.0 dB-Hz. See the table below.
 ====================== ======= ======= ===========================================
+
+The sweep (``make test-top_cw_sweep``, about 300 CPU seconds per case) gave,
+against the clean run's 51.0 dB-Hz:
+
+=========================================== =========== ==========
+Case                                        C/N0 dB-Hz  Loss dB
+=========================================== =========== ==========
+tone at 2.7183 MHz, 40 dB, no notch         33.4        17.6
+tone at 2.7183 MHz, 40 dB                   37.1        13.9
+tone at 618 kHz, 40 dB                      37.7        13.4
+tone at 4.1421 MHz, 10 kHz/s, 40 dB         36.5        14.5
+two tones, 2.7183 and -3.3166 MHz, 40 dB each 22.0        29.0
+tone at 2.7183 MHz, 20 dB                   48.8        2.3
+tone at 2.7183 MHz, 15 dB                   50.3        0.75
+tone at 2.7183 MHz, 10 dB                   51.0        0.0
+=========================================== =========== ==========
+
+The 1 dB limit therefore holds up to a tone 15 dB over the noise, and not
+at 20 dB. The 30 dB case is in the target but has not been run. Every run
+uses the same seed, so the clean and tone runs share their noise and signal
+samples and the comparison is paired. In every notched case each notch sat
+within 0.2 kHz of its tone at the end, except the first notch of the two
+tones, 1.9 kHz off, as the bias of the other tone predicts (1.8 kHz, see the
+kg_fe specification). At 40 dB the last notch's output
+power (0.17 to 0.195 step², from the window) was within 0.7 dB of the ADC's
+own quantization noise (2/12 step²), 23 dB below its input with one tone.
+The loss therefore arises at the 4-bit ADC and not in the notch (see Open
+items). With two tones each tone is at 3.25 steps, so the noise is even
+further below a quantization step and the loss is larger.
 
 Open items
 ~~~~~~~~~~
@@ -1160,6 +1200,23 @@ Open items
 * The accumulated-phase check is exact only where the loop gains are set to
   zero (``top_smoke_small``). With the loops running, the checker compares
   each carrier advance with the truth within 0.1 cycle.
+* ``top_cw`` and ``top_cw_sweep`` miss the 1 dB limit of the CW acceptance.
+  With the tone 40 dB over the noise and the composite at 6.5 steps RMS,
+  the thermal noise that carries the signal is 0.065 steps RMS at the ADC,
+  16 dB below the quantization error of a one-step quantizer. The ADC
+  output is the quantized tone plus a quantization error that follows the
+  tone's phase, and the signal only reaches it where the tone sits near a
+  decision level. The notch removes the tone to that floor and cannot
+  recover what the ADC discarded, so the loss is set by the ADC and the AGC
+  level, not by the notch depth or the notch width.
+* The sweep's AGC is an emulation in the sample generator (the composite
+  scaled to 6.5 steps RMS, the output gain picked from the expected residue),
+  not the closed kg_fe AGC loop, and only one level was run per case.
+* The sweep was run case by case with the same steps as the make target
+  (sample generation, simulation, checker, comparison), two at a time, and
+  not through ``make test-top_cw_sweep`` itself. ``top_rings`` and
+  ``top_prompt_burst`` were not rerun after the front-end latency grew to
+  four ticks (``top_smoke_small`` was, and passes).
 * A register read is answered on R three edges after the edge that takes AR,
   where the kg_host section speaks of two cycles. The tests report the figure
   and do not check it.

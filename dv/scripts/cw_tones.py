@@ -27,6 +27,7 @@ CASES = {
     "two": ([(2_718_300.0, 0.0), (-3_316_600.0, 0.0)], 40.0, (5, 6)),
 }
 START_OFFSET_HZ = -150_000.0
+CONVERGED_MIN_DB = 18.0
 DEFAULT_MS = 60.0
 
 
@@ -132,8 +133,10 @@ def check(args, chk, meas, kv):
             got = kg_notch.frequency_hz(last[1 + 4 * k])
             print(f"notch {k + 1}: {got / 1e3:.2f} kHz at tick {tick}, tone {want / 1e3:.2f} kHz")
             chk.check(abs(got - want) < 10e3, f"notch {k + 1} at {got:.0f} Hz, tone {want:.0f} Hz")
-            # The first of two notches still passes the second tone
-            if k == len(tones[:2]) - 1:
+            # The first of two notches still passes the second tone, and the
+            # depth of 15 dB cannot be reached with the noise less than 18 dB
+            # under the tone
+            if k == len(tones[:2]) - 1 and jn_db >= CONVERGED_MIN_DB:
                 chk.check(last[2 + 4 * k] & 1, f"notch {k + 1} not converged")
             settled = [r for r in rows if abs(kg_notch.frequency_hz(r[1 + 4 * k])
                                               - freq - drift * r[0] / FS) < 10e3]

@@ -40,8 +40,10 @@ run in `make test-long`, outside CI: `top_e2e` and `top_slip_validity`.
 ## Features
 
 * Two front ends with capture aligned to the first E1 strobe, missing and
-  extra sample counting, DC removal, requantization to ±7, ADC histograms,
-  AGC and the E1 decimator to 4.092 MSPS.
+  extra sample counting, DC removal, two adaptive complex notch filters per
+  band (LMS frequency step, programmable pole radius, power window with
+  convergence and loss events), requantization to ±7, ADC histograms, AGC
+  and the E1 decimator to 4.092 MSPS.
 * 16 correlator engines of four slots: 32-bit carrier and code NCOs,
   seven complex correlators plus the first-half prompt, BOC(1,1) per tap,
   24-bit saturating dumps, separate pending registers for rates, slews,
@@ -80,6 +82,9 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Detection against Marcum-Q at 30 and 40 dB-Hz | see Known issues | `make test-acqv_detect` |
 | Noncoherent map against the model, 256 lanes | 4,096 cells bit-exact | `make test-acqv_map_full` |
 | Discriminator throughput | 32 cycles per channel | `make test-disc_unit` |
+| Notch filters against the Python model, two in series | 143,991 records bit-exact | `make test-fe_notch` |
+| Notch convergence to a 30 dB depth, 40 dB tone, step shift 6 | 5,232 samples against 4,971 predicted | `make test-fe_notch` |
+| C/N0 with a CW tone 40 dB over the noise, after notch convergence | see Known issues | `make test-top_cw`, `make test-top_cw_sweep` (outside CI) |
 | Code RAM arbiter wait, 66 requesters | 72 cycles worst, equal to its bound | `make test-code_mem` |
 | Records under random AXI stalls and out-of-order responses | no gap or duplicate | `make test-host_unit`, `make test-top_smoke_small`, `make test-top_rings` |
 | Code and carrier phase in channel records against the generator's truth (loop gains zero) | equal in every bit | `make test-top_smoke_small` |
@@ -112,8 +117,19 @@ Failing tests stay in the suite and are listed in
   minutes of simulation). `meas_unit` covers the rule at unit level.
 * A register read's R channel answers three edges after AR, where the
   kg_host section of the specification says two cycles.
-* Blanking and the two notch filters are not built, so the CW interference
-  acceptance (requirements use case 4) has no test.
+* Saturation-triggered blanking is not built.
+* `top_cw` and `top_cw_sweep` (CW acceptance, requirements use case 4):
+  with a tone 40 dB over the noise in the 24 MHz band, the E5a C/N0 after
+  the notch converges is 13.4 to 14.5 dB below the clean run in the 45 ms
+  sweep (17.6 dB without the notch), against a 1 dB limit. The notch sits
+  on the tone and its output is within 0.7 dB of the ADC's quantization
+  noise, so the loss arises in the 4-bit ADC at the emulated AGC level, as
+  the architecture's review predicted. Two tones at 40 dB lose 29 dB. The
+  1 dB limit holds up to a tone 15 dB over the noise (0.75 dB) and not at
+  20 dB (2.3 dB).
+* `fe_unit` runs with the notches off, and no test compares `kg_fe`'s
+  samples with the notches on against the model bit for bit (the notch
+  itself is compared in `fe_notch`).
 * `.ci/run` takes about 28 minutes on eight cores (19 for the tests, 9 for
   the mutants), over the ten-minute aim.
 * The coverage and formal targets are not set up. `make synth` and
