@@ -1163,7 +1163,7 @@ tone at 2.7183 MHz, 40 dB, no notch         33.4        17.6
 tone at 2.7183 MHz, 40 dB                   37.1        13.9
 tone at 618 kHz, 40 dB                      37.7        13.4
 tone at 4.1421 MHz, 10 kHz/s, 40 dB         36.5        14.5
-two tones, 2.7183 and -3.3166 MHz, 40 dB each 22.0        29.0
+two tones, 40 dB each                       22.0        29.0
 tone at 2.7183 MHz, 20 dB                   48.8        2.3
 tone at 2.7183 MHz, 15 dB                   50.3        0.75
 tone at 2.7183 MHz, 10 dB                   51.0        0.0
