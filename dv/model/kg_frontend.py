@@ -3,6 +3,8 @@ histograms or decimator)."""
 
 import numpy as np
 
+import kg_notch
+
 
 def capture(cycle_valid, cycle_i, cycle_q, first_cycle):
     """Per-cycle strobe and sample arrays in, one sample per tick out, from the window starting
@@ -43,14 +45,18 @@ class DcRemoval:
         self.estimate = 0
 
     def step(self, code, blank):
+        return 0 if blank else requantize(self.wide(code, blank))
+
+    def wide(self, code, blank):
+        """Output before requantization, 2^-4 step."""
         if blank:
             return 0
         if not self.enable:
             self.estimate = 0
-            return requantize(code * 16)
+            return code * 16
         difference = code * (1 << 16) - self.estimate
         self.estimate += difference >> self.shift
-        return requantize(difference >> 12)
+        return difference >> 12
 
 
 def requantize(value):
@@ -103,14 +109,17 @@ class Blanking:
         return blanked, int(np.sum(stage)), pulses
 
 
-def front_end(codes_i, codes_q, blank, shift, enable=True, blanking=None):
+def front_end(codes_i, codes_q, blank, shift, enable=True, blanking=None, notches=None):
     """Released samples of one band for ADC codes already captured per tick. With a Blanking
-    stage, the samples it blanks come out as zero and also carry the blank flag."""
+    stage, the samples it blanks come out as zero and also carry the blank flag. notches holds
+    the (control, start) words of the two notch filters, or None when both are off."""
     if blanking is not None:
         stage, _, _ = blanking.run(codes_i, codes_q, blank)
         blank = np.asarray(blank, dtype=bool) | stage
     dc_i = DcRemoval(shift, enable)
     dc_q = DcRemoval(shift, enable)
+    if notches:
+        return kg_notch.front_end(codes_i, codes_q, blank, dc_i, dc_q, notches, requantize)
     out_i = np.array([dc_i.step(int(c), int(b)) for c, b in zip(codes_i, blank)], dtype=np.int64)
     out_q = np.array([dc_q.step(int(c), int(b)) for c, b in zip(codes_q, blank)], dtype=np.int64)
     return out_i, out_q

@@ -8,6 +8,7 @@ import sys
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import top_gen  # noqa: E402
 import interference  # noqa: E402
+import cw_tones  # noqa: E402
 
 TWO32 = 1 << 32
 TWO64 = 1 << 64
@@ -538,6 +539,10 @@ def main():
     elif args.scenario.startswith("dme"):
         interference.check_dme(args.dir, load_setup(os.path.join(args.dir, "setup.txt")), chk,
                                args.seed)
+    elif args.scenario.startswith("cw_"):
+        kv = load_setup(os.path.join(args.dir, "setup.txt"))
+        meas = [meas_fields(w) for w in read_records(os.path.join(args.dir, "meas.txt"))]
+        cw_tones.check(args, chk, meas, kv)
     else:
         chk.check(False, f"no checker for {args.scenario}")
     return chk.done()

@@ -6,6 +6,7 @@ import os
 import numpy as np
 
 import interference
+import cw_tones
 
 FS = 24_000_000
 E1_LEN, E5_LEN = 4092, 10230
@@ -223,6 +224,9 @@ def build(scenario, seed, ms=0.0):
     rng = np.random.default_rng(seed)
     setup = Setup()
     sats = []
+    cw_name = scenario if scenario.startswith("cw_") else None
+    if cw_name:
+        scenario = "smoke"
 
     if scenario in ("smoke", "shipped", "rings", "burst"):
         # E5a satellite on code slot 3; channel 5 starts on it at a known state
@@ -386,6 +390,8 @@ def build(scenario, seed, ms=0.0):
     else:
         raise SystemExit(f"unknown scenario {scenario}")
 
+    if cw_name:
+        default_ms = cw_tones.setup(setup, cw_name)
     ticks = int((ms if ms else default_ms) * 24_000)
     setup.add("ticks", 0, ticks)
     return setup, sats, ticks, rng
@@ -402,6 +408,9 @@ def main():
     setup, sats, ticks, rng = build(args.scenario, args.seed, args.ms)
     dme = args.scenario.startswith("dme")
     for band, name in ((0, "e1.bin"), (1, "e5a.bin")):
+        if band == 1 and args.scenario.startswith("cw_"):
+            cw_tones.write_band(os.path.join(args.outdir, name), sats, ticks, rng, args.scenario)
+            continue
         pulses = interference.DmePairs(args.seed, band, ticks) if dme else None
         write_band(os.path.join(args.outdir, name), sats, band, ticks, 2.0, rng,
                    low=-8 if dme else -7, pulses=pulses)

@@ -6,7 +6,7 @@ module kg_fe_tb;
   localparam int E1 = 0;
   localparam int E5 = 1;
   localparam int BlankDepth = 16;
-  localparam int Latency = 3 + BlankDepth;
+  localparam int Latency = 4 + BlankDepth;
   localparam longint unsigned DecimStep = 64'd732_291_924;
   localparam longint Watchdog = 64'd80_000_000;
 
@@ -799,7 +799,7 @@ module kg_fe_tb;
     param[b][1] = agc;
     param[b][2] = '0;
     param[b][3] = $urandom;
-    for (int w = 4; w < FeParamWords; w++) param[b][w] = $urandom;
+    for (int w = 4; w < FeParamWords; w++) param[b][w] = 0;
   endtask
 
   task automatic expect_counts(input string label, input bit want_missing, input bit want_extra);

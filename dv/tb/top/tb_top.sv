@@ -88,6 +88,7 @@ module tb_top
   `include "top_tests_trk.svh"
   `include "top_tests_acq.svh"
   `include "top_tests_blank.svh"
+  `include "top_tests_notch.svh"
 
   initial begin
     string test;
@@ -111,6 +112,7 @@ module tb_top
       "top_acq_refuse": test_acq_queue(1'b0);
       "top_acq_queue": test_acq_queue(1'b1);
       "top_dme", "top_dme_long": test_dme();
+      "top_cw": test_cw();
       default: fail($sformatf("unknown test %s", test));
     endcase
     finish_test(test);

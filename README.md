@@ -49,6 +49,10 @@ milliseconds of signal and run in `make test-long`, outside CI: `top_e2e`,
   restarts, sample and pulse counters), DC removal, requantization to ±7, ADC
   histograms, AGC that counts no blanked sample and the E1 decimator to
   4.092 MSPS.
+  extra sample counting, DC removal, two adaptive complex notch filters per
+  band (LMS frequency step, programmable pole radius, power window with
+  convergence and loss events), requantization to ±7, ADC histograms, AGC
+  and the E1 decimator to 4.092 MSPS.
 * 16 correlator engines of four slots: 32-bit carrier and code NCOs,
   seven complex correlators plus the first-half prompt, BOC(1,1) per tap,
   24-bit saturating dumps, separate pending registers for rates, slews,
@@ -95,6 +99,9 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Detection at ±5 kHz against 0 Hz, 16 rounds of 4 ms at 30 dB-Hz | 0.886 and 0.891 against 0.996 (0.712 and 0.661 with the replica at the nominal rate), see Known issues | `make test-acqv_doppler` (outside CI) |
 | Noncoherent map against the model, 256 lanes | 4,096 cells bit-exact | `make test-acqv_map_full` |
 | Discriminator throughput | 32 cycles per channel | `make test-disc_unit` |
+| Notch filters against the Python model, two in series | 143,991 records bit-exact | `make test-fe_notch` |
+| Notch convergence to a 30 dB depth, 40 dB tone, step shift 6 | 5,232 samples against 4,971 predicted | `make test-fe_notch` |
+| C/N0 with a CW tone 40 dB over the noise, after notch convergence | see Known issues | `make test-top_cw`, `make test-top_cw_sweep` (outside CI) |
 | Code RAM arbiter wait, 66 requesters | 72 cycles worst, equal to its bound | `make test-code_mem` |
 | Blanking against the Python front-end model | 18,490 released samples equal, hand-worked runs in 8 pattern periods and after a reset in mid-pulse | `make test-fe_blank` |
 | AGC after a 10 dB step (0.75 dB per gain step, windows of 2^11 ticks) | settled in 13 windows against 15 | `make test-fe_blank` |
@@ -147,6 +154,19 @@ Failing tests stay in the suite and are listed in
   sample is blanked, because blanked samples leave its count. The trigger
   must be set to stay quiet on noise (4 of 4 there). Nothing in the design
   prevents the runaway.
+* Saturation-triggered blanking is not built.
+* `top_cw` and `top_cw_sweep` (CW acceptance, requirements use case 4):
+  with a tone 40 dB over the noise in the 24 MHz band, the E5a C/N0 after
+  the notch converges is 13.4 to 14.5 dB below the clean run in the 45 ms
+  sweep (17.6 dB without the notch), against a 1 dB limit. The notch sits
+  on the tone and its output is within 0.7 dB of the ADC's quantization
+  noise, so the loss arises in the 4-bit ADC at the emulated AGC level, as
+  the architecture's review predicted. Two tones at 40 dB lose 29 dB. The
+  1 dB limit holds up to a tone 15 dB over the noise (0.75 dB) and not at
+  20 dB (2.3 dB).
+* `fe_unit` runs with the notches off, and no test compares `kg_fe`'s
+  samples with the notches on against the model bit for bit (the notch
+  itself is compared in `fe_notch`).
 * `.ci/run` takes about 28 minutes on eight cores (19 for the tests, 9 for
   the mutants), over the ten-minute aim.
 * The coverage and formal targets are not set up. `make synth` and
