@@ -676,11 +676,11 @@ task automatic e2e_flow();
   start_adc(out_dir);
   load_code_memory(1'b0);
 
-  // Acquisition: shifts 0, 1, 2, 2, nominal rate, sample delay 21
+  // Acquisition: shifts 0, 1, 2, 2, nominal rate, sample delay 22
   wr(32'h180, 32'h0202_0100);
   wr(32'h184, 32'd183_072_768);
   wr(32'h188, 32'h0);
-  wr(32'h18C, 32'd21);
+  wr(32'h18C, 32'd22);
   // Tracking: one window between T_I steps
   wr(32'h150, 32'h0001_0000);
   configure_channel(e1);

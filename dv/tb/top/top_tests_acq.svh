@@ -8,7 +8,7 @@ task automatic acq_params(input logic [15:0] batches);
   wr(32'h180, 32'h0202_0100);
   wr(32'h184, AcqNominalRate);
   wr(32'h188, 32'(batches));
-  wr(32'h18C, 32'd22);
+  wr(32'h18C, 32'd23);
 endtask
 
 task automatic acq_stage(input logic [31:0] job0, input logic [31:0] job1,
