@@ -432,7 +432,7 @@ Word             Fields
 ================ ============================================================
 ``param[0]``     power shift sh for T = 1, 2, 3, 4 ms in bits 5:0, 13:8,
                  21:16 and 29:24
-``param[1]``     nominal E1 code rate, 2^-32 chip per tick (183,072,768 for
+``param[1]``     nominal E1 code rate, 2^-32 chip per tick (183,072,981 for
                  1.023 Mchip/s)
 ``param[2]``     bits 15:0 cold batches, 0 for the whole code. Bits 19:16
                  verification code tolerance in half chips, 0 for 2.

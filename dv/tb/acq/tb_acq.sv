@@ -761,7 +761,7 @@ module tb_acq
     end
     // Power shifts 0, 1, 2, 2; nominal code rate; whole code unless limited
     param[0] = 32'h0202_0100;
-    param[1] = 32'd183072768;
+    param[1] = 32'd183072981;
     param[2] = 32'h0002_0001;
     for (int word = 3; word < AcqParamWords; word++) param[word] = '0;
     host_job = '0;

@@ -678,7 +678,7 @@ task automatic e2e_flow();
 
   // Acquisition: shifts 0, 1, 2, 2, nominal rate, sample delay 22
   wr(32'h180, 32'h0202_0100);
-  wr(32'h184, 32'd183_072_768);
+  wr(32'h184, 32'd183_072_981);
   wr(32'h188, 32'h0);
   wr(32'h18C, 32'd22);
   // Tracking: one window between T_I steps
@@ -691,7 +691,7 @@ task automatic e2e_flow();
 
   // The load needs an active channel, so the E1 channel is started rough first
   step_begin("acquisition");
-  start_rough(e1, 32'd183_072_768);
+  start_rough(e1, 32'd183_072_981);
   wait_ticks(2100);
   rd(32'h2000 + 32'h40 * e1 + 32'h20, state);
   check(state[15] && state[23:16] == 8'd1, $sformatf("rough start: state %h", state));

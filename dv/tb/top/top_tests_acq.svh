@@ -1,7 +1,7 @@
 // Acquisition scenarios of the top-level tests, included in tb_top
 
 localparam logic [31:0] AcqWindow = 32'h0014_0000;
-localparam logic [31:0] AcqNominalRate = 32'd183_072_768;
+localparam logic [31:0] AcqNominalRate = 32'd183_072_981;
 
 // Acquisition parameters: shifts 0, 1, 2, 2, nominal code rate, sample delay 6
 task automatic acq_params(input logic [15:0] batches);
