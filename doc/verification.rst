@@ -1109,8 +1109,8 @@ Results
 Seed 1 gives the following. The CPU time is that of the simulation alone, on
 a machine busy with other builds. The build of the small configuration takes
 about four minutes and that of the shipped one about ten. ``top_e2e`` and
-``top_slip_validity`` need 15 to 20 minutes of simulation each, so they run
-in ``make test-long`` and not in CI.
+``top_slip_validity`` need 15 to 20 minutes of simulation each, and
+``top_dme_long`` about 30, so they run in ``make test-long`` and not in CI.
 
 ====================== ======= ======= ===========================================
 Test                   Result  CPU s   Figures
@@ -1145,9 +1145,22 @@ Test                   Result  CPU s   Figures
                                        valid, and the slip count rises.
 ``top_smoke_shipped``  pass    80      One prompt record of the started channel,
                                        with the truth's tick and secondary chip.
-``top_dme``            pass    58      E1 6,995 blanked samples in 35 pulses and
+``top_dme``            pass    53      E1 6,995 blanked samples in 35 pulses and
                                        E5a 6,159 in 31, of 191,801 samples, equal
                                        to the model.
+``top_dme_long``       pass    1,830   Blanked fraction d of 0.0426 (E1) and
+                                       0.0410 (E5a), counters equal to the model.
+                                       Mean C/N0 of 9 records: E1 clean 40.91,
+                                       blanked 40.82 dB-Hz (+0.09 dB from the
+                                       clean run less the duty-cycle loss), E5a
+                                       38.85 and 38.59 (-0.08 dB). Without
+                                       blanking E1 loses 1.13 dB and E5a 1.20 dB.
+                                       Through the Python front-end model the
+                                       released samples' SNR against the known
+                                       signal drops by 0.201 and 0.191 dB with
+                                       blanking, against duty-cycle losses of
+                                       0.189 and 0.182 dB, and by 1.52 and 1.50
+                                       dB without.
 ====================== ======= ======= ===========================================
 
 Open items
