@@ -18,7 +18,7 @@ import acq_model as am  # noqa: E402
 from kg_codes import bits_to_words  # noqa: E402
 
 NOISE_SIGMA = 2.5
-DELAY = 6
+DELAY = 22
 CODE_SLOT = 3
 SHIFTS = (8, 9, 10, 10)
 
