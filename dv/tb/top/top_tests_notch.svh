@@ -1,7 +1,6 @@
 // CW interference scenarios: E5a notches from the set-up file, C/N0 records and
 // the notch window, included in tb_top
 
-localparam logic [31:0] FeParamE5a = 32'h120;
 localparam logic [31:0] StatusExt = 32'h040;
 localparam logic [31:0] NotchWindowE5a = 32'h10_0000 + 4 * 32'h40;
 localparam longint unsigned NotchReadTicks = 12_000;
