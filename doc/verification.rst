@@ -1192,7 +1192,7 @@ Test                   Result  CPU s   Figures
                                        265 ms), and ran at 80 ms when the slip
                                        came. Its records from 110 to 320 ms were
                                        valid. The slip now sits near 575 ms.
-``top_side_peak``      fail    790     Channel 3 (code 0.5 chip behind) made
+``top_side_peak``      fail    759     Channel 3 (code 0.5 chip behind) made
                                        one half-chip slew toward VE within 38 ms,
                                        after its DLL had already pulled the error
                                        from -0.47 to -0.33 chip, and ended 0.021
