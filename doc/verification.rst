@@ -1181,6 +1181,16 @@ Test                   Result  CPU s   Figures
                                        phase lock. Fails at secondary sync (known
                                        issue). Measured on 160 ms of samples. The
                                        320 ms version has not been run.
+``top_e2e_short``      fail    1,548   Detected and verified on the true half
+                                       chip, Doppler 88 units (0.5 Hz) from the
+                                       truth, load at 12.4 ms, phase lock at
+                                       56 ms (C/N0 45.9 dB-Hz). Fails at secondary
+                                       sync: at 256 ms the channel is synced but
+                                       still in pull-in without phase lock
+                                       (state word 0x28009), phase lock in 2 of
+                                       23 records, code within 0.031 chip of the
+                                       truth. The handover and E5a steps did not
+                                       run (known issue).
 ``top_slip_validity``  not run 1,938   The 100 ms case needs 790 ms of samples,
                                        about 65 CPU minutes, and has not been run
                                        to the end. A first run with the slip at

@@ -111,6 +111,9 @@ Failing tests stay in the suite and are listed in
   stays between -55 and -21 degrees and the channel never leaves pull-in, so
   the handover and E5a steps of the end-to-end flow have not run at the top
   level. The same channel started on the truth leaves pull-in normally.
+  `top_e2e_short` (45 dB-Hz, T_I target 4 ms) stops at the same step: phase
+  lock at 56 ms, then synced but still in pull-in without phase lock at
+  256 ms.
 * `top_slip_validity` (in `make test-long`) has not run to the end at
   T_I = 100 ms. It needs 790 ms of signal (about 65 CPU minutes), because
   T_I climbs two windows a step after the 100 ms secondary sync. A first run
