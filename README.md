@@ -120,9 +120,9 @@ Failing tests stay in the suite and are listed in
   with the slip at 399 ms found the channel still at 80 ms. `meas_unit`
   covers the rule at unit level.
 * `top_side_peak` (in `make test-long`): an E1 channel whose code phase
-  starts 0.5 chip ahead of the signal is pulled by its DLL to about +0.24 chip, where both VE and VL exceed the
-  prompt, and then slews half a chip toward VE, away from the main peak, to
-  +0.69 chip. The kg_lock section does not say which side counts when both
+  starts 0.5 chip ahead of the signal is pulled by its DLL to about +0.24
+  chip, where both VE and VL exceed the prompt, and then slews half a chip
+  toward VE, away from the main peak, to +0.69 chip. The kg_lock section does not say which side counts when both
   taps exceed the prompt. The channel started 0.5 chip behind is fine.
 * `top_loop_latency` (64 channels at the shipped size, in `make test-long`)
   has not been run. Its eight-channel version passes in `make test`.
