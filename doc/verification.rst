@@ -1213,7 +1213,10 @@ Test                   Result  CPU s   Figures
                                        60 and 70 ms), and ended the 120 ms run at
                                        +0.44 chip. No reacquisition, no new
                                        generation, records before the slews
-                                       invalid.
+                                       invalid. On seed 2 (825 CPU s) channel 2
+                                       made no slew, and its DLL alone pulled it
+                                       from +0.46 to +0.09 chip in 110 ms, while
+                                       channel 3 slewed once as on seed 1.
 ``top_latency_small``  pass    46      Eight channels, five dump ticks: every
                                        prompt on the truth's tick and equal on all
                                        channels. The snapshot, 2,053 ticks after a

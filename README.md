@@ -123,7 +123,9 @@ Failing tests stay in the suite and are listed in
   starts 0.5 chip ahead of the signal is pulled by its DLL to about +0.24
   chip, where both VE and VL exceed the prompt, and then slews half a chip
   toward VE, away from the main peak, to +0.69 chip. The kg_lock section does not say which side counts when both
-  taps exceed the prompt. The channel started 0.5 chip behind is fine.
+  taps exceed the prompt. The channel started 0.5 chip behind is fine. On
+  seed 2 the channel started ahead makes no slew, and its DLL alone pulls it
+  to +0.09 chip in 110 ms.
 * `top_loop_latency` (64 channels at the shipped size, in `make test-long`)
   has not been run. Its eight-channel version passes in `make test`.
 * A register read's R channel answers three edges after AR, where the
