@@ -1478,6 +1478,16 @@ Test                   Result  CPU s   Figures
                                        phase lock. Fails at secondary sync (known
                                        issue). Measured on 160 ms of samples. The
                                        320 ms version has not been run.
+``top_e2e_short``      fail    1,548   Detected and verified on the true half
+                                       chip, Doppler 88 units (0.5 Hz) from the
+                                       truth, load at 12.4 ms, phase lock at
+                                       56 ms (C/N0 45.9 dB-Hz). Fails at secondary
+                                       sync: at 256 ms the channel is synced but
+                                       still in pull-in without phase lock
+                                       (state word 0x28009), phase lock in 2 of
+                                       23 records, code within 0.031 chip of the
+                                       truth. The handover and E5a steps did not
+                                       run (known issue).
 ``top_slip_validity``  not run 1,938   The 100 ms case needs 790 ms of samples,
                                        about 65 CPU minutes, and has not been run
                                        to the end. A first run with the slip at
@@ -1489,7 +1499,7 @@ Test                   Result  CPU s   Figures
                                        265 ms), and ran at 80 ms when the slip
                                        came. Its records from 110 to 320 ms were
                                        valid. The slip now sits near 575 ms.
-``top_side_peak``      fail    790     Channel 3 (code 0.5 chip behind) made
+``top_side_peak``      fail    759     Channel 3 (code 0.5 chip behind) made
                                        one half-chip slew toward VE within 38 ms,
                                        after its DLL had already pulled the error
                                        from -0.47 to -0.33 chip, and ended 0.021
@@ -1500,7 +1510,10 @@ Test                   Result  CPU s   Figures
                                        60 and 70 ms), and ended the 120 ms run at
                                        +0.44 chip. No reacquisition, no new
                                        generation, records before the slews
-                                       invalid.
+                                       invalid. On seed 2 (825 CPU s) channel 2
+                                       made no slew, and its DLL alone pulled it
+                                       from +0.46 to +0.09 chip in 110 ms, while
+                                       channel 3 slewed once as on seed 1.
 ``top_latency_small``  pass    46      Eight channels, five dump ticks: every
                                        prompt on the truth's tick and equal on all
                                        channels. The snapshot, 2,053 ticks after a

@@ -135,16 +135,21 @@ Failing tests stay in the suite and are listed in
   level. The same channel started on the truth leaves pull-in normally.
 * The 100 ms slip-validity case has not run at the top level (about 25
   minutes of simulation). `meas_unit` covers the rule at unit level.
+  `top_e2e_short` (45 dB-Hz, T_I target 4 ms) stops at the same step: phase
+  lock at 56 ms, then synced but still in pull-in without phase lock at
+  256 ms.
 * `top_slip_validity` (in `make test-long`) has not run to the end at
   T_I = 100 ms. It needs 790 ms of signal (about 65 CPU minutes), because
   T_I climbs two windows a step after the 100 ms secondary sync. A first run
   with the slip at 399 ms found the channel still at 80 ms. `meas_unit`
   covers the rule at unit level.
 * `top_side_peak` (in `make test-long`): an E1 channel whose code phase
-  starts 0.5 chip ahead of the signal is pulled by its DLL to about +0.24 chip, where both VE and VL exceed the
-  prompt, and then slews half a chip toward VE, away from the main peak, to
-  +0.69 chip. The kg_lock section does not say which side counts when both
-  taps exceed the prompt. The channel started 0.5 chip behind is fine.
+  starts 0.5 chip ahead of the signal is pulled by its DLL to about +0.24
+  chip, where both VE and VL exceed the prompt, and then slews half a chip
+  toward VE, away from the main peak, to +0.69 chip. The kg_lock section does not say which side counts when both
+  taps exceed the prompt. The channel started 0.5 chip behind is fine. On
+  seed 2 the channel started ahead makes no slew, and its DLL alone pulls it
+  to +0.09 chip in 110 ms.
 * `top_loop_latency` (64 channels at the shipped size, in `make test-long`)
   has not been run. Its eight-channel version passes in `make test`.
 * A register read's R channel answers three edges after AR, where the
