@@ -1182,3 +1182,59 @@ Row   Disposition             Reason
 Rows 12, 28 and 29 first named a test that does not build the mutated module
 (kg_timebase in ``meas_unit``, kg_handover in ``lock_unit``). Those rows now
 name ``fe_unit`` and ``handover_unit``, which build and exercise it.
+
+The runner compiles each copy through the tree's compiler cache (see Suite
+and CI time below), so a copy recompiles only the generated files that its
+changed line reaches. Rows run ``MUTANT_JOBS`` at a time, one per core by
+default, and the longest tests of the last suite run start first. The
+equivalence proofs run in the same pool. ``mutant_equiv.sh`` merges the
+cells that gold and gate share (Yosys ``equiv_struct``) before it proves,
+which cut the proof of row 1 from about 150 to 55 CPU seconds. Every
+``$equiv`` cell, those added by the merge included, must still be proven, and
+the proof of a killed row (row 2) still fails. Each result line gives the
+row's wall and CPU seconds.
+
+Suite and CI time
+-----------------
+
+``.ci/run`` installs what the tests use (apt packages, among them ccache, and
+the Python packages of ``dv/requirements.txt``) and runs ``make lint``,
+``make elab``, ``make test`` and ``make mutants``. It prints the wall and CPU
+time of every stage and of the whole run, then the suite's closing count. The
+run must finish within 30 minutes on eight cores and within 100 CPU-minutes,
+so that a two-core machine stays inside a 120-minute limit.
+
+``make test`` runs ``SUITE_JOBS`` tests at a time (one per core by default),
+each compiling with ``TEST_JOBS`` processes (2). The tests named in
+``SUITE_FIRST`` in the Makefile run longest and start first. Every result
+line gives the wall and CPU seconds of the test's make target, so a build
+shared under a lock is charged to the test that made it::
+
+    PASS  coh_unit                    73.2 s wall    78.7 s CPU
+
+A failing test listed in ``dv/tests/known_failures.txt`` does not fail the
+suite, and a listed test that passes is flagged so that its line can go.
+
+Most of the time is C++ compilation, which is kept down in four ways:
+
+* Tests of one testbench and parameter set share one build, made once under
+  a lock (the engine, acqv, top, trk and trkpipe tests).
+* When ccache is installed, every Verilator build goes through it, with the
+  cache in ``build/ccache``. The Verilator runtime is then compiled once per
+  flag set instead of once per build, and a mutant copy finds every object
+  that its changed line does not reach.
+* The unit testbenches that the mutants use compile one object per
+  generated file (``VL_UNGROUPED``), so a mutant recompiles one or two files
+  instead of half the model. Built side by side, the grouped and ungrouped
+  corr_unit builds took the same CPU time (117 and 115 s).
+* Tests whose simulation takes a second or less (code_mem, disc_unit,
+  fifo_unit, host_unit, loop_unit, lock_unit and handover_unit) build with
+  unoptimized C++ (``VL_SHORT_FLAGS``), which cut the lock_unit build from 54
+  to 31 CPU seconds. Longer simulations keep ``-O1``, because unoptimized
+  code runs about ten times slower (coh_unit simulated for 42 s instead of 4).
+
+Splitting large functions (``--output-split-cfuncs 2000``) did not speed up
+the top-level build. Compiled side by side with the default, the fast code of
+the small configuration took the same time (about 11 minutes of wall time on a
+loaded machine). We did not try unoptimized C++ on the top-level tests,
+because their simulations are long and would run about ten times slower.
