@@ -1238,3 +1238,41 @@ the top-level build. Compiled side by side with the default, the fast code of
 the small configuration took the same time (about 11 minutes of wall time on a
 loaded machine). We did not try unoptimized C++ on the top-level tests,
 because their simulations are long and would run about ten times slower.
+
+The CPU time of each group was measured on a shared, loaded machine, before
+these changes by one timing run of every ``make test-NAME`` (four at a time)
+and after them by ``dv/scripts/run_suite.sh`` and ``make mutants`` from a
+cold cache, one or two tests at a time. Loaded-machine figures run high, so
+the two columns compare better with each other than with a quiet machine.
+
+========================================== ============ ============
+Group                                      Before       After
+========================================== ============ ============
+lint and elab                              2.2 min      not rerun
+top_smoke_shipped                          19.1 min     18.8 min
+top_smoke_small (with the small top build) 9.5 min      9.0 min
+acquisition (acq and acqv, 7 tests)        9.1 min      9.0 min
+unit tests used by the mutants (11 tests)  14.2 min     10.9 min
+trk_e5a_ti and trk_jitter                  2.4 min      1.9 min
+the other 25 tests (engine, trkpipe,       12.2 min     not measured
+trk, top_rings, top_prompt_burst, fifo)
+mutants (30 rows, proofs included)         not measured 14.4 min
+========================================== ============ ============
+
+The whole CI run therefore comes to about 78 CPU-minutes, with the 25 tests
+not measured after the changes counted at their earlier figure. That is over
+the 60 CPU-minutes planned for the present suite and leaves about 22 of the
+100 for new tests. The two top-level smoke builds alone take 28 CPU-minutes,
+and none of the settings above made them cheaper. No test was moved to
+``make test-long``, because every remaining long test is a top-level smoke
+test, a test of a requirement figure or the only test of its unit, and the
+few that are none of these (``acq_full`` at 2 CPU-minutes) would not close
+the gap. The eight-core wall time of ``.ci/run`` was not measured after the
+changes. On a two-core machine the run needs about 78 / 2 = 39 minutes plus
+the serial tail of the shipped build (about 10 minutes), well inside 120.
+
+Row 12 (kg_timebase under ``fe_unit``) is the dearest mutant at 227 CPU
+seconds, because the whole front-end test runs on with the broken time base.
+No cheaper test builds kg_timebase. Rows 9 and 10 (``code_slot``, 75 and 62
+CPU seconds) might be killed more cheaply by ``corr_unit``, which was not
+tried.

@@ -23,8 +23,9 @@ make lint elab test
 ```
 
 `.ci/run` installs what the tests need and runs these three targets and
-`make mutants`. `make test-NAME` runs one test, and the test plan is in
-`doc/verification.rst`. Two top-level tests need 15 to 20 minutes each and
+`make mutants`, printing the wall and CPU time of each. `make test` prints
+every test's wall and CPU seconds on its result line. `make test-NAME` runs
+one test, and the test plan is in `doc/verification.rst`. Two top-level tests need 15 to 20 minutes each and
 run in `make test-long`, outside CI: `top_e2e` and `top_slip_validity`.
 
 ## Layout
@@ -86,6 +87,7 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Eight channels dumping in one tick | all prompt records arrive | `make test-top_prompt_burst` |
 | Slip inside a 20 ms window at the top level | covering records invalid, slip count up | `make test-top_slip_validity` (outside CI) |
 | Mutants | see `doc/verification.rst`, Mutants | `make mutants` |
+| CPU time of the CI run, loaded machine | about 78 CPU-minutes, of which 25 tests at their earlier figure | `bash .ci/run` stages, measured as in `doc/verification.rst`, Suite and CI time |
 
 ## Known issues
 
@@ -112,8 +114,12 @@ Failing tests stay in the suite and are listed in
   minutes of simulation). `meas_unit` covers the rule at unit level.
 * Blanking and the two notch filters are not built, so the CW interference
   acceptance (requirements use case 4) has no test.
-* `.ci/run` takes about 28 minutes on eight cores (19 for the tests, 9 for
-  the mutants), over the ten-minute aim.
+* `.ci/run` comes to about 78 CPU-minutes (lint and elab 2.2, tests about
+  62, mutants 14.4), over the 60 planned for the present suite, so about 22
+  of the 100-CPU-minute limit are left for new tests. The two top-level smoke
+  builds take 28 of them. The eight-core wall time has not been measured
+  since the compiler cache and the other changes in `doc/verification.rst`,
+  Suite and CI time.
 * The coverage and formal targets are not set up. `make synth` and
   `make pnr` have not completed: the flow's read of the SRAM macros' Verilog
   views stops elaboration. No timing or area figure exists.
