@@ -25,8 +25,9 @@ make lint elab test
 `.ci/run` installs what the tests need and runs these three targets and
 `make mutants`, printing the wall and CPU time of each. `make test` prints
 every test's wall and CPU seconds on its result line. `make test-NAME` runs
-one test, and the test plan is in `doc/verification.rst`. Two top-level tests need 15 to 20 minutes each and
-run in `make test-long`, outside CI: `top_e2e` and `top_slip_validity`.
+one test, and the test plan is in `doc/verification.rst`. Two top-level
+tests need 15 to 20 minutes each and run in `make test-long`, outside CI:
+`top_e2e` and `top_slip_validity`.
 
 ## Layout
 
