@@ -1671,3 +1671,97 @@ after its replica-rate logic was added, and row 33 lands on it.
 Rows 12, 28 and 29 first named a test that does not build the mutated module
 (kg_timebase in ``meas_unit``, kg_handover in ``lock_unit``). Those rows now
 name ``fe_unit`` and ``handover_unit``, which build and exercise it.
+
+The runner compiles each copy through the tree's compiler cache (see Suite
+and CI time below), so a copy recompiles only the generated files that its
+changed line reaches. Rows run ``MUTANT_JOBS`` at a time, one per core by
+default, and the longest tests of the last suite run start first. The
+equivalence proofs run in the same pool. ``mutant_equiv.sh`` merges the
+cells that gold and gate share (Yosys ``equiv_struct``) before it proves,
+which cut the proof of row 1 from about 150 to 55 CPU seconds. Every
+``$equiv`` cell, those added by the merge included, must still be proven, and
+the proof of a killed row (row 2) still fails. Each result line gives the
+row's wall and CPU seconds.
+
+Suite and CI time
+-----------------
+
+``.ci/run`` installs what the tests use (apt packages, among them ccache, and
+the Python packages of ``dv/requirements.txt``) and runs ``make lint``,
+``make elab``, ``make test`` and ``make mutants``. It prints the wall and CPU
+time of every stage and of the whole run, then the suite's closing count. The
+run must finish within 30 minutes on eight cores and within 100 CPU-minutes,
+so that a two-core machine stays inside a 120-minute limit.
+
+``make test`` runs ``SUITE_JOBS`` tests at a time (one per core by default),
+each compiling with ``TEST_JOBS`` processes (2). The tests named in
+``SUITE_FIRST`` in the Makefile run longest and start first. Every result
+line gives the wall and CPU seconds of the test's make target, so a build
+shared under a lock is charged to the test that made it::
+
+    PASS  coh_unit                    73.2 s wall    78.7 s CPU
+
+A failing test listed in ``dv/tests/known_failures.txt`` does not fail the
+suite, and a listed test that passes is flagged so that its line can go.
+
+Most of the time is C++ compilation, which is kept down in four ways:
+
+* Tests of one testbench and parameter set share one build, made once under
+  a lock (the engine, acqv, top, trk and trkpipe tests).
+* When ccache is installed, every Verilator build goes through it, with the
+  cache in ``build/ccache``. The Verilator runtime is then compiled once per
+  flag set instead of once per build, and a mutant copy finds every object
+  that its changed line does not reach.
+* The unit testbenches that the mutants use compile one object per
+  generated file (``VL_UNGROUPED``), so a mutant recompiles one or two files
+  instead of half the model. Built side by side, the grouped and ungrouped
+  corr_unit builds took the same CPU time (117 and 115 s).
+* Tests whose simulation takes a second or less (code_mem, disc_unit,
+  fifo_unit, host_unit, loop_unit, lock_unit and handover_unit) build with
+  unoptimized C++ (``VL_SHORT_FLAGS``), which cut the lock_unit build from 54
+  to 31 CPU seconds. Longer simulations keep ``-O1``, because unoptimized
+  code runs about ten times slower (coh_unit simulated for 42 s instead of 4).
+
+Splitting large functions (``--output-split-cfuncs 2000``) did not speed up
+the top-level build. Compiled side by side with the default, the fast code of
+the small configuration took the same time (about 11 minutes of wall time on a
+loaded machine). We did not try unoptimized C++ on the top-level tests,
+because their simulations are long and would run about ten times slower.
+
+The CPU time of each group was measured on a shared, loaded machine, before
+these changes by one timing run of every ``make test-NAME`` (four at a time)
+and after them by ``dv/scripts/run_suite.sh`` and ``make mutants`` from a
+cold cache, one or two tests at a time. Loaded-machine figures run high, so
+the two columns compare better with each other than with a quiet machine.
+
+========================================== ============ ============
+Group                                      Before       After
+========================================== ============ ============
+lint and elab                              2.2 min      not rerun
+top_smoke_shipped                          19.1 min     18.8 min
+top_smoke_small (with the small top build) 9.5 min      9.0 min
+acquisition (acq and acqv, 7 tests)        9.1 min      9.0 min
+unit tests used by the mutants (11 tests)  14.2 min     10.9 min
+trk_e5a_ti and trk_jitter                  2.4 min      1.9 min
+the other 25 tests (engine, trkpipe,       12.2 min     not measured
+trk, top_rings, top_prompt_burst, fifo)
+mutants (30 rows, proofs included)         not measured 14.4 min
+========================================== ============ ============
+
+The whole CI run therefore comes to about 78 CPU-minutes, with the 25 tests
+not measured after the changes counted at their earlier figure. That is over
+the 60 CPU-minutes planned for the present suite and leaves about 22 of the
+100 for new tests. The two top-level smoke builds alone take 28 CPU-minutes,
+and none of the settings above made them cheaper. No test was moved to
+``make test-long``, because every remaining long test is a top-level smoke
+test, a test of a requirement figure or the only test of its unit, and the
+few that are none of these (``acq_full`` at 2 CPU-minutes) would not close
+the gap. The eight-core wall time of ``.ci/run`` was not measured after the
+changes. On a two-core machine the run needs about 78 / 2 = 39 minutes plus
+the serial tail of the shipped build (about 10 minutes), well inside 120.
+
+Row 12 (kg_timebase under ``fe_unit``) is the dearest mutant at 227 CPU
+seconds, because the whole front-end test runs on with the broken time base.
+No cheaper test builds kg_timebase. Rows 9 and 10 (``code_slot``, 75 and 62
+CPU seconds) might be killed more cheaply by ``corr_unit``, which was not
+tried.

@@ -30,6 +30,11 @@ run in `make test-long`, outside CI: `top_e2e` and `top_slip_validity`.
 `doc/verification.rst`. Five top-level tracking tests need hundreds of
 milliseconds of signal and run in `make test-long`, outside CI: `top_e2e`,
 `top_e2e_short`, `top_slip_validity`, `top_side_peak` and `top_loop_latency`.
+`make mutants`, printing the wall and CPU time of each. `make test` prints
+every test's wall and CPU seconds on its result line. `make test-NAME` runs
+one test, and the test plan is in `doc/verification.rst`. Two top-level
+tests need 15 to 20 minutes each and run in `make test-long`, outside CI:
+`top_e2e` and `top_slip_validity`.
 
 ## Layout
 
@@ -115,6 +120,7 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Loop updates with every channel dumping in one tick, top level | eight channels: late count 0, so every update applied 2,048 ticks (85.3 us) after its dump (100 us requirement), every prompt and record arrived. 64 channels: not run | `make test-top_latency_small`, `make test-top_loop_latency` (outside CI) |
 | E1 channel started on a side peak, 40 dB-Hz, top level | code phase started 0.5 chip behind the signal: one slew within 38 ms, 0.021 chip from the truth at 120 ms. Started 0.5 chip ahead: see Known issues | `make test-top_side_peak` (outside CI) |
 | Mutants | see `doc/verification.rst`, Mutants | `make mutants` |
+| CPU time of the CI run, loaded machine | about 78 CPU-minutes, of which 25 tests at their earlier figure | `bash .ci/run` stages, measured as in `doc/verification.rst`, Suite and CI time |
 
 ## Known issues
 
@@ -176,6 +182,14 @@ Failing tests stay in the suite and are listed in
   itself is compared in `fe_notch`).
 * `.ci/run` takes about 28 minutes on eight cores (19 for the tests, 9 for
   the mutants), over the ten-minute aim.
+* Blanking and the two notch filters are not built, so the CW interference
+  acceptance (requirements use case 4) has no test.
+* `.ci/run` comes to about 78 CPU-minutes (lint and elab 2.2, tests about
+  62, mutants 14.4), over the 60 planned for the present suite, so about 22
+  of the 100-CPU-minute limit are left for new tests. The two top-level smoke
+  builds take 28 of them. The eight-core wall time has not been measured
+  since the compiler cache and the other changes in `doc/verification.rst`,
+  Suite and CI time.
 * The coverage and formal targets are not set up. `make synth` and
   `make pnr` have not completed: the flow's read of the SRAM macros' Verilog
   views stops elaboration. No timing or area figure exists.
