@@ -23,7 +23,8 @@ export SDC_FILE = $(REPO_DIR)/syn/constraint.sdc
 # slang front end black-box every Liberty cell, and the macros' Verilog views
 # stay out of VERILOG_FILES because they are simulation models.
 SRAM_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
-SRAM_MACROS = RM_IHPSG13_1P_8192x32_c4 RM_IHPSG13_1P_512x64_c2_bm_bist RM_IHPSG13_1P_256x32_c2_bm_bist \
+SRAM_MACROS = RM_IHPSG13_1P_8192x32_c4 RM_IHPSG13_1P_512x64_c2_bm_bist RM_IHPSG13_1P_512x32_c2_bm_bist \
+	RM_IHPSG13_1P_256x32_c2_bm_bist \
 	RM_IHPSG13_1P_4096x16_c3_bm_bist RM_IHPSG13_1P_4096x8_c3_bm_bist RM_IHPSG13_2P_512x32_c2_bm_bist
 export ADDITIONAL_LEFS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lef/$(m).lef)
 export ADDITIONAL_GDS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/gds/$(m).gds)

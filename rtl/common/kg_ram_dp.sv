@@ -43,9 +43,12 @@ module kg_ram_dp #(
   end
 
 `ifdef KG_SRAM_MACROS
+  // The synthesis front end does not take elaboration tasks
+`ifndef SYNTHESIS
   if (!UseMacro && (Depth * Width > MacroMinBits)) begin : g_no_macro
     $warning("kg_ram_dp: no SRAM macro for %0dx%0d, built from flops", Depth, Width);
   end
+`endif
 
   // Port A writes and port B reads
   if (UseMacro) begin : g_macro_512

@@ -19,11 +19,12 @@ module kg_ram_sp #(
 `ifdef KG_SRAM_MACROS
   localparam bit Is8192x32 = (Depth == 8192) && (Width == 32);
   localparam bit Is512x64 = (Depth == 512) && (Width == 64);
+  localparam bit Is512x32 = (Depth == 512) && (Width == 32);
   localparam bit Is4096x16 = (Depth == 4096) && (Width == 16);
   localparam bit Is4096x8 = (Depth == 4096) && (Width == 8);
   localparam bit Is256x32 = (Depth == 256) && (Width == 32);
   localparam int unsigned MacroMinBits = 4096;
-  localparam bit UseMacro = Is8192x32 || Is512x64 || Is4096x16 || Is4096x8 || Is256x32;
+  localparam bit UseMacro = Is8192x32 || Is512x64 || Is512x32 || Is4096x16 || Is4096x8 || Is256x32;
 `else
   localparam bit UseMacro = 1'b0;
 `endif
@@ -43,9 +44,12 @@ module kg_ram_sp #(
   end
 
 `ifdef KG_SRAM_MACROS
+  // The synthesis front end does not take elaboration tasks
+`ifndef SYNTHESIS
   if (!UseMacro && (Depth * Width > MacroMinBits)) begin : g_no_macro
     $warning("kg_ram_sp: no SRAM macro for %0dx%0d, built from flops", Depth, Width);
   end
+`endif
 
   // The 8192x32 macro has neither bit mask nor BIST pins
   if (Is8192x32) begin : g_macro_8192x32
@@ -63,6 +67,28 @@ module kg_ram_sp #(
 
   if (Is512x64) begin : g_macro_512x64
     RM_IHPSG13_1P_512x64_c2_bm_bist u_macro (
+        .A_CLK      (clk),
+        .A_MEN      (en),
+        .A_WEN      (we),
+        .A_REN      (~we),
+        .A_ADDR     (addr),
+        .A_DIN      (wdata),
+        .A_DLY      (1'b1),
+        .A_DOUT     (rdata),
+        .A_BM       ({Width{1'b1}}),
+        .A_BIST_CLK (1'b0),
+        .A_BIST_EN  (1'b0),
+        .A_BIST_MEN (1'b0),
+        .A_BIST_WEN (1'b0),
+        .A_BIST_REN (1'b0),
+        .A_BIST_ADDR('0),
+        .A_BIST_DIN ('0),
+        .A_BIST_BM  ('0)
+    );
+  end
+
+  if (Is512x32) begin : g_macro_512x32
+    RM_IHPSG13_1P_512x32_c2_bm_bist u_macro (
         .A_CLK      (clk),
         .A_MEN      (en),
         .A_WEN      (we),

@@ -34,7 +34,7 @@ run in `make test-long`, outside CI: `top_e2e` and `top_slip_validity`.
 | `rtl/` | design, one folder per unit, `.f` file lists (`rtl/kg_top.f` for the whole block) |
 | `dv/` | testbenches, the Python reference models, scripts, the mutant table |
 | `doc/` | specification (`interface.rst`, `registers.rst`, `units/`), architecture, design review, verification |
-| `syn/` | OpenROAD flow set-up for the reduced configuration |
+| `syn/` | OpenROAD flow set-up: per-unit synthesis and timing at the shipped size, layout of the reduced configuration |
 | `sw/` | C register header `kg_regs.h` |
 
 ## Features
