@@ -244,13 +244,13 @@ bound is 4 x 1,282 = 5,128 cycles, well inside the 2,048 ticks (8,192 cycles)
 between a load command and its apply tick. ``make test-code_slot`` checks this
 bound on every E5a preparation.
 
-A seek in every slot would cost 64 seek units. Synthesized on its own at the
-shipped size, one ``kg_code_seek`` takes 0.032 mm2 (196 flops) and a whole
-``kg_code_slot`` with its seek 0.108 mm2 (``make synth-kg_code_seek`` and
-``make synth-kg_code_slot`` on the slot with the seek built in), so the seeks
-alone would come to 2.05 mm2. The shared form keeps 16 seeks and moves only
-the two result registers (112 flops) into each slot's share of
-``kg_code_seek_share``.
+A seek in every slot would cost 64 seek units. Synthesized on its own, one
+``kg_code_seek`` takes 0.032 mm2 of standard cells (196 flops,
+``make synth-kg_code_seek``), so 64 of them would take 2.05 mm2. One
+``kg_code_seek_share`` for four slots, with the seek and the four result
+registers, takes 0.073 mm2 (714 flops, ``make synth-kg_code_seek_share``),
+and the 16 of them take 1.17 mm2. The result registers (112 flops per slot)
+are needed in either form, because a result must wait for its load.
 
 Secondary sequencer
 ~~~~~~~~~~~~~~~~~~~
