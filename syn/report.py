@@ -174,7 +174,7 @@ def main(argv):
         worst = sta["wns"] if worst is None else min(worst, sta["wns"])
         print(f"| {unit} | {std_cells:,} | {seq:,} | {std_area / 1e6:.3f} | {macro_count} "
               f"| {macro_area / 1e6:.3f} | {sta['wns']:.2f} | {sta['tns']:.1f} | {sta['failing']:,} |")
-    print(f"| all units | {totals[0]:,} | {totals[1]:,} | {totals[2] / 1e6:.3f} | {totals[3]} "
+    print(f"| total | {totals[0]:,} | {totals[1]:,} | {totals[2] / 1e6:.3f} | {totals[3]} "
           f"| {totals[4] / 1e6:.3f} | {worst:.2f} | | |")
     print()
     print("| Unit | Worst path start | Worst path end | Slack (ns) | Logic levels |")
