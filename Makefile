@@ -41,8 +41,10 @@ FLOW_ARGS = -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CU
 # placement; make -j4 synth runs four units at once
 SYN_UNITS := kg_acq kg_corr kg_fe kg_code_mem kg_coh kg_disc kg_loop kg_lock kg_handover kg_meas kg_host
 SYN_PARAMS_kg_fe := Decimator 1
+# kg_host holds a 64 x 143 array (9,152 bits) in flops, above the flow's memory check
+SYN_FLOW_ARGS_kg_host := SYNTH_MEMORY_MAX_BITS=16384
 SYN_ARGS = -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/flow \
-	NUM_CORES=1 FLOW_VARIANT=$* SYN_TOP=$* SYN_PARAMS="$(SYN_PARAMS_$*)"
+	NUM_CORES=1 FLOW_VARIANT=$* SYN_TOP=$* SYN_PARAMS="$(SYN_PARAMS_$*)" $(SYN_FLOW_ARGS_$*)
 
 synth: $(addprefix synth-,$(SYN_UNITS))
 	python3 syn/report.py $(BUILD)/flow $(SYN_UNITS)
