@@ -87,6 +87,44 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Slip inside a 20 ms window at the top level | covering records invalid, slip count up | `make test-top_slip_validity` (outside CI) |
 | Mutants | see `doc/verification.rst`, Mutants | `make mutants` |
 
+## Synthesis
+
+`make synth` runs outside CI. It synthesizes each unit on its own at the
+shipped size (16 engines, 256 lanes) with the OpenROAD flow scripts on IHP
+SG13G2: the slang front end, Yosys with `-noabc` for the generic passes, ABC
+mapping at the 10.416 ns period, and the SRAM macros black-boxed from their
+Liberty views. `syn/sta.tcl` then times each netlist at the slow corner
+(1.08 V, 125 C) before placement, with an ideal clock, no wire load and data
+pins only, and `syn/report.py` prints the tables. `make synth-MODULE` does the
+same for one module. The whole block is not synthesized at once because
+kg_acq alone holds about 213,000 flops. kg_fe is the E1 instance, with its
+decimator, and kg_corr_engine is one of the 16 engines of kg_corr.
+
+The slack is pessimistic in one way and optimistic in another. ABC puts a
+buffer after most gates and no net is buffered for fanout yet, both of which
+placement reworks, while wires add no delay here. The logic-level column
+counts the gates of the worst path without buffers and inverters. A macro
+read alone takes 6.4 ns at this corner (RM_IHPSG13_1P_512x64 clock to
+output), so logic behind a macro output must wait for the next register.
+
+Last run of `make synth` (the rows present; the others are under Known
+issues):
+
+| Unit | Cells | Flops | Std area (mm2) | Macros | Macro area (mm2) | WNS (ns) | TNS (ns) | Failing endpoints |
+|---|---:|---:|---:|---:|---:|---:|---:|---:|
+| kg_fe | 7,659 | 1,246 | 0.134 | 0 | 0.000 | 1.99 | 0.0 | 0 |
+| kg_code_mem | 5,033 | 776 | 0.083 | 2 | 0.990 | 0.33 | 0.0 | 0 |
+| kg_coh | 20,853 | 2,452 | 0.325 | 1 | 0.150 | -0.86 | -193.2 | 387 |
+| kg_handover | 10,043 | 490 | 0.130 | 0 | 0.000 | -1.78 | -13.8 | 14 |
+| total | 43,588 | 4,964 | 0.672 | 3 | 1.139 | -1.78 | | |
+
+| Unit | Worst path start | Worst path end | Slack (ns) | Logic levels |
+|---|---|---|---:|---:|
+| kg_fe | `param[232]` | `u_dc_q.estimate[20]$_DFFE_PN0P_` | 1.99 | 17 |
+| kg_code_mem | `u_code_ram.g_macro_8192x32.u_macro` | `host_rsp[28]$_SDFF_PN0_` | 0.33 | 3 |
+| kg_coh | `u_state_ram.g_macro_512x64.u_macro` | `sums_q[4][35]$_DFFE_PP_` | -0.86 | 18 |
+| kg_handover | `time_now[6]` | `probe_req[31]` | -1.78 | 16 |
+
 ## Known issues
 
 Failing tests stay in the suite and are listed in
@@ -116,9 +154,25 @@ Failing tests stay in the suite and are listed in
   acceptance (requirements use case 4) has no test.
 * `.ci/run` takes about 28 minutes on eight cores (19 for the tests, 9 for
   the mutants), over the ten-minute aim.
-* The coverage and formal targets are not set up. `make synth` and
-  `make pnr` have not completed: the flow's read of the SRAM macros' Verilog
-  views stops elaboration. No timing or area figure exists.
+* The coverage and formal targets are not set up.
+* `make synth` has not produced every unit: kg_acq, kg_corr_engine, kg_disc,
+  kg_loop, kg_lock, kg_meas, kg_host had not finished when the last run was
+  stopped (the machine was shared and ABC ran slowly), and kg_corr at 16
+  engines had run out of the 5 GB address-space limit set for that run, in
+  technology mapping after 54 minutes. The block therefore has no total area
+  or worst slack yet.
+* Timing at 96 MHz is not met before placement in 2 of the synthesized
+  units: kg_coh -0.86 ns (`u_state_ram.g_macro_512x64.u_macro` to
+  `sums_q[4][35]$_DFFE_PP_`, 18 levels); kg_handover -1.78 ns (`time_now[6]`
+  to `probe_req[31]`, 16 levels). See Synthesis for how these figures are
+  taken.
+* kg_disc with the first pipelined CORDIC (eight stages of two
+  micro-rotations) gave -5.84 ns from one CORDIC stage to the next (40
+  levels). The second form (16 stages of one) had not finished synthesis.
+* `make pnr` (kg_top_small with the macros black-boxed and the macro power
+  grid of `syn/pdn.tcl`) passed elaboration but had not finished synthesis
+  at the end of the last run, so floorplan and the power grid have not been
+  tried.
 * A channel configuration commit applies at once, not at the channel's next
   T_I boundary.
 * A window that declares secondary sync gets a good verdict although its
