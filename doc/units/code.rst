@@ -250,7 +250,10 @@ A seek in every slot would cost 64 seek units. Synthesized on its own, one
 ``kg_code_seek_share`` for four slots, with the seek and the four result
 registers, takes 0.073 mm2 (714 flops, ``make synth-kg_code_seek_share``),
 and the 16 of them take 1.17 mm2. The result registers (112 flops per slot)
-are needed in either form, because a result must wait for its load.
+are needed in either form, because a result must wait for its load. The
+saving is 0.88 mm2. kg_corr has not been synthesized at its shipped size yet
+(see the README's known issues), so its share of kg_corr is not known, and
+the seek is shared as the architecture places it.
 
 Secondary sequencer
 ~~~~~~~~~~~~~~~~~~~

@@ -165,10 +165,12 @@ Failing tests stay in the suite and are listed in
   units: kg_coh -0.86 ns (`u_state_ram.g_macro_512x64.u_macro` to
   `sums_q[4][35]$_DFFE_PP_`, 18 levels); kg_handover -1.78 ns (`time_now[6]`
   to `probe_req[31]`, 16 levels). See Synthesis for how these figures are
-  taken.
+  taken. A path from an input port to an output port has only 20% of the
+  period here, because the unit constraints give 40% to each side.
 * kg_disc with the first pipelined CORDIC (eight stages of two
   micro-rotations) gave -5.84 ns from one CORDIC stage to the next (40
-  levels). The second form (16 stages of one) had not finished synthesis.
+  levels, `make synth-kg_disc` on that form). The second form (16 stages of
+  one) had not finished synthesis.
 * `make pnr` (kg_top_small with the macros black-boxed and the macro power
   grid of `syn/pdn.tcl`) passed elaboration but had not finished synthesis
   at the end of the last run, so floorplan and the power grid have not been
