@@ -112,11 +112,11 @@ Area
 
 ``make synth`` synthesizes each unit at the shipped size and the README's
 Synthesis section holds its table. Of the units that completed, the largest by
-standard-cell area are kg_coh (0.32 mm2), kg_fe (0.13 mm2), kg_handover (0.13
-mm2), kg_code_mem (0.08 mm2). The SRAM macros of those units add 1.14 mm2. The
+standard-cell area are kg_loop (1.57 mm2), kg_coh (0.32 mm2), kg_fe (0.13
+mm2), kg_handover (0.13 mm2). The SRAM macros of those units add 1.29 mm2. The
 figures come before placement and include the buffers that ABC adds. Not yet
 synthesized at the shipped size: kg_acq, kg_corr, kg_corr_engine, kg_disc,
-kg_loop, kg_lock, kg_meas, kg_host.
+kg_lock, kg_meas, kg_host.
 
 References
 ----------

@@ -115,14 +115,16 @@ issues):
 | kg_fe | 7,659 | 1,246 | 0.134 | 0 | 0.000 | 1.99 | 0.0 | 0 |
 | kg_code_mem | 5,033 | 776 | 0.083 | 2 | 0.990 | 0.33 | 0.0 | 0 |
 | kg_coh | 20,853 | 2,452 | 0.325 | 1 | 0.150 | -0.86 | -193.2 | 387 |
+| kg_loop | 117,196 | 6,561 | 1.572 | 1 | 0.150 | -0.15 | -0.7 | 9 |
 | kg_handover | 10,043 | 490 | 0.130 | 0 | 0.000 | -1.78 | -13.8 | 14 |
-| total | 43,588 | 4,964 | 0.672 | 3 | 1.139 | -1.78 | | |
+| total | 160,784 | 11,525 | 2.244 | 4 | 1.290 | -1.78 | | |
 
 | Unit | Worst path start | Worst path end | Slack (ns) | Logic levels |
 |---|---|---|---:|---:|
 | kg_fe | `param[232]` | `u_dc_q.estimate[20]$_DFFE_PN0P_` | 1.99 | 17 |
 | kg_code_mem | `u_code_ram.g_macro_8192x32.u_macro` | `host_rsp[28]$_SDFF_PN0_` | 0.33 | 3 |
 | kg_coh | `u_state_ram.g_macro_512x64.u_macro` | `sums_q[4][35]$_DFFE_PP_` | -0.86 | 18 |
+| kg_loop | `txn_q[471]$_DFFE_PN0P_` | `aid_low_q[46]$_DFFE_PN0P_` | -0.15 | 22 |
 | kg_handover | `time_now[6]` | `probe_req[31]` | -1.78 | 16 |
 
 ## Known issues
@@ -156,17 +158,19 @@ Failing tests stay in the suite and are listed in
   the mutants), over the ten-minute aim.
 * The coverage and formal targets are not set up.
 * `make synth` has not produced every unit: kg_acq, kg_corr_engine, kg_disc,
-  kg_loop, kg_lock, kg_meas, kg_host had not finished when the last run was
-  stopped (the machine was shared and ABC ran slowly), and kg_corr at 16
-  engines had run out of the 5 GB address-space limit set for that run, in
-  technology mapping after 54 minutes. The block therefore has no total area
-  or worst slack yet.
-* Timing at 96 MHz is not met before placement in 2 of the synthesized
+  kg_lock, kg_meas, kg_host had not finished when the last run was stopped
+  (the machine was shared and ABC ran slowly), and kg_corr at 16 engines had
+  run out of the 5 GB address-space limit set for that run, in technology
+  mapping after 54 minutes. The block therefore has no total area or worst
+  slack yet.
+* Timing at 96 MHz is not met before placement in 3 of the synthesized
   units: kg_coh -0.86 ns (`u_state_ram.g_macro_512x64.u_macro` to
-  `sums_q[4][35]$_DFFE_PP_`, 18 levels); kg_handover -1.78 ns (`time_now[6]`
-  to `probe_req[31]`, 16 levels). See Synthesis for how these figures are
-  taken. A path from an input port to an output port has only 20% of the
-  period here, because the unit constraints give 40% to each side.
+  `sums_q[4][35]$_DFFE_PP_`, 18 levels); kg_loop -0.15 ns
+  (`txn_q[471]$_DFFE_PN0P_` to `aid_low_q[46]$_DFFE_PN0P_`, 22 levels);
+  kg_handover -1.78 ns (`time_now[6]` to `probe_req[31]`, 16 levels). See
+  Synthesis for how these figures are taken. A path from an input port to an
+  output port has only 20% of the period here, because the unit constraints
+  give 40% to each side.
 * kg_disc with the first pipelined CORDIC (eight stages of two
   micro-rotations) gave -5.84 ns from one CORDIC stage to the next (40
   levels, `make synth-kg_disc` on that form). The second form (16 stages of
