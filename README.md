@@ -43,7 +43,7 @@ tests need 15 to 20 minutes each and run in `make test-long`, outside CI:
 | `rtl/` | design, one folder per unit, `.f` file lists (`rtl/kg_top.f` for the whole block) |
 | `dv/` | testbenches, the Python reference models, scripts, the mutant table |
 | `doc/` | specification (`interface.rst`, `registers.rst`, `units/`), architecture, design review, verification |
-| `syn/` | OpenROAD flow set-up for the reduced configuration |
+| `syn/` | OpenROAD flow set-up: per-unit synthesis and timing at the shipped size, layout of the reduced configuration |
 | `sw/` | C register header `kg_regs.h` |
 
 ## Features
@@ -121,6 +121,46 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | E1 channel started on a side peak, 40 dB-Hz, top level | code phase started 0.5 chip behind the signal: one slew within 38 ms, 0.021 chip from the truth at 120 ms. Started 0.5 chip ahead: see Known issues | `make test-top_side_peak` (outside CI) |
 | Mutants | see `doc/verification.rst`, Mutants | `make mutants` |
 | CPU time of the CI run, loaded machine | about 78 CPU-minutes, of which 25 tests at their earlier figure | `bash .ci/run` stages, measured as in `doc/verification.rst`, Suite and CI time |
+
+## Synthesis
+
+`make synth` runs outside CI. It synthesizes each unit on its own at the
+shipped size (16 engines, 256 lanes) with the OpenROAD flow scripts on IHP
+SG13G2: the slang front end, Yosys with `-noabc` for the generic passes, ABC
+mapping at the 10.416 ns period, and the SRAM macros black-boxed from their
+Liberty views. `syn/sta.tcl` then times each netlist at the slow corner
+(1.08 V, 125 C) before placement, with an ideal clock, no wire load and data
+pins only, and `syn/report.py` prints the tables. `make synth-MODULE` does the
+same for one module. The whole block is not synthesized at once because
+kg_acq alone holds about 213,000 flops. kg_fe is the E1 instance, with its
+decimator, and kg_corr_engine is one of the 16 engines of kg_corr.
+
+The slack is pessimistic in one way and optimistic in another. ABC puts a
+buffer after most gates and no net is buffered for fanout yet, both of which
+placement reworks, while wires add no delay here. The logic-level column
+counts the gates of the worst path without buffers and inverters. A macro
+read alone takes 6.4 ns at this corner (RM_IHPSG13_1P_512x64 clock to
+output), so logic behind a macro output must wait for the next register.
+
+Last run of `make synth` (the rows present; the others are under Known
+issues):
+
+| Unit | Cells | Flops | Std area (mm2) | Macros | Macro area (mm2) | WNS (ns) | TNS (ns) | Failing endpoints |
+|---|---:|---:|---:|---:|---:|---:|---:|---:|
+| kg_fe | 7,659 | 1,246 | 0.134 | 0 | 0.000 | 1.99 | 0.0 | 0 |
+| kg_code_mem | 5,033 | 776 | 0.083 | 2 | 0.990 | 0.33 | 0.0 | 0 |
+| kg_coh | 20,853 | 2,452 | 0.325 | 1 | 0.150 | -0.86 | -193.2 | 387 |
+| kg_loop | 117,196 | 6,561 | 1.572 | 1 | 0.150 | -0.15 | -0.7 | 9 |
+| kg_handover | 10,043 | 490 | 0.130 | 0 | 0.000 | -1.78 | -13.8 | 14 |
+| total | 160,784 | 11,525 | 2.244 | 4 | 1.290 | -1.78 | | |
+
+| Unit | Worst path start | Worst path end | Slack (ns) | Logic levels |
+|---|---|---|---:|---:|
+| kg_fe | `param[232]` | `u_dc_q.estimate[20]$_DFFE_PN0P_` | 1.99 | 17 |
+| kg_code_mem | `u_code_ram.g_macro_8192x32.u_macro` | `host_rsp[28]$_SDFF_PN0_` | 0.33 | 3 |
+| kg_coh | `u_state_ram.g_macro_512x64.u_macro` | `sums_q[4][35]$_DFFE_PP_` | -0.86 | 18 |
+| kg_loop | `txn_q[471]$_DFFE_PN0P_` | `aid_low_q[46]$_DFFE_PN0P_` | -0.15 | 22 |
+| kg_handover | `time_now[6]` | `probe_req[31]` | -1.78 | 16 |
 
 ## Known issues
 
@@ -210,3 +250,38 @@ Failing tests stay in the suite and are listed in
   detection at 30 dB-Hz is 0.11 below the 0 Hz rate. The replica follows the
   code Doppler in whole quarter chips, so a moving code sits up to an eighth
   of a chip off its lane.
+* The coverage and formal targets are not set up.
+* `make synth` has not produced every unit: kg_acq, kg_corr_engine, kg_disc,
+  kg_lock, kg_meas, kg_host had not finished when the last run was stopped
+  (the machine was shared and ABC ran slowly), and kg_corr at 16 engines had
+  run out of the 5 GB address-space limit set for that run, in technology
+  mapping after 54 minutes. The block therefore has no total area or worst
+  slack yet.
+* Timing at 96 MHz is not met before placement in 3 of the synthesized
+  units: kg_coh -0.86 ns (`u_state_ram.g_macro_512x64.u_macro` to
+  `sums_q[4][35]$_DFFE_PP_`, 18 levels); kg_loop -0.15 ns
+  (`txn_q[471]$_DFFE_PN0P_` to `aid_low_q[46]$_DFFE_PN0P_`, 22 levels);
+  kg_handover -1.78 ns (`time_now[6]` to `probe_req[31]`, 16 levels). See
+  Synthesis for how these figures are taken. A path from an input port to an
+  output port has only 20% of the period here, because the unit constraints
+  give 40% to each side.
+* kg_disc with the first pipelined CORDIC (eight stages of two
+  micro-rotations) gave -5.84 ns from one CORDIC stage to the next (40
+  levels, `make synth-kg_disc` on that form). The second form (16 stages of
+  one) had not finished synthesis.
+* `make pnr` (kg_top_small with the macros black-boxed and the macro power
+  grid of `syn/pdn.tcl`) passed elaboration but had not finished synthesis
+  at the end of the last run, so floorplan and the power grid have not been
+  tried.
+* A channel configuration commit applies at once, not at the channel's next
+  T_I boundary.
+* A window that declares secondary sync gets a good verdict although its
+  slew applies 2,048 ticks later, so a 10 ms snapshot in that gap could be
+  valid with the old secondary index (found by reasoning, no test).
+* At one-epoch T_I and 30 dB-Hz the 60-degree test flags most windows as
+  slips, so those windows are invalid.
+* kg_coh drops stale dumps without counting them.
+* The handover guard against a rate update between n0 and n1 does not cover
+  a host command written to the source with its own apply tick.
+* kg_acq does not follow code Doppler within a dwell (about 0.2 chip after
+  16 rounds of 4 ms at 5 kHz).
