@@ -1218,6 +1218,21 @@ Test                   Result  CPU s   Figures
                                        valid, and the slip count rises.
 ``top_smoke_shipped``  pass    80      One prompt record of the started channel,
                                        with the truth's tick and secondary chip.
+``top_acq_cold``       pass    760     Truth at half chip 3,993.66 in the last of
+                                       the four batches. Detected there and
+                                       verified by two dwells, half chip 3,994
+                                       (error +0.34, bound 1.74 with 0.74 of code
+                                       Doppler drift), Doppler 4,000 Hz (error
+                                       -100 Hz, bound 166.7 Hz), result 96 ms
+                                       after the submit. The load applies with
+                                       generation 2, and 20 ms later the channel
+                                       is in pull-in at 22.2 dB-Hz.
+``top_acq_refuse``     fail    110     The tenth submit is refused in
+                                       ``ACQ_STATUS`` with eight jobs queued
+                                       behind job 1, and the nine results come
+                                       back in submit order, but ``STATUS`` bit
+                                       19 stays clear and its counter at 0 (known
+                                       issue).
 ====================== ======= ======= ===========================================
 
 Open items
@@ -1241,6 +1256,22 @@ Open items
 * A register read is answered on R three edges after the edge that takes AR,
   where the kg_host section speaks of two cycles. The tests report the figure
   and do not check it.
+* ``top_acq_refuse``: a refused host submit sets ``ACQ_STATUS`` bit 0 but
+  not ``STATUS`` bit 19. The kg_host section says that a submit drives
+  ``acq_job_valid`` only while ``acq_job_ready`` is high, and the kg_acq
+  section pulses ``events.queue_full`` only for a host job offered to a full
+  queue, so at the top level the event has no cycle in which it can fire,
+  while the register map lists it as the host's queue-full status. The two
+  sections must be made to agree.
+* ``top_acq_cold`` searches four batches of 32 lanes (128 half chips, set by
+  parameter word 2), not the whole code. At these dwell settings a search of
+  the whole code takes 256 batches at 32 lanes, about 4.2 s of signal, or
+  32 batches at 256 lanes, about 0.5 s on the shipped build. Neither has been
+  run at the top level.
+* The job registers carry no band, so the specification defines no E5a job
+  from the host, and no test submits one. ``top_acq_queue`` checks the case
+  the specification does name, that an E5a channel in reacquisition raises
+  no acquisition job.
 
 Mutants
 -------

@@ -181,7 +181,9 @@ task automatic test_acq_queue(input logic reacq);
     if (k == 1)
       acq_stage(32'(k) | (32'h1 << 8) | (32'd9 << 24), reacq ? acq_job1(100, 4, 16, 0, 0) :
                     acq_job1(100, 1, 4, 0, 0), 32'h0, 16'h0800);
-    else acq_stage(32'(k) | (32'h1 << 8) | (32'd9 << 24), acq_job1(100, 1, 1, 0, 0), 32'h0, 16'h0800);
+    else
+      acq_stage(32'(k) | (32'h1 << 8) | (32'd9 << 24), acq_job1(100, 1, 1, 0, 0), 32'h0,
+                16'h0800);
     acq_submit(refused);
     if (refused != (k == 10))
       step_fail($sformatf("submit %0d: ACQ_STATUS bit 0 is %0d", k, refused));
@@ -194,8 +196,7 @@ task automatic test_acq_queue(input logic reacq);
   check(status[19], $sformatf("STATUS %h: queue full not set", status));
   rd_expect(32'h200 + 4 * 19, 32'd1);
 
-  // A later submit that fits clears the refused bit, so the status of the
-  // tenth submit is only read here
+  // Both channels reach the pull-in limit behind job 1
   if (reacq) begin
     step_begin("reacquisition while full");
     limit = 125 * 24_000;

@@ -88,6 +88,8 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Code and carrier phase in channel records against the generator's truth (loop gains zero) | equal in every bit | `make test-top_smoke_small` |
 | Eight channels dumping in one tick | all prompt records arrive | `make test-top_prompt_burst` |
 | Slip inside a 20 ms window at the top level | covering records invalid, slip count up | `make test-top_slip_validity` (outside CI) |
+| Cold E1 search at the top level, 40 dB-Hz at +4.1 kHz, four batches of 32 lanes | detected and verified 0.34 half chip and 100 Hz from the truth, channel loaded with the next generation | `make test-top_acq_cold` (outside CI) |
+| Host submit to a full acquisition queue | refused in `ACQ_STATUS`, nine results in order, no queue-full event, see Known issues | `make test-top_acq_refuse` |
 | Mutants | see `doc/verification.rst`, Mutants | `make mutants` |
 
 ## Known issues
@@ -115,6 +117,12 @@ Failing tests stay in the suite and are listed in
   minutes of simulation). `meas_unit` covers the rule at unit level.
 * A register read's R channel answers three edges after AR, where the
   kg_host section of the specification says two cycles.
+* `top_acq_refuse`: a host submit refused by a full acquisition queue sets
+  `ACQ_STATUS` bit 0 but never `STATUS` bit 19. The specification has kg_host
+  offer a job only while the queue is ready and kg_acq pulse the event only
+  for a refused offer, so the two sections disagree.
+* The top-level cold search covers four batches, not the whole code, and
+  the specification defines no E5a job from the host, so none is tested.
 * Blanking and the two notch filters are not built, so the CW interference
   acceptance (requirements use case 4) has no test.
 * `.ci/run` takes about 28 minutes on eight cores (19 for the tests, 9 for
