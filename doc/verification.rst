@@ -1233,6 +1233,15 @@ Test                   Result  CPU s   Figures
                                        back in submit order, but ``STATUS`` bit
                                        19 stays clear and its counter at 0 (known
                                        issue).
+``top_acq_queue``      fail    870     Both channels reach reacquisition 102 ms
+                                       in, behind job 1, and the queue still
+                                       holds eight jobs 1 ms later. The results
+                                       come back as jobs 1 to 9 and then 0x42
+                                       (channel 2, generation 1, not detected),
+                                       with a load-dropped event, and nothing
+                                       from the E5a channel and no handover
+                                       response. Fails on ``STATUS`` bit 19 only,
+                                       as ``top_acq_refuse``.
 ====================== ======= ======= ===========================================
 
 Open items
@@ -1256,8 +1265,8 @@ Open items
 * A register read is answered on R three edges after the edge that takes AR,
   where the kg_host section speaks of two cycles. The tests report the figure
   and do not check it.
-* ``top_acq_refuse``: a refused host submit sets ``ACQ_STATUS`` bit 0 but
-  not ``STATUS`` bit 19. The kg_host section says that a submit drives
+* ``top_acq_refuse`` and ``top_acq_queue``: a refused host submit sets
+  ``ACQ_STATUS`` bit 0 but not ``STATUS`` bit 19. The kg_host section says that a submit drives
   ``acq_job_valid`` only while ``acq_job_ready`` is high, and the kg_acq
   section pulses ``events.queue_full`` only for a host job offered to a full
   queue, so at the top level the event has no cycle in which it can fire,

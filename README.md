@@ -90,6 +90,7 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Slip inside a 20 ms window at the top level | covering records invalid, slip count up | `make test-top_slip_validity` (outside CI) |
 | Cold E1 search at the top level, 40 dB-Hz at +4.1 kHz, four batches of 32 lanes | detected and verified 0.34 half chip and 100 Hz from the truth, channel loaded with the next generation | `make test-top_acq_cold` (outside CI) |
 | Host submit to a full acquisition queue | refused in `ACQ_STATUS`, nine results in order, no queue-full event, see Known issues | `make test-top_acq_refuse` |
+| Channel reacquisition job behind a full queue | held while the queue is full, served after the nine host jobs, no job from the E5a channel | `make test-top_acq_queue` (outside CI) |
 | Mutants | see `doc/verification.rst`, Mutants | `make mutants` |
 
 ## Known issues
@@ -117,10 +118,11 @@ Failing tests stay in the suite and are listed in
   minutes of simulation). `meas_unit` covers the rule at unit level.
 * A register read's R channel answers three edges after AR, where the
   kg_host section of the specification says two cycles.
-* `top_acq_refuse`: a host submit refused by a full acquisition queue sets
-  `ACQ_STATUS` bit 0 but never `STATUS` bit 19. The specification has kg_host
-  offer a job only while the queue is ready and kg_acq pulse the event only
-  for a refused offer, so the two sections disagree.
+* `top_acq_refuse` and `top_acq_queue` (in `make test-long`): a host submit
+  refused by a full acquisition queue sets `ACQ_STATUS` bit 0 but never
+  `STATUS` bit 19. The specification has kg_host offer a job only while the
+  queue is ready and kg_acq pulse the event only for a refused offer, so the
+  two sections disagree.
 * The top-level cold search covers four batches, not the whole code, and
   the specification defines no E5a job from the host, so none is tested.
 * Blanking and the two notch filters are not built, so the CW interference
