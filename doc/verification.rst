@@ -1221,7 +1221,7 @@ Test                   Result  CPU s   Figures
 ``top_acq_cold``       pass    760     Truth at half chip 3,993.66 in the last of
                                        the four batches. Detected there and
                                        verified by two dwells, half chip 3,994
-                                       (error +0.34, bound 1.74 with 0.74 of code
+                                       (error +0.34, bound 1.51 with 0.51 of code
                                        Doppler drift), Doppler 4,000 Hz (error
                                        -100 Hz, bound 166.7 Hz), result 96 ms
                                        after the submit. The load applies with
@@ -1277,6 +1277,11 @@ Open items
   the whole code takes 256 batches at 32 lanes, about 4.2 s of signal, or
   32 batches at 256 lanes, about 0.5 s on the shipped build. Neither has been
   run at the top level.
+* Parameter word 1 of kg_acq gives 183,072,768 as the nominal E1 code rate
+  for 1.023 Mchip/s, but 1.023 MHz over 24 MHz is 183,072,981 in 2^-32 chip
+  per tick. A load from kg_acq with the stated value runs 1.2 ppm slow in
+  code (about 1.2 mchip/s), which the DLL removes. The tests use the stated
+  value, and the cold checker takes the drift against the exact rate.
 * The job registers carry no band, so the specification defines no E5a job
   from the host, and no test submits one. ``top_acq_queue`` checks the case
   the specification does name, that an E5a channel in reacquisition raises

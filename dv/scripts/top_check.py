@@ -318,7 +318,7 @@ def acq_cold(args, chk):
     result = [int(w, 16) for w in fields[1:7]]
     g1, r1 = kv[("truth_g1", 0)], kv[("truth_r1", 0)]
     f1 = s32(kv[("truth_f1", 0)])
-    nominal = 183_072_768
+    nominal = top_gen.E1_NOMINAL * TWO32
     chips = ((g1 + r1 * submit) % (top_gen.E1_LEN * TWO32)) / TWO32
     half_true = (2 * chips - (submit % 96_000) * 8184 / 96_000) % 8184
     half = result[1] & 0x3FFF

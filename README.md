@@ -125,6 +125,9 @@ Failing tests stay in the suite and are listed in
   two sections disagree.
 * The top-level cold search covers four batches, not the whole code, and
   the specification defines no E5a job from the host, so none is tested.
+* The nominal E1 code rate given for kg_acq parameter word 1
+  (183,072,768) is 1.2 ppm below 1.023 MHz over 24 MHz (183,072,981), found
+  by reasoning. The DLL removes the difference after a load.
 * Blanking and the two notch filters are not built, so the CW interference
   acceptance (requirements use case 4) has no test.
 * `.ci/run` takes about 28 minutes on eight cores (19 for the tests, 9 for
