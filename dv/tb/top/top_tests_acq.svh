@@ -11,8 +11,8 @@ task automatic acq_params(input logic [15:0] batches);
   wr(32'h18C, 32'd6);
 endtask
 
-task automatic acq_stage(input logic [31:0] job0, input logic [31:0] job1,
-                         input logic [31:0] rate, input logic [15:0] mult);
+task automatic acq_stage(input logic [31:0] job0, input logic [31:0] job1, input logic [31:0] rate,
+                         input logic [15:0] mult);
   wr(32'h3080, job0);
   wr(32'h3084, job1);
   wr(32'h3088, rate);
@@ -81,8 +81,9 @@ task automatic test_acq_cold();
 
   // Cold, 1 ms by 16 rounds, 2 of 3, threshold 2.5 times the mean
   step_begin("cold search");
-  acq_stage(32'h31 | (32'h0 << 8) | (32'h1 << 9) | (32'(e1) << 10) | (32'(gen) << 16) |
-                (32'd9 << 24), acq_job1(int'(kv("acq_c0")), 1, 16, 2, 3), 32'h0, 16'h0280);
+  acq_stage(
+      32'h31 | (32'h0 << 8) | (32'h1 << 9) | (32'(e1) << 10) | (32'(gen) << 16) | (32'd9 << 24),
+      acq_job1(int'(kv("acq_c0")), 1, 16, 2, 3), 32'h0, 16'h0280);
   acq_submit(refused);
   submit_tick = tb_time;
   if (refused) step_fail("job refused");
@@ -95,7 +96,7 @@ task automatic test_acq_cold();
        "result %h, half chip %0d, rate %0d, peak %0d, threshold %0d, tick %0d (submitted %0d)",
        result[0],
        result[1][13:0],
-       $signed(result[2]),
+       int'(result[2]),
        result[3],
        result[4],
        result[5],
@@ -111,12 +112,14 @@ task automatic test_acq_cold();
     step_fail($sformatf("not detected and verified: %h", result[0]));
   check(result[0][31:24] == 8'h31 && result[0][23:16] == gen && result[0][13:8] == 6'(e1),
         $sformatf("ACQ_RESULT0 %h: id, generation or channel", result[0]));
-  check(window[0][7:0] == 8'h31 && window[0][9:8] == {result[0][1], result[0][0]} &&
+  check(
+      window[0][7:0] == 8'h31 && window[0][9:8] == {result[0][1], result[0][0]} &&
           window[0][21:16] == 6'(e1) && window[0][31:24] == gen,
-        $sformatf("window word 0x1008 %h against ACQ_RESULT0 %h", window[0], result[0]));
-  check(window[1][13:0] == result[1][13:0] && window[2] == result[2] &&
+      $sformatf("window word 0x1008 %h against ACQ_RESULT0 %h", window[0], result[0]));
+  check(
+      window[1][13:0] == result[1][13:0] && window[2] == result[2] &&
           window[3][23:0] == result[3][23:0] && window[4] == result[5],
-        "window words 0x1009 to 0x100C differ from ACQ_RESULT1 to ACQ_RESULT5");
+      "window words 0x1009 to 0x100C differ from ACQ_RESULT1 to ACQ_RESULT5");
   rd(32'h00C, data);
   check(data[20] && !data[18], $sformatf("STATUS %h: job done or load dropped", data));
   if (step_failed) return;
@@ -178,12 +181,9 @@ task automatic test_acq_queue(input logic reacq);
   // Job 1 runs (4 ms by 16 rounds, or 1 ms by 4), jobs 2 to 9 wait, 10 is refused
   step_begin("fill");
   for (int k = 1; k <= 10; k++) begin
-    if (k == 1)
-      acq_stage(32'(k) | (32'h1 << 8) | (32'd9 << 24), reacq ? acq_job1(100, 4, 16, 0, 0) :
-                    acq_job1(100, 1, 4, 0, 0), 32'h0, 16'h0800);
-    else
-      acq_stage(32'(k) | (32'h1 << 8) | (32'd9 << 24), acq_job1(100, 1, 1, 0, 0), 32'h0,
-                16'h0800);
+    logic [31:0] job1 = acq_job1(100, 1, 1, 0, 0);
+    if (k == 1) job1 = reacq ? acq_job1(100, 4, 16, 0, 0) : acq_job1(100, 1, 4, 0, 0);
+    acq_stage(32'(k) | (32'h1 << 8) | (32'd9 << 24), job1, 32'h0, 16'h0800);
     acq_submit(refused);
     if (refused != (k == 10))
       step_fail($sformatf("submit %0d: ACQ_STATUS bit 0 is %0d", k, refused));
@@ -214,8 +214,7 @@ task automatic test_acq_queue(input logic reacq);
     rd(32'h3094, status);
     note($sformatf("tick %0d: status word %h, ACQ_STATUS %h", tb_time, data, status));
     if (!(data[31:24] == 8'd8 && data[23:16] == 8'd1 && !status[1]))
-      step_fail($sformatf("queue no longer full with job 1 running: %h, ACQ_STATUS %h", data,
-                          status));
+      step_fail($sformatf("status word %h, ACQ_STATUS %h", data, status));
   end
 
   // Drain: every result in queue order, popped as it comes
@@ -232,8 +231,8 @@ task automatic test_acq_queue(input logic reacq);
             result[5]);
     taken++;
   end
-  if (taken < expected) step_fail($sformatf("%0d of %0d results by tick %0d", taken, expected,
-                                            tb_time));
+  if (taken < expected)
+    step_fail($sformatf("%0d of %0d results by tick %0d", taken, expected, tb_time));
 
   // Nothing more arrives, in particular no job of the E5a channel
   run_ticks(2 * 24_000, 1'b0);
