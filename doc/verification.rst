@@ -1145,7 +1145,7 @@ Test                   What it does and checks
 ``top_smoke_shipped``  The smoke steps at the shipped size, up to the first
                        prompt record of the started channel in host memory.
 ``top_acq_cold``       A cold E1 search (1 ms, 16 rounds, 2 of 3, threshold
-                       2.5) for a 40 dB-Hz satellite at +4,100 Hz, centred on
+                       multiplier 2.5) for a 40 dB-Hz satellite at +4,100 Hz, centred on
                        0 Hz, so its sixteen slots span ±5.3 kHz. The code
                        phase is drawn from the seed inside four batches of
                        32 lanes from a first cell that is drawn too, and
@@ -1227,7 +1227,7 @@ Test                   Result  CPU s   Figures
                                        after the submit. The load applies with
                                        generation 2, and 20 ms later the channel
                                        is in pull-in at 22.2 dB-Hz.
-``top_acq_refuse``     fail    110     The tenth submit is refused in
+``top_acq_refuse``     fail    90-110  The tenth submit is refused in
                                        ``ACQ_STATUS`` with eight jobs queued
                                        behind job 1, and the nine results come
                                        back in submit order, but ``STATUS`` bit
@@ -1266,12 +1266,14 @@ Open items
   where the kg_host section speaks of two cycles. The tests report the figure
   and do not check it.
 * ``top_acq_refuse`` and ``top_acq_queue``: a refused host submit sets
-  ``ACQ_STATUS`` bit 0 but not ``STATUS`` bit 19. The kg_host section says that a submit drives
-  ``acq_job_valid`` only while ``acq_job_ready`` is high, and the kg_acq
-  section pulses ``events.queue_full`` only for a host job offered to a full
-  queue, so at the top level the event has no cycle in which it can fire,
-  while the register map lists it as the host's queue-full status. The two
-  sections must be made to agree.
+  ``ACQ_STATUS`` bit 0 but not ``STATUS`` bit 19. The kg_host section says
+  that a submit drives ``acq_job_valid`` only while ``acq_job_ready`` is
+  high, and the kg_acq section pulses ``events.queue_full`` only for a host
+  job offered to a full queue, so at the top level the event has no cycle in
+  which it can fire, while the register map lists it as the host's
+  queue-full status. The two sections must be made to agree. Because the
+  testbench fails, make stops before the checker, so the result order of
+  both runs was checked by running ``dv/scripts/top_check.py`` by hand.
 * ``top_acq_cold`` searches four batches of 32 lanes (128 half chips, set by
   parameter word 2), not the whole code. At these dwell settings a search of
   the whole code takes 256 batches at 32 lanes, about 4.2 s of signal, or

@@ -8,7 +8,8 @@ TESTS += top_smoke_small top_rings top_prompt_burst top_smoke_shipped
 LONG_TESTS += top_e2e top_slip_validity
 
 # Acquisition at the top level. The cold search and the reacquisition behind a
-# full queue need 110 to 165 ms of samples, so they run in make test-long
+# full queue need 13 to 15 minutes of simulation each, so they run in make
+# test-long
 TESTS += top_acq_refuse
 LONG_TESTS += top_acq_cold top_acq_queue
 
