@@ -1339,7 +1339,7 @@ Test                   What it does and checks
 ``top_smoke_shipped``  The smoke steps at the shipped size, up to the first
                        prompt record of the started channel in host memory.
 ``top_acq_cold``       A cold E1 search (1 ms, 16 rounds, 2 of 3, threshold
-                       2.5) for a 40 dB-Hz satellite at +4,100 Hz, centred on
+                       multiplier 2.5) for a 40 dB-Hz satellite at +4,100 Hz, centred on
                        0 Hz, so its sixteen slots span ±5.3 kHz. The code
                        phase is drawn from the seed inside four batches of
                        32 lanes from a first cell that is drawn too, and
@@ -1553,6 +1553,30 @@ Test                   Result  CPU s   Figures
                                        blanking, against duty-cycle losses of
                                        0.189 and 0.182 dB, and by 1.52 and 1.50
                                        dB without.
+``top_acq_cold``       pass    760     Truth at half chip 3,993.66 in the last of
+                                       the four batches. Detected there and
+                                       verified by two dwells, half chip 3,994
+                                       (error +0.34, bound 1.51 with 0.51 of code
+                                       Doppler drift), Doppler 4,000 Hz (error
+                                       -100 Hz, bound 166.7 Hz), result 96 ms
+                                       after the submit. The load applies with
+                                       generation 2, and 20 ms later the channel
+                                       is in pull-in at 22.2 dB-Hz.
+``top_acq_refuse``     fail    90-110  The tenth submit is refused in
+                                       ``ACQ_STATUS`` with eight jobs queued
+                                       behind job 1, and the nine results come
+                                       back in submit order, but ``STATUS`` bit
+                                       19 stays clear and its counter at 0 (known
+                                       issue).
+``top_acq_queue``      fail    870     Both channels reach reacquisition 102 ms
+                                       in, behind job 1, and the queue still
+                                       holds eight jobs 1 ms later. The results
+                                       come back as jobs 1 to 9 and then 0x42
+                                       (channel 2, generation 1, not detected),
+                                       with a load-dropped event, and nothing
+                                       from the E5a channel and no handover
+                                       response. Fails on ``STATUS`` bit 19 only,
+                                       as ``top_acq_refuse``.
 ====================== ======= ======= ===========================================
 
 The sweep (``make test-top_cw_sweep``, about 300 CPU seconds per case) gave,
@@ -1631,6 +1655,29 @@ Open items
 * A register read is answered on R three edges after the edge that takes AR,
   where the kg_host section speaks of two cycles. The tests report the figure
   and do not check it.
+* ``top_acq_refuse`` and ``top_acq_queue``: a refused host submit sets
+  ``ACQ_STATUS`` bit 0 but not ``STATUS`` bit 19. The kg_host section says
+  that a submit drives ``acq_job_valid`` only while ``acq_job_ready`` is
+  high, and the kg_acq section pulses ``events.queue_full`` only for a host
+  job offered to a full queue, so at the top level the event has no cycle in
+  which it can fire, while the register map lists it as the host's
+  queue-full status. The two sections must be made to agree. Because the
+  testbench fails, make stops before the checker, so the result order of
+  both runs was checked by running ``dv/scripts/top_check.py`` by hand.
+* ``top_acq_cold`` searches four batches of 32 lanes (128 half chips, set by
+  parameter word 2), not the whole code. At these dwell settings a search of
+  the whole code takes 256 batches at 32 lanes, about 4.2 s of signal, or
+  32 batches at 256 lanes, about 0.5 s on the shipped build. Neither has been
+  run at the top level.
+* Parameter word 1 of kg_acq gives 183,072,768 as the nominal E1 code rate
+  for 1.023 Mchip/s, but 1.023 MHz over 24 MHz is 183,072,981 in 2^-32 chip
+  per tick. A load from kg_acq with the stated value runs 1.2 ppm slow in
+  code (about 1.2 mchip/s), which the DLL removes. The tests use the stated
+  value, and the cold checker takes the drift against the exact rate.
+* The job registers carry no band, so the specification defines no E5a job
+  from the host, and no test submits one. ``top_acq_queue`` checks the case
+  the specification does name, that an E5a channel in reacquisition raises
+  no acquisition job.
 
 Mutants
 -------

@@ -10,7 +10,8 @@ TESTS += top_latency_small
 LONG_TESTS += top_loop_latency top_e2e_short top_side_peak
 
 # Acquisition at the top level. The cold search and the reacquisition behind a
-# full queue need 110 to 165 ms of samples, so they run in make test-long
+# full queue need 13 to 15 minutes of simulation each, so they run in make
+# test-long
 TESTS += top_acq_refuse
 LONG_TESTS += top_acq_cold top_acq_queue
 

@@ -119,6 +119,10 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Slip inside a 100 ms window at the top level | not run to the end, see Known issues | `make test-top_slip_validity` (outside CI) |
 | Loop updates with every channel dumping in one tick, top level | eight channels: late count 0, so every update applied 2,048 ticks (85.3 us) after its dump (100 us requirement), every prompt and record arrived. 64 channels: not run | `make test-top_latency_small`, `make test-top_loop_latency` (outside CI) |
 | E1 channel started on a side peak, 40 dB-Hz, top level | code phase started 0.5 chip behind the signal: one slew within 38 ms, 0.021 chip from the truth at 120 ms. Started 0.5 chip ahead: see Known issues | `make test-top_side_peak` (outside CI) |
+| Slip inside a 20 ms window at the top level | covering records invalid, slip count up | `make test-top_slip_validity` (outside CI) |
+| Cold E1 search at the top level, 40 dB-Hz at +4.1 kHz, four batches of 32 lanes | detected and verified 0.34 half chip and 100 Hz from the truth, channel loaded with the next generation | `make test-top_acq_cold` (outside CI) |
+| Host submit to a full acquisition queue | refused in `ACQ_STATUS`, nine results in order, no queue-full event, see Known issues | `make test-top_acq_refuse` |
+| Channel reacquisition job behind a full queue | held while the queue is full, served after the nine host jobs, no job from the E5a channel | `make test-top_acq_queue` (outside CI) |
 | Mutants | see `doc/verification.rst`, Mutants | `make mutants` |
 | CPU time of the CI run, loaded machine | about 78 CPU-minutes, of which 25 tests at their earlier figure | `bash .ci/run` stages, measured as in `doc/verification.rst`, Suite and CI time |
 
@@ -220,6 +224,18 @@ Failing tests stay in the suite and are listed in
 * `fe_unit` runs with the notches off, and no test compares `kg_fe`'s
   samples with the notches on against the model bit for bit (the notch
   itself is compared in `fe_notch`).
+* `top_acq_refuse` and `top_acq_queue` (in `make test-long`): a host submit
+  refused by a full acquisition queue sets `ACQ_STATUS` bit 0 but never
+  `STATUS` bit 19. The specification has kg_host offer a job only while the
+  queue is ready and kg_acq pulse the event only for a refused offer, so the
+  two sections disagree.
+* The top-level cold search covers four batches, not the whole code, and
+  the specification defines no E5a job from the host, so none is tested.
+* The nominal E1 code rate given for kg_acq parameter word 1
+  (183,072,768) is 1.2 ppm below 1.023 MHz over 24 MHz (183,072,981), found
+  by reasoning. The DLL removes the difference after a load.
+* Blanking and the two notch filters are not built, so the CW interference
+  acceptance (requirements use case 4) has no test.
 * `.ci/run` takes about 28 minutes on eight cores (19 for the tests, 9 for
   the mutants), over the ten-minute aim.
 * Blanking and the two notch filters are not built, so the CW interference
