@@ -93,8 +93,9 @@ in the same way. Every ``ho_rsp_valid``, from a host or a channel request,
 updates ``HO_STATUS`` and sets status bit 31.
 
 A job submit drives ``acq_job_valid`` in the cycle the write is decoded, and
-only if ``acq_job_ready`` is high in that cycle. Otherwise the job is refused
-and ``ACQ_STATUS`` bit 0 is set. Results enter an eight-entry ``kg_fifo``. A
+only if ``acq_job_ready`` is high in that cycle. Otherwise the job is refused,
+``ACQ_STATUS`` bit 0 is set and the acquisition queue-full event (``STATUS``
+bit 19) fires in that cycle, because a refused job never reaches kg_acq. Results enter an eight-entry ``kg_fifo``. A
 result that meets a full FIFO is lost and counted in ``ACQ_STATUS``.
 
 Windows

@@ -196,9 +196,17 @@ module kg_host
   logic regs_rsp_err;
   logic handover_done;
   logic [24:0] event_bits;
+  logic acq_job_refused;
+  kg_acq_events_t acq_events_all;
+
+  // A refused submit never reaches kg_acq, so its queue-full event is raised here
+  always_comb begin
+    acq_events_all = acq_events;
+    acq_events_all.queue_full = acq_events.queue_full || acq_job_refused;
+  end
 
   assign event_bits = {
-    meas_events, acq_events, trk_events, corr_events, fe_e5a_events, fe_e1_events
+    meas_events, acq_events_all, trk_events, corr_events, fe_e5a_events, fe_e1_events
   };
 
   logic ring_enable[NumRings];
@@ -329,6 +337,7 @@ module kg_host
       .acq_job         (acq_job),
       .acq_job_valid   (acq_job_valid),
       .acq_job_ready   (acq_job_ready),
+      .acq_job_refused (acq_job_refused),
       .acq_result      (acq_result),
       .acq_result_valid(acq_result_valid)
   );

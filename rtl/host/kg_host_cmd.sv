@@ -38,6 +38,7 @@ module kg_host_cmd
     output kg_acq_job_t    acq_job,
     output logic           acq_job_valid,
     input  logic           acq_job_ready,
+    output logic           acq_job_refused,
     input  kg_acq_result_t acq_result,
     input  logic           acq_result_valid
 );
@@ -108,6 +109,7 @@ module kg_host_cmd
   end
 
   assign acq_job_valid = submit && acq_job_ready;
+  assign acq_job_refused = submit && !acq_job_ready;
 
   // Result FIFO
   logic result_in_ready;
