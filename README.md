@@ -88,7 +88,7 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Eight channels dumping in one tick | all prompt records arrive | `make test-top_prompt_burst` |
 | Slip inside a 20 ms window at the top level | covering records invalid, slip count up | `make test-top_slip_validity` (outside CI) |
 | Mutants | see `doc/verification.rst`, Mutants | `make mutants` |
-| CPU time of the CI run, loaded machine | about 78 CPU-minutes, of which 25 tests at their earlier figure | `bash .ci/run` stages, measured as in `doc/verification.rst`, Suite and CI time |
+| CPU time of the CI run, loaded machine | about 78 CPU-minutes (tests 61.8, mutants 14.4, lint and elab 2.2 from an earlier run) | `bash .ci/run` stages, measured as in `doc/verification.rst`, Suite and CI time |
 
 ## Known issues
 
@@ -115,8 +115,8 @@ Failing tests stay in the suite and are listed in
   minutes of simulation). `meas_unit` covers the rule at unit level.
 * Blanking and the two notch filters are not built, so the CW interference
   acceptance (requirements use case 4) has no test.
-* `.ci/run` comes to about 78 CPU-minutes (lint and elab 2.2, tests about
-  62, mutants 14.4), over the 60 planned for the present suite, so about 22
+* `.ci/run` comes to about 78 CPU-minutes (lint and elab 2.2, tests 61.8,
+  mutants 14.4), over the 60 planned for the present suite, so about 22
   of the 100-CPU-minute limit are left for new tests. The two top-level smoke
   builds take 28 of them. The eight-core wall time has not been measured
   since the compiler cache and the other changes in `doc/verification.rst`,
