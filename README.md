@@ -124,7 +124,7 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Host submit to a full acquisition queue | refused in `ACQ_STATUS`, nine results in order, no queue-full event, see Known issues | `make test-top_acq_refuse` |
 | Channel reacquisition job behind a full queue | held while the queue is full, served after the nine host jobs, no job from the E5a channel | `make test-top_acq_queue` (outside CI) |
 | Mutants | see `doc/verification.rst`, Mutants | `make mutants` |
-| CPU time of the CI run, loaded machine | about 78 CPU-minutes, of which 25 tests at their earlier figure | `bash .ci/run` stages, measured as in `doc/verification.rst`, Suite and CI time |
+| CPU time of the CI run, loaded machine | about 78 CPU-minutes (tests 61.8, mutants 14.4, lint and elab 2.2 from an earlier run) | `bash .ci/run` stages, measured as in `doc/verification.rst`, Suite and CI time |
 
 ## Synthesis
 
@@ -240,8 +240,8 @@ Failing tests stay in the suite and are listed in
   the mutants), over the ten-minute aim.
 * Blanking and the two notch filters are not built, so the CW interference
   acceptance (requirements use case 4) has no test.
-* `.ci/run` comes to about 78 CPU-minutes (lint and elab 2.2, tests about
-  62, mutants 14.4), over the 60 planned for the present suite, so about 22
+* `.ci/run` comes to about 78 CPU-minutes (lint and elab 2.2, tests 61.8,
+  mutants 14.4), over the 60 planned for the present suite, so about 22
   of the 100-CPU-minute limit are left for new tests. The two top-level smoke
   builds take 28 of them. The eight-core wall time has not been measured
   since the compiler cache and the other changes in `doc/verification.rst`,
