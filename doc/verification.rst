@@ -1218,7 +1218,7 @@ Test                   Result  CPU s   Figures
                                        valid, and the slip count rises.
 ``top_smoke_shipped``  pass    80      One prompt record of the started channel,
                                        with the truth's tick and secondary chip.
-``top_acq_cold``       pass    760     Truth at half chip 3,993.66 in the last of
+``top_acq_cold``       pass    760-920 Truth at half chip 3,993.66 in the last of
                                        the four batches. Detected there and
                                        verified by two dwells, half chip 3,994
                                        (error +0.34, bound 1.51 with 0.51 of code
@@ -1233,7 +1233,7 @@ Test                   Result  CPU s   Figures
                                        back in submit order, but ``STATUS`` bit
                                        19 stays clear and its counter at 0 (known
                                        issue).
-``top_acq_queue``      fail    870     Both channels reach reacquisition 102 ms
+``top_acq_queue``      fail    1,040   Both channels reach reacquisition 102 ms
                                        in, behind job 1, and the queue still
                                        holds eight jobs 1 ms later. The results
                                        come back as jobs 1 to 9 and then 0x42
