@@ -1091,7 +1091,7 @@ coasts: the first window after a coast reports a possible slip, and E1 at
 own threshold (before it was raised by 3 dB) the same run flagged 15 slips
 at 20 ms.
 
-``make test-trk_scint_full`` (outside CI, 447 CPU seconds): misses and
+``make test-trk_scint_full`` (outside CI, 415 CPU seconds): misses and
 valid 10 ms snapshots per scenario, over E1 and E5a at 30 and 40 dB-Hz,
 16 channels each, 3 s. S4 and phase rms are the values realized over the
 run, averaged over the channels (the phase rms includes the field's own
@@ -1101,15 +1101,15 @@ phase).
 Scenario  S4      Phase rms Valid    Invalid   Misses
                   (rad)
 ========= ======= ========= ======== ========= =======
-weak      0.19    0.13      17,902   1,241     0
-moderate  0.36    0.34      17,721   1,422     0
-mid       0.55    0.61      16,615   2,529     5
-strong    0.74    1.14      15,144   4,000     15
-severe    0.81    1.64      13,953   5,193     43
-all                         81,335   14,385    63
+weak      0.19    0.13      17,906   1,237     0
+moderate  0.36    0.34      17,737   1,406     0
+mid       0.55    0.61      16,624   2,520     5
+strong    0.74    1.14      15,159   3,985     15
+severe    0.81    1.64      13,971   5,175     43
+all                         81,397   14,323    63
 ========= ======= ========= ======== ========= =======
 
-63 misses in 81,335 valid snapshots is 0.77 in 1,000, within the
+63 misses in 81,397 valid snapshots is 0.77 in 1,000, within the
 requirement over the scenarios together. The severe scenario alone has 3.1
 in 1,000 and the strong one 1.0. 44 of the 63 misses lie between 60 and
 75 degrees. One E1 channel at 30 dB-Hz and 12 ms (strong) turned a whole

@@ -78,7 +78,7 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | False slips at 30 dB-Hz, 64 channels for 25 s, per T_I (both bands) | at most 0.72 in 1,000 windows (20 ms: 5 in 6,900); none at 1, 4 and 60 to 100 ms | `make test-trk_slip_rate` (outside CI) |
 | Slip detection at 30 dB-Hz, every T_I | half-cycle step flagged at every T_I, one-cycle ramp at 20 to 100 ms only (see Known issues) | `make test-trk_slip` |
 | Window that orders the sync slew | not good, a snapshot before the slew applies is invalid | `make test-trk_sync_gap` |
-| Scintillation, five scenarios from S4 0.2 to 0.9, E1 and E5a at 30 and 40 dB-Hz, 64 channels for 3 s each | 63 misses in 81,335 valid epochs (0.77 in 1,000); severe alone 43 in 13,953 | `make test-trk_scint_full` (outside CI) |
+| Scintillation, five scenarios from S4 0.2 to 0.9, E1 and E5a at 30 and 40 dB-Hz, 64 channels for 3 s each | 63 misses in 81,397 valid epochs (0.77 in 1,000); severe alone 43 in 13,971 | `make test-trk_scint_full` (outside CI) |
 | Scintillation, severe scenario, eight channels for 3 s | no miss in 1,647 valid epochs | `make test-trk_scint` |
 | Dump to command, 64 channels dumping in one tick | 2,098 cycles worst against 8,192 to the apply tick (100 us requirement: 9,600 cycles) | `make test-trk_latency` |
 | PLL jitter against the coherent expression, 25 to 40 dB-Hz | see Known issues | `make test-trk_jitter` |
