@@ -48,7 +48,7 @@ Writes to a channel's six configuration words go to a shadow RAM
 never written since reset read and commit as zero. A write to the commit
 register reads the six words in seven cycles. For an inactive channel they
 load its ``chan_cfg`` in the next cycle. For an active channel they are held
-and load ``chan_cfg`` one cycle after the channel's next window verdict from
+and load ``chan_cfg`` two cycles after the channel's next window verdict from
 kg_lock (``verdict_valid`` with ``verdict.chan``), which is its next T_I
 boundary, or at once if the channel stops first. The write response does not
 wait for the verdict. One commit can be held at a time: a commit to another
