@@ -411,9 +411,9 @@ Test                Check
                     first may reach kg_coh with
                     ``coh_ctrl.synced`` high before a window of that run was
                     matched. No window wiped with a secondary phase other than
-                    the signal's may get a good verdict, apart from the window
-                    whose match decides the sync, whose slew applies 2,048
-                    ticks later. Channels 1 and 6 of ``mixed`` (a load after
+                    the signal's may get a good verdict, and neither may the
+                    window whose match decides the sync, whose slew applies
+                    2,048 ticks later. Channels 1 and 6 of ``mixed`` (a load after
                     reacquisition and a restart while synced) are the cases
                     for the first rule.
 =================== =============================================================
@@ -434,7 +434,7 @@ slews compared                              28, all as specified
 float64 loop against the commands           0.5000 units carrier (2.8 mHz),
                                             0.5035 units code
 runs with a sync carried into a new run     0 of 2 restarted or reloaded
-good verdicts on a wrong secondary phase    0 (13 on windows deciding a sync)
+good verdicts on a wrong secondary phase    0, and 0 on windows deciding a sync
 =========================================== ===================================
 
 Limits
