@@ -11,6 +11,7 @@ the script fails if any closed-loop pole of any entry lies on or outside the
 unit circle. Run it from the repository root; --check compares the committed
 file instead of writing it.
 """
+import math
 import sys
 
 import numpy as np
@@ -264,6 +265,107 @@ def render(words, entries):
 
 JITTER_LIMIT_DEG = 20.0  # 3 sigma inside the 60-degree ATAN2 threshold
 
+# Fade test: one window in a million may start a false coast, a fade is 25 dB
+# deep, and a level is 2 dB of window SNR, designed at its lower edge
+FADE_FALSE_PER_WINDOW = 1e-6
+FADE_DEPTH_DB = 25.0
+FADE_LEVELS = 16
+FADE_MAX_SHIFT = 6
+FADE_MAX_RUN = 15
+FADE_NONE = 0x7FFF  # no threshold of its own, the lock threshold applies
+
+
+def level_low_db(level):
+    """Lower edge of a level in window SNR (dB): level 1 starts at -2 dB."""
+    return 2.0 * level - 4.0
+
+
+def _lgamma(x):
+    return np.vectorize(math.lgamma)(x)
+
+
+def ncx_cdf(lam, t):
+    """P(|sqrt(lam) + z|^2 < t) for complex Gaussian z of unit power, over an
+    array t: a Poisson mixture of gamma distributions of integer shape."""
+    t = np.maximum(np.asarray(t, dtype=float), 1e-300)
+    top = int(lam + 12.0 * math.sqrt(lam + 1.0) + 30)
+    j = np.arange(top, dtype=float)
+    log_fact = _lgamma(j + 1.0)
+    weight = np.exp(-lam + j * math.log(lam) - log_fact) if lam > 0 else (j == 0).astype(float)
+    terms = np.exp(j[None, :] * np.log(t)[:, None] - t[:, None] - log_fact[None, :])
+    return np.clip((weight[None, :] * (1.0 - np.cumsum(terms, axis=1))).sum(axis=1), 0.0, 1.0)
+
+
+def gamma_cdf(shape, scale, x):
+    """Wilson-Hilferty form of the gamma distribution function."""
+    z = (np.cbrt(np.maximum(x, 0.0) / (shape * scale)) - (1.0 - 1.0 / (9.0 * shape))) \
+        / math.sqrt(1.0 / (9.0 * shape))
+    return 0.5 * np.vectorize(math.erfc)(-z / math.sqrt(2.0))
+
+
+def fade_cdf(lam, shift, tau):
+    """P(prompt average < tau * noise average), in units of the noise power.
+    The prompt average over windows of SNR lam at this shift is the window's
+    own power (shift 0, exact) or a gamma with the mean and variance of the
+    exponential average; the noise average (shift + 3, at most 7) is a gamma
+    with mean 1."""
+    tau = np.asarray(tau, dtype=float)
+    noise_alpha = 2.0 ** -min(shift + 3, 7)
+    shape_n = (2.0 - noise_alpha) / noise_alpha
+    sigma_n = 1.0 / math.sqrt(shape_n)
+    n = np.linspace(max(1e-3, 1.0 - 8.0 * sigma_n), 1.0 + 10.0 * sigma_n, 81)
+    pdf = np.exp((shape_n - 1.0) * np.log(n * shape_n) - n * shape_n - math.lgamma(shape_n)
+                 + math.log(shape_n))
+    x = (tau[:, None] * n[None, :]).reshape(-1)
+    if shift == 0:
+        inner = ncx_cdf(lam, x)
+    else:
+        alpha = 2.0 ** -shift
+        mean = 1.0 + lam
+        var = (1.0 + 2.0 * lam) * alpha / (2.0 - alpha)
+        inner = gamma_cdf(mean * mean / var, var / mean, x)
+    inner = inner.reshape(len(tau), len(n))
+    return np.trapezoid(inner * pdf[None, :], n, axis=1)
+
+
+def fade_design(level):
+    """(shift, run, threshold SNR in dB or None, false rate, mean windows to
+    detect) of one level. Shift 0 judges each window's own power and coasts
+    after `run` faded windows in a row; a longer shift judges the average and
+    coasts on the first faded window."""
+    lam = 10.0 ** (level_low_db(level) / 10.0)
+    lam_top = 10.0 ** ((level_low_db(level) + 4.0) / 10.0)
+    lam_fade = lam * 10.0 ** (-FADE_DEPTH_DB / 10.0)
+    grid = np.linspace(1.0, 1.0 + lam, 241)[1:]
+    best = None
+    for shift in range(FADE_MAX_SHIFT + 1):
+        held = fade_cdf(lam, shift, grid)
+        faded = fade_cdf(lam_fade, shift, grid)
+        for run in (range(1, FADE_MAX_RUN + 1) if shift == 0 else (1,)):
+            allowed = np.nonzero(held <= FADE_FALSE_PER_WINDOW ** (1.0 / run))[0]
+            if len(allowed) == 0:
+                continue
+            index = allowed[-1]
+            tau = grid[index]
+            if shift == 0:
+                q = faded[index]
+                delay = (1.0 - q**run) / ((1.0 - q) * q**run) if q < 1.0 else float(run)
+            else:
+                alpha = 2.0 ** -shift
+                if tau - 1.0 - lam_fade <= 0.0:
+                    continue
+                # the average starts from the top of the level's range
+                delay = 1.0 + math.log((tau - 1.0 - lam_fade) / (lam_top - lam_fade)) / math.log(1.0 - alpha)
+            if best is None or delay < best[4] - 1e-9:
+                best = (shift, run, 10.0 * math.log10(tau - 1.0), held[index] ** run, delay)
+    if best is None or best[4] > 2.0 ** FADE_MAX_SHIFT * 4:
+        return (FADE_MAX_SHIFT, 2, None, None, None)
+    return best
+
+
+def fade_table():
+    return [fade_design(level) for level in range(FADE_LEVELS)]
+
 
 def jitter_cn0_db(band, step):
     """C/N0 at which the dot-product jitter expression (thesis section 3.6.2)
@@ -276,7 +378,7 @@ def jitter_cn0_db(band, step):
     return 10.0 * np.log10(cn0)
 
 
-def render_lock():
+def render_lock(fades):
     lines = [
         "// Generated by dv/scripts/gen_loop_coef.py. Do not edit: change the script",
         "// and run it again.",
@@ -318,6 +420,14 @@ def render_lock():
             v = int(round(jitter_cn0_db(band, step) * 256))
             lines.append(f"      4'd{bi * 8 + step}: kg_lock_step_cn0 = 16'd{v};")
     lines += ["      default: kg_lock_step_cn0 = 16'd0;", "    endcase", "  endfunction", "",
+              "  // Fade test by window SNR level: averaging shift, faded windows in a row",
+              "  // and threshold SNR in 2^-8 dB (7FFF: the lock threshold alone)",
+              "  function automatic logic [22:0] kg_lock_fade(input logic [3:0] level);",
+              "    unique case (level)"]
+    for level, (shift, run, snr_db, _, _) in enumerate(fades):
+        code = FADE_NONE if snr_db is None else int(round(snr_db * 256)) & 0xFFFF
+        lines.append(f"      4'd{level}: kg_lock_fade = {{3'd{shift}, 4'd{run}, 16'h{code:04X}}};")
+    lines += ["      default: kg_lock_fade = '0;", "    endcase", "  endfunction", "",
               "endpackage", ""]
     return "\n".join(lines)
 
@@ -333,14 +443,29 @@ def summary(entries):
     return "\n".join(rows)
 
 
+def fade_summary(fades):
+    rows = []
+    for level, (shift, run, snr_db, false_rate, delay) in enumerate(fades):
+        if snr_db is None:
+            rows.append(f"fade level {level:2d} SNR >= {level_low_db(level):5.1f} dB: no threshold meets "
+                        f"the false rate, lock threshold, shift {shift}, {run} windows")
+        else:
+            rows.append(f"fade level {level:2d} SNR >= {level_low_db(level):5.1f} dB: shift {shift}, "
+                        f"{run:2d} in a row, threshold {snr_db:6.2f} dB, false {false_rate:.1e} "
+                        f"per window, {delay:5.1f} windows to see a fade")
+    return "\n".join(rows)
+
+
 def main(argv):
     words, entries = build_table()
+    fades = fade_table()
     outputs = {
         "rtl/trk/kg_loop_coef_pkg.sv": render(words, entries),
-        "rtl/trk/kg_lock_table_pkg.sv": render_lock(),
+        "rtl/trk/kg_lock_table_pkg.sv": render_lock(fades),
     }
     if "--summary" in argv:
         print(summary(entries))
+        print(fade_summary(fades))
     for path, text in outputs.items():
         if "--check" in argv:
             with open(path) as f:

@@ -271,28 +271,29 @@ module kg_lock
 
   assign window_ms = (t_q.band == BandE1) ? {t_q.epochs, 2'b00} : {2'b00, t_q.epochs};
 
-  // The prompt average gets longer as the window SNR (C/N0 times T_I) falls,
-  // by one halving for every 2 dB below 10 dB, so weak short windows are
-  // averaged long enough while strong ones show a fade at once. Noise does
-  // not fade, so its average is always three halvings longer. In track the
-  // shift follows the SNR by one step per 16 windows only, so a fade cannot
-  // lengthen the average that is meant to reveal it.
-  function automatic logic [2:0] shift_for(input logic [15:0] cn0, input kg_band_e band,
-                                           input logic [TiStepW-1:0] step, input logic [2:0] limit);
+  // Window SNR level, 2 dB a level from level 1 at -2 dB: it selects the
+  // averaging shift and the fade test of the generated table
+  function automatic logic [LockLevelW-1:0] level_for(input logic [15:0] cn0, input kg_band_e band,
+                                                      input logic [TiStepW-1:0] step);
     logic signed [17:0] snr;
-    logic [2:0] steps;
+    logic signed [9:0] level;
     snr   = $signed({2'b00, cn0}) - $signed({2'b00, kg_lock_ti_db(band, step)});
-    steps = '0;
-    for (int knee = 0; knee < 6; knee++) begin
-      if (snr < 18'(10 * 256 - knee * 512)) steps = steps + 3'd1;
-    end
-    shift_for = (steps > limit) ? limit : steps;
+    level = 10'(snr >>> 9) + 10'sd2;
+    if (level < 0) level_for = '0;
+    else if (level > 10'sd15) level_for = '1;
+    else level_for = level[LockLevelW-1:0];
   endfunction
 
+  logic [LockLevelW-1:0] level_now;
+  kg_lock_fade_t fade_entry;
+
+  assign level_now = restart_avg ? level_for(flags[t_q.chan].cn0, t_q.band, t_q.ti_step)
+      : misc_b_q.level_hold;
+  assign fade_entry = kg_lock_fade_t'(kg_lock_fade(level_now));
+  assign avg_shift = (fade_entry.shift > prm.avg_max_shift) ? prm.avg_max_shift : fade_entry.shift;
+
+  // Noise does not fade, so its average is always three halvings longer
   assign noise_shift = (avg_shift > 3'd4) ? 3'd7 : avg_shift + 3'd3;
-  assign avg_shift = restart_avg ? shift_for(
-      flags[t_q.chan].cn0, t_q.band, t_q.ti_step, prm.avg_max_shift
-  ) : misc_b_q.shift_hold;
 
   assign restart_avg = fresh_q || (misc_a_q.last_ti != t_q.ti_step);
 
@@ -376,7 +377,18 @@ module kg_lock
   logic quiet;
   logic fll_quiet;
   logic fll_quiet_q;
-  logic [2:0] shift_target_q;
+  logic faded_q;
+  logic [LockLevelW-1:0] level_target_q;
+  logic [3:0] fade_run_q;
+  logic signed [17:0] fade_cn0;
+
+  // A window is faded below the lower of the lock threshold and the level's
+  // own threshold
+  assign fade_cn0 = (fade_entry.snr == LockFadeNone
+                     || $signed({2'b00, kg_lock_ti_db(t_q.band, t_q.ti_step)}) + 18'(fade_entry.snr)
+                        > $signed({2'b00, prm.cn0_lock}))
+      ? $signed({2'b00, prm.cn0_lock})
+      : $signed({2'b00, kg_lock_ti_db(t_q.band, t_q.ti_step)}) + 18'(fade_entry.snr);
 
   assign window_snr = $signed(
       {2'b00, cn0_new}
@@ -405,7 +417,9 @@ module kg_lock
       side_late_q <= 1'b0;
       stress_q <= 1'b0;
       fll_quiet_q <= 1'b0;
-      shift_target_q <= '0;
+      faded_q <= 1'b0;
+      level_target_q <= '0;
+      fade_run_q <= '0;
       step_cn0_ok_q <= 1'b0;
       step_fast_ok_q <= 1'b0;
       cn0_now_q <= '0;
@@ -422,7 +436,9 @@ module kg_lock
           && (33'(t_q.mag_vl) > 33'(t_q.mag_p) + 33'(t_q.mag_p >> prm.side_margin));
       stress_q <= quiet && (magnitude(t_q.phase_err) > prm.stress_phase);
       fll_quiet_q <= fll_quiet;
-      shift_target_q <= shift_for(cn0_new, t_q.band, t_q.ti_step, prm.avg_max_shift);
+      faded_q <= $signed({2'b00, cn0_new}) < fade_cn0;
+      level_target_q <= level_for(cn0_new, t_q.band, t_q.ti_step);
+      fade_run_q <= (fade_entry.run > prm.fade_windows) ? fade_entry.run : prm.fade_windows;
       step_cn0_ok_q <= 18'(cn0_new) >= 18'(kg_lock_step_cn0(
           t_q.band, ti_next
       )) + 18'(prm.stepup_margin);
@@ -463,7 +479,6 @@ module kg_lock
       .side_windows   (prm.side_windows),
       .stepup_windows (prm.stepup_windows),
       .stress_windows (prm.stress_windows),
-      .fade_windows   (prm.fade_windows),
       .retry_windows  (prm.retry_windows),
       .fresh          (fresh_q),
       .first          (t_q.first),
@@ -480,6 +495,8 @@ module kg_lock
       .misc_b         (misc_b_q),
       .pli_new        (pli_new_q),
       .cn0_ok         (cn0_ok_q),
+      .faded          (faded_q),
+      .fade_run       (fade_run_q),
       .cn0_back       (cn0_back_q),
       .pli_ok         (pli_ok_q),
       .slip_phase     (slip_phase_q),
@@ -490,7 +507,7 @@ module kg_lock
       .step_cn0_ok    (step_cn0_ok_q),
       .step_fast_ok   (step_fast_ok_q),
       .fll_quiet      (fll_quiet_q),
-      .shift_target   (shift_target_q),
+      .level_target   (level_target_q),
       .restart_avg    (restart_avg),
       .avg_shift      (avg_shift),
       .cfg_band       (cfg_band),

@@ -12,7 +12,6 @@ module kg_lock_fsm
     input logic [7:0] side_windows,
     input logic [7:0] stepup_windows,
     input logic [3:0] stress_windows,
-    input logic [3:0] fade_windows,
     input logic [7:0] retry_windows,
 
     input logic                      fresh,
@@ -32,6 +31,8 @@ module kg_lock_fsm
     input logic signed     [       15:0] pli_new,
 
     input logic cn0_ok,
+    input logic faded,
+    input logic [3:0] fade_run,
     input logic cn0_back,
     input logic pli_ok,
     input logic slip_phase,
@@ -42,7 +43,7 @@ module kg_lock_fsm
     input logic step_cn0_ok,
     input logic step_fast_ok,
     input logic fll_quiet,
-    input logic [2:0] shift_target,
+    input logic [LockLevelW-1:0] level_target,
     input logic restart_avg,
     input logic [2:0] avg_shift,
 
@@ -94,7 +95,6 @@ module kg_lock_fsm
   logic [LockMsW-1:0] pullin_limit_ms;
   logic [LockCountW-1:0] avg_windows;
   logic settled;
-  logic [4:0] fade_score;
 
   assign state_now = fresh ? ChPullIn : state_old;
   assign synced_now = fresh ? 1'b0 : synced_old;
@@ -109,7 +109,6 @@ module kg_lock_fsm
 
   // A fade is judged only once the average holds min(2^s, 15) windows
   assign avg_windows = restart_avg ? 4'd1 : bump(misc_b.avg_count);
-  assign fade_score = (fade_windows > 4'd8) ? 5'd15 : {fade_windows, 1'b0} - 5'd1;
   assign settled = (avg_windows == '1) || (5'(avg_windows) >= (5'd1 << avg_shift));
 
   always_comb begin
@@ -179,15 +178,9 @@ module kg_lock_fsm
         end
       end
       ChTrack: begin
-        // In track the lock counter scores the fade: two up for a window
-        // below cn0_lock, one down for any other, so one noisy window above
-        // the threshold inside a fade does not start the count again
-        if (!cn0_ok && settled) begin
-          misc_a_new.lock_count = (misc_a.lock_count > 4'd13) ? '1 : misc_a.lock_count + 4'd2;
-        end else begin
-          misc_a_new.lock_count = (misc_a.lock_count == '0) ? '0 : misc_a.lock_count - 4'd1;
-        end
-        if (5'(misc_a_new.lock_count) >= fade_score) begin
+        // In track the lock counter holds the run of faded windows
+        misc_a_new.lock_count = (faded && settled) ? bump(misc_a.lock_count) : '0;
+        if (misc_a_new.lock_count >= fade_run) begin
           state_new = ChCoast;
           misc_a_new.state_ms = '0;
           misc_a_new.lock_count = '0;
@@ -241,16 +234,22 @@ module kg_lock_fsm
       misc_a_new.side_count = '0;
     end
 
-    // Averaging shift for the next window
+    // Level for the next window: it follows every window before track, and in
+    // track moves one step per four windows toward the window's target, so it
+    // follows the median of the noisy estimate. Faded windows and coasts never
+    // lower it, so that a fade does not weaken its own test.
     if (restart_avg || state_new == ChPullIn || state_new == ChSecSync) begin
-      misc_b_new.shift_hold  = shift_target;
+      misc_b_new.level_hold  = level_target;
       misc_b_new.shift_count = '0;
-    end else if (misc_b.shift_count == '1) begin
+    end else if (state_new == ChCoast || state_now == ChCoast) begin
+      misc_b_new.level_hold  = misc_b.level_hold;
       misc_b_new.shift_count = '0;
-      if (shift_target > misc_b.shift_hold) begin
-        misc_b_new.shift_hold = misc_b.shift_hold + 3'd1;
-      end else if (shift_target < misc_b.shift_hold) begin
-        misc_b_new.shift_hold = misc_b.shift_hold - 3'd1;
+    end else if (misc_b.shift_count >= 4'd3) begin
+      misc_b_new.shift_count = '0;
+      if (level_target > misc_b.level_hold) begin
+        misc_b_new.level_hold = misc_b.level_hold + 1'b1;
+      end else if (level_target < misc_b.level_hold && !faded) begin
+        misc_b_new.level_hold = misc_b.level_hold - 1'b1;
       end
     end
 

@@ -29,6 +29,16 @@ package kg_lock_pkg;
   localparam int unsigned LockCountW = 4;
   localparam int unsigned LockRetryW = 8;
   localparam int unsigned LockHoldW = 4;
+  localparam int unsigned LockLevelW = 4;
+
+  // Fade test of one window SNR level (generated table kg_lock_fade)
+  typedef struct packed {
+    logic [2:0] shift;
+    logic [3:0] run;
+    logic signed [15:0] snr;
+  } kg_lock_fade_t;
+
+  localparam logic signed [15:0] LockFadeNone = 16'sh7FFF;
 
   // Counter words of the state RAM, words 2 and 3 of a channel
   typedef struct packed {
@@ -43,12 +53,12 @@ package kg_lock_pkg;
   } kg_lock_misc_a_t;
 
   typedef struct packed {
-    logic [30:0] reserved;
+    logic [29:0] reserved;
     logic climbed;
     logic [LockHoldW-1:0] sat_hold;
     logic [LockHoldW-1:0] coast_hold;
     logic [LockCountW-1:0] shift_count;
-    logic [2:0] shift_hold;
+    logic [LockLevelW-1:0] level_hold;
     logic [LockCountW-1:0] avg_count;
     logic prev_valid;
     logic [LockRetryW-1:0] retry_count;
@@ -126,7 +136,7 @@ package kg_lock_pkg;
     p.stepup_margin = kg_lock_pick(word4[15:0], 16'd768);
     p.stepup_windows = 8'(kg_lock_pick(16'(word4[23:16]), 16'd3));
     p.stress_windows = 4'(kg_lock_pick(16'(word4[27:24]), 16'd3));
-    p.fade_windows = 4'(kg_lock_pick(16'(word4[31:28]), 16'd2));
+    p.fade_windows = 4'(kg_lock_pick(16'(word4[31:28]), 16'd1));
     p.stress_phase = kg_lock_pick(word5[15:0], 16'd8192);
     p.retry_windows = 8'(kg_lock_pick(16'(word5[23:16]), 16'd250));
     p.quiet_snr = kg_lock_pick(word7[15:0], 16'd3328);

@@ -194,4 +194,28 @@ package kg_lock_table_pkg;
     endcase
   endfunction
 
+  // Fade test by window SNR level: averaging shift, faded windows in a row
+  // and threshold SNR in 2^-8 dB (7FFF: the lock threshold alone)
+  function automatic logic [22:0] kg_lock_fade(input logic [3:0] level);
+    unique case (level)
+      4'd0: kg_lock_fade = {3'd6, 4'd2, 16'h7FFF};
+      4'd1: kg_lock_fade = {3'd6, 4'd2, 16'h7FFF};
+      4'd2: kg_lock_fade = {3'd5, 4'd1, 16'hF356};
+      4'd3: kg_lock_fade = {3'd4, 4'd1, 16'hF76C};
+      4'd4: kg_lock_fade = {3'd3, 4'd1, 16'hF881};
+      4'd5: kg_lock_fade = {3'd2, 4'd1, 16'hF7BE};
+      4'd6: kg_lock_fade = {3'd0, 4'd4, 16'hFE83};
+      4'd7: kg_lock_fade = {3'd0, 4'd3, 16'h01A3};
+      4'd8: kg_lock_fade = {3'd0, 4'd2, 16'h0340};
+      4'd9: kg_lock_fade = {3'd0, 4'd1, 16'h01A9};
+      4'd10: kg_lock_fade = {3'd0, 4'd1, 16'h07A3};
+      4'd11: kg_lock_fade = {3'd0, 4'd1, 16'h0B5C};
+      4'd12: kg_lock_fade = {3'd0, 4'd1, 16'h0E42};
+      4'd13: kg_lock_fade = {3'd0, 4'd1, 16'h10C5};
+      4'd14: kg_lock_fade = {3'd0, 4'd1, 16'h1310};
+      4'd15: kg_lock_fade = {3'd0, 4'd1, 16'h1548};
+      default: kg_lock_fade = '0;
+    endcase
+  endfunction
+
 endpackage

@@ -487,17 +487,23 @@ module tb_lock;
     window(4, 1'b0, 45.0, 1.0);
     check(!flags[4].sat_seen, "sat_seen cleared 11 ms after the saturated window");
 
-    // Fade score: a window above cn0_lock inside a fade does not restart it
+    // Fade runs: at a high level one faded window coasts, at level 7 (window
+    // SNR 10 to 12 dB, 41 dB-Hz at 1 ms) it takes three in a row
     window(4, 1'b0, 45.0, 1.0, 1'b1, 1'b0, 0);
     check(flags[4].state == ChTrack, "E5a channel 4 tracking");
     window(4, 1'b0, 10.0, 1.0);
-    window(4, 1'b0, 45.0, 1.0);
-    window(4, 1'b0, 45.0, 1.0);
+    check(flags[4].state == ChCoast, "one faded window at 45 dB-Hz coasts");
+    for (int w = 0; w < 5 && flags[4].state != ChTrack; w++) window(4, 1'b0, 45.0, 1.0);
+    check(flags[4].state == ChTrack, "back in track");
+    for (int w = 0; w < 40; w++) window(4, 1'b0, 41.0, 1.0);
     window(4, 1'b0, 10.0, 1.0);
-    check(flags[4].state == ChTrack, "faded windows two good windows apart do not coast");
-    window(4, 1'b0, 45.0, 1.0);
     window(4, 1'b0, 10.0, 1.0);
-    check(flags[4].state == ChCoast, "faded windows one good window apart coast");
+    window(4, 1'b0, 41.0, 1.0);
+    window(4, 1'b0, 10.0, 1.0);
+    window(4, 1'b0, 10.0, 1.0);
+    check(flags[4].state == ChTrack, "two faded windows in a row at 41 dB-Hz do not coast");
+    window(4, 1'b0, 10.0, 1.0);
+    check(flags[4].state == ChCoast, "three faded windows in a row at 41 dB-Hz coast");
 
     // A stopped channel returns to idle
     chan_active[1] = 1'b0;

@@ -832,15 +832,19 @@ module tb_trk #(
     if (over != 0 || worst_latency > LatencyBudget) errors++;
   endtask
 
+  `include "trk_tests_loop.svh"
+
   initial begin
     string test;
     int seed;
     real seconds;
+    int runs;
 
     if (!$value$plusargs("test=%s", test)) test = "e5a_ti";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("seconds=%f", seconds)) seconds = 5.0;
     if (!$value$plusargs("trace_ms=%d", trace_ms)) trace_ms = 0;
+    if (!$value$plusargs("runs=%d", runs)) runs = 1;
 
     for (int chan = 0; chan < NumChan; chan++) begin
       chan_cfg[chan] = '0;
@@ -878,6 +882,8 @@ module tb_trk #(
       "jitter": test_jitter(seed, seconds);
       "restart": test_restart(seed);
       "latency": test_latency(seed, seconds);
+      "acq_start": test_acq_start(seed);
+      "e1_ti": test_e1_ti(seed, seconds, runs);
       default: begin
         $display("ERROR unknown test %s", test);
         errors++;

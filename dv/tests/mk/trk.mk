@@ -14,12 +14,12 @@ TESTS += trk_e5a_ti trk_e1_pullin trk_fade trk_jitter trk_restart trk_latency
 trk-build-small:
 	mkdir -p $(TRK_BUILD)
 	flock $(TRK_BUILD)/small.lock $(VERILATOR) $(VL_TEST_FLAGS) --Mdir $(TRK_BUILD)/small \
-		--top-module tb_trk $(TRK_SRC) -o tb_trk
+		--top-module tb_trk -Idv/tb/trk $(TRK_SRC) -o tb_trk
 
 trk-build-shipped:
 	mkdir -p $(TRK_BUILD)
 	flock $(TRK_BUILD)/shipped.lock $(VERILATOR) $(VL_TEST_FLAGS) --Mdir $(TRK_BUILD)/shipped \
-		--top-module tb_trk -GShipped=1 $(TRK_SRC) -o tb_trk
+		--top-module tb_trk -GShipped=1 -Idv/tb/trk $(TRK_SRC) -o tb_trk
 
 # $(1) build, $(2) test, $(3) plusargs
 define trk_run
