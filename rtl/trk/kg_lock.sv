@@ -69,7 +69,7 @@ module kg_lock
       param[2],
       param[3][27:0],
       param[4],
-      param[5][23:0],
+      param[5],
       param[7]
   );
 
@@ -330,17 +330,27 @@ module kg_lock
   // ---------------------------------------------------------------------------
 
   logic signed [15:0] cos_now;
+  logic signed [15:0] sin_now;
   logic signed [16:0] pli_diff;
+  logic signed [16:0] pli_sin_diff;
   logic signed [15:0] pli_new_q;
+  logic signed [15:0] pli_sin_new_q;
   // The top six bits of 2 phi index the table
   assign cos_now  = kg_lock_cos(t_q.phase_err[14:9]);
+  assign sin_now  = kg_lock_cos(t_q.phase_err[14:9] - 6'd16);
   assign pli_diff = 17'(cos_now) - 17'(misc_a_q.pli);
+  assign pli_sin_diff = 17'(sin_now) - 17'(misc_b_q.pli_sin);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pli_new_q <= '0;
+      pli_sin_new_q <= '0;
     end else if (stage_q == StStart) begin
-      pli_new_q <= fresh_q ? cos_now : 16'(17'(misc_a_q.pli) + (pli_diff >>> prm.pli_shift));
+      // Both averages start from zero, so one lucky window cannot show lock
+      pli_new_q <= 16'((fresh_q ? 17'sd0 : 17'(misc_a_q.pli))
+                       + ((fresh_q ? 17'(cos_now) : pli_diff) >>> prm.pli_shift));
+      pli_sin_new_q <= 16'((fresh_q ? 17'sd0 : 17'(misc_b_q.pli_sin))
+                           + ((fresh_q ? 17'(sin_now) : pli_sin_diff) >>> prm.pli_shift));
     end
   end
 
@@ -355,6 +365,8 @@ module kg_lock
   logic cn0_ok_q;
   logic cn0_back_q;
   logic pli_ok_q;
+  logic steady_q;
+  logic [31:0] steady_limit;
   logic slip_phase_q;
   logic jump_q;
   logic side_early_q;
@@ -403,6 +415,7 @@ module kg_lock
   assign cfg_ti_target = chan_cfg[t_q.chan].ti_target;
   assign cfg_coast_limit = chan_cfg[t_q.chan].coast_limit;
   assign jump = t_q.phase_err - misc_a_q.prev_phase;
+  assign steady_limit = 32'({prm.fll_lock, 6'd0}) * 32'({prm.fll_lock, 6'd0});
   assign ti_now = ti_q[t_q.chan];
   assign ti_next = (ti_now == 3'd7) ? ti_now : ti_now + 3'd1;
 
@@ -411,6 +424,7 @@ module kg_lock
       cn0_ok_q <= 1'b0;
       cn0_back_q <= 1'b0;
       pli_ok_q <= 1'b0;
+      steady_q <= 1'b0;
       slip_phase_q <= 1'b0;
       jump_q <= 1'b0;
       side_early_q <= 1'b0;
@@ -428,6 +442,7 @@ module kg_lock
       cn0_ok_q <= cn0_new >= prm.cn0_lock;
       cn0_back_q <= 17'(cn0_new) >= 17'(prm.cn0_lock) + 17'(prm.cn0_hyst);
       pli_ok_q <= pli_new_q >= $signed(prm.pli_lock);
+      steady_q <= 32'(pli_new_q * pli_new_q) + 32'(pli_sin_new_q * pli_sin_new_q) >= steady_limit;
       slip_phase_q <= magnitude(t_q.phase_err) > prm.slip_phase;
       jump_q <= misc_b_q.prev_valid && quiet && (magnitude(jump) > prm.jump_phase);
       side_early_q <= (t_q.band == BandE1)
@@ -494,6 +509,8 @@ module kg_lock
       .misc_a         (misc_a_q),
       .misc_b         (misc_b_q),
       .pli_new        (pli_new_q),
+      .pli_sin_new    (pli_sin_new_q),
+      .steady         (steady_q),
       .cn0_ok         (cn0_ok_q),
       .faded          (faded_q),
       .fade_run       (fade_run_q),

@@ -29,6 +29,8 @@ module kg_lock_fsm
     input kg_lock_misc_a_t               misc_a,
     input kg_lock_misc_b_t               misc_b,
     input logic signed     [       15:0] pli_new,
+    input logic signed     [       15:0] pli_sin_new,
+    input logic                          steady,
 
     input logic cn0_ok,
     input logic faded,
@@ -123,6 +125,7 @@ module kg_lock_fsm
     misc_a_new = misc_a;
     misc_b_new = misc_b;
     misc_a_new.pli = pli_new;
+    misc_b_new.pli_sin = pli_sin_new;
     misc_a_new.prev_phase = phase_err;
     misc_a_new.last_ti = window_ti;
     misc_a_new.state_ms = state_ms_sum;
@@ -146,16 +149,32 @@ module kg_lock_fsm
 
     unique case (state_now)
       ChPullIn: begin
-        misc_a_new.lock_count = locked ? bump(misc_a.lock_count) : '0;
+        // Pull-in runs in two parts. With the FLL on, the lock counter counts
+        // windows whose phase holds still (the PLI as a vector is long), which
+        // a static phase offset left by the FLL does not prevent. The FLL is
+        // then switched off and the counter starts again on phase lock.
+        if (fll_quiet && !misc_b.fll_done) begin
+          misc_a_new.lock_count = (cn0_ok && steady) ? bump(misc_a.lock_count) : '0;
+          if (8'(misc_a_new.lock_count) >= lock_windows
+              || (misc_a_new.lock_count == '1 && lock_windows > 8'd15)) begin
+            misc_b_new.fll_done = 1'b1;
+            misc_a_new.lock_count = '0;
+          end
+        end else begin
+          misc_a_new.lock_count = locked ? bump(misc_a.lock_count) : '0;
+        end
 
         // A window opened by a first dump holds one sign, so a match on it
-        // can only be the previous run's synced flag seen by kg_coh
-        if (sync_found && !synced_now && !first) begin
+        // can only be the previous run's synced flag seen by kg_coh. Before
+        // phase lock the signs may be those of a rotating phase, so a match
+        // then is not trusted either.
+        if (sync_found && !synced_now && !first && locked && (misc_b.fll_done || !fll_quiet)) begin
           slew_sync  = 1'b1;
           synced_new = 1'b1;
         end
-        if (8'(misc_a_new.lock_count) >= lock_windows
-            || (misc_a_new.lock_count == '1 && lock_windows > 8'd15)) begin
+        if ((misc_b.fll_done || !fll_quiet)
+            && (8'(misc_a_new.lock_count) >= lock_windows
+                || (misc_a_new.lock_count == '1 && lock_windows > 8'd15))) begin
           state_new = synced_new ? ChTrack : ChSecSync;
           misc_a_new.state_ms = '0;
           misc_a_new.lock_count = '0;
@@ -270,7 +289,7 @@ module kg_lock_fsm
     phase_lock_new = locked && (state_new != ChCoast) && (state_new != ChReacq);
 
     unique case (state_new)
-      ChPullIn: mode_new = fll_quiet ? LoopPullIn : LoopTrack;
+      ChPullIn: mode_new = (fll_quiet && !misc_b_new.fll_done) ? LoopPullIn : LoopTrack;
       ChSecSync, ChTrack: mode_new = LoopTrack;
       ChCoast: mode_new = LoopCoast;
       default: mode_new = LoopHold;

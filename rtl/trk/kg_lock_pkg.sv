@@ -21,6 +21,7 @@ package kg_lock_pkg;
     logic [3:0]  fade_windows;
     logic [15:0] stress_phase;
     logic [7:0]  retry_windows;
+    logic [7:0]  fll_lock;
     logic [15:0] quiet_snr;
     logic [15:0] fll_snr;
   } kg_lock_param_t;
@@ -53,7 +54,9 @@ package kg_lock_pkg;
   } kg_lock_misc_a_t;
 
   typedef struct packed {
-    logic [29:0] reserved;
+    logic [12:0] reserved;
+    logic signed [15:0] pli_sin;
+    logic fll_done;
     logic climbed;
     logic [LockHoldW-1:0] sat_hold;
     logic [LockHoldW-1:0] coast_hold;
@@ -119,7 +122,7 @@ package kg_lock_pkg;
   function automatic kg_lock_param_t kg_lock_decode(
       input kg_word_t word0, input logic [22:0] word1_low, input logic [7:0] word1_high,
       input kg_word_t word2, input logic [27:0] word3, input kg_word_t word4,
-      input logic [23:0] word5, input kg_word_t word7);
+      input kg_word_t word5, input kg_word_t word7);
     kg_lock_param_t p;
     p.cn0_lock = kg_lock_pick(word0[15:0], 16'd5120);
     p.cn0_hyst = kg_lock_pick(word0[31:16], 16'd256);
@@ -139,6 +142,7 @@ package kg_lock_pkg;
     p.fade_windows = 4'(kg_lock_pick(16'(word4[31:28]), 16'd1));
     p.stress_phase = kg_lock_pick(word5[15:0], 16'd8192);
     p.retry_windows = 8'(kg_lock_pick(16'(word5[23:16]), 16'd250));
+    p.fll_lock = 8'(kg_lock_pick(16'(word5[31:24]), 16'd179));
     p.quiet_snr = kg_lock_pick(word7[15:0], 16'd3328);
     p.fll_snr = kg_lock_pick(word7[31:16], 16'd3840);
     kg_lock_decode = p;

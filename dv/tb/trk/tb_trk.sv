@@ -882,7 +882,7 @@ module tb_trk #(
       "jitter": test_jitter(seed, seconds);
       "restart": test_restart(seed);
       "latency": test_latency(seed, seconds);
-      "acq_start": test_acq_start(seed);
+      "acq_start": test_acq_start(seed, runs);
       "e1_ti": test_e1_ti(seed, seconds, runs);
       default: begin
         $display("ERROR unknown test %s", test);

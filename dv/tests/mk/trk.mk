@@ -5,10 +5,10 @@ TRK_RTL := rtl/pkg/kg_pkg.sv rtl/common/kg_ram_sp.sv \
 	$(shell cat rtl/trk/kg_cohdisc.f rtl/trk/kg_trk.f | awk '!seen[$$0]++')
 TRK_SRC := $(TRK_RTL) dv/tb/trk/tb_trk.sv dv/tb/trk/trk_signal.cpp
 
-TESTS += trk_e5a_ti trk_e1_pullin trk_fade trk_jitter trk_restart trk_latency
+TESTS += trk_e5a_ti trk_e1_pullin trk_fade trk_jitter trk_restart trk_latency trk_e1_ti trk_acq_start
 
 .PHONY: trk-build-small trk-build-shipped test-trk_e5a_ti test-trk_e1_pullin test-trk_fade \
-	test-trk_jitter test-trk_restart test-trk_latency
+	test-trk_jitter test-trk_restart test-trk_latency test-trk_e1_ti test-trk_acq_start
 
 # Tests run in parallel share one build per size, so the build is locked
 trk-build-small:
@@ -45,3 +45,10 @@ test-trk_restart: trk-build-small
 
 test-trk_latency: trk-build-shipped
 	$(call trk_run,shipped,latency,+seconds=0.5)
+
+# Three noise seeds run as channels of one simulation
+test-trk_e1_ti: trk-build-shipped
+	$(call trk_run,shipped,e1_ti,+seconds=5 +runs=3)
+
+test-trk_acq_start: trk-build-shipped
+	$(call trk_run,shipped,acq_start,+runs=3)
