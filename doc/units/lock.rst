@@ -93,20 +93,16 @@ C/N0
 ~~~~
 
 The prompt and noise powers of the window (``power_p``, ``power_n``) are
-averaged over windows as X' = X + (x - X) / 2^s. The prompt's shift s depends
-on the window SNR, the last C/N0 estimate times T_I: it is 0 at 10 dB and
-above and grows by one for every 2 dB below, up to ``avg_max_shift`` (default
-6). A strong window therefore shows a fade at once, while a weak short window
-is averaged over enough windows for a steady estimate (E5a at 1 ms and 30
-dB-Hz uses s = 6, E1 at 20 ms and 30 dB-Hz uses s = 0). Noise does not fade,
-so the noise average always uses three more halvings, at most 7. In pull-in
-and secondary sync the shift follows the SNR from window to window. In track
-and coast it moves by at most one step per 16 windows, so a fade cannot
-lengthen the average that has to reveal it. Both averages restart from the
-window's own powers on a fresh window. When the window's T_I step differs
-from the previous window's, the prompt average restarts, but the noise
-average is multiplied by the ratio of the two window lengths in epochs (a
-constant table, ``kg_lock_noise_ratio``, in 2^-13, for steps one apart) and
+averaged over windows as X' = X + (x - X) / 2^s. The prompt's shift s comes
+from the channel's window SNR level (see Fade test): it is 0 where a single
+window is strong enough and grows for weaker windows, up to ``avg_max_shift``
+(default 6). For example, E1 at 20 ms and 30 dB-Hz (level 8) uses s = 0, and
+E5a at 1 ms and 30 dB-Hz (level 1) uses s = 6. Noise does not fade, so the
+noise average always uses three more halvings, at most 7. Both averages
+restart from the window's own powers on a fresh window. When the window's T_I
+step differs from the previous window's, the prompt average restarts, but the
+noise average is multiplied by the ratio of the two window lengths in epochs
+(a constant table, ``kg_lock_noise_ratio``, in 2^-13, for steps one apart) and
 then averaged as usual. The noise power of a coherent sum grows exactly with
 its length, so the scaled average stays good, while a noise average restarted
 from a single window was off by several dB often enough to start false coasts
@@ -130,13 +126,23 @@ PLI
 The PLI is the average of cos(2 phase_err) over windows, X' = X + (c - X) /
 2^``pli_shift``, in 2^-14. The cosine comes from a 64-entry table indexed by
 the top six bits of 2 phase_err. It is insensitive to a half-cycle error, as
-the two-quadrant PLL needs before sync. A channel is in lock when its C/N0 is
+the two-quadrant PLL needs before sync. The sine of 2 phase_err is averaged
+the same way (the table read a quarter turn back), and both averages start
+from zero on a fresh window, so the PLI has to build up over windows and a
+single lucky window cannot show lock. A channel is in lock when its C/N0 is
 at least ``cn0_lock`` and its PLI at least ``pli_lock``. The PLI of a locked
 loop averages about exp(-1 / (C/N0 T_I)) because of the window's own phase
 noise, which is 0.37 for E5a at 1 ms and 30 dB-Hz, so the default threshold
 is 0.2. Without a signal the PLI averages zero, and the C/N0 condition fails
 as well. The ``phase_lock`` flag is this condition outside coast and
 reacquisition.
+
+The length of the vector (cosine average, sine average) shows whether the
+phase holds still, whatever its mean. A phase that turns by w radians of 2
+phase_err per window leaves a vector of at most 2^-s / |1 - (1 - 2^-s)
+e^-jw|, so the default ``fll_lock`` of 0.7 (with s = 3) is reached only below
+about 7.7 degrees of 2 phase_err per window, 2.7 Hz at 4 ms. This is the
+frequency lock test of pull-in.
 
 Channel states
 --------------
@@ -148,33 +154,114 @@ that starts a coast already leaves the loop frozen.
 State       Loop mode    Left when
 =========== ============ =====================================================
 ChIdle      LoopHold     any window arrives (fresh window, goes to pull-in)
-ChPullIn    LoopPullIn   ``lock_windows`` locked windows in a row: to track if
-                         synced, else to secondary sync. Pull-in time beyond
+ChPullIn    LoopPullIn,  ``lock_windows`` locked windows in a row after the
+            LoopTrack    FLL part (below): to track if synced, else to
+                         secondary sync. Pull-in time beyond
                          ``pullin_limit``: to reacquisition
 ChSecSync   LoopTrack    ``sync.found``: slew, to track. Time beyond
                          ``pullin_limit``: to reacquisition
-ChTrack     LoopTrack    fade score (below) at least 2 ``fade_windows`` - 1:
-                         to coast
+ChTrack     LoopTrack    the fade test (below) sees a fade: to coast
 ChCoast     LoopCoast    C/N0 at least ``cn0_lock + cn0_hyst``: to track, and
                          the window reports a slip. Coast time beyond the
                          coast limit: to reacquisition
 ChReacq     LoopHold     only by a fresh window (a load by kg_acq or handover)
 =========== ============ =====================================================
 
-In pull-in the loop mode is ``LoopPullIn`` (FLL on) only when the window SNR
-is at least ``fll_snr`` (default 15 dB), and ``LoopTrack`` otherwise. The FLL
-measures frequency over half an epoch, and at a lower SNR its noise would
-drive the frequency integrator further than the 3 Hz it is there to remove.
-In track, kg_lock keeps a fade score per channel. A window with C/N0 below
-``cn0_lock`` adds two, any other window takes one away (not below zero), and
-the channel coasts when the score reaches 2 ``fade_windows`` - 1 (at most
-15). With the default of 2 that is two faded windows in a row, or two with
-one other window between them. A single window inside a fade can read above
-``cn0_lock`` by chance, because at s = 0 its C/N0 comes from its own prompt
-power, and a count of faded windows in a row would then start again. This
-kept the E5a channel at 60 ms of ``make test-trk_fade`` out of coast through
-the whole 200 ms fade. A fade window only counts once the prompt average
-holds at least min(2^s, 15) windows since it restarted.
+Pull-in runs in two parts. While the window SNR is at least ``fll_snr``
+(default 15 dB) it starts with the FLL on (``LoopPullIn``). In this part the
+lock counter counts windows with C/N0 at least ``cn0_lock`` and a PLI vector
+of at least ``fll_lock`` (see PLI), so it counts while the phase holds
+still, even away from zero. After ``lock_windows`` such windows in a row the
+FLL is switched off for the rest of pull-in (``LoopTrack``), the counter
+starts again and counts locked windows, and ``lock_windows`` of those in a
+row end pull-in. Below ``fll_snr`` the FLL part is skipped, because the FLL
+measures frequency over half an epoch and its noise would then drive the
+frequency integrator further than the error it is there to remove.
+
+The FLL has to go before the lock test. An FLL and a PLL that feed the same
+frequency integrator settle where their two terms cancel, so any bias of the
+FLL's estimate holds the phase away from zero: 1 Hz of FLL bias gives about
+-16 degrees at 4 ms with the default table. Near -40 degrees the PLI sits at
+its threshold and the channel could stay in pull-in with the FLL on. The
+opposite fault is also closed: with a PLI that started from one window, an
+E1 channel loaded 30 Hz off left pull-in after eight windows with 22 Hz
+still to go, and the two-quadrant PLL alone could not pull it in.
+
+A channel loaded by an acquisition, with its code within a quarter chip and
+its Doppler within a quarter of the verification spacing (``acq`` section),
+must reach track with secondary sync within 1 s at 40 dB-Hz and above.
+
+Times are the sum of the window lengths since the state was entered. The coast
+limit is ``chan_cfg.coast_limit`` in 10 ms units, or the parameter default
+when that field is zero. A ``sync.found`` seen during pull-in is acted on at
+once (slew and ``synced``) when the window is in lock and the FLL part is
+over, and pull-in then ends directly in track. An earlier match is ignored,
+because a turning phase writes sign patterns that can match a wrong rotation.
+In track and coast, ``sync.found`` is ignored, because kg_coh reports every
+window closed while synced as found with rotation 0.
+
+Fade test
+---------
+
+A fade is a loss of the signal, so the test asks whether the prompt power
+has fallen to the noise. Its statistics depend only on the window SNR, so the
+generated table ``kg_lock_fade`` gives, for each level of window SNR, the
+averaging shift s, the threshold and the number of faded windows in a row
+that start a coast. The level of a channel is floor(SNR / 2 dB) + 2, from 0
+(below -2 dB) to 15 (26 dB and above), from the C/N0 estimate and the window
+length. It follows every window before track. In track it moves one level per
+four windows toward the level of the window's estimate, and a faded window
+or a coast never lowers it, so that a fade does not weaken its own test. On a
+T_I change it is taken again from the last C/N0.
+
+A window is faded when its C/N0 estimate is below the lower of ``cn0_lock``
+and the level's threshold (a window SNR, plus 10 log10(1 / T_I)), once the
+prompt average holds min(2^s, 15) windows. The channel coasts when the run of
+faded windows reaches the table's count, or ``fade_windows`` if that is
+larger. Any other window ends the run.
+
+``dv/scripts/gen_loop_coef.py`` designs each level at its lower edge. With s
+= 0 the window's power over the noise is a noncentral chi-square with two
+degrees of freedom, exact. With s > 0 the prompt average is taken as a gamma
+variable with the mean and variance of the exponential average, and the
+noise average, with its own shift, as a gamma of mean 1, which the script
+integrates over. For every shift (and, at s = 0, every run of 1 to 15
+windows) it takes the highest threshold at which a false coast has a
+probability of at most 10^-6 per window, and keeps the design that sees a 25
+dB fade soonest: with s = 0 the mean wait for the run, with s > 0 the time for
+the average to fall from the top of the level to the threshold. A level
+where no design meets the false rate uses ``cn0_lock``, s = 6 and two faded
+windows, which is the behaviour of a heavily averaged estimate.
+``python3 dv/scripts/gen_loop_coef.py --summary`` prints the table:
+
+===== ========= ===== ========== ============== ===============
+Level SNR (dB)  Shift Run        Threshold (dB)  Windows to see
+                                                 a 25 dB fade
+===== ========= ===== ========== ============== ===============
+0-1   below 0   6     2          ``cn0_lock``   —
+2     0 to 2    5     1          -12.7          124
+3     2 to 4    4     1          -8.6           54
+4     4 to 6    3     1          -7.5           28
+5     6 to 8    2     1          -8.3           16
+6     8 to 10   0     4          -1.5           7.3
+7     10 to 12  0     3          1.6            3.8
+8     12 to 14  0     2          3.3            2.2
+9     14 to 16  0     1          1.7            1.1
+10    16 to 18  0     1          7.6            1.0
+11    18 to 20  0     1          11.4           1.0
+12    20 to 22  0     1          14.3           1.0
+13    22 to 24  0     1          16.8           1.0
+14    24 to 26  0     1          19.1           1.0
+15    26 up     0     1          21.3           1.0
+===== ========= ===== ========== ============== ===============
+
+For example, E5a at 10 ms and 30 dB-Hz (29 dB-Hz at the correlator) has a
+window SNR of 9 dB, level 6. It coasts after four windows in a row below
+-1.5 dB of window SNR (18.5 dB-Hz). The earlier rule, two windows below
+``cn0_lock`` on a single-window estimate, started a false coast there in
+``make test-trk_e5a_ti``. At
+100 ms and 40 dB-Hz (level 15) the level's threshold of 31.3 dB-Hz is above
+``cn0_lock``, so ``cn0_lock`` applies and a drop to 25 dB-Hz does not coast.
 
 Times are the sum of the window lengths since the state was entered. The coast
 limit is ``chan_cfg.coast_limit`` in 10 ms units, or the parameter default
@@ -375,10 +462,12 @@ Word Bits    Field            Default     Meaning
 4    15:0    stepup_margin    768         step-up C/N0 margin, 2^-8 dB
 4    23:16   stepup_windows   3           windows between steps up
 4    27:24   stress_windows   3           stressed windows that step down
-4    31:28   fade_windows     2           sets the fade score that starts a
-                                          coast, 2 fade_windows - 1
+4    31:28   fade_windows     1           fewest faded windows in a row that
+                                          start a coast
 5    15:0    stress_phase     8,192       stress threshold, 2^-16 cycle (45 deg)
 5    23:16   retry_windows    250         windows before a request is resent
+5    31:24   fll_lock         179         PLI vector that ends the FLL part
+                                          of pull-in, 2^-8 (0.7)
 7    15:0    quiet_snr        3,328       window SNR for jump and stress
                                           tests, 2^-8 dB (13 dB)
 7    31:16   fll_snr          3,840       window SNR for the FLL in pull-in,
@@ -397,10 +486,11 @@ State RAM
 
 Channel *c* uses words 8c to 8c+3 of the ``kg_ram_sp`` of ``trk_ram_depth`` x
 64: the prompt power average, the noise power average, and two counter words
-(PLI, previous phase error, time in state, lock, side and step counts, the
-previous T_I step, the stress and retry counts, the jump-test enable, the
-hold times of the coast and saturation flags and the bit that ends the fast
-climb). They
+(PLI and its sine average, previous phase error, time in state, lock, side
+and step counts, the previous T_I step, the stress and retry counts, the
+jump-test enable, the window SNR level, the hold times of the coast and
+saturation flags, the bit that ends the FLL part of pull-in and the bit that
+ends the fast climb). They
 are read in the accepting cycle and the three after it and written in cycles
 11 to 14 after acceptance. Per-channel flags, ``synced``, restart and the
 request-sent bit, and the last generation seen, are flops.
@@ -433,8 +523,9 @@ and requests after each step:
 * a 70-degree window: slip, verdict not good, slip counted, T_I kept;
 * a 50-degree jump ignored at 30 dB-Hz and 4 ms and flagged at 45 dB-Hz;
 * fade, coast with frozen loop, return to track with a reported slip;
-* the fade score: faded E5a windows two good windows apart stay in track,
-  one good window apart they coast;
+* fade runs: at 45 dB-Hz and 1 ms (level 9) one faded window coasts, at 41
+  dB-Hz and 1 ms (level 7) two faded windows in a row twice stay in track
+  and three in a row coast;
 * coast past its limit, an aided job with its fields held for 50 cycles
   until accepted, no second job;
 * E5a channel with rotation 80 (slew -20), fade into reacquisition, no
@@ -456,30 +547,23 @@ whole state machine.
 Known limitations
 -----------------
 
-* At a window SNR of 10 dB the prompt average uses s = 0, so C/N0 comes from
-  one window's prompt power. Two such windows in a row can read 10 dB low by
-  chance and start a false coast. E5a at 10 ms and 30 dB-Hz does this in
-  ``make test-trk_e5a_ti`` on seeds 1 and 4 of the four tried. Moving
-  the knee of the shift to 12 dB removed it on seeds 1 to 4, but slowed the
-  fade detection of E1 at 20 ms and 30 dB-Hz to six windows, and the channel
-  slipped a cycle in ``make test-trk_fade`` on seed 2, so the knee stays at
-  10 dB.
+* The fade test is designed for independent windows and a known level. The
+  level comes from the channel's own noisy estimate, so a channel can sit one
+  level above its signal for a while, where the false rate is above the
+  design's 10^-6 per window. The table is not checked against a simulation
+  of the estimator.
+* A level-8 or level-7 channel needs two to four windows to see a fade (40
+  to 80 ms at 20 ms), where the earlier rule needed two. On seed 4 the E5a
+  channel at 30 dB-Hz and 20 ms of ``make test-trk_fade`` slips a cycle in the
+  fade before it coasts (seeds 1 to 3 pass). The earlier rule slipped on seed
+  5.
 * The second-order loop's ramp bias at 80 and 100 ms (kg_loop section) still
   takes part of the margin to the stress and slip thresholds.
-* The E1 channel at 25 dB-Hz and 80 ms of ``make test-trk_jitter`` is
-  marginal. It reaches reacquisition and on seed 1 counts 4 windows at its
-  target (252 with the fast climb disabled), on seed 2 171 (78 with it
-  disabled). The cause has not been traced.
 * ``events.handover_reject`` is tied low: handover results reach the host on
   the handover response, not here.
-* The fade detection time depends on the averaging shift and the fade depth.
-  With s = 0 a fade is seen after ``fade_windows`` windows. At short T_I and
-  low C/N0 (E1 at 4 ms and 30 dB-Hz uses s = 3) the estimate needs several
-  tens of milliseconds to fall below ``cn0_lock``.
-* In track the averaging shift follows a drop of C/N0 at one step per 16
-  windows, so right after a large sudden drop the estimate is still short and
-  noisy and can start false coasts (seen for E5a at 20 ms when the level falls
-  from 40 to 25 dB-Hz in ``make test-trk_jitter``).
+* At window SNRs below 0 dB (levels 0 and 1, E5a at 1 ms below 30 dB-Hz) no
+  fade threshold meets the false rate, and the fade test falls back on
+  ``cn0_lock`` with s = 6, which needs several tens of windows to see a fade.
 * At a window SNR below about 10 dB the window's own phase noise exceeds 60
   degrees often enough that many windows are flagged as slips and are not
   good (985 of 5,000 windows of E5a at 1 ms and 30 dB-Hz in the

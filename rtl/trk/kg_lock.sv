@@ -271,29 +271,8 @@ module kg_lock
 
   assign window_ms = (t_q.band == BandE1) ? {t_q.epochs, 2'b00} : {2'b00, t_q.epochs};
 
-  // Window SNR level, 2 dB a level from level 1 at -2 dB: it selects the
-  // averaging shift and the fade test of the generated table
-  function automatic logic [LockLevelW-1:0] level_for(input logic [15:0] cn0, input kg_band_e band,
-                                                      input logic [TiStepW-1:0] step);
-    logic signed [17:0] snr;
-    logic signed [9:0] level;
-    snr   = $signed({2'b00, cn0}) - $signed({2'b00, kg_lock_ti_db(band, step)});
-    level = 10'(snr >>> 9) + 10'sd2;
-    if (level < 0) level_for = '0;
-    else if (level > 10'sd15) level_for = '1;
-    else level_for = level[LockLevelW-1:0];
-  endfunction
-
   logic [LockLevelW-1:0] level_now;
   kg_lock_fade_t fade_entry;
-
-  assign level_now = restart_avg ? level_for(flags[t_q.chan].cn0, t_q.band, t_q.ti_step)
-      : misc_b_q.level_hold;
-  assign fade_entry = kg_lock_fade_t'(kg_lock_fade(level_now));
-  assign avg_shift = (fade_entry.shift > prm.avg_max_shift) ? prm.avg_max_shift : fade_entry.shift;
-
-  // Noise does not fade, so its average is always three halvings longer
-  assign noise_shift = (avg_shift > 3'd4) ? 3'd7 : avg_shift + 3'd3;
 
   assign restart_avg = fresh_q || (misc_a_q.last_ti != t_q.ti_step);
 
@@ -336,8 +315,8 @@ module kg_lock
   logic signed [15:0] pli_new_q;
   logic signed [15:0] pli_sin_new_q;
   // The top six bits of 2 phi index the table
-  assign cos_now  = kg_lock_cos(t_q.phase_err[14:9]);
-  assign sin_now  = kg_lock_cos(t_q.phase_err[14:9] - 6'd16);
+  assign cos_now = kg_lock_cos(t_q.phase_err[14:9]);
+  assign sin_now = kg_lock_cos(t_q.phase_err[14:9] - 6'd16);
   assign pli_diff = 17'(cos_now) - 17'(misc_a_q.pli);
   assign pli_sin_diff = 17'(sin_now) - 17'(misc_b_q.pli_sin);
 
@@ -357,10 +336,6 @@ module kg_lock
   // ---------------------------------------------------------------------------
   // Window conditions
   // ---------------------------------------------------------------------------
-
-  function automatic logic [15:0] magnitude(input logic signed [15:0] value);
-    magnitude = value[15] ? 16'(-value) : value;
-  endfunction
 
   logic cn0_ok_q;
   logic cn0_back_q;
@@ -394,14 +369,6 @@ module kg_lock
   logic [3:0] fade_run_q;
   logic signed [17:0] fade_cn0;
 
-  // A window is faded below the lower of the lock threshold and the level's
-  // own threshold
-  assign fade_cn0 = (fade_entry.snr == LockFadeNone
-                     || $signed({2'b00, kg_lock_ti_db(t_q.band, t_q.ti_step)}) + 18'(fade_entry.snr)
-                        > $signed({2'b00, prm.cn0_lock}))
-      ? $signed({2'b00, prm.cn0_lock})
-      : $signed({2'b00, kg_lock_ti_db(t_q.band, t_q.ti_step)}) + 18'(fade_entry.snr);
-
   assign window_snr = $signed(
       {2'b00, cn0_new}
   ) - $signed(
@@ -415,7 +382,6 @@ module kg_lock
   assign cfg_ti_target = chan_cfg[t_q.chan].ti_target;
   assign cfg_coast_limit = chan_cfg[t_q.chan].coast_limit;
   assign jump = t_q.phase_err - misc_a_q.prev_phase;
-  assign steady_limit = 32'({prm.fll_lock, 6'd0}) * 32'({prm.fll_lock, 6'd0});
   assign ti_now = ti_q[t_q.chan];
   assign ti_next = (ti_now == 3'd7) ? ti_now : ti_now + 3'd1;
 
@@ -640,6 +606,46 @@ module kg_lock
       sec_slew_of = $signed(rotation);
     end
   endfunction
+
+  // Window SNR level, 2 dB a level from level 1 at -2 dB: it selects the
+  // averaging shift and the fade test of the generated table
+  function automatic logic [LockLevelW-1:0] level_for(input logic [15:0] cn0, input kg_band_e band,
+                                                      input logic [TiStepW-1:0] step);
+    logic signed [17:0] snr;
+    logic signed [ 9:0] level;
+    snr   = $signed({2'b00, cn0}) - $signed({2'b00, kg_lock_ti_db(band, step)});
+    level = 10'(snr >>> 9) + 10'sd2;
+    if (level < 0) level_for = '0;
+    else if (level > 10'sd15) level_for = '1;
+    else level_for = level[LockLevelW-1:0];
+  endfunction
+
+  assign level_now = restart_avg ? level_for(
+      flags[t_q.chan].cn0, t_q.band, t_q.ti_step
+  ) : misc_b_q.level_hold;
+  assign fade_entry = kg_lock_fade_t'(kg_lock_fade(level_now));
+  assign avg_shift = (fade_entry.shift > prm.avg_max_shift) ? prm.avg_max_shift : fade_entry.shift;
+
+  // Noise does not fade, so its average is always three halvings longer
+  assign noise_shift = (avg_shift > 3'd4) ? 3'd7 : avg_shift + 3'd3;
+
+  // A window is faded below the lower of the lock threshold and the level's
+  // own threshold
+  assign fade_cn0 = (fade_entry.snr == LockFadeNone || $signed(
+      {2'b00, kg_lock_ti_db(t_q.band, t_q.ti_step)}
+  ) + 18'(fade_entry.snr) > $signed(
+      {2'b00, prm.cn0_lock}
+  )) ? $signed(
+      {2'b00, prm.cn0_lock}
+  ) : $signed(
+      {2'b00, kg_lock_ti_db(t_q.band, t_q.ti_step)}
+  ) + 18'(fade_entry.snr);
+
+  function automatic logic [15:0] magnitude(input logic signed [15:0] value);
+    magnitude = value[15] ? 16'(-value) : value;
+  endfunction
+
+  assign steady_limit = 32'({prm.fll_lock, 6'd0}) * 32'({prm.fll_lock, 6'd0});
 
   // Per-channel flops
   logic request_sent;

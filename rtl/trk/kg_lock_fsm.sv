@@ -157,7 +157,7 @@ module kg_lock_fsm
           misc_a_new.lock_count = (cn0_ok && steady) ? bump(misc_a.lock_count) : '0;
           if (8'(misc_a_new.lock_count) >= lock_windows
               || (misc_a_new.lock_count == '1 && lock_windows > 8'd15)) begin
-            misc_b_new.fll_done = 1'b1;
+            misc_b_new.fll_done   = 1'b1;
             misc_a_new.lock_count = '0;
           end
         end else begin

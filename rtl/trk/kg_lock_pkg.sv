@@ -121,8 +121,8 @@ package kg_lock_pkg;
   // Reserved bits are not passed in
   function automatic kg_lock_param_t kg_lock_decode(
       input kg_word_t word0, input logic [22:0] word1_low, input logic [7:0] word1_high,
-      input kg_word_t word2, input logic [27:0] word3, input kg_word_t word4,
-      input kg_word_t word5, input kg_word_t word7);
+      input kg_word_t word2, input logic [27:0] word3, input kg_word_t word4, input kg_word_t word5,
+      input kg_word_t word7);
     kg_lock_param_t p;
     p.cn0_lock = kg_lock_pick(word0[15:0], 16'd5120);
     p.cn0_hyst = kg_lock_pick(word0[31:16], 16'd256);

@@ -274,7 +274,15 @@ module tb_lock;
     window(0, 1'b1, 40.0, 2.0);
     check(last_mode == LoopPullIn, "first window pulls in");
     check(flags[0].state == ChPullIn, "state pull-in after the first window");
-    for (int w = 0; w < 8; w++) window(0, 1'b0, 40.0, 2.0);
+    // The PLI vector builds from zero past 0.7 in the tenth window, eight
+    // steady windows end the FLL part, and eight locked windows then end
+    // pull-in: windows 2 to 17 with the FLL, 18 to 25 without
+    for (int w = 2; w <= 17; w++) window(0, 1'b0, 40.0, 2.0);
+    check(flags[0].state == ChPullIn && last_mode == LoopTrack,
+          "FLL off after eight steady windows, still in pull-in");
+    for (int w = 18; w <= 24; w++) window(0, 1'b0, 40.0, 2.0);
+    check(flags[0].state == ChPullIn, "seven locked windows without the FLL stay in pull-in");
+    window(0, 1'b0, 40.0, 2.0);
     check(flags[0].state == ChSecSync, "pull-in ends in secondary sync after eight locked windows");
     check(last_mode == LoopTrack, "secondary sync runs the loop without the FLL");
     check(!flags[0].synced && !coh_ctrl[0].synced, "not synced before the match");

@@ -487,6 +487,7 @@ module tb_trk #(
         jit_sum[chan] += mean;
         jit_sq[chan] += mean * mean;
         jit_count[chan]++;
+        jitter_window(chan, mean);
       end
       win_sum[chan] = 0.0;
       win_len[chan] = 0;
@@ -884,6 +885,7 @@ module tb_trk #(
       "latency": test_latency(seed, seconds);
       "acq_start": test_acq_start(seed, runs);
       "e1_ti": test_e1_ti(seed, seconds, runs);
+      "jitter_sweep": test_jitter_sweep(seed);
       default: begin
         $display("ERROR unknown test %s", test);
         errors++;
