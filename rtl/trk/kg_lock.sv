@@ -4,8 +4,8 @@
 // (pull-in, secondary sync, track, coast, reacquisition), steps T_I, and then
 // passes the window on with a loop mode and a verdict. Slews for secondary
 // sync and side peaks, aided acquisition jobs and E5a handover requests also
-// leave from here. One window is processed at a time and reaches kg_loop 15
-// cycles after acceptance, or 32 when its T_I step changed.
+// leave from here. One window is processed at a time and reaches kg_loop 16
+// cycles after acceptance, or 33 when its T_I step changed.
 module kg_lock
   import kg_pkg::*;
   import kg_lock_table_pkg::*;
@@ -69,7 +69,7 @@ module kg_lock
       param[2],
       param[3][27:0],
       param[4],
-      param[5][23:0],
+      param[5],
       param[7]
   );
 
@@ -81,7 +81,6 @@ module kg_lock
   logic [NumChan-1:0] synced_q;
   logic [NumChan-1:0] issued_q;
   logic [TiStepW-1:0] ti_q[NumChan];
-
 
   // ---------------------------------------------------------------------------
   // Sequencer
@@ -100,6 +99,7 @@ module kg_lock
     StWrite1,
     StWrite2,
     StWrite3,
+    StWrite4,
     StOut
   } stage_e;
 
@@ -144,7 +144,8 @@ module kg_lock
         StWrite0: stage_q <= StWrite1;
         StWrite1: stage_q <= StWrite2;
         StWrite2: stage_q <= StWrite3;
-        StWrite3: stage_q <= StOut;
+        StWrite3: stage_q <= StWrite4;
+        StWrite4: stage_q <= StOut;
         StOut: if (out_done) stage_q <= StIdle;
         default: stage_q <= StIdle;
       endcase
@@ -161,12 +162,12 @@ module kg_lock
 
   // ---------------------------------------------------------------------------
   // State RAM: word 0 prompt power average, word 1 noise power average,
-  // words 2 and 3 counters (see the field layout below)
+  // words 2 and 3 counters, word 4 slip test (see the field layouts)
   // ---------------------------------------------------------------------------
 
   logic ram_en;
   logic ram_we;
-  logic [1:0] ram_word;
+  logic [2:0] ram_word;
   logic [ChanW-1:0] ram_chan;
   logic [StateAddrW-1:0] ram_addr;
   logic [63:0] ram_wdata;
@@ -176,6 +177,8 @@ module kg_lock
   kg_lock_misc_b_t misc_b_q;
   kg_lock_misc_a_t misc_a_new_q;
   kg_lock_misc_b_t misc_b_new_q;
+  kg_lock_misc_c_t misc_c_q;
+  kg_lock_misc_c_t misc_c_new_q;
   logic [63:0] p_avg_q;
   logic [63:0] n_avg_new;
   logic [63:0] p_avg_new;
@@ -183,7 +186,7 @@ module kg_lock
   always_comb begin
     ram_en = 1'b0;
     ram_we = 1'b0;
-    ram_word = 2'd2;
+    ram_word = 3'd2;
     ram_chan = t_q.chan;
     ram_wdata = p_avg_new;
     unique case (stage_q)
@@ -193,25 +196,25 @@ module kg_lock
       end
       StRead1: begin
         ram_en   = 1'b1;
-        ram_word = 2'd3;
+        ram_word = 3'd3;
       end
       StRead2: begin
         ram_en   = 1'b1;
-        ram_word = 2'd0;
+        ram_word = 3'd0;
       end
       StRead3: begin
         ram_en   = 1'b1;
-        ram_word = 2'd1;
+        ram_word = 3'd1;
       end
       StWrite0: begin
         ram_en   = 1'b1;
         ram_we   = 1'b1;
-        ram_word = 2'd0;
+        ram_word = 3'd0;
       end
       StWrite1: begin
         ram_en = 1'b1;
         ram_we = 1'b1;
-        ram_word = 2'd1;
+        ram_word = 3'd1;
         ram_wdata = n_avg_new;
       end
       StWrite2: begin
@@ -222,12 +225,22 @@ module kg_lock
       StWrite3: begin
         ram_en = 1'b1;
         ram_we = 1'b1;
-        ram_word = 2'd3;
+        ram_word = 3'd3;
         ram_wdata = misc_b_new_q;
+      end
+      StStart: begin
+        ram_en   = 1'b1;
+        ram_word = 3'd4;
+      end
+      StWrite4: begin
+        ram_en = 1'b1;
+        ram_we = 1'b1;
+        ram_word = 3'd4;
+        ram_wdata = misc_c_new_q;
       end
       default: ;
     endcase
-    ram_addr = StateAddrW'({ram_chan, 1'b0, ram_word});
+    ram_addr = StateAddrW'({ram_chan, ram_word});
   end
 
   kg_ram_sp #(
@@ -259,6 +272,16 @@ module kg_lock
     end
   end
 
+  // Word 4 is read in StStart and its data holds through StWait, since
+  // nothing else reads the RAM before the writes
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      misc_c_q <= '0;
+    end else if (stage_q == StWait) begin
+      misc_c_q <= fresh_q ? '0 : ram_rdata;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Power averages and C/N0
   // ---------------------------------------------------------------------------
@@ -271,28 +294,8 @@ module kg_lock
 
   assign window_ms = (t_q.band == BandE1) ? {t_q.epochs, 2'b00} : {2'b00, t_q.epochs};
 
-  // The prompt average gets longer as the window SNR (C/N0 times T_I) falls,
-  // by one halving for every 2 dB below 10 dB, so weak short windows are
-  // averaged long enough while strong ones show a fade at once. Noise does
-  // not fade, so its average is always three halvings longer. In track the
-  // shift follows the SNR by one step per 16 windows only, so a fade cannot
-  // lengthen the average that is meant to reveal it.
-  function automatic logic [2:0] shift_for(input logic [15:0] cn0, input kg_band_e band,
-                                           input logic [TiStepW-1:0] step, input logic [2:0] limit);
-    logic signed [17:0] snr;
-    logic [2:0] steps;
-    snr   = $signed({2'b00, cn0}) - $signed({2'b00, kg_lock_ti_db(band, step)});
-    steps = '0;
-    for (int knee = 0; knee < 6; knee++) begin
-      if (snr < 18'(10 * 256 - knee * 512)) steps = steps + 3'd1;
-    end
-    shift_for = (steps > limit) ? limit : steps;
-  endfunction
-
-  assign noise_shift = (avg_shift > 3'd4) ? 3'd7 : avg_shift + 3'd3;
-  assign avg_shift = restart_avg ? shift_for(
-      flags[t_q.chan].cn0, t_q.band, t_q.ti_step, prm.avg_max_shift
-  ) : misc_b_q.shift_hold;
+  logic [LockLevelW-1:0] level_now;
+  kg_lock_fade_t fade_entry;
 
   assign restart_avg = fresh_q || (misc_a_q.last_ti != t_q.ti_step);
 
@@ -325,37 +328,22 @@ module kg_lock
   );
 
   // ---------------------------------------------------------------------------
-  // PLI: average of cos 2phi over windows
-  // ---------------------------------------------------------------------------
-
-  logic signed [15:0] cos_now;
-  logic signed [16:0] pli_diff;
-  logic signed [15:0] pli_new_q;
-  // The top six bits of 2 phi index the table
-  assign cos_now  = kg_lock_cos(t_q.phase_err[14:9]);
-  assign pli_diff = 17'(cos_now) - 17'(misc_a_q.pli);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pli_new_q <= '0;
-    end else if (stage_q == StStart) begin
-      pli_new_q <= fresh_q ? cos_now : 16'(17'(misc_a_q.pli) + (pli_diff >>> prm.pli_shift));
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // Window conditions
   // ---------------------------------------------------------------------------
 
-  function automatic logic [15:0] magnitude(input logic signed [15:0] value);
-    magnitude = value[15] ? 16'(-value) : value;
-  endfunction
-
+  logic signed [15:0] cos_now;
+  logic signed [15:0] sin_now;
+  logic signed [16:0] pli_diff;
+  logic signed [16:0] pli_sin_diff;
+  logic signed [15:0] pli_new_q;
+  logic signed [15:0] pli_sin_new_q;
   logic cn0_ok_q;
   logic cn0_back_q;
   logic pli_ok_q;
   logic signed [LockPhasorW-1:0] phasor_re_q;
   logic signed [LockPhasorW-1:0] phasor_im_q;
+  logic steady_q;
+  logic [31:0] steady_limit;
   logic jump_q;
   logic jump_quiet;
   logic side_early_q;
@@ -378,7 +366,10 @@ module kg_lock
   logic quiet;
   logic fll_quiet;
   logic fll_quiet_q;
-  logic [2:0] shift_target_q;
+  logic faded_q;
+  logic [LockLevelW-1:0] level_target_q;
+  logic [3:0] fade_run_q;
+  logic signed [17:0] fade_cn0;
 
   assign window_snr = $signed(
       {2'b00, cn0_new}
@@ -388,11 +379,6 @@ module kg_lock
   assign quiet = window_snr >= $signed({2'b00, prm.quiet_snr});
   assign fll_quiet = window_snr >= $signed({2'b00, prm.fll_snr});
 
-  assign cfg_band = chan_cfg[t_q.chan].band;
-  assign cfg_partner = chan_cfg[t_q.chan].partner;
-  assign cfg_ti_target = chan_cfg[t_q.chan].ti_target;
-  assign cfg_coast_limit = chan_cfg[t_q.chan].coast_limit;
-  assign jump = t_q.phase_err - misc_a_q.prev_phase;
   assign ti_now = ti_q[t_q.chan];
   assign ti_next = (ti_now == 3'd7) ? ti_now : ti_now + 3'd1;
 
@@ -401,11 +387,14 @@ module kg_lock
       cn0_ok_q <= 1'b0;
       cn0_back_q <= 1'b0;
       pli_ok_q <= 1'b0;
+      steady_q <= 1'b0;
       side_early_q <= 1'b0;
       side_late_q <= 1'b0;
       stress_q <= 1'b0;
       fll_quiet_q <= 1'b0;
-      shift_target_q <= '0;
+      faded_q <= 1'b0;
+      level_target_q <= '0;
+      fade_run_q <= '0;
       step_cn0_ok_q <= 1'b0;
       step_fast_ok_q <= 1'b0;
       cn0_now_q <= '0;
@@ -414,13 +403,16 @@ module kg_lock
       cn0_ok_q <= cn0_new >= prm.cn0_lock;
       cn0_back_q <= 17'(cn0_new) >= 17'(prm.cn0_lock) + 17'(prm.cn0_hyst);
       pli_ok_q <= pli_new_q >= $signed(prm.pli_lock);
+      steady_q <= 32'(pli_new_q * pli_new_q) + 32'(pli_sin_new_q * pli_sin_new_q) >= steady_limit;
       side_early_q <= (t_q.band == BandE1) && (t_q.mag_ve >= t_q.mag_vl)
           && (33'(t_q.mag_ve) > 33'(t_q.mag_p) + 33'(t_q.mag_p >> prm.side_margin));
       side_late_q <= (t_q.band == BandE1) && (t_q.mag_vl > t_q.mag_ve)
           && (33'(t_q.mag_vl) > 33'(t_q.mag_p) + 33'(t_q.mag_p >> prm.side_margin));
       stress_q <= quiet && (magnitude(t_q.phase_err) > prm.stress_phase);
       fll_quiet_q <= fll_quiet;
-      shift_target_q <= shift_for(cn0_new, t_q.band, t_q.ti_step, prm.avg_max_shift);
+      faded_q <= $signed({2'b00, cn0_new}) < fade_cn0;
+      level_target_q <= level_for(cn0_new, t_q.band, t_q.ti_step);
+      fade_run_q <= (fade_entry.run > prm.fade_windows) ? fade_entry.run : prm.fade_windows;
       step_cn0_ok_q <= 18'(cn0_new) >= 18'(kg_lock_step_cn0(
           t_q.band, ti_next
       )) + 18'(prm.stepup_margin);
@@ -449,6 +441,7 @@ module kg_lock
   logic [TiStepW-1:0] ti_new;
   kg_lock_misc_a_t misc_a_new;
   kg_lock_misc_b_t misc_b_new;
+  kg_lock_misc_c_t misc_c_new;
   kg_loop_mode_e mode_new;
   logic partner_ready;
 
@@ -462,7 +455,6 @@ module kg_lock
       .side_windows   (prm.side_windows),
       .stepup_windows (prm.stepup_windows),
       .stress_windows (prm.stress_windows),
-      .fade_windows   (prm.fade_windows),
       .retry_windows  (prm.retry_windows),
       .fresh          (fresh_q),
       .first          (t_q.first),
@@ -477,8 +469,13 @@ module kg_lock
       .issued         (issued_q[t_q.chan]),
       .misc_a         (misc_a_q),
       .misc_b         (misc_b_q),
+      .misc_c         (misc_c_q),
       .pli_new        (pli_new_q),
+      .pli_sin_new    (pli_sin_new_q),
+      .steady         (steady_q),
       .cn0_ok         (cn0_ok_q),
+      .faded          (faded_q),
+      .fade_run       (fade_run_q),
       .cn0_back       (cn0_back_q),
       .pli_ok         (pli_ok_q),
       .phasor         ({phasor_re_q, phasor_im_q}),
@@ -489,7 +486,7 @@ module kg_lock
       .step_cn0_ok    (step_cn0_ok_q),
       .step_fast_ok   (step_fast_ok_q),
       .fll_quiet      (fll_quiet_q),
-      .shift_target   (shift_target_q),
+      .level_target   (level_target_q),
       .restart_avg    (restart_avg),
       .avg_shift      (avg_shift),
       .cfg_band       (cfg_band),
@@ -511,7 +508,8 @@ module kg_lock
       .coast_flag     (coast_flag),
       .sat_flag       (sat_flag),
       .misc_a_new     (misc_a_new),
-      .misc_b_new     (misc_b_new)
+      .misc_b_new     (misc_b_new),
+      .misc_c_new     (misc_c_new)
   );
 
   // ---------------------------------------------------------------------------
@@ -551,6 +549,7 @@ module kg_lock
       verdict <= '0;
       misc_a_new_q <= '0;
       misc_b_new_q <= '0;
+      misc_c_new_q <= '0;
       job_attempt_q <= 1'b0;
       handover_attempt_q <= 1'b0;
       reacq_entry_q <= 1'b0;
@@ -566,6 +565,7 @@ module kg_lock
         txn_pending_q <= 1'b1;
         misc_a_new_q <= misc_a_new;
         misc_b_new_q <= misc_b_new;
+        misc_c_new_q <= misc_c_new;
         verdict_pending_q <= write_back;
         verdict.chan <= t_q.chan;
         verdict.gen <= t_q.gen;
@@ -607,6 +607,75 @@ module kg_lock
     end
   endfunction
 
+  // Channel configuration
+  assign cfg_band = chan_cfg[t_q.chan].band;
+  assign cfg_partner = chan_cfg[t_q.chan].partner;
+  assign cfg_ti_target = chan_cfg[t_q.chan].ti_target;
+  assign cfg_coast_limit = chan_cfg[t_q.chan].coast_limit;
+
+  // ---------------------------------------------------------------------------
+  // PLI: average of cos 2phi over windows
+  // ---------------------------------------------------------------------------
+
+  // The top six bits of 2 phi index the table
+  assign cos_now = kg_lock_cos(t_q.phase_err[14:9]);
+  assign sin_now = kg_lock_cos(t_q.phase_err[14:9] - 6'd16);
+  assign pli_diff = 17'(cos_now) - 17'(misc_a_q.pli);
+  assign pli_sin_diff = 17'(sin_now) - 17'(misc_b_q.pli_sin);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pli_new_q <= '0;
+      pli_sin_new_q <= '0;
+    end else if (stage_q == StStart) begin
+      // Both averages start from zero, so one lucky window cannot show lock
+      pli_new_q <= 16'((fresh_q ? 17'sd0 : 17'(misc_a_q.pli))
+                       + ((fresh_q ? 17'(cos_now) : pli_diff) >>> prm.pli_shift));
+      pli_sin_new_q <= 16'((fresh_q ? 17'sd0 : 17'(misc_b_q.pli_sin))
+                           + ((fresh_q ? 17'(sin_now) : pli_sin_diff) >>> prm.pli_shift));
+    end
+  end
+
+  // Window SNR level, 2 dB a level from level 1 at -2 dB: it selects the
+  // averaging shift and the fade test of the generated table
+  function automatic logic [LockLevelW-1:0] level_for(input logic [15:0] cn0, input kg_band_e band,
+                                                      input logic [TiStepW-1:0] step);
+    logic signed [17:0] snr;
+    logic signed [ 9:0] level;
+    snr   = $signed({2'b00, cn0}) - $signed({2'b00, kg_lock_ti_db(band, step)});
+    level = 10'(snr >>> 9) + 10'sd2;
+    if (level < 0) level_for = '0;
+    else if (level > 10'sd15) level_for = '1;
+    else level_for = level[LockLevelW-1:0];
+  endfunction
+
+  assign level_now = restart_avg ? level_for(
+      flags[t_q.chan].cn0, t_q.band, t_q.ti_step
+  ) : misc_b_q.level_hold;
+  assign fade_entry = kg_lock_fade_t'(kg_lock_fade(level_now));
+  assign avg_shift = (fade_entry.shift > prm.avg_max_shift) ? prm.avg_max_shift : fade_entry.shift;
+
+  // Noise does not fade, so its average is always three halvings longer
+  assign noise_shift = (avg_shift > 3'd4) ? 3'd7 : avg_shift + 3'd3;
+
+  // A window is faded below the lower of the lock threshold and the level's
+  // own threshold
+  assign fade_cn0 = (fade_entry.snr == LockFadeNone || $signed(
+      {2'b00, kg_lock_ti_db(t_q.band, t_q.ti_step)}
+  ) + 18'(fade_entry.snr) > $signed(
+      {2'b00, prm.cn0_lock}
+  )) ? $signed(
+      {2'b00, prm.cn0_lock}
+  ) : $signed(
+      {2'b00, kg_lock_ti_db(t_q.band, t_q.ti_step)}
+  ) + 18'(fade_entry.snr);
+
+  function automatic logic [15:0] magnitude(input logic signed [15:0] value);
+    magnitude = value[15] ? 16'(-value) : value;
+  endfunction
+
+  assign steady_limit = 32'({prm.fll_lock, 6'd0}) * 32'({prm.fll_lock, 6'd0});
+
   // ---------------------------------------------------------------------------
   // Slip phasor: the window's unit phasor averaged with a shift that grows as
   // the window SNR falls
@@ -620,6 +689,7 @@ module kg_lock
   // has no use since the phasor test replaced the plain 60-degree test
   assign unused_slip  = ^{phase_round[9:0], prm.slip_phase};
 
+  assign jump = t_q.phase_err - misc_a_q.prev_phase;
   assign phasor_shift = kg_lock_phasor_shift(window_snr);
   assign phase_round  = t_q.phase_err + 16'sd512;
 
@@ -636,10 +706,10 @@ module kg_lock
     end else if (stage_q == StCond) begin
       jump_q <= misc_b_q.prev_valid && jump_quiet && (magnitude(jump) > prm.jump_phase);
       phasor_re_q <= kg_lock_phasor_step(
-          misc_b_q.phasor_re, kg_lock_cos(phase_round[15:10]), phasor_shift
+          misc_c_q.phasor_re, kg_lock_cos(phase_round[15:10]), phasor_shift
       );
       phasor_im_q <= kg_lock_phasor_step(
-          misc_b_q.phasor_im, kg_lock_cos(phase_round[15:10] - 6'd16), phasor_shift
+          misc_c_q.phasor_im, kg_lock_cos(phase_round[15:10] - 6'd16), phasor_shift
       );
     end
   end

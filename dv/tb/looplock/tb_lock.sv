@@ -114,7 +114,7 @@ module tb_lock;
     if (rst_n && events.slip) slip_events++;
   end
 
-  // Latency: the window is offered to kg_loop 15 cycles after its accepting
+  // Latency: the window is offered to kg_loop 16 cycles after its accepting
   // edge and its verdict pulses 11 cycles after it, both 17 cycles later when
   // the noise average is scaled for a change of T_I step
   int   accept_cycle = 0;
@@ -124,7 +124,7 @@ module tb_lock;
   always @(negedge clk) begin
     if (rst_n && txn_valid && !offered) begin
       offered <= 1'b1;
-      check(cycles - accept_cycle - 1 == 15 + scale_cycles, $sformatf(
+      check(cycles - accept_cycle - 1 == 16 + scale_cycles, $sformatf(
             "window offered after %0d cycles", cycles - accept_cycle - 1));
     end
     if (rst_n && verdict_valid) begin
@@ -276,7 +276,15 @@ module tb_lock;
     window(0, 1'b1, 40.0, 2.0);
     check(last_mode == LoopPullIn, "first window pulls in");
     check(flags[0].state == ChPullIn, "state pull-in after the first window");
-    for (int w = 0; w < 8; w++) window(0, 1'b0, 40.0, 2.0);
+    // The PLI vector builds from zero past 0.7 in the tenth window, eight
+    // steady windows end the FLL part, and eight locked windows then end
+    // pull-in: windows 2 to 17 with the FLL, 18 to 25 without
+    for (int w = 2; w <= 17; w++) window(0, 1'b0, 40.0, 2.0);
+    check(flags[0].state == ChPullIn && last_mode == LoopTrack,
+          "FLL off after eight steady windows, still in pull-in");
+    for (int w = 18; w <= 24; w++) window(0, 1'b0, 40.0, 2.0);
+    check(flags[0].state == ChPullIn, "seven locked windows without the FLL stay in pull-in");
+    window(0, 1'b0, 40.0, 2.0);
     check(flags[0].state == ChSecSync, "pull-in ends in secondary sync after eight locked windows");
     check(last_mode == LoopTrack, "secondary sync runs the loop without the FLL");
     check(!flags[0].synced && !coh_ctrl[0].synced, "not synced before the match");
@@ -408,7 +416,7 @@ module tb_lock;
     // Partner restarted and synced: the request goes out and is held
     chan_gen[0] = 8'd6;
     window(0, 1'b1, 40.0, 2.0);
-    for (int w = 0; w < 8; w++) window(0, 1'b0, 40.0, 2.0);
+    for (int w = 2; w <= 24; w++) window(0, 1'b0, 40.0, 2.0);
     window(0, 1'b0, 40.0, 2.0, 1'b1, 1'b0, 3);
     check(flags[0].state == ChTrack && flags[0].synced, "partner tracking with sync");
     window(1, 1'b0, 5.0, 1.0);
@@ -433,7 +441,7 @@ module tb_lock;
     chan_cfg[2].ti_target = 3'd0;
     start(2, BandE1, 8'd1);
     window(2, 1'b1, 40.0, 1.0);
-    for (int w = 0; w < 8; w++) window(2, 1'b0, 40.0, 1.0);
+    for (int w = 2; w <= 24; w++) window(2, 1'b0, 40.0, 1.0);
     window(2, 1'b0, 40.0, 1.0, 1'b1, 1'b0, 0);
     count_before = cmd_seen.size();
     for (int w = 0; w < 8; w++) window(2, 1'b0, 40.0, 1.0, 1'b0, 1'b0, 0, 1);
@@ -474,7 +482,7 @@ module tb_lock;
     // A new run on an active channel (a start or load without a stop): kg_coh
     // must see synced and restart low before the run's first dump, and a
     // first window that still reports a match must not sync the run
-    for (int w = 0; w < 8; w++) window(3, 1'b0, 45.0, 2.0);
+    for (int w = 2; w <= 23; w++) window(3, 1'b0, 45.0, 2.0);
     window(3, 1'b0, 45.0, 2.0, 1'b0, 1'b0, 0, 0, '0, 1'b0, 1'b1);
     window(3, 1'b0, 45.0, 2.0, 1'b1, 1'b0, 5);
     check(coh_ctrl[3].synced && coh_ctrl[3].restart && flags[3].sat_seen,
@@ -504,17 +512,23 @@ module tb_lock;
     window(4, 1'b0, 45.0, 1.0);
     check(!flags[4].sat_seen, "sat_seen cleared 11 ms after the saturated window");
 
-    // Fade score: a window above cn0_lock inside a fade does not restart it
+    // Fade runs: at a high level one faded window coasts, at level 7 (window
+    // SNR 10 to 12 dB, 41 dB-Hz at 1 ms) it takes three in a row
     window(4, 1'b0, 45.0, 1.0, 1'b1, 1'b0, 0);
     check(flags[4].state == ChTrack, "E5a channel 4 tracking");
     window(4, 1'b0, 10.0, 1.0);
-    window(4, 1'b0, 45.0, 1.0);
-    window(4, 1'b0, 45.0, 1.0);
+    check(flags[4].state == ChCoast, "one faded window at 45 dB-Hz coasts");
+    for (int w = 0; w < 5 && flags[4].state != ChTrack; w++) window(4, 1'b0, 45.0, 1.0);
+    check(flags[4].state == ChTrack, "back in track");
+    for (int w = 0; w < 40; w++) window(4, 1'b0, 41.0, 1.0);
     window(4, 1'b0, 10.0, 1.0);
-    check(flags[4].state == ChTrack, "faded windows two good windows apart do not coast");
-    window(4, 1'b0, 45.0, 1.0);
     window(4, 1'b0, 10.0, 1.0);
-    check(flags[4].state == ChCoast, "faded windows one good window apart coast");
+    window(4, 1'b0, 41.0, 1.0);
+    window(4, 1'b0, 10.0, 1.0);
+    window(4, 1'b0, 10.0, 1.0);
+    check(flags[4].state == ChTrack, "two faded windows in a row at 41 dB-Hz do not coast");
+    window(4, 1'b0, 10.0, 1.0);
+    check(flags[4].state == ChCoast, "three faded windows in a row at 41 dB-Hz coast");
 
     // A stopped channel returns to idle
     chan_active[1] = 1'b0;

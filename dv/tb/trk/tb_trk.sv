@@ -487,6 +487,7 @@ module tb_trk #(
         jit_sum[chan] += mean;
         jit_sq[chan] += mean * mean;
         jit_count[chan]++;
+        jitter_window(chan, mean);
       end
       win_sum[chan] = 0.0;
       win_len[chan] = 0;
@@ -834,17 +835,21 @@ module tb_trk #(
     if (over != 0 || worst_latency > LatencyBudget) errors++;
   endtask
 
+  `include "trk_tests_loop.svh"
+
   initial begin
     string test;
     int seed;
     real seconds;
     string scenario;
+    int runs;
 
     if (!$value$plusargs("test=%s", test)) test = "e5a_ti";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("seconds=%f", seconds)) seconds = 5.0;
     if (!$value$plusargs("trace_ms=%d", trace_ms)) trace_ms = 0;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "all";
+    if (!$value$plusargs("runs=%d", runs)) runs = 1;
 
     for (int chan = 0; chan < NumChan; chan++) begin
       chan_cfg[chan] = '0;
@@ -888,6 +893,9 @@ module tb_trk #(
       "slip_rate": test_slip_rate(seed, seconds);
       "sync_gap": test_sync_gap(seed);
       "scint": test_scint(seed, seconds, scenario);
+      "acq_start": test_acq_start(seed, runs);
+      "e1_ti": test_e1_ti(seed, seconds, runs);
+      "jitter_sweep": test_jitter_sweep(seed);
       default: begin
         $display("ERROR unknown test %s", test);
         errors++;
