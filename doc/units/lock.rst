@@ -330,7 +330,8 @@ window's phase noise but is well below it at these SNRs.
 In track, a window flags a slip when
 
 * its averaged phase goes beyond 60 degrees and the previous window's was
-  not, so one excursion counts once, or
+  not, so one excursion counts once,
+* its short phasor has turned through 270 degrees (see below), or
 * ``|phase_err - previous phase_err|`` exceeds ``jump_phase`` (default 45
   degrees). The loop removes only part of an error within one window, so the
   previous window's error is what it predicts for this one. The test is off
@@ -341,6 +342,28 @@ In track, a window flags a slip when
   standard deviations. With the threshold at 13 dB, ``make
   test-trk_slip_rate`` flagged 6 false slips in 3,450 E5a windows at 20 ms
   and 30 dB-Hz (about 12 dB).
+
+The averaged phasor cannot see a slip that the signal completes within a few
+windows. At 1 ms a one-cycle slip over 20 ms turns the window phasor once
+around within 20 windows, and an average over 32 windows sums that turn to
+almost nothing, so the averaged phase never leaves its cone. We therefore
+keep a second, short phasor in 2^-10 per unit, averaged like Z with a shift
+of s - 2 (0 for s up to 2, and at most 3). Its sector, in sixteenths of a
+turn, is found from the signs of its two parts, the larger of them, and the
+smaller against tan(22.5 degrees) times the larger. In track the signed
+sector steps from window to window are summed. A step of half a turn is
+ambiguous and counts as none. A sum of 12 sectors (270 degrees) or more
+either way is a slip, and the sum then moves back by a full turn, so noise
+must undo half a turn before it can count again. Outside track the sum
+restarts at the current sector. The short phasor itself runs in every state.
+
+At 10 ms and 30 dB-Hz (s = 2) the short phasor is the window's own phasor.
+With a shift of 1 there, two windows of a slip in progress at +105 and -92
+degrees average to a phasor that steps backwards by 110 degrees, and the turn
+is missed. The false rate of the turn test on white phase noise, from
+``python3 dv/scripts/slip_threshold.py --turn`` (10^5 windows per point, seed
+1, no loop), is at most 1.5 x 10^-4 per window (at -4 dB) and zero from 8 dB
+up.
 
 Every window whose averaged phase is beyond 60 degrees is judged not good,
 slip or not. The phasor restarts at (1, 0) outside track, on a sync slew and
@@ -551,8 +574,8 @@ Channel *c* uses words 8c to 8c+4 of the ``kg_ram_sp`` of ``trk_ram_depth`` x
 and step counts, the previous T_I step, the stress and retry counts, the
 jump-test enable, the window SNR level, the hold times of the coast and
 saturation flags, the bit that ends the FLL part of pull-in and the bit that
-ends the fast climb). Word 8c+4 holds the slip test (the averaged phasor and
-its beyond-60-degrees bit). Words 0 to 3 are read in the accepting cycle and
+ends the fast climb). Word 8c+4 holds the slip tests (the averaged phasor and
+its beyond-60-degrees bit, the short phasor and its turn). Words 0 to 3 are read in the accepting cycle and
 the three after it, word 4 in the cycle after those, and all five are written
 in cycles 11 to 15 after acceptance.
 

@@ -342,6 +342,7 @@ module kg_lock
   logic pli_ok_q;
   logic signed [LockPhasorW-1:0] phasor_re_q;
   logic signed [LockPhasorW-1:0] phasor_im_q;
+  kg_lock_misc_c_t slip_word;
   logic steady_q;
   logic [31:0] steady_limit;
   logic jump_q;
@@ -380,7 +381,6 @@ module kg_lock
   assign fll_quiet = window_snr >= $signed({2'b00, prm.fll_snr});
 
   assign ti_now = ti_q[t_q.chan];
-  assign ti_next = (ti_now == 3'd7) ? ti_now : ti_now + 3'd1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -469,7 +469,7 @@ module kg_lock
       .issued         (issued_q[t_q.chan]),
       .misc_a         (misc_a_q),
       .misc_b         (misc_b_q),
-      .misc_c         (misc_c_q),
+      .misc_c         (slip_word),
       .pli_new        (pli_new_q),
       .pli_sin_new    (pli_sin_new_q),
       .steady         (steady_q),
@@ -608,6 +608,7 @@ module kg_lock
   endfunction
 
   // Channel configuration
+  assign ti_next = (ti_now == 3'd7) ? ti_now : ti_now + 3'd1;
   assign cfg_band = chan_cfg[t_q.chan].band;
   assign cfg_partner = chan_cfg[t_q.chan].partner;
   assign cfg_ti_target = chan_cfg[t_q.chan].ti_target;
@@ -682,6 +683,9 @@ module kg_lock
   // ---------------------------------------------------------------------------
 
   logic [ 2:0] phasor_shift;
+  logic [ 2:0] short_shift;
+  logic signed [LockShortW-1:0] short_re_q;
+  logic signed [LockShortW-1:0] short_im_q;
   logic [15:0] phase_round;
   logic        unused_slip;
 
@@ -693,6 +697,11 @@ module kg_lock
   assign phasor_shift = kg_lock_phasor_shift(window_snr);
   assign phase_round  = t_q.phase_err + 16'sd512;
 
+  // The short phasor averages two halvings less, and not at all from 6 dB
+  // up, so that it can still follow a turn made within two windows
+  assign short_shift  = (phasor_shift > 3'd4) ? 3'd3 :
+                        (phasor_shift > 3'd2) ? phasor_shift - 3'd2 : 3'd0;
+
   // The jump test compares two windows, so it waits for 3 dB more than
   // quiet_snr. Near 13 dB the difference of two windows' noise alone passes
   // 45 degrees too often.
@@ -702,6 +711,8 @@ module kg_lock
     if (!rst_n) begin
       phasor_re_q <= '0;
       phasor_im_q <= '0;
+      short_re_q <= '0;
+      short_im_q <= '0;
       jump_q <= 1'b0;
     end else if (stage_q == StCond) begin
       jump_q <= misc_b_q.prev_valid && jump_quiet && (magnitude(jump) > prm.jump_phase);
@@ -711,7 +722,20 @@ module kg_lock
       phasor_im_q <= kg_lock_phasor_step(
           misc_c_q.phasor_im, kg_lock_cos(phase_round[15:10] - 6'd16), phasor_shift
       );
+      short_re_q <= kg_lock_short_step(
+          misc_c_q.short_re, kg_lock_cos(phase_round[15:10]), short_shift
+      );
+      short_im_q <= kg_lock_short_step(
+          misc_c_q.short_im, kg_lock_cos(phase_round[15:10] - 6'd16), short_shift
+      );
     end
+  end
+
+  // The state machine sees the short phasor after this window's update
+  always_comb begin
+    slip_word = misc_c_q;
+    slip_word.short_re = short_re_q;
+    slip_word.short_im = short_im_q;
   end
 
   // Per-channel flops

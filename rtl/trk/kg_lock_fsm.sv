@@ -105,7 +105,15 @@ module kg_lock_fsm
   logic phase_out;
   logic side_suspect;
 
+  // Turn of the short phasor
+  localparam logic signed [LockTurnW-1:0] TurnSlip = 6'sd12;
+  logic [3:0] sector;
+  logic [3:0] sector_step;
+  logic signed [LockTurnW-1:0] turn;
+
   assign {phasor_re, phasor_im} = phasor;
+  assign sector = kg_lock_sector(misc_c.short_re, misc_c.short_im);
+  assign sector_step = sector - misc_c.turn[3:0];
 
   assign state_now = fresh ? ChPullIn : state_old;
   assign synced_now = fresh ? 1'b0 : synced_old;
@@ -145,7 +153,9 @@ module kg_lock_fsm
     misc_c_new.phasor_re = LockPhasorOne;
     misc_c_new.phasor_im = '0;
     misc_c_new.phase_out = 1'b0;
+    misc_c_new.turn = LockTurnW'($signed(sector));
     phase_out = 1'b0;
+    turn = '0;
     misc_b_new.avg_count = avg_windows;
     misc_b_new.shift_count = bump(misc_b.shift_count);
 
@@ -226,6 +236,18 @@ module kg_lock_fsm
           misc_c_new.phasor_im = phasor_im;
           misc_c_new.phase_out = phase_out;
           slip = (phase_out && !misc_c.phase_out) || jump;
+
+          // The short phasor follows a slip that the signal completes within
+          // a few windows, which the averaged one smooths away. Its sector
+          // steps are summed, a half turn being taken as no step, and a sum
+          // of 270 degrees is a slip. The sum then drops by a full turn, so
+          // noise must undo half a turn before it can count again.
+          turn = misc_c.turn + LockTurnW'($signed(sector_step == 4'd8 ? 4'd0 : sector_step));
+          if (turn >= TurnSlip || turn <= -TurnSlip) begin
+            slip = 1'b1;
+            turn = turn[LockTurnW-1] ? turn + 6'sd16 : turn - 6'sd16;
+          end
+          misc_c_new.turn = turn;
           misc_b_new.stress_count = stress ? bump(misc_b.stress_count) : '0;
           if ((misc_b_new.stress_count >= stress_windows || ti_now > cfg_ti_target)
               && ti_now != '0) begin

@@ -69,11 +69,16 @@ package kg_lock_pkg;
   } kg_lock_misc_b_t;
 
   // Slip word of the state RAM, word 4 of a channel: the averaged phasor in
-  // 2^-13 per unit
+  // 2^-13 per unit, the short phasor in 2^-10 and its turn in sixteenths
   localparam int unsigned LockPhasorW = 15;
+  localparam int unsigned LockShortW = 12;
+  localparam int unsigned LockTurnW = 6;
 
   typedef struct packed {
-    logic [32:0] reserved;
+    logic [2:0] reserved;
+    logic signed [LockTurnW-1:0] turn;
+    logic signed [LockShortW-1:0] short_re;
+    logic signed [LockShortW-1:0] short_im;
     logic phase_out;
     logic signed [LockPhasorW-1:0] phasor_re;
     logic signed [LockPhasorW-1:0] phasor_im;
@@ -156,6 +161,38 @@ package kg_lock_pkg;
         - (LockPhasorW + 2)'(re >>> 6) - (LockPhasorW + 2)'(re >>> 8);
     im_mag = im[LockPhasorW-1] ? LockPhasorW'(-im) : LockPhasorW'(im);
     kg_lock_phasor_out = re[LockPhasorW-1] || (scaled < (LockPhasorW + 2)'(im_mag));
+  endfunction
+
+  // Short phasor update, X + (u/16 - X) / 2^s with u in 2^-14
+  function automatic logic signed [LockShortW-1:0] kg_lock_short_step(
+      input logic signed [LockShortW-1:0] average, input logic signed [15:0] unit,
+      input logic [2:0] shift);
+    logic signed [13:0] diff;
+    diff = 14'(unit >>> 4) - 14'(average);
+    kg_lock_short_step = LockShortW'(14'(average) + (diff >>> shift));
+  endfunction
+
+  // Sector of a phasor in sixteenths of a turn, counterclockwise from the
+  // positive real axis. The octant comes from the signs and the larger part,
+  // its half from the smaller part against tan(22.5 deg) of the larger, with
+  // tan(22.5 deg) as 1/4 + 1/8 + 1/32 + 1/128 (0.03% low).
+  function automatic logic [3:0] kg_lock_sector(input logic signed [LockShortW-1:0] re,
+                                                input logic signed [LockShortW-1:0] im);
+    logic [1:0] quadrant;
+    logic [2:0] octant;
+    logic [LockShortW-1:0] re_mag;
+    logic [LockShortW-1:0] im_mag;
+    logic [LockShortW-1:0] minor_mag;
+    logic [LockShortW-1:0] major_mag;
+    logic [LockShortW-1:0] major_tan;
+    quadrant = {im[LockShortW-1], re[LockShortW-1] ^ im[LockShortW-1]};
+    re_mag = re[LockShortW-1] ? LockShortW'(-re) : LockShortW'(re);
+    im_mag = im[LockShortW-1] ? LockShortW'(-im) : LockShortW'(im);
+    octant = {quadrant, quadrant[0] ? (re_mag > im_mag) : (im_mag > re_mag)};
+    minor_mag = (re_mag > im_mag) ? im_mag : re_mag;
+    major_mag = (re_mag > im_mag) ? re_mag : im_mag;
+    major_tan = (major_mag >> 2) + (major_mag >> 3) + (major_mag >> 5) + (major_mag >> 7);
+    kg_lock_sector = {octant, (minor_mag > major_tan) ^ octant[0]};
   endfunction
 
   // A zero field selects its default
