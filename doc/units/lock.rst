@@ -504,8 +504,10 @@ and phase error through these cases, with random back-pressure on the window
 and slew outputs, and checks states, loop modes, verdicts, flags, commands
 and requests after each step:
 
-* E1 pull-in, secondary sync on a complement at rotation 17 (slew fields,
-  apply tick, restart for one window), track with good verdicts;
+* E1 pull-in in two parts (the FLL off after window 17 at a still phase,
+  pull-in still on after seven locked windows and over after the eighth),
+  secondary sync on a complement at rotation 17 (slew fields, apply tick,
+  restart for one window), track with good verdicts;
 * a new run on an active channel that is synced, with a restart pending and a
   saturation seen: two cycles after ``chan_gen`` changes, ``coh_ctrl`` and
   every flag are fresh, and the run's first window, reported matched as kg_coh

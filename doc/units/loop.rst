@@ -187,6 +187,15 @@ loop's thermal jitter is that of the expression. The FLL gain is 4 B_F T_I
 with B_F = 4 Hz, and it is zero in entries longer than one epoch because
 pull-in always runs at one epoch.
 
+The code gains are divided by the slope of kg_disc's code error at lock,
+taken from the ideal correlation and the band's taps: 2.0 for the E1 VEMLE
+(0.75 times the slope of 2.67 per chip of its ratio) and 1.0 for the E5a
+EMLE. Without it the E1 DLL ran at twice its designed gain, so at 80 ms its
+B_N T_I was near 0.5 instead of 0.27. At 25 dB-Hz the code error then reached
+0.2 chip, the prompt fell by 8 dB, and the fade test coasted the channel with
+the code frozen until the coast limit sent it to reacquisition (``make
+test-trk_jitter``, E1 at 80 ms).
+
 For every entry and every configuration it can run (second- and third-order
 PLL with and without the FLL, first- and second-order DLL) the script
 computes the closed-loop poles of the exact model, including the 2,048-tick

@@ -50,6 +50,31 @@ PROTO = {
 }
 
 
+# Early and late taps in chips and the gain kg_disc applies to its normalized
+# early-minus-late ratio, per band
+CODE_TAPS = {"E1": (0.5, 0.25), "E5a": (0.5,)}
+CODE_DISC_GAIN = {"E1": 0.75, "E5a": 0.5}
+
+
+def correlation(band, x):
+    x = abs(x)
+    if band == "E1":
+        return 1.0 - 3.0 * x if x <= 0.5 else (x - 1.0 if x <= 1.0 else 0.0)
+    return 1.0 - x if x < 1.0 else 0.0
+
+
+def code_slope(band, step=1e-4):
+    """Slope of kg_disc's code error against the true code error at lock,
+    for the ideal correlation of the band: 2.0 for the E1 VEMLE, 1.0 for the
+    E5a EMLE. The DLL gains are divided by it, so the loop has its designed
+    bandwidth where it works."""
+    def disc(e):
+        early = sum(abs(correlation(band, e - d)) for d in CODE_TAPS[band])
+        late = sum(abs(correlation(band, e + d)) for d in CODE_TAPS[band])
+        return CODE_DISC_GAIN[band] * (early - late) / (early + late)
+    return (disc(step) - disc(-step)) / (2.0 * step)
+
+
 def carrier_bn(ti_s):
     ms = round(ti_s * 1e3)
     if ms <= 40:
@@ -198,7 +223,7 @@ def build_table():
                 radius[name] = rho
 
             phase_scale = NCO_PER_HZ * PHASE_LSB * FRAC
-            code_scale = NCO_PER_HZ * CODE_LSB * FRAC
+            code_scale = NCO_PER_HZ * CODE_LSB * FRAC / code_slope(band)
             fll_scale = PHASE_LSB / (epoch / 2.0) * NCO_PER_HZ * FRAC
             floats = {
                 "pll2_k1": pll2[0], "pll2_k2": pll2[1],

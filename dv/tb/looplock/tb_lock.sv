@@ -409,7 +409,7 @@ module tb_lock;
     // Partner restarted and synced: the request goes out and is held
     chan_gen[0] = 8'd6;
     window(0, 1'b1, 40.0, 2.0);
-    for (int w = 0; w < 8; w++) window(0, 1'b0, 40.0, 2.0);
+    for (int w = 0; w < 24; w++) window(0, 1'b0, 40.0, 2.0);
     window(0, 1'b0, 40.0, 2.0, 1'b1, 1'b0, 3);
     check(flags[0].state == ChTrack && flags[0].synced, "partner tracking with sync");
     window(1, 1'b0, 5.0, 1.0);
@@ -434,7 +434,7 @@ module tb_lock;
     chan_cfg[2].ti_target = 3'd0;
     start(2, BandE1, 8'd1);
     window(2, 1'b1, 40.0, 1.0);
-    for (int w = 0; w < 8; w++) window(2, 1'b0, 40.0, 1.0);
+    for (int w = 0; w < 24; w++) window(2, 1'b0, 40.0, 1.0);
     window(2, 1'b0, 40.0, 1.0, 1'b1, 1'b0, 0);
     count_before = cmd_seen.size();
     for (int w = 0; w < 8; w++) window(2, 1'b0, 40.0, 1.0, 1'b0, 1'b0, 0, 1);
@@ -465,7 +465,7 @@ module tb_lock;
     // A new run on an active channel (a start or load without a stop): kg_coh
     // must see synced and restart low before the run's first dump, and a
     // first window that still reports a match must not sync the run
-    for (int w = 0; w < 8; w++) window(3, 1'b0, 45.0, 2.0);
+    for (int w = 0; w < 24; w++) window(3, 1'b0, 45.0, 2.0);
     window(3, 1'b0, 45.0, 2.0, 1'b0, 1'b0, 0, 0, '0, 1'b0, 1'b1);
     window(3, 1'b0, 45.0, 2.0, 1'b1, 1'b0, 5);
     check(coh_ctrl[3].synced && coh_ctrl[3].restart && flags[3].sat_seen,

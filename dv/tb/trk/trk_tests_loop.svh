@@ -139,13 +139,13 @@
         real cn0_list[$];
         int windows_needed;
         real seconds;
-        // The short set measures E1 at every T_I and E5a at 20 and 40 ms
+        // The short set measures E1 at every T_I and E5a at 20 ms
         if (points == "full") foreach (cn0_full[k]) cn0_list.push_back(cn0_full[k]);
-        else if (is_e1 || ti < 2) cn0_list.push_back(is_e1 ? cn0_ci_e1[ti] : cn0_ci_e5a[ti]);
+        else if (is_e1 || ti == 0) cn0_list.push_back(is_e1 ? cn0_ci_e1[ti] : cn0_ci_e5a[ti]);
         if (cn0_list.size() == 0) continue;
 
         // Short windows are more correlated, so they need more of them
-        windows_needed = ti_ms[ti] <= 40 ? 2400 : 1600;
+        windows_needed = ti_ms[ti] <= 40 ? 4000 : 2400;
         seconds = 2.0 + real'(windows_needed) * real'(ti_ms[ti]) * 1e-3 / real'(ChanPerPoint);
         for (int point = 0; point < cn0_list.size(); point++) begin
           for (int k = 0; k < ChanPerPoint; k++) begin

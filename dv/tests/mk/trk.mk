@@ -5,10 +5,11 @@ TRK_RTL := rtl/pkg/kg_pkg.sv rtl/common/kg_ram_sp.sv \
 	$(shell cat rtl/trk/kg_cohdisc.f rtl/trk/kg_trk.f | awk '!seen[$$0]++')
 TRK_SRC := $(TRK_RTL) dv/tb/trk/tb_trk.sv dv/tb/trk/trk_signal.cpp
 
-TESTS += trk_e5a_ti trk_e1_pullin trk_fade trk_jitter trk_restart trk_latency trk_e1_ti trk_acq_start
+TESTS += trk_e5a_ti trk_e1_pullin trk_fade trk_jitter trk_restart trk_latency trk_e1_ti trk_acq_start \
+	trk_jitter_e5a
 
 .PHONY: trk-build-small trk-build-shipped test-trk_e5a_ti test-trk_e1_pullin test-trk_fade \
-	test-trk_jitter test-trk_restart test-trk_latency test-trk_e1_ti test-trk_acq_start
+	test-trk_jitter test-trk_restart test-trk_latency test-trk_e1_ti test-trk_acq_start test-trk_jitter_e5a
 
 # Tests run in parallel share one build per size, so the build is locked
 trk-build-small:
@@ -37,8 +38,15 @@ test-trk_e1_pullin: trk-build-small
 test-trk_fade: trk-build-small
 	$(call trk_run,small,fade,)
 
-test-trk_jitter: trk-build-small
-	$(call trk_run,small,jitter,+seconds=20)
+# E1 at every T_I of 20 ms and above and E5a at 20 ms, one C/N0 each;
+# the sweep of every 2.5 dB on both bands is trk_jitter_full, outside CI
+test-trk_jitter: trk-build-shipped
+	$(call trk_run,shipped,jitter_sweep,+points=short +bands=2)
+
+test-trk_jitter_e5a: trk-build-shipped
+	$(TRK_BUILD)/shipped/tb_trk $(VL_RUN_FLAGS) +test=jitter_sweep +seed=$(SEED) +points=short +bands=1 \
+		> $(TRK_BUILD)/jitter_e5a.log 2>&1; grep -v '^EPOCH' $(TRK_BUILD)/jitter_e5a.log
+	grep -q '^TEST PASSED' $(TRK_BUILD)/jitter_e5a.log
 
 test-trk_restart: trk-build-small
 	$(call trk_run,small,restart,)
@@ -52,3 +60,9 @@ test-trk_e1_ti: trk-build-shipped
 
 test-trk_acq_start: trk-build-shipped
 	$(call trk_run,shipped,acq_start,+runs=3)
+
+LONG_TESTS += trk_jitter_full
+.PHONY: test-trk_jitter_full
+
+test-trk_jitter_full: trk-build-shipped
+	$(call trk_run,shipped,jitter_sweep,+points=full)

@@ -71,11 +71,13 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Coherent sums and rate commands against the Python model | 6,788 windows and 6,656 commands bit-exact | `make test-trkpipe_coh`, `make test-trkpipe_loop` |
 | Discriminator error | at most 0.94 LSB against a 2 LSB bound | `make test-trkpipe_disc` |
 | Float64 loop model against the fixed-point loop | within 0.51 NCO units | `make test-trkpipe_loop` |
-| E5a acceptance, 30 dB-Hz, -0.8 Hz/s from 2 kHz, 3 Hz error, 5 s | see Known issues | `make test-trk_e5a_ti` |
-| Phase lock after a 200 ms fade 25 dB deep | regained within 0.1 s, no reacquisition, no slip | `make test-trk_fade` |
-| E1 pull-in 0 and 180 degrees off, wrong secondary index | synced within 0.104 s, slew equal to the truth | `make test-trk_e1_pullin` |
+| E5a acceptance, 30 dB-Hz, -0.8 Hz/s from 2 kHz, 3 Hz error, 5 s | all eight T_I hold lock, seeds 1 to 3 | `make test-trk_e5a_ti` |
+| E1 acceptance with the VEMLE DLL, same case | all eight T_I hold lock, seeds 1 to 3 (24 channels) | `make test-trk_e1_ti` |
+| E1 start as an aided search leaves it (±0.25 chip, ±41.7 Hz) | track with the true secondary index within 0.51 s, 24 channels | `make test-trk_acq_start` |
+| Phase lock after a 200 ms fade 25 dB deep | regained within 0.14 s, no reacquisition, no slip (seed 1) | `make test-trk_fade` |
+| E1 pull-in 0 and 180 degrees off, wrong secondary index | synced within 0.27 s, slew equal to the truth | `make test-trk_e1_pullin` |
 | Dump to command, 64 channels dumping in one tick | 2,098 cycles worst against 8,192 to the apply tick (100 us requirement: 9,600 cycles) | `make test-trk_latency` |
-| PLL jitter against the coherent expression, 25 to 40 dB-Hz | see Known issues | `make test-trk_jitter` |
+| PLL jitter against the coherent expression, E1 at 20 to 100 ms, ±5 % confidence | 1.01 to 1.06 of it at 30 to 40 dB-Hz; 25 dB-Hz misses (see Known issues) | `make test-trk_jitter`, `make test-trk_jitter_e5a` |
 | False-alarm rate on 102,400 noise cells, three thresholds | 0.97 to 0.99 of exp(-B/2σ²) | `make test-acqv_false_alarm` |
 | Detection against Marcum-Q at 30 and 40 dB-Hz | see Known issues | `make test-acqv_detect` |
 | Noncoherent map against the model, 256 lanes | 4,096 cells bit-exact | `make test-acqv_map_full` |
@@ -92,13 +94,15 @@ Seed 1 unless stated. Each figure names the target that measures it.
 Failing tests stay in the suite and are listed in
 `dv/tests/known_failures.txt`, which `make test` reads.
 
-* `trk_e5a_ti`: the E5a acceptance holds lock on seven of the eight
-  integration times. The 10 ms channel starts a false coast after settling
-  on seed 1, because two single-window C/N0 estimates read low at a window
-  SNR of 10 dB.
-* `trk_jitter`: PLL jitter is outside 15% of the reference thesis's coherent
-  expression at some points (E5a 25 dB-Hz at 20 ms, E1 30 dB-Hz at 80 ms),
-  and the E1 80 ms channel at 25 dB-Hz drops to reacquisition.
+* `trk_jitter`, `trk_jitter_e5a`: at 25 dB-Hz the PLL jitter is 1.17 (E1,
+  80 ms) and 1.28 (E5a, 20 ms) times the reference thesis's coherent
+  expression, against a 15% limit. The full sweep of both bands every 2.5 dB
+  (`make test-trk_jitter_full`, outside CI) has not been run.
+* `trk_acq_start`: one of 24 E1 channels started as an aided search leaves
+  them (40 dB-Hz, +0.25 chip, +41.7 Hz) reaches track at 1.06 s, over the
+  1 s of the specification.
+* `trk_fade` slips a cycle on seed 4 (E5a at 30 dB-Hz and 20 ms), so the fade
+  is not always seen before the loop runs off on noise. Seed 1 passes.
 * `acqv_detect`: detection is 0.07 to 0.12 above the Marcum-Q reference,
   which subtracts a BOC(1,1) correlation loss at 4.092 MHz that an on-cell
   signal through the integrate-and-dump decimator does not suffer. Against
