@@ -124,8 +124,10 @@ First review
      - medium
      - The jitter sweep runs at 20 ms and above, and shorter points are
        reported against the dot-product expression.
-     - ``trk_jitter`` runs at 20 and 80 ms, failing and listed as a known
-       issue. The dot-product comparison at short T_I is not run.
+     - ``trk_jitter`` (E1 at 20 to 100 ms) and ``trk_jitter_e5a`` (E5a at
+       20 ms), both missing at 25 dB-Hz and listed as known issues;
+       ``trk_jitter_full`` (both bands, every 2.5 dB, outside CI) not run. The
+       dot-product comparison at short T_I is not run.
 
 Second review
 -------------

@@ -542,7 +542,7 @@ and requests after each step:
 * the window latency (15 cycles) and the verdict latency (11 cycles) on every
   window, 17 cycles more on a window whose T_I step changed.
 
-On seed 1 the test makes 1,142 checks and all pass. It is a directed test
+On seed 1 the test makes 1,661 checks and all pass. It is a directed test
 written from this section, not a comparison with an independent model of the
 whole state machine.
 
@@ -561,6 +561,10 @@ Known limitations
   5.
 * The second-order loop's ramp bias at 80 and 100 ms (kg_loop section) still
   takes part of the margin to the stress and slip thresholds.
+* A channel loaded 0.25 chip and 41.7 Hz off at 40 dB-Hz can need more than
+  the 1 s above (1.06 s in ``make test-trk_acq_start``, seed 1). Its prompt is
+  12 dB down until the DLL has pulled the code in, and below a window SNR
+  of 15 dB the FLL stays off. This case has not been traced further.
 * ``events.handover_reject`` is tied low: handover results reach the host on
   the handover response, not here.
 * At window SNRs below 0 dB (levels 0 and 1, E5a at 1 ms below 30 dB-Hz) no
