@@ -108,10 +108,12 @@ Failing tests stay in the suite and are listed in
   signal through the integrate-and-dump decimator does not suffer. Against
   the quantization loss alone it is within 0.03.
 * `top_e2e` (in `make test-long`): the aided search detects, verifies and
-  loads the E1 channel, which reaches phase lock, but the prompt phase then
-  stays between -55 and -21 degrees and the channel never leaves pull-in, so
-  the handover and E5a steps of the end-to-end flow have not run at the top
-  level. The same channel started on the truth leaves pull-in normally.
+  loads the E1 channel, which reaches phase lock 44 ms after the load. With
+  the two-part pull-in (FLL, then PLL alone until locked) it is still in
+  pull-in when the 160 ms of samples end, and no longer run has been made,
+  so the handover and E5a steps have not run at the top level. Before that
+  change the prompt phase stayed between -55 and -21 degrees with the FLL on
+  and the channel never left pull-in.
 * The 100 ms slip-validity case has not run at the top level (about 25
   minutes of simulation). `meas_unit` covers the rule at unit level.
 * A register read's R channel answers three edges after AR, where the
