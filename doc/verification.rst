@@ -947,9 +947,9 @@ secondary offset 0.15 to 0.61 s after their start, without a slip or
 reacquisition. The 40 dB-Hz channel started 0.25 chip and 41.7 Hz off on
 seed 1 needs 1.06 s.
 
-``make test-trk_jitter`` and ``make test-trk_jitter_e5a`` (the short set,
-seed 1, before the last change of window counts from 3,600 to 4,000 at 20 and
-40 ms):
+``make test-trk_jitter`` and ``make test-trk_jitter_e5a`` (seed 1; the E1
+lines were run with 3,600 windows at 20 and 40 ms, before the count became
+4,000):
 
 ==== ===== ====== ========= ========== ========== ===== ========= ======
 Band C/N0  T_I    Effective Measured   Expected   Ratio 95 % CI   Result
@@ -960,12 +960,10 @@ E1   35    40     1,074     3.18       3.05       1.04  4.2       pass
 E1   30    60     789       4.99       4.73       1.06  4.9       pass
 E1   25    80     784       8.51       7.29       1.17  4.9       miss
 E1   32.5  100    793       2.81       2.79       1.01  4.9       pass
-E5a  25    20     485       13.90      10.85      1.28  6.3       miss
+E5a  25    20     814       13.32      10.85      1.23  4.9       miss
 ==== ===== ====== ========= ========== ========== ===== ========= ======
 
-The E5a line comes from an earlier run of the same points with 2,400
-windows, before the E1 code gain change, which does not touch E5a. The full
-sweep (``make test-trk_jitter_full``) has not been run.
+The full sweep (``make test-trk_jitter_full``) has not been run.
 
 ``make test-trk_fade``: all eight channels regain phase lock in track within
 0.001 to 0.100 s of the fade's end with no reacquisition, and none slips a
@@ -991,7 +989,7 @@ Known issues
 ~~~~~~~~~~~~
 
 * ``trk_jitter`` misses at 25 dB-Hz on both bands (E1 at 80 ms 1.17, E5a at
-  20 ms 1.28, with slips flagged on windows whose own noise passes 60
+  20 ms 1.23, with slips flagged on windows whose own noise passes 60
   degrees but no slip of a quarter cycle and no reacquisition).
 * ``trk_acq_start``: one channel of the 24 (40 dB-Hz, +0.25 chip, +41.7 Hz,
   seed 1) reaches track at 1.06 s, over the 1 s of the kg_lock section, since

@@ -95,7 +95,7 @@ Failing tests stay in the suite and are listed in
 `dv/tests/known_failures.txt`, which `make test` reads.
 
 * `trk_jitter`, `trk_jitter_e5a`: at 25 dB-Hz the PLL jitter is 1.17 (E1,
-  80 ms) and 1.28 (E5a, 20 ms) times the reference thesis's coherent
+  80 ms) and 1.23 (E5a, 20 ms) times the reference thesis's coherent
   expression, against a 15% limit. The full sweep of both bands every 2.5 dB
   (`make test-trk_jitter_full`, outside CI) has not been run.
 * `trk_acq_start`: one of 24 E1 channels started as an aided search leaves
