@@ -222,14 +222,16 @@ def build_table():
                         f"gen_loop_coef: {band} step {step} {name} unstable, |z| = {rho:.4f}")
                 radius[name] = rho
 
+            # DLL gains per chip of kg_disc's code error
+            slope = code_slope(band)
             phase_scale = NCO_PER_HZ * PHASE_LSB * FRAC
-            code_scale = NCO_PER_HZ * CODE_LSB * FRAC / code_slope(band)
+            code_scale = NCO_PER_HZ * CODE_LSB * FRAC
             fll_scale = PHASE_LSB / (epoch / 2.0) * NCO_PER_HZ * FRAC
             floats = {
                 "pll2_k1": pll2[0], "pll2_k2": pll2[1],
                 "pll3_k1": pll3[0], "pll3_k2": pll3[1], "pll3_k3": pll3[2],
                 "fll_kf": kf,
-                "dll1_k1": dll1[0], "dll2_k1": dll2[0], "dll2_k2": dll2[1],
+                "dll1_k1": dll1[0] / slope, "dll2_k1": dll2[0] / slope, "dll2_k2": dll2[1] / slope,
             }
             scale = {"fll_kf": fll_scale}
             for slot, name in enumerate(SLOTS):
