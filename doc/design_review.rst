@@ -124,8 +124,10 @@ First review
      - medium
      - The jitter sweep runs at 20 ms and above, and shorter points are
        reported against the dot-product expression.
-     - ``trk_jitter`` runs at 20 and 80 ms, failing and listed as a known
-       issue. The dot-product comparison at short T_I is not run.
+     - ``trk_jitter`` (E1 at 20 to 100 ms) and ``trk_jitter_e5a`` (E5a at
+       20 ms), both missing at 25 dB-Hz and listed as known issues;
+       ``trk_jitter_full`` (both bands, every 2.5 dB, outside CI) not run. The
+       dot-product comparison at short T_I is not run.
 
 Second review
 -------------
@@ -221,10 +223,11 @@ Found in tracking integrity work
      - The test judges the averaged unit phasor of the window errors, with an
        averaging shift set from the window SNR so that a false slip stays
        below 1e-4 per window, and counts one slip per excursion beyond 60
-       degrees.
-     - ``trk_slip`` (no false slip at any T_I, half-cycle step flagged at
-       every T_I, one-cycle ramp missed at 1, 4 and 10 ms, failing and
-       listed as a known issue), ``trk_slip_rate`` in ``make test-long``
+       degrees. A short phasor with two halvings less flags a turn of 270
+       degrees, which catches a slip completed within a few windows.
+     - ``trk_slip`` (no false slip at any T_I, half-cycle step and
+       one-cycle ramp flagged at every T_I), ``trk_slip_rate`` in ``make
+       test-long``
    * - T3
      - Between a BOC side peak and the main peak the prompt passes through
        zero and both VE and VL exceed it, so the side count restarted on

@@ -71,17 +71,19 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Coherent sums and rate commands against the Python model | 6,788 windows and 6,656 commands bit-exact | `make test-trkpipe_coh`, `make test-trkpipe_loop` |
 | Discriminator error | at most 0.94 LSB against a 2 LSB bound | `make test-trkpipe_disc` |
 | Float64 loop model against the fixed-point loop | within 0.51 NCO units | `make test-trkpipe_loop` |
-| E5a acceptance, 30 dB-Hz, -0.8 Hz/s from 2 kHz, 3 Hz error, 5 s | see Known issues | `make test-trk_e5a_ti` |
-| Phase lock after a 200 ms fade 25 dB deep | regained within 0.1 s, no reacquisition, no slip | `make test-trk_fade` |
-| E1 pull-in 0 and 180 degrees off, wrong secondary index | synced within 0.104 s, slew equal to the truth | `make test-trk_e1_pullin` |
+| E5a acceptance, 30 dB-Hz, -0.8 Hz/s from 2 kHz, 3 Hz error, 5 s | all eight T_I hold lock, seeds 1 to 3 | `make test-trk_e5a_ti` |
+| E1 acceptance with the VEMLE DLL, same case | all eight T_I hold lock, seeds 1 to 3 (24 channels) | `make test-trk_e1_ti` |
+| E1 start as an aided search leaves it (±0.25 chip, ±41.7 Hz) | track with the true secondary index within 0.51 s, 24 channels | `make test-trk_acq_start` |
+| Phase lock after a 200 ms fade 25 dB deep | regained within 0.14 s, no reacquisition, no slip (seed 1) | `make test-trk_fade` |
+| E1 pull-in 0 and 180 degrees off, wrong secondary index | synced within 0.27 s, slew equal to the truth | `make test-trk_e1_pullin` |
 | E1 started on a BOC side peak, ±0.5 chip, 30 and 40 dB-Hz, two seeds | main peak within 0.22 s, at most one half-chip slew, no reacquisition, no good verdict before | `make test-trk_side_peak` |
 | False slips at 30 dB-Hz, 64 channels for 25 s, per T_I (both bands) | at most 0.72 in 1,000 windows (20 ms: 5 in 6,900); none at 1, 4 and 60 to 100 ms | `make test-trk_slip_rate` (outside CI) |
-| Slip detection at 30 dB-Hz, every T_I | half-cycle step flagged at every T_I, one-cycle ramp at 20 to 100 ms only (see Known issues) | `make test-trk_slip` |
+| Slip detection at 30 dB-Hz, every T_I | half-cycle step and one-cycle ramp over max(20 ms, 2 T_I) flagged at every T_I, no false slip in 2,197 quiet windows | `make test-trk_slip` |
 | Window that orders the sync slew | not good, a snapshot before the slew applies is invalid | `make test-trk_sync_gap` |
 | Scintillation, five scenarios from S4 0.2 to 0.9, E1 and E5a at 30 and 40 dB-Hz, 64 channels for 3 s each | 63 misses in 81,397 valid epochs (0.77 in 1,000); severe alone 43 in 13,971 | `make test-trk_scint_full` (outside CI) |
 | Scintillation, severe scenario, eight channels for 3 s | no miss in 1,647 valid epochs | `make test-trk_scint` |
 | Dump to command, 64 channels dumping in one tick | 2,098 cycles worst against 8,192 to the apply tick (100 us requirement: 9,600 cycles) | `make test-trk_latency` |
-| PLL jitter against the coherent expression, 25 to 40 dB-Hz | see Known issues | `make test-trk_jitter` |
+| PLL jitter against the coherent expression, E1 at 20 to 100 ms, ±5 % confidence | 1.01 to 1.06 of it at 30 to 40 dB-Hz; 25 dB-Hz misses (see Known issues) | `make test-trk_jitter`, `make test-trk_jitter_e5a` |
 | False-alarm rate on 102,400 noise cells, three thresholds | 0.97 to 0.99 of exp(-B/2σ²) | `make test-acqv_false_alarm` |
 | Detection against Marcum-Q at 30 and 40 dB-Hz | see Known issues | `make test-acqv_detect` |
 | Noncoherent map against the model, 256 lanes | 4,096 cells bit-exact | `make test-acqv_map_full` |
@@ -98,22 +100,26 @@ Seed 1 unless stated. Each figure names the target that measures it.
 Failing tests stay in the suite and are listed in
 `dv/tests/known_failures.txt`, which `make test` reads.
 
-* `trk_e5a_ti`: the E5a acceptance holds lock on seven of the eight
-  integration times. The 10 ms channel starts a false coast after settling
-  on seed 1, because two single-window C/N0 estimates read low at a window
-  SNR of 10 dB.
-* `trk_jitter`: PLL jitter is outside 15% of the reference thesis's coherent
-  expression at some points (E5a 25 dB-Hz at 20 ms, E1 30 dB-Hz at 80 ms),
-  and the E1 80 ms channel at 25 dB-Hz drops to reacquisition.
+* `trk_jitter`, `trk_jitter_e5a`: at 25 dB-Hz the PLL jitter is 1.17 (E1,
+  80 ms) and 1.23 (E5a, 20 ms) times the reference thesis's coherent
+  expression, against a 15% limit. The full sweep of both bands every 2.5 dB
+  (`make test-trk_jitter_full`, outside CI) has not been run.
+* `trk_acq_start`: one of 24 E1 channels started as an aided search leaves
+  them (40 dB-Hz, +0.25 chip, +41.7 Hz) reaches track at 1.06 s, over the
+  1 s of the specification.
+* `trk_fade` slips a cycle on seed 4 (E5a at 30 dB-Hz and 20 ms), so the fade
+  is not always seen before the loop runs off on noise. Seed 1 passes.
 * `acqv_detect`: detection is 0.07 to 0.12 above the Marcum-Q reference,
   which subtracts a BOC(1,1) correlation loss at 4.092 MHz that an on-cell
   signal through the integrate-and-dump decimator does not suffer. Against
   the quantization loss alone it is within 0.03.
 * `top_e2e` (in `make test-long`): the aided search detects, verifies and
-  loads the E1 channel, which reaches phase lock, but the prompt phase then
-  stays between -55 and -21 degrees and the channel never leaves pull-in, so
-  the handover and E5a steps of the end-to-end flow have not run at the top
-  level. The same channel started on the truth leaves pull-in normally.
+  loads the E1 channel, which reaches phase lock 44 ms after the load. With
+  the two-part pull-in (FLL, then PLL alone until locked) it is still in
+  pull-in when the 160 ms of samples end, and no longer run has been made,
+  so the handover and E5a steps have not run at the top level. Before that
+  change the prompt phase stayed between -55 and -21 degrees with the FLL on
+  and the channel never left pull-in.
 * The 100 ms slip-validity case has not run at the top level (about 25
   minutes of simulation). `meas_unit` covers the rule at unit level.
 * A register read's R channel answers three edges after AR, where the
@@ -126,12 +132,6 @@ Failing tests stay in the suite and are listed in
   `make pnr` have not completed: the flow's read of the SRAM macros' Verilog
   views stops elaboration. No timing or area figure exists.
 * The E5a LFSR seek is built into every slot, not shared per engine.
-* `trk_slip`: a one-cycle slip that the signal completes within a few
-  windows is not flagged at T_I of 1, 4 and 10 ms (seed 1). There the loop
-  loses the cycle on a one-cycle ramp over 20 ms at 30 dB-Hz and kg_lock's
-  averaged phase test does not see it. At 20 ms it was flagged in one run
-  and missed in another. Half-cycle steps are
-  flagged at every T_I, and no window flags a slip without one.
 * E1 alone at 30 dB-Hz and T_I of 12 to 40 ms flags 1.0 to 1.2 false slips
   per 1,000 windows in `trk_slip_rate`, nearly all at the exit of a false
   coast (the first window after a coast reports a possible slip). The two
