@@ -641,7 +641,7 @@ and requests after each step:
 * the window latency (16 cycles) and the verdict latency (11 cycles) on every
   window, 17 cycles more on a window whose T_I step changed.
 
-On seed 1 the test makes CHECKS checks and all pass. It is a directed test
+On seed 1 the test makes 1,933 checks and all pass. It is a directed test
 written from this section, not a comparison with an independent model of the
 whole state machine.
 
@@ -675,14 +675,12 @@ Known limitations
 * At window SNRs below 0 dB (levels 0 and 1, E5a at 1 ms below 30 dB-Hz) no
   fade threshold meets the false rate, and the fade test falls back on
   ``cn0_lock`` with s = 6, which needs several tens of windows to see a fade.
-* A one-cycle slip that the signal completes within a few windows is not
-  flagged at short T_I. The averaged phasor turns through the
-  whole circle and never leaves the 60-degree cone, and a single window's
-  phase is too noisy to show it. In ``make test-trk_slip`` a one-cycle ramp
-  over max(20 ms, 2 T_I) at 30 dB-Hz makes the loop lose the cycle at every
-  T_I, and on seed 1 it is missed at 1, 4 and 10 ms (at 20 ms it was
-  flagged in one run and missed in a longer one). A half-cycle step is
-  flagged at every T_I.
+* The turn test cannot tell the direction of a step of half a turn between
+  two windows, so a slip that the signal completes within about two windows
+  at T_I of 20 ms and above is seen only when the loop's response breaks the
+  symmetry, or by the averaged phasor. In ``make test-trk_slip`` on seed 1 the
+  one-cycle ramp over max(20 ms, 2 T_I) is flagged at every T_I, but that is
+  one ramp per T_I, not a rate.
 * The stress rule is tested with directed windows only, not in closed loop.
 * At 30 dB-Hz the VEMLE DLL leaves an E1 side peak on its own within about
   0.2 s, before eight side-tap windows in a row are seen, so the half-chip

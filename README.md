@@ -132,6 +132,11 @@ Failing tests stay in the suite and are listed in
   `make pnr` have not completed: the flow's read of the SRAM macros' Verilog
   views stops elaboration. No timing or area figure exists.
 * The E5a LFSR seek is built into every slot, not shared per engine.
+* kg_lock's turn test on the short phasor cannot tell the direction of a
+  half-turn step between two windows, so a slip that the signal completes
+  within about two windows at T_I of 20 ms and above may be missed (found by
+  reasoning). `trk_slip` flags its one ramp per T_I at every T_I, which is
+  not a detection rate.
 * E1 alone at 30 dB-Hz and T_I of 12 to 40 ms flags 1.0 to 1.2 false slips
   per 1,000 windows in `trk_slip_rate`, nearly all at the exit of a false
   coast (the first window after a coast reports a possible slip). The two
