@@ -986,12 +986,12 @@ are copied from the ``TRK`` lines of the runs named.
 T_I    Step    First at  Sync     Worst    Rms       Slips    Holds lock
 (ms)   reached (s)       (s)      (deg)    (deg)     flagged
 ====== ======= ========= ======== ======== ========= ======== ===========
-1      0       0.001     0.184    31.5     8.2       985      yes
-4      1       0.206     0.204    24.2     7.6       46       yes
+1      0       0.001     0.184    31.5     8.2       0        yes
+4      1       0.206     0.204    24.2     7.6       0        yes
 10     2       0.245     0.235    21.8     6.5       0        yes
 20     3       0.198     0.126    17.0     6.1       0        yes
 40     4       0.473     0.369    26.4     7.8       1        yes
-60     5       0.441     0.231    21.3     10.7      0        yes
+60     5       0.421     0.231    23.5     10.6      0        yes
 80     6       0.464     0.120    24.6     15.3      0        yes
 100    7       0.902     0.441    31.9     22.3      0        yes
 ====== ======= ========= ======== ======== ========= ======== ===========
@@ -1030,18 +1030,17 @@ E5a  25    20     814       13.32      10.85      1.23  4.9       miss
 
 The full sweep (``make test-trk_jitter_full``) has not been run.
 
-``make test-trk_fade``: all eight channels regain phase lock in track within
-0.001 to 0.100 s of the fade's end with no reacquisition, and none slips a
-cycle. ``coast_seen`` is first set 0.008 to 0.160 s after the fade starts. One
-40 dB-Hz E5a channel at 60 ms never coasts, because only one of its windows
-in the fade reads below ``cn0_lock`` and a coast needs two in a row. Its loop
-runs on through the fade and the true phase error reaches 0.158 cycle.
-Seeds 2 to 4 on the same build pass too, with true excursions up to 0.381
-cycle (E1 at 30 dB-Hz and 20 ms).
+``make test-trk_fade``: all eight channels coast in the fade and regain
+phase lock in track 0.004 to 0.092 s after its end with no reacquisition,
+and none slips a cycle (the largest true excursion is 0.218 cycle, E1 at
+30 dB-Hz and 20 ms). ``coast_seen`` is first set 0.004 to 0.070 s after the
+fade starts. Other seeds have not been run since the slip tests were
+merged with the fade test by window SNR level.
 
-``make test-trk_e1_pullin``: every channel syncs 0.100 to 0.104 s after its
-start with one slew whose secondary and half-cycle fields match the truth, and
-ends with an rms phase error under 3.2 degrees.
+``make test-trk_e1_pullin``: every channel syncs 0.100 to 0.244 s after its
+start (the 90-degree channel last) with one slew whose secondary and
+half-cycle fields match the truth, and ends with an rms phase error under
+3.2 degrees.
 
 ``make test-trk_restart``: no command of the old generation after any restart,
 the first rate of every new run within 1.7 Hz of its loaded rate, and every

@@ -71,11 +71,11 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Coherent sums and rate commands against the Python model | 6,788 windows and 6,656 commands bit-exact | `make test-trkpipe_coh`, `make test-trkpipe_loop` |
 | Discriminator error | at most 0.94 LSB against a 2 LSB bound | `make test-trkpipe_disc` |
 | Float64 loop model against the fixed-point loop | within 0.51 NCO units | `make test-trkpipe_loop` |
-| E5a acceptance, 30 dB-Hz, -0.8 Hz/s from 2 kHz, 3 Hz error, 5 s | all eight T_I hold lock, seeds 1 to 3 | `make test-trk_e5a_ti` |
+| E5a acceptance, 30 dB-Hz, -0.8 Hz/s from 2 kHz, 3 Hz error, 5 s | all eight T_I hold lock, no slip flagged at 1 ms | `make test-trk_e5a_ti` |
 | E1 acceptance with the VEMLE DLL, same case | all eight T_I hold lock, seeds 1 to 3 (24 channels) | `make test-trk_e1_ti` |
 | E1 start as an aided search leaves it (±0.25 chip, ±41.7 Hz) | track with the true secondary index within 0.51 s, 24 channels | `make test-trk_acq_start` |
-| Phase lock after a 200 ms fade 25 dB deep | regained within 0.14 s, no reacquisition, no slip (seed 1) | `make test-trk_fade` |
-| E1 pull-in 0 and 180 degrees off, wrong secondary index | synced within 0.27 s, slew equal to the truth | `make test-trk_e1_pullin` |
+| Phase lock after a 200 ms fade 25 dB deep | regained within 0.092 s, no reacquisition, no slip (seed 1) | `make test-trk_fade` |
+| E1 pull-in 0 and 180 degrees off, wrong secondary index | synced within 0.244 s, slew equal to the truth | `make test-trk_e1_pullin` |
 | E1 started on a BOC side peak, ±0.5 chip, 30 and 40 dB-Hz, two seeds | main peak within 0.22 s, at most one half-chip slew, no reacquisition, no good verdict before | `make test-trk_side_peak` |
 | False slips at 30 dB-Hz, 64 channels for 25 s, per T_I (both bands) | at most 0.72 in 1,000 windows (20 ms: 5 in 6,900); none at 1, 4 and 60 to 100 ms | `make test-trk_slip_rate` (outside CI) |
 | Slip detection at 30 dB-Hz, every T_I | half-cycle step and one-cycle ramp over max(20 ms, 2 T_I) flagged at every T_I, no false slip in 2,197 quiet windows | `make test-trk_slip` |
