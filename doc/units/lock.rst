@@ -622,6 +622,9 @@ and requests after each step:
   second one: not good, no second slip;
 * a 50-degree jump ignored at 30 dB-Hz and 4 ms and flagged at 45 dB-Hz;
 * fade, coast with frozen loop, return to track with a reported slip;
+* an E5a window turning 100, 200 and 300 degrees at 45 dB-Hz and 1 ms: a
+  slip when the averaged phase leaves its cone, none at 200 degrees, a slip
+  from the turn test at 300 degrees and none on the way home;
 * fade runs: at 45 dB-Hz and 1 ms (level 9) one faded window coasts, at 41
   dB-Hz and 1 ms (level 7) two faded windows in a row twice stay in track
   and three in a row coast;
@@ -641,7 +644,7 @@ and requests after each step:
 * the window latency (16 cycles) and the verdict latency (11 cycles) on every
   window, 17 cycles more on a window whose T_I step changed.
 
-On seed 1 the test makes 1,933 checks and all pass. It is a directed test
+On seed 1 the test makes 1,983 checks and all pass. It is a directed test
 written from this section, not a comparison with an independent model of the
 whole state machine.
 

@@ -520,6 +520,20 @@ module tb_lock;
     check(flags[4].state == ChCoast, "one faded window at 45 dB-Hz coasts");
     for (int w = 0; w < 5 && flags[4].state != ChTrack; w++) window(4, 1'b0, 45.0, 1.0);
     check(flags[4].state == ChTrack, "back in track");
+
+    // A turn within three windows: the averaged phase leaves its cone once,
+    // and at 270 degrees the short phasor's turn is a second slip
+    for (int w = 0; w < 4; w++) window(4, 1'b0, 45.0, 2.0);
+    window(4, 1'b0, 45.0, 100.0);
+    check(last_verdict_ok && last_verdict.slip, "turn: 100 degrees leaves the cone");
+    window(4, 1'b0, 45.0, -160.0);
+    check(last_verdict_ok && !last_verdict.slip, "turn: 200 degrees, no second slip yet");
+    window(4, 1'b0, 45.0, -60.0);
+    check(last_verdict_ok && last_verdict.slip, "turn: 300 degrees is a slip");
+    window(4, 1'b0, 45.0, 2.0);
+    check(last_verdict_ok && !last_verdict.slip, "turn: back home, no slip");
+    window(4, 1'b0, 45.0, 2.0);
+    check(last_verdict_ok && !last_verdict.slip && flags[4].state == ChTrack, "turn: still tracking");
     for (int w = 0; w < 40; w++) window(4, 1'b0, 41.0, 1.0);
     window(4, 1'b0, 10.0, 1.0);
     window(4, 1'b0, 10.0, 1.0);
