@@ -1069,29 +1069,29 @@ test of the short phasor.
 
 ``make test-trk_scint``: 1,647 valid snapshots, no miss.
 
-``make test-trk_slip_rate`` (outside CI, 388 CPU seconds): windows from 2 s
-to 25 s and the false slips among them.
+``make test-trk_slip_rate`` (outside CI, 394 CPU seconds): windows from 2 s
+to 25 s and the false slips among them. It was run with the turn test and the
+fade test by window SNR level, before the E1 DLL gain change of kg_loop.
 
 ====== ========== ======== ======== ========= ======== ======== =========
 Step   T_I (ms)   E5a      E5a      E1        E1       E1       Both per
        E5a / E1   windows  slips    windows   slips    coasts   1,000
 ====== ========== ======== ======== ========= ======== ======== =========
-0      1 / 4      23,000   0        5,750     0        0        0
+0      1 / 4      23,000   0        5,750     1        0        0.03
 1      4 / 4      5,750    0        5,750     0        0        0
-2      10 / 12    4,600    1        3,832     4        4        0.59
-3      20 / 20    3,450    1        3,450     4        4        0.72
-4      40 / 40    2,875    0        2,875     3        2        0.52
-5      60 / 60    2,298    0        2,298     0        0        0
-6      80 / 80    2,009    0        2,010     0        0        0
+2      10 / 12    4,600    0        3,832     0        0        0
+3      20 / 20    3,450    1        3,450     1        0        0.29
+4      40 / 40    2,875    0        2,875     0        0        0
+5      60 / 60    2,298    0        2,301     1        0        0.22
+6      80 / 80    2,009    0        2,009     2        2        0.50
 7      100 / 100  1,610    0        1,610     0        0        0
 ====== ========== ======== ======== ========= ======== ======== =========
 
-Every step passes. The E1 slips at 12 to 40 ms come almost all from false
-coasts: the first window after a coast reports a possible slip, and E1 at
-30 dB-Hz starts a coast now and then on a low C/N0 estimate. E1 alone is at
-1.0 to 1.2 in 1,000 at those steps. With ``quiet_snr`` as the jump test's
-own threshold (before it was raised by 3 dB) the same run flagged 15 slips
-at 20 ms.
+Every step passes. With the fade test by window SNR level, E1 at 12 to
+40 ms no longer starts false coasts (before it, 4, 4 and 2 coasts at 12, 20
+and 40 ms, each reporting a possible slip at its exit). E1 alone at 80 ms
+flags 2 slips in 2,009 windows (1.0 in 1,000) and starts 2 false coasts,
+and every coast exit reports a possible slip.
 
 ``make test-trk_scint_full`` (outside CI, 415 CPU seconds): misses and
 valid 10 ms snapshots per scenario, over E1 and E5a at 30 and 40 dB-Hz,

@@ -77,7 +77,7 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Phase lock after a 200 ms fade 25 dB deep | regained within 0.092 s, no reacquisition, no slip (seed 1) | `make test-trk_fade` |
 | E1 pull-in 0 and 180 degrees off, wrong secondary index | synced within 0.244 s, slew equal to the truth | `make test-trk_e1_pullin` |
 | E1 started on a BOC side peak, ±0.5 chip, 30 and 40 dB-Hz, two seeds | main peak within 0.22 s, at most one half-chip slew, no reacquisition, no good verdict before | `make test-trk_side_peak` |
-| False slips at 30 dB-Hz, 64 channels for 25 s, per T_I (both bands) | at most 0.72 in 1,000 windows (20 ms: 5 in 6,900); none at 1, 4 and 60 to 100 ms | `make test-trk_slip_rate` (outside CI) |
+| False slips at 30 dB-Hz, 64 channels for 25 s, per T_I (both bands) | at most 0.50 in 1,000 windows (80 ms: 2 in 4,018), no E1 false coast at 12 to 40 ms (run before the DLL gain change) | `make test-trk_slip_rate` (outside CI) |
 | Slip detection at 30 dB-Hz, every T_I | half-cycle step and one-cycle ramp over max(20 ms, 2 T_I) flagged at every T_I, no false slip in 2,197 quiet windows | `make test-trk_slip` |
 | Window that orders the sync slew | not good, a snapshot before the slew applies is invalid | `make test-trk_sync_gap` |
 | Scintillation, five scenarios from S4 0.2 to 0.9, E1 and E5a at 30 and 40 dB-Hz, 64 channels for 3 s each | 63 misses in 81,397 valid epochs (0.77 in 1,000); severe alone 43 in 13,971 | `make test-trk_scint_full` (outside CI) |
@@ -137,10 +137,10 @@ Failing tests stay in the suite and are listed in
   within about two windows at T_I of 20 ms and above may be missed (found by
   reasoning). `trk_slip` flags its one ramp per T_I at every T_I, which is
   not a detection rate.
-* E1 alone at 30 dB-Hz and T_I of 12 to 40 ms flags 1.0 to 1.2 false slips
-  per 1,000 windows in `trk_slip_rate`, nearly all at the exit of a false
-  coast (the first window after a coast reports a possible slip). The two
-  bands together stay below 1 in 1,000 at every T_I.
+* E1 alone at 30 dB-Hz and 80 ms flags 2 false slips in 2,009 windows in
+  `trk_slip_rate` (1.0 in 1,000), from two false coasts, whose exits each
+  report a possible slip. The two bands together stay below 1 in 1,000 at
+  every T_I. The run predates the merge of the E1 DLL gain change.
 * A host command to a handover source that the command bus takes in the
   last 512 ticks before n1 and that applies at or before n1 is not caught
   by kg_handover.
