@@ -1067,7 +1067,8 @@ one-cycle ramp makes the loop lose a cycle at every T_I (0.95 to 1.03 cycle
 against the truth) and is flagged at every T_I, at 1, 4 and 10 ms by the turn
 test of the short phasor.
 
-``make test-trk_scint``: 1,647 valid snapshots, no miss.
+``make test-trk_scint``: 1,729 valid snapshots and one miss (E1 at 30 dB-Hz),
+against a limit of one.
 
 ``make test-trk_slip_rate`` (outside CI, 394 CPU seconds): windows from 2 s
 to 25 s and the false slips among them. It was run with the turn test and the
