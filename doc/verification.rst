@@ -424,15 +424,15 @@ Results on seed 1 (``make test-trkpipe_coh``, ``make test-trkpipe_disc``,
 =========================================== ===================================
 Measurement                                 Result
 =========================================== ===================================
-dumps, windows compared                     30,381 dumps, 6,788 windows, all
+dumps, windows compared                     30,381 dumps, 6,856 windows, all
                                             exact
-largest ``phase_err``, ``freq_err`` error   0.94 and 0.89 LSB (bound 2)
+largest ``phase_err``, ``freq_err`` error   0.94 and 0.94 LSB (bound 2)
 largest ``code_err`` error                  0.75 LSB (bound 2)
 largest magnitude error beyond 2^-26 of it  1.00 (bound 2)
-rate commands compared                      6,656, all exact
+rate commands compared                      6,852, all exact
 slews compared                              28, all as specified
-float64 loop against the commands           0.5000 units carrier (2.8 mHz),
-                                            0.5035 units code
+float64 loop against the commands           0.4998 units carrier (2.8 mHz),
+                                            0.5056 units code
 runs with a sync carried into a new run     0 of 2 restarted or reloaded
 good verdicts on a wrong secondary phase    0, and 0 on windows deciding a sync
 =========================================== ===================================

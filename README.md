@@ -68,7 +68,7 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Figure | Result | Target |
 |---|---|---|
 | Correlator dumps, snapshots and probes against the Python model | all bit-exact in 14 engine tests | `make test-engine_random` and the other `engine_*` targets |
-| Coherent sums and rate commands against the Python model | 6,788 windows and 6,656 commands bit-exact | `make test-trkpipe_coh`, `make test-trkpipe_loop` |
+| Coherent sums and rate commands against the Python model | 6,856 windows and 6,852 commands bit-exact | `make test-trkpipe_coh`, `make test-trkpipe_loop` |
 | Discriminator error | at most 0.94 LSB against a 2 LSB bound | `make test-trkpipe_disc` |
 | Float64 loop model against the fixed-point loop | within 0.51 NCO units | `make test-trkpipe_loop` |
 | E5a acceptance, 30 dB-Hz, -0.8 Hz/s from 2 kHz, 3 Hz error, 5 s | all eight T_I hold lock, no slip flagged at 1 ms | `make test-trk_e5a_ti` |
