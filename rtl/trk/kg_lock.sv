@@ -682,20 +682,20 @@ module kg_lock
   // the window SNR falls
   // ---------------------------------------------------------------------------
 
-  logic [ 2:0] phasor_shift;
-  logic [ 2:0] short_shift;
+  logic        [           2:0] phasor_shift;
+  logic        [           2:0] short_shift;
   logic signed [LockShortW-1:0] short_re_q;
   logic signed [LockShortW-1:0] short_im_q;
-  logic [15:0] phase_round;
-  logic        unused_slip;
+  logic        [          15:0] phase_round;
+  logic                         unused_slip;
 
   // The phasor takes the top six bits of the rounded phase, and slip_phase
   // has no use since the phasor test replaced the plain 60-degree test
-  assign unused_slip  = ^{phase_round[9:0], prm.slip_phase};
+  assign unused_slip = ^{phase_round[9:0], prm.slip_phase};
 
   assign jump = t_q.phase_err - misc_a_q.prev_phase;
   assign phasor_shift = kg_lock_phasor_shift(window_snr);
-  assign phase_round  = t_q.phase_err + 16'sd512;
+  assign phase_round = t_q.phase_err + 16'sd512;
 
   // The short phasor averages two halvings less, and not at all from 6 dB
   // up, so that it can still follow a turn made within two windows
@@ -705,7 +705,7 @@ module kg_lock
   // The jump test compares two windows, so it waits for 3 dB more than
   // quiet_snr. Near 13 dB the difference of two windows' noise alone passes
   // 45 degrees too often.
-  assign jump_quiet   = window_snr >= $signed({2'b00, prm.quiet_snr}) + 18'sd768;
+  assign jump_quiet = window_snr >= $signed({2'b00, prm.quiet_snr}) + 18'sd768;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
