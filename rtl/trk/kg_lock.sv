@@ -842,5 +842,7 @@ module kg_lock
   assert property (@(posedge clk) disable iff (!rst_n)
                    reacq_job_valid |-> chan_cfg[reacq_job.chan].band == BandE1);
   assert property (@(posedge clk) disable iff (!rst_n) accept && !stale |=> !disc_txn_ready);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   decide |-> misc_c_new.turn < LockTurnSlip && misc_c_new.turn > -LockTurnSlip);
 
 endmodule

@@ -106,7 +106,6 @@ module kg_lock_fsm
   logic side_suspect;
 
   // Turn of the short phasor
-  localparam logic signed [LockTurnW-1:0] TurnSlip = 6'sd12;
   logic [3:0] sector;
   logic [3:0] sector_step;
   logic signed [LockTurnW-1:0] turn;
@@ -243,7 +242,7 @@ module kg_lock_fsm
           // of 270 degrees is a slip. The sum then drops by a full turn, so
           // noise must undo half a turn before it can count again.
           turn = misc_c.turn + LockTurnW'($signed(sector_step == 4'd8 ? 4'd0 : sector_step));
-          if (turn >= TurnSlip || turn <= -TurnSlip) begin
+          if (turn >= LockTurnSlip || turn <= -LockTurnSlip) begin
             slip = 1'b1;
             turn = turn[LockTurnW-1] ? turn + 6'sd16 : turn - 6'sd16;
           end

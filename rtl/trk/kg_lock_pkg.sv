@@ -73,6 +73,7 @@ package kg_lock_pkg;
   localparam int unsigned LockPhasorW = 15;
   localparam int unsigned LockShortW = 12;
   localparam int unsigned LockTurnW = 6;
+  localparam logic signed [LockTurnW-1:0] LockTurnSlip = 6'sd12;
 
   typedef struct packed {
     logic [2:0] reserved;
