@@ -569,26 +569,38 @@ State RAM
 ---------
 
 Channel *c* uses words 8c to 8c+4 of the ``kg_ram_sp`` of ``trk_ram_depth`` x
-64: the prompt power average, the noise power average, and two counter words
+64: the prompt power average, the noise power average, two counter words
 (PLI and its sine average, previous phase error, time in state, lock, side
 and step counts, the previous T_I step, the stress and retry counts, the
 jump-test enable, the window SNR level, the hold times of the coast and
 saturation flags, the bit that ends the FLL part of pull-in and the bit that
-ends the fast climb). Word 8c+4 holds the slip tests (the averaged phasor and
-its beyond-60-degrees bit, the short phasor and its turn). Words 0 to 3 are read in the accepting cycle and
-the three after it, word 4 in the cycle after those, and all five are written
-in cycles 11 to 15 after acceptance.
+ends the fast climb) and the slip word below. Words 0 to 3 are read in the
+accepting cycle and the three after it, word 4 in the cycle after those, and
+all five are written in cycles 11 to 15 after acceptance. Per-channel flags,
+``synced``, restart and the request-sent bit, and the last generation seen,
+are flops.
+
+===== ========== ====================================================
+Bits  Field      Meaning
+===== ========== ====================================================
+14:0  phasor_im  averaged phasor, imaginary part, 2^-13
+29:15 phasor_re  averaged phasor, real part, 2^-13
+30    phase_out  averaged phase beyond 60 degrees
+42:31 short_im   short phasor, imaginary part, 2^-10
+54:43 short_re   short phasor, real part, 2^-10
+60:55 turn       summed sector steps, 1/16 turn
+63:61 reserved   written as zero
+===== ========== ====================================================
 
 The lock state outgrew the two counter words when the fade test, the
-two-part pull-in and the slip phasor were added, since together they need
-82 bits of the second word. We keep the word width at 64 and use a fifth word
-of the eight that each channel already spans. The 512 x 64 array still maps
-to the single-port SRAM macro of that size, where a wider word has no macro
-and would be built from flops, and narrowing the phasor or the PLI sine
-average would cost resolution that their averaging shifts need. The price is
-one write cycle per window. The read of word 4 falls in a cycle where the RAM
-is otherwise idle, and its data holds until the writes begin. Per-channel flags, ``synced``, restart and the
-request-sent bit, and the last generation seen, are flops.
+two-part pull-in and the slip tests were added, since together they need
+more than 64 bits of the second word. We keep the word width at 64 and use a
+fifth word of the eight that each channel already spans. The 512 x 64 array
+still maps to the single-port SRAM macro of that size, where a wider word has
+no macro and would be built from flops, and narrowing the phasor or the PLI
+sine average would cost resolution that their averaging shifts need. The
+price is one write cycle per window. The read of word 4 falls in a cycle where
+the RAM is otherwise idle, and its data holds until the writes begin.
 
 Verification
 ------------
