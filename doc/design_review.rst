@@ -117,7 +117,7 @@ First review
      - high
      - Four micro-rotations per cycle and powers by multipliers.
      - ``disc_unit`` (32 cycles per channel), ``trk_latency`` (64 channels in
-       one tick, worst dump to command 2,098 cycles against 8,192)
+       one tick, worst dump to command 2,099 cycles against 8,192)
    * - 13
      - At one-epoch integration the ATAN2 jitter follows the dot-product
        expression, well above the coherent one.

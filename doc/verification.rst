@@ -1047,7 +1047,7 @@ the first rate of every new run within 1.7 Hz of its loaded rate, and every
 new run holds lock. kg_lock counted one stale drop per restart.
 
 ``make test-trk_latency`` (64 channels): the worst time from a batch of dumps
-to a command is 2,098 cycles against 8,192, with every apply tick right.
+to a command is 2,099 cycles against 8,192, with every apply tick right.
 
 ``make test-trk_boc_shape``: 245 tap values, the largest difference from the
 BOC(1,1) function 0.0033 of the peak.
