@@ -73,7 +73,7 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Float64 loop model against the fixed-point loop | within 0.51 NCO units | `make test-trkpipe_loop` |
 | E5a acceptance, 30 dB-Hz, -0.8 Hz/s from 2 kHz, 3 Hz error, 5 s | all eight T_I hold lock, no slip flagged at 1 ms | `make test-trk_e5a_ti` |
 | E1 acceptance with the VEMLE DLL, same case | all eight T_I hold lock, seeds 1 to 3 (24 channels) | `make test-trk_e1_ti` |
-| E1 start as an aided search leaves it (±0.25 chip, ±41.7 Hz) | track with the true secondary index within 0.51 s, 24 channels | `make test-trk_acq_start` |
+| E1 start as an aided search leaves it (±0.25 chip, ±41.7 Hz) | 23 of 24 channels track with the true secondary index within 0.61 s, one at 1.06 s (see Known issues) | `make test-trk_acq_start` |
 | Phase lock after a 200 ms fade 25 dB deep | regained within 0.092 s, no reacquisition, no slip (seed 1) | `make test-trk_fade` |
 | E1 pull-in 0 and 180 degrees off, wrong secondary index | synced within 0.244 s, slew equal to the truth | `make test-trk_e1_pullin` |
 | E1 started on a BOC side peak, ±0.5 chip, 30 and 40 dB-Hz, two seeds | main peak within 0.22 s, at most one half-chip slew, no reacquisition, no good verdict before | `make test-trk_side_peak` |
