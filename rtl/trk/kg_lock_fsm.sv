@@ -12,7 +12,6 @@ module kg_lock_fsm
     input logic [7:0] side_windows,
     input logic [7:0] stepup_windows,
     input logic [3:0] stress_windows,
-    input logic [3:0] fade_windows,
     input logic [7:0] retry_windows,
 
     input logic                      fresh,
@@ -29,9 +28,14 @@ module kg_lock_fsm
     input logic                          issued,
     input kg_lock_misc_a_t               misc_a,
     input kg_lock_misc_b_t               misc_b,
+    input kg_lock_misc_c_t               misc_c,
     input logic signed     [       15:0] pli_new,
+    input logic signed     [       15:0] pli_sin_new,
+    input logic                          steady,
 
     input logic cn0_ok,
+    input logic faded,
+    input logic [3:0] fade_run,
     input logic cn0_back,
     input logic pli_ok,
     input logic [2*LockPhasorW-1:0] phasor,
@@ -42,7 +46,7 @@ module kg_lock_fsm
     input logic step_cn0_ok,
     input logic step_fast_ok,
     input logic fll_quiet,
-    input logic [2:0] shift_target,
+    input logic [LockLevelW-1:0] level_target,
     input logic restart_avg,
     input logic [2:0] avg_shift,
 
@@ -66,7 +70,8 @@ module kg_lock_fsm
     output logic                          coast_flag,
     output logic                          sat_flag,
     output kg_lock_misc_a_t               misc_a_new,
-    output kg_lock_misc_b_t               misc_b_new
+    output kg_lock_misc_b_t               misc_b_new,
+    output kg_lock_misc_c_t               misc_c_new
 );
 
   localparam logic [LockHoldW-1:0] HoldFull = '1;
@@ -95,13 +100,19 @@ module kg_lock_fsm
   logic [LockMsW-1:0] pullin_limit_ms;
   logic [LockCountW-1:0] avg_windows;
   logic settled;
-  logic [4:0] fade_score;
   logic signed [LockPhasorW-1:0] phasor_re;
   logic signed [LockPhasorW-1:0] phasor_im;
   logic phase_out;
   logic side_suspect;
 
+  // Turn of the short phasor
+  logic [3:0] sector;
+  logic [3:0] sector_step;
+  logic signed [LockTurnW-1:0] turn;
+
   assign {phasor_re, phasor_im} = phasor;
+  assign sector = kg_lock_sector(misc_c.short_re, misc_c.short_im);
+  assign sector_step = sector - misc_c.turn[3:0];
 
   assign state_now = fresh ? ChPullIn : state_old;
   assign synced_now = fresh ? 1'b0 : synced_old;
@@ -116,7 +127,6 @@ module kg_lock_fsm
 
   // A fade is judged only once the average holds min(2^s, 15) windows
   assign avg_windows = restart_avg ? 4'd1 : bump(misc_b.avg_count);
-  assign fade_score = (fade_windows > 4'd8) ? 5'd15 : {fade_windows, 1'b0} - 5'd1;
   assign settled = (avg_windows == '1) || (5'(avg_windows) >= (5'd1 << avg_shift));
 
   always_comb begin
@@ -130,15 +140,21 @@ module kg_lock_fsm
     want_handover = 1'b0;
     misc_a_new = misc_a;
     misc_b_new = misc_b;
+    misc_c_new = misc_c;
     misc_a_new.pli = pli_new;
+    misc_b_new.pli_sin = pli_sin_new;
     misc_a_new.prev_phase = phase_err;
     misc_a_new.last_ti = window_ti;
     misc_a_new.state_ms = state_ms_sum;
     misc_b_new.prev_valid = 1'b1;
-    misc_b_new.phasor_re = LockPhasorOne;
-    misc_b_new.phasor_im = '0;
-    misc_b_new.phase_out = 1'b0;
+    misc_b_new.reserved = '0;
+    misc_c_new.reserved = '0;
+    misc_c_new.phasor_re = LockPhasorOne;
+    misc_c_new.phasor_im = '0;
+    misc_c_new.phase_out = 1'b0;
+    misc_c_new.turn = LockTurnW'($signed(sector));
     phase_out = 1'b0;
+    turn = '0;
     misc_b_new.avg_count = avg_windows;
     misc_b_new.shift_count = bump(misc_b.shift_count);
 
@@ -157,16 +173,32 @@ module kg_lock_fsm
 
     unique case (state_now)
       ChPullIn: begin
-        misc_a_new.lock_count = locked ? bump(misc_a.lock_count) : '0;
+        // Pull-in runs in two parts. With the FLL on, the lock counter counts
+        // windows whose phase holds still (the PLI as a vector is long), which
+        // a static phase offset left by the FLL does not prevent. The FLL is
+        // then switched off and the counter starts again on phase lock.
+        if (fll_quiet && !misc_b.fll_done) begin
+          misc_a_new.lock_count = (cn0_ok && steady) ? bump(misc_a.lock_count) : '0;
+          if (8'(misc_a_new.lock_count) >= lock_windows
+              || (misc_a_new.lock_count == '1 && lock_windows > 8'd15)) begin
+            misc_b_new.fll_done   = 1'b1;
+            misc_a_new.lock_count = '0;
+          end
+        end else begin
+          misc_a_new.lock_count = locked ? bump(misc_a.lock_count) : '0;
+        end
 
         // A window opened by a first dump holds one sign, so a match on it
-        // can only be the previous run's synced flag seen by kg_coh
-        if (sync_found && !synced_now && !first) begin
+        // can only be the previous run's synced flag seen by kg_coh. Before
+        // phase lock the signs may be those of a rotating phase, so a match
+        // then is not trusted either.
+        if (sync_found && !synced_now && !first && locked && (misc_b.fll_done || !fll_quiet)) begin
           slew_sync  = 1'b1;
           synced_new = 1'b1;
         end
-        if (8'(misc_a_new.lock_count) >= lock_windows
-            || (misc_a_new.lock_count == '1 && lock_windows > 8'd15)) begin
+        if ((misc_b.fll_done || !fll_quiet)
+            && (8'(misc_a_new.lock_count) >= lock_windows
+                || (misc_a_new.lock_count == '1 && lock_windows > 8'd15))) begin
           state_new = synced_new ? ChTrack : ChSecSync;
           misc_a_new.state_ms = '0;
           misc_a_new.lock_count = '0;
@@ -189,15 +221,9 @@ module kg_lock_fsm
         end
       end
       ChTrack: begin
-        // In track the lock counter scores the fade: two up for a window
-        // below cn0_lock, one down for any other, so one noisy window above
-        // the threshold inside a fade does not start the count again
-        if (!cn0_ok && settled) begin
-          misc_a_new.lock_count = (misc_a.lock_count > 4'd13) ? '1 : misc_a.lock_count + 4'd2;
-        end else begin
-          misc_a_new.lock_count = (misc_a.lock_count == '0) ? '0 : misc_a.lock_count - 4'd1;
-        end
-        if (5'(misc_a_new.lock_count) >= fade_score) begin
+        // In track the lock counter holds the run of faded windows
+        misc_a_new.lock_count = (faded && settled) ? bump(misc_a.lock_count) : '0;
+        if (misc_a_new.lock_count >= fade_run) begin
           state_new = ChCoast;
           misc_a_new.state_ms = '0;
           misc_a_new.lock_count = '0;
@@ -205,10 +231,22 @@ module kg_lock_fsm
           // One slip per excursion of the averaged phase beyond 60 degrees,
           // and no good verdict until it is back
           phase_out = kg_lock_phasor_out(phasor_re, phasor_im);
-          misc_b_new.phasor_re = phasor_re;
-          misc_b_new.phasor_im = phasor_im;
-          misc_b_new.phase_out = phase_out;
-          slip = (phase_out && !misc_b.phase_out) || jump;
+          misc_c_new.phasor_re = phasor_re;
+          misc_c_new.phasor_im = phasor_im;
+          misc_c_new.phase_out = phase_out;
+          slip = (phase_out && !misc_c.phase_out) || jump;
+
+          // The short phasor follows a slip that the signal completes within
+          // a few windows, which the averaged one smooths away. Its sector
+          // steps are summed, a half turn being taken as no step, and a sum
+          // of 270 degrees is a slip. The sum then drops by a full turn, so
+          // noise must undo half a turn before it can count again.
+          turn = misc_c.turn + LockTurnW'($signed(sector_step == 4'd8 ? 4'd0 : sector_step));
+          if (turn >= LockTurnSlip || turn <= -LockTurnSlip) begin
+            slip = 1'b1;
+            turn = turn[LockTurnW-1] ? turn + 6'sd16 : turn - 6'sd16;
+          end
+          misc_c_new.turn = turn;
           misc_b_new.stress_count = stress ? bump(misc_b.stress_count) : '0;
           if ((misc_b_new.stress_count >= stress_windows || ti_now > cfg_ti_target)
               && ti_now != '0) begin
@@ -257,16 +295,22 @@ module kg_lock_fsm
       misc_a_new.side_count = '0;
     end
 
-    // Averaging shift for the next window
+    // Level for the next window: it follows every window before track, and in
+    // track moves one step per four windows toward the window's target, so it
+    // follows the median of the noisy estimate. Faded windows and coasts never
+    // lower it, so that a fade does not weaken its own test.
     if (restart_avg || state_new == ChPullIn || state_new == ChSecSync) begin
-      misc_b_new.shift_hold  = shift_target;
+      misc_b_new.level_hold  = level_target;
       misc_b_new.shift_count = '0;
-    end else if (misc_b.shift_count == '1) begin
+    end else if (state_new == ChCoast || state_now == ChCoast) begin
+      misc_b_new.level_hold  = misc_b.level_hold;
       misc_b_new.shift_count = '0;
-      if (shift_target > misc_b.shift_hold) begin
-        misc_b_new.shift_hold = misc_b.shift_hold + 3'd1;
-      end else if (shift_target < misc_b.shift_hold) begin
-        misc_b_new.shift_hold = misc_b.shift_hold - 3'd1;
+    end else if (misc_b.shift_count >= 4'd3) begin
+      misc_b_new.shift_count = '0;
+      if (level_target > misc_b.level_hold) begin
+        misc_b_new.level_hold = misc_b.level_hold + 1'b1;
+      end else if (level_target < misc_b.level_hold && !faded) begin
+        misc_b_new.level_hold = misc_b.level_hold - 1'b1;
       end
     end
 
@@ -295,7 +339,7 @@ module kg_lock_fsm
         && !slew_sync && !side_suspect;
 
     unique case (state_new)
-      ChPullIn: mode_new = fll_quiet ? LoopPullIn : LoopTrack;
+      ChPullIn: mode_new = (fll_quiet && !misc_b_new.fll_done) ? LoopPullIn : LoopTrack;
       ChSecSync, ChTrack: mode_new = LoopTrack;
       ChCoast: mode_new = LoopCoast;
       default: mode_new = LoopHold;

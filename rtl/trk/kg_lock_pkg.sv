@@ -21,6 +21,7 @@ package kg_lock_pkg;
     logic [3:0]  fade_windows;
     logic [15:0] stress_phase;
     logic [7:0]  retry_windows;
+    logic [7:0]  fll_lock;
     logic [15:0] quiet_snr;
     logic [15:0] fll_snr;
   } kg_lock_param_t;
@@ -29,6 +30,16 @@ package kg_lock_pkg;
   localparam int unsigned LockCountW = 4;
   localparam int unsigned LockRetryW = 8;
   localparam int unsigned LockHoldW = 4;
+  localparam int unsigned LockLevelW = 4;
+
+  // Fade test of one window SNR level (generated table kg_lock_fade)
+  typedef struct packed {
+    logic [2:0] shift;
+    logic [3:0] run;
+    logic signed [15:0] snr;
+  } kg_lock_fade_t;
+
+  localparam logic signed [15:0] LockFadeNone = 16'sh7FFF;
 
   // Counter words of the state RAM, words 2 and 3 of a channel
   typedef struct packed {
@@ -42,23 +53,37 @@ package kg_lock_pkg;
     logic signed [15:0] pli;
   } kg_lock_misc_a_t;
 
-  // Averaged phase phasor of the slip test, 2^-13 per unit
-  localparam int unsigned LockPhasorW = 15;
-
   typedef struct packed {
-    logic signed [LockPhasorW-1:0] phasor_re;
-    logic signed [LockPhasorW-1:0] phasor_im;
-    logic phase_out;
+    logic [12:0] reserved;
+    logic signed [15:0] pli_sin;
+    logic fll_done;
     logic climbed;
     logic [LockHoldW-1:0] sat_hold;
     logic [LockHoldW-1:0] coast_hold;
     logic [LockCountW-1:0] shift_count;
-    logic [2:0] shift_hold;
+    logic [LockLevelW-1:0] level_hold;
     logic [LockCountW-1:0] avg_count;
     logic prev_valid;
     logic [LockRetryW-1:0] retry_count;
     logic [LockCountW-1:0] stress_count;
   } kg_lock_misc_b_t;
+
+  // Slip word of the state RAM, word 4 of a channel: the averaged phasor in
+  // 2^-13 per unit, the short phasor in 2^-10 and its turn in sixteenths
+  localparam int unsigned LockPhasorW = 15;
+  localparam int unsigned LockShortW = 12;
+  localparam int unsigned LockTurnW = 6;
+  localparam logic signed [LockTurnW-1:0] LockTurnSlip = 6'sd12;
+
+  typedef struct packed {
+    logic [2:0] reserved;
+    logic signed [LockTurnW-1:0] turn;
+    logic signed [LockShortW-1:0] short_re;
+    logic signed [LockShortW-1:0] short_im;
+    logic phase_out;
+    logic signed [LockPhasorW-1:0] phasor_re;
+    logic signed [LockPhasorW-1:0] phasor_im;
+  } kg_lock_misc_c_t;
 
   // Noise power ratio of adjacent T_I steps, epochs(new) / epochs(old) in
   // 2^-13, with bit 16 set when the pair is adjacent or equal
@@ -139,6 +164,38 @@ package kg_lock_pkg;
     kg_lock_phasor_out = re[LockPhasorW-1] || (scaled < (LockPhasorW + 2)'(im_mag));
   endfunction
 
+  // Short phasor update, X + (u/16 - X) / 2^s with u in 2^-14
+  function automatic logic signed [LockShortW-1:0] kg_lock_short_step(
+      input logic signed [LockShortW-1:0] average, input logic signed [15:0] unit,
+      input logic [2:0] shift);
+    logic signed [13:0] diff;
+    diff = 14'(unit >>> 4) - 14'(average);
+    kg_lock_short_step = LockShortW'(14'(average) + (diff >>> shift));
+  endfunction
+
+  // Sector of a phasor in sixteenths of a turn, counterclockwise from the
+  // positive real axis. The octant comes from the signs and the larger part,
+  // its half from the smaller part against tan(22.5 deg) of the larger, with
+  // tan(22.5 deg) as 1/4 + 1/8 + 1/32 + 1/128 (0.03% low).
+  function automatic logic [3:0] kg_lock_sector(input logic signed [LockShortW-1:0] re,
+                                                input logic signed [LockShortW-1:0] im);
+    logic [1:0] quadrant;
+    logic [2:0] octant;
+    logic [LockShortW-1:0] re_mag;
+    logic [LockShortW-1:0] im_mag;
+    logic [LockShortW-1:0] minor_mag;
+    logic [LockShortW-1:0] major_mag;
+    logic [LockShortW-1:0] major_tan;
+    quadrant = {im[LockShortW-1], re[LockShortW-1] ^ im[LockShortW-1]};
+    re_mag = re[LockShortW-1] ? LockShortW'(-re) : LockShortW'(re);
+    im_mag = im[LockShortW-1] ? LockShortW'(-im) : LockShortW'(im);
+    octant = {quadrant, quadrant[0] ? (re_mag > im_mag) : (im_mag > re_mag)};
+    minor_mag = (re_mag > im_mag) ? im_mag : re_mag;
+    major_mag = (re_mag > im_mag) ? re_mag : im_mag;
+    major_tan = (major_mag >> 2) + (major_mag >> 3) + (major_mag >> 5) + (major_mag >> 7);
+    kg_lock_sector = {octant, (minor_mag > major_tan) ^ octant[0]};
+  endfunction
+
   // A zero field selects its default
   function automatic logic [15:0] kg_lock_pick(input logic [15:0] value,
                                                input logic [15:0] default_value);
@@ -148,8 +205,8 @@ package kg_lock_pkg;
   // Reserved bits are not passed in
   function automatic kg_lock_param_t kg_lock_decode(
       input kg_word_t word0, input logic [22:0] word1_low, input logic [7:0] word1_high,
-      input kg_word_t word2, input logic [27:0] word3, input kg_word_t word4,
-      input logic [23:0] word5, input kg_word_t word7);
+      input kg_word_t word2, input logic [27:0] word3, input kg_word_t word4, input kg_word_t word5,
+      input kg_word_t word7);
     kg_lock_param_t p;
     p.cn0_lock = kg_lock_pick(word0[15:0], 16'd5120);
     p.cn0_hyst = kg_lock_pick(word0[31:16], 16'd256);
@@ -166,9 +223,10 @@ package kg_lock_pkg;
     p.stepup_margin = kg_lock_pick(word4[15:0], 16'd768);
     p.stepup_windows = 8'(kg_lock_pick(16'(word4[23:16]), 16'd3));
     p.stress_windows = 4'(kg_lock_pick(16'(word4[27:24]), 16'd3));
-    p.fade_windows = 4'(kg_lock_pick(16'(word4[31:28]), 16'd2));
+    p.fade_windows = 4'(kg_lock_pick(16'(word4[31:28]), 16'd1));
     p.stress_phase = kg_lock_pick(word5[15:0], 16'd8192);
     p.retry_windows = 8'(kg_lock_pick(16'(word5[23:16]), 16'd250));
+    p.fll_lock = 8'(kg_lock_pick(16'(word5[31:24]), 16'd179));
     p.quiet_snr = kg_lock_pick(word7[15:0], 16'd3328);
     p.fll_snr = kg_lock_pick(word7[31:16], 16'd3840);
     kg_lock_decode = p;
