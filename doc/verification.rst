@@ -1614,23 +1614,25 @@ further below a quantization step and the loss is larger.
 Open items
 ~~~~~~~~~~
 
-* ``top_e2e``: after the acquisition load, the E1 channel tracks the code
-  within 0.035 chip and the frequency within 3 Hz, and secondary sync finds
-  the right index, but the prompt phase stays between -55 and -21 degrees.
-  The PLI then stays near its 0.2 threshold, phase lock is set in 4 of 24
-  records, and the channel never leaves pull-in. A run with 620 ms of signal
-  ended the same way after 200 ms of waiting, so the handover and the E5a
-  steps have not run at the top level. The same channel started on the truth
-  (``top_slip_validity``) leaves pull-in normally.
+* ``top_e2e``: before the two-part pull-in of kg_lock was merged, the E1
+  channel loaded by the aided search tracked the code within 0.035 chip and
+  the frequency within 3 Hz, and secondary sync found the right index, but
+  the prompt phase stayed between -55 and -21 degrees with the FLL on, and
+  the channel never left pull-in. With the two-part pull-in it reached phase
+  lock 44 ms after the load and was still in pull-in when 160 ms of samples
+  ended. Neither ``top_e2e`` (now 320 ms of samples) nor ``top_e2e_short``
+  has been run since, so the handover and the E5a steps have not run at the
+  top level.
 * ``top_slip_validity`` needs 790 ms of signal and has not been run to the
   end. Secondary sync takes 25 epochs, T_I then climbs two windows a step up
   to 100 ms (about 440 ms), and the covered records are released only once
   the slipped window and the one after it have closed (up to 200 ms), so no
   shorter scenario meets its statement.
-* ``top_side_peak``: when the DLL has pulled a side-peak channel to about a
-  quarter chip off, both VE and VL exceed the prompt, and the kg_lock section
-  does not say which side counts. The channel started late slewed toward VE,
-  away from the main peak.
+* ``top_side_peak``: when the DLL had pulled a side-peak channel to about a
+  quarter chip off, both VE and VL exceeded the prompt, and the channel
+  started late slewed toward VE, away from the main peak. kg_lock now counts
+  only the larger of the two as the side tap (``trk_side_peak`` and
+  ``lock_unit`` pass), and the top-level test has not been run since.
 * ``top_loop_latency`` has not been run, so the 64-channel case is covered at
   the top level only by its eight-channel version, and at dump level by
   ``trk_latency``.
@@ -1655,28 +1657,20 @@ Open items
   not through ``make test-top_cw_sweep`` itself. ``top_rings`` and
   ``top_prompt_burst`` were not rerun after the front-end latency grew to
   four ticks (``top_smoke_small`` was, and passes).
-* A register read is answered on R three edges after the edge that takes AR,
-  where the kg_host section speaks of two cycles. The tests report the figure
-  and do not check it.
-* ``top_acq_refuse`` and ``top_acq_queue``: a refused host submit sets
-  ``ACQ_STATUS`` bit 0 but not ``STATUS`` bit 19. The kg_host section says
-  that a submit drives ``acq_job_valid`` only while ``acq_job_ready`` is
-  high, and the kg_acq section pulses ``events.queue_full`` only for a host
-  job offered to a full queue, so at the top level the event has no cycle in
-  which it can fire, while the register map lists it as the host's
-  queue-full status. The two sections must be made to agree. Because the
-  testbench fails, make stops before the checker, so the result order of
-  both runs was checked by running ``dv/scripts/top_check.py`` by hand.
+* ``top_acq_refuse`` and ``top_acq_queue`` failed because a refused host
+  submit set ``ACQ_STATUS`` bit 0 but not ``STATUS`` bit 19: kg_host offers
+  a job only while the queue is ready, so kg_acq never saw a refused offer.
+  kg_host now raises the queue-full event for a refused submit itself, as the
+  kg_host section says. The result order of both runs was checked by running
+  ``dv/scripts/top_check.py`` by hand.
 * ``top_acq_cold`` searches four batches of 32 lanes (128 half chips, set by
   parameter word 2), not the whole code. At these dwell settings a search of
   the whole code takes 256 batches at 32 lanes, about 4.2 s of signal, or
   32 batches at 256 lanes, about 0.5 s on the shipped build. Neither has been
   run at the top level.
-* Parameter word 1 of kg_acq gives 183,072,768 as the nominal E1 code rate
-  for 1.023 Mchip/s, but 1.023 MHz over 24 MHz is 183,072,981 in 2^-32 chip
-  per tick. A load from kg_acq with the stated value runs 1.2 ppm slow in
-  code (about 1.2 mchip/s), which the DLL removes. The tests use the stated
-  value, and the cold checker takes the drift against the exact rate.
+* Parameter word 1 of kg_acq was given as 183,072,768 for the nominal E1
+  code rate, 1.2 ppm below 1.023 MHz over 24 MHz (183,072,981). The
+  specification, the model and the tests now use 183,072,981.
 * The job registers carry no band, so the specification defines no E5a job
   from the host, and no test submits one. ``top_acq_queue`` checks the case
   the specification does name, that an E5a channel in reacquisition raises
