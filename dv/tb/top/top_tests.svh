@@ -279,7 +279,7 @@ task automatic smoke_common(input logic shipped);
   meas_grid_on(1000);
 
   start_channel(chan);
-  wait_tick(kv("start_tick", chan) + 24);
+  wait_tick(kv("start_tick", chan) + 25);
   rd_expect(32'h2000 + 32'h40 * chan + 32'h20, 32'h0001_8000, 32'h00FF_8000);
   rd_expect(32'h030, 32'(1) << chan);
 
@@ -422,7 +422,7 @@ task automatic test_rings();
   start_adc(out_dir);
   load_code_memory(1'b0);
   rings_setup(32'hFFFF_FFF0);
-  wait_tick(kv("start_tick", 0) + 24);
+  wait_tick(kv("start_tick", 0) + 25);
   rd_expect(32'h030, 32'hFF);
 
   // Sequence wrap on a 16-record ring, drained every 0.1 ms

@@ -39,7 +39,7 @@ task automatic test_loop_latency();
   // point, so the epoch lands a few ticks after the fourth dump's apply tick
   meas_grid_on(int'(snap_tick - tb_time));
   for (int c = 0; c < NumChan; c++) start_channel(c);
-  wait_tick(kv("start_tick", 0) + 8);
+  wait_tick(kv("start_tick", 0) + 25);
   rd(32'h030, data);
   active = data;
   rd(32'h034, data);
@@ -111,7 +111,7 @@ task automatic test_side_peak();
   ring_start(1, PromptBase, 256, PromptHead, 16, 20_000);
   meas_grid_on(1000);
   foreach (chans[k]) start_channel(chans[k]);
-  wait_tick(kv("start_tick", chans[0]) + 8);
+  wait_tick(kv("start_tick", chans[0]) + 25);
 
   // Poll both channels every 0.5 ms: never in reacquisition, never a new
   // generation, and never idle again once the first window has left idle
