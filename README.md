@@ -120,8 +120,8 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Loop updates with every channel dumping in one tick, top level | eight channels: late count 0, so every update applied 2,048 ticks (85.3 us) after its dump (100 us requirement), every prompt and record arrived. 64 channels: not run | `make test-top_latency_small`, `make test-top_loop_latency` (outside CI) |
 | E1 channel started on a side peak, 40 dB-Hz, top level | code phase started 0.5 chip behind the signal: one slew within 38 ms, 0.021 chip from the truth at 120 ms. Started 0.5 chip ahead: see Known issues | `make test-top_side_peak` (outside CI) |
 | Cold E1 search at the top level, 40 dB-Hz at +4.1 kHz, four batches of 32 lanes | detected and verified 0.34 half chip and 100 Hz from the truth, channel loaded with the next generation | `make test-top_acq_cold` (outside CI) |
-| Host submit to a full acquisition queue | refused in `ACQ_STATUS`, nine results in order; the queue-full event is raised by kg_host since this run, see Known issues | `make test-top_acq_refuse` |
-| Channel reacquisition job behind a full queue | held while the queue is full, served after the nine host jobs, no job from the E5a channel | `make test-top_acq_queue` (outside CI) |
+| Host submit to a full acquisition queue | refused in `ACQ_STATUS` with the queue-full event (`STATUS` bit 19), nine results in order | `make test-top_acq_refuse` |
+| Channel reacquisition job behind a full queue | held while the queue is full, served after the nine host jobs, no job from the E5a channel (last run before the queue-full event fix, which it then failed) | `make test-top_acq_queue` (outside CI) |
 | Mutants | see `doc/verification.rst`, Mutants | `make mutants` |
 | CPU time of the CI run, loaded machine | about 78 CPU-minutes (tests 61.8, mutants 14.4, lint and elab 2.2 from an earlier run) | `bash .ci/run` stages, measured as in `doc/verification.rst`, Suite and CI time |
 
