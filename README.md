@@ -227,6 +227,9 @@ Acquisition:
   the centre's code rate, emulated in the model only, gave 0.996 and 0.994,
   but it is not built: the testbenches replay precomputed decimated streams
   and need a decimator of their own first.
+* `top_acq_queue` (in `make test-long`) failed only on the missing
+  queue-full event, which kg_host now raises for a refused submit
+  (`top_acq_refuse` passes), and has not been run since.
 * The specification gives a host acquisition job no band field, so the
   refusal of an E5a job cannot be shown at the top level. The top-level cold
   search covers four batches, not the whole code.
