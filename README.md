@@ -123,7 +123,7 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Host submit to a full acquisition queue | refused in `ACQ_STATUS` with the queue-full event (`STATUS` bit 19), nine results in order | `make test-top_acq_refuse` |
 | Channel reacquisition job behind a full queue | held while the queue is full, served after the nine host jobs, no job from the E5a channel (last run before the queue-full event fix, which it then failed) | `make test-top_acq_queue` (outside CI) |
 | Mutants | see `doc/verification.rst`, Mutants | `make mutants` |
-| CPU time of the CI run, loaded machine | about 78 CPU-minutes (tests 61.8, mutants 14.4, lint and elab 2.2 from an earlier run) | `bash .ci/run` stages, measured as in `doc/verification.rst`, Suite and CI time |
+| `.ci/run` on eight cores, clean clone | lint 0.9, elab 1.9, tests 32 (117.5 CPU-minutes), mutants 5.7 (37 CPU-minutes): about 41 minutes wall and 157 CPU-minutes, see Known issues | `bash .ci/run` (per-stage times on its output) |
 
 ## Synthesis
 
@@ -269,4 +269,9 @@ Implementation and flow:
 * `make pnr` passed elaboration of kg_top_small with the macros
   black-boxed but did not finish synthesis, so floorplan and the macro power
   grid have not been tried.
+* `.ci/run` takes about 41 minutes and 157 CPU-minutes on eight cores,
+  against 30 minutes and 100 CPU-minutes. The two top-level builds cost
+  about 65 CPU-minutes (`top_smoke_shipped` 36, `top_smoke_small` 30), each
+  mostly one single-threaded compile of about 20 minutes, and the mutants 37.
+  On two cores the run is estimated at about 90 minutes.
 * The coverage and formal targets are not set up.
