@@ -4,7 +4,8 @@
 // secondary sync every window is one epoch, and the prompt signs and the
 // sequencer's chips are kept in maps indexed by secondary index for the
 // matcher. The RAM is read and written for one dump at a time, so the next
-// dump always reads what the previous one wrote.
+// dump always reads what the previous one wrote. The RAM's read data is
+// registered before any logic, so each word arrives two steps after its read.
 module kg_coh
   import kg_pkg::*;
 #(
@@ -54,10 +55,11 @@ module kg_coh
   typedef logic [MapW-1:0] map_t;
 
   // RAM sequencer steps: read word 0 on accept, words 1..6 in steps 1..6,
-  // write from step 7 on
+  // word 0 decided in step 2, write from step 7 on
+  localparam logic [StepW-1:0] StepDecide = StepW'(2);
   localparam logic [StepW-1:0] StepLastRead = StepW'(6);
   localparam logic [StepW-1:0] StepFirstWrite = StepW'(7);
-  localparam logic [StepW-1:0] StepStateOnly = StepW'(8);
+  localparam logic [StepW-1:0] StepStateOnly = StepW'(9);
   localparam logic [StepW-1:0] StepStateMaps = StepW'(11);
   localparam logic [StepW-1:0] StepStateSums = StepW'(13);
 
@@ -125,12 +127,19 @@ module kg_coh
   end
 
   // ---------------------------------------------------------------------------
-  // Window decision from word 0 (step 1)
+  // Window decision from word 0 (step 2)
   // ---------------------------------------------------------------------------
 
+  // A macro read takes most of the clock period, so its data is registered
+  // before the sums and the window decision
   logic [63:0] ram_rdata;
+  logic [63:0] rdata_q;
+  always_ff @(posedge clk) begin
+    rdata_q <= ram_rdata;
+  end
+
   coh_state_t old_state;
-  assign old_state = coh_state_t'(ram_rdata);
+  assign old_state = coh_state_t'(rdata_q);
 
   logic sec_length_e1;
   logic [SecW-1:0] sec_length;
@@ -153,7 +162,7 @@ module kg_coh
       write_sums_q <= 1'b0;
       write_maps_q <= 1'b0;
       last_step_q <= StepStateOnly;
-    end else if (busy && step == StepW'(1)) begin
+    end else if (busy && step == StepDecide) begin
       logic stale;
       logic fresh;
       logic [TiEpochW-1:0] length;
@@ -187,7 +196,7 @@ module kg_coh
   end
 
   always_ff @(posedge clk) begin
-    if (busy && step == StepW'(1)) begin
+    if (busy && step == StepDecide) begin
       logic fresh;
       logic hist_clear;
       logic [TiEpochW-1:0] count;
@@ -233,13 +242,13 @@ module kg_coh
   end
 
   // ---------------------------------------------------------------------------
-  // Sums and maps (words 1..6 arrive in steps 2..7)
+  // Sums and maps (words 1..6 arrive in steps 3..8)
   // ---------------------------------------------------------------------------
 
   logic word_arrives;
   logic [2:0] word_index;
-  assign word_arrives = busy && step >= StepW'(2) && step <= StepW'(7);
-  assign word_index   = 3'(step - StepW'(2));
+  assign word_arrives = busy && step >= StepW'(3) && step <= StepW'(8);
+  assign word_index   = 3'(step - StepW'(3));
 
   logic signed [DumpW-1:0] tap_i;
   logic signed [DumpW-1:0] tap_q;
@@ -261,7 +270,7 @@ module kg_coh
   kg_cplx32_t new_sum;
   logic new_sum_sat;
 
-  assign old_sum = kg_cplx32_t'(ram_rdata);
+  assign old_sum = kg_cplx32_t'(rdata_q);
 
   always_comb begin
     sum_i_wide  = add_wide(fresh_q ? '0 : old_sum.i, widen(tap_i, dump_q.sec_chip));
@@ -300,7 +309,7 @@ module kg_coh
     if ((word_index[0] == bit_index[6]) && (32'(bit_index) < MapW)) begin
       map_bit[bit_index[5:0]] = 1'b1;
     end
-    new_map_word = (hist_clear_q ? '0 : ram_rdata) & ~map_bit;
+    new_map_word = (hist_clear_q ? '0 : rdata_q) & ~map_bit;
     if (value) begin
       new_map_word = new_map_word | map_bit;
     end
@@ -537,7 +546,7 @@ module kg_coh
 
   a_count_in_window :
   assert property (@(posedge clk) disable iff (!rst_n)
-      busy && step == StepW'(2) && !stale_q |-> new_state_q.count <= new_state_q.length
+      busy && step == StepW'(3) && !stale_q |-> new_state_q.count <= new_state_q.length
       || !ctrl_q.synced);
 
   a_chan_range :
