@@ -55,9 +55,11 @@ test-long:
 mutants:
 	python3 dv/scripts/mutants.py run
 
-# Outside CI: the OpenROAD flow on the reduced configuration (syn/config.mk)
+# Outside CI: the OpenROAD flow on the reduced configuration (syn/config.mk).
+# The largest array kept in flops there holds 12,288 bits, above the flow's
+# memory check.
 FLOW_ARGS = -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/flow \
-	NUM_CORES=$(JOBS)
+	NUM_CORES=$(JOBS) SYNTH_MEMORY_MAX_BITS=16384
 
 # Outside CI: every unit synthesized at the shipped size and timed before
 # placement; make -j4 synth runs four units at once
