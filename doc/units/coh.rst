@@ -169,12 +169,14 @@ long, so no sum has to survive between dumps.
 
 One dump at a time owns the RAM port. It reads word 0 in the cycle it is
 accepted and words 1 to 6 in the next six cycles, then writes only what the
-next dump needs, word 0 last:
+next dump needs, word 0 last. The read data is registered before any logic
+uses it, because a macro read takes most of the clock period, so each word
+is used two cycles after its read:
 
 ========================= ======================== =================
 Case                      Writes                   Cycles per dump
 ========================= ======================== =================
-window closes, synced     word 0                   9
+window closes, synced     word 0                   10
 before sync               words 1-4, word 0        12
 window stays open         words 1-6, word 0        14
 stale dump                none                     8
@@ -199,7 +201,7 @@ Measurement                                      Result
 dumps back to back, synced, window stays open    14 cycles per dump
 dumps back to back, before sync, E1 match         12 cycles per dump
 dumps back to back, before sync, E5a match        14 cycles per dump
-accept to output transfer, synced window close   9 cycles
+accept to output transfer, synced window close   10 cycles
 accept to output transfer, E1 match              18 cycles
 accept to output transfer, E5a match             27 cycles
 ================================================ ==========================
