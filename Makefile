@@ -80,6 +80,8 @@ synth-%:
 
 pnr:
 	$(MAKE) $(FLOW_ARGS)
+	$(MAKE) $(FLOW_ARGS) run RUN_SCRIPT=$(CURDIR)/syn/pnr_sta.tcl RUN_LOG_NAME_STEM=6_corners
+	python3 syn/pnr_report.py $(BUILD)/flow
 
 clean:
 	rm -rf $(BUILD)
