@@ -62,16 +62,22 @@ FLOW_ARGS = -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CU
 	NUM_CORES=$(JOBS) SYNTH_MEMORY_MAX_BITS=16384
 
 # Outside CI: every unit synthesized at the shipped size and timed before
-# placement; make -j4 synth runs four units at once
+# placement; make -j4 synth runs four units at once. The 256 lanes of kg_acq
+# and the 16 engines of kg_corr are too large for one flat run, so one lane
+# and one engine are synthesized on their own and black-boxed in their unit.
 SYN_UNITS := kg_acq kg_corr kg_fe kg_code_mem kg_coh kg_disc kg_loop kg_lock kg_handover kg_meas kg_host
+SYN_PARTS := kg_acq_lane kg_corr_engine
 SYN_PARAMS_kg_fe := Decimator 1
+SYN_FLOW_ARGS_kg_acq := SYN_BLACKBOXES=kg_acq_lane
+SYN_FLOW_ARGS_kg_corr := SYN_BLACKBOXES=kg_corr_engine
 # kg_host holds a 64 x 143 array (9,152 bits) in flops, above the flow's memory check
 SYN_FLOW_ARGS_kg_host := SYNTH_MEMORY_MAX_BITS=16384
 SYN_ARGS = -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/flow \
 	NUM_CORES=1 FLOW_VARIANT=$* SYN_TOP=$* SYN_PARAMS="$(SYN_PARAMS_$*)" $(SYN_FLOW_ARGS_$*)
 
-synth: $(addprefix synth-,$(SYN_UNITS))
-	python3 syn/report.py $(BUILD)/flow $(SYN_UNITS)
+synth: $(addprefix synth-,$(SYN_PARTS) $(SYN_UNITS))
+	python3 syn/report.py $(BUILD)/flow kg_acq:kg_acq_lane kg_corr:kg_corr_engine \
+		$(filter-out kg_acq kg_corr,$(SYN_UNITS))
 
 synth-%:
 	rm -f $(BUILD)/flow/reports/ihp-sg13g2/kirkcaldy/$*/sta.rpt

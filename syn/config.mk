@@ -32,7 +32,8 @@ export ADDITIONAL_SLOW_LIBS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_sl
 export ADDITIONAL_TYP_LIBS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_typ_1p20V_25C.lib)
 export ADDITIONAL_FAST_LIBS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_fast_1p32V_m55C.lib)
 export ADDITIONAL_LIBS = $(ADDITIONAL_TYP_LIBS)
-export SYNTH_BLACKBOXES = $(SRAM_MACROS)
+# SYN_BLACKBOXES names a repeated block that is synthesized on its own
+export SYNTH_BLACKBOXES = $(SRAM_MACROS) $(SYN_BLACKBOXES)
 
 export CORNERS = slow fast
 export HOLD_SLACK_MARGIN = 0.2

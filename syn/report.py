@@ -1,5 +1,9 @@
 #!/usr/bin/env python3
-"""Per-unit synthesis table from the flow's reports (make synth)."""
+"""Per-unit synthesis table from the flow's reports (make synth).
+
+A unit given as UNIT:PART was synthesized with PART black-boxed, and PART on
+its own; the unit's row adds every instance of PART.
+"""
 
 import re
 import sys
@@ -134,22 +138,68 @@ def check_abc_period(path, period):
         raise ReportError(f"{path}: ABC mapped for {abc_ps} ps, the clock is {period} ns")
 
 
+def unit_figures(work, unit, part=None):
+    """One synthesized module: standard cells, flops, macros, timing."""
+    stat = parse_stat(work / REPORT_DIR / unit / "synth_stat.txt")
+    sta = parse_sta(work / REPORT_DIR / unit / "sta.rpt")
+    if sta["design"] != unit:
+        raise ReportError(f"{unit}: timing report is for {sta['design']}")
+    check_abc_period(work / RESULT_DIR / unit / "clock_period.txt", sta["period"])
+    part_cell = re.compile(rf"^\\?{re.escape(part)}(\$.*)?$") if part else None
+    macros = {n: c for n, c in stat["cells"].items() if MACRO_CELL.match(n)}
+    parts = sum(c[0] for n, c in stat["cells"].items() if part_cell and part_cell.match(n))
+    if part and not parts:
+        raise ReportError(f"{unit}: no black-boxed {part} in its statistics")
+    seq = sum(c[0] for n, c in stat["cells"].items() if SEQ_CELL.match(n))
+    macro_count = sum(c[0] for c in macros.values())
+    macro_area = sum(c[1] for c in macros.values())
+    # The timer counts the clocked macros as registers too
+    if seq + macro_count != sta["flops"] + sta["latches"]:
+        raise ReportError(f"{unit}: {seq} sequential cells and {macro_count} macros in stat, "
+                          f"{sta['flops'] + sta['latches']} registers in timing")
+    return {
+        "cells": stat["total"] - macro_count - parts,
+        "flops": seq,
+        "std_area": stat["area"] - macro_area,
+        "macros": macro_count,
+        "macro_area": macro_area,
+        "parts": parts,
+        "sta": sta,
+    }
+
+
+def add_parts(unit, part, count):
+    """The unit with every black-boxed instance of its part added."""
+    combined = dict(unit)
+    for key in ("cells", "flops", "std_area", "macros", "macro_area"):
+        combined[key] = unit[key] + count * part[key]
+    combined["wns"] = min(unit["sta"]["wns"], part["sta"]["wns"])
+    combined["tns"] = unit["sta"]["tns"] + count * part["sta"]["tns"]
+    combined["failing"] = unit["sta"]["failing"] + count * part["sta"]["failing"]
+    return combined
+
+
 def main(argv):
     if len(argv) < 3:
-        print("usage: report.py WORK_HOME UNIT...", file=sys.stderr)
+        print("usage: report.py WORK_HOME UNIT[:PART]...", file=sys.stderr)
         return 2
     work = Path(argv[1])
     rows = []
+    paths = []
     try:
-        for unit in argv[2:]:
-            stat = parse_stat(work / REPORT_DIR / unit / "synth_stat.txt")
-            sta = parse_sta(work / REPORT_DIR / unit / "sta.rpt")
-            if sta["design"] != unit:
-                raise ReportError(f"{unit}: timing report is for {sta['design']}")
-            check_abc_period(work / RESULT_DIR / unit / "clock_period.txt", sta["period"])
-            macros = {n: c for n, c in stat["cells"].items() if MACRO_CELL.match(n)}
-            seq = sum(c[0] for n, c in stat["cells"].items() if SEQ_CELL.match(n))
-            rows.append((unit, stat, sta, macros, seq))
+        for arg in argv[2:]:
+            unit, _, part = arg.partition(":")
+            figures = unit_figures(work, unit, part or None)
+            paths.append((unit, figures["sta"]))
+            if part:
+                part_figures = unit_figures(work, part)
+                paths.append((part, part_figures["sta"]))
+                combined = add_parts(figures, part_figures, figures["parts"])
+                rows.append((f"{unit} ({figures['parts']} x {part} black-boxed)", combined))
+            else:
+                figures.update(wns=figures["sta"]["wns"], tns=figures["sta"]["tns"],
+                               failing=figures["sta"]["failing"])
+                rows.append((unit, figures))
     except ReportError as error:
         print(f"report.py: {error}", file=sys.stderr)
         return 1
@@ -159,29 +209,21 @@ def main(argv):
     print("|---|---:|---:|---:|---:|---:|---:|---:|---:|")
     totals = [0, 0, 0.0, 0, 0.0]
     worst = None
-    for unit, stat, sta, macros, seq in rows:
-        macro_count = sum(c[0] for c in macros.values())
-        macro_area = sum(c[1] for c in macros.values())
-        std_cells = stat["total"] - macro_count
-        std_area = stat["area"] - macro_area
-        # The timer counts the clocked macros as registers too
-        if seq + macro_count != sta["flops"] + sta["latches"]:
-            print(f"report.py: {unit}: {seq} sequential cells and {macro_count} macros in stat, "
-                  f"{sta['flops'] + sta['latches']} registers in timing", file=sys.stderr)
-            return 1
-        totals = [totals[0] + std_cells, totals[1] + seq, totals[2] + std_area,
-                  totals[3] + macro_count, totals[4] + macro_area]
-        worst = sta["wns"] if worst is None else min(worst, sta["wns"])
-        print(f"| {unit} | {std_cells:,} | {seq:,} | {std_area / 1e6:.3f} | {macro_count} "
-              f"| {macro_area / 1e6:.3f} | {sta['wns']:.2f} | {sta['tns']:.1f} | {sta['failing']:,} |")
+    for name, row in rows:
+        totals = [totals[0] + row["cells"], totals[1] + row["flops"], totals[2] + row["std_area"],
+                  totals[3] + row["macros"], totals[4] + row["macro_area"]]
+        worst = row["wns"] if worst is None else min(worst, row["wns"])
+        print(f"| {name} | {row['cells']:,} | {row['flops']:,} | {row['std_area'] / 1e6:.3f} "
+              f"| {row['macros']} | {row['macro_area'] / 1e6:.3f} | {row['wns']:.2f} "
+              f"| {row['tns']:.1f} | {row['failing']:,} |")
     print(f"| total | {totals[0]:,} | {totals[1]:,} | {totals[2] / 1e6:.3f} | {totals[3]} "
           f"| {totals[4] / 1e6:.3f} | {worst:.2f} | | |")
     print()
-    print("| Unit | Worst path start | Worst path end | Slack (ns) | Logic levels |")
+    print("| Module | Worst path start | Worst path end | Slack (ns) | Logic levels |")
     print("|---|---|---|---:|---:|")
-    for unit, _, sta, _, _ in rows:
-        print(f"| {unit} | `{sta['start']}` | `{sta['end']}` | {sta['slack']:.2f} | {sta['levels']} |")
-    latches = [unit for unit, _, sta, _, _ in rows if sta["latches"]]
+    for name, sta in paths:
+        print(f"| {name} | `{sta['start']}` | `{sta['end']}` | {sta['slack']:.2f} | {sta['levels']} |")
+    latches = [name for name, sta in paths if sta["latches"]]
     if latches:
         print(f"\nLatches in: {', '.join(latches)}")
     return 0
