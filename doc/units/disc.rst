@@ -6,7 +6,7 @@ the FLL frequency error, the code error, the five tap magnitudes and the
 prompt and noise powers. Every window runs through the same schedule on one
 pipelined CORDIC of 16 stages, one micro-rotation each, and one pipelined
 multiplier. A new window can start every 32 cycles. The last result of a
-window is written 45 cycles after it starts, so two windows overlap, and
+window is written 47 cycles after it starts, so two windows overlap, and
 every result register of a window is written late enough that the next
 window cannot overwrite it before the output.
 
@@ -100,9 +100,11 @@ divide operator is used.
 Schedule
 --------
 
-Each operation passes a three-stage input pipeline (select and half-turn,
+Each operation passes a four-stage input pipeline (select, half-turn,
 leading-bit search, shift) and then the 16 CORDIC stages, so its result
-is ready 19 cycles after it is selected. The CORDIC accepts an operation in
+is ready 20 cycles after it is selected. The selected operands are registered
+before the half-turn because the 52-bit negation does not fit in the cycle
+of the seven-way select. The CORDIC accepts an operation in
 every cycle, and the five tap operations enter in consecutive cycles. The
 half-turn negates both components when x is negative, so the CORDIC always
 starts with x >= 0, and adds ±0.5 cycle to the angle in the four-quadrant
@@ -115,27 +117,28 @@ normalization.
 ======= ======================================= ============== ===========
 Cycle   Input stage                             CORDIC start   Multiplier
 ======= ======================================= ============== ===========
-0-12    P (0), VE (1), E (2), L (3), VL (4)     P to VL at 3-7 a_I b_I,
+0-12    P (0), VE (1), E (2), L (3), VL (4)     P to VL at 4-8 a_I b_I,
                                                                a_Q b_Q,
                                                                a_I b_Q (4-6),
                                                                a_Q b_I (8),
                                                                P_I^2, P_Q^2,
                                                                N_I^2, N_Q^2
                                                                (9-12)
-13      FLL                                     FLL at 16
-19-23                                                          gain of P, VE,
+13      FLL                                     FLL at 17
+20-24                                                          gain of P, VE,
                                                                E, L, VL
-24-25   sums for D (24), division (25)          division at 28
-45      result written to the output buffer
+25-26   sums for D (25), division (26)          division at 30
+47      result written to the output buffer
 ======= ======================================= ============== ===========
 
 The numerator and denominator of D are formed from the tap magnitudes with
 16 fraction bits, before the gain correction, which cancels in the ratio.
-The results of P to VL come out of the CORDIC at cycles 19 to 23, the FLL
-angle at 32 and the quotient at 44. The powers are formed last among the
-products (at 14 and 16), because the next window starts at cycle 32 at the
-earliest and rewrites each register 32 cycles after this window wrote it,
-which must be after cycle 45. The next window's cycle 0 is the previous
+The results of P to VL come out of the CORDIC at cycles 20 to 24, the FLL
+angle at 33 and the quotient at 46. The next window starts at cycle 32 at
+the earliest and rewrites each register 32 cycles after this window wrote it,
+which must be after cycle 47. The powers, formed at 14 and 16, would be
+rewritten at 46 and 48, so they are copied at cycle 25 into the registers
+that the output reads. The next window's cycle 0 is the previous
 window's cycle 32 at the earliest, and the output buffer's two entries and a
 credit count make sure that both windows have room, so the schedule never
 stalls once started.
@@ -146,7 +149,7 @@ Measured by ``make test-disc_unit``:
 Measurement                                     Result
 =============================================== ==========================
 64 windows back to back, output always ready    32 cycles per channel
-accept to output transfer                       47 cycles
+accept to output transfer                       49 cycles
 =============================================== ==========================
 
 Accuracy

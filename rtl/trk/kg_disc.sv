@@ -21,7 +21,7 @@ module kg_disc
 );
 
   localparam int unsigned FrameLen = 32;
-  localparam int unsigned SchedLen = 46;
+  localparam int unsigned SchedLen = 48;
   localparam int unsigned CordicW = 37;
   localparam int unsigned AngleW = 22;
   localparam int unsigned NormW = 52;
@@ -43,10 +43,10 @@ module kg_disc
   localparam int unsigned CycVl = 4;
   localparam int unsigned CycFll = 13;
   localparam int unsigned CycMeta = 24;
-  localparam int unsigned CycSums = 24;
-  localparam int unsigned CycDiv = 25;
-  localparam int unsigned CycOut = 45;
-  localparam int unsigned ResultDelay = 3 + CordicStages;
+  localparam int unsigned CycSums = 25;
+  localparam int unsigned CycDiv = 26;
+  localparam int unsigned CycOut = 47;
+  localparam int unsigned ResultDelay = 4 + CordicStages;
   localparam int unsigned MulDelay = 4;
 
   typedef enum logic [2:0] {
@@ -172,6 +172,8 @@ module kg_disc
   logic signed [63:0] product_even_q;
   logic [63:0] power_p_q;
   logic [63:0] power_n_q;
+  logic [63:0] power_p_out_q;
+  logic [63:0] power_n_out_q;
   logic signed [NormW-1:0] dot_q;
   logic signed [NormW-1:0] cross_q;
 
@@ -181,6 +183,10 @@ module kg_disc
     end
     if (sched[14]) power_p_q <= product_even_q + product;
     if (sched[16]) power_n_q <= product_even_q + product;
+    if (sched[CycSums]) begin
+      power_p_out_q <= power_p_q;
+      power_n_out_q <= power_n_q;
+    end
     if (sched[9]) dot_q <= NormW'(product_even_q + product);
     if (sched[12]) cross_q <= NormW'(product_even_q - product);
   end
@@ -248,6 +254,30 @@ module kg_disc
     endcase
   end
 
+  // Selected operands, registered before the half-turn
+  logic sel_valid;
+  op_e sel_op;
+  logic sel_linear;
+  logic sel_quad;
+  logic signed [NormW-1:0] sel_x;
+  logic signed [NormW-1:0] sel_y;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sel_valid <= 1'b0;
+    end else begin
+      sel_valid <= select_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    sel_op <= select_op;
+    sel_linear <= select_linear;
+    sel_quad <= select_quad;
+    sel_x <= select_x;
+    sel_y <= select_y;
+  end
+
   // Half-turn so that x is never negative
   logic prep0_valid;
   op_e prep0_op;
@@ -260,19 +290,19 @@ module kg_disc
     if (!rst_n) begin
       prep0_valid <= 1'b0;
     end else begin
-      prep0_valid <= select_valid;
+      prep0_valid <= sel_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     logic negate;
-    negate = !select_linear && select_x[NormW-1];
-    prep0_op <= select_op;
-    prep0_linear <= select_linear;
-    prep0_x <= negate ? -select_x : select_x;
-    prep0_y <= negate ? -select_y : select_y;
-    if (negate && select_quad) begin
-      prep0_z <= select_y[NormW-1] ? -HalfCycle : HalfCycle;
+    negate = !sel_linear && sel_x[NormW-1];
+    prep0_op <= sel_op;
+    prep0_linear <= sel_linear;
+    prep0_x <= negate ? -sel_x : sel_x;
+    prep0_y <= negate ? -sel_y : sel_y;
+    if (negate && sel_quad) begin
+      prep0_z <= sel_y[NormW-1] ? -HalfCycle : HalfCycle;
     end else begin
       prep0_z <= '0;
     end
@@ -481,8 +511,8 @@ module kg_disc
     result.mag_p = mag_q[OpP];
     result.mag_l = mag_q[OpL];
     result.mag_vl = mag_q[OpVl];
-    result.power_p = power_p_q;
-    result.power_n = power_n_q;
+    result.power_p = power_p_out_q;
+    result.power_n = power_n_out_q;
   end
 
   kg_disc_txn_t out_buf[2];
