@@ -9,11 +9,13 @@ kg_loop with a loop mode, sends the window's verdict to kg_meas and, when
 needed, a slew command to the NCO, an aided job to kg_acq or a handover
 request. The channel flags and the control of kg_coh are live outputs.
 
-The unit is split into five files. ``kg_lock`` holds the sequencer, the state
-RAM, the window conditions and the output registers. ``kg_lock_est`` forms the
-power averages and C/N0, ``kg_lock_fsm`` is the combinational channel state
-machine, ``kg_lock_chan`` holds the per-channel flags and the control of
-kg_coh, and ``kg_lock_req`` holds the acquisition job and handover request.
+The unit is split into six files. ``kg_lock`` holds the sequencer, the state
+RAM and the output registers. ``kg_lock_est`` forms the power averages and
+C/N0, ``kg_lock_cond`` registers the window conditions (thresholds, PLI, fade
+level, slip phasors and the jump test), ``kg_lock_fsm`` is the combinational
+channel state machine, ``kg_lock_chan`` holds the per-channel flags and the
+control of kg_coh, and ``kg_lock_req`` holds the acquisition job and handover
+request.
 
 Ports
 -----

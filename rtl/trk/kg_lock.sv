@@ -292,10 +292,7 @@ module kg_lock
   logic restart_avg;
   logic [15:0] cn0_new;
 
-  assign window_ms = (t_q.band == BandE1) ? {t_q.epochs, 2'b00} : {2'b00, t_q.epochs};
-
-  logic [LockLevelW-1:0] level_now;
-  kg_lock_fade_t fade_entry;
+  assign window_ms   = (t_q.band == BandE1) ? {t_q.epochs, 2'b00} : {2'b00, t_q.epochs};
 
   assign restart_avg = fresh_q || (misc_a_q.last_ti != t_q.ti_step);
 
@@ -331,29 +328,28 @@ module kg_lock
   // Window conditions
   // ---------------------------------------------------------------------------
 
-  logic signed [15:0] cos_now;
-  logic signed [15:0] sin_now;
-  logic signed [16:0] pli_diff;
-  logic signed [16:0] pli_sin_diff;
   logic signed [15:0] pli_new_q;
   logic signed [15:0] pli_sin_new_q;
+  logic [15:0] cn0_now_q;
   logic cn0_ok_q;
   logic cn0_back_q;
   logic pli_ok_q;
-  logic signed [LockPhasorW-1:0] phasor_re_q;
-  logic signed [LockPhasorW-1:0] phasor_im_q;
-  kg_lock_misc_c_t slip_word;
   logic steady_q;
-  logic [31:0] steady_limit;
-  logic jump_q;
-  logic jump_quiet;
   logic side_early_q;
   logic side_late_q;
   logic stress_q;
+  logic fll_quiet_q;
+  logic faded_q;
+  logic [LockLevelW-1:0] level_target_q;
+  logic [3:0] fade_run_q;
   logic step_cn0_ok_q;
   logic step_fast_ok_q;
-  logic [15:0] cn0_now_q;
-  logic signed [15:0] jump;
+  logic jump_q;
+  logic signed [LockPhasorW-1:0] phasor_re_q;
+  logic signed [LockPhasorW-1:0] phasor_im_q;
+  logic signed [LockShortW-1:0] short_re_q;
+  logic signed [LockShortW-1:0] short_im_q;
+  kg_lock_misc_c_t slip_word;
   kg_band_e cfg_band;
   logic [ChanW-1:0] cfg_partner;
   logic [TiStepW-1:0] cfg_ti_target;
@@ -361,65 +357,53 @@ module kg_lock
   logic [TiStepW-1:0] ti_now;
   logic [TiStepW-1:0] ti_next;
 
-  // The window's own SNR, C/N0 T_I, must be high enough for its phase noise to
-  // stay well below the jump and stress thresholds before either is judged
-  logic signed [17:0] window_snr;
-  logic quiet;
-  logic fll_quiet;
-  logic fll_quiet_q;
-  logic faded_q;
-  logic [LockLevelW-1:0] level_target_q;
-  logic [3:0] fade_run_q;
-  logic signed [17:0] fade_cn0;
-
-  assign window_snr = $signed(
-      {2'b00, cn0_new}
-  ) - $signed(
-      {2'b00, kg_lock_ti_db(t_q.band, t_q.ti_step)}
-  );
-  assign quiet = window_snr >= $signed({2'b00, prm.quiet_snr});
-  assign fll_quiet = window_snr >= $signed({2'b00, prm.fll_snr});
-
   assign ti_now = ti_q[t_q.chan];
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cn0_ok_q <= 1'b0;
-      cn0_back_q <= 1'b0;
-      pli_ok_q <= 1'b0;
-      steady_q <= 1'b0;
-      side_early_q <= 1'b0;
-      side_late_q <= 1'b0;
-      stress_q <= 1'b0;
-      fll_quiet_q <= 1'b0;
-      faded_q <= 1'b0;
-      level_target_q <= '0;
-      fade_run_q <= '0;
-      step_cn0_ok_q <= 1'b0;
-      step_fast_ok_q <= 1'b0;
-      cn0_now_q <= '0;
-    end else if (stage_q == StCond) begin
-      cn0_now_q <= cn0_new;
-      cn0_ok_q <= cn0_new >= prm.cn0_lock;
-      cn0_back_q <= 17'(cn0_new) >= 17'(prm.cn0_lock) + 17'(prm.cn0_hyst);
-      pli_ok_q <= pli_new_q >= $signed(prm.pli_lock);
-      steady_q <= 32'(pli_new_q * pli_new_q) + 32'(pli_sin_new_q * pli_sin_new_q) >= steady_limit;
-      side_early_q <= (t_q.band == BandE1) && (t_q.mag_ve >= t_q.mag_vl)
-          && (33'(t_q.mag_ve) > 33'(t_q.mag_p) + 33'(t_q.mag_p >> prm.side_margin));
-      side_late_q <= (t_q.band == BandE1) && (t_q.mag_vl > t_q.mag_ve)
-          && (33'(t_q.mag_vl) > 33'(t_q.mag_p) + 33'(t_q.mag_p >> prm.side_margin));
-      stress_q <= quiet && (magnitude(t_q.phase_err) > prm.stress_phase);
-      fll_quiet_q <= fll_quiet;
-      faded_q <= $signed({2'b00, cn0_new}) < fade_cn0;
-      level_target_q <= level_for(cn0_new, t_q.band, t_q.ti_step);
-      fade_run_q <= (fade_entry.run > prm.fade_windows) ? fade_entry.run : prm.fade_windows;
-      step_cn0_ok_q <= 18'(cn0_new) >= 18'(kg_lock_step_cn0(
-          t_q.band, ti_next
-      )) + 18'(prm.stepup_margin);
-      step_fast_ok_q <= 18'(cn0_new) >= 18'(kg_lock_step_cn0(
-          t_q.band, ti_next
-      )) + 18'({prm.stepup_margin, 1'b0});
-    end
+  kg_lock_cond u_cond (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start       (stage_q == StStart),
+      .cond        (stage_q == StCond),
+      .prm         (prm),
+      .window      (t_q),
+      .fresh       (fresh_q),
+      .restart_avg (restart_avg),
+      .cn0_new     (cn0_new),
+      .cn0_held    (flags[t_q.chan].cn0),
+      .ti_next     (ti_next),
+      .misc_a      (misc_a_q),
+      .misc_b      (misc_b_q),
+      .misc_c      (misc_c_q),
+      .avg_shift   (avg_shift),
+      .noise_shift (noise_shift),
+      .pli_new     (pli_new_q),
+      .pli_sin_new (pli_sin_new_q),
+      .cn0_now     (cn0_now_q),
+      .cn0_ok      (cn0_ok_q),
+      .cn0_back    (cn0_back_q),
+      .pli_ok      (pli_ok_q),
+      .steady      (steady_q),
+      .side_early  (side_early_q),
+      .side_late   (side_late_q),
+      .stress      (stress_q),
+      .fll_quiet   (fll_quiet_q),
+      .faded       (faded_q),
+      .level_target(level_target_q),
+      .fade_run    (fade_run_q),
+      .step_cn0_ok (step_cn0_ok_q),
+      .step_fast_ok(step_fast_ok_q),
+      .jump        (jump_q),
+      .phasor_re   (phasor_re_q),
+      .phasor_im   (phasor_im_q),
+      .short_re    (short_re_q),
+      .short_im    (short_im_q)
+  );
+
+  // The state machine sees the short phasor after this window's update
+  always_comb begin
+    slip_word = misc_c_q;
+    slip_word.short_re = short_re_q;
+    slip_word.short_im = short_im_q;
   end
 
   // ---------------------------------------------------------------------------
@@ -613,130 +597,6 @@ module kg_lock
   assign cfg_partner = chan_cfg[t_q.chan].partner;
   assign cfg_ti_target = chan_cfg[t_q.chan].ti_target;
   assign cfg_coast_limit = chan_cfg[t_q.chan].coast_limit;
-
-  // ---------------------------------------------------------------------------
-  // PLI: average of cos 2phi over windows
-  // ---------------------------------------------------------------------------
-
-  // The top six bits of 2 phi index the table
-  assign cos_now = kg_lock_cos(t_q.phase_err[14:9]);
-  assign sin_now = kg_lock_cos(t_q.phase_err[14:9] - 6'd16);
-  assign pli_diff = 17'(cos_now) - 17'(misc_a_q.pli);
-  assign pli_sin_diff = 17'(sin_now) - 17'(misc_b_q.pli_sin);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pli_new_q <= '0;
-      pli_sin_new_q <= '0;
-    end else if (stage_q == StStart) begin
-      // Both averages start from zero, so one lucky window cannot show lock
-      pli_new_q <= 16'((fresh_q ? 17'sd0 : 17'(misc_a_q.pli))
-                       + ((fresh_q ? 17'(cos_now) : pli_diff) >>> prm.pli_shift));
-      pli_sin_new_q <= 16'((fresh_q ? 17'sd0 : 17'(misc_b_q.pli_sin))
-                           + ((fresh_q ? 17'(sin_now) : pli_sin_diff) >>> prm.pli_shift));
-    end
-  end
-
-  // Window SNR level, 2 dB a level from level 1 at -2 dB: it selects the
-  // averaging shift and the fade test of the generated table
-  function automatic logic [LockLevelW-1:0] level_for(input logic [15:0] cn0, input kg_band_e band,
-                                                      input logic [TiStepW-1:0] step);
-    logic signed [17:0] snr;
-    logic signed [ 9:0] level;
-    snr   = $signed({2'b00, cn0}) - $signed({2'b00, kg_lock_ti_db(band, step)});
-    level = 10'(snr >>> 9) + 10'sd2;
-    if (level < 0) level_for = '0;
-    else if (level > 10'sd15) level_for = '1;
-    else level_for = level[LockLevelW-1:0];
-  endfunction
-
-  assign level_now = restart_avg ? level_for(
-      flags[t_q.chan].cn0, t_q.band, t_q.ti_step
-  ) : misc_b_q.level_hold;
-  assign fade_entry = kg_lock_fade_t'(kg_lock_fade(level_now));
-  assign avg_shift = (fade_entry.shift > prm.avg_max_shift) ? prm.avg_max_shift : fade_entry.shift;
-
-  // Noise does not fade, so its average is always three halvings longer
-  assign noise_shift = (avg_shift > 3'd4) ? 3'd7 : avg_shift + 3'd3;
-
-  // A window is faded below the lower of the lock threshold and the level's
-  // own threshold
-  assign fade_cn0 = (fade_entry.snr == LockFadeNone || $signed(
-      {2'b00, kg_lock_ti_db(t_q.band, t_q.ti_step)}
-  ) + 18'(fade_entry.snr) > $signed(
-      {2'b00, prm.cn0_lock}
-  )) ? $signed(
-      {2'b00, prm.cn0_lock}
-  ) : $signed(
-      {2'b00, kg_lock_ti_db(t_q.band, t_q.ti_step)}
-  ) + 18'(fade_entry.snr);
-
-  function automatic logic [15:0] magnitude(input logic signed [15:0] value);
-    magnitude = value[15] ? 16'(-value) : value;
-  endfunction
-
-  assign steady_limit = 32'({prm.fll_lock, 6'd0}) * 32'({prm.fll_lock, 6'd0});
-
-  // ---------------------------------------------------------------------------
-  // Slip phasor: the window's unit phasor averaged with a shift that grows as
-  // the window SNR falls
-  // ---------------------------------------------------------------------------
-
-  logic        [           2:0] phasor_shift;
-  logic        [           2:0] short_shift;
-  logic signed [LockShortW-1:0] short_re_q;
-  logic signed [LockShortW-1:0] short_im_q;
-  logic        [          15:0] phase_round;
-  logic                         unused_slip;
-
-  // The phasor takes the top six bits of the rounded phase, and slip_phase
-  // has no use since the phasor test replaced the plain 60-degree test
-  assign unused_slip = ^{phase_round[9:0], prm.slip_phase};
-
-  assign jump = t_q.phase_err - misc_a_q.prev_phase;
-  assign phasor_shift = kg_lock_phasor_shift(window_snr);
-  assign phase_round = t_q.phase_err + 16'sd512;
-
-  // The short phasor averages two halvings less, and not at all from 6 dB
-  // up, so that it can still follow a turn made within two windows
-  assign short_shift  = (phasor_shift > 3'd4) ? 3'd3 :
-                        (phasor_shift > 3'd2) ? phasor_shift - 3'd2 : 3'd0;
-
-  // The jump test compares two windows, so it waits for 3 dB more than
-  // quiet_snr. Near 13 dB the difference of two windows' noise alone passes
-  // 45 degrees too often.
-  assign jump_quiet = window_snr >= $signed({2'b00, prm.quiet_snr}) + 18'sd768;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      phasor_re_q <= '0;
-      phasor_im_q <= '0;
-      short_re_q <= '0;
-      short_im_q <= '0;
-      jump_q <= 1'b0;
-    end else if (stage_q == StCond) begin
-      jump_q <= misc_b_q.prev_valid && jump_quiet && (magnitude(jump) > prm.jump_phase);
-      phasor_re_q <= kg_lock_phasor_step(
-          misc_c_q.phasor_re, kg_lock_cos(phase_round[15:10]), phasor_shift
-      );
-      phasor_im_q <= kg_lock_phasor_step(
-          misc_c_q.phasor_im, kg_lock_cos(phase_round[15:10] - 6'd16), phasor_shift
-      );
-      short_re_q <= kg_lock_short_step(
-          misc_c_q.short_re, kg_lock_cos(phase_round[15:10]), short_shift
-      );
-      short_im_q <= kg_lock_short_step(
-          misc_c_q.short_im, kg_lock_cos(phase_round[15:10] - 6'd16), short_shift
-      );
-    end
-  end
-
-  // The state machine sees the short phasor after this window's update
-  always_comb begin
-    slip_word = misc_c_q;
-    slip_word.short_re = short_re_q;
-    slip_word.short_im = short_im_q;
-  end
 
   // Per-channel flops
   logic request_sent;

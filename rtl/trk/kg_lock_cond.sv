@@ -1,0 +1,241 @@
+// Window conditions of kg_lock. From the window, its fresh C/N0 and the
+// channel's counter words this registers the tests that the state machine
+// reads: lock and fade thresholds, PLI, side taps, stress, T_I step, the slip
+// phasors and the jump test. The PLI averages update in the start stage and
+// everything else in the condition stage.
+module kg_lock_cond
+  import kg_pkg::*;
+  import kg_lock_table_pkg::*;
+  import kg_lock_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic start,
+    input logic cond,
+
+    input kg_lock_param_t prm,
+    input kg_disc_txn_t window,
+    input logic fresh,
+    input logic restart_avg,
+    input logic [15:0] cn0_new,
+    input logic [15:0] cn0_held,
+    input logic [TiStepW-1:0] ti_next,
+    input kg_lock_misc_a_t misc_a,
+    input kg_lock_misc_b_t misc_b,
+    input kg_lock_misc_c_t misc_c,
+
+    output logic [2:0] avg_shift,
+    output logic [2:0] noise_shift,
+
+    output logic signed [15:0] pli_new,
+    output logic signed [15:0] pli_sin_new,
+    output logic [15:0] cn0_now,
+    output logic cn0_ok,
+    output logic cn0_back,
+    output logic pli_ok,
+    output logic steady,
+    output logic side_early,
+    output logic side_late,
+    output logic stress,
+    output logic fll_quiet,
+    output logic faded,
+    output logic [LockLevelW-1:0] level_target,
+    output logic [3:0] fade_run,
+    output logic step_cn0_ok,
+    output logic step_fast_ok,
+    output logic jump,
+    output logic signed [LockPhasorW-1:0] phasor_re,
+    output logic signed [LockPhasorW-1:0] phasor_im,
+    output logic signed [LockShortW-1:0] short_re,
+    output logic signed [LockShortW-1:0] short_im
+);
+
+  function automatic logic [15:0] magnitude(input logic signed [15:0] value);
+    magnitude = value[15] ? 16'(-value) : value;
+  endfunction
+
+  // Window SNR level, 2 dB a level from level 1 at -2 dB: it selects the
+  // averaging shift and the fade test of the generated table
+  function automatic logic [LockLevelW-1:0] level_for(input logic [15:0] cn0, input kg_band_e band,
+                                                      input logic [TiStepW-1:0] step);
+    logic signed [17:0] snr;
+    logic signed [ 9:0] level;
+    snr   = $signed({2'b00, cn0}) - $signed({2'b00, kg_lock_ti_db(band, step)});
+    level = 10'(snr >>> 9) + 10'sd2;
+    if (level < 0) level_for = '0;
+    else if (level > 10'sd15) level_for = '1;
+    else level_for = level[LockLevelW-1:0];
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Fade level and averaging shifts
+  // ---------------------------------------------------------------------------
+
+  logic [LockLevelW-1:0] level_now;
+  kg_lock_fade_t fade_entry;
+  logic signed [17:0] fade_cn0;
+
+  assign level_now = restart_avg ? level_for(
+      cn0_held, window.band, window.ti_step
+  ) : misc_b.level_hold;
+  assign fade_entry = kg_lock_fade_t'(kg_lock_fade(level_now));
+  assign avg_shift = (fade_entry.shift > prm.avg_max_shift) ? prm.avg_max_shift : fade_entry.shift;
+
+  // Noise does not fade, so its average is always three halvings longer
+  assign noise_shift = (avg_shift > 3'd4) ? 3'd7 : avg_shift + 3'd3;
+
+  // A window is faded below the lower of the lock threshold and the level's
+  // own threshold
+  assign fade_cn0 = (fade_entry.snr == LockFadeNone || $signed(
+      {2'b00, kg_lock_ti_db(window.band, window.ti_step)}
+  ) + 18'(fade_entry.snr) > $signed(
+      {2'b00, prm.cn0_lock}
+  )) ? $signed(
+      {2'b00, prm.cn0_lock}
+  ) : $signed(
+      {2'b00, kg_lock_ti_db(window.band, window.ti_step)}
+  ) + 18'(fade_entry.snr);
+
+  // ---------------------------------------------------------------------------
+  // PLI: average of cos 2phi over windows
+  // ---------------------------------------------------------------------------
+
+  logic signed [15:0] cos_now;
+  logic signed [15:0] sin_now;
+  logic signed [16:0] pli_diff;
+  logic signed [16:0] pli_sin_diff;
+
+  // The top six bits of 2 phi index the table
+  assign cos_now = kg_lock_cos(window.phase_err[14:9]);
+  assign sin_now = kg_lock_cos(window.phase_err[14:9] - 6'd16);
+  assign pli_diff = 17'(cos_now) - 17'(misc_a.pli);
+  assign pli_sin_diff = 17'(sin_now) - 17'(misc_b.pli_sin);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pli_new <= '0;
+      pli_sin_new <= '0;
+    end else if (start) begin
+      // Both averages start from zero, so one lucky window cannot show lock
+      pli_new <= 16'((fresh ? 17'sd0 : 17'(misc_a.pli))
+                     + ((fresh ? 17'(cos_now) : pli_diff) >>> prm.pli_shift));
+      pli_sin_new <= 16'((fresh ? 17'sd0 : 17'(misc_b.pli_sin))
+                         + ((fresh ? 17'(sin_now) : pli_sin_diff) >>> prm.pli_shift));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Window conditions
+  // ---------------------------------------------------------------------------
+
+  // The window's own SNR, C/N0 T_I, must be high enough for its phase noise to
+  // stay well below the jump and stress thresholds before either is judged
+  logic signed [17:0] window_snr;
+  logic quiet;
+  logic fll_quiet_now;
+  logic [31:0] steady_limit;
+
+  assign window_snr = $signed(
+      {2'b00, cn0_new}
+  ) - $signed(
+      {2'b00, kg_lock_ti_db(window.band, window.ti_step)}
+  );
+  assign quiet = window_snr >= $signed({2'b00, prm.quiet_snr});
+  assign fll_quiet_now = window_snr >= $signed({2'b00, prm.fll_snr});
+  assign steady_limit = 32'({prm.fll_lock, 6'd0}) * 32'({prm.fll_lock, 6'd0});
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cn0_ok <= 1'b0;
+      cn0_back <= 1'b0;
+      pli_ok <= 1'b0;
+      steady <= 1'b0;
+      side_early <= 1'b0;
+      side_late <= 1'b0;
+      stress <= 1'b0;
+      fll_quiet <= 1'b0;
+      faded <= 1'b0;
+      level_target <= '0;
+      fade_run <= '0;
+      step_cn0_ok <= 1'b0;
+      step_fast_ok <= 1'b0;
+      cn0_now <= '0;
+    end else if (cond) begin
+      cn0_now <= cn0_new;
+      cn0_ok <= cn0_new >= prm.cn0_lock;
+      cn0_back <= 17'(cn0_new) >= 17'(prm.cn0_lock) + 17'(prm.cn0_hyst);
+      pli_ok <= pli_new >= $signed(prm.pli_lock);
+      steady <= 32'(pli_new * pli_new) + 32'(pli_sin_new * pli_sin_new) >= steady_limit;
+      side_early <= (window.band == BandE1) && (window.mag_ve >= window.mag_vl)
+          && (33'(window.mag_ve) > 33'(window.mag_p) + 33'(window.mag_p >> prm.side_margin));
+      side_late <= (window.band == BandE1) && (window.mag_vl > window.mag_ve)
+          && (33'(window.mag_vl) > 33'(window.mag_p) + 33'(window.mag_p >> prm.side_margin));
+      stress <= quiet && (magnitude(window.phase_err) > prm.stress_phase);
+      fll_quiet <= fll_quiet_now;
+      faded <= $signed({2'b00, cn0_new}) < fade_cn0;
+      level_target <= level_for(cn0_new, window.band, window.ti_step);
+      fade_run <= (fade_entry.run > prm.fade_windows) ? fade_entry.run : prm.fade_windows;
+      step_cn0_ok <= 18'(cn0_new) >= 18'(kg_lock_step_cn0(
+          window.band, ti_next
+      )) + 18'(prm.stepup_margin);
+      step_fast_ok <= 18'(cn0_new) >= 18'(kg_lock_step_cn0(
+          window.band, ti_next
+      )) + 18'({prm.stepup_margin, 1'b0});
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Slip phasor: the window's unit phasor averaged with a shift that grows as
+  // the window SNR falls
+  // ---------------------------------------------------------------------------
+
+  logic        [ 2:0] phasor_shift;
+  logic        [ 2:0] short_shift;
+  logic        [15:0] phase_round;
+  logic signed [15:0] jump_phase;
+  logic               jump_quiet;
+  logic               unused_slip;
+
+  // The phasor takes the top six bits of the rounded phase, and slip_phase
+  // has no use since the phasor test replaced the plain 60-degree test. The
+  // structs carry fields for other stages.
+  assign unused_slip = ^{phase_round[9:0], prm, window, misc_a, misc_b, misc_c};
+
+  assign jump_phase = window.phase_err - misc_a.prev_phase;
+  assign phasor_shift = kg_lock_phasor_shift(window_snr);
+  assign phase_round = window.phase_err + 16'sd512;
+
+  // The short phasor averages two halvings less, and not at all from 6 dB
+  // up, so that it can still follow a turn made within two windows
+  assign short_shift  = (phasor_shift > 3'd4) ? 3'd3 :
+                        (phasor_shift > 3'd2) ? phasor_shift - 3'd2 : 3'd0;
+
+  // The jump test compares two windows, so it waits for 3 dB more than
+  // quiet_snr. Near 13 dB the difference of two windows' noise alone passes
+  // 45 degrees too often.
+  assign jump_quiet = window_snr >= $signed({2'b00, prm.quiet_snr}) + 18'sd768;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phasor_re <= '0;
+      phasor_im <= '0;
+      short_re <= '0;
+      short_im <= '0;
+      jump <= 1'b0;
+    end else if (cond) begin
+      jump <= misc_b.prev_valid && jump_quiet && (magnitude(jump_phase) > prm.jump_phase);
+      phasor_re <= kg_lock_phasor_step(
+          misc_c.phasor_re, kg_lock_cos(phase_round[15:10]), phasor_shift
+      );
+      phasor_im <= kg_lock_phasor_step(
+          misc_c.phasor_im, kg_lock_cos(phase_round[15:10] - 6'd16), phasor_shift
+      );
+      short_re <= kg_lock_short_step(misc_c.short_re, kg_lock_cos(phase_round[15:10]), short_shift);
+      short_im <= kg_lock_short_step(
+          misc_c.short_im, kg_lock_cos(phase_round[15:10] - 6'd16), short_shift
+      );
+    end
+  end
+
+endmodule
