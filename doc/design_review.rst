@@ -284,6 +284,9 @@ Corrections in the tracking path
      - medium
      - kg_handover marks channels with a host command due and refuses a
        source marked at its probe or given a host command before the load.
-       The load leaves 512 ticks before n1.
-     - ``handover_unit`` (commands before the request and between the probe
-       and the load refused, others not)
+       The load leaves 512 ticks before n1. A host command for the source
+       taken after the load and due at or before n1 makes the unit stop the
+       target for n1 and refuse the handover.
+     - ``handover_unit`` (commands before the request, between the probe
+       and the load, and after the load in the last 512 ticks before n1
+       refused, others not)

@@ -60,9 +60,11 @@ HoDone          all checks passed and the load was sent
 
 A rejected request is answered two cycles after acceptance, with no probe
 and no command. Otherwise the unit probes the source at n0 = ``time_now`` +
-64. The 64-tick lead lets the probe reach its slot before its tick. If it
-arrives late, the engine reports the tick it used, and the unit takes that
-tick as n0.
+64, where ``time_now`` is registered with the lead added, so it can be a
+cycle old (the probe request leaves from flops and no input reaches it
+through the adder). The 64-tick lead lets the probe reach its slot before its
+tick. If it arrives late, the engine reports the tick it used, and the unit
+takes that tick as n0.
 
 The source's rate updates and slews apply 2,048 ticks after one of its dump
 ticks, which are its epoch boundaries. A command that applied between n0 and
@@ -84,11 +86,12 @@ with ``HoBadBand`` and gets no load, because the engine drops a load to an
 inactive slot. The host must start an E5a channel before handing it over, and
 kg_lock asks only for its own active channels. After the target's answer the
 position and rates take nine cycles. The command is then held until
-``time_now`` reaches n1 - 512, offered, and the response pulses one cycle
-after the command is taken. The 512 ticks (2,048 cycles) cover the command
-bus and the target's LFSR seek of at most 1,279 cycles, so the load still
-lands before n1. A handover therefore takes about 1,600 ticks (67 us) from
-request to response.
+``time_now`` reaches n1 - 512 and offered. The 512 ticks (2,048 cycles) cover
+the command bus and the target's LFSR seek of at most 1,279 cycles, so the
+load still lands before n1. The unit then watches the source's host commands
+until ``time_now`` reaches n1 (see Host commands), and the response pulses
+one cycle after that. A handover therefore takes about 2,100 ticks (88 us)
+from request to response.
 
 Host commands
 -------------
@@ -107,6 +110,17 @@ handover is refused with ``HoNotSynced``, without a load, when
   the request and due after n0, or far in the future), or
 * a host command for the source is taken by the bus between the source's
   probe and the load.
+
+A host command for the source that the bus takes after the load has left
+(in the last 512 ticks before n1) and that applies at or before n1 would
+change the source under a load that has already gone. The unit then sends a
+stop of the target (``CmdStop``, ``SrcLoad``, apply tick n1) and answers
+``HoNotSynced``. The engine takes a stop before a load due at the same tick
+and drops every pending command of the slot, so the target never runs from
+the withdrawn load, and it stays stopped until the host starts it again. A
+command for the source due after n1 does not matter, and the handover
+completes at n1. The stop is not conditional on the generation, so a target
+restarted by the host in those 512 ticks is stopped as well.
 
 For example, the host stops the source with apply tick n0 + 1,000 while the
 handover waits for its target's probe: the handover answers ``HoNotSynced``
@@ -189,7 +203,10 @@ E5a source, refusal of a target whose probe reports it inactive (after the
 probes, no load), a source 40 chips past an epoch boundary, host commands
 (to another channel and to the source before n0, both leaving the handover
 done, and to the source due after n0, written before the request or between
-the probe and the load, both refused with no load), a host and a
+the probe and the load, both refused with no load), host commands to the
+source taken after the load left at 400, 280 and 160 ticks before n1 and due
+at or before n1 (each refused, with a stop of the target for n1 after the
+load) and one due just after n1 (done, answered at n1), a host and a
 kg_lock request together, and a reset while a
 handover waits for its probes (no load or response from it, nothing accepted
 in the first cycle after the release, a correct handover after it). Every
@@ -199,7 +216,7 @@ moves a channel probed twice in one handover on by its code rate over the
 ticks between the probes, and every handover is checked to have used a source
 state more than 2,048 ticks of code past its epoch boundary, with a second
 probe exactly when the first was within 2,112 ticks of it. On seed 1 the test
-makes 790 checks and all pass.
+makes 817 checks and all pass.
 
 Known limitations
 -----------------
@@ -207,9 +224,8 @@ Known limitations
 * ``kg_handover_status_e`` has no code of its own for an inactive target, so
   it shares ``HoBadBand`` with a wrong band.
 * A host command for the source that the bus takes after the load left
-  (within the last 512 ticks before n1) and that applies at or before n1 is
-  not covered. Only a timed command written less than 512 ticks before its
-  apply tick can do this.
+  stops the target, which the host must then start again before another
+  handover.
 * A source with a host command due long after n1 is refused as well, although
   its extrapolation would hold.
 * The assertions expect ``from_host`` set on every host request and clear on

@@ -80,6 +80,8 @@ module kg_handover
     StIndex,
     StCarrier,
     StCmd,
+    StWatch,
+    StCancel,
     StRespond
   } stage_e;
 
@@ -166,9 +168,21 @@ module kg_handover
       + ((ChipW + FracW)'(source_q.nco.code_rate) << 6);
   assign in_guard = {source_q.nco.code_chip, source_q.nco.code_frac} < guard_pos;
 
+  // The probe tick is registered, so time_now reaches no output through the
+  // adder. It then lags time_now by at most one tick, which the margin covers.
+  logic [TickW-1:0] probe_tick_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      probe_tick_q <= '0;
+    end else begin
+      probe_tick_q <= time_now + ProbeMargin;
+    end
+  end
+
   always_comb begin
     probe_req.chan  = (stage_q == StProbeTarget) ? req_q.target : req_q.source;
-    probe_req.tick  = (stage_q == StProbeSource && retry_q) ? retry_tick_q : time_now + ProbeMargin;
+    probe_req.tick  = (stage_q == StProbeSource && retry_q) ? retry_tick_q : probe_tick_q;
     probe_req_valid = (stage_q == StProbeSource) || (stage_q == StProbeTarget);
   end
 
@@ -178,8 +192,10 @@ module kg_handover
 
   logic fail_now;
   logic load_due;
+  logic n1_reached;
   logic host_hit;
   logic host_hit_q;
+  logic late_hit;
   assign fail_now = !bands_ok || !offset_ok || !source_ok;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -221,7 +237,15 @@ module kg_handover
         StNorm1: stage_q <= StIndex;
         StIndex: stage_q <= StCarrier;
         StCarrier: if (load_due) stage_q <= StCmd;
-        StCmd: if (cmd_ready || host_hit) stage_q <= StRespond;
+        StCmd: begin
+          if (host_hit) stage_q <= StRespond;
+          else if (cmd_ready) stage_q <= StWatch;
+        end
+        StWatch: begin
+          if (late_hit) stage_q <= StCancel;
+          else if (n1_reached) stage_q <= StRespond;
+        end
+        StCancel: if (cmd_ready) stage_q <= StRespond;
         StRespond: stage_q <= StIdle;
         default: stage_q <= StIdle;
       endcase
@@ -371,9 +395,11 @@ module kg_handover
   // Load command and response
   // ---------------------------------------------------------------------------
 
+  // A load withdrawn by a late host command is followed by a stop of the
+  // target for n1, which the engine takes before a load due at the same tick
   always_comb begin
     cmd = '0;
-    cmd.op = CmdLoad;
+    cmd.op = (stage_q == StCancel) ? CmdStop : CmdLoad;
     cmd.src = SrcLoad;
     cmd.chan = req_q.target;
     cmd.gen = target_gen_q;
@@ -390,7 +416,7 @@ module kg_handover
     cmd.nco.code_rate = code_rate_e5;
   end
 
-  assign cmd_valid = (stage_q == StCmd) && !host_hit;
+  assign cmd_valid = ((stage_q == StCmd) && !host_hit) || (stage_q == StCancel);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -411,8 +437,9 @@ module kg_handover
   // does not cover. A channel stays marked from its host command until the
   // latest apply tick has passed. A source still marked when its probe is in,
   // or given a host command between the probe and the load, is refused
-  // without a load, and the load leaves only LoadLead ticks before n1 so that
-  // few host commands can still come after it.
+  // without a load. The load leaves LoadLead ticks before n1, and a host
+  // command to the source taken after it that applies at or before n1 makes
+  // the unit stop the target again.
   localparam logic [TickW-1:0] LoadLead = 32'd512;
 
   logic [NumChan-1:0] host_pending_q;
@@ -441,8 +468,15 @@ module kg_handover
   assign unused_host_cmd = ^host_cmd;
 
   assign load_due = kg_tick_reached(time_now, source_q.tick + TickW'(ApplyDelay) - LoadLead);
+  assign n1_reached = kg_tick_reached(time_now, source_q.tick + TickW'(ApplyDelay));
   assign host_to_source = host_seen_q && (host_chan_q == req_q.source);
   assign host_hit = (stage_q == StCmd) && (host_hit_q || host_to_source);
+
+  // The snoop lags the bus by a cycle, so a command taken in the last cycle
+  // before n1 is seen in the first cycle of n1 and still counts
+  assign late_hit = (stage_q == StWatch) && host_to_source && kg_tick_reached(
+      source_q.tick + TickW'(ApplyDelay), host_tick_q
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -468,7 +502,9 @@ module kg_handover
         host_hit_q <= 1'b0;
       end else if (stage_q == StGuard && host_pending_q[req_q.source]) begin
         host_hit_q <= 1'b1;
-      end else if (stage_q != StIdle && stage_q != StRespond && host_to_source) begin
+      end else if (stage_q == StWatch) begin
+        if (late_hit) host_hit_q <= 1'b1;
+      end else if (stage_q != StIdle && stage_q != StRespond && stage_q != StCancel && host_to_source) begin
         host_hit_q <= 1'b1;
       end
     end
@@ -491,11 +527,12 @@ module kg_handover
                    stage_q == StWaitSource && probe_rsp_valid && probe_rsp.chan == req_q.source
                    |-> probe_rsp.active && probe_rsp.band == BandE1);
   assert property (@(posedge clk) disable iff (!rst_n) cmd_valid |-> !in_guard);
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid |-> !host_hit_q);
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid && cmd.op == CmdLoad |-> !host_hit_q);
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid && cmd.op == CmdStop |-> host_hit_q);
   assert property (@(posedge clk) disable iff (!rst_n)
                    host_cmd_valid |-> 32'(host_cmd.chan) < NumChan);
   assert property (@(posedge clk) disable iff (!rst_n)
-                   cmd_valid |-> e5_index_q >= 0 && e5_index_q < (SecW + 2)'(E5SecLen)
+                   cmd_valid && cmd.op == CmdLoad |-> e5_index_q >= 0 && e5_index_q < (SecW + 2)'(E5SecLen)
                    && e5_pos_q >= 0 && e5_pos_q < E5Epoch1);
 
 endmodule

@@ -431,6 +431,37 @@ module tb_handover;
     repeat (6000) step();
     handover(s, 0, "after the host commands have applied");
 
+    // A host command to the source taken after the load has left, in the last
+    // 512 ticks before n1. One that applies at or before n1 withdraws the
+    // load with a stop of the target for n1; one due after n1 does not matter.
+    for (int late = 0; late < 4; late++) begin
+      kg_nco_cmd_t load;
+      logic [TickW-1:0] n1;
+      probed = '0;
+      probe_tick_seen.delete();
+      cmds.delete();
+      request(0, 1, 1'b0);
+      while (cmds.size() == 0) step();
+      load = cmds[0];
+      n1 = load.apply_tick;
+      check(load.op == CmdLoad && !kg_tick_reached(time_now, n1), "late window: load leaves before n1");
+      while (!kg_tick_reached(time_now, n1 - 32'd400 + 32'(late * 120))) step();
+      host_command(0, (late == 3) ? n1 + 32'd1 : n1 - 32'(late * 100));
+      wait_rsp(r);
+      if (late == 3) begin
+        check(r.status == HoDone && cmds.size() == 1, "host command due after n1 leaves the handover done");
+        check(kg_tick_reached(time_now, n1), "a handover is answered at n1");
+      end else begin
+        check(r.status == HoNotSynced && r.target == 1, $sformatf(
+              "late host command %0d refuses the handover", late));
+        check(cmds.size() == 2 && cmds[1].op == CmdStop && cmds[1].chan == 1 && cmds[1].apply_tick == n1,
+              $sformatf("late host command %0d stops the target at n1", late));
+      end
+      cmds.delete();
+      repeat (6000) step();
+    end
+    handover(s, 0, "after the late host commands");
+
     // Host and kg_lock requests together are both served
     fork
       request(0, 1, 1'b0);

@@ -195,9 +195,6 @@ Tracking and integrity:
 * `trk_slip_rate` was last run before the E1 DLL gain change: E1 alone at
   30 dB-Hz and 80 ms flagged 2 false slips in 2,009 windows, from two false
   coasts whose exits each report a possible slip.
-* A host command to a handover source that the command bus takes in the
-  last 512 ticks before n1 and that applies at or before n1 is not caught
-  by kg_handover.
 
 Top level:
 
