@@ -891,6 +891,7 @@ module tb_trk #(
       "side_peak": test_side_peak(seed);
       "slip": test_slip(seed, seconds);
       "slip_rate": test_slip_rate(seed, seconds);
+      "slip_detect": test_slip_detect(seed, runs);
       "sync_gap": test_sync_gap(seed);
       "scint": test_scint(seed, seconds, scenario);
       "acq_start": test_acq_start(seed, runs);

@@ -433,6 +433,148 @@ task automatic test_slip_rate(input int seed, input real seconds);
 endtask
 
 // ---------------------------------------------------------------------------
+// Slip detection against the slip's duration: half- and one-cycle steps and
+// one-cycle ramps over 1, 2, 3 and 5 windows, E5a at every T_I at 30 dB-Hz.
+// Each channel runs one kind at one T_I, with its events spread over the run
+// at random offsets to the window grid and alternating direction.
+// ---------------------------------------------------------------------------
+
+// Validity of snapshot k as the records carry it; unresolved counts as valid
+function automatic bit snap_valid(input int chan, input int k);
+  bit resolved;
+  bit good;
+  if (k == 0) return 1'b0;
+  good = verdicts_good(chan, snap_tick[chan][k], snap_tick[chan][k-1], resolved);
+  return good && snap_flags_ok[chan][k];
+endfunction
+
+// Index of the last snapshot at or before a tick, or of the first at or after
+function automatic int snap_index(input int chan, input longint tick, input bit after);
+  for (int k = 0; k < snap_tick[chan].size(); k++) begin
+    if (after && snap_tick[chan][k] >= tick) return k;
+    if (!after && snap_tick[chan][k] > tick) return k - 1;
+  end
+  return snap_tick[chan].size() - 1;
+endfunction
+
+task automatic test_slip_detect(input int seed, input int trials);
+  localparam int Kinds = 6;
+  localparam real Settle = 2.0;
+  string kind_name[Kinds] = '{"step 0.5", "step 1", "ramp 1w", "ramp 2w", "ramp 3w", "ramp 5w"};
+  real kind_cycles[Kinds] = '{0.5, 1.0, 1.0, 1.0, 1.0, 1.0};
+  int kind_windows[Kinds] = '{0, 0, 1, 2, 3, 5};
+  real gap_s[8];
+  int used;
+  int total_undetected;
+  int total_slipped;
+  int total_misses;
+  used = (NumChan < 8 * Kinds) ? NumChan : 8 * Kinds;
+  for (int step = 0; step < 8; step++) begin
+    gap_s[step] = real'(TiMs[step]) * 15.0 / 1000.0 > 1.0 ? real'(TiMs[step]) * 15.0 / 1000.0 : 1.0;
+  end
+  for (int chan = 0; chan < used; chan++) begin
+    int step;
+    int kind;
+    real ti_s;
+    step = chan / Kinds;
+    kind = chan % Kinds;
+    ti_s = real'(TiMs[step]) / 1000.0;
+    integrity_clear(chan);
+    setup_channel(chan, 1'b0, step, 40.0, 2000.0, -0.8, 3.0, 0.05, 0, 0, Settle + gap_s[step] * real'(trials + 1),
+                  Settle, seed * 101 + chan);
+    trk_level(chan, 1.0, -10.0);
+    for (int trial = 0; trial < trials; trial++) begin
+      real at;
+      at = Settle + gap_s[step] * real'(trial + 1) + ti_s * real'($urandom_range(999)) / 1000.0;
+      trk_phase_event(chan, start_tick[chan], at, (trial % 2 == 0) ? kind_cycles[kind] : -kind_cycles[kind],
+                      ti_s * real'(kind_windows[kind]));
+    end
+  end
+  integrity_run();
+
+  // An event slipped when the truth error moved by a cycle from the snapshot
+  // before it to one settled after it. It is detected when a slip is flagged
+  // or an invalid snapshot lies between the two, so that no run of valid
+  // records spans it.
+  total_undetected = 0;
+  total_slipped = 0;
+  total_misses = 0;
+  $display("TRK kind ti_ms trials slipped flagged invalid_between detected undetected valid_misses availability");
+  for (int chan = 0; chan < used; chan++) begin
+    int step;
+    int kind;
+    int slipped;
+    int flagged;
+    int between;
+    int detected;
+    int undetected;
+    int valid;
+    int invalid;
+    int misses;
+    int withheld;
+    real ti_s;
+    step = chan / Kinds;
+    kind = chan % Kinds;
+    ti_s = real'(TiMs[step]) / 1000.0;
+    slipped = 0;
+    flagged = 0;
+    between = 0;
+    detected = 0;
+    undetected = 0;
+    valid = 0;
+    invalid = 0;
+    misses = 0;
+    withheld = 0;
+    for (int trial = 0; trial < trials; trial++) begin
+      longint event_tick;
+      longint settled_tick;
+      int snap_before;
+      int snap_after;
+      bit cycle_moved;
+      bit slip_seen;
+      bit gap_seen;
+      real moved;
+      event_tick = start_tick[chan] + longint'((Settle + gap_s[step] * real'(trial + 1)) * TickHz);
+      settled_tick = event_tick + longint'((ti_s * real'(kind_windows[kind] + 1) + gap_s[step] * 0.6) * TickHz);
+      snap_before = snap_index(chan, event_tick, 1'b0);
+      snap_after = snap_index(chan, settled_tick, 1'b1);
+      moved = snap_err[chan][snap_after] - snap_err[chan][snap_before];
+      cycle_moved = moved > 0.5 || moved < -0.5;
+      slip_seen = 1'b0;
+      for (int index = 0; index < verdict_tick[chan].size(); index++) begin
+        if (verdict_tick[chan][index] > snap_tick[chan][snap_before] && verdict_tick[chan][index] <= snap_tick[chan][snap_after]
+            && verdict_slip[chan][index]) begin
+          slip_seen = 1'b1;
+        end
+      end
+      gap_seen = 1'b0;
+      for (int k = snap_before + 1; k <= snap_after; k++) gap_seen = gap_seen || !snap_valid(chan, k);
+      if (cycle_moved) slipped++;
+      if (slip_seen) flagged++;
+      if (gap_seen) between++;
+      if (cycle_moved && (slip_seen || gap_seen)) detected++;
+      if (cycle_moved && !slip_seen && !gap_seen) begin
+        undetected++;
+        $display("TRK undetected %s ti_ms=%0d trial=%0d t=%0.3f moved=%0.2f", kind_name[kind], TiMs[step], trial,
+                 real'(event_tick - start_tick[chan]) / TickHz, moved);
+      end
+    end
+    score_snapshots($sformatf("slip %s %0d ms", kind_name[kind], TiMs[step]), chan,
+                    start_tick[chan] + longint'(Settle * TickHz), valid, invalid, misses, withheld);
+    $display("TRK %8s %5d %6d %7d %7d %15d %8d %10d %12d %12.3f", kind_name[kind], TiMs[step], trials, slipped,
+             flagged, between, detected, undetected, misses,
+             (valid + invalid) > 0 ? real'(valid) / real'(valid + invalid) : 0.0);
+    total_undetected += undetected;
+    total_slipped += slipped;
+    total_misses += misses;
+  end
+  $display("TRK slip_detect events=%0d slipped=%0d undetected=%0d valid_misses=%0d %s", used * trials,
+           total_slipped, total_undetected, total_misses,
+           (total_undetected == 0 && total_misses == 0) ? "pass" : "FAIL");
+  if (used < 8 * Kinds || total_undetected != 0 || total_misses != 0) errors++;
+endtask
+
+// ---------------------------------------------------------------------------
 // Sync verdict: the window that orders the secondary slew is not good, so a
 // snapshot between it and the slew's apply tick is never valid
 // ---------------------------------------------------------------------------
