@@ -154,8 +154,8 @@ issues):
 | kg_code_mem | 5,033 | 776 | 0.083 | 2 | 0.990 | 0.33 | 0.0 | 0 |
 | kg_coh | 20,853 | 2,452 | 0.325 | 1 | 0.150 | -0.86 | -193.2 | 387 |
 | kg_loop | 117,196 | 6,561 | 1.572 | 1 | 0.150 | -0.15 | -0.7 | 9 |
-| kg_handover | 10,043 | 490 | 0.130 | 0 | 0.000 | -1.78 | -13.8 | 14 |
-| total | 160,784 | 11,525 | 2.244 | 4 | 1.290 | -1.78 | | |
+| kg_handover | 20,682 | 2,667 | 0.346 | 0 | 0.000 | 0.88 | 0.0 | 0 |
+| total | 171,423 | 13,702 | 2.460 | 4 | 1.290 | -0.86 | | |
 
 | Unit | Worst path start | Worst path end | Slack (ns) | Logic levels |
 |---|---|---|---:|---:|
@@ -163,7 +163,7 @@ issues):
 | kg_code_mem | `u_code_ram.g_macro_8192x32.u_macro` | `host_rsp[28]$_SDFF_PN0_` | 0.33 | 3 |
 | kg_coh | `u_state_ram.g_macro_512x64.u_macro` | `sums_q[4][35]$_DFFE_PP_` | -0.86 | 18 |
 | kg_loop | `txn_q[471]$_DFFE_PN0P_` | `aid_low_q[46]$_DFFE_PN0P_` | -0.15 | 22 |
-| kg_handover | `time_now[6]` | `probe_req[31]` | -1.78 | 16 |
+| kg_handover | `source_q[5]$_DFFE_PN0P_` | `cmd[299]` | 0.88 | 24 |
 
 ## Known issues
 
@@ -258,10 +258,12 @@ Implementation and flow:
   kg_lock, kg_meas and kg_host had not finished on a shared machine, so the
   block has no total area or worst slack.
 * Timing at 96 MHz is not met before placement in kg_coh (-0.86 ns, the
-  512x64 state RAM's read data into the sums, 18 levels), kg_loop (-0.15 ns,
-  the aiding sum, 22 levels) and kg_handover (-1.78 ns, a combinational path
-  from `time_now` to `probe_req` under unit constraints). None of these has
-  been pipelined yet. kg_disc's CORDIC was pipelined twice (the first form
+  512x64 state RAM's read data into the sums, 18 levels) and kg_loop
+  (-0.15 ns, the aiding sum, 22 levels). Neither has been pipelined yet.
+  kg_handover meets it (0.88 ns) since its probe tick is registered; its
+  cell count is about twice the earlier figure, most of the difference
+  being the 64 registered apply ticks of its host-command marks (2,048
+  flops), so the earlier run did not cover the current RTL. kg_disc's CORDIC was pipelined twice (the first form
   gave -5.84 ns), and the second form has no timing figure.
 * `make pnr` passed elaboration of kg_top_small with the macros
   black-boxed but did not finish synthesis, so floorplan and the macro power
