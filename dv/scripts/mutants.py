@@ -5,12 +5,17 @@ draw UNIT FILES COUNT TEST [SEED]: shuf draws candidate lines of the unit's
 RTL files (a comma-separated list of .sv files), half from control logic and half from datapath lines, and the first
 operator of the fixed list that applies to each line gives the fault. Rows
 are appended to dv/mutants/table.csv and never rewritten.
-run [ID ...]: applies each row to a copy of the tree under build/mutants/ and
-runs its catching test there, MUTANT_JOBS rows at a time. A failing test kills
+run [--ci] [ID ...]: applies each row to a copy of the tree under
+build/mutants/ and runs its catching test there, MUTANT_JOBS rows at a time.
+With --ci only the rows listed in dv/mutants/ci.txt run. A failing test kills
 the mutant; a build error or a wall-clock time-out is reported as such and is
 not a kill. Each row's wall and CPU seconds are printed with its outcome.
+relocate: moves each row's line number to the line that now holds its exact
+old text, the nearest one to the old number when the text occurs more than
+once, and reports the rows whose line is gone.
 """
 import csv
+import io
 import os
 import re
 import resource
@@ -22,6 +27,7 @@ from concurrent.futures import ThreadPoolExecutor
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 TABLE = os.path.join(ROOT, "dv", "mutants", "table.csv")
+CI_LIST = os.path.join(ROOT, "dv", "mutants", "ci.txt")
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
 
 # Fixed operator list: (pattern, replacement), tried in this order
@@ -195,7 +201,57 @@ def judge(row, outcome, survivors):
     return outcome, "", False
 
 
+def ci_ids():
+    """Row ids of the CI subset, one or more per line after an optional comment."""
+    ids = []
+    with open(CI_LIST) as handle:
+        for text in handle:
+            ids += text.split("#")[0].split()
+    return ids
+
+
+def relocate():
+    with open(TABLE) as handle:
+        lines = handle.readlines()
+    header = [index for index, text in enumerate(lines) if text.startswith("id,")][0]
+    sources = {}
+    moved = 0
+    gone = 0
+    out = lines[: header + 1]
+    for text in lines[header + 1:]:
+        if text.startswith("#") or not text.strip():
+            out.append(text)
+            continue
+        row = next(csv.DictReader([lines[header], text]))
+        if row["file"] not in sources:
+            path = os.path.join(ROOT, row["file"])
+            sources[row["file"]] = open(path).readlines() if os.path.exists(path) else []
+        source = sources[row["file"]]
+        old_line = int(row["line"])
+        hits = [number for number, body in enumerate(source, start=1) if row["old"] in body]
+        if not hits:
+            print(f"{row['id']:>3} {row['file']}:{old_line} line gone")
+            gone += 1
+            out.append(text)
+            continue
+        new_line = min(hits, key=lambda number: (abs(number - old_line), number))
+        if new_line != old_line:
+            print(f"{row['id']:>3} {row['file']}:{old_line} moved to line {new_line}")
+            moved += 1
+            row["line"] = str(new_line)
+            buffer = io.StringIO()
+            csv.DictWriter(buffer, fieldnames=FIELDS, lineterminator="\n").writerow(row)
+            text = buffer.getvalue()
+        out.append(text)
+    with open(TABLE, "w") as handle:
+        handle.writelines(out)
+    print(f"relocate: {moved} rows moved, {gone} lines gone")
+    return 1 if gone else 0
+
+
 def run(ids):
+    if ids and ids[0] == "--ci":
+        ids = ci_ids() + ids[1:]
     rows = [row for row in read_table() if not ids or row["id"] in ids]
     if not rows:
         print("mutants: table is empty")
@@ -242,6 +298,8 @@ def main():
         return 0
     if len(sys.argv) >= 2 and sys.argv[1] == "run":
         return run(sys.argv[2:])
+    if len(sys.argv) == 2 and sys.argv[1] == "relocate":
+        return relocate()
     print(__doc__)
     return 2
 
