@@ -1,0 +1,29 @@
+#!/usr/bin/env bash
+# Runs the SymbiYosys proofs of dv/formal (all, or the names given) and fails
+# unless every one ends proven. A proof that cannot run, fails, or ends
+# undecided or in a time-out counts as failed.
+set -u
+cd "$(dirname "$0")/../.."
+root=$(pwd)
+mkdir -p build/formal
+if [ "$#" -eq 0 ]; then
+  set -- $(cd dv/formal && ls *.sby | sed 's/\.sby$//')
+fi
+passed=0
+failed=0
+for name in "$@"; do
+  work=$root/build/formal/$name
+  start=$(date +%s)
+  (cd dv/formal && timeout 1800 sby -f -d "$work" "$name.sby" > "$root/build/formal/$name.log" 2>&1)
+  status=$(cat "$work/status" 2>/dev/null | awk '{print $1}')
+  seconds=$(($(date +%s) - start))
+  if [ "$status" = PASS ]; then
+    passed=$((passed + 1))
+    printf 'PASS  %-24s proven (%d s)\n' "$name" "$seconds"
+  else
+    failed=$((failed + 1))
+    printf 'FAIL  %-24s %s (%d s), see build/formal/%s.log\n' "$name" "${status:-did not run}" "$seconds" "$name"
+  fi
+done
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]
