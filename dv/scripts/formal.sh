@@ -6,15 +6,32 @@ set -u
 cd "$(dirname "$0")/../.."
 root=$(pwd)
 mkdir -p build/formal
+# Every proof, or every task of a file with tasks, as FILE or FILE:TASK
+proofs() {
+  local file
+  for file in "$@"; do
+    local tasks
+    tasks=$(awk '/^\[/ { on = ($0 == "[tasks]") ; next } on && NF { print $1 }' "dv/formal/$file.sby")
+    if [ -z "$tasks" ]; then
+      echo "$file"
+    else
+      for task in $tasks; do echo "$file:$task"; done
+    fi
+  done
+}
 if [ "$#" -eq 0 ]; then
   set -- $(cd dv/formal && ls *.sby | sed 's/\.sby$//')
 fi
+set -- $(proofs "$@")
 passed=0
 failed=0
 for name in "$@"; do
-  work=$root/build/formal/$name
+  file=${name%%:*}
+  task=${name#*:}
+  [ "$task" = "$name" ] && task=
+  work=$root/build/formal/${name/:/_}
   start=$(date +%s)
-  (cd dv/formal && timeout 1800 sby -f -d "$work" "$name.sby" > "$root/build/formal/$name.log" 2>&1)
+  (cd dv/formal && timeout 1800 sby -f -d "$work" "$file.sby" $task > "$work.log" 2>&1)
   status=$(cat "$work/status" 2>/dev/null | awk '{print $1}')
   seconds=$(($(date +%s) - start))
   if [ "$status" = PASS ]; then
@@ -22,7 +39,7 @@ for name in "$@"; do
     printf 'PASS  %-24s proven (%d s)\n' "$name" "$seconds"
   else
     failed=$((failed + 1))
-    printf 'FAIL  %-24s %s (%d s), see build/formal/%s.log\n' "$name" "${status:-did not run}" "$seconds" "$name"
+    printf 'FAIL  %-24s %s (%d s), see build/formal/%s.log\n' "$name" "${status:-did not run}" "$seconds" "${name/:/_}"
   fi
 done
 echo "$passed passed, $failed failed"
