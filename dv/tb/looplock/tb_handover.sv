@@ -75,6 +75,10 @@ module tb_handover;
   int checks = 0;
   int cycles = 0;
 
+  // Correct loads whose target position lies in another secondary period
+  // than the source's, the requirements' corner case at handover
+  int sec_boundary_loads = 0;
+
   task automatic check(input logic ok, input string what);
     checks++;
     if (!ok) begin
@@ -283,6 +287,10 @@ module tb_handover;
         frac
         ));
     check(c.nco.code_period == period, {name, ": period count"});
+    if (c.nco.code_period == period && period != s.code_period && int'(c.nco.code_sec) == sec
+        && int'(c.nco.code_chip) == chip) begin
+      sec_boundary_loads++;
+    end
     check(c.nco.code_rate == s.code_rate * 10 && c.code_rate == s.code_rate * 10, {
           name, ": code rate ten times"});
     carrier = real'(s.carr_rate) * 115.0 / 154.0;
@@ -466,6 +474,11 @@ module tb_handover;
 
     if (checks < 300) begin
       $display("tb_handover: FAIL only %0d checks ran", checks);
+      $fatal(1);
+    end
+    $display("tb_handover: corner case secondary_boundary_at_handover %0d", sec_boundary_loads);
+    if (sec_boundary_loads == 0) begin
+      $display("tb_handover: FAIL no handover crossed a secondary-code boundary");
       $fatal(1);
     end
     if (errors != 0) begin
