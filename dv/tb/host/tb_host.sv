@@ -563,7 +563,7 @@ module tb_host;
 
     // Unmapped addresses
     begin
-      logic [31:0] bad[11];
+      logic [31:0] bad[14];
       bad = '{
           32'h0FFC,
           32'h0038,
@@ -573,6 +573,9 @@ module tb_host;
           32'h002,
           32'h1000 + 32'(NumChan * 64),
           32'h1018,
+          32'h101C,
+          32'h2018,
+          32'h201C,
           32'h2028,
           32'h30FC,
           32'h0264
