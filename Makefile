@@ -32,7 +32,7 @@ SUITE_JOBS ?= $(shell nproc)
 TEST_JOBS ?= 2
 SUITE_FIRST := top_smoke_shipped top_smoke_small trk_jitter trk_e5a_ti acqv_false_alarm
 
-.PHONY: all lint elab test test-long model mutants pnr synth clean
+.PHONY: all lint elab test test-long model mutants mutants-all pnr synth clean
 all: lint elab test
 
 include $(sort $(wildcard dv/tests/mk/*.mk))
@@ -52,7 +52,11 @@ test:
 test-long:
 	$(SUITE_ENV) bash dv/scripts/run_suite.sh $(LONG_TESTS)
 
+# CI runs the rows of dv/mutants/ci.txt, mutants-all every row
 mutants:
+	python3 dv/scripts/mutants.py run --ci
+
+mutants-all:
 	python3 dv/scripts/mutants.py run
 
 # Outside CI: the OpenROAD flow on the reduced configuration (syn/config.mk)
