@@ -53,13 +53,30 @@ CONTROL_WORDS = re.compile(r"\b(if|case|state|valid|ready|grant|full|empty|busy|
 SKIP = re.compile(r"^\s*(//|assert|a_\w+\s*:|assume|cover|`|import|module|endmodule|localparam|parameter|typedef|input|output|logic\s+\[?[^=]*;$)")
 
 
+# Code that no simulation compiles (the SRAM macro hookup) is never drawn
+UNBUILT = {("KG_SRAM_MACROS", True), ("SYNTHESIS", True)}
+
+
 def candidates(files):
     rows = []
     for path in files:
         in_assert = False
+        conditions = []
         with open(os.path.join(ROOT, path)) as handle:
             for number, text in enumerate(handle, start=1):
                 body = text.split("//")[0].rstrip("\n")
+                directive = re.match(r"^\s*`(ifdef|ifndef|else|endif)\b\s*(\w*)", body)
+                if directive:
+                    word, name = directive.groups()
+                    if word in ("ifdef", "ifndef"):
+                        conditions.append((name, word == "ifdef"))
+                    elif word == "else" and conditions:
+                        conditions[-1] = (conditions[-1][0], not conditions[-1][1])
+                    elif word == "endif" and conditions:
+                        conditions.pop()
+                    continue
+                if any(condition in UNBUILT for condition in conditions):
+                    continue
                 if "assert property" in body or re.match(r"^\s*a_\w+\s*:", body):
                     in_assert = True
                 if in_assert:
