@@ -342,6 +342,17 @@ module tb_code_slot;
   longint sec_jumps;
   int prep_cycles_max[2];
 
+  // Loads with the configuration unchanged after the host rewrote the
+  // secondary RAM: the preparation alone must fetch the new words
+  bit keep_config;
+  longint kept_config_loads;
+
+  // A code slot changed under a running E1 slot: the window may be invalid
+  // until the new words are read, and once valid it must show the new code
+  bit settling[NumSlots];
+  longint settle_start[NumSlots];
+  longint slot_changes_settled;
+
   function automatic int pick_chip(input kg_band_e band);
     int length;
     int choice;
@@ -428,6 +439,18 @@ module tb_code_slot;
     bit expected_pilot[3];
     bit expected_data [3];
     if (!checked_active[slot]) return;
+    if (settling[slot]) begin
+      if (!window_ok[slot]) begin
+        if (cycle - settle_start[slot] > 20_000) begin
+          fail($sformatf("slot %0d window still invalid 20,000 cycles after a code slot change",
+                         slot));
+          settling[slot] = 1'b0;
+        end
+        return;
+      end
+      settling[slot] = 1'b0;
+      slot_changes_settled++;
+    end
     if (!window_ok[slot]) begin
       fail($sformatf("slot %0d window_ok low while active at chip %0d", slot, ref_chip_index[slot]
            ));
@@ -480,6 +503,7 @@ module tb_code_slot;
         checked_active[slot] = 1'b0;
         prep_pending[slot] = 1'b0;
         idle_until[slot] = 0;
+        settling[slot] = 1'b0;
       end
     end else begin
       prep_valid = '0;
@@ -505,7 +529,7 @@ module tb_code_slot;
           unique case (mode[slot])
             SlotIdle: begin
               if (cycle >= idle_until[slot]) begin
-                new_config(slot);
+                if (!keep_config) new_config(slot);
                 start_prep(slot);
                 mode[slot] = SlotPrepping;
               end
@@ -517,6 +541,7 @@ module tb_code_slot;
                 load[slot] = 1'b1;
                 prep_pending[slot] = 1'b0;
                 if (mode[slot] == SlotActive) loads_while_active++;
+                if (keep_config) kept_config_loads++;
                 ref_chip_index[slot] = pending_chip[slot];
                 ref_sec_index[slot]  = pending_sec[slot];
                 if (pending_chip[slot] == 0) loads_at_first[cfg[slot].band]++;
@@ -561,9 +586,15 @@ module tb_code_slot;
                 if (cycle >= stop_at[slot] && !prep_pending[slot]) begin
                   mode[slot] = SlotIdle;
                   checked_active[slot] = 1'b0;
+                  settling[slot] = 1'b0;
                   idle_until[slot] = cycle + 4 * $urandom_range(20, 1);
                 end else if (!prep_pending[slot] && $urandom_range(15_000) == 0) begin
                   start_prep(slot);
+                end else if (!prep_pending[slot] && !settling[slot] && cfg[slot].band == BandE1
+                             && $urandom_range(20_000) == 0) begin
+                  cfg[slot].code_slot = cfg[slot].code_slot + CodeSlotW'($urandom_range(31, 1));
+                  settling[slot] = 1'b1;
+                  settle_start[slot] = cycle;
                 end
               end
             end
@@ -623,6 +654,9 @@ module tb_code_slot;
     loads_with_move = 0;
     loads_while_active = 0;
     sec_jumps = 0;
+    keep_config = 1'b0;
+    kept_config_loads = 0;
+    slot_changes_settled = 0;
     for (int band = 0; band < 2; band++) begin
       wraps_forward[band] = 0;
       wraps_back[band] = 0;
@@ -643,6 +677,7 @@ module tb_code_slot;
       sec_index[slot] = '0;
       phase_acc[slot] = 0;
       phase_rate[slot] = 0;
+      settling[slot] = 1'b0;
     end
 
     rst_n = 1'b0;
@@ -681,6 +716,26 @@ module tb_code_slot;
     repeat (RunCycles / 4) @(negedge clk);
     stimulus_on = 1'b0;
 
+    // Every slot stops, the host rewrites the secondary RAM, and the slots
+    // are prepared and loaded again with their configurations unchanged
+    @(posedge clk);
+    for (int slot = 0; slot < NumSlots; slot++) begin
+      mode[slot] = SlotIdle;
+      checked_active[slot] = 1'b0;
+      prep_pending[slot] = 1'b0;
+      idle_until[slot] = 0;
+      settling[slot] = 1'b0;
+    end
+    @(negedge clk);
+    for (int word = 0; word < (1 << SecAddrW); word++) begin
+      sec_model[word] = ~sec_model[word] ^ $urandom;
+      host_write(16'(16'h2000 + word), sec_model[word]);
+    end
+    keep_config = 1'b1;
+    stimulus_on = 1'b1;
+    repeat (RunCycles / 8) @(negedge clk);
+    stimulus_on = 1'b0;
+
     $display("window checks %0d (E1 %0d, E5a %0d), secondary checks %0d", window_checks, e1_checks,
              e5_checks, sec_checks);
     $display("epoch wraps forward E1 %0d E5a %0d, back E1 %0d E5a %0d, steps back %0d",
@@ -692,12 +747,15 @@ module tb_code_slot;
              sec_jumps);
     $display("longest preparation: E1 %0d cycles, E5a %0d cycles", prep_cycles_max[0],
              prep_cycles_max[1]);
+    $display("loads after the secondary RAM rewrite, configuration kept %0d", kept_config_loads);
+    $display("code slot changes under a running E1 slot, settled %0d", slot_changes_settled);
 
     // A run that missed a case has not tested it
     if (e1_checks == 0 || e5_checks == 0 || wraps_forward[0] == 0 || wraps_forward[1] == 0
         || wraps_back[0] == 0 || wraps_back[1] == 0 || loads_at_first[0] == 0
         || loads_at_first[1] == 0 || loads_at_last[0] == 0 || loads_at_last[1] == 0
-        || loads_with_move == 0 || loads_while_active == 0 || sec_jumps == 0) begin
+        || loads_with_move == 0 || loads_while_active == 0 || sec_jumps == 0
+        || kept_config_loads == 0 || slot_changes_settled == 0) begin
       fail("a required case was not reached");
     end
 
@@ -710,7 +768,7 @@ module tb_code_slot;
   end
 
   initial begin
-    repeat (RunCycles + 200_000) @(posedge clk);
+    repeat (RunCycles + RunCycles / 8 + 200_000) @(posedge clk);
     $display("FAIL tb_code_slot: watchdog");
     $finish;
   end
