@@ -572,7 +572,40 @@ def case_cmd_mix(seed):
     return b.samples()
 
 
+def case_doppler_zero(seed):
+    """Carrier rates stepped through zero by rate commands: from either side, onto exactly zero,
+    and across it by one rate unit."""
+    b = Builder("engine_doppler_zero", seed, 90000)
+    rng = b.rng
+    b.sc.backpressure(0, 40)
+    for chan in range(8):
+        band = BAND_E1 if chan % 2 == 0 else BAND_E5A
+        b.channel(chan, band, chan % 4)
+        length = code_length(band)
+        # Fast code, so that every few rate steps end an epoch
+        rate = int(rng.uniform(0.5, 0.9) * 2**32)
+        chip = int(rng.integers(0, length))
+        sign = 1 if chan < 4 else -1
+        doppler = sign * rng.uniform(300, 900) * HZ
+        b.start(3000 + chan, chan, chip, int(rng.integers(0, 1 << 32)), rate, doppler)
+        b.signal(chan, chip, 0, rate, doppler, 45.0)
+        steps = np.linspace(doppler, -doppler, 12)
+        if chan % 4 == 1:
+            steps = np.concatenate([steps[:6], [0.0, -sign, sign, 0.0], steps[6:]])
+        if chan % 4 == 3:
+            steps = np.concatenate([steps[:6], [sign, -sign], steps[6:]])
+        tick = 7000 + 37 * chan
+        for value in steps:
+            b.rate(tick, chan, tick + ApplyDelay, int(round(value)), rate)
+            tick += int(rng.integers(3000, 5000))
+    for snap in range(3):
+        tick = 20000 + snap * 25000
+        b.sc.snapshot(tick - 300, b.sc.stamp(tick))
+    return b.samples()
+
+
 CASES = {
+    "engine_doppler_zero": case_doppler_zero,
     "engine_cmd_mix": case_cmd_mix,
     "engine_fast_code": case_fast_code,
     "engine_late": case_late,

@@ -12,13 +12,68 @@ sys.path.insert(0, HERE)
 
 import kg_invariants  # noqa: E402
 from engine_cases import CASES  # noqa: E402
-from kg_types import (CMD_LOAD, CMD_START, CMD_PORTS, ChanCfg, Dump, NcoCmd, ProbeRsp, Prompt, TAP_DP, TAP_P,  # noqa: E402
+from kg_types import (BAND_E1, CMD_LOAD, CMD_START, CMD_PORTS, ChanCfg, Dump, NcoCmd, ProbeRsp, Prompt, TAP_DP, TAP_P,  # noqa: E402
                       TICK_MASK, code_length)
 
 NUM_CHAN = 8
 RESET_MARGIN = 256
 END_MARGIN = 400
 MAX_REPORTED = 12
+
+# Corner cases of the requirements that a test must reach, by counter
+REQUIRED_CORNERS = {
+    "engine_cmd_epoch": "nco_write_on_epoch",
+    "engine_all_dump": "all_slots_dump",
+    "engine_blank": "blank_straddles_dump",
+    "engine_doppler_zero": "doppler_through_zero",
+}
+
+
+def corner_counts(sc, applied, dumps):
+    """How often the array met each corner case, from the delivered dumps and the commands that
+    the model found applied."""
+    dump_ticks = {}
+    for dump in dumps:
+        dump_ticks.setdefault(dump["chan"], set()).add(dump["abs_tick"])
+    counts = dict.fromkeys(REQUIRED_CORNERS.values(), 0)
+
+    # A rate, slew or load applied on the first or the last sample of a code epoch
+    for tick, chan, kind, _ in applied:
+        ticks = dump_ticks.get(chan, set())
+        if kind in ("rate", "slew", "load") and (tick in ticks or tick + 1 in ticks):
+            counts["nco_write_on_epoch"] += 1
+
+    # Every channel dumping in one tick
+    by_tick = {}
+    for dump in dumps:
+        by_tick.setdefault(dump["abs_tick"], set()).add(dump["chan"])
+    counts["all_slots_dump"] = sum(1 for chans in by_tick.values() if len(chans) == NUM_CHAN)
+
+    # A blanking burst over the last sample of an epoch and the first of the next
+    for dump in dumps:
+        key = "e1_blank" if dump["band"] == BAND_E1 else "e5a_blank"
+        blank = sc.samples.get(key) if sc.samples is not None else None
+        index = dump["abs_tick"] - sc.tick_base
+        if blank is not None and 1 <= index < len(blank) and blank[index - 1] and blank[index]:
+            counts["blank_straddles_dump"] += 1
+
+    # A carrier rate that changes sign, or reaches zero, with a dump of the channel after it
+    rate = {}
+    for tick, chan, kind, cmd in sorted(applied, key=lambda item: item[0]):
+        if kind == "stop":
+            rate.pop(chan, None)
+            continue
+        if kind not in ("rate", "load"):
+            continue
+        new = cmd["carr_rate"] if kind == "rate" else cmd["nco"]["carr_rate"]
+        old = rate.get(chan)
+        rate[chan] = new
+        if old is None or kind == "load":
+            continue
+        crossed = (old > 0 >= new) or (old < 0 <= new)
+        if crossed and any(t > tick for t in dump_ticks.get(chan, ())):
+            counts["doppler_through_zero"] += 1
+    return counts
 
 
 def parse_log(path):
@@ -299,6 +354,12 @@ def check(name, seed, folder):
         probes=[rsp for _, rsp in log["probes"]])
     problems = kg_invariants.check(delivered, model.cfg, sc.num_ticks)
     errors += ["invariant on the array's output: %s" % p for p in problems]
+
+    corners = corner_counts(sc, model.applied, delivered.dumps)
+    notes.append("corner cases: " + ", ".join("%s %d" % item for item in corners.items()))
+    required = REQUIRED_CORNERS.get(name)
+    if required and corners[required] == 0:
+        errors.append("corner case %s never occurred" % required)
 
     notes.append("%d dumps matched, %d expected, %d observed, %d snapshots, %d probes, "
                  "late %d, stale %d, sat dumps %d"
