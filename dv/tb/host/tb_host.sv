@@ -197,6 +197,12 @@ module tb_host;
       .rsp(s_axil_rsp)
   );
 
+  tb_host_regcov u_regcov (
+      .clk(clk),
+      .req(s_axil_req),
+      .rsp(s_axil_rsp)
+  );
+
   tb_axi_mem u_mem (
       .clk  (clk),
       .rst_n(rst_n),

@@ -26,6 +26,7 @@ test-meas_unit:
 test-host_unit:
 	$(VERILATOR) $(VL_SHORT_FLAGS) $(VL_UNGROUPED) --top-module tb_host --Mdir $(HOST_BUILD)/unit -o Vtb_host \
 		$(HOST_COMMON) $(shell cat rtl/host/kg_host.f) \
-		dv/tb/host/tb_axil_host.sv dv/tb/host/tb_axi_mem.sv dv/tb/host/tb_host.sv
+		dv/tb/common/kg_regs_pkg.sv dv/tb/host/tb_axil_host.sv dv/tb/host/tb_axi_mem.sv \
+		dv/tb/host/tb_host_regcov.sv dv/tb/host/tb_host.sv
 	$(HOST_BUILD)/unit/Vtb_host $(VL_RUN_FLAGS) | tee $(HOST_BUILD)/unit/run.log
 	grep -q "^PASS tb_host" $(HOST_BUILD)/unit/run.log
