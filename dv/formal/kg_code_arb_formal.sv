@@ -44,7 +44,7 @@ module kg_code_arb_formal #(
     if (!rst_n) waiting_q <= '0;
     else waiting_q <= req & ~grant;
   end
-  always_comb if (rst_n) assume ((waiting_q & ~req) == '0);
+  m_request_held : assume property (@(posedge clk) disable iff (!rst_n) (waiting_q & ~req) == '0);
 
   // Cycles each request has waited
   logic [NumReq-1:0][AgeW-1:0] age;
@@ -65,7 +65,7 @@ module kg_code_arb_formal #(
     end
   end
 
-  always_comb if (!rst_n) a_no_grant_in_reset : assert (grant == '0);
+  a_no_grant_in_reset : assert property (@(posedge clk) rst_n || first || grant == '0);
 
   a_grant_to_requester : assert property (@(posedge clk) disable iff (!rst_n) (grant & ~req) == '0);
   a_one_grant : assert property (@(posedge clk) disable iff (!rst_n) (grant & (grant - 1'b1)) == '0);

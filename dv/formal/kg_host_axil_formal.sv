@@ -71,11 +71,12 @@ module kg_host_axil_formal
   end
 
   // The master holds a request until it is taken
-  always_comb begin
-    if (rst_n && aw_wait_q) assume (req.aw_valid && req.aw_addr == req_q.aw_addr);
-    if (rst_n && w_wait_q) assume (req.w_valid && req.w_data == req_q.w_data && req.w_strb == req_q.w_strb);
-    if (rst_n && ar_wait_q) assume (req.ar_valid && req.ar_addr == req_q.ar_addr);
-  end
+  m_aw_held : assume property (@(posedge clk) disable iff (!rst_n)
+      !aw_wait_q || (req.aw_valid && req.aw_addr == req_q.aw_addr));
+  m_w_held : assume property (@(posedge clk) disable iff (!rst_n)
+      !w_wait_q || (req.w_valid && req.w_data == req_q.w_data && req.w_strb == req_q.w_strb));
+  m_ar_held : assume property (@(posedge clk) disable iff (!rst_n)
+      !ar_wait_q || (req.ar_valid && req.ar_addr == req_q.ar_addr));
 
   // Accesses held by the slave: accepted and not yet answered
   logic aw_held, w_held, ar_held, write_sent, read_sent;
@@ -147,10 +148,9 @@ module kg_host_axil_formal
     else if (!bus_busy || bus_rsp_valid) bus_wait <= '0;
     else bus_wait <= bus_wait + 3'd1;
   end
-  always_comb begin
-    if (rst_n && !bus_busy) assume (!bus_rsp_valid);
-    if (rst_n && bus_wait == 3'd4) assume (bus_rsp_valid);
-  end
+  m_bus_answers_request : assume property (@(posedge clk) disable iff (!rst_n) bus_busy || !bus_rsp_valid);
+  m_bus_answers_in_time : assume property (@(posedge clk) disable iff (!rst_n)
+      bus_wait != 3'd4 || bus_rsp_valid);
 
   // Cycles a whole write or read has waited for its response
   logic [4:0] write_age, read_age;
@@ -178,13 +178,9 @@ module kg_host_axil_formal
     end
   end
 
-  // Nothing is accepted or answered in reset
-  always_comb begin
-    if (!rst_n) begin
-      a_reset_quiet : assert (!rsp.aw_ready && !rsp.w_ready && !rsp.ar_ready && !rsp.b_valid && !rsp.r_valid
-                              && !bus_valid);
-    end
-  end
+  // Nothing is accepted or answered in reset, from its first clock edge
+  a_reset_quiet : assert property (@(posedge clk) rst_n || first || (!rsp.aw_ready && !rsp.w_ready
+      && !rsp.ar_ready && !rsp.b_valid && !rsp.r_valid && !bus_valid));
 
   // Responses are held until taken, with their payload
   a_b_held : assert property (@(posedge clk) disable iff (!rst_n)

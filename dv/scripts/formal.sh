@@ -10,6 +10,10 @@ mkdir -p build/formal
 proofs() {
   local file
   for file in "$@"; do
+    if [[ $file == *:* ]]; then
+      echo "$file"
+      continue
+    fi
     local tasks
     tasks=$(awk '/^\[/ { on = ($0 == "[tasks]") ; next } on && NF { print $1 }' "dv/formal/$file.sby")
     if [ -z "$tasks" ]; then

@@ -1,0 +1,131 @@
+// The proof harnesses in simulation: random stimulus within each harness's
+// assumptions, so that their properties also run as Verilator assertions
+module tb_formal_sim;
+  import kg_pkg::*;
+
+  localparam int Cycles = 200_000;
+
+  logic clk = 1'b0;
+  always #1 clk = ~clk;
+
+  logic fifo_rst_n = 1'b0;
+  logic axil_rst_n = 1'b0;
+  logic arb_rst_n = 1'b0;
+
+  // FIFO
+  logic [3:0] fifo_in_data;
+  logic fifo_in_valid;
+  logic fifo_out_ready;
+
+  kg_fifo_formal #(
+      .Depth(4),
+      .Width(4)
+  ) u_fifo (
+      .clk      (clk),
+      .rst_n    (fifo_rst_n),
+      .in_data  (fifo_in_data),
+      .in_valid (fifo_in_valid),
+      .out_ready(fifo_out_ready)
+  );
+
+  // AXI4-Lite slave
+  kg_axil_req_t axil_req;
+  logic bus_rsp_valid;
+  logic [AxilDataW-1:0] bus_rsp_data;
+  logic bus_rsp_err;
+
+  kg_host_axil_formal u_axil (
+      .clk          (clk),
+      .rst_n        (axil_rst_n),
+      .req          (axil_req),
+      .bus_rsp_valid(bus_rsp_valid),
+      .bus_rsp_data (bus_rsp_data),
+      .bus_rsp_err  (bus_rsp_err)
+  );
+
+  // Code RAM arbiter
+  logic [9:0] arb_req;
+
+  kg_code_arb_formal #(
+      .NumReq(10)
+  ) u_arb (
+      .clk  (clk),
+      .rst_n(arb_rst_n),
+      .req  (arb_req)
+  );
+
+  int cycle = 0;
+  int fifo_pops = 0;
+  int axil_writes = 0;
+  int axil_reads = 0;
+  int arb_grants = 0;
+
+  initial begin
+    fifo_in_valid = 1'b0;
+    fifo_out_ready = 1'b0;
+    fifo_in_data = '0;
+    axil_req = '0;
+    bus_rsp_valid = 1'b0;
+    bus_rsp_data = '0;
+    bus_rsp_err = 1'b0;
+    arb_req = '0;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (fifo_rst_n && u_fifo.pop) fifo_pops <= fifo_pops + 1;
+    if (axil_rst_n && u_axil.b_take) axil_writes <= axil_writes + 1;
+    if (axil_rst_n && u_axil.r_take) axil_reads <= axil_reads + 1;
+    if (arb_rst_n && u_arb.grant_valid) arb_grants <= arb_grants + 1;
+  end
+
+  // Stimulus between the clock edges, within the harness assumptions
+  always @(negedge clk) begin
+    // Resets: long low at the start, then rarely in mid-traffic
+    fifo_rst_n <= (cycle >= 3) && ($urandom_range(4999) != 0);
+    axil_rst_n <= (cycle >= 3) && ($urandom_range(4999) != 0);
+    arb_rst_n  <= (cycle >= 3) && ($urandom_range(4999) != 0);
+
+    fifo_in_valid <= $urandom_range(2) != 0;
+    fifo_in_data <= 4'($urandom);
+    fifo_out_ready <= $urandom_range(3) != 0;
+
+    // The master holds a request until it is taken
+    if (!u_axil.aw_wait_q || !axil_rst_n) begin
+      axil_req.aw_valid <= $urandom_range(3) == 0;
+      axil_req.aw_addr <= $urandom;
+    end
+    if (!u_axil.w_wait_q || !axil_rst_n) begin
+      axil_req.w_valid <= $urandom_range(3) == 0;
+      axil_req.w_data <= $urandom;
+      axil_req.w_strb <= 4'($urandom);
+    end
+    if (!u_axil.ar_wait_q || !axil_rst_n) begin
+      axil_req.ar_valid <= $urandom_range(3) == 0;
+      axil_req.ar_addr <= $urandom;
+    end
+    axil_req.b_ready <= $urandom_range(2) != 0;
+    axil_req.r_ready <= $urandom_range(2) != 0;
+
+    // The register bus answers a request 1 to 5 cycles after it
+    bus_rsp_valid <= u_axil.bus_busy && (u_axil.bus_wait == 3'd4 || $urandom_range(2) == 0);
+    bus_rsp_data <= $urandom;
+    bus_rsp_err <= $urandom_range(3) == 0;
+
+    // Requesters hold their request up to the grant
+    arb_req <= u_arb.waiting_q | (10'($urandom) & 10'($urandom));
+  end
+
+  initial begin
+    wait (cycle == Cycles);
+    $display("fifo pops %0d, AXI4-Lite writes %0d and reads %0d, arbiter grants %0d", fifo_pops,
+             axil_writes, axil_reads, arb_grants);
+    if (fifo_pops < 1000 || axil_writes < 1000 || axil_reads < 1000 || arb_grants < 1000) begin
+      $display("FAIL tb_formal_sim: too little traffic");
+      $fatal(1);
+    end
+    $display("PASS tb_formal_sim");
+    $finish;
+  end
+
+endmodule
