@@ -76,6 +76,8 @@ struct Channel {
   double last_phase_err = 0.0;
   double last_code_err = 0.0;
   double last_freq_err = 0.0;
+  // Diagnostic: the signal correlates as if the code were exact
+  bool ideal_code = false;
 };
 
 std::vector<Channel> channels(64);
@@ -209,6 +211,10 @@ void trk_level(int chan, double at_s, double rel_db) {
   ch.levels.emplace_back(ch.start_tick + at_s * kTickHz, std::pow(10.0, rel_db / 20.0));
 }
 
+// Diagnostic: correlate the signal as if the code error were zero, so the
+// carrier sees no prompt loss from the DLL
+void trk_ideal_code(int chan, int on) { channels[chan].ideal_code = on != 0; }
+
 void trk_rate(int chan, long long apply_tick, int gen, int carr_rate, int code_rate) {
   Command cmd{apply_tick, 0, gen, carr_rate, static_cast<uint32_t>(code_rate), 0, 0, 0};
   enqueue(channels[chan], cmd);
@@ -263,14 +269,15 @@ void trk_epoch(int chan, int off_ve, int off_e, int off_l, int off_vl, int *out)
     long long true_epoch = static_cast<long long>(std::floor(true_code(ch, mid) / ch.code_len));
     int true_sec = wrap_sec(ch, true_epoch + ch.true_sec0);
     double amp = ch.amplitude * gain * kMixGain * span * (ch.sec_code[true_sec] ? -1.0 : 1.0);
+    double signal_code_err = ch.ideal_code ? 0.0 : code_err;
     double c = std::cos(2.0 * M_PI * phase_err), s = std::sin(2.0 * M_PI * phase_err);
     for (int t = 0; t < 5; t++) {
-      double r = correlation(ch, code_err - offsets[t] / 16.0);
+      double r = correlation(ch, signal_code_err - offsets[t] / 16.0);
       sig_i[t] += amp * r * c;
       sig_q[t] += amp * r * s;
     }
     if (first_half) {
-      double r = correlation(ch, code_err);
+      double r = correlation(ch, signal_code_err);
       half_i += amp * r * c;
       half_q += amp * r * s;
       half_ticks += span;

@@ -94,68 +94,113 @@
     if (failures != 0) errors++;
   endtask
 
-  // Window means of the true phase error in track at the target step
+  import "DPI-C" function void trk_ideal_code(input int chan, input int on);
+
+  // Window means of the true phase error in track at the target step, with
+  // the code error at the window's last epoch
   real jitter_series[NumChan][$];
+  real jitter_code_sq[NumChan];
+  int window_trace = 0;
+
+  // Discriminator phase and loop mode of each channel's latest window
+  real last_disc_phase[NumChan];
+  kg_loop_mode_e last_loop_mode[NumChan];
+
+  always @(posedge clk) begin
+    if (rst_n && lock_txn_valid && lock_txn_ready) begin
+      last_disc_phase[int'(lock_txn.disc.chan)] <= real'(lock_txn.disc.phase_err) / 65536.0;
+      last_loop_mode[int'(lock_txn.disc.chan)] <= lock_txn.mode;
+    end
+  end
 
   function automatic void jitter_window(input int chan, input real mean);
+    real code;
+    code = trk_code_err(chan);
     jitter_series[chan].push_back(mean);
+    jitter_code_sq[chan] += code * code;
+    if (window_trace != 0) begin
+      $display("WIN %0d %0d %0d %.7f %.7f %.6f %0d", chan, chan_cfg[chan].band == BandE1, target[chan], mean,
+               last_disc_phase[chan], code, last_loop_mode[chan]);
+    end
   endfunction
 
   // PLL jitter against the coherent-discriminator expression of the
   // reference thesis (section 3.6.2), sigma^2 = B_N (1 - B_N T_I / 2) / (C/N0),
-  // at T_I of 20 ms and above. A point pools ChanPerPoint channels with their
-  // own noise, each about its own mean. Window means are correlated through
-  // the loop, so the confidence interval of the standard deviation uses the
-  // effective count n / (1 + 2 sum rho_k) over the lags whose pooled
-  // autocorrelation is still positive, up to 20.
+  // at T_I of 20 ms and above. Points below 20 ms (full set only) are printed
+  // against the dot-product expression of the same section for information.
+  // A point pools ChanPerPoint channels with their own noise, each about its
+  // own mean. Window means are correlated through the loop, so the confidence
+  // interval of the standard deviation uses the effective count
+  // n / (1 + 2 sum rho_k) over the lags whose pooled autocorrelation is still
+  // positive, up to 20.
   localparam int ChanPerPoint = 8;
   localparam int MaxLag = 20;
+  localparam int SweepSteps = 8;
 
   function automatic real bandwidth_at(input int ti_ms);
     return ti_ms <= 40 ? 10.0 : (ti_ms == 60 ? 8.0 : (ti_ms == 80 ? 6.0 : 5.0));
   endfunction
 
-  // +points=short runs one C/N0 per band and T_I, +points=full every 2.5 dB
+  // +points=short runs one C/N0 per band and T_I of 20 ms and above, +points=full
+  // every 2.5 dB at every T_I. +ti_ms=N keeps one T_I, +ideal_code=1 correlates
+  // the signal as if the code were exact and +window_trace=1 prints every
+  // measured window (diagnostics).
   task automatic test_jitter_sweep(input int seed);
     string points;
-    int ti_ms[5] = '{20, 40, 60, 80, 100};
-    int ti_step_e1[5] = '{3, 4, 5, 6, 7};
+    int ti_ms_e1[SweepSteps] = '{4, 4, 12, 20, 40, 60, 80, 100};
+    int ti_ms_e5a[SweepSteps] = '{1, 4, 10, 20, 40, 60, 80, 100};
     real cn0_full[7] = '{25.0, 27.5, 30.0, 32.5, 35.0, 37.5, 40.0};
-    real cn0_ci_e5a[5] = '{25.0, 30.0, 35.0, 40.0, 27.5};
-    real cn0_ci_e1[5] = '{40.0, 35.0, 30.0, 25.0, 32.5};
+    real cn0_ci_e5a[SweepSteps] = '{0.0, 0.0, 0.0, 25.0, 30.0, 35.0, 40.0, 27.5};
+    real cn0_ci_e1[SweepSteps] = '{0.0, 0.0, 0.0, 40.0, 35.0, 30.0, 25.0, 32.5};
     int bands;
+    int only_ti;
+    int ideal_code;
     int misses;
     int wide;
     if (!$value$plusargs("points=%s", points)) points = "short";
     if (!$value$plusargs("bands=%d", bands)) bands = 3;
+    if (!$value$plusargs("ti_ms=%d", only_ti)) only_ti = 0;
+    if (!$value$plusargs("ideal_code=%d", ideal_code)) ideal_code = 0;
+    if (!$value$plusargs("window_trace=%d", window_trace)) window_trace = 0;
     misses = 0;
     wide = 0;
-    $display("TRK band cn0 ti_ms bn_hz chans windows eff_windows measured_deg expected_deg ratio ci_pct slips result");
+    $display("TRK band cn0 ti_ms bn_hz chans windows eff_windows measured_deg expected_deg ratio ci_pct slips coasts lost_epochs code_rms_chip reference result");
     for (int band = 0; band < 2; band++) begin
       bit is_e1;
       is_e1 = band == 1;
       if (((bands >> band) & 1) == 0) continue;
-      for (int ti = 0; ti < 5; ti++) begin
+      for (int step = 0; step < SweepSteps; step++) begin
         real cn0_list[$];
         int windows_needed;
         real seconds;
-        // The short set measures E1 at every T_I and E5a at 20 ms
+        int ti_ms;
+        bit coherent;
+        ti_ms = is_e1 ? ti_ms_e1[step] : ti_ms_e5a[step];
+        coherent = ti_ms >= 20;
+
+        // E1 step 0 is the same 4 ms as step 1, so only step 1 is measured.
+        // The short set measures E1 at every T_I of 20 ms and above and E5a
+        // at 20 ms.
+        if (is_e1 && step == 0) continue;
+        if (only_ti != 0 && ti_ms != only_ti) continue;
         if (points == "full") foreach (cn0_full[k]) cn0_list.push_back(cn0_full[k]);
-        else if (is_e1 || ti == 0) cn0_list.push_back(is_e1 ? cn0_ci_e1[ti] : cn0_ci_e5a[ti]);
+        else if (coherent && (is_e1 || ti_ms == 20)) cn0_list.push_back(is_e1 ? cn0_ci_e1[step] : cn0_ci_e5a[step]);
         if (cn0_list.size() == 0) continue;
 
         // Short windows are more correlated, so they need more of them
-        windows_needed = ti_ms[ti] <= 40 ? 4000 : 2400;
-        seconds = 2.0 + real'(windows_needed) * real'(ti_ms[ti]) * 1e-3 / real'(ChanPerPoint);
+        windows_needed = ti_ms <= 40 ? 4000 : 2400;
+        seconds = 2.0 + real'(windows_needed) * real'(ti_ms) * 1e-3 / real'(ChanPerPoint);
         for (int point = 0; point < cn0_list.size(); point++) begin
           for (int k = 0; k < ChanPerPoint; k++) begin
             int chan;
             chan = point * ChanPerPoint + k;
             start_tick[chan] = trk_tick(chan) + 240_000;
-            setup_channel(chan, is_e1, ti_step_e1[ti], 40.0, 2000.0, 0.0, 3.0, 0.05, 0, 0, seconds, 2.0,
-                          seed * 1009 + band * 401 + ti * 53 + point * 11 + k);
+            setup_channel(chan, is_e1, step, 40.0, 2000.0, 0.0, 3.0, 0.05, 0, 0, seconds, 2.0,
+                          seed * 1009 + band * 401 + step * 53 + point * 11 + k);
             trk_level(chan, 1.5, cn0_list[point] - 40.0);
+            trk_ideal_code(chan, ideal_code);
             jitter_series[chan].delete();
+            jitter_code_sq[chan] = 0.0;
           end
         end
         run_all();
@@ -171,12 +216,20 @@
           real eff;
           real ci;
           real loss;
+          real bn;
+          real cn0;
+          real code_sq;
           int slips;
+          int coast_count;
+          int lost_count;
           bit clean;
           bit ok;
           sq = 0.0;
           count_all = 0;
           slips = 0;
+          coast_count = 0;
+          lost_count = 0;
+          code_sq = 0.0;
           clean = 1'b1;
           for (int lag = 0; lag <= MaxLag; lag++) begin
             lag_sum[lag] = 0.0;
@@ -196,7 +249,10 @@
               end
             end
             count_all += jitter_series[chan].size() - 1;
+            code_sq += jitter_code_sq[chan];
             slips += slips_after(chan);
+            coast_count += coasts[chan];
+            lost_count += lost[chan];
             if (reacq_seen[chan] != 0 || worst_dev[chan] >= 0.25 || !commands_clean(chan)) clean = 1'b0;
           end
           sq = lag_count[0] > 0 ? lag_sum[0] / real'(count_all > 0 ? count_all : 1) : 0.0;
@@ -212,19 +268,28 @@
           ci = eff > 1.0 ? 1.96 / $sqrt(2.0 * eff) : 1.0;
           measured = $sqrt(sq) * 360.0;
           loss = is_e1 ? 0.5 : 1.0;
-          expected = $sqrt(bandwidth_at(ti_ms[ti]) * (1.0 - 0.5 * bandwidth_at(ti_ms[ti]) * real'(ti_ms[ti]) * 1e-3)
-                           / (10.0 ** ((cn0_list[point] - loss) / 10.0))) * 180.0 / 3.14159265358979;
+          bn = bandwidth_at(ti_ms);
+          cn0 = 10.0 ** ((cn0_list[point] - loss) / 10.0);
+          expected = bn * (1.0 - 0.5 * bn * real'(ti_ms) * 1e-3) / cn0;
+          if (!coherent) expected *= 1.0 + 1.0 / (2.0 * cn0 * real'(ti_ms) * 1e-3);
+          expected = $sqrt(expected) * 180.0 / 3.14159265358979;
           ratio = measured / expected;
           ok = clean && count_all > 0 && ratio >= 0.85 && ratio <= 1.15;
-          $display("TRK %4s %5.1f %5d %5.1f %5d %7d %11.0f %12.2f %12.2f %5.3f %6.1f %5d %s", is_e1 ? "e1" : "e5a",
-                   cn0_list[point], ti_ms[ti], bandwidth_at(ti_ms[ti]), ChanPerPoint, count_all, eff, measured,
-                   expected, ratio, ci * 100.0, slips, ok ? (ci <= 0.05 ? "pass" : "pass-wide") : "MISS");
-          if (!ok) misses++;
-          if (ci > 0.05) wide++;
+          $display("TRK %4s %5.1f %5d %5.1f %5d %7d %11.0f %12.2f %12.2f %5.3f %6.1f %5d %6d %11d %13.4f %9s %s",
+                   is_e1 ? "e1" : "e5a", cn0_list[point], ti_ms, bn, ChanPerPoint, count_all, eff, measured,
+                   expected, ratio, ci * 100.0, slips, coast_count, lost_count,
+                   $sqrt(code_sq / real'(count_all > 0 ? count_all : 1)), coherent ? "coherent" : "dot",
+                   !coherent ? "info" : (ok ? (ci <= 0.05 ? "pass" : "pass-wide") : "MISS"));
+          if (coherent && !ok) misses++;
+          if (coherent && ci > 0.05) wide++;
         end
         for (int chan = 0; chan < NumChan; chan++) stop_channel(chan);
       end
     end
     $display("TRK jitter points missed=%0d confidence_wider_than_5pct=%0d", misses, wide);
+    if (ideal_code != 0) begin
+      $display("TRK diagnostic run with the code error removed from the signal, not a result");
+      errors++;
+    end
     if (misses != 0 || wide != 0) errors++;
   endtask

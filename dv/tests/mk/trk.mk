@@ -93,5 +93,20 @@ test-trk_acq_start: trk-build-shipped
 LONG_TESTS += trk_jitter_full
 .PHONY: test-trk_jitter_full
 
+# Both bands every 2.5 dB at every T_I, in two simulations at once
 test-trk_jitter_full: trk-build-shipped
-	$(call trk_run,shipped,jitter_sweep,+points=full)
+	$(TRK_BUILD)/shipped/tb_trk $(VL_RUN_FLAGS) +test=jitter_sweep +seed=$(SEED) +points=full +bands=1 \
+		> $(TRK_BUILD)/jitter_full_e5a.log 2>&1 & \
+	$(TRK_BUILD)/shipped/tb_trk $(VL_RUN_FLAGS) +test=jitter_sweep +seed=$(SEED) +points=full +bands=2 \
+		> $(TRK_BUILD)/jitter_full_e1.log 2>&1; wait
+	grep -h '^TRK' $(TRK_BUILD)/jitter_full_e1.log $(TRK_BUILD)/jitter_full_e5a.log
+	grep -q '^TEST PASSED' $(TRK_BUILD)/jitter_full_e1.log
+	grep -q '^TEST PASSED' $(TRK_BUILD)/jitter_full_e5a.log
+
+# Monte Carlo of the ATAN2 discriminator, then the budget of every point of
+# the last full sweep (ATAN2 with the prompt at the point's code error)
+.PHONY: trk-jitter-budget
+trk-jitter-budget:
+	python3 dv/scripts/jitter_budget.py
+	for log in $(TRK_BUILD)/jitter_full_e1.log $(TRK_BUILD)/jitter_full_e5a.log; do \
+		test -f $$log && python3 dv/scripts/jitter_budget.py $$log; done; true
