@@ -169,9 +169,13 @@ T_I             Carrier B_N        Code B_N
 =============== ================== ==============
 up to 40 ms     10 Hz              5 Hz
 60 ms           8 Hz               3.33 Hz
-80 ms           6 Hz               3.33 Hz
-100 ms          5 Hz               3.33 Hz
+80 ms           6 Hz               5 Hz
+100 ms          5 Hz               5 Hz
 =============== ================== ==============
+
+The code loop narrows to 3.33 Hz at 60 ms alone, where the thesis wants its
+B_N T_I at 0.2. At 80 and 100 ms it is back at 5 Hz, so the DLL runs at
+B_N T_I of 0.4 and 0.5.
 
 The loops are designed in the digital domain. The script models one update
 exactly: the discriminator sees the mean phase error over the window, the NCO
@@ -190,8 +194,8 @@ pull-in always runs at one epoch.
 The code gains are divided by the slope of kg_disc's code error at lock,
 taken from the ideal correlation and the band's taps: 2.0 for the E1 VEMLE
 (0.75 times the slope of 2.67 per chip of its ratio) and 1.0 for the E5a
-EMLE. Without it the E1 DLL ran at twice its designed gain, so at 80 ms its
-B_N T_I was near 0.5 instead of 0.27. At 25 dB-Hz the code error then reached
+EMLE. Without it the E1 DLL ran at twice its designed gain and about twice
+its designed noise bandwidth. At 25 dB-Hz and 80 ms the code error then reached
 0.2 chip, the prompt fell by 8 dB, and the fade test coasted the channel with
 the code frozen until the coast limit sent it to reacquisition (``make
 test-trk_jitter``, E1 at 80 ms).

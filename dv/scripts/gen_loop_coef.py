@@ -83,7 +83,7 @@ def carrier_bn(ti_s):
 
 
 def code_bn(ti_s):
-    return 5.0 if round(ti_s * 1e3) < 60 else 10.0 / 3.0
+    return 10.0 / 3.0 if round(ti_s * 1e3) == 60 else 5.0
 
 
 def proto_gains(order, w0, ti):
