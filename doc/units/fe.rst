@@ -104,13 +104,13 @@ While ``blank_enable`` is clear no sample is blanked, the hold is cleared and
 the held marks in the delay line are dropped, but the full-scale history keeps
 shifting, so a trigger can follow at once when blanking is switched on.
 
-The trigger must stay quiet on noise at the AGC's operating point. At a target
-of 205/4096 about one sample in ten has a full-scale component, so 2 of 4
-triggers on several percent of the noise. Blanked samples leave the AGC's
-count, so the AGC then raises the gain, which blanks more, and in the
-testbench the gain word ran to 63. With 4 of 4 noise triggers about once in
-10^4 samples. Without AGC, at the noise level of the top-level tests (σ = 2
-steps), 2 of 4 triggers on noise about once in 10^5 samples.
+The trigger should stay quiet on noise at the AGC's operating point. At a
+target of 205/4096 about one sample in ten has a full-scale component, so 2
+of 4 triggers on a large part of the noise, while 4 of 4 triggers about once
+in 10^4 samples. Without AGC, at the noise level of the top-level tests
+(σ = 2 steps), 2 of 4 triggers on noise about once in 10^5 samples. A
+trigger that does fire on noise cannot run the AGC away, because the AGC
+also counts the blanked samples against its blanking limit (see AGC).
 
 DC removal
 ~~~~~~~~~~
@@ -298,6 +298,8 @@ Bits   Field               Meaning
 ====== =================== ======================================================
 4:0    ``window_log2``     Window length W, 2^W ticks. Values below 11 act as 11
                            and values above 24 act as 24.
+7:5    ``blank_limit``     Blanking limit *L* = 2^-(1 + ``blank_limit``) of the
+                           window, from one half (0) to 1/256 (7).
 19:8   ``target``          Target fraction of full-scale codes, in 2^-12.
 31:24  ``tolerance``       Half width of the dead band, in 2^-12.
 others                     Reserved, ignored.
@@ -341,10 +343,25 @@ window *k* covers the samples of ticks k·2^W to (k + 1)·2^W - 1. At the end
 of a window the count is scaled to a fraction f = count >> (W - 11), which is
 the fraction of the window's 2^(W+1) components in units of 2^-12. Then:
 
-* if f > target + tolerance, the gain word steps down by one (not below 0),
-* else if target >= tolerance and f < target - tolerance, it steps up by one
-  (not above 63),
+* if more than *L*·2^W samples of the window were blanked, or f > target +
+  tolerance, the gain word steps down by one (not below 0),
+* else if target >= tolerance, f < target - tolerance and no more than
+  *L*·2^(W-1) samples were blanked, it steps up by one (not above 63),
 * else it stays.
+
+Only the samples that the blanking stage zeroes count as blanked here, not
+missing samples. The blanking limit is there because blanked samples leave
+the full-scale count. A trigger that fires on noise (2 of 4 at the usual
+target, for example) blanks mostly the samples near full scale, so the count
+falls, the gain rises, more noise triggers, and without the limit the gain
+ran to 63 with nearly every sample blanked. With the limit the gain stops
+rising once *L*/2 of the window is blanked and falls while more than *L* is,
+so it settles where the blanked fraction lies between *L*/2 and *L*. On
+noise, then, no setting keeps more than half of the samples blanked for
+longer than the few windows it takes the gain to come down. The price is that pulsed interference whose
+blanked duty exceeds *L* also lowers the gain, so *L* should be set above the
+expected pulse duty. The default of one half suits every pulse case in the
+tests (duty below 0.1).
 
 For a window ending with sample *t*, the new gain word is driven from phase 0
 of tick *t* + 18. The decision uses the parameter words as they are in phase
@@ -369,7 +386,8 @@ is p = 2 Q(7/σ), and a target of 205/4096 puts σ near 3.6 steps. Two cases cha
 * Blanked samples add nothing to the count but stay in the window, so with a
   fraction *d* of the samples blanked the count is (1 - *d*) p of the window.
   The gain settles where (1 - *d*) p meets the target, slightly higher than
-  without the pulses, and the pulses themselves do not pull it down.
+  without the pulses, and the pulses themselves do not pull it down as long
+  as *d* stays below *L*/2.
 
 Histograms
 ----------
@@ -518,7 +536,7 @@ sample, event and counter as for the other parts.
 =============================================== =================================
 Check (``make test-fe_blank``)                  Result
 =============================================== =================================
-released samples against the Python model,      18,490 samples, all equal
+released samples against the Python model,      18,482 samples, all equal
 pattern, reset and random codes with missing
 and extra strobes and DC removal
 E1 pattern runs                                 297 to 323 and 696 to 763 in all
@@ -529,13 +547,19 @@ pulse runs                                      one per period, from before the
                                                 first full-scale code
 reset at position 722, inside the hold          after it only 736 to 763
 counters and event pulses after each part       equal to the model
-AGC, 10 dB louder input, no blanking            gain 47 to 33.3, settled (within
+AGC, 10 dB louder input, no blanking            gain 46.8 to 33.5, settled (within
                                                 one step of the final mean) after
                                                 13 windows, limit 15
 AGC, CW tone of 3 σ per component               mean gain 38.2, expected 38
-AGC, pulses of peak 60 σ every 1,000 samples,   duty 0.0875 from the counter,
+AGC, pulses of peak 60 σ every 1,000 samples,   duty 0.0922 from the counter,
 4 of 4, ``pre`` 15, ``hold`` 24                 mean gain 47.0, expected 47
 same pulses, blanking off                       gain 43 (for information)
+AGC on noise, trigger 2 of 4, ``pre`` 2,        gain 47.7 and 47.8 (E1, E5a)
+``hold`` 8, ``blank_limit`` 0 (*L* = 1/2)       against 46.8 clean, limit ±3
+                                                steps; blanked 0.384 and 0.396,
+                                                limit 0.5
+same, ``blank_limit`` 2 (*L* = 1/8)             gain 45.6 and 45.5, blanked
+                                                0.092 and 0.097, limit 0.125
 =============================================== =================================
 
 The rate figure is limited by the whole-tick stamps of the first and last

@@ -77,7 +77,7 @@ module kg_fe
     logic [7:0]  tolerance;
     logic [3:0]  reserved_top;
     logic [11:0] target;
-    logic [2:0]  reserved_low;
+    logic [2:0]  blank_limit;
     logic [4:0]  window_log2;
   } agc_word_t;
 
@@ -114,7 +114,6 @@ module kg_fe
       ctrl.reserved_mid,
       ctrl.reserved_low,
       agc_cfg.reserved_top,
-      agc_cfg.reserved_low,
       blank_cfg.reserved_top,
       blank_cfg.reserved_mid,
       blank_cfg.reserved_low,
@@ -424,10 +423,12 @@ module kg_fe
       .window_log2(agc_cfg.window_log2),
       .target     (agc_cfg.target),
       .tolerance  (agc_cfg.tolerance),
+      .blank_limit(agc_cfg.blank_limit),
       .in_new     (blank_valid),
       .in_i       (blank_i),
       .in_q       (blank_q),
       .in_blank   (blank_flag),
+      .in_blanked (blank_fired),
       .gain       (gain),
       .last_count (agc_last_count)
   );

@@ -307,6 +307,8 @@ module kg_fe_tb;
   int agc_gain[NumBands];
   int agc_windows[NumBands];
   int agc_last_fraction[NumBands];
+  int agc_blanked[NumBands];
+  int agc_last_blanked[NumBands];
   longint unsigned decim_phase;
   int decim_sum_i, decim_sum_q;
   int acq_outputs;
@@ -378,6 +380,7 @@ module kg_fe_tb;
       vis_gain[b]  = 32;
       agc_gain[b]  = 32;
       agc_count[b] = 0;
+      agc_blanked[b] = 0;
       dc_est_i[b]  = 0;
       dc_est_q[b]  = 0;
       for (int k = 0; k < 16; k++) begin
@@ -392,10 +395,11 @@ module kg_fe_tb;
   endfunction
 
   function automatic void model_agc(input int b, input int n, input int code_i, input int code_q,
-                                    input bit blank);
+                                    input bit blank, input bit fired);
     kg_word_t ctrl = param[b][0];
     kg_word_t word = param[b][1];
     int log2 = int'(word[4:0]);
+    int limit_log2 = int'(word[7:5]);
     int target = int'(word[19:8]);
     int tolerance = int'(word[31:24]);
     int hits = (!blank && full_scale(code_i) ? 1 : 0) + (!blank && full_scale(code_q) ? 1 : 0);
@@ -404,15 +408,20 @@ module kg_fe_tb;
     if (log2 > 24) log2 = 24;
     mask = (1 << log2) - 1;
     agc_count[b] += hits;
+    agc_blanked[b] += int'(fired);
     if ((n & mask) == mask) begin
       int fraction = agc_count[b] >> (log2 - 11);
+      bit over_limit = agc_blanked[b] > (1 << (log2 - 1 - limit_log2));
+      bit over_half = agc_blanked[b] > (1 << (log2 - 2 - limit_log2));
       agc_last_fraction[b] = fraction;
+      agc_last_blanked[b] = agc_blanked[b];
       agc_count[b] = 0;
+      agc_blanked[b] = 0;
       agc_windows[b]++;
       if (!ctrl[2] && ctrl[1]) begin
-        if (fraction > target + tolerance) begin
+        if (over_limit || fraction > target + tolerance) begin
           if (agc_gain[b] > 0) agc_gain[b]--;
-        end else if (target >= tolerance && fraction < target - tolerance) begin
+        end else if (target >= tolerance && fraction < target - tolerance && !over_half) begin
           if (agc_gain[b] < 63) agc_gain[b]++;
         end
         exp_gains[b].push_back('{due: m_start + 4 * (n + 2 + BlankDepth), gain: agc_gain[b]});
@@ -488,18 +497,18 @@ module kg_fe_tb;
     end
     bl_last[b] = stage;
     model_stage(b, oldest.tick, stage ? 0 : oldest.i, stage ? 0 : oldest.q,
-                stage || oldest.missing);
+                stage || oldest.missing, stage);
   endfunction
 
   function automatic void model_stage(input int b, input int n, input int code_i, input int code_q,
-                                      input bit blank);
+                                      input bit blank, input bit fired);
     kg_word_t ctrl = param[b][0];
     longint wide_i = 0;
     longint wide_q = 0;
     int shift = int'(ctrl[11:8]);
     exp_sample_t out;
 
-    model_agc(b, n, code_i, code_q, blank);
+    model_agc(b, n, code_i, code_q, blank, fired);
 
     // DC removal and requantization
     if (!ctrl[0]) begin
@@ -943,6 +952,44 @@ module kg_fe_tb;
     mean = sum / real'(windows);
   endtask
 
+  // Mean gain word and blanked fraction of both bands over a number of
+  // windows, against the clean gain and the blanking limit 2^-(1 + limit)
+  localparam int NoiseGainSteps = 3;
+
+  task automatic noise_blanking(input int limit, input int windows, input real clean_gain);
+    logic [31:0] first[NumBands];
+    logic [31:0] last;
+    real sum[NumBands];
+    real fraction;
+    real mean;
+    int  highest[NumBands];
+    for (int b = 0; b < NumBands; b++) begin
+      read_word(b, 'h30, first[b]);
+      sum[b] = 0.0;
+      highest[b] = 0;
+    end
+    for (int w = 0; w < windows; w++) begin
+      next_mid_window();
+      for (int b = 0; b < NumBands; b++) begin
+        sum[b] += real'(gain[b]);
+        if (int'(gain[b]) > highest[b]) highest[b] = int'(gain[b]);
+      end
+    end
+    for (int b = 0; b < NumBands; b++) begin
+      read_word(b, 'h30, last);
+      fraction = real'(last - first[b]) / (real'(windows) * 2048.0);
+      mean = sum[b] / real'(windows);
+      $display("AGC noise trigger, limit %0d (%.4f): band %0d gain %.2f (highest %0d, clean %.1f), blanked %.4f",
+               limit, 2.0 ** (-1.0 - real'(limit)), b, mean, highest[b], clean_gain, fraction);
+      if (mean > clean_gain + NoiseGainSteps || mean < clean_gain - NoiseGainSteps)
+        fail($sformatf("band %0d: gain %.2f more than %0d steps from the clean %.1f", b, mean,
+                       NoiseGainSteps, clean_gain));
+      if (fraction > 2.0 ** (-1.0 - real'(limit)))
+        fail($sformatf("band %0d: blanked fraction %.4f over the limit", b, fraction));
+      if (fraction == 0.0) fail($sformatf("band %0d: the trigger did not fire on noise", b));
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Scenarios
   // ---------------------------------------------------------------------------
@@ -1301,6 +1348,20 @@ module kg_fe_tb;
       $display("AGC pulses, blanking off: gain %.2f", gain_after);
       pulse_amp = 0.0;
       expect_counts("agc interference", 0, 0);
+
+      // AGC with a trigger that fires on noise (2 of 4). Without the blanking
+      // limit the gain ran to 63 with nearly every sample blanked.
+      $display("AGC, trigger on noise");
+      for (int limit = 0; limit <= 2; limit += 2) begin
+        for (int b = 0; b < NumBands; b++) begin
+          set_params(b, ctrl_word(0, 1, 0, 0, 0, 6, 0), agc_word(11, 205, 40) | (32'(limit) << 5));
+          set_blanking(b, blank_word(1, 0, 4, 2, 2), 8);
+        end
+        start_reset(2, -1);
+        wait_ticks(2048 * 40);
+        noise_blanking(limit, 20, gain_before);
+      end
+      expect_counts("agc noise trigger", 0, 0);
     end
 
     if (part != "blank") begin

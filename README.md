@@ -50,8 +50,9 @@ seconds at dump level, are in `make test-long`, outside CI: `top_e2e`,
   restarts, sample and pulse counters), DC removal, two adaptive complex
   notch filters per band (LMS frequency step, programmable pole radius, power
   window with convergence and loss events), requantization to ±7, ADC
-  histograms, AGC that counts no blanked sample and the E1 decimator to
-  4.092 MSPS.
+  histograms, AGC that counts no blanked sample and lowers the gain while
+  more than a programmed fraction of the samples is blanked, and the E1
+  decimator to 4.092 MSPS.
 * 16 correlator engines of four slots: 32-bit carrier and code NCOs,
   seven complex correlators plus the first-half prompt, BOC(1,1) per tap,
   24-bit saturating dumps, separate pending registers for rates, slews,
@@ -110,7 +111,8 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Code RAM arbiter wait, 66 requesters | 72 cycles worst, equal to its bound | `make test-code_mem` |
 | Blanking against the Python front-end model | 18,490 released samples equal, hand-worked runs in 8 pattern periods and after a reset in mid-pulse | `make test-fe_blank` |
 | AGC after a 10 dB step (0.75 dB per gain step, windows of 2^11 ticks) | settled in 13 windows against 15 | `make test-fe_blank` |
-| AGC with a CW tone, and with blanked pulses (duty 0.0875) | mean gain 38.2 and 47.0, expected 38 and 47 | `make test-fe_blank` |
+| AGC with a CW tone, and with blanked pulses (duty 0.0922) | mean gain 38.2 and 47.0, expected 38 and 47 | `make test-fe_blank` |
+| AGC with a blanking trigger that fires on noise (2 of 4), blanking limit 1/2 and 1/8 | gain 47.7 and 45.6 against 46.8 clean (limit ±3 steps), blanked 0.38 and 0.09 (limits 0.5 and 0.125); 63 and 0.97 without the limit | `make test-fe_blank` |
 | Blanking counters at the top level, DME-like pulse pairs on both bands, 8 ms | equal to the Python front-end model on the same ADC codes | `make test-top_dme` |
 | C/N0 with DME-like pulse pairs, 40 dB-Hz, 100 ms, blanking on, against the clean run less 10 log10(1 - d), limit 0.5 dB | E1 +0.09 dB (d = 0.0426), E5a -0.08 dB (d = 0.0410); blanking off -1.13 and -1.20 dB from the clean run | `make test-top_dme_long` (outside CI) |
 | Records under random AXI stalls and out-of-order responses | no gap or duplicate | `make test-host_unit`, `make test-top_smoke_small`, `make test-top_rings` |
@@ -245,11 +247,9 @@ Front end:
   40 dB lose 29 dB. The 1 dB holds up to a tone 15 dB over the noise
   (0.75 dB) and not at 20 dB (2.3 dB). The AGC in these runs is emulated in
   the sample generator.
-* Blanking whose trigger fires on noise at the AGC's operating point (2 of 4
-  at a target of 205/4096) makes the AGC raise the gain until nearly every
-  sample is blanked, because blanked samples leave its count. The trigger
-  must be set to stay quiet on noise (4 of 4 there). Nothing in the design
-  prevents the runaway.
+* The AGC's blanking limit also lowers the gain under pulsed interference
+  whose blanked duty exceeds the limit (one half by default), because it
+  cannot tell noise triggers from pulses.
 * `fe_unit` runs with the notches off, and no test compares `kg_fe`'s
   samples with the notches on against the model bit for bit (the notch
   itself is compared in `fe_notch`). Each notch has its own multipliers
