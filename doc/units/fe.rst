@@ -598,6 +598,38 @@ two tones: each notch within 10 kHz of its tone  1,493.4 and -3,099.8 kHz
 
 The test takes 33 CPU seconds, build included.
 
+``make test-fe_notch_inside`` runs the notch part of the ``kg_fe``
+testbench, with both notches inside both instances and DC removal on. E1
+carries one tone that starts at 1.5 MHz (5 steps) and moves by 80 kHz over
+the run, and E5a two tones (1.5 MHz at 4 steps and -3.1 MHz at 3 steps),
+over noise of 0.8 steps with 1 % missing and 1 % extra strobes. The words
+change in phase 0 of a tick, so the first notch uses them from sample *m* -
+17 and the second from *m* - 18 for a change in tick *m*. The run is:
+
+* 12,000 ticks with the first E1 notch and both E5a notches running,
+* 4,000 ticks with all of them frozen while the E1 tone moves on, then free,
+* the first notch of each band disabled for 300 ticks and enabled again from
+  a new start word, and the second E1 notch enabled on the same tone,
+* 8,000 more ticks, then the strobes stop.
+
+The testbench logs every captured code, every released sample and every
+word change, and reads the four status words of every notch after the last
+sample. ``notch_run.py fe`` runs DC removal, both notches of
+``kg_notch.py`` and the requantization on the captured codes and compares
+every released sample and the final status, bit for bit. It also counts the
+samples that the notches changed, so a run with the notches off would fail.
+
+=============================================== =================================
+Check (``make test-fe_notch_inside``)           Result
+=============================================== =================================
+released samples, both bands                    58,820 equal (28,714 and 28,684
+                                                changed by the notches)
+final frequency, status and window powers       equal in all four notches (E1
+                                                first notch 1,585.2 kHz, E5a
+                                                1,513.0 and -3,127.8 kHz)
+change of the words one tick early or late      fails the comparison
+=============================================== =================================
+
 ``make test-fifo_unit`` checks ``kg_fifo`` at depths 4, 16 and 512 for order,
 count, reset in mid-traffic and readiness after reset, and measures one pop
 per cycle over 2,000 cycles with both sides always willing.
@@ -608,10 +640,9 @@ Open items
 * A blanking burst that straddles a correlator dump is not run through
   ``kg_fe``. ``make test-engine_blank`` drives blank flags straight into the
   engines, with bursts across E1 and E5a dumps.
-* ``fe_unit`` runs with both notches disabled. The notches inside
-  ``kg_fe`` are exercised by the top-level CW tests, which check the notch
-  frequencies, flags and events but do not compare ``kg_fe``'s samples with
-  the model's ``front_end`` bit for bit.
+* ``fe_notch_inside`` does not check the event pulses of the notches
+  inside ``kg_fe`` cycle by cycle, only the convergence and loss counts that
+  the status words hold at the end.
 * Each notch has its own nine multipliers and four squarers. Sharing them
   over the four cycles of a tick would cut the area and is not done.
 * Histogram saturation at 2^24 - 1 is built but not exercised by the test.

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Notch unit test: gen writes the stimulus of tb_fe_notch, check compares its
-records with the bit-exact model and measures the convergence time."""
+records with the bit-exact model and measures the convergence time, and fe
+compares the notch part of the kg_fe testbench with the front-end model."""
 import argparse
 import math
 import os
@@ -9,6 +10,7 @@ import sys
 import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
+import kg_frontend  # noqa: E402
 import kg_notch  # noqa: E402
 
 FS = 24e6
@@ -265,14 +267,114 @@ def check(outdir):
     print("PASS notch_check")
 
 
+# kg_fe takes sample n into the first notch in tick n + 17 and into the second
+# in tick n + 18, so words written in phase 0 of tick m reach samples m - 17 on
+FE_NOTCH_TICKS = (17, 18)
+
+
+def fe_words(changes, count):
+    """Per sample, the (control, start) words of each notch."""
+    words = []
+    for k, delay in enumerate(FE_NOTCH_TICKS):
+        per_sample = [None] * count
+        for tick, values in sorted(changes):
+            for n in range(max(0, tick - delay), count):
+                per_sample[n] = (values[2 * k], values[2 * k + 1])
+        words.append(per_sample)
+    return words
+
+
+def check_fe(path):
+    """Released samples and final notch status of both kg_fe instances against
+    DC removal, both notches and requantization of the front-end model."""
+    params, captures, released, changes, status = {}, {}, {}, {}, {}
+    errors = 0
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            fields = line.split()
+            kind, values = fields[0], [int(v) for v in fields[1:]]
+            band = values[0]
+            if kind == "P":
+                params[band] = values[1:]
+            elif kind == "C":
+                captures.setdefault(band, []).append(values[1:])
+            elif kind == "R":
+                released.setdefault(band, []).append(values[1:])
+            elif kind == "W":
+                changes.setdefault(band, []).append((values[1], values[2:]))
+            elif kind == "S":
+                status[band] = values[1:]
+            else:
+                print(f"ERROR {path}:{number}: unparsed line")
+                errors += 1
+    compared = 0
+    for band in (0, 1):
+        if band not in captures or band not in released or band not in status:
+            print(f"ERROR band {band}: no captures, releases or status in the log")
+            errors += 1
+            continue
+        cap = np.array(captures[band], dtype=np.int64)
+        ticks, _, codes_i, codes_q, missing = cap.T
+        if np.any(ticks != np.arange(len(ticks))):
+            print(f"ERROR band {band}: capture ticks not consecutive")
+            errors += 1
+            continue
+        ctrl = params[band][0]
+        dc_i = kg_frontend.DcRemoval((ctrl >> 8) & 15, bool(ctrl & 1))
+        dc_q = kg_frontend.DcRemoval((ctrl >> 8) & 15, bool(ctrl & 1))
+        words = fe_words(changes[band], len(ticks))
+        notches = (kg_notch.Notch(), kg_notch.Notch())
+        out = []
+        for n in range(len(ticks)):
+            b = int(missing[n])
+            v = (dc_i.wide(int(codes_i[n]), b) << 4, dc_q.wide(int(codes_q[n]), b) << 4)
+            for k in range(2):
+                v = notches[k].step(v[0], v[1], b, *words[k][n])
+            out.append((0, 0, 1) if b else (kg_frontend.requantize(v[0] >> 4),
+                                            kg_frontend.requantize(v[1] >> 4), 0))
+        for k, (tick, i, q, blank) in enumerate(released[band]):
+            if tick != k or (i, q, blank) != out[k]:
+                errors += 1
+                if errors <= 10:
+                    print(f"ERROR band {band} sample {k}: tick {tick} ({i}, {q}, {blank}), "
+                          f"model {out[k]}")
+            compared += 1
+        for k in range(2):
+            got = status[band][4 * k:4 * k + 4]
+            notch = notches[k]
+            want = [notch.frequency, notch.status(), notch.power_in, notch.power_out]
+            print(f"band {band} notch {k + 1}: {kg_notch.frequency_hz(got[0]) / 1e3:.1f} kHz, "
+                  f"status {got[1]:#x}, power {got[2]} in, {got[3]} out")
+            if got != want:
+                print(f"ERROR band {band} notch {k + 1}: status {got}, model {want}")
+                errors += 1
+        # The notches must have changed the samples, or the comparison says little
+        plain_i, plain_q = kg_frontend.front_end(codes_i, codes_q, missing, (ctrl >> 8) & 15,
+                                                 bool(ctrl & 1))
+        changed = sum(1 for n, v in enumerate(out) if v[:2] != (plain_i[n], plain_q[n]))
+        print(f"band {band}: {len(released[band])} samples, {len(changes[band])} word changes, "
+              f"{int(np.sum(missing))} missing, {changed} changed by the notches")
+        if changed < len(out) // 4:
+            print(f"ERROR band {band}: the notches changed only {changed} samples")
+            errors += 1
+    print(f"fe_notch_check: {compared} released samples against the model, {errors} errors")
+    if compared == 0:
+        print("ERROR fe_notch_check: nothing compared")
+        errors += 1
+    print("PASS fe_notch_check" if not errors else "FAIL fe_notch_check")
+    return 1 if errors else 0
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("command", choices=("gen", "check"))
-    parser.add_argument("outdir")
+    parser.add_argument("command", choices=("gen", "check", "fe"))
+    parser.add_argument("outdir", help="output folder, or the testbench log for fe")
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
     if args.command == "gen":
         gen(args.outdir, args.seed)
+    elif args.command == "fe":
+        sys.exit(check_fe(args.outdir))
     else:
         check(args.outdir)
 

@@ -137,7 +137,8 @@ module kg_fe_tb;
     CodesUniform,
     CodesNoise,
     CodesPlant,
-    CodesPattern
+    CodesPattern,
+    CodesTones
   } codes_e;
 
   bit strobes_on = 1'b0;
@@ -152,6 +153,11 @@ module kg_fe_tb;
   real tone_amp = 0.0;
   real pulse_amp = 0.0;
   real pulse_width = 8.0;
+  // Tones of the notch part, per band: frequency in cycles per sample at
+  // sample 0, its drift per sample, and amplitude in ADC steps
+  real tone_freq[NumBands][2];
+  real tone_drift[NumBands][2];
+  real tone_level[NumBands][2];
   localparam int PatternPeriod = 1000;
   localparam real TwoPi = 6.283185307179586;
   bit hold_reset = 1'b1;
@@ -209,6 +215,20 @@ module kg_fe_tb;
         if (position == 300) code_i = 4'd8;
         if (position == 303) code_q = 4'd7;
         if (position inside {700, 702, 716, 718, 740, 742}) code_i = 4'd7;
+      end
+      CodesTones: begin
+        begin
+          real sum_i = noise_sigma * gauss();
+          real sum_q = noise_sigma * gauss();
+          for (int k = 0; k < 2; k++) begin
+            turn = TwoPi * (tone_freq[band][k] * real'(index) +
+                            0.5 * tone_drift[band][k] * real'(index) * real'(index) + 0.3 * k);
+            sum_i += tone_level[band][k] * $cos(turn);
+            sum_q += tone_level[band][k] * $sin(turn);
+          end
+          code_i = adc_code(sum_i);
+          code_q = adc_code(sum_q);
+        end
       end
       default: begin
         gain_factor = plant_scale * (2.0 ** ((real'(gain[band]) - 32.0) / 8.0));
@@ -377,12 +397,12 @@ module kg_fe_tb;
       exp_samples[b].delete();
       held_until[b] = -1;
       exp_gains[b].delete();
-      vis_gain[b]  = 32;
-      agc_gain[b]  = 32;
+      vis_gain[b] = 32;
+      agc_gain[b] = 32;
       agc_count[b] = 0;
       agc_blanked[b] = 0;
-      dc_est_i[b]  = 0;
-      dc_est_q[b]  = 0;
+      dc_est_i[b] = 0;
+      dc_est_q[b] = 0;
       for (int k = 0; k < 16; k++) begin
         hist_i[b][k] = 0;
         hist_q[b][k] = 0;
@@ -496,8 +516,8 @@ module kg_fe_tb;
       bl_early_pulse[b] = !bl_last[b];
     end
     bl_last[b] = stage;
-    model_stage(b, oldest.tick, stage ? 0 : oldest.i, stage ? 0 : oldest.q,
-                stage || oldest.missing, stage);
+    model_stage(b, oldest.tick, stage ? 0 : oldest.i, stage ? 0 : oldest.q, stage || oldest.missing,
+                stage);
   endfunction
 
   function automatic void model_stage(input int b, input int n, input int code_i, input int code_q,
@@ -616,9 +636,24 @@ module kg_fe_tb;
     return sgn4(value.i) <= 7 && sgn4(value.i) >= -7 && sgn4(value.q) <= 7 && sgn4(value.q) >= -7;
   endfunction
 
+  // With the notches on, the values are compared with the Python model from
+  // the log, and only the stamp and the blank flag here
+  bit notch_part = 1'b0;
+
   function automatic void check_sample(input int b);
     if (sample_tick[b] != TickW'(held[b].tick))
       fail($sformatf("band %0d: sample_tick %0d, model %0d", b, sample_tick[b], held[b].tick));
+    if (notch_part) begin
+      if (sample[b].blank != held[b].blank)
+        fail($sformatf(
+             "band %0d tick %0d: blank %0b, model %0b",
+             b,
+             held[b].tick,
+             sample[b].blank,
+             held[b].blank
+             ));
+      return;
+    end
     if (sgn4(
             sample[b].i
         ) != held[b].i || sgn4(
@@ -675,7 +710,8 @@ module kg_fe_tb;
         if (events[b].blank !== due_blank[b]) fail($sformatf("band %0d: blank event", b));
         if (ext_events[b].blank_pulse !== due_pulse[b])
           fail($sformatf("band %0d: blank_pulse event", b));
-        if (ext_events[b].notch !== 1'b0) fail($sformatf("band %0d: notch event", b));
+        if (ext_events[b].notch !== 1'b0 && !notch_part)
+          fail($sformatf("band %0d: notch event", b));
         count_blank[b] += int'(events[b].blank);
         count_pulse[b] += int'(ext_events[b].blank_pulse);
         count_missing[b] += int'(events[b].missing);
@@ -733,7 +769,7 @@ module kg_fe_tb;
           if (acq_outputs == 0) acq_first_tick = tick_now;
           acq_last_tick = tick_now;
           acq_outputs++;
-          if (int'(acq_sample[E1].i) != a.i || int'(acq_sample[E1].q) != a.q)
+          if (!notch_part && (int'(acq_sample[E1].i) != a.i || int'(acq_sample[E1].q) != a.q))
             fail(
                 $sformatf(
                 "decimated (%0d,%0d), model (%0d,%0d)", acq_sample[E1].i, acq_sample[E1].q, a.i, a.q
@@ -962,7 +998,7 @@ module kg_fe_tb;
     real sum[NumBands];
     real fraction;
     real mean;
-    int  highest[NumBands];
+    int highest[NumBands];
     for (int b = 0; b < NumBands; b++) begin
       read_word(b, 'h30, first[b]);
       sum[b] = 0.0;
@@ -979,14 +1015,76 @@ module kg_fe_tb;
       read_word(b, 'h30, last);
       fraction = real'(last - first[b]) / (real'(windows) * 2048.0);
       mean = sum[b] / real'(windows);
-      $display("AGC noise trigger, limit %0d (%.4f): band %0d gain %.2f (highest %0d, clean %.1f), blanked %.4f",
-               limit, 2.0 ** (-1.0 - real'(limit)), b, mean, highest[b], clean_gain, fraction);
+      $display(
+          "AGC noise trigger, limit %0d (%.4f): band %0d gain %.2f (highest %0d, clean %.1f), blanked %.4f",
+          limit, 2.0 ** (-1.0 - real'(limit)), b, mean, highest[b], clean_gain, fraction);
       if (mean > clean_gain + NoiseGainSteps || mean < clean_gain - NoiseGainSteps)
-        fail($sformatf("band %0d: gain %.2f more than %0d steps from the clean %.1f", b, mean,
-                       NoiseGainSteps, clean_gain));
+        fail($sformatf(
+             "band %0d: gain %.2f more than %0d steps from the clean %.1f",
+             b,
+             mean,
+             NoiseGainSteps,
+             clean_gain
+             ));
       if (fraction > 2.0 ** (-1.0 - real'(limit)))
         fail($sformatf("band %0d: blanked fraction %.4f over the limit", b, fraction));
       if (fraction == 0.0) fail($sformatf("band %0d: the trigger did not fire on noise", b));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Notch helpers
+  // ---------------------------------------------------------------------------
+
+  // Control word fields as doc/units/fe.rst defines them
+  function automatic kg_word_t notch_control(
+      input bit enable, input bit freeze, input int radius_shift, input int step_shift,
+      input int window_log2, input int depth, input int out_shift);
+    notch_control = 32'(enable) | (32'(freeze) << 1) | (32'(radius_shift) << 4) |
+        (32'(step_shift) << 8) | (32'(window_log2) << 16) | (32'(depth) << 24) |
+        (32'(out_shift) << 29);
+  endfunction
+
+  function automatic kg_word_t notch_start(input real cycles);
+    return kg_word_t'(longint'($floor(cycles * 4294967296.0 + 0.5)));
+  endfunction
+
+  // Words 4 to 7 change in phase 0 of a tick, clear of both notches' samples,
+  // and the log names the tick
+  task automatic set_notch_words(input int b, input kg_word_t control_first,
+                                 input kg_word_t start_first, input kg_word_t control_second,
+                                 input kg_word_t start_second);
+    while (!(tick_run && tick_phase == 2'd0)) @(negedge clk);
+    param[b][4] = control_first;
+    param[b][5] = start_first;
+    param[b][6] = control_second;
+    param[b][7] = start_second;
+    if (log_fd != 0)
+      $fwrite(
+          log_fd,
+          "W %0d %0d %0d %0d %0d %0d\n",
+          b,
+          time_now,
+          param[b][4],
+          param[b][5],
+          param[b][6],
+          param[b][7]
+      );
+  endtask
+
+  // Frequency, status and both powers of both notches
+  task automatic log_notch_status();
+    logic [31:0] data;
+    string line;
+    for (int b = 0; b < NumBands; b++) begin
+      line = $sformatf("S %0d", b);
+      for (int k = 0; k < 2; k++) begin
+        for (int w = 0; w < 4; w++) begin
+          read_word(b, 'h40 + 16 * k + w, data);
+          line = {line, $sformatf(" %0d", data)};
+        end
+      end
+      $fwrite(log_fd, "%s\n", line);
     end
   endtask
 
@@ -1029,7 +1127,7 @@ module kg_fe_tb;
     if (!$value$plusargs("part=%s", part)) part = "all";
 
     // Capture, histograms, DC removal and AGC (part "base")
-    if (part != "blank") begin
+    if (part == "all" || part == "base") begin
       // Alignment: random codes with missing and extra strobes, then a reset in
       // mid-traffic with the same strobe phases, then other phases
       $display("alignment, E1 phase 1, E5a phase 3");
@@ -1198,7 +1296,7 @@ module kg_fe_tb;
     end
 
     // Blanking and the AGC under interference (part "blank")
-    if (part != "base") begin
+    if (part == "all" || part == "blank") begin
       // Blanking, directed: isolated and unqualified full-scale codes, a pair
       // that triggers, a Gaussian pulse and triggers that restart the hold
       $display("blanking, directed pattern");
@@ -1364,7 +1462,82 @@ module kg_fe_tb;
       expect_counts("agc noise trigger", 0, 0);
     end
 
-    if (part != "blank") begin
+    // Both notches inside kg_fe against the Python model (part "notch")
+    if (part == "all" || part == "notch") begin
+      kg_word_t on_e1;
+      kg_word_t on_e5;
+      kg_word_t off;
+      $display("notches");
+      if (!$value$plusargs("notch_log=%s", log_name)) log_name = "notch_log.txt";
+      log_fd = $fopen(log_name, "w");
+      if (log_fd == 0) fail($sformatf("cannot open %s", log_name));
+      notch_part = 1'b1;
+      // E1: one tone at 1.5 MHz that moves 80 kHz in 30,000 samples, E5a: two
+      // tones, 1.5 MHz at 4 steps and -3.1 MHz at 3 steps
+      tone_freq = '{'{0.0625, 0.0}, '{0.0625, -0.129167}};
+      tone_drift = '{'{1.1e-7, 0.0}, '{0.0, 0.0}};
+      tone_level = '{'{5.0, 0.0}, '{4.0, 3.0}};
+      noise_sigma = 0.8;
+      codes = CodesTones;
+      drop_pct = 1;
+      extra_pct = 1;
+      on_e1 = notch_control(1, 0, 4, 6, 10, 4, 1);
+      on_e5 = notch_control(1, 0, 5, 6, 10, 3, 0);
+      off = notch_control(0, 0, 4, 6, 10, 4, 0);
+      for (int b = 0; b < NumBands; b++)
+      set_params(b, ctrl_word(1, 0, 0, 0, 0, 10, 0), agc_word(11, 0, 0));
+      param[E1][4] = on_e1;
+      param[E1][5] = notch_start(0.0625 - 0.008);
+      param[E1][6] = off;
+      param[E1][7] = '0;
+      param[E5][4] = on_e5;
+      param[E5][5] = notch_start(0.0625 + 0.006);
+      param[E5][6] = on_e5 | (32'd1 << 29);
+      param[E5][7] = notch_start(-0.129167 - 0.006);
+      log_params();
+      for (int b = 0; b < NumBands; b++)
+      $fwrite(
+          log_fd, "W %0d 0 %0d %0d %0d %0d\n", b, param[b][4], param[b][5], param[b][6], param[b][7]
+      );
+      strobes_on = 1'b1;
+      start_reset(2, -1);
+
+      // Convergence, then both notches of both bands frozen while the E1 tone
+      // moves on, then free again
+      wait_ticks(12_000);
+      set_notch_words(E1, on_e1 | 32'd2, param[E1][5], off, '0);
+      set_notch_words(E5, on_e5 | 32'd2, param[E5][5], param[E5][6] | 32'd2, param[E5][7]);
+      wait_ticks(4_000);
+      set_notch_words(E1, on_e1, param[E1][5], off, '0);
+      set_notch_words(E5, on_e5, param[E5][5], param[E5][6] & ~32'd2, param[E5][7]);
+      wait_ticks(5_000);
+
+      // The first notch off for 300 ticks and back from a new start word, and
+      // the second E1 notch on the same tone
+      set_notch_words(E1, off, param[E1][5], off, '0);
+      set_notch_words(E5, off, param[E5][5], param[E5][6], param[E5][7]);
+      wait_ticks(300);
+      set_notch_words(E1, on_e1, notch_start(0.0625 + 0.004), notch_control(1, 0, 6, 7, 10, 4, 0),
+                      notch_start(0.0625 + 0.02));
+      set_notch_words(E5, on_e5, notch_start(0.0625 - 0.004), param[E5][6], param[E5][7]);
+      wait_ticks(8_000);
+
+      // Drain, so the status reads follow the last sample
+      strobes_on = 1'b0;
+      wait_ticks(3 * BlankDepth + 70);
+      log_notch_status();
+      $fclose(log_fd);
+      log_fd = 0;
+      notch_part = 1'b0;
+      for (int b = 0; b < NumBands; b++) begin
+        for (int w = 4; w < FeParamWords; w++) param[b][w] = 0;
+        tone_level[b] = '{0.0, 0.0};
+      end
+      strobes_on = 1'b1;
+      expect_counts("notches", 1, 1);
+    end
+
+    if (part == "all" || part == "base") begin
       // Decimator over a long run
       $display("decimator");
       for (int b = 0; b < NumBands; b++)

@@ -1,6 +1,7 @@
-# Front end, time base and FIFO unit tests. fe_unit and fe_blank run two
-# parts of the same testbench, so its build is made once under a lock.
-TESTS += fe_unit fe_blank fifo_unit
+# Front end, time base and FIFO unit tests. fe_unit, fe_blank and
+# fe_notch_inside run three parts of the same testbench, so its build is made
+# once under a lock.
+TESTS += fe_unit fe_blank fe_notch_inside fifo_unit
 
 FE_BUILD := $(BUILD)/fe
 
@@ -22,6 +23,15 @@ test-fe_blank:
 	flock $(FE_BUILD)/unit.lock $(MAKE) -s $(FE_BUILD)/unit/Vkg_fe_tb
 	$(FE_BUILD)/unit/Vkg_fe_tb $(VL_RUN_FLAGS) +part=blank +blank_log=$(FE_BUILD)/blank/log.txt
 	python3 dv/scripts/fe_blank_check.py $(FE_BUILD)/blank/log.txt
+
+# Both notches inside kg_fe against the Python front-end model
+.PHONY: test-fe_notch_inside
+test-fe_notch_inside:
+	mkdir -p $(FE_BUILD)/notch_inside
+	flock $(FE_BUILD)/unit.lock $(MAKE) -s $(FE_BUILD)/unit/Vkg_fe_tb
+	$(FE_BUILD)/unit/Vkg_fe_tb $(VL_RUN_FLAGS) +part=notch \
+		+notch_log=$(FE_BUILD)/notch_inside/log.txt
+	python3 dv/scripts/notch_run.py fe $(FE_BUILD)/notch_inside/log.txt
 
 $(FE_BUILD)/fifo/Vkg_fifo_tb: rtl/common/kg_ram_dp.sv rtl/common/kg_fifo.sv dv/tb/fe/kg_fifo_tb.sv
 	$(VERILATOR) $(VL_SHORT_FLAGS) $(VL_UNGROUPED) --Mdir $(FE_BUILD)/fifo --top-module kg_fifo_tb \

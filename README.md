@@ -106,6 +106,7 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Noncoherent map against the model, 256 lanes | 4,096 cells bit-exact | `make test-acqv_map_full` |
 | Discriminator throughput | 32 cycles per channel | `make test-disc_unit` |
 | Notch filters against the Python model, two in series | 143,991 records bit-exact | `make test-fe_notch` |
+| Both notches inside `kg_fe` (one and two notches, a moving tone, freeze and re-enable) against the front-end model | 58,820 released samples and the final status of all four notches bit-exact | `make test-fe_notch_inside` |
 | Notch convergence to a 30 dB depth, 40 dB tone, step shift 6 | 5,232 samples against 4,971 predicted | `make test-fe_notch` |
 | C/N0 with a CW tone 40 dB over the noise, after notch convergence | see Known issues | `make test-top_cw`, `make test-top_cw_sweep` (outside CI) |
 | Code RAM arbiter wait, 66 requesters | 72 cycles worst, equal to its bound | `make test-code_mem` |
@@ -250,10 +251,8 @@ Front end:
 * The AGC's blanking limit also lowers the gain under pulsed interference
   whose blanked duty exceeds the limit (one half by default), because it
   cannot tell noise triggers from pulses.
-* `fe_unit` runs with the notches off, and no test compares `kg_fe`'s
-  samples with the notches on against the model bit for bit (the notch
-  itself is compared in `fe_notch`). Each notch has its own multipliers
-  rather than sharing them over the four cycles of a tick.
+* Each notch has its own multipliers rather than sharing them over the four
+  cycles of a tick.
 
 Implementation and flow:
 
