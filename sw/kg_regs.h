@@ -182,6 +182,11 @@
 #define KG_WIN_ACQ_MAP            0x140000u
 #define KG_WIN_WORD(win, a)       ((win) + 4u * (uint32_t)(a))
 
+/* Front-end AGC parameter word 1 */
+#define KG_FE_AGC_WINDOW(w)       ((uint32_t)(w) & 0x1Fu)              /* 2^w ticks, 11..24 */
+#define KG_FE_AGC_BLANK_LIMIT(n)  (((uint32_t)(n) & 0x7u) << 5)        /* 2^-(1+n) blanked */
+#define KG_FE_AGC_TARGET(t)       (((uint32_t)(t) & 0xFFFu) << 8)      /* 2^-12 full scale */
+#define KG_FE_AGC_TOLERANCE(t)    (((uint32_t)(t) & 0xFFu) << 24)      /* 2^-12 */
 /* Front-end window words and the blanking parameter words 2 and 3 */
 #define KG_FE_BLANK_SAMPLES       0x30u
 #define KG_FE_BLANK_PULSES        0x31u
