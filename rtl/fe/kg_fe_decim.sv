@@ -1,24 +1,28 @@
-// Integrate-and-dump decimator to 4.092 MSPS. A 32-bit phase accumulator
-// steps by round(4.092 / 24 * 2^32) per sample, and the samples up to and
-// including the one whose step carries out of the accumulator are summed into
-// one output. Five or six samples of at most 7 fit the eight-bit sums.
+// Integrate-and-dump decimator to about 4.092 MSPS. A 32-bit phase
+// accumulator steps by four times the acquisition job's code-rate word per
+// sample, so each output is a quarter of a received chip at the job's centre
+// Doppler. The samples up to and including the one whose step carries out of
+// the accumulator are summed into one output. Five or six samples of at most 7
+// fit the eight-bit sums, which holds for any step above 2^32 / 6.
 module kg_fe_decim
   import kg_pkg::*;
 (
-    input  logic           clk,
-    input  logic           rst_n,
-    input  logic           in_valid,
-    input  kg_sample_t     in_sample,
-    output kg_acq_sample_t out_sample,
-    output logic           out_valid
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic                  in_valid,
+    input  kg_sample_t            in_sample,
+    input  logic           [31:0] code_rate,
+    output kg_acq_sample_t        out_sample,
+    output logic                  out_valid
 );
 
   localparam int unsigned AccW = 32;
-  localparam logic [AccW-1:0] Step = 32'd732_291_924;
+  localparam logic [AccW-1:0] StepMin = AccW'(((64'd1 << AccW) + 64'd5) / 64'd6);
 
   // Five samples at most wait in the sums before the sixth is dumped
   localparam logic signed [AcqSampleW-1:0] SumMax = AcqSampleW'(5 * SampleMax);
 
+  logic [AccW-1:0] step;
   logic [AccW-1:0] phase;
   logic [AccW:0] phase_next;
   logic signed [AcqSampleW-1:0] sum_i;
@@ -26,11 +30,13 @@ module kg_fe_decim
   logic signed [AcqSampleW-1:0] total_i;
   logic signed [AcqSampleW-1:0] total_q;
 
-  // Blanked samples are already zero
-  logic unused_blank;
-  assign unused_blank = in_sample.blank;
+  // Blanked samples are already zero, and the code rate stays below 2^30
+  logic unused_bits;
+  assign unused_bits = ^{in_sample.blank, code_rate[AccW-1:AccW-2]};
 
-  assign phase_next = {1'b0, phase} + {1'b0, Step};
+  // Quarter chips per tick
+  assign step = {code_rate[AccW-3:0], 2'b00};
+  assign phase_next = {1'b0, phase} + {1'b0, step};
   assign total_i = sum_i + AcqSampleW'(in_sample.i);
   assign total_q = sum_q + AcqSampleW'(in_sample.q);
 
@@ -61,6 +67,8 @@ module kg_fe_decim
   // Assertions
   a_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |=> !out_valid);
+  a_step_range :
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> step >= StepMin);
   a_sum_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
     (sum_i <= SumMax) && (sum_i >= -SumMax) && (sum_q <= SumMax) && (sum_q >= -SumMax));
