@@ -10,28 +10,29 @@ module kg_fe
     parameter kg_band_e Band      = BandE1,
     parameter logic     Decimator = 1'b0
 ) (
-    input  logic                       clk,
-    input  logic                       rst_n,
-    input  logic           [ AdcW-1:0] adc_i,
-    input  logic           [ AdcW-1:0] adc_q,
-    input  logic                       adc_valid,
-    output logic           [GainW-1:0] gain,
-    input  logic           [      1:0] tick_phase,
-    input  logic                       tick_run,
-    input  logic           [TickW-1:0] time_now,
-    input  kg_word_t                   param           [FeParamWords],
-    output kg_sample_t                 sample,
-    output logic                       sample_valid,
-    output logic           [TickW-1:0] sample_tick,
-    output kg_acq_sample_t             acq_sample,
-    output logic                       acq_sample_valid,
-    input  kg_mem_req_t                rd_req,
-    input  logic                       rd_req_valid,
-    output logic                       rd_req_ready,
-    output kg_mem_rsp_t                rd_rsp,
-    output logic                       rd_rsp_valid,
-    output kg_fe_events_t              events,
-    output kg_fe_ext_events_t          ext_events
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic              [ AdcW-1:0] adc_i,
+    input  logic              [ AdcW-1:0] adc_q,
+    input  logic                          adc_valid,
+    output logic              [GainW-1:0] gain,
+    input  logic              [      1:0] tick_phase,
+    input  logic                          tick_run,
+    input  logic              [TickW-1:0] time_now,
+    input  kg_word_t                      param           [FeParamWords],
+    output kg_sample_t                    sample,
+    output logic                          sample_valid,
+    output logic              [TickW-1:0] sample_tick,
+    output kg_acq_sample_t                acq_sample,
+    output logic                          acq_sample_valid,
+    input  logic              [     31:0] acq_code_rate,
+    input  kg_mem_req_t                   rd_req,
+    input  logic                          rd_req_valid,
+    output logic                          rd_req_ready,
+    output kg_mem_rsp_t                   rd_rsp,
+    output logic                          rd_rsp_valid,
+    output kg_fe_events_t                 events,
+    output kg_fe_ext_events_t             ext_events
 );
 
   localparam int unsigned BlankDepth = 16;
@@ -526,12 +527,15 @@ module kg_fe
         .rst_n     (rst_n),
         .in_valid  (released),
         .in_sample (sample),
+        .code_rate (acq_code_rate),
         .out_sample(acq_sample),
         .out_valid (acq_sample_valid)
     );
   end else begin : g_no_decimator
     assign acq_sample = '0;
     assign acq_sample_valid = 1'b0;
+    logic unused_code_rate;
+    assign unused_code_rate = ^acq_code_rate;
   end
 
   // ---------------------------------------------------------------------------
