@@ -17,8 +17,9 @@ module kg_acq
     input kg_word_t             param   [AcqParamWords],
     input logic     [TickW-1:0] time_now,
 
-    input kg_acq_sample_t sample,
-    input logic           sample_valid,
+    input  kg_acq_sample_t        sample,
+    input  logic                  sample_valid,
+    output logic           [31:0] decim_code_rate,
 
     input  kg_acq_job_t host_job,
     input  logic        host_job_valid,
@@ -219,6 +220,7 @@ module kg_acq
       .job_id            (job_id),
       .count_offset      (count_offset),
       .last_threshold    (last_threshold),
+      .decim_code_rate   (decim_code_rate),
       .last_mean         (last_mean)
   );
 

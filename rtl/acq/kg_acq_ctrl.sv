@@ -48,7 +48,8 @@ module kg_acq_ctrl
     output logic [         7:0] job_id,
     output logic [QuarterW-1:0] count_offset,
     output logic [        31:0] last_threshold,
-    output logic [   CellW-1:0] last_mean
+    output logic [   CellW-1:0] last_mean,
+    output logic [        31:0] decim_code_rate
 );
 
   localparam int unsigned CentreLane = NumLanes / 2;
@@ -60,6 +61,8 @@ module kg_acq_ctrl
 
   typedef enum logic [4:0] {
     StIdle,
+    StJobAid,
+    StJobRate,
     StSnap,
     StTickMod,
     StTickScale,
@@ -326,6 +329,7 @@ module kg_acq_ctrl
       load_frac <= '0;
       last_threshold <= '0;
       last_mean <= '0;
+      decim_code_rate <= NominalCodeRate;
     end else begin
       unique case (state)
         StIdle: begin
@@ -340,8 +344,20 @@ module kg_acq_ctrl
             verify_done <= '0;
             found_half_chip <= '0;
             found_rate <= '0;
-            state <= StSnap;
+            rate_aid <= (42'(job.carr_rate) <<< 9) + (42'(job.carr_rate) <<< 7)
+                + (42'(job.carr_rate) <<< 5);
+            state <= StJobAid;
           end
+        end
+
+        // Decimator at four times the code rate of the job's centre
+        StJobAid: begin
+          rate_aid_sum <= rate_aid + (42'(job_reg.carr_rate) <<< 3) + 42'(job_reg.carr_rate);
+          state <= StJobRate;
+        end
+        StJobRate: begin
+          decim_code_rate <= param[1] + 32'(rate_aid_sum >>> 20);
+          state <= StSnap;
         end
 
         // Link the sample count to receiver time
@@ -555,6 +571,7 @@ module kg_acq_ctrl
     dwell_cfg.code_slot = job_reg.code_slot;
     dwell_cfg.centre_rate = plan_rate;
     dwell_cfg.slot_step = plan_step;
+    dwell_cfg.code_offset = plan_rate - job_reg.carr_rate;
     dwell_cfg.dwell_ms_m1 = job_reg.dwell_ms_m1;
     dwell_cfg.rounds_m1 = job_reg.rounds_m1;
     dwell_cfg.power_shift = power_shift;

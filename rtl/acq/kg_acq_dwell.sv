@@ -183,7 +183,7 @@ module kg_acq_dwell
           if (start) begin
             code_slot <= cfg.code_slot;
             slot_step <= cfg.slot_step;
-            centre_reg <= cfg.centre_rate;
+            centre_reg <= cfg.code_offset;
             dwell_ms_m1 <= cfg.dwell_ms_m1;
             rounds_m1 <= cfg.rounds_m1;
             base_reg <= base_quarter;
@@ -266,7 +266,8 @@ module kg_acq_dwell
     scaled_rate <= RateW'((scale_high - scale_low) >>> RateScaleShift);
   end
 
-  // The replica advances by the code Doppler of the centre rate, 15974 =
+  // The decimator follows the code Doppler of the job's centre, so the replica
+  // advances by the code Doppler of the dwell's offset from it, 15974 =
   // 2^14 - 2^8 - 2^7 - 2^4 - 2^3 - 2^1, computed while the slot rates load
   always_ff @(posedge clk) begin
     code_high <= (WideW'(centre_reg) <<< 14) - (WideW'(centre_reg) <<< 8)

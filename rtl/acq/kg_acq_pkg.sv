@@ -28,6 +28,9 @@ package kg_acq_pkg;
   // Replica quarter chips per decimated sample per unit of carrier rate, 15974 / 2^20
   localparam int unsigned CodeDopplerShift = 20;
 
+  // E1 code rate in 2^-32 chip per tick that the decimator runs at out of reset
+  localparam logic [31:0] NominalCodeRate = 32'd183_072_981;
+
   // Quarter chips per tick at the nominal rate, 178782 / 2^20
   localparam int unsigned QuarterPerTick = 178782;
   localparam int unsigned QuarterPerTickShift = 20;
@@ -77,6 +80,7 @@ package kg_acq_pkg;
     logic [kg_pkg::CodeSlotW-1:0] code_slot;
     logic signed [31:0] centre_rate;  // slot 8, 2^-32 cycle per tick
     logic signed [31:0] slot_step;  // between slots, 2^-32 cycle per tick
+    logic signed [31:0] code_offset;  // slot 8 less the decimator's centre
     logic [1:0] dwell_ms_m1;
     logic [3:0] rounds_m1;
     logic [ShiftW-1:0] power_shift;

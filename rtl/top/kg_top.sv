@@ -84,6 +84,7 @@ module kg_top
   logic [ExtEvents-1:0] ext_events;
   kg_acq_sample_t acq_sample;
   logic acq_sample_valid;
+  logic [31:0] acq_code_rate;
   kg_acq_sample_t unused_acq_sample;
   logic unused_acq_sample_valid;
 
@@ -117,6 +118,7 @@ module kg_top
       .sample_tick     (fe_e1_tick),
       .acq_sample      (acq_sample),
       .acq_sample_valid(acq_sample_valid),
+      .acq_code_rate   (acq_code_rate),
       .rd_req          (fe_e1_rd_req),
       .rd_req_valid    (fe_e1_rd_req_valid),
       .rd_req_ready    (fe_e1_rd_req_ready),
@@ -145,6 +147,7 @@ module kg_top
       .sample_tick     (fe_e5a_tick),
       .acq_sample      (unused_acq_sample),
       .acq_sample_valid(unused_acq_sample_valid),
+      .acq_code_rate   (acq_code_rate),
       .rd_req          (fe_e5a_rd_req),
       .rd_req_valid    (fe_e5a_rd_req_valid),
       .rd_req_ready    (fe_e5a_rd_req_ready),
@@ -517,6 +520,7 @@ module kg_top
       .time_now        (time_now[TickW-1:0]),
       .sample          (acq_sample),
       .sample_valid    (acq_sample_valid),
+      .decim_code_rate (acq_code_rate),
       .host_job        (host_job),
       .host_job_valid  (host_job_valid),
       .host_job_ready  (host_job_ready),

@@ -38,6 +38,7 @@ module tb_acq
   logic [TickW-1:0] time_now;
   kg_acq_sample_t sample;
   logic sample_valid;
+  logic [31:0] unused_decim_code_rate;
   kg_acq_job_t host_job;
   logic host_job_valid;
   logic host_job_ready;
@@ -66,35 +67,36 @@ module tb_acq
       .Cfg           (Cfg),
       .NumCodeReaders(NumCodeReaders)
   ) dut (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .param         (param),
-      .time_now      (time_now),
-      .sample        (sample),
-      .sample_valid  (sample_valid),
-      .host_job      (host_job),
-      .host_job_valid(host_job_valid),
-      .host_job_ready(host_job_ready),
-      .chan_job      (chan_job),
-      .chan_job_valid(chan_job_valid),
-      .chan_job_ready(chan_job_ready),
-      .code_rd_valid (code_rd_valid),
-      .code_rd_addr  (code_rd_addr),
-      .code_rd_grant (code_rd_grant),
-      .code_rsp_valid(code_rsp_valid),
-      .code_rsp_id   (code_rsp_id),
-      .code_rsp_data (code_rsp_data),
-      .cmd           (cmd),
-      .cmd_valid     (cmd_valid),
-      .cmd_ready     (cmd_ready),
-      .result        (result),
-      .result_valid  (result_valid),
-      .rd_req        (rd_req),
-      .rd_req_valid  (rd_req_valid),
-      .rd_req_ready  (rd_req_ready),
-      .rd_rsp        (rd_rsp),
-      .rd_rsp_valid  (rd_rsp_valid),
-      .events        (events)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .param          (param),
+      .time_now       (time_now),
+      .sample         (sample),
+      .sample_valid   (sample_valid),
+      .decim_code_rate(unused_decim_code_rate),
+      .host_job       (host_job),
+      .host_job_valid (host_job_valid),
+      .host_job_ready (host_job_ready),
+      .chan_job       (chan_job),
+      .chan_job_valid (chan_job_valid),
+      .chan_job_ready (chan_job_ready),
+      .code_rd_valid  (code_rd_valid),
+      .code_rd_addr   (code_rd_addr),
+      .code_rd_grant  (code_rd_grant),
+      .code_rsp_valid (code_rsp_valid),
+      .code_rsp_id    (code_rsp_id),
+      .code_rsp_data  (code_rsp_data),
+      .cmd            (cmd),
+      .cmd_valid      (cmd_valid),
+      .cmd_ready      (cmd_ready),
+      .result         (result),
+      .result_valid   (result_valid),
+      .rd_req         (rd_req),
+      .rd_req_valid   (rd_req_valid),
+      .rd_req_ready   (rd_req_ready),
+      .rd_rsp         (rd_rsp),
+      .rd_rsp_valid   (rd_rsp_valid),
+      .events         (events)
   );
 
   // ---------------------------------------------------------------------------

@@ -45,6 +45,8 @@ module tb_acqv;
   kg_word_t param[AcqParamWords];
   kg_acq_sample_t sample;
   logic sample_valid;
+  logic [31:0] decim_code_rate;
+  logic [31:0] decim_code_rate_seen;
   kg_acq_job_t host_job;
   logic host_job_valid;
   logic host_job_ready;
@@ -73,35 +75,36 @@ module tb_acqv;
       .Cfg           (Cfg),
       .NumCodeReaders(NumReaders)
   ) u_acq (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .param         (param),
-      .time_now      (time_now),
-      .sample        (sample),
-      .sample_valid  (sample_valid),
-      .host_job      (host_job),
-      .host_job_valid(host_job_valid),
-      .host_job_ready(host_job_ready),
-      .chan_job      (chan_job),
-      .chan_job_valid(chan_job_valid),
-      .chan_job_ready(chan_job_ready),
-      .code_rd_valid (acq_rd_valid),
-      .code_rd_addr  (acq_rd_addr),
-      .code_rd_grant (acq_rd_grant),
-      .code_rsp_valid(code_rsp_valid),
-      .code_rsp_id   (code_rsp_id),
-      .code_rsp_data (code_rsp_data),
-      .cmd           (cmd),
-      .cmd_valid     (cmd_valid),
-      .cmd_ready     (cmd_ready),
-      .result        (result),
-      .result_valid  (result_valid),
-      .rd_req        (rd_req),
-      .rd_req_valid  (rd_req_valid),
-      .rd_req_ready  (rd_req_ready),
-      .rd_rsp        (rd_rsp),
-      .rd_rsp_valid  (rd_rsp_valid),
-      .events        (events)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .param          (param),
+      .time_now       (time_now),
+      .sample         (sample),
+      .sample_valid   (sample_valid),
+      .decim_code_rate(decim_code_rate),
+      .host_job       (host_job),
+      .host_job_valid (host_job_valid),
+      .host_job_ready (host_job_ready),
+      .chan_job       (chan_job),
+      .chan_job_valid (chan_job_valid),
+      .chan_job_ready (chan_job_ready),
+      .code_rd_valid  (acq_rd_valid),
+      .code_rd_addr   (acq_rd_addr),
+      .code_rd_grant  (acq_rd_grant),
+      .code_rsp_valid (code_rsp_valid),
+      .code_rsp_id    (code_rsp_id),
+      .code_rsp_data  (code_rsp_data),
+      .cmd            (cmd),
+      .cmd_valid      (cmd_valid),
+      .cmd_ready      (cmd_ready),
+      .result         (result),
+      .result_valid   (result_valid),
+      .rd_req         (rd_req),
+      .rd_req_valid   (rd_req_valid),
+      .rd_req_ready   (rd_req_ready),
+      .rd_rsp         (rd_rsp),
+      .rd_rsp_valid   (rd_rsp_valid),
+      .events         (events)
   );
 
   logic [NumReaders-1:0] code_rd_valid;
@@ -244,6 +247,7 @@ module tb_acqv;
 
   always @(posedge clk) begin
     if (in_reset_window) begin
+      decim_code_rate_seen <= '0;
       if (host_job_ready || chan_job_ready || rd_req_ready)
         log_error("a port is ready in reset or in the first cycle after it");
       if (result_valid || cmd_valid || rd_rsp_valid || (events != '0))
@@ -253,6 +257,11 @@ module tb_acqv;
         result_count <= result_count + 1;
         $fdisplay(log_fd, "RES %0d %0d %0d %h", cycle, time_now, samples_sent, result);
       end
+      // Decimator rate requested by the job
+      if (decim_code_rate != decim_code_rate_seen) begin
+        $fdisplay(log_fd, "DR %0d %0d %0d %h", cycle, time_now, samples_sent, decim_code_rate);
+      end
+      decim_code_rate_seen <= decim_code_rate;
       if (cmd_valid && cmd_ready) begin
         $fdisplay(log_fd, "CMD %0d %0d %0d %h", cycle, time_now, samples_sent, cmd);
       end
