@@ -1,7 +1,7 @@
 """Reference model of kg_acq, written from its section of the specification: time link, dwell plans,
 slot NCOs, BOC(1,1) replica, coherent rounds, power scaling, noncoherent map, CFAR threshold,
-decisions, verification, result and load command. Also the decimated-sample generator used by the
-acquisition tests and the noise statistics of a cell."""
+decisions, verification, result and load command. Also the E1 decimator, the decimated-sample
+generator used by the acquisition tests and the noise statistics of a cell."""
 
 import math
 
@@ -15,7 +15,7 @@ HALF_CHIPS = 8184
 SAMPLES_PER_MS = 4092
 TICKS_PER_PERIOD = 96000
 TICK_RATE = 24.0e6
-DECIM_INC = 732291924  # round(4.092 / 24 * 2^32), the decimator phase step
+DECIM_INC = 732291924  # round(4.092 / 24 * 2^32), the decimator phase step at the nominal code rate
 VALUE_MAX = (1 << 24) - 1
 STEP = {1: 119305, 2: 59652, 3: 39768, 4: 29826}
 NOMINAL_CODE_RATE = 183072981
@@ -82,12 +82,40 @@ def zigzag(window=12):
 # Decimated stream
 # ---------------------------------------------------------------------------
 
-def decimator_closes(num_ticks):
-    """Ticks whose sample closes a decimated sum, with the accumulator at zero at tick 0."""
-    ticks = np.arange(num_ticks, dtype=np.int64)
-    before = (ticks * DECIM_INC) >> 32
-    after = ((ticks + 1) * DECIM_INC) >> 32
-    return np.nonzero(after > before)[0]
+def job_code_rate(nominal, carr_rate):
+    """Code-rate word of a carrier rate (2^-32 chip per tick): nominal plus carrier over 1,540."""
+    return (nominal + ((s32(carr_rate) * 681) >> 20)) & MASK32
+
+
+def decimator_step(code_rate):
+    """Decimator phase step of a code-rate word: four quarter chips per chip."""
+    return (code_rate << 2) & MASK32
+
+
+def decimator_phase(num_ticks, schedule=None):
+    """Unwrapped decimator accumulator before the step of each tick, and after the last, with the
+    accumulator at zero at tick 0. schedule lists (first tick, code-rate word) in tick order; the
+    rate before the first entry is the nominal one."""
+    steps = np.full(num_ticks, DECIM_INC, dtype=np.int64)
+    for tick, rate in schedule or ():
+        steps[tick:] = decimator_step(rate)
+    return np.concatenate(([0], np.cumsum(steps)))
+
+
+def decimator_closes(num_ticks, schedule=None):
+    """Ticks whose sample closes a decimated sum: the step of that tick carries out of the
+    32-bit accumulator."""
+    whole = decimator_phase(num_ticks, schedule) >> 32
+    return np.nonzero(whole[1:] > whole[:-1])[0]
+
+
+def decimate(samples_i, samples_q, schedule=None):
+    """Decimated sums of full-rate samples, as kg_fe_decim forms them."""
+    close = decimator_closes(len(samples_i), schedule)
+    start = np.concatenate(([0], close[:-1] + 1))
+    cum_i = np.concatenate(([0], np.cumsum(np.asarray(samples_i, dtype=np.int64))))
+    cum_q = np.concatenate(([0], np.cumsum(np.asarray(samples_q, dtype=np.int64))))
+    return close, cum_i[close + 1] - cum_i[start], cum_q[close + 1] - cum_q[start]
 
 
 def replica_table(code_bits):
@@ -147,12 +175,17 @@ def band_limit_taps(bandwidth_hz=16.0e6, taps=BAND_TAPS, beta=8.0):
 
 def signal_code(signal, ticks, noise_sigma, replica):
     """Amplitude times code of one signal at these ticks. With code_doppler the code runs at
-    (1 + f / L1) times the nominal rate and is on quarter_offset's position at tick ref."""
+    (1 + f / L1) times the nominal rate and is on quarter_offset's position at tick ref. The
+    code's quarter-chip phase at tick ref is acc_ref / 2^32 (the decimator accumulator there, so
+    that the code's quarter chips line up with the decimated samples), ref times the nominal
+    step unless given."""
     power = 10.0 ** (signal["cn0"] / 10.0) * 2.0 * noise_sigma**2 / TICK_RATE
-    whole = (ticks * DECIM_INC) >> 32
+    ref = signal.get("ref", 0)
+    acc = signal.get("acc_ref", ref * DECIM_INC) + (ticks - ref) * DECIM_INC
+    whole = acc >> 32
     if signal.get("code_doppler"):
         hertz = s32(signal["doppler"]) * TICK_RATE / 2.0**32
-        fraction = ((ticks * DECIM_INC) & MASK32) / 2.0**32
+        fraction = (acc & MASK32) / 2.0**32
         drift = (ticks - signal.get("ref", 0)).astype(np.float64) * (DECIM_INC / 2.0**32) * hertz / L1_HZ
         whole = whole + np.floor(fraction + drift + signal.get("sub_quarter", 0.0)).astype(np.int64)
     position = (signal["quarter_offset"] + whole) % QUARTERS
@@ -169,15 +202,16 @@ def signal_part(signal, ticks, noise_sigma, replica):
     return signal_code(signal, ticks, noise_sigma, replica) * np.exp(2j * np.pi * np.mod(cycles, 1.0))
 
 
-def generate_stream(rng, num_ticks, noise_sigma, signals=(), code_bits=None, taps=None):
+def generate_stream(rng, num_ticks, noise_sigma, signals=(), code_bits=None, taps=None, schedule=None):
     """Requantized 24 MSPS samples (signal plus complex Gaussian noise, rounded and clipped to +/-7)
     summed by the decimator. Each signal is a dict with quarter_offset (the quarter-chip position
     is quarter_offset + (n DECIM_INC >> 32) at tick n, so decimated sum j holds quarter chip
     quarter_offset + j alone), doppler (2^-32 cycle per tick), cn0 (dB-Hz), phase (cycles, or
     phases as tick bounds and one phase per span) and an optional tick window [first, last).
     With taps, signal and noise pass the FIR before the quantizer, and the noise is scaled so
-    that noise_sigma holds after it; C/N0 refers to the noise density in the pass band."""
-    close = decimator_closes(num_ticks)
+    that noise_sigma holds after it; C/N0 refers to the noise density in the pass band. schedule
+    sets the decimator's code rate as in decimator_phase."""
+    close = decimator_closes(num_ticks, schedule)
     total = int(close[-1]) + 1
     start = np.concatenate(([0], close[:-1] + 1))
     width = close - start + 1
@@ -263,6 +297,7 @@ class Dwell:
         self.shift = shift
         self.start_index = start_index
         self.start_count = start_count
+        self.code_centre = self.centre  # carrier rate the decimator follows
         self.fraction = 1 << 31  # replica NCO at the first sample, carried over from earlier dwells
         self.drift = 0  # quarter chips gained by earlier dwells of the job
         self.values = None
@@ -271,6 +306,9 @@ class Dwell:
         self.threshold = 0
         self.max_value = 0
         self.max_cell = 0
+
+    def code_offset(self):
+        return (self.centre - self.code_centre) & MASK32
 
     def cell_code(self, cell):
         return (self.h0 - (cell >> 4)) % HALF_CHIPS
@@ -332,7 +370,7 @@ class AcqModel:
         if len(samples_i) < total:
             raise ValueError("sample stream too short for the dwell")
         # Lane l meets replica quarter 2 (h0 - l) + O + S0 + K + k(m) at dwell sample m
-        extra = replica_steps(code_step(dwell.centre), total, dwell.fraction)
+        extra = replica_steps(code_step(dwell.code_offset()), total, dwell.fraction)
         base = 2 * dwell.h0 + offset + dwell.start_count + dwell.drift
         cos, sin = self.carrier(dwell.centre, dwell.delta, total)
         wiped = wipe(np.vstack((samples_i[None, :] * cos + samples_q[None, :] * sin,
@@ -415,10 +453,12 @@ class AcqModel:
                 raise ValueError("engine ran fewer dwells than the model needs")
             index = starts.pop(0)
             dwell = Dwell(kind, h0, centre, delta, ms, rounds, shift, index, start_count_of(index))
+            dwell.code_centre = job["carr_rate"] & MASK32
             dwell.fraction, dwell.drift = nco["fraction"], nco["drift"]
             self.run_dwell(dwell, offset, mult)
             # The replica NCO steps on every dwell sample after the first
-            total = nco["fraction"] + (rounds * SAMPLES_PER_MS * ms + 2 * (self.lanes - 1)) * code_step(centre)
+            total = nco["fraction"] + (rounds * SAMPLES_PER_MS * ms + 2 * (self.lanes - 1)) * code_step(
+                dwell.code_offset())
             nco["fraction"], nco["drift"] = total & MASK32, (nco["drift"] + (total >> 32)) % QUARTERS
             outcome["drift"] = nco["drift"]
             outcome["dwells"].append(dwell)
@@ -477,7 +517,7 @@ class AcqModel:
     def load_command(self, job, outcome, result_tick, after_index, start_count_of):
         """Load command of a verified job, from the first sample after the result."""
         doppler = s32(outcome["doppler"])
-        code_rate = (self.params[1] + ((doppler * 681) >> 20)) & MASK32
+        code_rate = job_code_rate(self.params[1], doppler)
         apply_tick = (result_tick + 2048) & MASK32
         sample_tick = self.sample_tick(after_index) & MASK32
         quarter = (2 * outcome["code"] + outcome["offset"] + start_count_of(after_index) + outcome["drift"]) % QUARTERS
@@ -506,9 +546,18 @@ def quarter_lead(stream, delay):
     return int(values[0])
 
 
-def on_cell_offset(stream, delay, half_chip):
-    """quarter_offset for generate_stream that puts a signal on cell h of every job."""
-    return (2 * half_chip + quarter_lead(stream, delay)) % QUARTERS
+def quarter_lead_at(stream, delay, index):
+    """kappa of a job whose time link is taken on stream sample index. With the decimator off the
+    nominal rate it drifts by the code Doppler of the decimator's rate."""
+    tau = (int(stream.strobe[index]) - delay) % TICKS_PER_PERIOD
+    return (((tau * 178782 + (1 << 19)) >> 20) - index) % QUARTERS
+
+
+def on_cell_offset(stream, delay, half_chip, index=None):
+    """quarter_offset for generate_stream that puts a signal on cell h of every job, or, with index,
+    of a job whose time link is taken on that sample."""
+    lead = quarter_lead(stream, delay) if index is None else quarter_lead_at(stream, delay, index)
+    return (2 * half_chip + lead) % QUARTERS
 
 
 def cell_sigma2(stream, dwell, noise_var, lanes):
@@ -618,7 +667,7 @@ def cell_sigma2_band_limited(stream, dwell, autocorrelation, lanes, cells, repli
     owner = np.repeat(np.arange(total), width)
     steps = np.arange(total, dtype=np.int64)
     rates = slot_rates(dwell.centre, dwell.delta)
-    extra = replica_steps(code_step(dwell.centre), total)
+    extra = replica_steps(code_step(dwell.code_offset()), total)
     reach = len(autocorrelation)
     out = []
     for cell in cells:
