@@ -176,10 +176,23 @@ Start and preroll
 After the slot rates are loaded, the sequencer picks a start count S0 about 63
 to 64 samples ahead of the current count (readable at 0x1005 once the dwell
 runs). It restarts the replica at quarter position
-Q = (2 h0 + O + S0 - 512) mod 16,368 and shifts 512 replica samples into the
-delay line at one per cycle. The dwell then starts on the sample whose count
-is S0. If that sample arrives before the preroll has finished, a new S0 is
-picked and the preroll starts again.
+Q = (2 h0 + O + S0 + K_0 - 512) mod 16,368 and shifts 512 replica samples into
+the delay line at one per cycle. The dwell then starts on the sample whose
+count is S0. If that sample arrives before the preroll has finished, a new S0
+is picked and the preroll starts again.
+
+A verification dwell waits for the code epoch. Its S0 is the first count at
+least 63 to 64 samples ahead at which 2 h0 + O + S0 + K_0 is a multiple of
+A = 4,092 T samples for T of 1 and 2 ms, and of A = 16,368 for 3 and 4 ms.
+This quarter position is the one every lane meets at the start of its first
+round (see Replica), so each lane's rounds start on the code epoch of its
+own cells, and a round of T = 1, 2 or 4 ms never contains an E1-C secondary
+chip boundary of a signal on the lane. Without the wait, a 4 ms round
+straddles a boundary, and when the two secondary chips differ the signal's
+Doppler response splits in two lobes with a dip between them, so the largest
+of the sixteen quarter-step slots is often a slot or more from the truth and
+the refinement is lost. The wait is up to A samples, 2 ms on average at
+T = 4 ms. Search dwells do not wait.
 
 Replica
 ~~~~~~~
@@ -462,14 +475,15 @@ A job spends the following, in cycles unless stated:
 
 * time link: up to one sample period, then 16 + 20 + 3
 * each dwell: 4 for planning, 19 for the slot rates, at least 512 for the
-  preroll, then the wait for S0 (up to 64 samples), then R N + 2 L - 1
-  samples, then at least 16 to drain and 18 for the threshold
+  preroll, then the wait for S0 (up to 64 samples, and up to A more in a
+  verification dwell), then R N + 2 L - 1 samples, then at least 16 to
+  drain and 18 for the threshold
 * result to load command: 3, one sample period, 17 and 2, then the command
   handshake
 
 In ``make test-acq_unit`` a cold job with one batch, T = 1 ms, R = 2 and
-three verification dwells of which two are needed took about 585,000 cycles
-(6.1 ms) from submission to result at 32 lanes.
+three verification dwells of which two are needed took about 721,000 cycles
+(7.5 ms) from submission to result at 32 lanes.
 
 Detection losses
 ----------------
@@ -551,6 +565,12 @@ Limits
   lanes between two steps. A slot away from the centre keeps the code Doppler
   of its offset, about 0.22 quarter chip over 16 rounds of 4 ms in the outer
   slots.
+* Search dwells start without regard to the code epoch, so a round of
+  T = 4 ms contains a secondary chip boundary of the signal. When the two
+  chips differ and the boundary falls a fraction x into the round, the
+  signal keeps (2x - 1)^2 of its power on its own slot, 4.8 dB less on
+  average over x. This lowers detection but does not move the reported
+  Doppler, which verification refines.
 * The replica, and with it the load command, follows the code Doppler of
   each dwell's centre rate, not that of the reported slot. After a
   verification dwell the two differ by at most half a quarter step.

@@ -416,6 +416,12 @@ class AcqModel:
             index = starts.pop(0)
             dwell = Dwell(kind, h0, centre, delta, ms, rounds, shift, index, start_count_of(index))
             dwell.fraction, dwell.drift = nco["fraction"], nco["drift"]
+            # A verification dwell starts with the replica on a multiple of the round length
+            align = SAMPLES_PER_MS * ms if ms < 3 else QUARTERS
+            position = (2 * h0 + offset + dwell.start_count + dwell.drift) % QUARTERS
+            if kind == "verify" and position % align:
+                raise ValueError(f"verification dwell starts at replica quarter {position}, not on a "
+                                 f"multiple of {align}")
             self.run_dwell(dwell, offset, mult)
             # The replica NCO steps on every dwell sample after the first
             total = nco["fraction"] + (rounds * SAMPLES_PER_MS * ms + 2 * (self.lanes - 1)) * code_step(centre)

@@ -71,6 +71,8 @@ class Case:
             dwells += self.cold_dwells(job)
         self.samples_needed += dwells * ((job["rounds_m1"] + 1) * am.SAMPLES_PER_MS * ms
                                          + 2 * self.lanes + 200) + 20 * self.lanes + 400
+        # Verification dwells wait for the code epoch of their cells
+        self.samples_needed += job["verify_n"] * (am.SAMPLES_PER_MS * ms if ms < 3 else am.QUARTERS)
         return job
 
     def cold_dwells(self, job):

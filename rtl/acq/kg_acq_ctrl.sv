@@ -558,6 +558,7 @@ module kg_acq_ctrl
     dwell_cfg.dwell_ms_m1 = job_reg.dwell_ms_m1;
     dwell_cfg.rounds_m1 = job_reg.rounds_m1;
     dwell_cfg.power_shift = power_shift;
+    dwell_cfg.align = (phase == PhaseVerify);
   end
 
   // Result record

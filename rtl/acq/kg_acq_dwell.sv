@@ -73,6 +73,24 @@ module kg_acq_dwell
   logic [QuarterW-1:0] replica_final;
   logic [QuarterW-1:0] start_final;
 
+  // Epoch alignment of verification dwells
+  logic align_reg;
+  logic [QuarterW-1:0] align_len;
+  logic [QuarterW-1:0] half_rem;
+  logic [QuarterW-1:0] start_half;
+  logic [QuarterW-1:0] replica_half;
+  logic [QuarterW-1:0] align_rem;
+  logic [QuarterW-1:0] start_rem;
+  logic [QuarterW-1:0] replica_rem;
+  logic signed [QuarterW+1:0] align_gap;
+  logic [QuarterW-1:0] start_gap;
+  logic [QuarterW-1:0] replica_gap;
+  logic [QuarterW-1:0] align_wait;
+  logic [QuarterW-1:0] start_wait;
+  logic [QuarterW-1:0] replica_wait;
+  logic [QuarterW-1:0] start_aligned;
+  logic [QuarterW-1:0] replica_aligned;
+
   // Slot NCO rings
   logic signed [RateW-1:0] slot_rate[NumSlots];
   logic [31:0] slot_phase[NumSlots];
@@ -133,6 +151,15 @@ module kg_acq_dwell
     endcase
   end
 
+  // Round length in samples, or one code period for 3 ms rounds
+  always_comb begin
+    unique case (dwell_ms_m1)
+      2'd0: align_len = QuarterW'(SamplesPerMs);
+      2'd1: align_len = QuarterW'(2 * SamplesPerMs);
+      default: align_len = QuarterW'(QuarterChips);
+    endcase
+  end
+
   // Start sample and replica start, modulo one code period of samples. Both
   // are registered every cycle as a matched pair, one adder per stage. The
   // replica start includes the code Doppler gained by earlier dwells of the
@@ -161,6 +188,63 @@ module kg_acq_dwell
     end
   end
 
+  // A verification dwell waits until the replica at its start sample is on a
+  // multiple of the round length. Every lane then starts its rounds on its own
+  // code epoch, so no round of the found cell straddles an E1-C secondary chip,
+  // whose sign change would split the Doppler peak that verification refines.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      half_rem <= '0;
+      start_half <= '0;
+      replica_half <= '0;
+      align_rem <= '0;
+      start_rem <= '0;
+      replica_rem <= '0;
+      align_gap <= '0;
+      start_gap <= '0;
+      replica_gap <= '0;
+      align_wait <= '0;
+      start_wait <= '0;
+      replica_wait <= '0;
+      start_aligned <= '0;
+      replica_aligned <= '0;
+    end else begin
+      half_rem <= QuarterW'(mod_reduce(17'(replica_final), 17'(2 * SamplesPerMs)));
+      start_half <= start_final;
+      replica_half <= replica_final;
+
+      if (dwell_ms_m1 == 2'd0) begin
+        align_rem <= QuarterW'(mod_reduce(17'(half_rem), 17'(SamplesPerMs)));
+      end else if (dwell_ms_m1 == 2'd1) begin
+        align_rem <= half_rem;
+      end else begin
+        align_rem <= replica_half;
+      end
+      start_rem <= start_half;
+      replica_rem <= replica_half;
+
+      align_gap <= (QuarterW + 2)'(align_len) - (QuarterW + 2)'(DelayLen)
+          - (QuarterW + 2)'(align_rem);
+      start_gap <= start_rem;
+      replica_gap <= replica_rem;
+
+      if (!align_reg) begin
+        align_wait <= '0;
+      end else if (align_gap < 0) begin
+        align_wait <= QuarterW'(align_gap + (QuarterW + 2)'(align_len));
+      end else begin
+        align_wait <= QuarterW'(align_gap);
+      end
+      start_wait <= start_gap;
+      replica_wait <= replica_gap;
+
+      start_aligned <= QuarterW'(mod_reduce(17'(start_wait) + 17'(align_wait), 17'(QuarterChips)));
+      replica_aligned <= QuarterW'(mod_reduce(
+          17'(replica_wait) + 17'(align_wait), 17'(QuarterChips)
+      ));
+    end
+  end
+
   // Sequencer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -171,6 +255,7 @@ module kg_acq_dwell
       dwell_ms_m1 <= '0;
       rounds_m1 <= '0;
       base_reg <= '0;
+      align_reg <= 1'b0;
       start_sample <= '0;
       setup_count <= '0;
       preroll_count <= '0;
@@ -187,6 +272,7 @@ module kg_acq_dwell
             dwell_ms_m1 <= cfg.dwell_ms_m1;
             rounds_m1 <= cfg.rounds_m1;
             base_reg <= base_quarter;
+            align_reg <= cfg.align;
             setup_count <= '0;
             state <= StRates;
           end
@@ -194,14 +280,14 @@ module kg_acq_dwell
         StRates: begin
           setup_count <= setup_count + 1'b1;
           if (setup_count == 5'(NumSlots + 2)) begin
-            start_sample <= start_final;
+            start_sample <= start_aligned;
             preroll_count <= '0;
             state <= StPreroll;
           end
         end
         StPreroll: begin
           if (hit_start) begin
-            start_sample  <= start_ready;
+            start_sample  <= start_aligned;
             preroll_count <= '0;
           end else if (rep_pop) begin
             preroll_count <= preroll_count + 1'b1;
@@ -238,7 +324,7 @@ module kg_acq_dwell
   assign rep_restart = ((state == StRates) && (setup_count == 5'(NumSlots + 2)))
       || ((state == StPreroll) && hit_start);
   assign rep_code_slot = code_slot;
-  assign rep_start_quarter = replica_final;
+  assign rep_start_quarter = replica_aligned;
   assign stats_clear = rep_restart;
 
   // Slot rates: centre - 8 steps, then one step per slot, scaled to samples
@@ -442,6 +528,13 @@ module kg_acq_dwell
   assert property (@(posedge clk) disable iff (!rst_n) replica_drift < QuarterW'(QuarterChips));
   a_one_step_per_sample :
   assert property (@(posedge clk) disable iff (!rst_n) !(pop_second && !pop_first));
+  a_aligned_start :
+  assert property (@(posedge clk) disable iff (!rst_n) rep_restart && align_reg
+      |-> (17'(replica_aligned) + 17'(DelayLen) == 17'(QuarterChips))
+      || ((dwell_ms_m1 != 2'd2) && (dwell_ms_m1 != 2'd3)
+          && (17'(replica_aligned) + 17'(DelayLen) == 17'(2 * SamplesPerMs)))
+      || ((dwell_ms_m1 == 2'd0) && ((17'(replica_aligned) + 17'(DelayLen) == 17'(SamplesPerMs))
+          || (17'(replica_aligned) + 17'(DelayLen) == 17'(3 * SamplesPerMs)))));
   a_start_only_idle :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> state == StIdle);
   a_lane_edge_in_range :

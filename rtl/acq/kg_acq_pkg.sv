@@ -80,6 +80,7 @@ package kg_acq_pkg;
     logic [1:0] dwell_ms_m1;
     logic [3:0] rounds_m1;
     logic [ShiftW-1:0] power_shift;
+    logic align;  // start rounds on the code epoch of the cells
   } dwell_cfg_t;
 
   // Doppler step 2/(3 T) in 2^-32 cycle per tick, indexed by T in ms minus one

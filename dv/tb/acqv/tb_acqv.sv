@@ -332,12 +332,25 @@ module tb_acqv;
   logic [31:0] last_s0 = '1;
   logic [31:0] last_status = '1;
 
+  // Verification dwells of one cell can start on the same sample count, so a
+  // dwell start is logged even when S0 reads the same. S0 is set a few tens of
+  // cycles after the start pulse.
+  int unsigned dwell_starts_pending = 0;
+  longint unsigned dwell_start_cycle = 0;
+  always @(posedge clk) begin
+    if (u_acq.dwell_start) begin
+      dwell_starts_pending++;
+      dwell_start_cycle = cycle;
+    end
+  end
+
   task automatic poll_registers();
     logic [31:0] value;
     host_read(16'h1005, value);
-    if (value != last_s0) begin
+    if (value != last_s0 || (dwell_starts_pending != 0 && cycle > dwell_start_cycle + 64)) begin
       $fdisplay(log_fd, "S0 %0d %0d %0d %0d", cycle, time_now, samples_sent, value);
       last_s0 = value;
+      dwell_starts_pending = 0;
     end
     host_read(16'h1004, value);
     if (value[15:0] != last_status[15:0]) begin
