@@ -222,12 +222,32 @@ When commands meet:
   the next processed tick and counts a late-command error.
 * Rates and slews carry the generation of the dump they answer. One whose
   generation differs from the slot's, or that is addressed to an inactive
-  slot, is dropped and counts a stale-generation event. A load from kg_acq or
-  the handover carries the generation its requester saw, and is dropped the
-  same way if the channel was restarted since. A host start is unconditional.
+  slot, is dropped and counts a stale-generation event.
+* A load from kg_acq or the handover carries the generation its requester
+  saw, and is applied if that is still the slot's generation, whether the
+  slot is active or idle. A load to an idle, configured slot therefore starts
+  it exactly as a host start would. A load whose generation differs is
+  dropped and counts a stale-generation event, both when it lands and when
+  its tick comes.
+* A host start is unconditional. A start and a load share the slot's load
+  register, so a start that lands while a load is pending replaces it, and a
+  load that lands while a host start is pending is dropped as stale. The
+  host start wins either way.
 * Every applied load or start increments the slot's 8-bit generation, tags
   the next dump ``first``, clears the accumulators and reloads the noise
-  sequence.
+  sequence. A stop that applies to an active slot increments the generation
+  too, so a load made for the stopped run is stale.
+
+The generation of a slot is 0 after reset and counts, modulo 256, its applied
+starts and loads and its stops of an active slot. An idle slot keeps the
+generation of its last such command, which the host reads in the channel
+state word. To have an acquisition job or a handover start an idle channel,
+the host configures the channel, reads its generation, and gives that
+generation to the job (for example, a channel never started since reset has
+generation 0, and the load makes it 1). Any start, load or stop of the
+channel in the meantime makes the load stale. The handover reads the
+target's generation from its own probe, so a handover request to an idle
+E5a channel needs no generation from the host.
 * A host write to a channel's configuration registers never touches the NCO.
   It lands in the shadow copy and takes effect at commit (see the register
   map), so it cannot meet an apply on the slot.

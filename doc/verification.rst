@@ -222,10 +222,10 @@ Test                        Case
                             generation. A start on an active channel, an
                             acquisition load with the current and with a stale
                             generation, a handover load, a stop and a rate in one
-                            tick, and a probe of a tick already passed. A load to
-                            a stopped channel, a rate to a channel beyond the
-                            configuration and an unknown operation, each a
-                            stale drop.
+                            tick, and a probe of a tick already passed. A load
+                            made for the run that a stop ended, a rate to a
+                            channel beyond the configuration and an unknown
+                            operation, each a stale drop.
 ``engine_reset``            Reset for 17 cycles while all channels run and
                             commands and snapshots are in flight. Tap-table
                             writes and eight starts wait during reset and are

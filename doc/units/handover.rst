@@ -53,8 +53,6 @@ HoBadOffset     the target's ``band_offset`` is outside ±10,230 E5a chips
 HoNotSynced     the source is not in track with ``synced`` in ``lock_flags``,
                 or it has a host command due (checked after the probes, see
                 Host commands)
-HoBadBand       the target's probe reports it inactive (checked after the
-                probes, see below)
 HoDone          all checks passed and the load was sent
 =============== ==============================================================
 
@@ -78,11 +76,11 @@ one source probe, or two when the first lands within 2,112 ticks after an
 epoch boundary (about 2.2% of the time).
 
 The unit then probes the target at its own ``time_now`` + 64. The target's
-probe supplies the generation for the load, so a target restarted since then
-drops the load as stale. A target that the probe reports inactive is refused
-with ``HoBadBand`` and gets no load, because the engine drops a load to an
-inactive slot. The host must start an E5a channel before handing it over, and
-kg_lock asks only for its own active channels. After the target's answer the
+probe supplies the generation for the load, so a target started, loaded or
+stopped since then drops the load as stale. The target may be active or
+idle. An idle, configured E5a channel is started by the load as by a host
+start, so the host does not start it first (kg_lock asks only for its own
+active channels). After the target's answer the
 position and rates take nine cycles. The command is then held until
 ``time_now`` reaches n1 - 512, offered, and the response pulses one cycle
 after the command is taken. The 512 ticks (2,048 cycles) cover the command
@@ -185,8 +183,8 @@ division), not by the unit's steps. The cases are the end of the period
 (index 24, chip 4,030.5, with offsets 0 and +10,230), a negative offset at
 index 0 (-10,230 and -17), 60 random positions, rates and offsets, rejection
 of an unsynchronized, a coasting, an out-of-range offset (both signs) and an
-E5a source, refusal of a target whose probe reports it inactive (after the
-probes, no load), a source 40 chips past an epoch boundary, host commands
+E5a source, a load to a target whose probe reports it idle (carrying the
+idle target's generation), a source 40 chips past an epoch boundary, host commands
 (to another channel and to the source before n0, both leaving the handover
 done, and to the source due after n0, written before the request or between
 the probe and the load, both refused with no load), a host and a
@@ -198,14 +196,11 @@ load is checked for position, period, rates (carrier within one unit of
 moves a channel probed twice in one handover on by its code rate over the
 ticks between the probes, and every handover is checked to have used a source
 state more than 2,048 ticks of code past its epoch boundary, with a second
-probe exactly when the first was within 2,112 ticks of it. On seed 1 the test
-makes 790 checks and all pass.
+probe exactly when the first was within 2,112 ticks of it.
 
 Known limitations
 -----------------
 
-* ``kg_handover_status_e`` has no code of its own for an inactive target, so
-  it shares ``HoBadBand`` with a wrong band.
 * A host command for the source that the bus takes after the load left
   (within the last 512 ticks before n1) and that applies at or before n1 is
   not covered. Only a timed command written less than 512 ticks before its

@@ -99,8 +99,15 @@ class EngineModel:
         slot = self.slots[cmd["chan"]]
         kind = {CMD_RATE: "rate", CMD_SLEW: "slew", CMD_LOAD: "load", CMD_START: "load",
                 CMD_STOP: "stop"}[op]
-        # Stale commands are dropped as they land, so they never replace a pending one
-        if op in (CMD_RATE, CMD_SLEW, CMD_LOAD) and (not slot.active or cmd["gen"] != slot.gen):
+        # Stale commands are dropped as they land, so they never replace a pending one. A load
+        # needs its generation alone, so it can start an idle slot, but never replaces a pending
+        # host start, which retires that generation.
+        pending_load = slot.pending.get("load")
+        if op in (CMD_RATE, CMD_SLEW) and (not slot.active or cmd["gen"] != slot.gen):
+            self.stale_count += 1
+            return None
+        if op == CMD_LOAD and (cmd["gen"] != slot.gen
+                               or (pending_load is not None and pending_load[0]["op"] == CMD_START)):
             self.stale_count += 1
             return None
         stamp = self.stamp(tick)
@@ -123,11 +130,12 @@ class EngineModel:
                 slot.pending.clear()
                 if slot.active:
                     slot.active = False
+                    slot.gen = (slot.gen + 1) & 0xFF
                     self.applied.append((tick, slot.chan, "stop", due["stop"]))
                 continue
             if "load" in due:
                 cmd = due["load"]
-                if cmd["op"] == CMD_START or (slot.active and cmd["gen"] == slot.gen):
+                if cmd["op"] == CMD_START or cmd["gen"] == slot.gen:
                     self._load(slot, cmd["nco"])
                     self.applied.append((tick, slot.chan, "load", cmd))
                     continue

@@ -73,6 +73,13 @@ class Builder:
         self.sc.start(tick, chan, nco, None if apply_tick is None else self.sc.stamp(apply_tick))
         return nco
 
+    def stop(self, tick, chan, apply_tick=None):
+        """Stop of an active channel, which retires its generation."""
+        self.gens[chan] = (self.gens[chan] + 1) & 0xFF
+        if apply_tick is None:
+            return self.sc.stop(tick, chan)
+        return self.sc.stop(tick, chan, apply_tick=apply_tick)
+
     def rate(self, tick, chan, apply_tick, carr_rate, code_rate, gen=None, port="loop"):
         return self.sc.command(tick, port, {
             "op": CMD_RATE, "src": SRC_LOOP, "chan": chan,
@@ -332,7 +339,7 @@ def case_restart(seed):
     for chan in range(4):
         # Stop while the channel's last dump is still held, then restart at -2 kHz
         stop_tick = ends[chan] + 40 + 13 * chan
-        b.sc.stop(stop_tick - ApplyDelay, chan, apply_tick=stop_tick)
+        b.stop(stop_tick - ApplyDelay, chan, apply_tick=stop_tick)
         chip = int(rng.integers(0, 10230))
         b.start(stop_tick + 400 - ApplyDelay, chan, chip, 0, E5_RATE, -2000 * HZ,
                 apply_tick=stop_tick + 400)
@@ -349,14 +356,15 @@ def case_restart(seed):
     b.load(70000, 7, 70000 + ApplyDelay, nco, port="handover")
     # A stop and a rate in one tick: the stop wins
     b.rate(90000, 6, 95000, 100 * HZ, E5_RATE)
-    b.sc.stop(90010, 6, apply_tick=95000)
+    b.stop(90010, 6, apply_tick=95000)
     for snap in range(4):
         tick = 30000 + snap * 25000
         b.sc.snapshot(tick - 100, tick)
     b.sc.probe(100000, 3, 90000)  # a tick already passed
-    # A load to the stopped channel, a rate to a channel beyond the configuration and an
-    # unknown operation: each is dropped with one stale-drop event
-    b.load(100000, 6, 100000 + ApplyDelay, nco, port="handover", gen=b.gens[6], counts=False)
+    # A load made for the run that the stop ended, a rate to a channel beyond the configuration
+    # and an unknown operation: each is dropped with one stale-drop event
+    b.load(100000, 6, 100000 + ApplyDelay, nco, port="handover", gen=(b.gens[6] - 1) & 0xFF,
+           counts=False)
     b.rate(101000, 12, 101000 + ApplyDelay, 0, E5_RATE, gen=0)
     b.sc.command(102000, "host", {"op": 6, "src": 3, "chan": 1,
                                   "apply_tick": b.sc.stamp(102000 + ApplyDelay)})
@@ -416,7 +424,7 @@ def case_host_burst(seed):
     # Default apply tick (write tick + 2048) and an explicit one
     b.start(burst, 7, 77, 0, E1_RATE, 1234 * HZ)
     b.sc.snapshot(burst + 10, burst + ApplyDelay)
-    b.sc.stop(burst + 24000, 7, apply_tick=burst + 24000 + 3000)
+    b.stop(burst + 24000, 7, apply_tick=burst + 24000 + 3000)
     b.start(burst + 24000, 7, 3000, 0, E1_RATE, -800 * HZ, apply_tick=burst + 24000 + 3001)
     b.sc.snapshot(burst + 24000 + 10, burst + 24000 + 3001)
     for chan in range(7):
@@ -478,7 +486,7 @@ def case_late(seed):
         b.slew(base + 500, chan, base + 500 - 1, 1 << 31, 1 << 28, 0)
         b.rate(base + 1000, chan, base + 1000, -300 * HZ, rate)
         b.rate(base + 1500, chan, base + 1500 - (1 << 20), 100 * HZ, rate - 7000)
-    b.sc.stop(60000, 5, apply_tick=59990)
+    b.stop(60000, 5, apply_tick=59990)
     for snap in range(4):
         tick = 20000 + snap * 12000
         b.sc.snapshot(tick - 100, tick)
@@ -551,7 +559,7 @@ def case_cmd_mix(seed):
                 # With stop_rate a rate meets the stop in its tick and is discarded.
                 if action == "stop_rate":
                     b.rate(tick, chan, apply, new_doppler, new_rate)
-                b.sc.stop(tick + 2, chan, apply_tick=b.sc.stamp(apply))
+                b.stop(tick + 2, chan, apply_tick=b.sc.stamp(apply))
                 restart = apply + int(rng.integers(1, 600))
                 b.start(restart, chan, int(rng.integers(0, length)), 0, new_rate, new_doppler)
                 step = max(step, restart + ApplyDelay + 100 - tick)

@@ -135,7 +135,7 @@ module kg_nco
     due_load = load_valid && load_ready && kg_tick_reached(sample_tick, load_q.tick);
     due_stop = stop_valid && kg_tick_reached(sample_tick, stop_tick);
 
-    load_ok = load_q.start || (active && (load_q.gen == gen));
+    load_ok = load_q.start || (load_q.gen == gen);
     rate_ok = active && (rate_q.gen == gen);
     slew_ok = active && (slew_q.gen == gen);
 
@@ -163,6 +163,7 @@ module kg_nco
   logic unused_cmd;
   logic land;
   logic land_conditional;
+  logic load_over_start;
   logic land_ok;
   logic stale_land;
   logic cmd_is_load;
@@ -172,8 +173,10 @@ module kg_nco
   always_comb begin
     cmd_is_load = (cmd.op == CmdLoad) || (cmd.op == CmdStart);
     cmd_accept = cmd_valid && (cmd_is_load ? (phase == 2'd3) : phase[1]);
-    land_conditional = (cmd.op == CmdRate) || (cmd.op == CmdSlew) || (cmd.op == CmdLoad);
-    land_ok = (cmd.op <= CmdStop) && (!land_conditional || (active && (cmd.gen == gen)));
+    land_conditional = (cmd.op == CmdRate) || (cmd.op == CmdSlew);
+    load_over_start = (cmd.op == CmdLoad) && load_valid && load_q.start;
+    land_ok = (cmd.op <= CmdStop) && (!land_conditional || (active && (cmd.gen == gen)))
+        && ((cmd.op != CmdLoad) || ((cmd.gen == gen) && !load_over_start));
     land = cmd_accept && land_ok;
     stale_land = cmd_accept && !land_ok;
   end
@@ -340,8 +343,10 @@ module kg_nco
       first_q <= 1'b0;
     end else begin
       if (stage[1]) begin
+        // A stop retires the generation too, so a load made before it is stale
         if (dec_stop) begin
           active <= 1'b0;
+          if (active) gen <= gen + 1'b1;
         end else if (dec_load) begin
           active <= 1'b1;
           gen <= gen + 1'b1;

@@ -203,14 +203,7 @@ module kg_handover
         StGuard: stage_q <= in_guard ? StProbeSource : StProbeTarget;
         StProbeTarget: if (probe_req_ready) stage_q <= StWaitTarget;
         StWaitTarget: begin
-          if (probe_rsp_valid && probe_rsp.chan == req_q.target) begin
-            if (!probe_rsp.active) begin
-              status_q <= HoBadBand;
-              stage_q  <= StRespond;
-            end else begin
-              stage_q <= StExtend;
-            end
-          end
+          if (probe_rsp_valid && probe_rsp.chan == req_q.target) stage_q <= StExtend;
         end
         StExtend: stage_q <= StWrap;
         StWrap: stage_q <= StScale;

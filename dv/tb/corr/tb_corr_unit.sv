@@ -1105,6 +1105,77 @@ module tb_corr_unit;
       if (c == ChE5 && snap_nco.active) fail("E5a snapshot active after stop");
     end
 
+    // Loads to the stopped E5a slot. Its stop made it generation 3, so a load
+    // for the stopped run (2) is stale and one with 3 starts it as a start would.
+    begin
+      kg_nco_state_t idle_nco;
+      kg_nco_state_t start_nco;
+      idle_nco = '0;
+      idle_nco.code_chip = 14'd1234;
+      idle_nco.code_sec = 7'd3;
+      idle_nco.code_rate = E5CodeRate;
+      idle_nco.carr_rate = E5CarrRate;
+      start_nco = idle_nco;
+      start_nco.code_chip = 14'd4321;
+      stale_before = stale_events;
+      e5_dumps = dumps[ChE5].size();
+      at = tick + 2048;
+      cmd = blank_cmd(CmdLoad, ChE5, 8'd2, at);
+      cmd.src = SrcLoad;
+      cmd.nco = idle_nco;
+      send(3, cmd);
+      probe(ChE5, at, rsp_a);
+      if (rsp_a.active) fail("load for the stopped run started the idle slot");
+      if (stale_events != stale_before + 1) fail("load for the stopped run not counted stale");
+      at = tick + 2048;
+      cmd.gen = 8'd3;
+      cmd.apply_tick = at;
+      send(3, cmd);
+      probe(ChE5, at, rsp_a);
+      if (!rsp_a.active || rsp_a.gen != 8'd4 || rsp_a.nco != idle_nco) begin
+        fail($sformatf("load to the idle slot: active %0d gen %0d", rsp_a.active, rsp_a.gen));
+      end
+      wait_tick(at + 24000);
+      if (dumps[ChE5].size() == e5_dumps || dumps[ChE5][e5_dumps].gen != 8'd4
+          || !dumps[ChE5][e5_dumps].first) begin
+        fail("first dump after the load to the idle slot");
+      end
+
+      // A load that lands while a host start is pending is stale, and the start applies
+      at = tick + 3000;
+      cmd = blank_cmd(CmdStart, ChE5, '0, at);
+      cmd.src = SrcHost;
+      cmd.nco = start_nco;
+      send(4, cmd);
+      cmd = blank_cmd(CmdLoad, ChE5, 8'd4, at - 500);
+      cmd.src = SrcLoad;
+      cmd.nco = idle_nco;
+      send(3, cmd);
+      probe(ChE5, at - 500, rsp_a);
+      probe(ChE5, at, rsp_b);
+      if (rsp_a.gen != 8'd4 || rsp_b.gen != 8'd5 || rsp_b.nco != start_nco) begin
+        fail($sformatf("load over a pending start: gen %0d then %0d", rsp_a.gen, rsp_b.gen));
+      end
+      if (stale_events != stale_before + 2) fail("load over a pending start not counted stale");
+
+      // A host start that lands while a load is pending replaces it
+      at = tick + 3000;
+      cmd = blank_cmd(CmdLoad, ChE5, 8'd5, at - 500);
+      cmd.src = SrcLoad;
+      cmd.nco = idle_nco;
+      send(3, cmd);
+      cmd = blank_cmd(CmdStart, ChE5, '0, at);
+      cmd.src = SrcHost;
+      cmd.nco = start_nco;
+      send(4, cmd);
+      probe(ChE5, at - 500, rsp_a);
+      probe(ChE5, at, rsp_b);
+      if (rsp_a.gen != 8'd5 || rsp_b.gen != 8'd6 || rsp_b.nco != start_nco) begin
+        fail($sformatf("start over a pending load: gen %0d then %0d", rsp_a.gen, rsp_b.gen));
+      end
+      if (stale_events != stale_before + 2) fail("replaced load counted stale");
+    end
+
     // E1 kept running through all of it, one dump per epoch
     check_dumps(ChE1, e1_pos0, E1CodeRate, E1CodeLen, E1SecLen, 1'b1, dumps[ChE1].size());
     if (overrun_events != 0 || sat_events != 0) fail("overrun or saturation events");

@@ -386,14 +386,15 @@ module tb_handover;
     chan_cfg[1].band_offset = '0;
     expect_reject(1, 2, HoBadBand, "E5a source");
 
-    // A target that its probe reports inactive would drop the load, so the
-    // handover is refused after the probes
+    // An idle target is loaded like an active one, with the generation its
+    // probe reports, which starts it
     active_of[1] = 1'b0;
-    probed = '0;
-    request(0, 1, 1'b1);
-    wait_rsp(r);
-    check(r.status == HoBadBand && r.target == 1, "inactive target refused");
-    check(cmds.size() == 0, "no load to an inactive target");
+    s = '0;
+    s.code_sec = 7'd11;
+    s.code_chip = 14'd2500;
+    s.code_rate = 32'd183073014;
+    s.carr_rate = -32'sd200000;
+    handover(s, 0, "idle target");
     active_of[1] = 1'b1;
 
     // Within 2,112 ticks of an epoch boundary the source is probed again
