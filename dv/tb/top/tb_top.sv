@@ -90,32 +90,98 @@ module tb_top
   `include "top_tests_blank.svh"
   `include "top_tests_notch.svh"
 
-  initial begin
+  // One initial block per scenario, so that each is compiled as a coroutine
+  // of its own. A single block dispatching by name inlines every test into
+  // one C++ function, and its compile takes about 20 minutes on one core.
+  string test_name = "";
+
+  function automatic logic selected(input string name);
     string test;
     if (!$value$plusargs("test=%s", test)) test = "top_smoke_small";
+    if (test != name) return 1'b0;
+    test_name = test;
     if (!$value$plusargs("dir=%s", out_dir)) out_dir = ".";
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 64'd0;
     if ($test$plusargs("axi_trace")) u_mem.trace = 1'b1;
     $display("tb_top: %s, %0d channels", test, NumChan);
-    case (test)
-      "top_smoke_small": test_smoke_small();
-      "top_smoke_shipped": test_smoke_shipped();
-      "top_rings": test_rings();
-      "top_e2e": test_e2e();
-      "top_e2e_short": test_e2e();
-      "top_loop_latency": test_loop_latency();
-      "top_latency_small": test_loop_latency();
-      "top_side_peak": test_side_peak();
-      "top_slip_validity": test_slip_validity();
-      "top_prompt_burst": test_prompt_burst();
-      "top_acq_cold": test_acq_cold();
-      "top_acq_refuse": test_acq_queue(1'b0);
-      "top_acq_queue": test_acq_queue(1'b1);
-      "top_dme", "top_dme_long": test_dme();
-      "top_cw": test_cw();
-      default: fail($sformatf("unknown test %s", test));
-    endcase
-    finish_test(test);
+    return 1'b1;
+  endfunction
+
+  initial
+    if (selected("top_smoke_small") || selected("top_smoke_shipped")) begin
+      smoke_common(test_name == "top_smoke_shipped");
+      finish_test(test_name);
+    end
+
+  initial
+    if (selected("top_rings")) begin
+      test_rings();
+      finish_test(test_name);
+    end
+
+  initial
+    if (selected("top_e2e") || selected("top_e2e_short")) begin
+      test_e2e();
+      finish_test(test_name);
+    end
+
+  initial
+    if (selected("top_loop_latency") || selected("top_latency_small")) begin
+      test_loop_latency();
+      finish_test(test_name);
+    end
+
+  initial
+    if (selected("top_side_peak")) begin
+      test_side_peak();
+      finish_test(test_name);
+    end
+
+  initial
+    if (selected("top_slip_validity")) begin
+      test_slip_validity();
+      finish_test(test_name);
+    end
+
+  initial
+    if (selected("top_prompt_burst")) begin
+      test_prompt_burst();
+      finish_test(test_name);
+    end
+
+  initial
+    if (selected("top_acq_cold")) begin
+      test_acq_cold();
+      finish_test(test_name);
+    end
+
+  initial
+    if (selected("top_acq_refuse") || selected("top_acq_queue")) begin
+      test_acq_queue(test_name == "top_acq_queue");
+      finish_test(test_name);
+    end
+
+  initial
+    if (selected("top_dme") || selected("top_dme_long")) begin
+      test_dme();
+      finish_test(test_name);
+    end
+
+  initial
+    if (selected("top_cw")) begin
+      test_cw();
+      finish_test(test_name);
+    end
+
+  // Unknown name
+  initial begin
+    #0;
+    if (test_name == "") begin
+      string test;
+      if (!$value$plusargs("test=%s", test)) test = "top_smoke_small";
+      fail($sformatf("unknown test %s", test));
+      finish_test(test);
+    end
   end
 
 endmodule
