@@ -245,6 +245,18 @@ package kg_regs_pkg;
   function automatic logic [31:0] KG_WIN_WORD(input logic [63:0] arg_win, input logic [63:0] arg_a);
     return 32'(((arg_win) + 32'd4 * 32'(arg_a)));
   endfunction
+  function automatic logic [31:0] KG_FE_AGC_WINDOW(input logic [63:0] arg_w);
+    return 32'((32'(arg_w) & 32'h1F));
+  endfunction
+  function automatic logic [31:0] KG_FE_AGC_BLANK_LIMIT(input logic [63:0] arg_n);
+    return 32'(((32'(arg_n) & 32'h7) << 5));
+  endfunction
+  function automatic logic [31:0] KG_FE_AGC_TARGET(input logic [63:0] arg_t);
+    return 32'(((32'(arg_t) & 32'hFFF) << 8));
+  endfunction
+  function automatic logic [31:0] KG_FE_AGC_TOLERANCE(input logic [63:0] arg_t);
+    return 32'(((32'(arg_t) & 32'hFF) << 24));
+  endfunction
   localparam logic [31:0] KG_FE_BLANK_SAMPLES = 32'h30;
   localparam logic [31:0] KG_FE_BLANK_PULSES = 32'h31;
   localparam logic [31:0] KG_FE_BLANK_ENABLE = 32'((32'd1 << 0));
