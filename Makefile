@@ -30,6 +30,7 @@ LONG_TESTS :=
 # processes. The tests named in SUITE_FIRST run longest and start first.
 SUITE_JOBS ?= $(shell nproc)
 TEST_JOBS ?= 2
+SUITE_TOP_JOBS ?= 4
 SUITE_FIRST := top_smoke_shipped top_smoke_small trk_jitter trk_e5a_ti acqv_false_alarm
 
 .PHONY: all lint elab test test-long model mutants pnr synth clean
@@ -43,7 +44,7 @@ lint:
 elab:
 	bash dv/scripts/elab.sh
 
-SUITE_ENV = SUITE_JOBS=$(SUITE_JOBS) TEST_JOBS=$(TEST_JOBS)
+SUITE_ENV = SUITE_JOBS=$(SUITE_JOBS) TEST_JOBS=$(TEST_JOBS) SUITE_TOP_JOBS=$(SUITE_TOP_JOBS)
 
 test:
 	$(SUITE_ENV) bash dv/scripts/run_suite.sh $(filter $(TESTS),$(SUITE_FIRST)) \

@@ -10,8 +10,10 @@ mkdir -p "$results"
 rm -f "$results"/*.status "$results"/*.time "$results"/summary.txt
 
 # SUITE_JOBS tests at a time, each building with TEST_JOBS compiler processes
+# and the top-level builds with SUITE_TOP_JOBS
 export SUITE_JOBS=${SUITE_JOBS:-$(nproc)}
 export TEST_JOBS=${TEST_JOBS:-2}
+export SUITE_TOP_JOBS=${SUITE_TOP_JOBS:-4}
 
 # The time of a test is that of its make target, so a build shared under a
 # lock is charged to the test that made it
@@ -20,7 +22,7 @@ run_one() {
   local status=fail
   local TIMEFORMAT="%R %U %S"
   {
-    time make -s "test-$name" JOBS="$TEST_JOBS" >"build/results/$name.log" 2>&1 && status=pass
+    time make -s "test-$name" JOBS="$TEST_JOBS" TOP_JOBS="$SUITE_TOP_JOBS" >"build/results/$name.log" 2>&1 && status=pass
   } 2>"build/results/$name.time"
   echo "$status" >"build/results/$name.status"
 }

@@ -26,14 +26,18 @@ TOP_DEPS := $(TOP_TB) $(wildcard dv/tb/top/*.svh) $(wildcard rtl/*/*.sv rtl/*/*.
 	test-top_acq_queue
 
 # Generated C++ in files and functions of at most 10,000 statements, so that
-# the compile spreads over the build's jobs and no one file dominates it
+# the compile spreads over the build's jobs and no one file dominates it.
+# The suite gives the two top builds more compile jobs (TOP_JOBS), because the
+# shipped build and its test are the longest path of make test.
 VL_TOP_SPLIT := --output-split 10000 --output-split-cfuncs 10000
+TOP_JOBS ?= $(JOBS)
+VL_TOP_FLAGS = $(subst -j $(JOBS),-j $(TOP_JOBS),$(VL_TEST_FLAGS)) $(VL_TOP_SPLIT)
 
 define top_build
 	mkdir -p $(TOP_BUILD)
 	flock $(TOP_BUILD)/$(1).lock sh -c '[ -x $(TOP_BUILD)/$(1)/Vtb_top ] && \
 		[ -z "$$(find $(TOP_DEPS) -newer $(TOP_BUILD)/$(1)/Vtb_top | head -n 1)" ] || \
-		$(VERILATOR) $(VL_TEST_FLAGS) $(VL_TOP_SPLIT) --top-module tb_top $(2) --Mdir $(TOP_BUILD)/$(1) \
+		$(VERILATOR) $(VL_TOP_FLAGS) --top-module tb_top $(2) --Mdir $(TOP_BUILD)/$(1) \
 		-o Vtb_top -Idv/tb/top -f rtl/kg_top.f $(TOP_TB) > $(TOP_BUILD)/$(1).build.log 2>&1 || \
 		{ tail -n 40 $(TOP_BUILD)/$(1).build.log; exit 1; }'
 endef
