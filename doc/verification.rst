@@ -1440,18 +1440,32 @@ Results
 ~~~~~~~
 
 Seed 1 gives the following. The CPU time is that of the simulation alone, on
-a machine busy with other builds. The build of the small configuration takes
-about four minutes and that of the shipped one about ten. The small
-configuration simulates at about 5 CPU-seconds per millisecond of signal. A
-perf profile of a long run puts nearly all of that in the evaluation of the
-design's sequential logic, mostly the correlator and acquisition units, and
-little in the testbench. The tracking scenarios need hundreds of
-milliseconds of signal, so ``top_e2e``, ``top_e2e_short``,
-``top_slip_validity``, ``top_side_peak`` and ``top_loop_latency`` run in
-``make test-long`` and not in CI.
-about four minutes and that of the shipped one about ten. ``top_e2e`` and
-``top_slip_validity`` need 15 to 20 minutes of simulation each, and
-``top_dme_long`` about 30, so they run in ``make test-long`` and not in CI.
+a machine busy with other builds, and most rows were measured before the two
+changes below, so they run about three times high.
+
+Each scenario has its own initial block in ``tb_top``, and the generated C++
+is split into files and functions of at most 10,000 statements. With one
+block that dispatched every scenario by name, Verilator inlined every task of
+every test into one coroutine of 164,000 lines, and its compile took about
+20 minutes on one core. From a cold compiler cache with two jobs, the small
+build now takes 7.4 CPU-minutes against 21.3 before (16 and 42 minutes of
+wall time on the same loaded machine, ``make build/top/small/Vtb_top``).
+
+The AXI4-Lite host model's tasks set their request in a variable that one
+process copies to the port by a nonblocking assignment. A nonblocking
+assignment inside the tasks is copied into every inlined call, and Verilator
+then tested 3,834 commit flags at every clock edge, about 40% of the run.
+``top_smoke_small`` went from 336 to 106 CPU-seconds for its 38 ms of signal
+(2.8 CPU-seconds per millisecond), with records and log equal to those of
+the run before. ``top_dme`` runs at 2.9 and ``top_rings`` at 2.7. The profile
+that remains is spread over the correlator engines, kg_coh_sync's stage-1
+counts, Verilator's scheduling and its assertion checks. Reading the sample
+files and the testbench's polling take under 1%.
+
+The tracking scenarios need hundreds of milliseconds of signal, so
+``top_e2e``, ``top_e2e_short``, ``top_slip_validity``, ``top_side_peak``,
+``top_loop_latency`` and ``top_dme_long`` run in ``make test-long`` and not
+in CI.
 
 ====================== ======= ======= ===========================================
 Test                   Result  CPU s   Figures
@@ -1748,7 +1762,7 @@ shared under a lock is charged to the test that made it::
 A failing test listed in ``dv/tests/known_failures.txt`` does not fail the
 suite, and a listed test that passes is flagged so that its line can go.
 
-Most of the time is C++ compilation, which is kept down in four ways:
+Most of the time is C++ compilation, which is kept down in five ways:
 
 * Tests of one testbench and parameter set share one build, made once under
   a lock (the engine, acqv, top, trk and trkpipe tests).
@@ -1765,12 +1779,16 @@ Most of the time is C++ compilation, which is kept down in four ways:
   unoptimized C++ (``VL_SHORT_FLAGS``), which cut the lock_unit build from 54
   to 31 CPU seconds. Longer simulations keep ``-O1``, because unoptimized
   code runs about ten times slower (coh_unit simulated for 42 s instead of 4).
+* The top-level builds split their C++ into files and functions of at
+  most 10,000 statements, after each scenario got its own initial block
+  (see the top-level results). Splitting alone had not helped, because one
+  coroutine held nearly the whole testbench and a coroutine is never split.
+  ``make test`` compiles the two top-level builds with four jobs
+  (``SUITE_TOP_JOBS``), because the shipped build and its test are the
+  longest path of the suite.
 
-Splitting large functions (``--output-split-cfuncs 2000``) did not speed up
-the top-level build. Compiled side by side with the default, the fast code of
-the small configuration took the same time (about 11 minutes of wall time on a
-loaded machine). We did not try unoptimized C++ on the top-level tests,
-because their simulations are long and would run about ten times slower.
+We did not try unoptimized C++ on the top-level tests, because their
+simulations are long and would run about ten times slower.
 
 The CPU time of each group was measured on a shared, loaded machine, before
 these changes by one timing run of every ``make test-NAME`` (four at a time)

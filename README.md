@@ -123,7 +123,9 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Host submit to a full acquisition queue | refused in `ACQ_STATUS` with the queue-full event (`STATUS` bit 19), nine results in order | `make test-top_acq_refuse` |
 | Channel reacquisition job behind a full queue | held while the queue is full, served after the nine host jobs, no job from the E5a channel (last run before the queue-full event fix, which it then failed) | `make test-top_acq_queue` (outside CI) |
 | Mutants | see `doc/verification.rst`, Mutants | `make mutants` |
-| `.ci/run` on eight cores, clean clone | lint 0.9, elab 1.9, tests 32 (117.5 CPU-minutes), mutants 5.7 (37 CPU-minutes): about 41 minutes wall and 157 CPU-minutes, see Known issues | `bash .ci/run` (per-stage times on its output) |
+| Top-level build, small configuration, cold compiler cache, two compile jobs, loaded machine | 7.4 CPU-minutes and 16 minutes wall (21.3 CPU-minutes and 42 minutes before the scenarios were split into their own initial blocks) | `make build/top/small/Vtb_top` |
+| Top-level simulation speed, small configuration, loaded machine | 2.8 CPU-seconds per millisecond of signal (38 ms in 106 CPU-s, 8.8 CPU-s/ms before the AXI4-Lite host model change); `top_dme` 2.9, `top_rings` 2.7 | `make test-top_smoke_small` |
+| `.ci/run` on eight cores, clean clone, before the top-level build and speed changes | lint 0.9, elab 1.9, tests 32 (117.5 CPU-minutes), mutants 5.7 (37 CPU-minutes): about 41 minutes wall and 157 CPU-minutes, see Known issues | `bash .ci/run` (per-stage times on its output) |
 
 ## Synthesis
 
@@ -269,9 +271,19 @@ Implementation and flow:
 * `make pnr` passed elaboration of kg_top_small with the macros
   black-boxed but did not finish synthesis, so floorplan and the macro power
   grid have not been tried.
-* `.ci/run` takes about 41 minutes and 157 CPU-minutes on eight cores,
-  against 30 minutes and 100 CPU-minutes. The two top-level builds cost
-  about 65 CPU-minutes (`top_smoke_shipped` 36, `top_smoke_small` 30), each
-  mostly one single-threaded compile of about 20 minutes, and the mutants 37.
-  On two cores the run is estimated at about 90 minutes.
+* `.ci/run` took about 41 minutes and 157 CPU-minutes on eight cores
+  (against 30 minutes and 100 CPU-minutes) before the top-level build was
+  split. It has not been run since. The small top-level build now takes
+  7.4 CPU-minutes instead of 21.3, and the top-level tests simulate about
+  three times faster, but the whole run's new figure is an estimate, not a
+  measurement (see `doc/verification.rst`, Suite and CI time).
+* The top level simulates at about 2.8 CPU-seconds per millisecond of
+  signal on a loaded machine (`make test-top_smoke_small`), short of one
+  millisecond per CPU-second. In a perf profile of `top_dme` the largest
+  single block is kg_coh_sync's stage 1 (`rtl/trk/kg_coh_sync.sv` line
+  118), which counts the ones of every lane and group at every clock,
+  whether or not a search is issuing. The generated function that holds it
+  takes 11% of the run. The rest is spread over the correlator engines
+  (kg_nco, kg_code_e1_reader, kg_code_slot), Verilator's scheduling and its
+  assertion checks (4%), with no other module above about 6%.
 * The coverage and formal targets are not set up.
