@@ -1822,6 +1822,22 @@ the gap. The eight-core wall time of ``.ci/run`` was not measured after the
 changes. On a two-core machine the run needs about 78 / 2 = 39 minutes plus
 the serial tail of the shipped build (about 10 minutes), well inside 120.
 
+The last measured ``.ci/run`` took 41 minutes and 157 CPU-minutes, before
+the top-level changes above. The suite took 117.5 of them, of which
+``top_smoke_shipped`` took 36 and ``top_smoke_small`` 30. Measured one test
+at a time since then, from a cold compiler cache on a loaded machine, the
+shipped build takes 13.5 CPU-minutes and its test 1.1, and the small build
+7.4 and ``top_smoke_small`` 1.8. The other small-configuration tests take
+11 to 108 CPU-seconds each (``top_prompt_burst`` 11, ``top_latency_small``
+19, ``top_dme`` 25, ``top_acq_refuse`` 39, ``top_rings`` 67), about a third
+of their earlier time. We therefore estimate the suite at about 68
+CPU-minutes, and 71 to 73 with an end-to-end test of 50 to 100 ms of signal
+at 2.8 CPU-seconds per millisecond. With lint and elab (2.8) that is within
+75 CPU-minutes, and with a mutant stage of 15 about 90 of the 100. This is
+an estimate from single-test times. The whole run has not been repeated, and
+its eight-core wall time is not known. We expect its longest path to be the
+shipped build at four jobs and its test, but that has not been timed.
+
 Row 12 (kg_timebase under ``fe_unit``) is the dearest mutant at 227 CPU
 seconds, because the whole front-end test runs on with the broken time base.
 No cheaper test builds kg_timebase. Rows 9 and 10 (``code_slot``, 75 and 62

@@ -273,10 +273,13 @@ Implementation and flow:
   grid have not been tried.
 * `.ci/run` took about 41 minutes and 157 CPU-minutes on eight cores
   (against 30 minutes and 100 CPU-minutes) before the top-level build was
-  split. It has not been run since. The small top-level build now takes
-  7.4 CPU-minutes instead of 21.3, and the top-level tests simulate about
-  three times faster, but the whole run's new figure is an estimate, not a
-  measurement (see `doc/verification.rst`, Suite and CI time).
+  split, and has not been run since. From single-test times the suite is
+  estimated at about 68 CPU-minutes (71 to 73 with an end-to-end test), so
+  lint, elab and test at about 75 and the whole run at about 90 with a
+  mutant stage of 15 CPU-minutes. `top_smoke_small` and `top_smoke_shipped`
+  with their builds now take about 9 and 15 CPU-minutes from a cold cache,
+  against 30 and 36 before. The eight-core wall time is not known (see
+  `doc/verification.rst`, Suite and CI time).
 * The top level simulates at about 2.8 CPU-seconds per millisecond of
   signal on a loaded machine (`make test-top_smoke_small`), short of one
   millisecond per CPU-second. In a perf profile of `top_dme` the largest
