@@ -112,19 +112,22 @@ Neither ``txn_ready`` nor ``tbl_req_ready`` is high in reset or in the first
 cycle after it. A reset drops the window in progress, and its integrators may
 or may not have been written, which is harmless because every channel starts
 again with a ``first`` window.
-The command is offered 16 cycles after the edge that accepts the window, and
+The command is offered 24 cycles after the edge that accepts the window, and
 the next window can be accepted in the cycle after the command is taken, so a
-window costs at least 18 cycles (kg_disc needs 32 per channel). A hold window
-returns to idle 16 cycles after acceptance. The two multiplies of every gain
-(16 x 16 bits each) and of the aiding ratio (32 x 17 bits each) are registered
-before they are summed, and no stage adds more than three 64-bit operands.
+window costs at least 26 cycles (kg_disc needs 32 per channel). A hold window
+returns to idle 24 cycles after acceptance. Every product goes through one
+multiplier of a signed and an unsigned 17-bit operand, one operation per cycle
+in cycles 1 to 16: the low and then the high half of each gain, and four
+partial products of the carrier command and the aiding ratio. Each result is
+registered before it is summed, and no stage adds more than three 64-bit
+operands.
 
 State RAM
 ---------
 
 The state RAM is ``kg_ram_sp`` of ``trk_ram_depth`` x 64. Channel *c* uses
 words 8c to 8c+2: F, A and C. The words are read in the accepting cycle and
-the two after it, and written in cycles 13 to 15 after acceptance. Words 8c+3
+the two after it, and written in cycles 22 to 24 after acceptance. Words 8c+3
 to 8c+7 are unused.
 
 Coefficient table
@@ -244,7 +247,7 @@ channels in every mode, both bands, both orders, first windows, table writes
 and reads, including addresses outside the map, and resets in the middle of a
 window) and replays them in ``tb_loop`` with random stalls on both
 handshakes. Every command, every integrator word in the state RAM and every
-table read must match the model exactly, and every command must appear 16
+table read must match the model exactly, and every command must appear 24
 cycles after its window. After each reset the testbench checks that no
 command or read data is valid, that neither port accepts in the first cycle
 after the release, that the interrupted window sends at most one command, and

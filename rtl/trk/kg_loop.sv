@@ -3,8 +3,9 @@
 // PLL (second or third order, FLL assisted in pull-in) and the carrier-aided DLL
 // (first or second order) with the coefficients of its band and T_I step, writes
 // the integrators back and sends one rate command for the dump tick plus 2,048.
-// One transaction is in flight at a time. Its command is offered 16 cycles
-// after acceptance.
+// One transaction is in flight at a time. Its command is offered 24 cycles
+// after acceptance. Every product goes through one 17 x 17-bit multiplier,
+// two cycles per gain and four for the carrier aiding.
 module kg_loop
   import kg_pkg::*;
   import kg_loop_coef_pkg::*;
@@ -37,7 +38,6 @@ module kg_loop
   localparam int unsigned ErrW = 16;
   localparam int unsigned ProductW = ErrW + CoefW + 1;
   localparam int unsigned HalfW = CoefW / 2;
-  localparam int unsigned PartialW = ErrW + HalfW + 1;
   localparam int unsigned NumEntries = 16;
   localparam int unsigned NumSlots = 9;
   localparam int unsigned EntryW = 4;
@@ -45,12 +45,14 @@ module kg_loop
   localparam int unsigned StateAddrW = $clog2(Cfg.trk_ram_depth);
   localparam int unsigned AidW = 34;
   localparam int unsigned AidHalfW = AidW / 2;
-  localparam int unsigned AidPartialW = RateW + AidHalfW + 1;
   localparam int unsigned AidProductW = RateW + AidW + 1;
+  localparam int unsigned MulInW = 17;
+  localparam int unsigned MulW = 2 * MulInW + 1;
+  localparam int unsigned CycleW = 5;
 
   typedef logic signed [AccW-1:0] acc_t;
   typedef logic signed [ProductW-1:0] product_t;
-  typedef logic signed [PartialW-1:0] partial_t;
+  typedef logic signed [MulW-1:0] mul_t;
 
   // Coefficient slots of one table entry
   typedef enum logic [SlotW-1:0] {
@@ -77,31 +79,42 @@ module kg_loop
 
   localparam int unsigned NumGains = 6;
 
-  typedef enum logic [4:0] {
-    StIdle,
-    StRead1,
-    StRead2,
-    StProduct,
-    StInteg,
-    StAccel,
-    StProp,
-    StRound,
-    StAid1,
-    StAid2,
-    StCodeBase,
-    StCodeFresh,
-    StCodeInteg,
-    StCodeSum,
-    StWrite0,
-    StWrite1,
-    StWrite2,
-    StCmd
-  } stage_e;
+  // Multiplier order: two operations per gain, low half of the coefficient
+  // first, then the four partial products of the aiding
+  localparam gain_e GainOrder[NumGains] = '{
+      GainCarrInteg,
+      GainFll,
+      GainCarrAccel,
+      GainCarrProp,
+      GainCodeInteg,
+      GainCodeProp
+  };
+  localparam int unsigned NumGainOps = 2 * NumGains;
+  localparam int unsigned NumMulOps = NumGainOps + 4;
 
-  stage_e stage_q;
+  // Cycles after acceptance
+  localparam logic [CycleW-1:0] CycRead1 = CycleW'(1);
+  localparam logic [CycleW-1:0] CycRead2 = CycleW'(2);
+  localparam logic [CycleW-1:0] CycRead3 = CycleW'(3);
+  localparam logic [CycleW-1:0] CycMulFirst = CycleW'(1);
+  localparam logic [CycleW-1:0] CycInteg = CycleW'(8);
+  localparam logic [CycleW-1:0] CycAccel = CycleW'(9);
+  localparam logic [CycleW-1:0] CycProp = CycleW'(10);
+  localparam logic [CycleW-1:0] CycRound = CycleW'(11);
+  localparam logic [CycleW-1:0] CycCodeBase = CycleW'(18);
+  localparam logic [CycleW-1:0] CycCodeFresh = CycleW'(19);
+  localparam logic [CycleW-1:0] CycCodeInteg = CycleW'(20);
+  localparam logic [CycleW-1:0] CycCodeSum = CycleW'(21);
+  localparam logic [CycleW-1:0] CycWrite0 = CycleW'(22);
+  localparam logic [CycleW-1:0] CycWrite1 = CycleW'(23);
+  localparam logic [CycleW-1:0] CycWrite2 = CycleW'(24);
+  localparam logic [CycleW-1:0] CycCmd = CycleW'(25);
+
+  logic busy_q;
+  logic [CycleW-1:0] cycle_q;
 
   // Low in reset and in the first cycle after it, when no port may accept
-  logic   live_q;
+  logic live_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -158,7 +171,7 @@ module kg_loop
   logic accept_third;
   logic accept_dll2;
 
-  assign txn_ready = (stage_q == StIdle) && live_q;
+  assign txn_ready = !busy_q && live_q;
   assign accept = txn_valid && txn_ready;
   assign accept_entry = {txn.disc.band, txn.disc.ti_step};
   assign accept_third = chan_cfg[txn.disc.chan].pll_third_order;
@@ -207,31 +220,21 @@ module kg_loop
   // Sequencer
   // ---------------------------------------------------------------------------
 
+  logic done;
+  assign done = (cycle_q == CycWrite2 && !send) || (cycle_q == CycCmd && cmd_ready);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stage_q <= StIdle;
-    end else begin
-      unique case (stage_q)
-        StIdle: if (accept) stage_q <= StRead1;
-        StRead1: stage_q <= StRead2;
-        StRead2: stage_q <= StProduct;
-        StProduct: stage_q <= StInteg;
-        StInteg: stage_q <= StAccel;
-        StAccel: stage_q <= StProp;
-        StProp: stage_q <= StRound;
-        StRound: stage_q <= StAid1;
-        StAid1: stage_q <= StAid2;
-        StAid2: stage_q <= StCodeBase;
-        StCodeBase: stage_q <= StCodeFresh;
-        StCodeFresh: stage_q <= StCodeInteg;
-        StCodeInteg: stage_q <= StCodeSum;
-        StCodeSum: stage_q <= StWrite0;
-        StWrite0: stage_q <= StWrite1;
-        StWrite1: stage_q <= StWrite2;
-        StWrite2: stage_q <= send ? StCmd : StIdle;
-        StCmd: if (cmd_ready) stage_q <= StIdle;
-        default: stage_q <= StIdle;
-      endcase
+      busy_q  <= 1'b0;
+      cycle_q <= '0;
+    end else if (accept) begin
+      busy_q  <= 1'b1;
+      cycle_q <= CycleW'(1);
+    end else if (done) begin
+      busy_q  <= 1'b0;
+      cycle_q <= '0;
+    end else if (busy_q && cycle_q != CycCmd) begin
+      cycle_q <= cycle_q + 1'b1;
     end
   end
 
@@ -258,37 +261,38 @@ module kg_loop
     ram_chan = txn_q.disc.chan;
     ram_word = 2'd0;
     ram_wdata = carr_freq_new_q;
-    unique case (stage_q)
-      StIdle: begin
-        ram_en   = accept;
-        ram_chan = txn.disc.chan;
-      end
-      StRead1: begin
-        ram_en   = 1'b1;
-        ram_word = 2'd1;
-      end
-      StRead2: begin
-        ram_en   = 1'b1;
-        ram_word = 2'd2;
-      end
-      StWrite0: begin
-        ram_en = 1'b1;
-        ram_we = 1'b1;
-      end
-      StWrite1: begin
-        ram_en = 1'b1;
-        ram_we = 1'b1;
-        ram_word = 2'd1;
-        ram_wdata = carr_accel_new_q;
-      end
-      StWrite2: begin
-        ram_en = 1'b1;
-        ram_we = 1'b1;
-        ram_word = 2'd2;
-        ram_wdata = code_integ_new_q;
-      end
-      default: ;
-    endcase
+    if (!busy_q) begin
+      ram_en   = accept;
+      ram_chan = txn.disc.chan;
+    end else begin
+      unique case (cycle_q)
+        CycRead1: begin
+          ram_en   = 1'b1;
+          ram_word = 2'd1;
+        end
+        CycRead2: begin
+          ram_en   = 1'b1;
+          ram_word = 2'd2;
+        end
+        CycWrite0: begin
+          ram_en = 1'b1;
+          ram_we = 1'b1;
+        end
+        CycWrite1: begin
+          ram_en = 1'b1;
+          ram_we = 1'b1;
+          ram_word = 2'd1;
+          ram_wdata = carr_accel_new_q;
+        end
+        CycWrite2: begin
+          ram_en = 1'b1;
+          ram_we = 1'b1;
+          ram_word = 2'd2;
+          ram_wdata = code_integ_new_q;
+        end
+        default: ;
+      endcase
+    end
     ram_addr = StateAddrW'({ram_chan, 1'b0, ram_word});
   end
 
@@ -314,20 +318,20 @@ module kg_loop
       carr_accel_q <= '0;
       code_integ_q <= '0;
     end else begin
-      if (stage_q == StRead1) carr_freq_q <= ram_rdata;
-      if (stage_q == StRead2) carr_accel_q <= ram_rdata;
-      if (stage_q == StProduct) code_integ_q <= ram_rdata;
+      if (busy_q && cycle_q == CycRead1) carr_freq_q <= ram_rdata;
+      if (busy_q && cycle_q == CycRead2) carr_accel_q <= ram_rdata;
+      if (busy_q && cycle_q == CycRead3) code_integ_q <= ram_rdata;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Error products, two halves of each coefficient then their sum
+  // Shared multiplier: a signed 17-bit operand times an unsigned 17-bit one,
+  // registered, then summed into its product in the next cycle
   // ---------------------------------------------------------------------------
 
   logic signed [ErrW-1:0] gain_err[NumGains];
-  partial_t partial_low_q[NumGains];
-  partial_t partial_high_q[NumGains];
-  product_t product_q[NumGains];
+  logic [AidW-1:0] aid_ratio;
+  logic signed [RateW-1:0] carr_cmd_q;
 
   always_comb begin
     gain_err[GainCarrProp] = txn_q.disc.phase_err;
@@ -338,30 +342,66 @@ module kg_loop
     gain_err[GainCodeInteg] = txn_q.disc.code_err;
   end
 
+  assign aid_ratio = (txn_q.disc.band == BandE1) ? LoopAidE1 : LoopAidE5a;
+
+  logic [CycleW-1:0] mul_op;
+  logic signed [MulInW-1:0] mul_a;
+  logic [MulInW-1:0] mul_b;
+  mul_t mul_q;
+
+  assign mul_op = cycle_q - CycMulFirst;
+
+  always_comb begin
+    gain_e gain;
+    gain  = GainOrder[0];
+    mul_a = '0;
+    mul_b = '0;
+    if (32'(mul_op) < NumGainOps) begin
+      gain  = GainOrder[mul_op[3:1]];
+      mul_a = MulInW'(gain_err[gain]);
+      mul_b = MulInW'(mul_op[0] ? gain_q[gain][CoefW-1:HalfW] : gain_q[gain][HalfW-1:0]);
+    end else begin
+      // Carrier command in signed high and unsigned low halves
+      mul_a = mul_op[1] ? MulInW'($signed(carr_cmd_q[RateW-1:HalfW])) :
+          $signed({1'b0, carr_cmd_q[HalfW-1:0]});
+      mul_b = mul_op[0] ? aid_ratio[AidW-1:AidHalfW] : aid_ratio[AidHalfW-1:0];
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      mul_q <= '0;
+    end else if (busy_q && 32'(mul_op) < NumMulOps) begin
+      mul_q <= MulW'(mul_a) * $signed(MulW'(mul_b));
+    end
+  end
+
+  // Sums of the partial products
+  logic [CycleW-1:0] sum_op;
+  product_t low_q;
+  product_t product_q[NumGains];
+  logic signed [AidProductW-1:0] aid_product_q;
+  logic [5:0] aid_shift;
+
+  assign sum_op = cycle_q - CycMulFirst - 1'b1;
+  assign aid_shift = (sum_op[1] ? 6'(HalfW) : 6'd0) + (sum_op[0] ? 6'(AidHalfW) : 6'd0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      low_q <= '0;
+      aid_product_q <= '0;
       for (int gain = 0; gain < NumGains; gain++) begin
-        partial_low_q[gain] <= '0;
-        partial_high_q[gain] <= '0;
         product_q[gain] <= '0;
       end
-    end else begin
-      if (stage_q == StRead1) begin
-        for (int gain = 0; gain < NumGains; gain++) begin
-          partial_low_q[gain] <= partial_t'(gain_err[gain]) * partial_t'($signed(
-              {1'b0, gain_q[gain][HalfW-1:0]}
-          ));
-          partial_high_q[gain] <= partial_t'(gain_err[gain]) * partial_t'($signed(
-              {1'b0, gain_q[gain][CoefW-1:HalfW]}
-          ));
-        end
+    end else if (busy_q && 32'(sum_op) < NumGainOps) begin
+      if (!sum_op[0]) begin
+        low_q <= ProductW'(mul_q);
+      end else begin
+        product_q[GainOrder[sum_op[3:1]]] <= (ProductW'(mul_q) <<< HalfW) + low_q;
       end
-      if (stage_q == StRead2) begin
-        for (int gain = 0; gain < NumGains; gain++) begin
-          product_q[gain] <= (ProductW'(partial_high_q[gain]) <<< HalfW)
-              + ProductW'(partial_low_q[gain]);
-        end
-      end
+    end else if (busy_q && 32'(sum_op) < NumMulOps) begin
+      aid_product_q <= (sum_op[1:0] == 2'd0 ? '0 : aid_product_q)
+          + (AidProductW'(mul_q) <<< aid_shift);
     end
   end
 
@@ -375,7 +415,6 @@ module kg_loop
 
   acc_t carr_partial_q;
   acc_t carr_acc_q;
-  logic signed [RateW-1:0] carr_cmd_q;
   acc_t fresh_carr;
 
   assign fresh_carr = acc_t'({txn_q.disc.carr_rate, 32'd0});
@@ -387,9 +426,9 @@ module kg_loop
       carr_freq_new_q <= '0;
       carr_acc_q <= '0;
       carr_cmd_q <= '0;
-    end else begin
-      unique case (stage_q)
-        StInteg: begin
+    end else if (busy_q) begin
+      unique case (cycle_q)
+        CycInteg: begin
           carr_partial_q <= (txn_q.disc.first ? fresh_carr : carr_freq_q) + (update ? widen(
               product_q[GainCarrInteg]
           ) : '0) + (fll_on ? widen(
@@ -399,13 +438,13 @@ module kg_loop
               product_q[GainCarrAccel]
           ) : '0);
         end
-        StAccel: begin
+        CycAccel: begin
           carr_freq_new_q <= carr_partial_q + (update ? carr_accel_new_q : '0);
         end
-        StProp: begin
+        CycProp: begin
           carr_acc_q <= carr_freq_new_q + (proportional ? widen(product_q[GainCarrProp]) : '0);
         end
-        StRound: begin
+        CycRound: begin
           carr_cmd_q <= round_signed(carr_acc_q);
         end
         default: ;
@@ -441,42 +480,6 @@ module kg_loop
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Carrier aiding: the commanded carrier rate times the band's chip-to-carrier
-  // ratio, in two halves of the 34-bit ratio
-  // ---------------------------------------------------------------------------
-
-  logic [AidW-1:0] aid_ratio;
-  typedef logic signed [AidPartialW-1:0] aid_partial_t;
-
-  aid_partial_t aid_low_q;
-  aid_partial_t aid_high_q;
-  logic signed [AidProductW-1:0] aid_product;
-  acc_t aid_q;
-
-  assign aid_ratio   = (txn_q.disc.band == BandE1) ? LoopAidE1 : LoopAidE5a;
-  assign aid_product = (AidProductW'(aid_high_q) <<< AidHalfW) + AidProductW'(aid_low_q);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      aid_low_q <= '0;
-      aid_high_q <= '0;
-      aid_q <= '0;
-    end else begin
-      if (stage_q == StAid1) begin
-        aid_low_q <= aid_partial_t'(carr_cmd_q) * aid_partial_t'($signed(
-            {1'b0, aid_ratio[AidHalfW-1:0]}
-        ));
-        aid_high_q <= aid_partial_t'(carr_cmd_q) * aid_partial_t'($signed(
-            {1'b0, aid_ratio[AidW-1:AidHalfW]}
-        ));
-      end
-      if (stage_q == StAid2) begin
-        aid_q <= AccW'(aid_product >>> (LoopAidFracW - 32));
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // Code filter
   // ---------------------------------------------------------------------------
 
@@ -484,8 +487,12 @@ module kg_loop
   acc_t code_fresh_q;
   acc_t code_acc_q;
   acc_t nominal;
+  acc_t aid;
 
+  // Carrier aiding: the commanded carrier rate times the band's
+  // chip-to-carrier ratio
   assign nominal = (txn_q.disc.band == BandE1) ? acc_t'(LoopNominalE1) : acc_t'(LoopNominalE5a);
+  assign aid = AccW'(aid_product_q >>> (LoopAidFracW - 32));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -493,17 +500,17 @@ module kg_loop
       code_fresh_q <= '0;
       code_integ_new_q <= '0;
       code_acc_q <= '0;
-    end else begin
-      unique case (stage_q)
-        StCodeBase: code_base_q <= nominal + aid_q;
-        StCodeFresh: begin
+    end else if (busy_q) begin
+      unique case (cycle_q)
+        CycCodeBase: code_base_q <= nominal + aid;
+        CycCodeFresh: begin
           code_fresh_q <= txn_q.disc.first ? acc_t'({txn_q.disc.code_rate, 32'd0}) - code_base_q
               : code_integ_q;
         end
-        StCodeInteg: begin
+        CycCodeInteg: begin
           code_integ_new_q <= code_fresh_q + (update ? widen(product_q[GainCodeInteg]) : '0);
         end
-        StCodeSum: begin
+        CycCodeSum: begin
           code_acc_q <= code_base_q + code_integ_new_q +
               (proportional ? widen(product_q[GainCodeProp]) : '0);
         end
@@ -521,7 +528,7 @@ module kg_loop
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       code_cmd_q <= '0;
-    end else if (stage_q == StWrite0) begin
+    end else if (busy_q && cycle_q == CycWrite0) begin
       code_cmd_q <= round_unsigned(code_acc_q);
     end
   end
@@ -537,7 +544,7 @@ module kg_loop
     cmd.code_rate = code_cmd_q;
   end
 
-  assign cmd_valid = (stage_q == StCmd);
+  assign cmd_valid = busy_q && (cycle_q == CycCmd);
 
   // ---------------------------------------------------------------------------
   // Assertions
