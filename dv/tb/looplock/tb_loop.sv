@@ -115,14 +115,14 @@ module tb_loop;
   int sends = 0;
   always @(negedge clk) if (rst_n && cmd_valid && cmd_ready) commands <= commands + 1;
 
-  // Latency: the command is offered a fixed 16 cycles after the accepting edge.
+  // Latency: the command is offered a fixed 24 cycles after the accepting edge.
   // accept_cycle counts the rising edges before the accepting one.
   int   accept_cycle = 0;
   logic offered = 1'b1;
   always @(negedge clk) begin
     if (rst_n && cmd_valid && !offered) begin
       offered <= 1'b1;
-      if (cycles - accept_cycle - 1 != 16) begin
+      if (cycles - accept_cycle - 1 != 24) begin
         errors++;
         $display("tb_loop: command %0d cycles after its transaction", cycles - accept_cycle - 1);
       end
