@@ -2,7 +2,9 @@
 """Deliberate one-line RTL faults (mutants), drawn once and run on copies.
 
 draw UNIT FILES COUNT TEST [SEED]: shuf draws candidate lines of the unit's
-RTL files (a comma-separated list of .sv files), half from control logic and half from datapath lines, and the first
+RTL files (a comma-separated list of .sv files, each optionally limited to a
+line range as FILE:FIRST-LAST), half from control logic and half from
+datapath lines, and the first
 operator of the fixed list that applies to each line gives the fault. Rows
 are appended to dv/mutants/table.csv and never rewritten.
 run [--ci] [ID ...]: applies each row to a copy of the tree under
@@ -111,7 +113,13 @@ def read_table():
 def draw(unit, files, count, test, seed):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
-    pool = [c for c in candidates(files) if (c[0], str(c[1])) not in taken]
+    ranges = {}
+    for spec in files:
+        path, _, span = spec.partition(":")
+        first, _, last = span.partition("-")
+        ranges[path] = (int(first), int(last)) if span else (1, 1 << 30)
+    pool = [c for c in candidates(list(ranges)) if (c[0], str(c[1])) not in taken
+            and ranges[c[0]][0] <= c[1] <= ranges[c[0]][1]]
     control = shuffled([c for c in pool if c[2] == "control"], seed)
     data = shuffled([c for c in pool if c[2] == "data"], seed)
     picked = control[: (count + 1) // 2] + data[: count // 2]
