@@ -26,6 +26,7 @@ module kg_fe_tb;
   logic tick_run;
   logic [TimeW-1:0] time_now;
   kg_word_t param[NumBands][FeParamWords];
+  int unmapped_words[6] = '{'h24, 'h2F, 'h32, 'h3F, 'h44, 'h60};
   kg_sample_t sample[NumBands];
   logic sample_valid[NumBands];
   logic [TickW-1:0] sample_tick[NumBands];
@@ -1148,6 +1149,28 @@ module kg_fe_tb;
       wait_ticks(2048 * 3);
       if (gain[E1] <= 10) fail("AGC did not resume after manual mode");
       expect_counts("agc", 1, 0);
+
+      // Window map: a disabled notch shows its start word, other addresses read zero
+      for (int b = 0; b < NumBands; b++) begin
+        logic [31:0] data;
+        logic [31:0] start1;
+        logic [31:0] start2;
+        start1 = $urandom | 32'h1;
+        start2 = $urandom | 32'h1;
+        param[b][5] = start1;
+        param[b][7] = start2;
+        wait_ticks(8);
+        read_word(b, 'h40, data);
+        if (data != start1) fail($sformatf("band %0d notch 1 frequency %h, start word %h", b, data, start1));
+        read_word(b, 'h50, data);
+        if (data != start2) fail($sformatf("band %0d notch 2 frequency %h, start word %h", b, data, start2));
+        foreach (unmapped_words[i]) begin
+          read_word(b, unmapped_words[i], data);
+          if (data != '0) fail($sformatf("band %0d word %h reads %h, not zero", b, unmapped_words[i], data));
+        end
+        param[b][5] = '0;
+        param[b][7] = '0;
+      end
     end
 
     // Blanking and the AGC under interference (part "blank")
