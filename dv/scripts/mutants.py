@@ -221,6 +221,12 @@ def judge(row, outcome, survivors):
         if proof.returncode == 0:
             return "survived, proven equivalent", "", True
         return outcome, " (equivalence proof failed)", False
+    if entry["disposition"] == "test":
+        # A survivor of its unit test may still be caught by another test of the suite
+        other, outcome_other, _ = run_one(dict(row, test=entry["detail"]))
+        if outcome_other == "killed":
+            return f"killed by {entry['detail']}", "", True
+        return outcome, f" ({entry['detail']}: {outcome_other})", False
     if entry["disposition"] == "waived":
         return "survived, waived", f": {entry['detail']}", True
     return outcome, "", False
@@ -311,7 +317,8 @@ def run(ids):
     usage = resource.getrusage(resource.RUSAGE_CHILDREN)
     print(f"mutants: {len(results)} runs, {cpu_total:.0f} s CPU in the runs and "
           f"{usage.ru_utime + usage.ru_stime:.0f} s with the proofs (MUTANT_JOBS={jobs})")
-    print(f"mutants: {killed} of {len(results)} killed, {accepted} survivors proven equivalent or waived "
+    print(f"mutants: {killed} of {len(results)} killed by their own test, {accepted} survivors killed by "
+          f"another test, proven equivalent or waived "
           f"({waived} waived, at most 2 allowed)")
     return 0 if killed + accepted == len(results) and waived <= 2 else 1
 
