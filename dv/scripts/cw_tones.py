@@ -1,5 +1,6 @@
 """CW interference for the top-level notch tests: tone cases, E5a samples with
-the tones and an emulated AGC level, and the C/N0 comparison with the clean run."""
+the tones at an emulated AGC level or as analog samples for the testbench's
+ADC under the design's AGC, and the C/N0 comparison with the clean run."""
 import os
 import sys
 
@@ -30,10 +31,35 @@ START_OFFSET_HZ = -150_000.0
 CONVERGED_MIN_DB = 18.0
 DEFAULT_MS = 60.0
 
+# AGC runs: the design's AGC on E5a (control word bit 1) with window 2^11,
+# the target in 2^-12 and a dead band of a fifth of it either side. The
+# testbench's ADC takes analog samples in 2^-16 step at gain word 32, and
+# each gain step is 0.75 dB.
+AGC_TARGET = 205
+AGC_CONTROL = 1 << 1
+AGC_WINDOW_LOG2 = 11
+ANALOG_ONE = 1 << 16
+ANALOG_LEVEL = 0.25
+GAIN_REF = 32
+GAIN_STEP_DB = 1.0
+FULL_SCALE = 6.5
+
+
+def options(scenario):
+    """Scenario names are cw_<case>, then _agc for the AGC in the loop and
+    _t<target> for another AGC target, for example cw_one_agc_t410."""
+    parts = scenario[3:].split("_")
+    loop = "agc" in parts[1:]
+    target = AGC_TARGET
+    for part in parts[1:]:
+        if part.startswith("t") and part[1:].isdigit():
+            target = int(part[1:])
+    return parts[0], loop, target
+
 
 def case(scenario):
-    """Scenario names are cw_<case> or cw_j<J/N in dB>."""
-    name = scenario[3:]
+    """Cases are named or j<J/N in dB> for the one-tone case at that level."""
+    name = options(scenario)[0]
     if name.startswith("j"):
         tones, _, notch = CASES["one"]
         return tones, float(name[1:]), notch
@@ -49,10 +75,37 @@ def scale_of(tones, jn_db):
     return TONE_LEVEL / np.sqrt(len(tones) ** 2 * tone_power + NOISE_POWER), np.sqrt(tone_power)
 
 
-def output_gain(tones, jn_db):
+def agc_word(target):
+    tolerance = max(1, round(target / 5))
+    return AGC_WINDOW_LOG2 | (target << 8) | (tolerance << 24)
+
+
+def composite(rng, tones, jn_db, count, first=0):
+    """Noise of NOISE_SIGMA per component plus the tones, before any gain."""
+    _, tone_amp = scale_of(tones, jn_db)
+    n = np.arange(first, first + count)
+    x = NOISE_SIGMA * (rng.standard_normal(count) + 1j * rng.standard_normal(count))
+    for k, (freq, drift) in enumerate(tones):
+        t = n / FS
+        x = x + tone_amp * np.exp(2j * np.pi * (freq * t + 0.5 * drift * t * t + 0.1 * k))
+    return x
+
+
+def agc_scale(tones, jn_db, target):
+    """Amplitude scale at which the AGC's count meets its target: the fraction of
+    components quantized to +7 (the ADC never gives -8) equals target/4096. The
+    AGC itself lands within its dead band of this."""
+    x = composite(np.random.default_rng(0), tones, jn_db, 1 << 16)
+    parts = np.concatenate((x.real, x.imag))
+    level = np.quantile(parts, 1.0 - target / 4096)
+    return FULL_SCALE / level
+
+
+def output_gain(tones, jn_db, scale=None):
     """Gain shift the host would pick: the residue after the notches (scaled noise
     plus the ADC's quantization noise) brought near the clean run's level."""
-    scale, _ = scale_of(tones, jn_db)
+    if scale is None:
+        scale, _ = scale_of(tones, jn_db)
     residue = NOISE_POWER * scale ** 2 + QUANT_POWER
     return int(max(0, min(7, round(np.log2(np.sqrt(NOISE_POWER / residue))))))
 
@@ -64,7 +117,8 @@ def notch_words(scenario):
     if notch is None:
         return words
     radius, step = notch
-    gain = output_gain(tones, jn_db)
+    _, loop, target = options(scenario)
+    gain = output_gain(tones, jn_db, agc_scale(tones, jn_db, target) if loop else None)
     for k, (freq, _) in enumerate(tones[:2]):
         last = k == len(tones[:2]) - 1
         words[2 * k] = kg_notch.control_word(radius_shift=radius, step_shift=step, window_log2=12,
@@ -76,12 +130,36 @@ def notch_words(scenario):
 def setup(setup_lines, scenario):
     for k, word in enumerate(notch_words(scenario)):
         setup_lines.add("notch", 4 + k, word)
+    _, loop, target = options(scenario)
+    if loop:
+        setup_lines.add("agc", 0, 1)
+        setup_lines.add("agc", 1, AGC_CONTROL)
+        setup_lines.add("agc", 2, agc_word(target))
     return DEFAULT_MS
+
+
+def write_analog(path, sats, ticks, rng, scenario, chunk=1 << 20):
+    """E5a analog samples for the AGC runs: noise, satellites and tones at
+    ANALOG_LEVEL, I and Q as big-endian 32-bit words in 2^-16 step."""
+    tones, jn_db, _ = case(scenario)
+    with open(path, "wb") as handle:
+        for first in range(0, ticks, chunk):
+            count = min(chunk, ticks - first)
+            x = composite(rng, tones, jn_db, count, first)
+            for sat in sats:
+                x = x + sat.samples(1, first, count)
+            words = np.empty(2 * count, dtype=">i4")
+            words[0::2] = np.round(x.real * ANALOG_LEVEL * ANALOG_ONE)
+            words[1::2] = np.round(x.imag * ANALOG_LEVEL * ANALOG_ONE)
+            handle.write(words.tobytes())
 
 
 def write_band(path, sats, ticks, rng, scenario, chunk=1 << 20):
     """E5a codes: noise and satellites as in the clean run, plus the tones, the
     composite scaled by the emulated AGC."""
+    if options(scenario)[1]:
+        write_analog(os.path.join(os.path.dirname(path), "e5a.analog"), sats, ticks, rng, scenario)
+        return
     tones, jn_db, _ = case(scenario)
     scale, tone_amp = scale_of(tones, jn_db)
     with open(path, "wb") as handle:
@@ -142,6 +220,15 @@ def check(args, chk, meas, kv):
                                               - freq - drift * r[0] / FS) < 10e3]
             if settled:
                 print(f"notch {k + 1}: within 10 kHz of its tone from tick {settled[0][0]}")
+    _, loop, target = options(args.scenario)
+    if loop and rows:
+        want = GAIN_REF + 20 / GAIN_STEP_DB * np.log10(agc_scale(tones, jn_db, target)
+                                                        / ANALOG_LEVEL)
+        gains = [r[9] for r in rows if len(r) > 9]
+        chk.check(len(gains) == len(rows), "gain word missing from the notch window reads")
+        if gains:
+            print(f"agc: target {target}/4096, gain word {gains[-1]} at tick {rows[-1][0]} "
+                  f"(expected near {want:.1f}), trace {gains}")
     with open(os.path.join(args.dir, "cn0.txt"), "w") as handle:
         handle.write(f"{cn0:.3f} {count}\n")
     print(f"cw {args.scenario}: J/N {jn_db:.1f} dB, mean C/N0 {cn0:.2f} dB-Hz over {count} "

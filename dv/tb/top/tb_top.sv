@@ -64,6 +64,7 @@ module tb_top
       .Phase(0)
   ) u_adc_e1 (
       .clk      (clk),
+      .gain     (e1_gain),
       .adc_i    (e1_i),
       .adc_q    (e1_q),
       .adc_valid(e1_valid)
@@ -73,6 +74,7 @@ module tb_top
       .Phase(2)
   ) u_adc_e5a (
       .clk      (clk),
+      .gain     (e5a_gain),
       .adc_i    (e5a_i),
       .adc_q    (e5a_q),
       .adc_valid(e5a_valid)

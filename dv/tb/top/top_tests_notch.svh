@@ -3,9 +3,11 @@
 
 localparam logic [31:0] StatusExt = 32'h040;
 localparam logic [31:0] NotchWindowE5a = 32'h10_0000 + 4 * 32'h40;
+localparam logic [31:0] GainWordE5a = 32'h10_0000 + 4 * 32'h20;
 localparam longint unsigned NotchReadTicks = 12_000;
 
-// Both notches of the E5a window: frequency, status, input and output power
+// Both notches of the E5a window (frequency, status, input and output power),
+// then the gain word and the AGC's last full-scale count
 task automatic read_notches(input int fd);
   logic [31:0] data;
   $fwrite(fd, "%h", tb_time);
@@ -15,7 +17,22 @@ task automatic read_notches(input int fd);
       $fwrite(fd, " %h", data);
     end
   end
+  for (int w = 0; w < 2; w++) begin
+    rd(GainWordE5a + 4 * w, data);
+    $fwrite(fd, " %h", data);
+  end
   $fwrite(fd, "\n");
+endtask
+
+// E1 replays its codes and E5a quantizes its analog samples at the gain word
+// of kg_fe, so the AGC closes the loop
+task automatic start_adc_agc(input string dir);
+  u_adc_e1.open({dir, "/e1.bin"});
+  u_adc_e5a.open_analog({dir, "/e5a.analog"});
+  repeat (12) @(posedge clk);
+  u_adc_e1.start();
+  u_adc_e5a.start();
+  while (!tb_run) @(posedge clk);
 endtask
 
 task automatic test_cw();
@@ -24,6 +41,7 @@ task automatic test_cw();
   longint unsigned ticks;
   int fd;
   logic notch_on;
+  logic agc_loop;
 
   load_setup({out_dir, "/setup.txt"});
   chan = int'(kv("chan"));
@@ -39,7 +57,17 @@ task automatic test_cw();
   notch_on = kv("notch", 4) & 1;
   wr(StatusExt, 32'hFF);
 
-  start_adc(out_dir);
+  // Control and AGC words of the E5a front end in the AGC runs
+  agc_loop = kv_or("agc", 0) != 0;
+  if (agc_loop) begin
+    for (int w = 0; w < 2; w++) begin
+      wr(FeParamE5a + 4 * w, 32'(kv("agc", w + 1)));
+      rd_expect(FeParamE5a + 4 * w, 32'(kv("agc", w + 1)));
+    end
+    start_adc_agc(out_dir);
+  end else begin
+    start_adc(out_dir);
+  end
   load_code_memory(1'b0);
   configure_channel(chan);
   zero_e5a_loop_gains();

@@ -45,3 +45,37 @@ test-top_cw_sweep: $(CW_SWEEP_RUNS)
 		python3 dv/scripts/cw_tones.py compare $(CW_BUILD)/sweep/cw_clean $(CW_BUILD)/sweep/$$s \
 			|| status=1; \
 	done; exit $$status
+
+# CW runs with the AGC in the loop: the testbench's E5a ADC quantizes analog
+# samples at kg_fe's gain word, so the design's AGC sets the operating point.
+# top_cw_agc runs one and two tones at 40 dB, and the sweep runs the AGC
+# target against the loss (and against the clean run's own C/N0) and the
+# tone level at the default target.
+LONG_TESTS += top_cw_agc top_cw_agc_sweep
+
+CW_AGC_MS := 45
+CW_AGC_TARGETS := 50 100 410 820
+CW_AGC_LEVELS := j15 j17 j20 j30
+CW_AGC_ACCEPT := cw_clean_agc cw_one_agc cw_two_agc
+CW_AGC_SWEEP := $(foreach t,$(CW_AGC_TARGETS),cw_clean_agc_t$(t) cw_one_agc_t$(t)) \
+	$(addprefix cw_,$(addsuffix _agc,$(CW_AGC_LEVELS)))
+CW_AGC_RUNS := $(addprefix cw-agc-,$(CW_AGC_ACCEPT) $(CW_AGC_SWEEP))
+.PHONY: test-top_cw_agc test-top_cw_agc_sweep $(CW_AGC_RUNS)
+
+$(CW_AGC_RUNS): cw-agc-%: $(TOP_BUILD)/small/Vtb_top
+	$(call cw_run,$*,agc,$(CW_AGC_MS))
+
+test-top_cw_agc: $(addprefix cw-agc-,$(CW_AGC_ACCEPT))
+	status=0; for s in cw_one_agc cw_two_agc; do \
+		python3 dv/scripts/cw_tones.py compare $(CW_BUILD)/agc/cw_clean_agc $(CW_BUILD)/agc/$$s \
+			|| status=1; \
+	done; exit $$status
+
+test-top_cw_agc_sweep: $(addprefix cw-agc-,cw_clean_agc $(CW_AGC_SWEEP))
+	status=0; for s in $(filter-out cw_clean_agc_t%,$(CW_AGC_SWEEP)); do \
+		python3 dv/scripts/cw_tones.py compare $(CW_BUILD)/agc/cw_clean_agc $(CW_BUILD)/agc/$$s \
+			|| status=1; \
+	done; for t in $(CW_AGC_TARGETS); do \
+		python3 dv/scripts/cw_tones.py compare $(CW_BUILD)/agc/cw_clean_agc \
+			$(CW_BUILD)/agc/cw_clean_agc_t$$t || status=1; \
+	done; exit $$status
