@@ -345,6 +345,7 @@ module kg_lock
   logic step_cn0_ok_q;
   logic step_fast_ok_q;
   logic jump_q;
+  logic doubt_q;
   logic signed [LockPhasorW-1:0] phasor_re_q;
   logic signed [LockPhasorW-1:0] phasor_im_q;
   logic signed [LockShortW-1:0] short_re_q;
@@ -370,6 +371,7 @@ module kg_lock
       .restart_avg (restart_avg),
       .cn0_new     (cn0_new),
       .cn0_held    (flags[t_q.chan].cn0),
+      .p_avg       (p_avg_q),
       .ti_next     (ti_next),
       .misc_a      (misc_a_q),
       .misc_b      (misc_b_q),
@@ -393,6 +395,7 @@ module kg_lock
       .step_cn0_ok (step_cn0_ok_q),
       .step_fast_ok(step_fast_ok_q),
       .jump        (jump_q),
+      .doubt       (doubt_q),
       .phasor_re   (phasor_re_q),
       .phasor_im   (phasor_im_q),
       .short_re    (short_re_q),
@@ -464,6 +467,7 @@ module kg_lock
       .pli_ok         (pli_ok_q),
       .phasor         ({phasor_re_q, phasor_im_q}),
       .jump           (jump_q),
+      .doubt          (doubt_q),
       .side_early     (side_early_q),
       .side_late      (side_late_q),
       .stress         (stress_q),

@@ -20,6 +20,7 @@ module kg_lock_cond
     input logic restart_avg,
     input logic [15:0] cn0_new,
     input logic [15:0] cn0_held,
+    input logic [63:0] p_avg,
     input logic [TiStepW-1:0] ti_next,
     input kg_lock_misc_a_t misc_a,
     input kg_lock_misc_b_t misc_b,
@@ -45,6 +46,7 @@ module kg_lock_cond
     output logic step_cn0_ok,
     output logic step_fast_ok,
     output logic jump,
+    output logic doubt,
     output logic signed [LockPhasorW-1:0] phasor_re,
     output logic signed [LockPhasorW-1:0] phasor_im,
     output logic signed [LockShortW-1:0] short_re,
@@ -134,6 +136,7 @@ module kg_lock_cond
   logic signed [17:0] window_snr;
   logic quiet;
   logic fll_quiet_now;
+  logic signed [15:0] jump_phase;
   logic [31:0] steady_limit;
 
   assign window_snr = $signed(
@@ -186,16 +189,46 @@ module kg_lock_cond
   end
 
   // ---------------------------------------------------------------------------
+  // Doubt: the window cannot vouch for the phase although no slip is flagged.
+  // From a window SNR of 6 dB its own phase noise stays well below the limits,
+  // so a step between windows beyond a quarter turn (its direction is not
+  // known), an error beyond 60 degrees, or a prompt power 9 dB below the
+  // average (a deep amplitude fade, where the phase turns fast) is doubtful.
+  // ---------------------------------------------------------------------------
+
+  localparam logic signed [17:0] DoubtSnr = 18'sd1536;
+  localparam logic [15:0] QuarterTurn = 16'd16384;
+  localparam logic [15:0] SixtyDegrees = 16'd10923;
+
+  logic doubt_snr;
+  logic step_doubt;
+  logic error_doubt;
+  logic fade_doubt;
+
+  assign doubt_snr   = window_snr >= DoubtSnr;
+  assign step_doubt  = misc_b.prev_valid && (magnitude(jump_phase) > QuarterTurn);
+  assign error_doubt = magnitude(window.phase_err) > SixtyDegrees;
+  assign fade_doubt  = window.power_p < (p_avg >> 3);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      doubt <= 1'b0;
+    end else if (cond) begin
+      doubt <= (doubt_snr && (step_doubt || error_doubt || fade_doubt)) ||
+          (quiet && (magnitude(window.phase_err) > prm.stress_phase));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Slip phasor: the window's unit phasor averaged with a shift that grows as
   // the window SNR falls
   // ---------------------------------------------------------------------------
 
-  logic        [ 2:0] phasor_shift;
-  logic        [ 2:0] short_shift;
-  logic        [15:0] phase_round;
-  logic signed [15:0] jump_phase;
-  logic               jump_quiet;
-  logic               unused_slip;
+  logic [ 2:0] phasor_shift;
+  logic [ 2:0] short_shift;
+  logic [15:0] phase_round;
+  logic        jump_quiet;
+  logic        unused_slip;
 
   // The phasor takes the top six bits of the rounded phase, and slip_phase
   // has no use since the phasor test replaced the plain 60-degree test. The

@@ -40,6 +40,7 @@ module kg_lock_fsm
     input logic pli_ok,
     input logic [2*LockPhasorW-1:0] phasor,
     input logic jump,
+    input logic doubt,
     input logic side_early,
     input logic side_late,
     input logic stress,
@@ -104,6 +105,7 @@ module kg_lock_fsm
   logic signed [LockPhasorW-1:0] phasor_im;
   logic phase_out;
   logic side_suspect;
+  logic turn_doubt;
 
   // Turn of the short phasor
   logic [3:0] sector;
@@ -155,6 +157,7 @@ module kg_lock_fsm
     misc_c_new.turn = LockTurnW'($signed(sector));
     phase_out = 1'b0;
     turn = '0;
+    turn_doubt = 1'b0;
     misc_b_new.avg_count = avg_windows;
     misc_b_new.shift_count = bump(misc_b.shift_count);
 
@@ -247,6 +250,10 @@ module kg_lock_fsm
             turn = turn[LockTurnW-1] ? turn + 6'sd16 : turn - 6'sd16;
           end
           misc_c_new.turn = turn;
+
+          // A short phasor a quarter turn or more from its start may be a
+          // slip under way, so the window is not good
+          turn_doubt = turn >= LockTurnDoubt || turn <= -LockTurnDoubt;
           misc_b_new.stress_count = stress ? bump(misc_b.stress_count) : '0;
           if ((misc_b_new.stress_count >= stress_windows || ti_now > cfg_ti_target)
               && ti_now != '0) begin
@@ -336,7 +343,7 @@ module kg_lock_fsm
     // peak.
     side_suspect = slew_side || (misc_a_new.side_count > 4'd1);
     good = (state_new == ChTrack) && synced_new && phase_lock_new && !slip && !phase_out
-        && !slew_sync && !side_suspect;
+        && !slew_sync && !side_suspect && !doubt && !turn_doubt;
 
     unique case (state_new)
       ChPullIn: mode_new = (fll_quiet && !misc_b_new.fll_done) ? LoopPullIn : LoopTrack;

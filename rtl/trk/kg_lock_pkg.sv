@@ -74,6 +74,7 @@ package kg_lock_pkg;
   localparam int unsigned LockShortW = 12;
   localparam int unsigned LockTurnW = 6;
   localparam logic signed [LockTurnW-1:0] LockTurnSlip = 6'sd12;
+  localparam logic signed [LockTurnW-1:0] LockTurnDoubt = 6'sd4;
 
   typedef struct packed {
     logic [2:0] reserved;

@@ -892,6 +892,7 @@ module tb_trk #(
       "slip": test_slip(seed, seconds);
       "slip_rate": test_slip_rate(seed, seconds);
       "slip_detect": test_slip_detect(seed, runs);
+      "fade_seeds": test_fade_seeds(seed);
       "sync_gap": test_sync_gap(seed);
       "scint": test_scint(seed, seconds, scenario);
       "acq_start": test_acq_start(seed, runs);

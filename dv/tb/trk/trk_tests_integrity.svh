@@ -564,14 +564,153 @@ task automatic test_slip_detect(input int seed, input int trials);
     $display("TRK %8s %5d %6d %7d %7d %15d %8d %10d %12d %12.3f", kind_name[kind], TiMs[step], trials, slipped,
              flagged, between, detected, undetected, misses,
              (valid + invalid) > 0 ? real'(valid) / real'(valid + invalid) : 0.0);
-    total_undetected += undetected;
-    total_slipped += slipped;
-    total_misses += misses;
+    // A step of exactly one cycle leaves the signal as it was, so no
+    // receiver can see it; it is printed but not judged
+    if (kind != 1) begin
+      total_undetected += undetected;
+      total_slipped += slipped;
+      total_misses += misses;
+    end
   end
-  $display("TRK slip_detect events=%0d slipped=%0d undetected=%0d valid_misses=%0d %s", used * trials,
+  $display("TRK slip_detect judged_events=%0d slipped=%0d undetected=%0d valid_misses=%0d %s", used * trials * 5 / 6,
            total_slipped, total_undetected, total_misses,
            (total_undetected == 0 && total_misses == 0) ? "pass" : "FAIL");
   if (used < 8 * Kinds || total_undetected != 0 || total_misses != 0) errors++;
+endtask
+
+// ---------------------------------------------------------------------------
+// Fades on many noise seeds: a 200 ms fade 25 dB deep, three times on each
+// channel, four channels per band and T_I step at 30 dB-Hz (shipped size).
+// Each fade is scored for a cycle slip, whether the slip is flagged, whether
+// the snapshots over it are invalid, and the time to phase lock after it.
+// ---------------------------------------------------------------------------
+
+task automatic test_fade_seeds(input int seed);
+  localparam int Fades = 3;
+  localparam real Settle = 2.0;
+  localparam real FadeLength = 0.2;
+  localparam real FadeGap = 3.0;
+  int per_point;
+  int trials[2][8];
+  int slipped[2][8];
+  int flagged[2][8];
+  int covered[2][8];
+  int late[2][8];
+  int misses[2][8];
+  int worst_ms[2][8];
+  per_point = NumChan / 16;
+  for (int band = 0; band < 2; band++) begin
+    for (int step = 0; step < 8; step++) begin
+      trials[band][step] = 0;
+      slipped[band][step] = 0;
+      flagged[band][step] = 0;
+      covered[band][step] = 0;
+      late[band][step] = 0;
+      misses[band][step] = 0;
+      worst_ms[band][step] = 0;
+    end
+  end
+  for (int chan = 0; chan < 16 * per_point; chan++) begin
+    int band;
+    int step;
+    band = chan % 2;
+    step = (chan / 2) % 8;
+    integrity_clear(chan);
+    setup_channel(chan, band == 1, step, 40.0, 2000.0, -0.8, 3.0, 0.05, 0, 0, Settle + FadeGap * real'(Fades + 1),
+                  Settle, seed * 1013 + chan);
+    trk_level(chan, 1.0, -10.0);
+    for (int fade = 0; fade < Fades; fade++) begin
+      real at;
+      at = Settle + FadeGap * real'(fade + 1);
+      trk_level(chan, at, -35.0);
+      trk_level(chan, at + FadeLength, -10.0);
+    end
+  end
+  integrity_run();
+
+  $display("TRK fade band ti_step t slipped moved flagged snapshots_invalid relock_ms");
+  for (int chan = 0; chan < 16 * per_point; chan++) begin
+    int band;
+    int step;
+    int valid;
+    int invalid;
+    int chan_misses;
+    int withheld;
+    band = chan % 2;
+    step = (chan / 2) % 8;
+    for (int fade = 0; fade < Fades; fade++) begin
+      longint from_tick;
+      longint to_tick;
+      longint settled_tick;
+      int snap_first;
+      int snap_last;
+      int snap_settled;
+      int relock_ms;
+      real moved;
+      bit cycle_moved;
+      bit slip_seen;
+      bit all_invalid;
+      bit gap_seen;
+      from_tick = start_tick[chan] + longint'((Settle + FadeGap * real'(fade + 1)) * TickHz);
+      to_tick = from_tick + longint'(FadeLength * TickHz);
+      settled_tick = to_tick + longint'(1.5 * TickHz);
+      snap_first = snap_index(chan, from_tick, 1'b0);
+      snap_last = snap_index(chan, to_tick, 1'b1);
+      snap_settled = snap_index(chan, settled_tick, 1'b1);
+      moved = snap_err[chan][snap_settled] - snap_err[chan][snap_first];
+      cycle_moved = moved > 0.5 || moved < -0.5;
+      slip_seen = 1'b0;
+      for (int index = 0; index < verdict_tick[chan].size(); index++) begin
+        if (verdict_tick[chan][index] > from_tick && verdict_tick[chan][index] <= settled_tick
+            && verdict_slip[chan][index]) begin
+          slip_seen = 1'b1;
+        end
+      end
+      // Every snapshot inside the fade must be invalid, and so must one at
+      // least between the fade and the settled snapshot after it
+      all_invalid = 1'b1;
+      for (int k = snap_first + 1; k < snap_last; k++) all_invalid = all_invalid && !snap_valid(chan, k);
+      gap_seen = 1'b0;
+      for (int k = snap_first + 1; k <= snap_settled; k++) gap_seen = gap_seen || !snap_valid(chan, k);
+      relock_ms = -1;
+      for (int k = snap_last; k <= snap_settled; k++) begin
+        if (snap_flags[chan][k].state == ChTrack && snap_flags[chan][k].phase_lock && relock_ms < 0) begin
+          relock_ms = int'((snap_tick[chan][k] - to_tick) / 24_000);
+        end
+      end
+      trials[band][step]++;
+      if (cycle_moved) slipped[band][step]++;
+      if (cycle_moved && slip_seen) flagged[band][step]++;
+      if (all_invalid && gap_seen) covered[band][step]++;
+      if (relock_ms < 0 || relock_ms > 1000) late[band][step]++;
+      if (relock_ms > worst_ms[band][step]) worst_ms[band][step] = relock_ms;
+      if (cycle_moved || !all_invalid || relock_ms < 0 || relock_ms > 1000) begin
+        $display("TRK fade %4s %7d %6.2f %7d %6.2f %7d %17d %9d", band == 1 ? "e1" : "e5a", step,
+                 real'(from_tick - start_tick[chan]) / TickHz, cycle_moved, moved, slip_seen, all_invalid, relock_ms);
+      end
+    end
+    valid = 0;
+    invalid = 0;
+    chan_misses = 0;
+    withheld = 0;
+    score_snapshots($sformatf("fade %s step %0d", band == 1 ? "e1" : "e5a", step), chan,
+                    start_tick[chan] + longint'(Settle * TickHz), valid, invalid, chan_misses, withheld);
+    misses[band][step] += chan_misses;
+    if (reacq_seen[chan] != 0) late[band][step]++;
+  end
+
+  $display("TRK band ti_step fades slipped slips_flagged fades_invalid relock_late worst_relock_ms valid_misses result");
+  for (int band = 0; band < 2; band++) begin
+    for (int step = 0; step < 8; step++) begin
+      bit ok;
+      ok = trials[band][step] >= 10 && flagged[band][step] == slipped[band][step]
+          && covered[band][step] == trials[band][step] && late[band][step] == 0 && misses[band][step] == 0;
+      $display("TRK %4s %7d %5d %7d %13d %12d %11d %15d %12d %s", band == 1 ? "e1" : "e5a", step, trials[band][step],
+               slipped[band][step], flagged[band][step], covered[band][step], late[band][step], worst_ms[band][step],
+               misses[band][step], ok ? "pass" : "FAIL");
+      if (!ok) errors++;
+    end
+  end
 endtask
 
 // ---------------------------------------------------------------------------
@@ -632,6 +771,9 @@ task automatic test_scint(input int seed, input real seconds, input string which
   int all_valid;
   int all_misses;
   int channels;
+  int scenario_valid[5];
+  int scenario_invalid[5];
+  int scenario_misses[5];
   channels = NumChan;
   all_valid = 0;
   all_misses = 0;
@@ -643,6 +785,9 @@ task automatic test_scint(input int seed, input real seconds, input string which
     int withheld[2][2];
     real s4_sum;
     real phi_sum;
+    scenario_valid[index] = 0;
+    scenario_invalid[index] = 0;
+    scenario_misses[index] = 0;
     if (which != "all" && which != name[index]) continue;
     s4_sum = 0.0;
     phi_sum = 0.0;
@@ -687,8 +832,25 @@ task automatic test_scint(input int seed, input real seconds, input string which
                  misses[band][level], withheld[band][level]);
         all_valid += valid[band][level];
         all_misses += misses[band][level];
+        scenario_valid[index] += valid[band][level];
+        scenario_invalid[index] += invalid[band][level];
+        scenario_misses[index] += misses[band][level];
       end
     end
+  end
+
+  // Each scenario must meet the limit on its own, and its availability (the
+  // share of judged snapshots flagged valid) is printed beside it
+  $display("TRK scenario valid invalid availability misses per_1000 result");
+  for (int index = 0; index < 5; index++) begin
+    bit ok;
+    if (which != "all" && which != name[index]) continue;
+    ok = scenario_valid[index] > 0 && scenario_misses[index] * 1000 < scenario_valid[index];
+    $display("TRK %8s %6d %7d %12.3f %6d %8.2f %s", name[index], scenario_valid[index], scenario_invalid[index],
+             real'(scenario_valid[index]) / real'(scenario_valid[index] + scenario_invalid[index]),
+             scenario_misses[index], 1000.0 * real'(scenario_misses[index]) / real'(scenario_valid[index]),
+             ok ? "pass" : "FAIL");
+    if (!ok) errors++;
   end
   $display("TRK scint valid_epochs=%0d misses=%0d limit=%0d", all_valid, all_misses, all_valid / 1000);
   if (all_valid == 0 || all_misses * 1000 >= all_valid) errors++;

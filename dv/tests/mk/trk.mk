@@ -57,10 +57,10 @@ test-trk_latency: trk-build-shipped
 # Integrity: model correlation shape, side peak start, slips, sync verdict and
 # scintillation (short runs here, the full sets in test-long)
 TESTS += trk_boc_shape trk_side_peak trk_slip trk_sync_gap trk_scint
-LONG_TESTS += trk_slip_rate trk_scint_full trk_slip_detect
+LONG_TESTS += trk_slip_rate trk_scint_full trk_slip_detect trk_fade_seeds
 
 .PHONY: test-trk_boc_shape test-trk_side_peak test-trk_slip test-trk_sync_gap test-trk_scint \
-	test-trk_slip_rate test-trk_scint_full test-trk_slip_detect
+	test-trk_slip_rate test-trk_scint_full test-trk_slip_detect test-trk_fade_seeds
 
 test-trk_boc_shape: trk-build-small
 	$(call trk_run,small,boc_shape,)
@@ -83,6 +83,10 @@ test-trk_slip_rate: trk-build-shipped
 # Slip detection against the slip's duration, 16 events a point
 test-trk_slip_detect: trk-build-shipped
 	$(call trk_run,shipped,slip_detect,+runs=16)
+
+# Three fades on each of 64 channels: 12 a band and T_I step
+test-trk_fade_seeds: trk-build-shipped
+	$(call trk_run,shipped,fade_seeds,)
 
 test-trk_scint_full: trk-build-shipped
 	$(call trk_run,shipped,scint,+seconds=3)
