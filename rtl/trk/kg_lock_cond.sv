@@ -137,6 +137,7 @@ module kg_lock_cond
   logic quiet;
   logic fll_quiet_now;
   logic signed [15:0] jump_phase;
+  logic jump_quiet;
   logic [31:0] steady_limit;
 
   assign window_snr = $signed(
@@ -194,6 +195,10 @@ module kg_lock_cond
   // so a step between windows beyond a quarter turn (its direction is not
   // known), an error beyond 60 degrees, or a prompt power 9 dB below the
   // average (a deep amplitude fade, where the phase turns fast) is doubtful.
+  // The limits tighten as the SNR rises: from quiet_snr a step beyond
+  // jump_phase and a power 6 dB down, and from 3 dB above it a power 3 dB
+  // down. A cycle turned within one window shows only as such a power loss
+  // and a step of under 90 degrees.
   // ---------------------------------------------------------------------------
 
   localparam logic signed [17:0] DoubtSnr = 18'sd1536;
@@ -205,10 +210,12 @@ module kg_lock_cond
   logic error_doubt;
   logic fade_doubt;
 
-  assign doubt_snr   = window_snr >= DoubtSnr;
-  assign step_doubt  = misc_b.prev_valid && (magnitude(jump_phase) > QuarterTurn);
+  assign doubt_snr = window_snr >= DoubtSnr;
+  assign step_doubt = misc_b.prev_valid && (magnitude(
+      jump_phase
+  ) > (quiet ? prm.jump_phase : QuarterTurn));
   assign error_doubt = magnitude(window.phase_err) > SixtyDegrees;
-  assign fade_doubt  = window.power_p < (p_avg >> 3);
+  assign fade_doubt = window.power_p < (p_avg >> (jump_quiet ? 1 : (quiet ? 2 : 3)));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -227,7 +234,6 @@ module kg_lock_cond
   logic [ 2:0] phasor_shift;
   logic [ 2:0] short_shift;
   logic [15:0] phase_round;
-  logic        jump_quiet;
   logic        unused_slip;
 
   // The phasor takes the top six bits of the rounded phase, and slip_phase

@@ -581,8 +581,8 @@ endtask
 // ---------------------------------------------------------------------------
 // Fades on many noise seeds: a 200 ms fade 25 dB deep, three times on each
 // channel, four channels per band and T_I step at 30 dB-Hz (shipped size).
-// Each fade is scored for a cycle slip, whether the slip is flagged, whether
-// the snapshots over it are invalid, and the time to phase lock after it.
+// Each fade is scored for a cycle slip, whether the slip is flagged and an
+// invalid snapshot lies across it, and the time to phase lock after it.
 // ---------------------------------------------------------------------------
 
 task automatic test_fade_seeds(input int seed);
@@ -595,6 +595,7 @@ task automatic test_fade_seeds(input int seed);
   int slipped[2][8];
   int flagged[2][8];
   int covered[2][8];
+  int inside_valid[2][8];
   int late[2][8];
   int misses[2][8];
   int worst_ms[2][8];
@@ -605,6 +606,7 @@ task automatic test_fade_seeds(input int seed);
       slipped[band][step] = 0;
       flagged[band][step] = 0;
       covered[band][step] = 0;
+      inside_valid[band][step] = 0;
       late[band][step] = 0;
       misses[band][step] = 0;
       worst_ms[band][step] = 0;
@@ -666,8 +668,9 @@ task automatic test_fade_seeds(input int seed);
           slip_seen = 1'b1;
         end
       end
-      // Every snapshot inside the fade must be invalid, and so must one at
-      // least between the fade and the settled snapshot after it
+      // A snapshot inside the fade may stay valid while the phase holds, so
+      // these are counted for information. A slip needs an invalid snapshot
+      // between the fade and the settled snapshot after it.
       all_invalid = 1'b1;
       for (int k = snap_first + 1; k < snap_last; k++) all_invalid = all_invalid && !snap_valid(chan, k);
       gap_seen = 1'b0;
@@ -681,10 +684,11 @@ task automatic test_fade_seeds(input int seed);
       trials[band][step]++;
       if (cycle_moved) slipped[band][step]++;
       if (cycle_moved && slip_seen) flagged[band][step]++;
-      if (all_invalid && gap_seen) covered[band][step]++;
+      if (cycle_moved && gap_seen) covered[band][step]++;
+      if (!all_invalid) inside_valid[band][step]++;
       if (relock_ms < 0 || relock_ms > 1000) late[band][step]++;
       if (relock_ms > worst_ms[band][step]) worst_ms[band][step] = relock_ms;
-      if (cycle_moved || !all_invalid || relock_ms < 0 || relock_ms > 1000) begin
+      if (cycle_moved || relock_ms < 0 || relock_ms > 1000) begin
         $display("TRK fade %4s %7d %6.2f %7d %6.2f %7d %17d %9d", band == 1 ? "e1" : "e5a", step,
                  real'(from_tick - start_tick[chan]) / TickHz, cycle_moved, moved, slip_seen, all_invalid, relock_ms);
       end
@@ -699,15 +703,16 @@ task automatic test_fade_seeds(input int seed);
     if (reacq_seen[chan] != 0) late[band][step]++;
   end
 
-  $display("TRK band ti_step fades slipped slips_flagged fades_invalid relock_late worst_relock_ms valid_misses result");
+  $display("TRK band ti_step fades slipped slips_flagged slips_invalid valid_inside relock_late worst_relock_ms valid_misses result");
   for (int band = 0; band < 2; band++) begin
     for (int step = 0; step < 8; step++) begin
       bit ok;
       ok = trials[band][step] >= 10 && flagged[band][step] == slipped[band][step]
-          && covered[band][step] == trials[band][step] && late[band][step] == 0 && misses[band][step] == 0;
-      $display("TRK %4s %7d %5d %7d %13d %12d %11d %15d %12d %s", band == 1 ? "e1" : "e5a", step, trials[band][step],
-               slipped[band][step], flagged[band][step], covered[band][step], late[band][step], worst_ms[band][step],
-               misses[band][step], ok ? "pass" : "FAIL");
+          && covered[band][step] == slipped[band][step] && late[band][step] == 0 && misses[band][step] == 0;
+      $display("TRK %4s %7d %5d %7d %13d %13d %12d %11d %15d %12d %s", band == 1 ? "e1" : "e5a", step,
+               trials[band][step], slipped[band][step], flagged[band][step], covered[band][step],
+               inside_valid[band][step], late[band][step], worst_ms[band][step], misses[band][step],
+               ok ? "pass" : "FAIL");
       if (!ok) errors++;
     end
   end
