@@ -448,6 +448,51 @@ function automatic bit snap_valid(input int chan, input int k);
   return good && snap_flags_ok[chan][k];
 endfunction
 
+// Validity and miss of every snapshot of a channel, by the rule of
+// score_snapshots: a valid snapshot more than 60 degrees from the integer
+// cycle fixed at the start of its run of valid snapshots is a miss.
+// Unresolved snapshots count as valid and leave the run alone.
+bit mark_ok[$];
+bit mark_miss[$];
+
+task automatic mark_snapshots(input int chan, input longint from_tick);
+  bit in_run;
+  real ambiguity;
+  in_run = 1'b0;
+  ambiguity = 0.0;
+  mark_ok.delete();
+  mark_miss.delete();
+  for (int k = 0; k < snap_tick[chan].size(); k++) begin
+    bit resolved;
+    bit good;
+    real dev;
+    if (snap_tick[chan][k] < from_tick || k == 0) begin
+      mark_ok.push_back(1'b0);
+      mark_miss.push_back(1'b0);
+      continue;
+    end
+    good = verdicts_good(chan, snap_tick[chan][k], snap_tick[chan][k-1], resolved);
+    if (!resolved) begin
+      mark_ok.push_back(1'b1);
+      mark_miss.push_back(1'b0);
+      continue;
+    end
+    if (!(good && snap_flags_ok[chan][k])) begin
+      mark_ok.push_back(1'b0);
+      mark_miss.push_back(1'b0);
+      in_run = 1'b0;
+      continue;
+    end
+    if (!in_run) begin
+      ambiguity = real'($rtoi(snap_err[chan][k] + (snap_err[chan][k] < 0.0 ? -0.5 : 0.5)));
+      in_run = 1'b1;
+    end
+    dev = snap_err[chan][k] - ambiguity;
+    mark_ok.push_back(1'b1);
+    mark_miss.push_back(dev > SixtyDeg || dev < -SixtyDeg);
+  end
+endtask
+
 // Index of the last snapshot at or before a tick, or of the first at or after
 function automatic int snap_index(input int chan, input longint tick, input bit after);
   for (int k = 0; k < snap_tick[chan].size(); k++) begin
@@ -494,8 +539,9 @@ task automatic test_slip_detect(input int seed, input int trials);
 
   // An event slipped when the truth error moved by a cycle from the snapshot
   // before it to one settled after it. It is detected when a slip is flagged
-  // or an invalid snapshot lies between the two, so that no run of valid
-  // records spans it.
+  // or an invalid snapshot lies between the two, and no valid snapshot in
+  // between is a miss (one taken after the slip but before the first invalid
+  // one would be).
   total_undetected = 0;
   total_slipped = 0;
   total_misses = 0;
@@ -519,6 +565,7 @@ task automatic test_slip_detect(input int seed, input int trials);
     slipped = 0;
     flagged = 0;
     between = 0;
+    mark_snapshots(chan, start_tick[chan] + longint'(Settle * TickHz));
     detected = 0;
     undetected = 0;
     valid = 0;
@@ -533,6 +580,7 @@ task automatic test_slip_detect(input int seed, input int trials);
       bit cycle_moved;
       bit slip_seen;
       bit gap_seen;
+      bit miss_seen;
       real moved;
       event_tick = start_tick[chan] + longint'((Settle + gap_s[step] * real'(trial + 1)) * TickHz);
       settled_tick = event_tick + longint'((ti_s * real'(kind_windows[kind] + 1) + gap_s[step] * 0.6) * TickHz);
@@ -548,12 +596,16 @@ task automatic test_slip_detect(input int seed, input int trials);
         end
       end
       gap_seen = 1'b0;
-      for (int k = snap_before + 1; k <= snap_after; k++) gap_seen = gap_seen || !snap_valid(chan, k);
+      miss_seen = 1'b0;
+      for (int k = snap_before + 1; k <= snap_after; k++) begin
+        gap_seen  = gap_seen || !mark_ok[k];
+        miss_seen = miss_seen || mark_miss[k];
+      end
       if (cycle_moved) slipped++;
       if (slip_seen) flagged++;
       if (gap_seen) between++;
-      if (cycle_moved && (slip_seen || gap_seen)) detected++;
-      if (cycle_moved && !slip_seen && !gap_seen) begin
+      if (cycle_moved && (slip_seen || gap_seen) && !miss_seen) detected++;
+      if (cycle_moved && (!(slip_seen || gap_seen) || miss_seen)) begin
         undetected++;
         $display("TRK undetected %s ti_ms=%0d trial=%0d t=%0.3f moved=%0.2f", kind_name[kind], TiMs[step], trial,
                  real'(event_tick - start_tick[chan]) / TickHz, moved);
