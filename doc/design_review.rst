@@ -267,8 +267,9 @@ Corrections in the tracking path
        degrees. A short phasor with two halvings less flags a turn of 270
        degrees, which catches a slip completed within a few windows.
      - ``trk_slip`` (no false slip at any T_I, half-cycle step and
-       one-cycle ramp flagged at every T_I), ``trk_slip_rate`` in ``make
-       test-long``
+       one-cycle ramp flagged at every T_I), ``trk_slip_rate`` and
+       ``trk_slip_detect`` (detection against the slip's duration, with the
+       windows in doubt judged not good) in ``make test-long``
    * - T3
      - Between a BOC side peak and the main peak the prompt passes through
        zero and both VE and VL exceed it, so the side count restarted on

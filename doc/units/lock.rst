@@ -493,7 +493,8 @@ Every judged window gives one verdict: channel, generation, window end tick,
 * the state after the window is track, synced and in phase lock,
 * no slip, and the averaged phase is within 60 degrees (see Slips),
 * no saturation,
-* the window orders no slew, and its side-tap count is below two.
+* the window orders no slew, and its side-tap count is below two,
+* the window leaves no doubt about its phase (see below).
 
 A window that coasts, pulls in or waits for sync is never good. A slew
 applies 2,048 ticks after the window that orders it, so a 10 ms snapshot in
@@ -504,6 +505,34 @@ window of the channel ends at least 1 ms later, after the slew. A window
 with a side tap seen twice in a row may sit on a side peak, half a chip off,
 so it is not good either. No verdict is sent for a dropped window or for a window
 whose channel was stopped or restarted while it was being judged.
+
+A window can leave the phase in doubt without any slip being flagged, and
+such a window is not good. The tests depend on the window SNR (C/N0 T_I),
+because a window's own phase noise must stay well below each limit:
+
+============== ========================================================
+Window SNR     The window is in doubt when
+============== ========================================================
+any            its short phasor has turned 90 degrees or more from where
+               the turn count started (a slip may be under way)
+6 dB and up    the step from the previous window's phase error exceeds
+               90 degrees (its direction is not known), its phase error
+               exceeds 60 degrees, or its prompt power is 9 dB or more
+               below the prompt power average (a deep amplitude fade,
+               in which the phase of the signal turns fast)
+13 dB and up   (``quiet_snr``) the step exceeds ``jump_phase`` (45
+               degrees), the phase error exceeds ``stress_phase`` (45
+               degrees), or the prompt power is 6 dB below the average
+16 dB and up   the prompt power is 3 dB below the average
+============== ========================================================
+
+A one-cycle turn of the signal within one window leaves the next window's
+phase where it was, so it shows only as a loss of prompt power and a step
+of under 90 degrees, which is why the power limit tightens with the SNR.
+At 6 dB the difference of two windows' phase noise is about 29 degrees
+rms, so 90 degrees is about three standard deviations, and at 13 dB 45
+degrees is 3.2. A 3 dB power loss at 16 dB lies 2.6 standard deviations of
+the prompt amplitude below its mean.
 
 The flags of a channel change at the decision of each of its windows:
 ``state``, ``synced``, ``phase_lock``, ``coast_seen``, ``sat_seen``,
