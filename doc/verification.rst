@@ -1011,8 +1011,37 @@ Test                      Case and pass condition
 ``trk_scint_full``        ``make test-long`` only. All five scenarios at the
                           shipped size (16 channels each of E1 and E5a at 30
                           and 40 dB-Hz, T_I steps 0 to 3), 3 s each after
-                          1.5 s of settling, with the same pass condition
-                          over all valid snapshots.
+                          1.5 s of settling. Each scenario must have fewer
+                          than 1 miss in 1,000 of its own valid snapshots,
+                          and its availability (valid snapshots over all
+                          judged ones) is printed beside it. ``trk_scint``
+                          judges its one scenario the same way.
+``trk_slip_detect``       ``make test-long`` only. E5a at 30 dB-Hz, the shipped
+                          size, one channel for each of eight T_I steps and
+                          six kinds of event: carrier phase steps of half and
+                          one cycle, and one-cycle ramps completed within 1,
+                          2, 3 and 5 windows. Each channel has 16 events,
+                          max(1 s, 15 T_I) apart, at a random offset to the
+                          window grid and alternating in sign. An event
+                          slipped when the truth error moved by more than half
+                          a cycle from the snapshot before it to one
+                          max(0.6 s, 9 T_I) after it, and it is detected when
+                          a slip is flagged or an invalid snapshot lies
+                          between the two. No slip may go undetected and no
+                          valid snapshot may be a miss. A step of exactly one
+                          cycle leaves the signal unchanged, so it is printed
+                          but not judged.
+``trk_fade_seeds``        ``make test-long`` only. The shipped size: four
+                          channels for each band and T_I step at 30 dB-Hz,
+                          each with three 200 ms fades 25 dB deep, 3 s apart,
+                          so 12 fades on independent noise per point. A
+                          cycle slip over a fade must be flagged, with an
+                          invalid snapshot between the fade and a snapshot
+                          1.5 s after it, phase lock must return within 1 s
+                          with no reacquisition, and no valid snapshot may
+                          be a miss. Fades with a valid snapshot inside
+                          (while the phase still holds) are counted for
+                          information.
 ========================= =====================================================
 
 Each test prints its figures on lines starting with ``TRK`` and passes on
@@ -1132,57 +1161,116 @@ one-cycle ramp makes the loop lose a cycle at every T_I (0.95 to 1.03 cycle
 against the truth) and is flagged at every T_I, at 1, 4 and 10 ms by the turn
 test of the short phasor.
 
-``make test-trk_scint``: 1,729 valid snapshots and one miss (E1 at 30 dB-Hz),
-against a limit of one.
+``make test-trk_scint``: 1,678 valid snapshots out of 2,400 (availability
+0.699) and no miss. Before the doubt rule of kg_lock it had 1,729 and one
+miss (E1 at 30 dB-Hz).
 
-``make test-trk_slip_rate`` (outside CI, 394 CPU seconds): windows from 2 s
-to 25 s and the false slips among them. It was run with the turn test and the
-fade test by window SNR level, before the E1 DLL gain change of kg_loop.
+``make test-trk_slip_detect`` (outside CI, 16 events a point, 236 CPU
+seconds): each cell gives the events in which the loop lost or gained a
+cycle, then how many of those were undetected. A slip is undetected when it
+was neither flagged nor separated by an invalid snapshot, or when a valid
+snapshot between the slip and the first invalid one was a miss.
 
-====== ========== ======== ======== ========= ======== ======== =========
-Step   T_I (ms)   E5a      E5a      E1        E1       E1       Both per
-       E5a / E1   windows  slips    windows   slips    coasts   1,000
-====== ========== ======== ======== ========= ======== ======== =========
-0      1 / 4      23,000   0        5,750     1        0        0.03
-1      4 / 4      5,750    0        5,750     0        0        0
-2      10 / 12    4,600    0        3,832     0        0        0
-3      20 / 20    3,450    1        3,450     1        0        0.29
-4      40 / 40    2,875    0        2,875     0        0        0
-5      60 / 60    2,298    0        2,301     1        0        0.22
-6      80 / 80    2,009    0        2,009     2        2        0.50
-7      100 / 100  1,610    0        1,610     0        0        0
-====== ========== ======== ======== ========= ======== ======== =========
+========== ====== ====== ====== ====== ====== ====== ====== ======
+Event      1 ms   4 ms   10 ms  20 ms  40 ms  60 ms  80 ms  100 ms
+========== ====== ====== ====== ====== ====== ====== ====== ======
+step 0.5   9 / 0  10 / 0 8 / 0  8 / 0  7 / 0  8 / 0  8 / 0  8 / 0
+ramp 1 w   16 / 2 16/14  16 / 7 16 / 5 16 / 0 16 / 0 16 / 1 16 / 0
+ramp 2 w   16 / 3 16 / 9 16 / 2 16 / 0 16 / 0 16 / 0 16 / 1 16 / 0
+ramp 3 w   16 / 0 16 / 5 16 / 0 16 / 0 16 / 0 15 / 0 15 / 0 9 / 0
+ramp 5 w   16 / 0 16 / 1 16 / 0 3 / 0  0 / 0  0 / 0  0 / 0  0 / 0
+step 1     16 / 0 16 / 8 16 / 4 16/14  16/15  16/16  16/16  16/15
+========== ====== ====== ====== ====== ====== ====== ====== ======
 
-Every step passes. With the fade test by window SNR level, E1 at 12 to
-40 ms no longer starts false coasts (before it, 4, 4 and 2 coasts at 12, 20
-and 40 ms, each reporting a possible slip at its exit). E1 alone at 80 ms
-flags 2 slips in 2,009 windows (1.0 in 1,000) and starts 2 false coasts,
-and every coast exit reports a possible slip.
+The half-cycle step slips the loop in about half the events, and every such
+slip is detected at every T_I. Of the 426 slips from ramps, 50 are
+undetected: 43 at 1 to 10 ms, 5 at 20 ms and 2 at 80 ms, nearly all from
+ramps completed within one or two windows. At 30 dB-Hz windows of 4 to
+20 ms have an SNR of 6 to 13 dB, and a cycle turned within one or two of
+them leaves the next window's phase where it was and costs each window only
+about 4.6 dB of prompt power and a step of about 64 degrees (for a ramp
+centred on the window edge), within the noise of such windows. At 1 ms the
+misses are the first one or two snapshots after the ramp, judged valid
+before the 0 dB windows showed the slip. A step of exactly one cycle leaves
+the signal unchanged and is not judged. Counting a slip as detected by any
+invalid snapshot between the snapshots around it (the first form of this
+test), the design without the doubt rule left 60 slips undetected and the
+design with it 30, and without it 4 half-cycle steps at 1 ms put valid
+snapshots 134 to 179 degrees off. Availability (valid snapshots over judged
+ones) over these runs is 0.22 to 0.31 at 1 ms, where the window SNR is
+0 dB, and 0.23 to 0.99 elsewhere, lowest where a slow ramp makes the loop
+step its T_I down.
 
-``make test-trk_scint_full`` (outside CI, 415 CPU seconds): misses and
+``make test-trk_fade_seeds`` (outside CI, 144 CPU seconds): 192 fades, 12
+for each band and T_I step.
+
+==== ======== ====== ======= ======= ========= ============= ======== =======
+Band T_I step Fades  Slips   Flagged Invalid   Fades with a  Relock   Worst
+                                     across    valid inside  over 1 s relock
+                                                                      (ms)
+==== ======== ====== ======= ======= ========= ============= ======== =======
+E5a  0 to 7   96     9       6       9         15            3 (+1)   240
+E1   0 to 7   96     5       5       5         7             0        220
+==== ======== ====== ======= ======= ========= ============= ======== =======
+
+Every slip of a channel that relocks is flagged, with an invalid snapshot
+across it: E5a at 4 ms (2), 10 ms (3) and 20 ms (1), E1 at 4 ms (3), 12 ms
+(1) and 40 ms (1). The three unflagged E5a slips are one channel at 60 ms
+that lost lock in its first fade, went to reacquisition (counted once more
+in the relock column) and drifted by 24 to 32 cycles with every record
+invalid. It fails the 1 s relock of the specification. One valid E1
+snapshot at 4 ms after a fade is 65.7 degrees off. Every other fade regains
+phase lock within 0.24 s.
+
+``make test-trk_slip_rate`` (outside CI, 173 CPU seconds): windows from 2 s
+to 25 s, the false slips among them and the windows not good, on the design
+with the doubt rule and the E1 DLL gain change.
+
+====== ========== ======== ======== ======== ========= ======== ======== ========= =========
+Step   T_I (ms)   E5a      E5a      E5a not  E1        E1       E1 not   Coasts    Both per
+       E5a / E1   windows  slips    good     windows   slips    good     (both)    1,000
+====== ========== ======== ======== ======== ========= ======== ======== ========= =========
+0      1 / 4      23,000   0        7,336    5,750     1        128      0         0.03
+1      4 / 4      5,750    0        22       5,750     0        149      0         0
+2      10 / 12    4,600    0        61       3,832     0        58       0         0
+3      20 / 20    3,450    1        19       3,450     0        12       0         0.14
+4      40 / 40    2,875    0        0        2,875     1        4        0         0.17
+5      60 / 60    2,298    0        2        2,300     0        5        0         0
+6      80 / 80    2,009    0        2        2,011     0        1        0         0
+7      100 / 100  1,610    0        4        1,610     0        4        0         0
+====== ========== ======== ======== ======== ========= ======== ======== ========= =========
+
+Every step passes, and no channel coasts. The E1 false coasts at 80 ms of
+the previous run (before the DLL gain change) are gone. At 1 ms on E5a the
+window SNR is 0 dB and a third of the windows are not good.
+
+``make test-trk_scint_full`` (outside CI, 215 CPU seconds): misses and
 valid 10 ms snapshots per scenario, over E1 and E5a at 30 and 40 dB-Hz,
 16 channels each, 3 s. S4 and phase rms are the values realized over the
 run, averaged over the channels (the phase rms includes the field's own
-phase).
+phase). Availability is the share of judged snapshots flagged valid.
 
-========= ======= ========= ======== ========= =======
-Scenario  S4      Phase rms Valid    Invalid   Misses
+========= ======= ========= ======== ========= ============ ======= =========
+Scenario  S4      Phase rms Valid    Invalid   Availability Misses  Per 1,000
                   (rad)
-========= ======= ========= ======== ========= =======
-weak      0.19    0.13      17,906   1,237     0
-moderate  0.36    0.34      17,737   1,406     0
-mid       0.55    0.61      16,624   2,520     5
-strong    0.74    1.14      15,159   3,985     15
-severe    0.81    1.64      13,971   5,175     43
-all                         81,397   14,323    63
-========= ======= ========= ======== ========= =======
+========= ======= ========= ======== ========= ============ ======= =========
+weak      0.19    0.13      17,755   1,390     0.927        0       0
+moderate  0.36    0.34      17,632   1,514     0.921        0       0
+mid       0.55    0.61      16,757   2,390     0.875        5       0.30
+strong    0.74    1.14      15,167   3,978     0.792        5       0.33
+severe    0.81    1.64      13,909   5,241     0.726        12      0.86
+all                         81,220   14,513                 22      0.27
+========= ======= ========= ======== ========= ============ ======= =========
 
-63 misses in 81,397 valid snapshots is 0.77 in 1,000, within the
-requirement over the scenarios together. The severe scenario alone has 3.1
-in 1,000 and the strong one 1.0. 44 of the 63 misses lie between 60 and
-75 degrees. One E1 channel at 30 dB-Hz and 12 ms (strong) turned a whole
-cycle over 100 ms while still judged good. The realized S4 of the severe scenario is 0.81 against 0.9
-set, because 3 s holds only a few decorrelation times.
+Every scenario is within the requirement on its own. 19 of the 22 misses
+lie between 60 and 76 degrees, and the worst are 85.9 and 93.7 degrees
+(severe, E1 at 4 ms and E5a at 4 ms). No miss carries a whole cycle. Before
+the doubt rule of kg_lock the same run gave 63 misses in 81,397 valid
+snapshots, the severe scenario alone 43 in 13,971 (3.1 in 1,000) at an
+availability of 0.730 and the strong one 15 in 15,159, so the rule removed
+two thirds of the misses for about 0.4% of availability. The realized S4 of
+the severe scenario is 0.81 against 0.9 set, because 3 s holds only a few
+decorrelation times.
 
 Known issues
 ~~~~~~~~~~~~
@@ -1194,6 +1282,11 @@ Known issues
   seed 1) reaches track at 1.06 s, over the 1 s of the kg_lock section, since
   the E1 code gains were halved to their designed value.
 * ``trk_fade`` slips a cycle on seed 4 (E5a at 30 dB-Hz and 20 ms).
+* ``trk_fade_seeds``: one E5a channel at 60 ms loses lock in a 200 ms fade
+  and goes to reacquisition, and one valid E1 snapshot at 4 ms after a fade
+  is 65.7 degrees off (see Results).
+* ``trk_slip_detect``: 50 of 426 ramp slips at 30 dB-Hz go undetected, 43
+  of them at T_I of 1 to 10 ms (see Results).
 * The steady phase error on the ramp is several times that of a second-order
   loop of the same noise bandwidth with a damping of 0.707 (about 3 degrees at
   100 ms), which uses up part of the 60-degree margin.

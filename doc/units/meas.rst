@@ -103,6 +103,12 @@ also show only in the following window's verdict. So the record of channel
 For the first epoch after reset every earlier window counts. The previous
 snapshot is the previous epoch of the grid, whether or not it was dropped.
 
+A good verdict already says that the window leaves no doubt about its phase
+(see the kg_lock section, Verdicts and flags), so a window SNR too low to
+vouch for the phase, a large phase excursion or step, a deep loss of prompt
+power or a turn of the short phasor reaches the record through this rule,
+and kg_meas needs no test of its own for them.
+
 Example: a channel at T_I = 100 ms has windows ending at ticks 0.8 M, 3.2 M
 and 5.6 M. The snapshot at 1.0 M (previous one at 0.76 M) depends on the
 windows ending at 0.8 M, 3.2 M and 5.6 M. A slip at 4.0 M fails the window

@@ -66,6 +66,7 @@ seconds at dump level, are in `make test-long`, outside CI: `top_e2e`,
   generated coefficient table, a fade test by window SNR level from the
   estimator's statistics, two-part pull-in (FLL, then PLL alone until
   locked), coasting, slip detection on an averaged phasor and its turn,
+  windows that leave the phase in doubt judged not good,
   side-peak detection, T_I stepping, E1 reacquisition jobs and E5a handover
   requests guarded against host commands to the source.
 * Acquisition with 256 lanes and 16 Doppler slots, a replica that follows
@@ -90,16 +91,18 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | E1 acceptance with the VEMLE DLL, same case | all eight T_I hold lock, seeds 1 to 3 (24 channels) | `make test-trk_e1_ti` |
 | E1 start as an aided search leaves it (±0.25 chip, ±41.7 Hz) | 23 of 24 channels track with the true secondary index within 0.61 s, one at 1.06 s (see Known issues) | `make test-trk_acq_start` |
 | Phase lock after a 200 ms fade 25 dB deep | regained within 0.092 s, no reacquisition, no slip (seed 1) | `make test-trk_fade` |
+| Fades of 200 ms and 25 dB on 192 noise seeds, 30 dB-Hz, every T_I of both bands | 11 slips, all flagged with the records across them invalid; phase lock back within 0.24 s except one E5a channel at 60 ms that went to reacquisition (see Known issues) | `make test-trk_fade_seeds` (outside CI) |
 | E1 pull-in 0 and 180 degrees off, wrong secondary index | synced within 0.244 s, slew equal to the truth | `make test-trk_e1_pullin` |
 | E1 started on a BOC side peak, ±0.5 chip, 30 and 40 dB-Hz, two seeds | main peak within 0.22 s, at most one half-chip slew, no reacquisition, no good verdict before | `make test-trk_side_peak` |
-| False slips at 30 dB-Hz, 64 channels for 25 s, per T_I (both bands) | at most 0.50 in 1,000 windows (80 ms: 2 in 4,018), no E1 false coast at 12 to 40 ms (run before the DLL gain change) | `make test-trk_slip_rate` (outside CI) |
+| False slips at 30 dB-Hz, 64 channels for 25 s, per T_I (both bands) | at most 0.17 in 1,000 windows (40 ms: 1 in 5,750), no coast | `make test-trk_slip_rate` (outside CI) |
 | Slip detection at 30 dB-Hz, every T_I | half-cycle step and one-cycle ramp over max(20 ms, 2 T_I) flagged at every T_I, no false slip in 2,197 quiet windows | `make test-trk_slip` |
+| Slip detection against the slip's duration, E5a at 30 dB-Hz, 16 events a point | half-cycle steps: every slip detected at every T_I. One-cycle ramps: 50 of 426 slips undetected, 43 of them at 1 to 10 ms (table below) | `make test-trk_slip_detect` (outside CI) |
 | Window that orders the sync slew | not good, a snapshot before the slew applies is invalid | `make test-trk_sync_gap` |
 | False-alarm rate on 102,400 noise cells, three thresholds | 0.98 to 0.99 of exp(-B/2σ²) | `make test-acqv_false_alarm` |
 | Detection against Marcum-Q at 40 and 30 dB-Hz, 2,478 trials each | 0.754 against 0.764 (-0.010) and 0.475 against 0.447 (+0.028) | `make test-acqv_detect` |
 | Detection at ±5 kHz against 0 Hz, 16 rounds of 4 ms at 30 dB-Hz | 0.886 and 0.891 against 0.996 (0.712 and 0.661 with the replica at the nominal rate), see Known issues | `make test-acqv_doppler` (outside CI) |
-| Scintillation, five scenarios from S4 0.2 to 0.9, E1 and E5a at 30 and 40 dB-Hz, 64 channels for 3 s each | 63 misses in 81,397 valid epochs (0.77 in 1,000); severe alone 43 in 13,971 | `make test-trk_scint_full` (outside CI) |
-| Scintillation, severe scenario, eight channels for 3 s | 1 miss in 1,729 valid epochs (E1 at 30 dB-Hz), within the limit of 1 | `make test-trk_scint` |
+| Scintillation, five scenarios from S4 0.2 to 0.9, E1 and E5a at 30 and 40 dB-Hz, 64 channels for 3 s each, misses per 1,000 valid epochs (availability) | weak 0 (0.927), moderate 0 (0.921), mid 0.30 (0.875), strong 0.33 (0.792), severe 0.86 (0.726): 22 misses in 81,220, the worst 93.7 degrees | `make test-trk_scint_full` (outside CI) |
+| Scintillation, severe scenario, eight channels for 3 s | no miss in 1,678 valid epochs (availability 0.699) | `make test-trk_scint` |
 | Dump to command, 64 channels dumping in one tick | 2,099 cycles worst against 8,192 to the apply tick (100 us requirement: 9,600 cycles) | `make test-trk_latency` |
 | PLL jitter against the coherent expression, E1 at 20 to 100 ms, ±5 % confidence | 1.01 to 1.06 of it at 30 to 40 dB-Hz; 25 dB-Hz misses (see Known issues) | `make test-trk_jitter`, `make test-trk_jitter_e5a` |
 | Noncoherent map against the model, 256 lanes | 4,096 cells bit-exact | `make test-acqv_map_full` |
@@ -124,6 +127,20 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Channel reacquisition job behind a full queue | held while the queue is full, served after the nine host jobs, no job from the E5a channel (last run before the queue-full event fix, which it then failed) | `make test-top_acq_queue` (outside CI) |
 | Mutants | see `doc/verification.rst`, Mutants | `make mutants` |
 | `.ci/run` on eight cores, clean clone | lint 0.9, elab 1.9, tests 32 (117.5 CPU-minutes), mutants 5.7 (37 CPU-minutes): about 41 minutes wall and 157 CPU-minutes, see Known issues | `bash .ci/run` (per-stage times on its output) |
+
+Undetected slips in `make test-trk_slip_detect`: slips of the loop out of
+16 events each, then those not flagged nor separated by an invalid 10 ms
+snapshot, or with a valid snapshot off by more than 60 degrees before the
+first invalid one. A step of exactly one cycle leaves the signal unchanged
+and is not judged.
+
+| Event | 1 ms | 4 ms | 10 ms | 20 ms | 40 ms | 60 ms | 80 ms | 100 ms |
+|---|---|---|---|---|---|---|---|---|
+| step 0.5 cycle | 9 / 0 | 10 / 0 | 8 / 0 | 8 / 0 | 7 / 0 | 8 / 0 | 8 / 0 | 8 / 0 |
+| ramp within 1 window | 16 / 2 | 16 / 14 | 16 / 7 | 16 / 5 | 16 / 0 | 16 / 0 | 16 / 1 | 16 / 0 |
+| ramp within 2 windows | 16 / 3 | 16 / 9 | 16 / 2 | 16 / 0 | 16 / 0 | 16 / 0 | 16 / 1 | 16 / 0 |
+| ramp within 3 windows | 16 / 0 | 16 / 5 | 16 / 0 | 16 / 0 | 16 / 0 | 15 / 0 | 15 / 0 | 9 / 0 |
+| ramp within 5 windows | 16 / 0 | 16 / 1 | 16 / 0 | 3 / 0 | 0 / 0 | 0 / 0 | 0 / 0 | 0 / 0 |
 
 ## Synthesis
 
@@ -184,17 +201,25 @@ Tracking and integrity:
 * `trk_fade` slips a cycle on seed 4 (E5a at 30 dB-Hz and 20 ms). Seeds 1 to
   3 pass. The fade table of kg_lock was derived from the estimator's
   statistics and has not been compared with a simulation of the estimator.
-* kg_lock's turn test on the short phasor cannot tell the direction of a
-  half-turn step between two windows, so a slip that the signal completes
-  within about two windows at T_I of 20 ms and above may be missed (found by
-  reasoning). `trk_slip` flags its one ramp per T_I at every T_I, which is
-  not a detection rate.
-* The scintillation acceptance passes over all five scenarios together
-  (0.77 misses in 1,000 valid epochs), but the severe scenario alone misses
-  3.1 in 1,000 and the strong one 1.0.
-* `trk_slip_rate` was last run before the E1 DLL gain change: E1 alone at
-  30 dB-Hz and 80 ms flagged 2 false slips in 2,009 windows, from two false
-  coasts whose exits each report a possible slip.
+* `trk_fade_seeds` (in `make test-long`, 192 fades of 200 ms and 25 dB at
+  30 dB-Hz, 12 per band and T_I): 11 fades slip a cycle (E5a at 4, 10 and
+  20 ms, E1 at 4, 12 and 40 ms), and every one is flagged with an invalid
+  snapshot across it. One E5a channel at 60 ms loses lock in its first fade
+  and goes to reacquisition, so phase lock does not return within 1 s
+  (its three fades fail), and one valid snapshot (E1 at 4 ms, after a
+  fade) is 65.7 degrees off. Phase lock returns within 0.24 s everywhere
+  else.
+* `trk_slip_detect` (in `make test-long`): at 30 dB-Hz, 50 of 426 slips of
+  one-cycle ramps completed within one to five windows go undetected: 29 of
+  them within one window (4 ms: 14 of 16), 15 within two, 5 within three and
+  1 within five, at T_I of 1 to 20 ms and two at 80 ms. Windows of 4
+  to 20 ms have an SNR of 6 to 13 dB, and a turn within one or two of them
+  costs each window only about 4.6 dB of prompt power and a step of about
+  64 degrees, which their noise hides. At 1 ms the misses are the first
+  one or two snapshots after the ramp, judged valid before the 0 dB windows
+  showed the slip.
+  Half-cycle steps are detected at every T_I. A step of exactly one cycle
+  leaves the signal unchanged and cannot be seen.
 
 Top level:
 
