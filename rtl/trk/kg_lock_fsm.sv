@@ -174,11 +174,12 @@ module kg_lock_fsm
     unique case (state_now)
       ChPullIn: begin
         // Pull-in runs in two parts. With the FLL on, the lock counter counts
-        // windows whose phase holds still (the PLI as a vector is long), which
-        // a static phase offset left by the FLL does not prevent. The FLL is
-        // then switched off and the counter starts again on phase lock.
+        // windows whose phase holds still (the PLI as a vector is long) near 0
+        // or 180 degrees (the PLI passes its threshold), so the FLL stays on
+        // while the two-quadrant PLL hangs near 90 degrees. The FLL is then
+        // switched off and the counter starts again on phase lock.
         if (fll_quiet && !misc_b.fll_done) begin
-          misc_a_new.lock_count = (cn0_ok && steady) ? bump(misc_a.lock_count) : '0;
+          misc_a_new.lock_count = (cn0_ok && steady && pli_ok) ? bump(misc_a.lock_count) : '0;
           if (8'(misc_a_new.lock_count) >= lock_windows
               || (misc_a_new.lock_count == '1 && lock_windows > 8'd15)) begin
             misc_b_new.fll_done   = 1'b1;
