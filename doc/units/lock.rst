@@ -169,9 +169,14 @@ ChReacq     LoopHold     only by a fresh window (a load by kg_acq or handover)
 
 Pull-in runs in two parts. While the window SNR is at least ``fll_snr``
 (default 15 dB) it starts with the FLL on (``LoopPullIn``). In this part the
-lock counter counts windows with C/N0 at least ``cn0_lock`` and a PLI vector
-of at least ``fll_lock`` (see PLI), so it counts while the phase holds
-still, even away from zero. After ``lock_windows`` such windows in a row the
+lock counter counts windows with C/N0 at least ``cn0_lock``, a PLI vector
+of at least ``fll_lock`` (see PLI) and a PLI of at least ``pli_lock``, so it
+counts while the phase holds still within about 39 degrees of 0 or 180
+degrees. A phase that holds still near 90 degrees is the unstable point of
+the two-quadrant PLL, where the loop can hang for a while: an E1 channel
+loaded 0.25 chip and 41.7 Hz off at 40 dB-Hz ended the FLL part there, and
+the PLL alone then slipped 2.5 cycles and reached track only after 1.06 s.
+After ``lock_windows`` such windows in a row the
 FLL is switched off for the rest of pull-in (``LoopTrack``), the counter
 starts again and counts locked windows, and ``lock_windows`` of those in a
 row end pull-in. Below ``fll_snr`` the FLL part is skipped, because the FLL
@@ -182,7 +187,9 @@ The FLL has to go before the lock test. An FLL and a PLL that feed the same
 frequency integrator settle where their two terms cancel, so any bias of the
 FLL's estimate holds the phase away from zero: 1 Hz of FLL bias gives about
 -16 degrees at 4 ms with the default table. Near -40 degrees the PLI sits at
-its threshold and the channel could stay in pull-in with the FLL on. The
+its threshold, so an FLL bias beyond about 2.4 Hz at 4 ms would keep the FLL
+part from ending until the pull-in limit. None of the dump-level tracking
+tests reaches that case. The
 opposite fault is also closed: with a PLI that started from one window, an
 E1 channel loaded 30 Hz off left pull-in after eight windows with 22 Hz
 still to go, and the two-quadrant PLL alone could not pull it in.
