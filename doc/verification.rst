@@ -882,6 +882,31 @@ phase error averaged over each window, about its mean, over the windows that
 end in track at the target step after settling. The per-epoch figure is
 printed beside it. A point passes within 15 % of the expression.
 
+The expression assumes a discriminator that is linear in the phase with a
+known amplitude. ATAN2 is not quite that when the window's SNR is low. A
+Monte Carlo of arg(A + n), with complex Gaussian n and A^2 / 2 sigma^2 =
+T_I C/N0, gives the phase noise below as a ratio of standard deviations to
+the coherent 1 / (2 T_I C/N0) (``make trk-jitter-budget``, two million
+samples a point, C/N0 less the model's correlation loss of 0.5 dB on E1 and
+1 dB on E5a). Without the loss, 25 dB-Hz at 20 ms gives a variance 11 % over
+the coherent one (5.4 % in sigma) and 80 ms under 2 %.
+
+==== ====== ======= ======= ======= ======= =======
+Band T_I    25      27.5    30      35      40
+     (ms)   dB-Hz   dB-Hz   dB-Hz   dB-Hz   dB-Hz
+==== ====== ======= ======= ======= ======= =======
+E1   20     1.064   1.029   1.015   1.005   1.001
+E1   80     1.012   1.005   1.004   1.001   1.000
+E5a  20     1.075   1.034   1.017   1.005   1.002
+E5a  80     1.014   1.007   1.004   1.002   1.000
+==== ====== ======= ======= ======= ======= =======
+
+The prompt also loses amplitude to the DLL's code error, by 3|x| on E1 and
+|x| on E5a for a code error x in chips. The sweep prints the rms code error of
+every point, and ``make trk-jitter-budget`` repeats the Monte Carlo with the
+prompt scaled by the correlation at a Gaussian code error of that rms, which
+is the discriminator noise that the loop must turn into jitter.
+
 Tests
 ~~~~~
 
@@ -1072,10 +1097,13 @@ hold lock for 5 s with no coast, slip or reacquisition. The 100 ms channels
 reach their step 0.58 to 0.88 s after the start, and their worst phase error
 is 27.5 to 31.6 degrees.
 
-``make test-trk_acq_start``: 23 of the 24 channels reach track with the true
-secondary offset 0.15 to 0.61 s after their start, without a slip or
-reacquisition. The 40 dB-Hz channel started 0.25 chip and 41.7 Hz off on
-seed 1 needs 1.06 s.
+``make test-trk_acq_start``: all 24 channels reach track with the true
+secondary offset 0.18 to 0.68 s after their start, without a slip or
+reacquisition. The slowest is the 40 dB-Hz channel started 0.25 chip and
+41.7 Hz off on seed 1. It needed 1.06 s while the FLL part of pull-in could
+end on a steady phase near 90 degrees, the unstable point of the two-quadrant
+PLL. The PLL then slipped 2.5 cycles before it locked. The FLL part now ends
+only on windows that are also phase locked.
 
 ``make test-trk_jitter`` and ``make test-trk_jitter_e5a`` (seed 1; the E1
 lines were run with 3,600 windows at 20 and 40 ms, before the count became
@@ -1190,9 +1218,6 @@ Known issues
 * ``trk_jitter`` misses at 25 dB-Hz on both bands (E1 at 80 ms 1.17, E5a at
   20 ms 1.23, with slips flagged on windows whose own noise passes 60
   degrees but no slip of a quarter cycle and no reacquisition).
-* ``trk_acq_start``: one channel of the 24 (40 dB-Hz, +0.25 chip, +41.7 Hz,
-  seed 1) reaches track at 1.06 s, over the 1 s of the kg_lock section, since
-  the E1 code gains were halved to their designed value.
 * ``trk_fade`` slips a cycle on seed 4 (E5a at 30 dB-Hz and 20 ms).
 * The steady phase error on the ramp is several times that of a second-order
   loop of the same noise bandwidth with a damping of 0.707 (about 3 degrees at

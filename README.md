@@ -88,7 +88,7 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Float64 loop model against the fixed-point loop | within 0.51 NCO units | `make test-trkpipe_loop` |
 | E5a acceptance, 30 dB-Hz, -0.8 Hz/s from 2 kHz, 3 Hz error, 5 s | all eight T_I hold lock, no slip flagged at 1 ms | `make test-trk_e5a_ti` |
 | E1 acceptance with the VEMLE DLL, same case | all eight T_I hold lock, seeds 1 to 3 (24 channels) | `make test-trk_e1_ti` |
-| E1 start as an aided search leaves it (±0.25 chip, ±41.7 Hz) | 23 of 24 channels track with the true secondary index within 0.61 s, one at 1.06 s (see Known issues) | `make test-trk_acq_start` |
+| E1 start as an aided search leaves it (±0.25 chip, ±41.7 Hz) | all 24 channels track with the true secondary index within 0.18 to 0.68 s (1 s limit) | `make test-trk_acq_start` |
 | Phase lock after a 200 ms fade 25 dB deep | regained within 0.092 s, no reacquisition, no slip (seed 1) | `make test-trk_fade` |
 | E1 pull-in 0 and 180 degrees off, wrong secondary index | synced within 0.244 s, slew equal to the truth | `make test-trk_e1_pullin` |
 | E1 started on a BOC side peak, ±0.5 chip, 30 and 40 dB-Hz, two seeds | main peak within 0.22 s, at most one half-chip slew, no reacquisition, no good verdict before | `make test-trk_side_peak` |
@@ -178,9 +178,10 @@ Tracking and integrity:
   expression, against a 15% limit. The full sweep of both bands every 2.5 dB
   (`make test-trk_jitter_full`, outside CI) has not been run, and points
   below 20 ms are not printed against the dot-product expression.
-* `trk_acq_start`: one of 24 E1 channels started as an aided search leaves
-  them (40 dB-Hz, +0.25 chip, +41.7 Hz) reaches track at 1.06 s, over the
-  1 s of the specification.
+* The FLL part of pull-in now ends only on phase-locked steady windows, so an
+  FLL bias above about 2.4 Hz at 4 ms would hold the FLL on until the
+  pull-in limit (found by reasoning, not seen in the tracking tests). The
+  top-level tests have not been run with this rule.
 * `trk_fade` slips a cycle on seed 4 (E5a at 30 dB-Hz and 20 ms). Seeds 1 to
   3 pass. The fade table of kg_lock was derived from the estimator's
   statistics and has not been compared with a simulation of the estimator.
