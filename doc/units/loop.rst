@@ -239,6 +239,36 @@ rule, not a fault of the filter arithmetic. A third-order PLL
 loop, the bias adds to the thermal jitter against the 30-degree stress
 threshold of kg_lock.
 
+Thermal jitter at low C/N0
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The table's words give back the schedule. Read through the float64 model's
+gains, the second-order entries have a discrete noise bandwidth
+sum(h^2)/(2 T_I) within 0.1 % of B_N (1 - B_N T_I / 2) at every T_I, B_N T_I
+of 0.5 included. In the closed loop the jitter sweep confirms it. With
+``+window_trace=1`` it prints, for every measured window, the true mean phase
+error and the phase that kg_disc gave the loop. Their difference is the noise
+the loop was fed, and filtering it with the loop's impulse response reproduces
+the measured jitter to within 1 % at 25 dB-Hz (E5a at 20 ms, E1 at 80 ms).
+The noise is white (lag-one correlation within 0.02). So the loop turns its
+input into exactly the jitter of the expression, and any excess is already
+in the discriminator's input.
+
+At 25 dB-Hz that input is noisier than the expression assumes for two
+reasons. ATAN2 adds 7.6 % in sigma on E5a at 20 ms and 1.2 % on E1 at 80 ms,
+from a Monte Carlo of arg(A + n) (``make trk-jitter-budget``). The larger
+part is the DLL. Its code error scales the prompt by 1 - |x| on E5a and by
+1 - 3|x| on the E1 BOC peak. At the schedule's code bandwidth the rms code
+error at 25 dB-Hz is 0.095 chip on E5a at 20 ms and 0.052 to 0.062 chip on E1,
+so the prompt loses about 7 % and 12 to 15 % of its amplitude. ATAN2 with
+that prompt loss predicts 1.20 and 1.19 times the expression's sigma, where
+the sweep measures 1.18 and 1.19. Run with ``+ideal_code=1``, the signal model
+correlates as if the code error were zero while the DLL still runs, and the
+same points fall to 1.07 and 1.03. Neither the discriminator's word widths
+nor its amplitude normalization shows up. At 35 to 40 dB-Hz, where both
+effects are small, the noise the loop is fed is within 3 % of the prediction
+on both bands (0.99 to 1.05 of the coherent figure).
+
 Verification
 ------------
 
