@@ -103,10 +103,12 @@ test-trk_jitter_full: trk-build-shipped
 	grep -q '^TEST PASSED' $(TRK_BUILD)/jitter_full_e1.log
 	grep -q '^TEST PASSED' $(TRK_BUILD)/jitter_full_e5a.log
 
-# Monte Carlo of the ATAN2 discriminator, then the budget of every point of
-# the last full sweep (ATAN2 with the prompt at the point's code error)
+# Monte Carlo of the ATAN2 discriminator and of the code discriminator, then
+# the budget of every point of the last full sweep (ATAN2 with the prompt at
+# the point's code error)
 .PHONY: trk-jitter-budget
 trk-jitter-budget:
 	python3 dv/scripts/jitter_budget.py
+	python3 dv/scripts/jitter_budget.py --dll
 	for log in $(TRK_BUILD)/jitter_full_e1.log $(TRK_BUILD)/jitter_full_e5a.log; do \
 		test -f $$log && python3 dv/scripts/jitter_budget.py $$log; done; true
