@@ -61,8 +61,6 @@ module kg_acq_ctrl
 
   typedef enum logic [4:0] {
     StIdle,
-    StJobAid,
-    StJobRate,
     StSnap,
     StTickMod,
     StTickScale,
@@ -346,28 +344,22 @@ module kg_acq_ctrl
             found_rate <= '0;
             rate_aid <= (42'(job.carr_rate) <<< 9) + (42'(job.carr_rate) <<< 7)
                 + (42'(job.carr_rate) <<< 5);
-            state <= StJobAid;
+            state <= StSnap;
           end
         end
 
-        // Decimator at four times the code rate of the job's centre
-        StJobAid: begin
-          rate_aid_sum <= rate_aid + (42'(job_reg.carr_rate) <<< 3) + 42'(job_reg.carr_rate);
-          state <= StJobRate;
-        end
-        StJobRate: begin
-          decim_code_rate <= param[1] + 32'(rate_aid_sum >>> 20);
-          state <= StSnap;
-        end
-
-        // Link the sample count to receiver time
+        // Link the sample count to receiver time. The decimator's code rate
+        // for the job's centre is formed alongside, and a few samples at the
+        // old rate after the link cost a few ppm of a quarter chip.
         StSnap: begin
+          rate_aid_sum <= rate_aid + (42'(job_reg.carr_rate) <<< 3) + 42'(job_reg.carr_rate);
           if (sample_valid) begin
             snap_count <= sample_count;
             state <= StTickMod;
           end
         end
         StTickMod: begin
+          decim_code_rate <= param[1] + 32'(rate_aid_sum >>> 20);
           if (mod_done) begin
             state <= StTickScale;
           end
