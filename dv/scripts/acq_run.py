@@ -48,6 +48,11 @@ class Case:
         self.param_changes = []
         self.current = list(self.params)
         self.taps = None
+        self.schedule = []
+
+    def decimator_at(self, tick, carr_rate):
+        """The stream's decimator follows the code rate of this carrier rate from this tick."""
+        self.schedule.append((tick, am.job_code_rate(self.params[1], carr_rate)))
 
     def set_param(self, index, value):
         self.script.append(f"param {index} {value & am.MASK32:x}")
@@ -95,18 +100,29 @@ class Case:
             out.write("\n".join(header + self.script + ["end"]) + "\n")
 
     def stream(self, ticks):
-        close = am.decimator_closes(ticks)
+        close = am.decimator_closes(ticks, self.schedule)
         probe = am.Stream(close, None, None, None)
-        place(self.signals, probe)
+        place(self.signals, probe, am.decimator_phase(ticks, self.schedule))
         return am.generate_stream(np.random.default_rng(self.rng.integers(1 << 62)), ticks, NOISE_SIGMA,
-                                  self.signals, self.code, self.taps)
+                                  self.signals, self.code, self.taps, self.schedule)
 
 
-def place(signals, stream):
-    """quarter_offset of every signal: on its cell, moved by quarter_shift quarter chips."""
+def snap_index(stream, tick):
+    """Stream index of the sample on which a job offered at this tick takes its time link: the first
+    sample strobed a few ticks after the offer."""
+    return int(np.searchsorted(stream.strobe, tick + 2))
+
+
+def place(signals, stream, phase=None):
+    """quarter_offset of every signal: on its cell, moved by quarter_shift quarter chips. A signal
+    with job_tick is placed for the job offered at that tick, and with phase its code's quarter
+    chips line up with the decimated samples at its ref tick."""
     for signal in signals:
-        signal["quarter_offset"] = (am.on_cell_offset(stream, DELAY, signal["half_chip"])
+        index = snap_index(stream, signal["job_tick"]) if "job_tick" in signal else None
+        signal["quarter_offset"] = (am.on_cell_offset(stream, DELAY, signal["half_chip"], index)
                                     + signal.get("quarter_shift", 0)) % am.QUARTERS
+        if phase is not None and signal.get("code_doppler"):
+            signal["acc_ref"] = int(phase[signal.get("ref", 0)])
 
 
 # ---------------------------------------------------------------------------
@@ -133,6 +149,7 @@ def job_records(log):
     order_errors = []
     map_open = None
     last_done = None
+    rate = None
     for line in log.lines:
         if not line:
             continue
@@ -144,8 +161,13 @@ def job_records(log):
                          "regs": {}})
         elif kind == "REFUSED":
             refused.append({"id": int(line[5]), "cycle": int(line[2])})
+        elif kind == "DR":
+            rate = int(line[4], 16)
+        elif kind == "SNAP" and pending:
+            pending[0].setdefault("snap", int(line[3]))
         elif kind == "S0" and pending:
             pending[0]["s0"].append((int(line[3]), int(line[4])))
+            pending[0].setdefault("rate", rate)
         elif kind == "RES":
             result = am.unpack_result(int(line[4], 16))
             if not pending:
@@ -238,9 +260,15 @@ class Checker:
             if record["result"] is None:
                 self.fail(f"{tag}: no result")
                 continue
+            rate = am.job_code_rate(params[1], job["carr_rate"])
+            if record.get("rate") != rate:
+                self.fail(f"{tag}: decimator code rate {record.get('rate')} at the first dwell, model {rate}")
             starts = dwell_starts(record["s0"], index_of)
+            if "snap" not in record:
+                self.fail(f"{tag}: no time-link sample in the log")
+                continue
             try:
-                outcome = self.model.run_job(job, record["accept"], count_of, starts)
+                outcome = self.model.run_job(job, record["snap"], count_of, starts)
             except ValueError as error:
                 self.fail(f"{tag}: {error} (dwell starts {starts})")
                 continue
@@ -415,13 +443,17 @@ def case_map(lanes):
     case.set_param(2, 1 | (3 << 16))
     case.job(mode=am.COLD, code_half_chip=SIGNAL_CODE - 7, carr_rate=am.s32(doppler - 3 * am.STEP[2]),
              dwell_ms_m1=1, rounds_m1=0, verify_m=2, verify_n=2, threshold_mult=12 * 256, load=1, chan=4, gen=1)
-    # Centre rates of +45 kHz, where the replica gains a quarter chip in the second round, and of
-    # -45 kHz over two cold batches, where it loses one and the second dwell starts from it
+    # Centre rates of +45 kHz, and of -45 kHz over two cold batches, far from the nominal code rate
     case.job(mode=am.AIDED, code_half_chip=6000, carr_rate=am.s32(hz(45000.0)), dwell_ms_m1=3, rounds_m1=1,
              verify_m=1, verify_n=0, threshold_mult=6 * 256)
     case.set_param(2, 2)
     case.job(mode=am.COLD, code_half_chip=6000, carr_rate=am.s32(hz(-45000.0)), dwell_ms_m1=0, rounds_m1=7,
              verify_m=1, verify_n=0, threshold_mult=6 * 256)
+    # Cold 4 ms x 16 with the satellite in the first Doppler group, 4 kHz below the centre: the
+    # replica loses a quarter chip in that dwell, and the verification dwell starts from it
+    case.set_param(2, 1)
+    case.job(mode=am.COLD, code_half_chip=SIGNAL_CODE - lanes // 2, carr_rate=am.s32(doppler + 24 * am.STEP[4]),
+             dwell_ms_m1=3, rounds_m1=15, verify_m=1, verify_n=1, threshold_mult=int(2.2 * 256))
     return case
 
 
@@ -446,6 +478,9 @@ FA_MULT = int(round(4.6 * 256))
 def case_false_alarm(lanes):
     case = Case("false_alarm", lanes, 21)
     rng = np.random.default_rng(22)
+    # The jobs' centres are spread over +/-5 kHz, and the stream's decimator runs at the code rate
+    # of +5 kHz throughout, the farthest from the nominal rate
+    case.decimator_at(0, hz(5000.0))
     for number in range(FA_DWELLS):
         case.job(mode=am.AIDED, id=number & 0xFF, code_half_chip=int(rng.integers(0, am.HALF_CHIPS)),
                  carr_rate=am.s32(hz(float(rng.uniform(-5000.0, 5000.0)))), dwell_ms_m1=0, rounds_m1=0,
@@ -499,14 +534,19 @@ def case_detect(lanes):
     case = Case("detect", lanes, 31)
     case.taps = am.band_limit_taps()
     doppler = hz(DETECT_HZ)
+    # Every job asks for the decimator at the code rate of DETECT_HZ, and each job has its own
+    # satellites, with code Doppler, on its cells at its first sample
+    case.decimator_at(0, doppler)
     tick = 2000
     for point in DETECT_POINTS:
         span = detect_span(point)
         bounds = [tick + number * span for number in range(point["rtl_dwells"])]
-        for signal in trial_signals(lanes, DETECT_CODE, doppler, am.STEP[point["ms"]], point["cn0"]):
-            signal["phases"] = (np.array(bounds), case.rng.random(len(bounds)))
-            signal["first"], signal["last"] = bounds[0], bounds[-1] + span
-            case.signals.append(signal)
+        for start in bounds:
+            for signal in trial_signals(lanes, DETECT_CODE, doppler, am.STEP[point["ms"]], point["cn0"],
+                                        code_doppler=True):
+                signal.update({"phase": float(case.rng.random()), "first": start, "last": start + span,
+                               "ref": start, "job_tick": start})
+                case.signals.append(signal)
         for start in bounds:
             case.script.append(f"until {start}")
             case.job(mode=am.AIDED, code_half_chip=DETECT_CODE, carr_rate=am.s32(doppler),
@@ -516,28 +556,33 @@ def case_detect(lanes):
     return case
 
 
-# Code Doppler: the longest dwell (16 rounds of 4 ms) at 30 dB-Hz with the centre at 0 and
-# +/-5 kHz. The RTL runs a +5 kHz job with one verification dwell (acqv_map runs replica steps of
-# both signs); the detection statistics come from the model.
+# Code Doppler: the longest dwell (16 rounds of 4 ms) at 30 and 40 dB-Hz with the centre at 0 and
+# +/-5 kHz, where the satellite's code moves 0.8 quarter chip against the nominal rate over a
+# dwell. The RTL runs a +5 kHz and a -5 kHz job with one verification dwell each; the detection
+# statistics come from the model.
 DOPPLER_CENTRES = (0.0, 5000.0, -5000.0)
-DOPPLER_CN0 = 30.0
+DOPPLER_CN0 = (30.0, 40.0)
 DOPPLER_PFA = 1e-6
-DOPPLER_MODEL_DWELLS = 24
-DOPPLER_NOMINAL_DWELLS = 8
+DOPPLER_MODEL_DWELLS = {30.0: 24, 40.0: 6}
+DOPPLER_INFO_DWELLS = 8
 DOPPLER_CODE = 3333
 DOPPLER_MULT = {16: int(2.2 * 256), 2: 4 * 256}
+DOPPLER_RTL = (5000.0, -5000.0)
 
 
 def case_doppler(lanes):
     case = Case("doppler", lanes, 51)
     tick = 2000
-    for centre_hz, cn0, rounds, verify in ((5000.0, DOPPLER_CN0, 16, 1),):
+    rounds, verify = 16, 1
+    for centre_hz in DOPPLER_RTL:
         centre = hz(centre_hz)
         span = (1 + verify) * (rounds * 4 * 4092 * 6 + 6000)
-        # The satellite is on its cell at about the first sample of the search dwell
-        case.signals.append({"half_chip": DOPPLER_CODE, "doppler": centre, "cn0": cn0, "phase": 0.3,
-                             "code_doppler": True, "ref": tick + 400, "first": tick - 1000, "last": tick + span,
-                             "name": f"{centre_hz:+.0f}"})
+        # The stream's decimator follows the job's centre from the offer, and the satellite is on
+        # its cell at the job's first sample
+        case.decimator_at(tick, centre)
+        case.signals.append({"half_chip": DOPPLER_CODE, "doppler": centre, "cn0": DOPPLER_CN0[0], "phase": 0.3,
+                             "code_doppler": True, "ref": tick, "job_tick": tick, "first": tick - 1000,
+                             "last": tick + span, "name": f"{centre_hz:+.0f}"})
         case.script.append(f"until {tick}")
         case.job(mode=am.AIDED, code_half_chip=DOPPLER_CODE, carr_rate=am.s32(centre), dwell_ms_m1=3,
                  rounds_m1=rounds - 1, verify_m=verify, verify_n=verify, threshold_mult=DOPPLER_MULT[rounds])
@@ -761,22 +806,30 @@ def test_code_loss_db(code, taps):
     return -10.0 * math.log10(np.dot(wave, filtered) / len(wave))
 
 
-def model_dwell_values(lanes, code, ms, rounds, centre_code, centre, signals, dwells, seed, taps, shift):
+def model_dwell_values(lanes, code, ms, rounds, centre_code, centre, signals, dwells, seed, taps, shift,
+                       nominal=False):
     """Map values of aided dwells run by the model alone on fresh streams, each with fresh noise
-    and carrier phases, made by the same generator as the RTL streams. Signals of one slot share a
-    carrier, which is formed once per dwell."""
+    and carrier phases, made by the same generator as the RTL streams. The decimator runs at the
+    code rate of the centre, or with nominal at the fixed nominal rate with the replica stepping
+    by the centre's code Doppler instead. Code-Doppler signals are on their cells at the dwell's
+    first sample. Signals of one slot share a carrier, which is formed once per dwell."""
     rng = np.random.default_rng(seed)
     step = am.STEP[ms]
     length = am.SAMPLES_PER_MS * ms * rounds + 2 * lanes + 16
     ticks = int(length * 5.87) + 200
-    close = am.decimator_closes(ticks)
+    schedule = [] if nominal else [(0, am.job_code_rate(am.NOMINAL_CODE_RATE, centre))]
+    phase = am.decimator_phase(ticks, schedule)
+    close = am.decimator_closes(ticks, schedule)
     total = int(close[-1]) + 1
     starts = np.concatenate(([0], close[:-1] + 1))
     width = close - starts + 1
     probe = am.Stream(close, width, None, None)
-    kappa = am.quarter_lead(probe, DELAY)
-    place(signals, probe)
     first = 8
+    kappa = am.quarter_lead_at(probe, DELAY, first)
+    for signal in signals:
+        signal["job_tick"] = int(probe.strobe[first]) - 2
+        signal["ref"] = int(starts[first])
+    place(signals, probe, phase)
     half = 0 if taps is None else len(taps) // 2
     tick = np.arange(-half, total + half, dtype=np.int64)
     sigma_in = NOISE_SIGMA if taps is None else NOISE_SIGMA / math.sqrt(float(np.sum(np.square(taps))))
@@ -786,7 +839,7 @@ def model_dwell_values(lanes, code, ms, rounds, centre_code, centre, signals, dw
         members.setdefault(signal["doppler"], []).append(number)
     groups = []
     for doppler, numbers in members.items():
-        codes = np.array([am.signal_code(dict(signals[number], ref=int(starts[first])), tick, sigma_in, replica)
+        codes = np.array([am.signal_code(signals[number], tick, sigma_in, replica)
                           for number in numbers], dtype=np.float32)
         cycles = np.mod(tick.astype(np.float64) * doppler / 2.0**32, 1.0)
         groups.append((numbers, codes, np.exp(2j * np.pi * cycles).astype(np.complex64)))
@@ -807,6 +860,8 @@ def model_dwell_values(lanes, code, ms, rounds, centre_code, centre, signals, dw
         model = am.AcqModel(lanes, code, params, DELAY, stream)
         dwell = am.Dwell("aided", (centre_code + lanes // 2) % am.HALF_CHIPS, centre, step, ms, rounds, shift,
                          first, first)
+        if nominal:
+            dwell.code_centre = 0
         model.run_dwell(dwell, kappa, DETECT_MULT)
         out.append(dwell.values)
     return np.array(out)
@@ -853,7 +908,7 @@ def check_detect(name, folder):
             print(f"  noise-only model dwells: map mean {ratio:.3f} +/- {spread:.3f} of 2 sigma^2")
             if abs(ratio - 1.0) > 3.0 * spread:
                 checker.fail(f"noise-only map mean is {ratio:.4f} of 2 sigma^2 (s.e. {spread:.4f})")
-        signals = trial_signals(case.lanes, DETECT_CODE, centre, am.STEP[ms], point["cn0"])
+        signals = trial_signals(case.lanes, DETECT_CODE, centre, am.STEP[ms], point["cn0"], code_doppler=True)
         model_values = model_dwell_values(case.lanes, case.code, ms, 1, DETECT_CODE, centre, signals,
                                           point["model_dwells"], 100 + number, case.taps, shift)[:, cells]
         values = np.concatenate((rtl_values.reshape(-1), model_values.reshape(-1)))
@@ -870,7 +925,8 @@ def check_detect(name, folder):
               f"{fixed} (cell Pfa {point['pfa']:g})")
         print(f"    Pd {measured:.3f} +/- {interval:.3f} (95 %), Marcum-Q {reference:.3f}, difference "
               f"{measured - reference:+.3f}")
-        straddle = trial_signals(case.lanes, DETECT_CODE, centre, am.STEP[ms], point["cn0"], straddle=True)
+        straddle = trial_signals(case.lanes, DETECT_CODE, centre, am.STEP[ms], point["cn0"], straddle=True,
+                                 code_doppler=True)
         maps = model_dwell_values(case.lanes, case.code, ms, 1, DETECT_CODE, centre, straddle, 8, 200 + number,
                                   case.taps, shift)
         four = np.stack([maps[:, cells], maps[:, cells + 16], maps[:, cells + 1], maps[:, cells + 17]])
@@ -892,16 +948,15 @@ def check_doppler(name, folder):
     print(f"acqv_doppler: {len(outcomes)} jobs and {sum(len(o['dwells']) for _, _, o in outcomes)} dwells of "
           "16 x 4 ms bit-exact against the model")
     signals = {signal["name"]: signal for signal in case.signals}
-    for (job, record, outcome), name in zip(outcomes, ("+5000",)):
+    for (job, record, outcome), centre_hz in zip(outcomes, DOPPLER_RTL):
+        name = f"{centre_hz:+.0f}"
         signal = signals[name]
         result = record["result"]
-        steps = [int(am.replica_steps(am.code_step(dwell.centre), am.SAMPLES_PER_MS * dwell.ms * dwell.rounds
+        steps = [int(am.replica_steps(am.code_step(dwell.code_offset()), am.SAMPLES_PER_MS * dwell.ms * dwell.rounds
                                       + 2 * case.lanes - 1, dwell.fraction)[-1]) for dwell in outcome["dwells"]]
-        # Cells are numbered in the job's replica frame, which starts at the job's first sample
-        start_tick = int(checker.stream.close[record["accept"] - 1]) + 1
-        truth = signal["quarter_offset"] + code_drift(signal, start_tick)
-        cell = 2 * result["code_half_chip"] + am.quarter_lead(checker.stream, DELAY)
-        error = ((cell - truth + am.QUARTERS // 2) % am.QUARTERS - am.QUARTERS // 2) / 4.0
+        # The satellite's quarter chip against the job's time link, taken on the sample that opened it
+        truth = signal["quarter_offset"] - am.quarter_lead_at(checker.stream, DELAY, record["snap"])
+        error = ((2 * result["code_half_chip"] - truth + am.QUARTERS // 2) % am.QUARTERS - am.QUARTERS // 2) / 4.0
         print(f"  {name} Hz: detected {result['detected']} verified {result['verified']}, code "
               f"{result['code_half_chip']}, {error:+.3f} chip from the satellite at the job's first sample; replica "
               f"steps per dwell {steps}")
@@ -910,48 +965,52 @@ def check_doppler(name, folder):
         elif abs(error) > 0.25:
             checker.fail(f"{name} Hz: code phase {error:+.3f} chip from the satellite")
 
-    # Detection statistics on the model, the same 59 cells as acqv_detect
+    # Detection statistics on the model, the same 59 cells as acqv_detect, against Marcum-Q with
+    # the losses of acqv_detect less the correlation loss, because these streams have no band limit
     cells = np.array([16 * lane + slot for lane, slot in trial_cells()])
     shift = SHIFTS[3]
     noise = am.cell_sigma2(checker.stream, outcomes[0][2]["search"], am.quantized_variance(NOISE_SIGMA)[0],
                            case.lanes)[cells].mean() / 2**shift
-    from scipy.stats import gamma
-    fixed = int(gamma.isf(DOPPLER_PFA, 16, scale=2.0 * noise))
-    rates = {}
-    for number, centre_hz in enumerate(DOPPLER_CENTRES):
+    from scipy.stats import gamma, ncx2
+    rounds = 16
+    fixed = int(gamma.isf(DOPPLER_PFA, rounds, scale=2.0 * noise))
+    losses = detect_losses()
+    loss = losses["adc_db"] + losses["table_db"] + losses["wipe_db"] + losses["decimator_db"]
+    print(f"  16 x 4 ms, fixed B {fixed} (cell Pfa {DOPPLER_PFA:g}), cell noise variance {noise:.1f} map units, "
+          f"losses {loss:.3f} dB (quantization, carrier table, wiped samples, decimator); each satellite on its "
+          "cell at the first sample, with its code Doppler")
+    for number, (cn0, centre_hz) in enumerate([(c, f) for c in DOPPLER_CN0 for f in DOPPLER_CENTRES]):
         centre = hz(centre_hz)
-        trial = trial_signals(case.lanes, DOPPLER_CODE, centre, am.STEP[4], DOPPLER_CN0, code_doppler=True)
-        values = model_dwell_values(case.lanes, case.code, 4, 16, DOPPLER_CODE, centre, trial, DOPPLER_MODEL_DWELLS,
-                                    300 + number, None, shift)[:, cells]
-        rates[centre_hz] = (float(np.mean(values > fixed)), values.size)
-    saved = am.CODE_DOPPLER
-    am.CODE_DOPPLER = 0
-    nominal = {}
-    for number, centre_hz in enumerate(DOPPLER_CENTRES[1:]):
-        centre = hz(centre_hz)
-        trial = trial_signals(case.lanes, DOPPLER_CODE, centre, am.STEP[4], DOPPLER_CN0, code_doppler=True)
-        values = model_dwell_values(case.lanes, case.code, 4, 16, DOPPLER_CODE, centre, trial, DOPPLER_NOMINAL_DWELLS,
-                                    310 + number, None, shift)[:, cells]
-        nominal[centre_hz] = float(np.mean(values > fixed))
-    am.CODE_DOPPLER = saved
-    zero, count = rates[0.0]
-    print(f"  detection at {DOPPLER_CN0:.0f} dB-Hz, 16 x 4 ms, fixed B {fixed} (cell Pfa {DOPPLER_PFA:g}), "
-          f"{count} model trials per point, each satellite on its cell at the first sample:")
-    for centre_hz in DOPPLER_CENTRES:
-        rate, _ = rates[centre_hz]
-        interval = 1.96 * math.sqrt(max(rate * (1 - rate), 1e-9) / count)
-        extra = (f", for information with the replica at the nominal rate {nominal[centre_hz]:.3f} "
-                 f"({DOPPLER_NOMINAL_DWELLS * len(cells)} trials)" if centre_hz in nominal else "")
-        print(f"    {centre_hz:+6.0f} Hz: Pd {rate:.3f} +/- {interval:.3f}, difference to 0 Hz {rate - zero:+.3f}{extra}")
-        if abs(rate - zero) > 0.05:
-            checker.fail(f"{centre_hz:+.0f} Hz: Pd {rate:.3f} against {zero:.3f} at 0 Hz")
+        trial = trial_signals(case.lanes, DOPPLER_CODE, centre, am.STEP[4], cn0, code_doppler=True)
+        values = model_dwell_values(case.lanes, case.code, 4, rounds, DOPPLER_CODE, centre, trial,
+                                    DOPPLER_MODEL_DWELLS[cn0], 300 + number, None, shift)[:, cells]
+        rate = float(np.mean(values > fixed))
+        count = values.size
+        # Normal interval, or the rule of three when no trial or every trial crossed
+        interval = 1.96 * math.sqrt(rate * (1 - rate) / count) if 0 < rate < 1 else 3.0 / count
+        snr = 10.0 ** ((cn0 - loss) / 10.0) * 4e-3
+        reference = float(ncx2.sf((fixed + 0.5) / noise, 2 * rounds, 2.0 * snr * rounds))
+        print(f"    {cn0:.0f} dB-Hz {centre_hz:+6.0f} Hz: Pd {rate:.3f} +/- {interval:.3f} (95 %, {count} model trials), "
+              f"Marcum-Q {reference:.3f}, difference {rate - reference:+.3f}")
+        if abs(rate - reference) > 0.05:
+            checker.fail(f"{cn0:.0f} dB-Hz {centre_hz:+.0f} Hz: Pd {rate:.3f} against Marcum-Q {reference:.3f}")
+
+    # For information: the worst place, and the decimator at the nominal rate
+    cn0, centre_hz = DOPPLER_CN0[0], DOPPLER_CENTRES[1]
+    centre = hz(centre_hz)
+    straddle = trial_signals(case.lanes, DOPPLER_CODE, centre, am.STEP[4], cn0, straddle=True, code_doppler=True)
+    maps = model_dwell_values(case.lanes, case.code, 4, rounds, DOPPLER_CODE, centre, straddle, DOPPLER_INFO_DWELLS,
+                              320, None, shift)
+    four = np.stack([maps[:, cells], maps[:, cells + 16], maps[:, cells + 1], maps[:, cells + 17]])
+    print(f"  for information, {cn0:.0f} dB-Hz {centre_hz:+.0f} Hz with the code a quarter chip and the Doppler half a "
+          f"step off a cell ({maps.shape[0] * len(cells)} model trials): any of the four cells over B "
+          f"{np.mean(four.max(axis=0) > fixed):.3f}, nearest cell alone {np.mean(four[0] > fixed):.3f}")
+    trial = trial_signals(case.lanes, DOPPLER_CODE, centre, am.STEP[4], cn0, code_doppler=True)
+    values = model_dwell_values(case.lanes, case.code, 4, rounds, DOPPLER_CODE, centre, trial, DOPPLER_INFO_DWELLS,
+                                330, None, shift, nominal=True)[:, cells]
+    print(f"  for information, {cn0:.0f} dB-Hz {centre_hz:+.0f} Hz with the decimator at the nominal rate and the "
+          f"replica stepping in quarter chips: Pd {np.mean(values > fixed):.3f} ({values.size} model trials)")
     return checker
-
-
-def code_drift(signal, tick):
-    """Quarter chips that a signal's code has gained on the nominal rate since its reference tick."""
-    hertz = am.s32(signal["doppler"]) * am.TICK_RATE / 2.0**32 if signal.get("code_doppler") else 0.0
-    return (tick - signal.get("ref", 0)) * (am.DECIM_INC / 2.0**32) * hertz / am.L1_HZ
 
 
 def check_aided(name, folder):

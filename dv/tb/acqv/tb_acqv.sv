@@ -257,6 +257,11 @@ module tb_acqv;
         result_count <= result_count + 1;
         $fdisplay(log_fd, "RES %0d %0d %0d %h", cycle, time_now, samples_sent, result);
       end
+      // Sample on which the sequencer takes the job's time link, which the
+      // checker needs exactly once the stream runs off the nominal rate
+      if (u_acq.u_ctrl.mod_start) begin
+        $fdisplay(log_fd, "SNAP %0d %0d %0d", cycle, time_now, samples_sent - 1);
+      end
       // Decimator rate requested by the job
       if (decim_code_rate != decim_code_rate_seen) begin
         $fdisplay(log_fd, "DR %0d %0d %0d %h", cycle, time_now, samples_sent, decim_code_rate);

@@ -1,7 +1,6 @@
 # kg_acq verification against the Python reference model: bit-exact maps, false-alarm and
 # detection statistics, aided and cold searches, queue and generation cases
-TESTS += acqv_map acqv_map_full acqv_false_alarm acqv_detect acqv_aided
-LONG_TESTS += acqv_doppler
+TESTS += acqv_map acqv_map_full acqv_false_alarm acqv_detect acqv_aided acqv_doppler
 
 ACQV_BUILD := $(BUILD)/acqv
 ACQV_SRC := rtl/pkg/kg_pkg.sv $(shell grep -hv kg_pkg.sv rtl/common/kg_common.f rtl/code/kg_code.f rtl/acq/kg_acq.f) \
@@ -45,7 +44,7 @@ test-acqv_detect: $(ACQV_BUILD)/small/Vtb_acqv
 test-acqv_aided: $(ACQV_BUILD)/small/Vtb_acqv
 	$(call acqv_case,small,aided)
 
-# Two dwells of 64 ms on the RTL and the detection statistics on the model take several minutes
+# Four dwells of 64 ms on the RTL and the detection statistics on the model, about 3 CPU-minutes
 test-acqv_doppler: $(ACQV_BUILD)/small/Vtb_acqv
 	$(call acqv_case,small,doppler)
 
