@@ -81,7 +81,11 @@ issues the rate command. Judging first means a faded or slipped window never mov
 Acquisition
 -----------
 
-kg_acq works on the E1 stream decimated to 4.092 MSPS. It holds 256 lanes of
+kg_acq works on the E1 stream decimated to about 4.092 MSPS by an
+integrate-and-dump in the E1 front end. For each job kg_acq sets the
+decimator's rate to four times the code rate of the search's centre Doppler,
+so every decimated sample is a quarter of a received chip there and the code
+stays on its lane for the whole dwell, even at ±5 kHz. It holds 256 lanes of
 code phase half a chip apart and 16 Doppler slots, so one dwell covers 4,096
 cells. Coherent dwells of 1 to 4 ms are squared and added into a noncoherent
 RAM, and the CFAR threshold is taken from the mean of the whole map after the

@@ -224,14 +224,17 @@ Corrections after the first design work
        rounds of 4 ms drifted 0.2 chip across the narrow BOC(1,1) peak, and
        the next dwell of the job started 0.2 chip further off.
      - medium
-     - The replica advances at the code rate of each dwell's centre Doppler
-       in whole quarter chips. The count of quarter chips gained carries over
-       through the job's dwells and into the load command.
-     - ``acqv_doppler`` in ``make test-long``: the +5 kHz job verifies on
-       the RTL with its code phase exact, but detection at ±5 kHz is 0.11
-       below 0 Hz (0.30 below with the old replica), because the replica
-       moves in whole quarter chips. Failing and listed as a known issue.
-       ``acqv_map``: replica steps of both signs at ±45 kHz, bit-exact.
+     - The E1 decimator runs at four times the code rate of the job's centre
+       Doppler, so its samples follow the satellite's code there. The
+       replica follows the rest of each dwell's code Doppler, its offset
+       from the job's centre, in whole quarter chips, and the count of
+       quarter chips gained carries over through the job's dwells and into
+       the load command.
+     - ``acqv_doppler``: at ±5 kHz, 30 and 40 dB-Hz, detection within
+       0.003 of Marcum-Q, and both RTL jobs verify with their code phase
+       exact. ``acq_decim``: the decimator sum for sum against the model.
+       ``acqv_map``: replica steps in a cold search 4 kHz from the job's
+       centre, bit-exact.
 
 Corrections in the tracking path
 --------------------------------

@@ -521,8 +521,18 @@ decimated samples with their strobe ticks, the code and the script of jobs.
 The samples are made as the E1 front end would deliver them. A random E1-C
 code of 4,092 chips with the BOC(1,1) subcarrier and Gaussian noise of 2.5 LSB
 per component are sampled at 24 MSPS, rounded and clipped to ±7 and summed
-by the decimator's phase accumulator (732,291,924 per tick), and each sum is
-strobed in phase 1 of the tick three after its last sample. The sample delay
+by the model's decimator, which steps its phase accumulator by four times a
+code-rate word (732,291,924 per tick at the nominal rate), and each sum is
+strobed in phase 1 of the tick three after its last sample. The stream's
+code-rate word is set by the case: nominal in ``acqv_map`` and
+``acqv_aided``, the code rate of +5 kHz throughout ``acqv_false_alarm``, and
+the code rate of each job's centre from its offer in ``acqv_detect`` and
+``acqv_doppler``. Off the nominal rate the time link's rounding changes from
+one sample to the next every 77 ms or so (at 5 kHz), so the testbench logs the
+sample on which the sequencer takes each job's time link and the model uses
+that sample. Every job's word on ``decim_code_rate`` is checked against
+the model, and ``acq_decim`` checks the RTL decimator against the model's
+sum for sum. The sample delay
 D is 6 ticks. In ``acqv_detect`` signal and noise first pass a 129-tap FIR
 (Kaiser-windowed sinc, 16 MHz double-sided bandwidth, within 10^-4 of unity
 up to 7.5 MHz and below 10^-4 beyond 8.5 MHz), which stands in for the E1
@@ -533,9 +543,12 @@ A satellite on a cell (h, s) is placed so that every decimated sum holds
 exactly one quarter chip, the one the engine's replica gives that sample for
 cell h, and its Doppler is the Doppler of slot s. Its carrier phase is random
 and its code has no secondary modulation, so every dwell lies inside one
-secondary chip. In ``acqv_doppler`` the code also runs at its Doppler rate,
-(1 + f / 1,575.42 MHz) times the nominal rate, and is on its cell at the
-first sample of the dwell.
+secondary chip. In ``acqv_detect`` and ``acqv_doppler`` the code also runs at
+its Doppler rate, (1 + f / 1,575.42 MHz) times the nominal rate, and is on
+its cell, its quarter chips lined up with the decimated samples, at the first
+sample of its job. Each RTL job of ``acqv_detect`` has satellites of its own
+for that reason, because a satellite with code Doppler leaves its cell of
+the nominal time frame between jobs.
 
 Statistics
 ~~~~~~~~~~
@@ -603,10 +616,12 @@ Test                  Case
                       satellite; 3 ms with M = 0; 4 ms x 3 with a power shift of
                       0, so the satellite's cells clamp at 2^24 - 1; cold 2 ms
                       over two Doppler groups. A noise-only aided job of
-                      4 ms x 2 at +45 kHz, whose replica gains a quarter chip
-                      in the second round, and a noise-only cold search of two
-                      batches of 1 ms x 8 at -45 kHz, whose replica loses one
-                      in the first dwell, so the second starts from it. After every
+                      4 ms x 2 at +45 kHz and a noise-only cold search of two
+                      batches of 1 ms x 8 at -45 kHz, with code-rate words far
+                      from nominal. A cold search of 4 ms x 16 with the
+                      satellite in the first Doppler group, 4 kHz below the
+                      job's centre, whose replica loses a quarter chip in that
+                      dwell, so the verification dwell starts from it. After every
                       job the whole map and addresses 0x1000 to 0x100C are read.
                       Loads must also land within a quarter chip of the
                       satellite at the apply tick.
@@ -625,15 +640,19 @@ Test                  Case
                       within ±0.02. For information, the model also runs eight
                       dwells with every satellite half-way between two lanes
                       and two slots.
-``acqv_doppler``      Satellites at 30 dB-Hz with code Doppler, dwells of
-                      16 rounds of 4 ms. The RTL runs an aided job centred at
-                      +5 kHz with one verification dwell, which must verify
-                      with its code phase within a quarter chip of the
+``acqv_doppler``      Satellites with code Doppler, dwells of 16 rounds of
+                      4 ms. The RTL runs aided jobs centred at +5 and -5 kHz
+                      with one verification dwell each, which must verify
+                      with their code phase within a quarter chip of the
                       satellite at the job's first sample. The model then runs
                       dwells of 59 satellites each at centres of 0, +5 and
-                      -5 kHz, and the detection rates at ±5 kHz must be within
-                      0.05 of the rate at 0 Hz, at a fixed threshold of cell
-                      P_fa 10^-6.
+                      -5 kHz, at 30 and 40 dB-Hz, with the decimator at the
+                      centre's code rate. Every rate must be within 0.05 of
+                      Marcum-Q at a fixed threshold of cell P_fa 10^-6. For
+                      information, the model also runs eight dwells at
+                      +5 kHz with every satellite a quarter chip and half a
+                      step off its cell, and eight with the decimator at the
+                      nominal rate.
 ``acqv_aided``        The satellite at all twelve window offsets in zig-zag
                       order, each found on its own cell and confirmed from the
                       read-back window. A cold search of four batches that finds
@@ -664,7 +683,7 @@ registers.
 ============================================= ========================================
 Result (seed 1)                               Value
 ============================================= ========================================
-``acqv_map``                                  8 jobs, 15 dwells, 4,096 cells, 2 loads
+``acqv_map``                                  9 jobs, 18 dwells, 4,608 cells, 2 loads
                                               within a quarter chip of the satellite
 ``acqv_map_full``                             1 job, 2 dwells, 4,096 cells
 ``acqv_aided``                                27 jobs bit-exact, all 12 window offsets
@@ -678,13 +697,14 @@ so it includes the correlation between neighbouring cells.
 ============ ============== ============== ========== ================
 Threshold B  exp(-B/2σ^2)   Measured       Ratio      Standard error
 ============ ============== ============== ========== ================
-104,559      0.1000         0.0994         0.994      0.012
-159,232      0.0300         0.0294         0.979      0.023
-209,119      0.0100         0.0099         0.992      0.035
+104,559      0.1000         0.0987         0.987      0.012
+159,232      0.0300         0.0291         0.971      0.021
+209,119      0.0100         0.0094         0.939      0.037
 ============ ============== ============== ========== ================
 
-For information, the engine's own threshold (multiplier 4.6) was crossed by
-979 cells against 1,070 from the same formula at each dwell's threshold. The
+The stream's decimator runs at the code rate of +5 kHz. For information, the
+engine's own threshold (multiplier 4.6) was crossed by 979 cells against
+1,098 from the same formula at each dwell's threshold. The
 count is expected to run low, because every cell enters its own mean.
 
 Detection in ``make test-acqv_detect``, 2,478 trials per point (826 and 354
@@ -694,46 +714,50 @@ of them on the RTL), fixed thresholds:
 Point      Measured   95 %         Marcum-Q   Difference   Requirement met
            Pd         interval     reference
 ========== ========== ============ ========== ============ =================
-40 dB-Hz   0.754      ±0.017       0.764      -0.010       yes
-30 dB-Hz   0.475      ±0.020       0.447      +0.028       yes
+40 dB-Hz   0.761      ±0.017       0.764      -0.003       yes
+30 dB-Hz   0.468      ±0.020       0.447      +0.021       yes
 ========== ========== ============ ========== ============ =================
 
 With the MBOC table value of 0.5 dB the reference sat 0.042 and 0.067 below
 these figures, so the 30 dB-Hz point missed the target. The engine loses
 about what the test signal costs it: 0.10 dB in the band limit and 0.154 dB
 in quantization.
-The 32 noise-only model dwells give a mean map value of 1.003 ± 0.009 of
-the computed 2σ^2.
+The decimator runs at the code rate of the jobs' centre (2,345 Hz), and the
+satellites have code Doppler. The 32 noise-only model dwells give a mean map
+value of 1.002 ± 0.009 of the computed 2σ^2.
 
 For information, with every satellite half-way between two lanes (a quarter
 chip off each) and half-way between two slots, a cell of the four around it
-crossed B in 0.017 of 472 trials at 40 dB-Hz and 0.070 at 30 dB-Hz, because
+crossed B in 0.017 of 472 trials at 40 dB-Hz and 0.072 at 30 dB-Hz, because
 the BOC(1,1) correlation is 0.25 a quarter chip off its peak.
 
-Code Doppler in ``make test-acqv_doppler`` (outside CI), dwells of 16 rounds
-of 4 ms at 30 dB-Hz, fixed threshold at cell P_fa 10^-6. The RTL job at
-+5 kHz verified with its code phase on the satellite (replica one quarter chip
-ahead in each of its two dwells, both bit-exact). The rates come from 1,416
-model trials per point, with every satellite on its cell at the first sample
-of the dwell:
+Code Doppler in ``make test-acqv_doppler``, dwells of 16 rounds of 4 ms,
+fixed threshold at cell P_fa 10^-6, with the decimator at the code rate of
+the centre. Both RTL jobs (+5 and -5 kHz) verified with their code phase on
+the satellite and no replica step, bit-exact. The rates come from model
+trials with every satellite on its cell at the first sample of the dwell.
+The reference uses the losses of ``acqv_detect`` less the correlation loss
+(0.155 dB), because these streams have no band limit.
 
-========== ========== ============ ============== ================================
-Centre     Measured   95 %         Difference to  Replica at the nominal rate,
-           Pd         interval     0 Hz           for information (472 trials)
-========== ========== ============ ============== ================================
-0 Hz       0.996      ±0.003
-+5 kHz     0.886      ±0.017       -0.110         0.712
--5 kHz     0.891      ±0.016       -0.105         0.661
-========== ========== ============ ============== ================================
+========== ========== ========== ============ ========== ============
+C/N0       Centre     Measured   95 %         Marcum-Q   Difference
+                      Pd         interval
+========== ========== ========== ============ ========== ============
+30 dB-Hz   0 Hz       0.996      ±0.003       1.000      -0.003
+30 dB-Hz   +5 kHz     0.997      ±0.003       1.000      -0.003
+30 dB-Hz   -5 kHz     0.997      ±0.003       1.000      -0.003
+40 dB-Hz   0 Hz       1.000      ±0.008       1.000      0.000
+40 dB-Hz   +5 kHz     1.000      ±0.008       1.000      0.000
+40 dB-Hz   -5 kHz     1.000      ±0.008       1.000      0.000
+========== ========== ========== ============ ========== ============
 
-``acqv_doppler`` fails and is listed in ``dv/tests/known_failures.txt``.
-Following the code Doppler halves the loss, but the replica moves in whole
-quarter chips. At 5 kHz the code gains 0.83 quarter chip over the dwell and
-the replica steps once, at half a quarter chip, so the satellite sits up to an
-eighth of a chip off its lane, where the BOC(1,1) correlation is 0.625. That
-costs about 2 dB on average, while the satellite at 0 Hz stays on its lane. A
-±1 replica on samples a quarter chip long cannot follow the code more
-closely.
+The 30 dB-Hz points have 1,416 trials and the 40 dB-Hz points 354, whose
+interval is the rule of three because every trial crossed. For
+information, at +5 kHz and 30 dB-Hz with every satellite a quarter chip and
+half a Doppler step off its cell, none of 472 trials crossed B in any of the
+four cells around it, because the BOC(1,1) correlation is 0.25 there. With
+the decimator at the nominal rate and the replica stepping in whole quarter
+chips, the on-cell rate at +5 kHz was 0.913 of 472 trials.
 
 Limits of these tests
 ~~~~~~~~~~~~~~~~~~~~~
@@ -744,8 +768,12 @@ Limits of these tests
   higher for about 87.5 % of start samples than for the rest, so the cell
   that holds a satellite moves by a quarter chip from job to job.
 * The satellite signals have no secondary code. Only ``acqv_detect`` passes
-  them through the band limit, and only ``acqv_doppler`` gives them code
-  Doppler.
+  them through the band limit, and only ``acqv_detect`` and ``acqv_doppler``
+  give them code Doppler.
+* The acqv testbench replays the model's decimated stream, whose code-rate
+  word is chosen by the case, not taken from the RTL. The RTL decimator is
+  compared with the model's in ``acq_decim``, and the RTL decimator driven by
+  kg_acq's own word runs only at the top level.
 * The generation case checks that the load carries the job's channel and
   generation. The drop itself belongs to the command router and is checked
   here against its rule, not against ``kg_corr``.

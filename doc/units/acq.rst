@@ -44,7 +44,8 @@ Port              Dir   Use
 ``param``         in    eight parameter words, see Parameters
 ``time_now``      in    low 32 bits of the tick count
 ``sample``        in    decimated E1 sample, 8-bit signed I and Q
-``sample_valid``  in    one-cycle strobe per decimated sample (4.092 MSPS)
+``sample_valid``  in    one-cycle strobe per decimated sample (about 4.092 MSPS)
+``decim_code_rate`` out code-rate word for the E1 decimator, see Decimator rate
 ``host_job``      in    job from the host, valid/ready
 ``chan_job``      in    reacquisition job from a channel, valid/ready
 ``code_rd_*``     out   request to the code-RAM arbiter, reader id ``NumChan``
@@ -119,6 +120,37 @@ the job (see Replica), which is 0 when the job starts. So a result's code
 phase is the satellite's code phase at the job's first sample. The offset of
 the last job can be read at 0x1006.
 
+Decimator rate
+~~~~~~~~~~~~~~
+
+The E1 decimator in ``kg_fe`` steps its phase accumulator by four times the
+word on ``decim_code_rate``. While the sequencer takes S_J and T_J for a new
+job, it sets that word to the code rate of the job's centre f_J (its
+``carr_rate``) by the rule of the load command:
+param[1] + ((f_J x 681) >>> 20). The word changes in the cycle after the
+sample of S_J at the latest, holds until the next job and is 183,072,981
+(the nominal rate) after reset. From then on a decimated sample is one
+quarter of a received chip for a satellite at f_J, so the sample count S
+counts that satellite's quarter chips, and the time link above is the only
+place where nominal receiver time enters. The few samples after S_J that
+were already in the front end when the word changed are 3 ppm off at 5 kHz,
+which is nothing at the scale of a quarter chip.
+
+Code phase and the load both follow from this. A result's h is still the
+satellite's code phase at T_J against the nominal rate. At a later sample of
+count S the satellite at f_J sits at quarter chip 2h + O + S, whatever the
+time since T_J, and a satellite elsewhere in the search gains the code
+Doppler of its offset from f_J, which the replica follows with K (see
+Replica). The load command therefore takes its position from the sample
+count at a sample after the result, plus K, and only the last step from that
+sample to the apply tick uses the loaded code rate.
+
+For example, a cold job centred on 0 Hz keeps the nominal word, and a
+satellite at +4 kHz found in the last Doppler group gains 10.4 quarter chips
+per second on the sample count, which K tracks in whole quarter chips. An
+aided job at +5 kHz runs the decimator at 183,073,562, and its satellite stays
+on its quarter chip with K at 0.
+
 The tick of a decimated sample is ``time_now`` in the cycle of its strobe
 less the sample delay D of parameter word 3. The E1 decimator strobes a sum
 about 22.5 ticks after the middle of the samples it holds (see the kg_fe
@@ -192,14 +224,18 @@ sine-phased BOC(1,1) subcarrier. Words are read from code-RAM address
 after 4,091 is chip 0, so the last word's bits 28 to 31 are never used.
 
 The delay line takes one replica sample per cycle of the preroll. In the
-dwell it advances at the code rate of the dwell's centre rate f_c, which is
-the nominal rate (one replica sample per decimated sample) plus the carrier
-Doppler over 1,540. A replica NCO does this with a 32-bit fraction F and a
+dwell it advances one replica sample per decimated sample, which is the code
+rate of the job's centre f_J, plus the code Doppler of the dwell's offset
+f_c - f_J from it (the carrier offset over 1,540). The offset is zero in an
+aided search dwell, and up to about ±5 kHz in the outer Doppler groups of a
+cold search and in the verification dwells that follow them. A replica NCO
+does this with a 32-bit fraction F and a
 count K of the quarter chips gained. Both restart with every job, at
 F = 2^31 (so that the replica rounds) and K = 0, and carry over from one
 dwell of the job to the next. In a dwell:
 
-* step = (f_c x 15,974) >>> 20, the floor of the exact signed product, in
+* step = ((f_c - f_J) x 15,974) >>> 20, with f_c - f_J in 32-bit wrapping
+  arithmetic and the floor of the exact signed product, in
   2^-32 quarter chip per decimated sample (15,974 / 2^20 is
   24 / 1,575.42 to 6 x 10^-6)
 * every dwell sample after the first adds step to F, and the carry or borrow
@@ -214,9 +250,9 @@ how many steps it adds. Before the slot words of sample m the line takes
 Lane l reads the line two samples per lane deep, so at dwell sample m (count
 S = S0 + m) lane l correlates with replica sample
 (2 (h0 - l) + O + S + K_0 + k(m)) mod 16,368, where K_0 is K at the dwell's
-first sample. At 5 kHz the step is 13,631 and a dwell of 16 rounds of 4 ms
-gains 0.83 quarter chip, so the replica moves by one quarter chip about 38 ms
-into the first dwell. Between dwells K holds still, which leaves out the code
+first sample. At an offset of 5 kHz the step is 13,631 and a dwell of 16
+rounds of 4 ms gains 0.83 quarter chip, so the replica moves by one quarter
+chip about 38 ms into the first dwell. Between dwells K holds still, which leaves out the code
 Doppler of the few hundred samples between them.
 
 Each decimated sample is sent to the lanes as eighteen words: two that may
@@ -546,18 +582,19 @@ by 256 and do not come from a synthesis of the whole block.
 Limits
 ------
 
-* The replica follows the code Doppler of the dwell's centre rate in whole
-  quarter chips, so a moving code sits up to an eighth of a chip from the
-  lanes between two steps. A slot away from the centre keeps the code Doppler
-  of its offset, about 0.22 quarter chip over 16 rounds of 4 ms in the outer
-  slots.
+* The decimator follows the job's centre, and the replica follows the rest of
+  a dwell's code Doppler in whole quarter chips. A satellite away from the
+  job's centre (the outer groups of a cold search) therefore sits up to an
+  eighth of a chip from the lanes between two steps, as on a fixed-rate
+  stream. A slot away from the dwell's centre keeps the code Doppler of its
+  offset, about 0.22 quarter chip over 16 rounds of 4 ms in the outer slots.
 * The replica, and with it the load command, follows the code Doppler of
   each dwell's centre rate, not that of the reported slot. After a
   verification dwell the two differ by at most half a quarter step.
-* The time link assumes that the decimated stream runs at exactly 4.092 MSPS
-  against the 24 MHz tick and is taken once per job. The kg_fe decimator runs
-  0.12 ppm off that rate, which moves a cell by about 0.1 chip per second of
-  job.
+* The time link is taken once per job against the nominal rate. The code-rate
+  word is exact to about 1.6 x 10^-4 of the code Doppler (681 / 2^20 for
+  1 / 1,540), which moves a satellite at the job's centre by about 0.002
+  quarter chip per second of job at 5 kHz.
 * The testbench runs with D = 0 only, because its source stamps every
   decimated sample with its own tick.
 * The unit tests run one directed case each. The false-alarm rate, the
@@ -597,3 +634,11 @@ readers' responses on the bus. ``make test-acq_unit`` runs at 32 lanes:
   satellite, whose first replica restart meets words still in flight
 
 ``make test-acq_full`` runs the cold case alone at 256 lanes.
+
+``dv/tb/acq/tb_acq_decim.sv`` replays full-rate samples into ``kg_fe_decim``
+with code-rate words that change between jobs, and ``make test-acq_decim``
+compares every sum with the model's decimator (see the kg_fe section).
+The acquisition testbenches above replay the model's own decimated stream,
+which follows the job's code rate where a test needs it (``acqv_detect``,
+``acqv_doppler``), and check the word on ``decim_code_rate`` of every job
+against the model.

@@ -419,19 +419,32 @@ Decimator (E1 instance)
 -----------------------
 
 The E1 instance (``Decimator`` = 1) feeds ``kg_acq`` with an integrate-and-dump
-stream at 4.092 MSPS. A 32-bit phase accumulator starts at zero after reset
-and adds round(4.092/24·2^32) = 732,291,924 for every released sample, which
-is 4,092,000.0002 samples per second. The released samples (after
-requantization, blanked ones as zero) are summed, and the sample whose
-addition carries out of the accumulator is the last of its sum. The sum is
-then output and the next sum starts from zero. Each output holds five or six
-samples, so I and Q lie within ±42 and fit the eight signed bits of
-``kg_acq_sample_t``.
+stream at about 4.092 MSPS. A 32-bit phase accumulator starts at zero after
+reset and, for every released sample, adds four times the code-rate word on
+``acq_code_rate`` (2^-32 chip per tick, bits 29 to 0 shifted up by two). The
+word comes from ``kg_acq``, which sets it per job to the code rate of the
+search's centre Doppler, so each output is one quarter of a received chip at
+that Doppler. Out of reset it is the nominal 183,072,981, a step of
+732,291,924, which is 4,092,000.0002 samples per second. A new word applies
+from the next released sample. The released samples (after requantization,
+blanked ones as zero) are summed, and the sample whose addition carries out
+of the accumulator is the last of its sum. The sum is then output and the
+next sum starts from zero. Any step above 2^32 / 6 gives five or six samples
+per output, so I and Q lie within ±42 and fit the eight signed bits of
+``kg_acq_sample_t``. Every job rate qualifies, because a carrier rate of
+±12 MHz moves the step by less than 1 %.
+
+For example, a job centred on +5 kHz asks for 183,072,981 + 581 = 183,073,562,
+a step of 732,294,248. The stream then runs 3.2 ppm fast, and over a 64 ms
+dwell it gains the 0.83 quarter chip that the satellite's code gains on the
+nominal rate.
 
 When sample *n* closes a sum, ``acq_sample_valid`` is high for one cycle in
 phase 1 of tick *n* + 20, and ``acq_sample`` holds the sum until the next
 output. The E5a instance drives ``acq_sample`` and ``acq_sample_valid`` to
-zero.
+zero and leaves ``acq_code_rate`` unused. ``make test-acq_decim`` compares the
+decimator, sum by sum, with the model's decimator over 400,000 samples and 61
+code-rate words from the nominal rate to both ends of the carrier-rate range.
 
 Events
 ------
