@@ -57,10 +57,10 @@ test-trk_latency: trk-build-shipped
 # Integrity: model correlation shape, side peak start, slips, sync verdict and
 # scintillation (short runs here, the full sets in test-long)
 TESTS += trk_boc_shape trk_side_peak trk_slip trk_sync_gap trk_scint
-LONG_TESTS += trk_slip_rate trk_scint_full
+LONG_TESTS += trk_slip_rate trk_scint_full trk_slip_detect
 
 .PHONY: test-trk_boc_shape test-trk_side_peak test-trk_slip test-trk_sync_gap test-trk_scint \
-	test-trk_slip_rate test-trk_scint_full
+	test-trk_slip_rate test-trk_scint_full test-trk_slip_detect
 
 test-trk_boc_shape: trk-build-small
 	$(call trk_run,small,boc_shape,)
@@ -80,6 +80,10 @@ test-trk_scint: trk-build-small
 test-trk_slip_rate: trk-build-shipped
 	$(call trk_run,shipped,slip_rate,+seconds=25)
 
+# Slip detection against the slip's duration, 16 events a point
+test-trk_slip_detect: trk-build-shipped
+	$(call trk_run,shipped,slip_detect,+runs=16)
+
 test-trk_scint_full: trk-build-shipped
 	$(call trk_run,shipped,scint,+seconds=3)
 
@@ -93,5 +97,20 @@ test-trk_acq_start: trk-build-shipped
 LONG_TESTS += trk_jitter_full
 .PHONY: test-trk_jitter_full
 
+# Both bands every 2.5 dB at every T_I, in two simulations at once
 test-trk_jitter_full: trk-build-shipped
-	$(call trk_run,shipped,jitter_sweep,+points=full)
+	$(TRK_BUILD)/shipped/tb_trk $(VL_RUN_FLAGS) +test=jitter_sweep +seed=$(SEED) +points=full +bands=1 \
+		> $(TRK_BUILD)/jitter_full_e5a.log 2>&1 & \
+	$(TRK_BUILD)/shipped/tb_trk $(VL_RUN_FLAGS) +test=jitter_sweep +seed=$(SEED) +points=full +bands=2 \
+		> $(TRK_BUILD)/jitter_full_e1.log 2>&1; wait
+	grep -h '^TRK' $(TRK_BUILD)/jitter_full_e1.log $(TRK_BUILD)/jitter_full_e5a.log
+	grep -q '^TEST PASSED' $(TRK_BUILD)/jitter_full_e1.log
+	grep -q '^TEST PASSED' $(TRK_BUILD)/jitter_full_e5a.log
+
+# Monte Carlo of the ATAN2 discriminator, then the budget of every point of
+# the last full sweep (ATAN2 with the prompt at the point's code error)
+.PHONY: trk-jitter-budget
+trk-jitter-budget:
+	python3 dv/scripts/jitter_budget.py
+	for log in $(TRK_BUILD)/jitter_full_e1.log $(TRK_BUILD)/jitter_full_e5a.log; do \
+		test -f $$log && python3 dv/scripts/jitter_budget.py $$log; done; true

@@ -50,8 +50,9 @@ seconds at dump level, are in `make test-long`, outside CI: `top_e2e`,
   restarts, sample and pulse counters), DC removal, two adaptive complex
   notch filters per band (LMS frequency step, programmable pole radius, power
   window with convergence and loss events), requantization to ±7, ADC
-  histograms, AGC that counts no blanked sample and the E1 decimator to
-  4.092 MSPS.
+  histograms, AGC that counts no blanked sample and lowers the gain while
+  more than a programmed fraction of the samples is blanked, and the E1
+  decimator to 4.092 MSPS.
 * 16 correlator engines of four slots: 32-bit carrier and code NCOs,
   seven complex correlators plus the first-half prompt, BOC(1,1) per tap,
   24-bit saturating dumps, separate pending registers for rates, slews,
@@ -105,12 +106,14 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Noncoherent map against the model, 256 lanes | 4,096 cells bit-exact | `make test-acqv_map_full` |
 | Discriminator throughput | 32 cycles per channel | `make test-disc_unit` |
 | Notch filters against the Python model, two in series | 143,991 records bit-exact | `make test-fe_notch` |
+| Both notches inside `kg_fe` (one and two notches, a moving tone, freeze and re-enable) against the front-end model | 58,820 released samples and the final status of all four notches bit-exact | `make test-fe_notch_inside` |
 | Notch convergence to a 30 dB depth, 40 dB tone, step shift 6 | 5,232 samples against 4,971 predicted | `make test-fe_notch` |
 | C/N0 with a CW tone 40 dB over the noise, after notch convergence | see Known issues | `make test-top_cw`, `make test-top_cw_sweep` (outside CI) |
 | Code RAM arbiter wait, 66 requesters | 72 cycles worst, equal to its bound | `make test-code_mem` |
 | Blanking against the Python front-end model | 18,490 released samples equal, hand-worked runs in 8 pattern periods and after a reset in mid-pulse | `make test-fe_blank` |
 | AGC after a 10 dB step (0.75 dB per gain step, windows of 2^11 ticks) | settled in 13 windows against 15 | `make test-fe_blank` |
-| AGC with a CW tone, and with blanked pulses (duty 0.0875) | mean gain 38.2 and 47.0, expected 38 and 47 | `make test-fe_blank` |
+| AGC with a CW tone, and with blanked pulses (duty 0.0922) | mean gain 38.2 and 47.0, expected 38 and 47 | `make test-fe_blank` |
+| AGC with a blanking trigger that fires on noise (2 of 4), blanking limit 1/2 and 1/8 | gain 47.7 and 45.6 against 46.8 clean (limit ±3 steps), blanked 0.38 and 0.09 (limits 0.5 and 0.125); 63 and 0.97 without the limit | `make test-fe_blank` |
 | Blanking counters at the top level, DME-like pulse pairs on both bands, 8 ms | equal to the Python front-end model on the same ADC codes | `make test-top_dme` |
 | C/N0 with DME-like pulse pairs, 40 dB-Hz, 100 ms, blanking on, against the clean run less 10 log10(1 - d), limit 0.5 dB | E1 +0.09 dB (d = 0.0426), E5a -0.08 dB (d = 0.0410); blanking off -1.13 and -1.20 dB from the clean run | `make test-top_dme_long` (outside CI) |
 | Records under random AXI stalls and out-of-order responses | no gap or duplicate | `make test-host_unit`, `make test-top_smoke_small`, `make test-top_rings` |
@@ -154,8 +157,8 @@ issues):
 | kg_code_mem | 5,033 | 776 | 0.083 | 2 | 0.990 | 0.33 | 0.0 | 0 |
 | kg_coh | 20,853 | 2,452 | 0.325 | 1 | 0.150 | -0.86 | -193.2 | 387 |
 | kg_loop | 117,196 | 6,561 | 1.572 | 1 | 0.150 | -0.15 | -0.7 | 9 |
-| kg_handover | 10,043 | 490 | 0.130 | 0 | 0.000 | -1.78 | -13.8 | 14 |
-| total | 160,784 | 11,525 | 2.244 | 4 | 1.290 | -1.78 | | |
+| kg_handover | 20,682 | 2,667 | 0.346 | 0 | 0.000 | 0.88 | 0.0 | 0 |
+| total | 171,423 | 13,702 | 2.460 | 4 | 1.290 | -0.86 | | |
 
 | Unit | Worst path start | Worst path end | Slack (ns) | Logic levels |
 |---|---|---|---:|---:|
@@ -163,7 +166,7 @@ issues):
 | kg_code_mem | `u_code_ram.g_macro_8192x32.u_macro` | `host_rsp[28]$_SDFF_PN0_` | 0.33 | 3 |
 | kg_coh | `u_state_ram.g_macro_512x64.u_macro` | `sums_q[4][35]$_DFFE_PP_` | -0.86 | 18 |
 | kg_loop | `txn_q[471]$_DFFE_PN0P_` | `aid_low_q[46]$_DFFE_PN0P_` | -0.15 | 22 |
-| kg_handover | `time_now[6]` | `probe_req[31]` | -1.78 | 16 |
+| kg_handover | `source_q[5]$_DFFE_PN0P_` | `cmd[299]` | 0.88 | 24 |
 
 ## Known issues
 
@@ -195,9 +198,6 @@ Tracking and integrity:
 * `trk_slip_rate` was last run before the E1 DLL gain change: E1 alone at
   30 dB-Hz and 80 ms flagged 2 false slips in 2,009 windows, from two false
   coasts whose exits each report a possible slip.
-* A host command to a handover source that the command bus takes in the
-  last 512 ticks before n1 and that applies at or before n1 is not caught
-  by kg_handover.
 
 Top level:
 
@@ -245,15 +245,11 @@ Front end:
   40 dB lose 29 dB. The 1 dB holds up to a tone 15 dB over the noise
   (0.75 dB) and not at 20 dB (2.3 dB). The AGC in these runs is emulated in
   the sample generator.
-* Blanking whose trigger fires on noise at the AGC's operating point (2 of 4
-  at a target of 205/4096) makes the AGC raise the gain until nearly every
-  sample is blanked, because blanked samples leave its count. The trigger
-  must be set to stay quiet on noise (4 of 4 there). Nothing in the design
-  prevents the runaway.
-* `fe_unit` runs with the notches off, and no test compares `kg_fe`'s
-  samples with the notches on against the model bit for bit (the notch
-  itself is compared in `fe_notch`). Each notch has its own multipliers
-  rather than sharing them over the four cycles of a tick.
+* The AGC's blanking limit also lowers the gain under pulsed interference
+  whose blanked duty exceeds the limit (one half by default), because it
+  cannot tell noise triggers from pulses.
+* Each notch has its own multipliers rather than sharing them over the four
+  cycles of a tick.
 
 Implementation and flow:
 
@@ -261,10 +257,12 @@ Implementation and flow:
   kg_lock, kg_meas and kg_host had not finished on a shared machine, so the
   block has no total area or worst slack.
 * Timing at 96 MHz is not met before placement in kg_coh (-0.86 ns, the
-  512x64 state RAM's read data into the sums, 18 levels), kg_loop (-0.15 ns,
-  the aiding sum, 22 levels) and kg_handover (-1.78 ns, a combinational path
-  from `time_now` to `probe_req` under unit constraints). None of these has
-  been pipelined yet. kg_disc's CORDIC was pipelined twice (the first form
+  512x64 state RAM's read data into the sums, 18 levels) and kg_loop
+  (-0.15 ns, the aiding sum, 22 levels). Neither has been pipelined yet.
+  kg_handover meets it (0.88 ns) since its probe tick is registered; its
+  cell count is about twice the earlier figure, most of the difference
+  being the 64 registered apply ticks of its host-command marks (2,048
+  flops), so the earlier run did not cover the current RTL. kg_disc's CORDIC was pipelined twice (the first form
   gave -5.84 ns), and the second form has no timing figure.
 * `make pnr` passed elaboration of kg_top_small with the macros
   black-boxed but did not finish synthesis, so floorplan and the macro power
