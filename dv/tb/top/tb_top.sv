@@ -3,10 +3,17 @@
 module tb_top
   import kg_pkg::*;
 #(
-    parameter int Shipped = 0
+    parameter int Shipped  = 0,
+    parameter int AcqLanes = 0
 );
 
-  localparam kg_cfg_t Cfg = Shipped ? KgCfgShipped : KgCfgSmall;
+  // AcqLanes other than 0 replaces the lane count of the chosen configuration
+  function automatic kg_cfg_t with_lanes(input kg_cfg_t base, input int lanes);
+    with_lanes = base;
+    if (lanes != 0) with_lanes.num_lanes = lanes;
+  endfunction
+
+  localparam kg_cfg_t Cfg = with_lanes(Shipped ? KgCfgShipped : KgCfgSmall, AcqLanes);
   localparam int unsigned NumChan = Cfg.num_engines * SlotsPerEngine;
   localparam realtime HalfPeriod = 5.208ns;
 
@@ -109,6 +116,7 @@ module tb_top
       "top_slip_validity": test_slip_validity();
       "top_prompt_burst": test_prompt_burst();
       "top_acq_cold": test_acq_cold();
+      "top_acq_cold_full": test_acq_cold_full();
       "top_acq_refuse": test_acq_queue(1'b0);
       "top_acq_queue": test_acq_queue(1'b1);
       "top_dme", "top_dme_long": test_dme();
