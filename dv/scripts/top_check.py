@@ -489,6 +489,32 @@ def acq_cold(args, chk):
     chk.check(result[0] & 3 == 3, f"result word 0 {result[0]:08x}: not detected and verified")
 
 
+def acq_cold_full(args, chk):
+    """The whole-code cold search: the acq_cold checks, the result's cell against the cell the
+    satellite was placed on in the last batch, and the dwells and time it took."""
+    acq_cold(args, chk)
+    kv = load_setup(os.path.join(args.dir, "setup.txt"))
+    path = os.path.join(args.dir, "acq_result.txt")
+    if not os.path.exists(path):
+        return
+    with open(path) as f:
+        fields = f.read().split()
+    if len(fields) < 8:
+        chk.check(False, "acq_result.txt has no dwell count")
+        return
+    submit, tick, dwells = int(fields[0]), int(fields[6], 16), int(fields[7])
+    half = int(fields[2], 16) & 0x3FFF
+    truth = kv[("truth_half", 0)]
+    c0 = kv[("acq_c0", 0)]
+    batch = ((half - c0) % 8184) // 256
+    elapsed = ((tick - submit) % TWO32) / 24_000
+    print(f"acq_cold_full: cell {half} in batch {batch}, placed on {truth}; {dwells} dwells, "
+          f"{elapsed:.1f} ms from the submission to the verified result")
+    chk.check(abs((half - truth + 4092) % 8184 - 4092) <= 1, f"cell {half}, satellite placed on {truth}")
+    chk.check(batch == 31, f"cell {half} is in batch {batch}, not the last")
+    chk.check(dwells >= 34, f"{dwells} dwells, fewer than 32 search and 2 verification dwells")
+
+
 def acq_queue(args, chk, reacq):
     """Results in queue order: host jobs 1 to 9, then the E1 channel's
     reacquisition job {01, channel}, and nothing from the E5a channel."""
@@ -534,6 +560,8 @@ def main():
         slip(args, chk)
     elif args.scenario == "acq_cold":
         acq_cold(args, chk)
+    elif args.scenario == "acq_cold_full":
+        acq_cold_full(args, chk)
     elif args.scenario in ("acq_queue", "acq_refuse"):
         acq_queue(args, chk, args.scenario == "acq_queue")
     elif args.scenario.startswith("dme"):

@@ -351,6 +351,37 @@ def build(scenario, seed, ms=0.0):
         setup.add("truth_r1", 0, sat.r1)
         setup.add("truth_f1", 0, sat.f1 & 0xFFFFFFFF)
         default_ms = 165.0
+    elif scenario == "acq_cold_full":
+        # E1 satellite at 40 dB-Hz and +4 kHz (on slot 14 of the 1 ms
+        # dwells) for a cold search of the whole code at 256 lanes, 12 rounds
+        # of 1 ms. Its cell is drawn inside the last batch, and its code is
+        # placed on that cell, quarter chips aligned with the decimated
+        # samples, at the middle of the last search dwell (31.5 dwells
+        # after the submission, which is near tick 48,000)
+        lanes, batches, rounds = 256, 32, 12
+        first_cell = int(rng.integers(0, 8184))
+        half = (first_cell + int(rng.integers(7950, 8176))) % 8184
+        doppler = 4000.0
+        dwell_ticks = (rounds * 4092 + 2 * lanes + 160) * 24_000 / 4092
+        middle = 48_000 + 31.5 * dwell_ticks
+        r1 = int(round((E1_NOMINAL * (1 + doppler / 1575.42e6)) * TWO32))
+        drift = middle * (4 * r1 - 732_291_924) / TWO32
+        period = int(rng.integers(0, E1_SEC))
+        sat = Satellite(rng, slot=9, doppler_hz=doppler,
+                        start_chip_e1=period * E1_LEN + (2 * half - drift) / 4, cn0_db=40.0)
+        sat.e5_codes(rng, tuple(maximal_masks(rng, 2)), lfsr_set=2)
+        sats.append(sat)
+        sat.memory(setup)
+        chan_cfg(setup, 2, 0, 9)
+        setup.add("e1_chan", 0, 2)
+        setup.add("acq_c0", 0, first_cell)
+        setup.add("acq_batches", 0, 0)
+        setup.add("acq_rounds", 0, rounds)
+        setup.add("truth_half", 0, half)
+        setup.add("truth_g1", 0, sat.g1)
+        setup.add("truth_r1", 0, sat.r1)
+        setup.add("truth_f1", 0, sat.f1 & 0xFFFFFFFF)
+        default_ms = (middle + 4 * dwell_ticks) / 24_000 + 10.0
     elif scenario in ("acq_queue", "acq_refuse"):
         # Noise only. E1 channel 2 and E5a channel 6 (partner 2) have codes
         # but no signal, so a started channel stays in pull-in

@@ -145,6 +145,85 @@ task automatic test_acq_cold();
 endtask
 
 // ---------------------------------------------------------------------------
+// top_acq_cold_full: cold search of the whole E1 code over +/-5 kHz at 256
+// lanes with the satellite in the last batch, then the load. The testbench
+// counts the dwells from the dwell start count at 0x1005, which changes with
+// every dwell, and records the result's tick against the submission.
+// ---------------------------------------------------------------------------
+
+task automatic test_acq_cold_full();
+  logic [31:0] data, state, status, start_count, result[6];
+  logic refused;
+  int unsigned e1, dwells;
+  logic [7:0] gen;
+  longint unsigned submit_tick, load_tick;
+  int fd;
+
+  load_setup({out_dir, "/setup.txt"});
+  e1 = int'(kv("e1_chan"));
+  reset_with_waiting_access(32'h010, 32'h0, 32'h000, data);
+  start_adc(out_dir);
+  load_code_memory(1'b0);
+  acq_params(16'(kv("acq_batches")));
+  configure_channel(e1);
+
+  step_begin("rough start");
+  start_rough(e1, AcqNominalRate);
+  wait_ticks(2100);
+  rd(32'h2000 + 32'h40 * e1 + 32'h20, state);
+  gen = state[23:16];
+  check(state[15] && gen == 8'd1, $sformatf("rough start: state %h", state));
+
+  // Cold, centre 0 Hz, 1 ms by R rounds, 2 of 3, threshold 3.5 times the mean
+  step_begin("cold search of the whole code");
+  rd(AcqWindow + 4 * 32'h1005, start_count);
+  acq_stage(
+      32'h32 | (32'h0 << 8) | (32'h1 << 9) | (32'(e1) << 10) | (32'(gen) << 16) | (32'd9 << 24),
+      acq_job1(int'(kv("acq_c0")), 1, int'(kv("acq_rounds")), 2, 3), 32'h0, 16'h0380);
+  acq_submit(refused);
+  submit_tick = tb_time;
+  if (refused) step_fail("job refused");
+  dwells = 0;
+  do begin
+    run_ticks(6000, 1'b0);
+    rd(AcqWindow + 4 * 32'h1005, data);
+    if (data != start_count) dwells++;
+    start_count = data;
+    rd(32'h3094, status);
+  end while (!status[1] && tb_time < kv(
+      "ticks"
+  ) - 3 * 24_000);
+  if (!status[1]) step_fail("no result before the last 3 ms of samples");
+  if (step_failed) return;
+  acq_take(result);
+  note($sformatf(
+       "result %h, half chip %0d, rate %0d, peak %0d, threshold %0d, tick %0d (submitted %0d), %0d dwells",
+       result[0],
+       result[1][13:0],
+       int'(result[2]),
+       result[3],
+       result[4],
+       result[5],
+       submit_tick,
+       dwells
+       ));
+  fd = $fopen({out_dir, "/acq_result.txt"}, "w");
+  $fwrite(fd, "%0d %h %h %h %h %h %h %0d\n", submit_tick, result[0], result[1], result[2],
+          result[3], result[4], result[5], dwells);
+  $fclose(fd);
+  if (!(result[0][0] && result[0][1]))
+    step_fail($sformatf("not detected and verified: %h", result[0]));
+  if (step_failed) return;
+
+  step_begin("load");
+  load_tick = longint'(result[5]) + 2048;
+  wait_tick(load_tick + 100);
+  rd(32'h2000 + 32'h40 * e1 + 32'h20, state);
+  if (!(state[15] && state[23:16] == gen + 8'd1))
+    step_fail($sformatf("state after the load tick: %h", state));
+endtask
+
+// ---------------------------------------------------------------------------
 // top_acq_refuse and top_acq_queue: a running job and eight waiting host jobs
 // fill the queue, and a tenth submit is refused. In top_acq_queue both
 // channels reach reacquisition at the pull-in limit while the queue is full,

@@ -14,6 +14,8 @@ LONG_TESTS += top_loop_latency top_e2e_short top_side_peak
 # test-long
 TESTS += top_acq_refuse
 LONG_TESTS += top_acq_cold top_acq_queue
+# The cold search of the whole code runs at 256 lanes in a build of its own
+LONG_TESTS += top_acq_cold_full
 
 TOP_BUILD := $(BUILD)/top
 TOP_TB := dv/tb/top/top_axil_host.sv dv/tb/top/top_axi_mem.sv dv/tb/top/top_adc_src.sv \
@@ -23,7 +25,7 @@ TOP_DEPS := $(TOP_TB) $(wildcard dv/tb/top/*.svh) $(wildcard rtl/*/*.sv rtl/*/*.
 .PHONY: test-top_smoke_small test-top_rings test-top_prompt_burst test-top_e2e \
 	test-top_slip_validity test-top_smoke_shipped test-top_e2e_short test-top_loop_latency \
 	test-top_side_peak test-top_latency_small test-top_acq_cold test-top_acq_refuse \
-	test-top_acq_queue
+	test-top_acq_queue test-top_acq_cold_full
 
 define top_build
 	mkdir -p $(TOP_BUILD)
@@ -49,6 +51,9 @@ $(TOP_BUILD)/small/Vtb_top: $(TOP_DEPS)
 
 $(TOP_BUILD)/shipped/Vtb_top: $(TOP_DEPS)
 	$(call top_build,shipped,-GShipped=1)
+
+$(TOP_BUILD)/acq256/Vtb_top: $(TOP_DEPS)
+	$(call top_build,acq256,-GAcqLanes=256)
 
 test-top_smoke_small: $(TOP_BUILD)/small/Vtb_top
 	$(call top_run,top_smoke_small,smoke,small)
@@ -87,6 +92,9 @@ test-top_acq_refuse: $(TOP_BUILD)/small/Vtb_top
 
 test-top_acq_queue: $(TOP_BUILD)/small/Vtb_top
 	$(call top_run,top_acq_queue,acq_queue,small)
+
+test-top_acq_cold_full: $(TOP_BUILD)/acq256/Vtb_top
+	$(call top_run,top_acq_cold_full,acq_cold_full,acq256)
 
 # DME-like pulse pairs: a clean run, then blanking on and off
 .PHONY: test-top_dme test-top_dme_long
