@@ -174,12 +174,12 @@ task automatic test_acq_cold_full();
   gen = state[23:16];
   check(state[15] && gen == 8'd1, $sformatf("rough start: state %h", state));
 
-  // Cold, centre 0 Hz, 1 ms by R rounds, 2 of 3, threshold 3.5 times the mean
+  // Cold, centre 0 Hz, 1 ms by R rounds, 2 of 3, threshold multiplier from the set-up
   step_begin("cold search of the whole code");
   rd(AcqWindow + 4 * 32'h1005, start_count);
   acq_stage(
       32'h32 | (32'h0 << 8) | (32'h1 << 9) | (32'(e1) << 10) | (32'(gen) << 16) | (32'd9 << 24),
-      acq_job1(int'(kv("acq_c0")), 1, int'(kv("acq_rounds")), 2, 3), 32'h0, 16'h0380);
+      acq_job1(int'(kv("acq_c0")), 1, int'(kv("acq_rounds")), 2, 3), 32'h0, 16'(kv("acq_mult")));
   acq_submit(refused);
   submit_tick = tb_time;
   if (refused) step_fail("job refused");
