@@ -29,8 +29,8 @@ prints every test's wall and CPU seconds on its result line, and
 Runs that need hundreds of milliseconds of signal at the top level, or many
 seconds at dump level, are in `make test-long`, outside CI: `top_e2e`,
 `top_e2e_short`, `top_slip_validity`, `top_side_peak`, `top_loop_latency`,
-`top_acq_cold`, `top_acq_queue`, `top_dme_long`, `top_cw_sweep`,
-`acqv_doppler`, `trk_slip_rate`, `trk_scint_full` and `trk_jitter_full`.
+`top_acq_cold`, `top_acq_cold_full`, `top_acq_queue`, `top_dme_long`,
+`top_cw_sweep`, `trk_slip_rate`, `trk_scint_full` and `trk_jitter_full`.
 
 ## Layout
 
@@ -52,7 +52,8 @@ seconds at dump level, are in `make test-long`, outside CI: `top_e2e`,
   window with convergence and loss events), requantization to ±7, ADC
   histograms, AGC that counts no blanked sample and lowers the gain while
   more than a programmed fraction of the samples is blanked, and the E1
-  decimator to 4.092 MSPS.
+  decimator to about 4.092 MSPS, timed per acquisition job at the code rate
+  of the search's centre Doppler.
 * 16 correlator engines of four slots: 32-bit carrier and code NCOs,
   seven complex correlators plus the first-half prompt, BOC(1,1) per tap,
   24-bit saturating dumps, separate pending registers for rates, slews,
@@ -69,8 +70,9 @@ seconds at dump level, are in `make test-long`, outside CI: `top_e2e`,
   locked), coasting, slip detection on an averaged phasor and its turn,
   side-peak detection, T_I stepping, E1 reacquisition jobs and E5a handover
   requests guarded against host commands to the source.
-* Acquisition with 256 lanes and 16 Doppler slots, a replica that follows
-  the code Doppler of the search's centre, CFAR threshold after the last
+* Acquisition with 256 lanes and 16 Doppler slots on a decimated stream
+  that follows the code Doppler of the search's centre, a replica that
+  follows the rest in quarter chips, CFAR threshold after the last
   write, cold and aided zig-zag searches, M-of-N verification and channel
   loads.
 * 10 ms snapshots held until every covering window and the one after it
@@ -96,9 +98,11 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | False slips at 30 dB-Hz, 64 channels for 25 s, per T_I (both bands) | at most 0.50 in 1,000 windows (80 ms: 2 in 4,018), no E1 false coast at 12 to 40 ms (run before the DLL gain change) | `make test-trk_slip_rate` (outside CI) |
 | Slip detection at 30 dB-Hz, every T_I | half-cycle step and one-cycle ramp over max(20 ms, 2 T_I) flagged at every T_I, no false slip in 2,197 quiet windows | `make test-trk_slip` |
 | Window that orders the sync slew | not good, a snapshot before the slew applies is invalid | `make test-trk_sync_gap` |
-| False-alarm rate on 102,400 noise cells, three thresholds | 0.98 to 0.99 of exp(-B/2σ²) | `make test-acqv_false_alarm` |
-| Detection against Marcum-Q at 40 and 30 dB-Hz, 2,478 trials each | 0.754 against 0.764 (-0.010) and 0.475 against 0.447 (+0.028) | `make test-acqv_detect` |
-| Detection at ±5 kHz against 0 Hz, 16 rounds of 4 ms at 30 dB-Hz | 0.886 and 0.891 against 0.996 (0.712 and 0.661 with the replica at the nominal rate), see Known issues | `make test-acqv_doppler` (outside CI) |
+| False-alarm rate on 102,400 noise cells, three thresholds, decimator at the code rate of +5 kHz | 0.94 to 0.99 of exp(-B/2σ²) | `make test-acqv_false_alarm` |
+| Detection against Marcum-Q at 40 and 30 dB-Hz, 2,478 trials each, decimator at the jobs' code rate | 0.761 against 0.764 (-0.003) and 0.468 against 0.447 (+0.021) | `make test-acqv_detect` |
+| Detection at 0 and ±5 kHz against Marcum-Q, 16 rounds of 4 ms, 30 and 40 dB-Hz | 30 dB-Hz: 0.996, 0.997 and 0.997 ±0.003 against 1.000; 40 dB-Hz: 1.000 (354 trials each) | `make test-acqv_doppler` |
+| Detection at +5 kHz and 30 dB-Hz with the satellite a quarter chip and half a Doppler step off a cell, for information | 0.000 of 472 trials in any of the four cells around it | `make test-acqv_doppler` |
+| E1 decimator against the model's, 400,000 samples, 61 code-rate words | every sum exact | `make test-acq_decim` |
 | Scintillation, five scenarios from S4 0.2 to 0.9, E1 and E5a at 30 and 40 dB-Hz, 64 channels for 3 s each | 63 misses in 81,397 valid epochs (0.77 in 1,000); severe alone 43 in 13,971 | `make test-trk_scint_full` (outside CI) |
 | Scintillation, severe scenario, eight channels for 3 s | 1 miss in 1,729 valid epochs (E1 at 30 dB-Hz), within the limit of 1 | `make test-trk_scint` |
 | Dump to command, 64 channels dumping in one tick | 2,099 cycles worst against 8,192 to the apply tick (100 us requirement: 9,600 cycles) | `make test-trk_latency` |
@@ -220,13 +224,16 @@ Top level:
 
 Acquisition:
 
-* `acqv_doppler` (in `make test-long`): at ±5 kHz with 16 rounds of 4 ms,
-  detection at 30 dB-Hz is 0.886 and 0.891 against 0.996 at 0 Hz. The
-  replica follows the code Doppler in whole quarter chips, so a moving code
-  sits up to an eighth of a chip off its lane. Timing the E1 decimator at
-  the centre's code rate, emulated in the model only, gave 0.996 and 0.994,
-  but it is not built: the testbenches replay precomputed decimated streams
-  and need a decimator of their own first.
+* The E1 decimator follows the code Doppler of the job's centre only. In a
+  cold search a satellite in an outer Doppler group keeps the code Doppler of
+  its offset from the centre (up to about 5 kHz), which the replica follows
+  in whole quarter chips, so it can sit up to an eighth of a chip off its
+  lane, as on a fixed-rate stream.
+* Lanes half a chip apart leave a satellite up to a quarter chip from the
+  nearest lane, where the BOC(1,1) correlation is 0.25. At +5 kHz and
+  30 dB-Hz with 16 rounds of 4 ms such a satellite, also half a Doppler step
+  off, crossed the threshold in none of 472 model trials
+  (`make test-acqv_doppler`, for information).
 * `top_acq_queue` (in `make test-long`) failed only on the missing
   queue-full event, which kg_host now raises for a refused submit
   (`top_acq_refuse` passes), and has not been run since.
