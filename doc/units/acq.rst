@@ -38,24 +38,24 @@ Ports
 
 The port list is the one of ``u_acq`` in ``kg_top``.
 
-================= ===== ==========================================================
-Port              Dir   Use
-================= ===== ==========================================================
-``param``         in    eight parameter words, see Parameters
-``time_now``      in    low 32 bits of the tick count
-``sample``        in    decimated E1 sample, 8-bit signed I and Q
-``sample_valid``  in    one-cycle strobe per decimated sample (about 4.092 MSPS)
-``decim_code_rate`` out code-rate word for the E1 decimator, see Decimator rate
-``host_job``      in    job from the host, valid/ready
-``chan_job``      in    reacquisition job from a channel, valid/ready
-``code_rd_*``     out   request to the code-RAM arbiter, reader id ``NumChan``
-``code_rsp_*``    in    arbiter response, taken when ``code_rsp_id`` is ours
-``cmd``           out   channel load, valid/ready
-``result``        out   one ``kg_acq_result_t`` per job, one-cycle valid
-``rd_req``        in    host read, valid/ready, see Host address map
-``rd_rsp``        out   read data, valid exactly one cycle after acceptance
-``events``        out   one-cycle pulses, see Events
-================= ===== ==========================================================
+=================== ===== ==========================================================
+Port                Dir   Use
+=================== ===== ==========================================================
+``param``           in    eight parameter words, see Parameters
+``time_now``        in    low 32 bits of the tick count
+``sample``          in    decimated E1 sample, 8-bit signed I and Q
+``sample_valid``    in    one-cycle strobe per decimated sample (about 4.092 MSPS)
+``decim_code_rate`` out   code-rate word for the E1 decimator, see Decimator rate
+``host_job``        in    job from the host, valid/ready
+``chan_job``        in    reacquisition job from a channel, valid/ready
+``code_rd_*``       out   request to the code-RAM arbiter, reader id ``NumChan``
+``code_rsp_*``      in    arbiter response, taken when ``code_rsp_id`` is ours
+``cmd``             out   channel load, valid/ready
+``result``          out   one ``kg_acq_result_t`` per job, one-cycle valid
+``rd_req``          in    host read, valid/ready, see Host address map
+``rd_rsp``          out   read data, valid exactly one cycle after acceptance
+``events``          out   one-cycle pulses, see Events
+=================== ===== ==========================================================
 
 No port accepts a transfer while ``rst_n`` is low or in the first cycle
 after its release. ``host_job_ready``, ``chan_job_ready`` and
@@ -265,8 +265,8 @@ S = S0 + m) lane l correlates with replica sample
 (2 (h0 - l) + O + S + K_0 + k(m)) mod 16,368, where K_0 is K at the dwell's
 first sample. At an offset of 5 kHz the step is 13,631 and a dwell of 16
 rounds of 4 ms gains 0.83 quarter chip, so the replica moves by one quarter
-chip about 38 ms into the first dwell. Between dwells K holds still, which leaves out the code
-Doppler of the few hundred samples between them.
+chip about 38 ms into the first dwell. Between dwells K holds still, which
+leaves out the code Doppler of the few hundred samples between them.
 
 Each decimated sample is sent to the lanes as eighteen words: two that may
 shift the delay line, then one per slot. They fit between two
