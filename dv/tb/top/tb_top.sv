@@ -3,10 +3,17 @@
 module tb_top
   import kg_pkg::*;
 #(
-    parameter int Shipped = 0
+    parameter int Shipped  = 0,
+    parameter int AcqLanes = 0
 );
 
-  localparam kg_cfg_t Cfg = Shipped ? KgCfgShipped : KgCfgSmall;
+  // AcqLanes other than 0 replaces the lane count of the chosen configuration
+  function automatic kg_cfg_t with_lanes(input kg_cfg_t base, input int lanes);
+    with_lanes = base;
+    if (lanes != 0) with_lanes.num_lanes = lanes;
+  endfunction
+
+  localparam kg_cfg_t Cfg = with_lanes(Shipped ? KgCfgShipped : KgCfgSmall, AcqLanes);
   localparam int unsigned NumChan = Cfg.num_engines * SlotsPerEngine;
   localparam realtime HalfPeriod = 5.208ns;
 
@@ -154,6 +161,12 @@ module tb_top
   initial
     if (selected("top_acq_cold")) begin
       test_acq_cold();
+      finish_test(test_name);
+    end
+
+  initial
+    if (selected("top_acq_cold_full")) begin
+      test_acq_cold_full();
       finish_test(test_name);
     end
 
