@@ -1296,19 +1296,28 @@ Test                   What it does and checks
 ``top_prompt_burst``   Eight channels whose epochs end in the same tick, with a
                        memory that never stalls. Every prompt must arrive.
 ``top_e2e``            An aided E1 search (4 ms, one round, 2 of 3) from a
-                       code phase on the truth and a Doppler 84 Hz off, the
-                       load of channel 2, pull-in to phase lock, secondary
-                       sync and track, a host handover to E5a channel 6, E5a
-                       phase lock, sync and track, then records. The checker
-                       compares code phase, carrier advance and prompt ticks
-                       with the truth, and every valid record with the
-                       bounds below. 48 dB-Hz, T_I target 12 ms (E1) and
-                       10 ms (E5a), default limits, 320 ms of samples.
+                       code phase on the truth and a Doppler 84 Hz off, whose
+                       load starts the idle channel 2 with the generation
+                       read from its state word (0, then 1), pull-in to phase
+                       lock, secondary sync and track. Then two host
+                       handovers: to the idle E5a channel 6, requested about
+                       1,264 ticks before the E1 secondary code wraps from
+                       index 24 to 0, so that its extrapolation crosses the
+                       wrap, and to E5a channel 7, which was started rough
+                       and is active. Both E5a channels reach phase lock,
+                       sync and track, then records. The checker compares
+                       code phase, carrier advance and prompt ticks with the
+                       truth, every valid record with the bounds below, and
+                       the secondary chip of every E5a prompt from the first
+                       dump after the handover with the truth. 48 dB-Hz, T_I
+                       target 12 ms (E1) and 10 ms (E5a), default limits,
+                       420 ms of samples.
 ``top_e2e_short``      The ``top_e2e`` flow at 45 dB-Hz with a T_I target of
                        one step (4 ms on both bands), coast limits of 50 ms,
                        an E5a sync limit of 10 errors and a pull-in timeout
-                       of 100 ms, on 270 ms of samples, about the least that
-                       the two 100 ms secondary syncs leave.
+                       of 100 ms, on 400 ms of samples. The two secondary
+                       syncs take 100 ms each, and the wait for the wrap up
+                       to 100 ms more.
 ``top_slip_validity``  Channel 2 is started on the truth of an E1 signal,
                        synchronizes and steps up to T_I = 100 ms. The carrier
                        then steps by 0.35 cycle in the middle of an epoch

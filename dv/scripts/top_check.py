@@ -269,14 +269,18 @@ def e2e(args, chk):
     sat = sats[0]
     meas = [meas_fields(w) for w in read_records(os.path.join(args.dir, "meas.txt"))]
     prompts = [prompt_fields(w) for w in read_records(os.path.join(args.dir, "prompt.txt"))]
-    for band, chan in ((0, kv[("e1_chan", 0)]), (1, kv[("e5_chan", 0)])):
+    # The loads start the idle E1 channel and the idle E5a channel at generation 1, and the
+    # active E5a channel, started once before, at generation 2
+    runs = ((0, kv[("e1_chan", 0)], 1), (1, kv[("e5_chan", 0)], 1),
+            (1, kv[("e5_active_chan", 0)], 2))
+    for band, chan, gen in runs:
         length, nsec = (top_gen.E1_LEN, top_gen.E1_SEC) if band == 0 else (top_gen.E5_LEN,
                                                                             top_gen.E5_SEC)
         period = length * nsec
         rate = sat.r1 if band == 0 else sat.r5
         freq = sat.f1 if band == 0 else sat.f5
-        name = "E1" if band == 0 else "E5a"
-        recs = [m for m in meas if m["kind"] == 1 and m["chan"] == chan and m["gen"] == 2]
+        name = f"E1 channel {chan}" if band == 0 else f"E5a channel {chan}"
+        recs = [m for m in meas if m["kind"] == 1 and m["chan"] == chan and m["gen"] == gen]
         locked = [m for m in recs if m["flags"] & 0x02]
         synced = [m for m in locked if m["flags"] & 0x04 and m["state"] == 3]
         valid = [m for m in recs if m["flags"] & 0x01]
@@ -305,16 +309,24 @@ def e2e(args, chk):
         check_valid_truth(chk, name, valid, sat, band)
         print(f"{name}: worst code error {worst_code:.3f} chips, worst carrier advance error "
               f"{worst_carr:.4f} cycles")
-        mine = [p for p in prompts if p["chan"] == chan and p["gen"] == 2]
+        mine = [p for p in prompts if p["chan"] == chan and p["gen"] == gen]
         chk.check(len(mine) > 0, f"{name}: no prompt records after the load")
         if mine:
             truth = dump_ticks(sat, band, mine[0]["tick"] - 50_000, mine[-1]["tick"] + 50_000)
             slack = 0.3 * TWO32 / rate
+            wrong_chip = 0
             for p in mine:
                 near = [e for t, e in truth if abs(t - p["tick"]) <= slack]
                 chk.check(len(near) == 1, f"{name} prompt at tick {p['tick']}: no epoch end within "
                                           f"{slack:.1f} ticks")
-            print(f"{name}: {len(mine)} prompt records on the truth's epoch ends")
+                # A handover load carries the secondary index, so every E5a dump from the
+                # first wipes the chip of the epoch that ended
+                if band == 1 and len(near) == 1 and p["sec_chip"] != sat.sec5p[near[0] % nsec]:
+                    wrong_chip += 1
+            chk.check(wrong_chip == 0, f"{name}: {wrong_chip} prompt records with a secondary chip "
+                                       f"other than the truth's")
+            print(f"{name}: {len(mine)} prompt records on the truth's epoch ends"
+                  f"{', secondary chips equal to the truth' if band == 1 else ''}")
 
 
 def slip(args, chk):

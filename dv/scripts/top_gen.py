@@ -293,20 +293,29 @@ def build(scenario, seed, ms=0.0):
         if scenario == "e2e_short":
             # Coast limits of 50 ms, ten sign errors for the 100-chip E5a match
             chan_cfg(setup, 2, 0, 9, ti_target=target, coast=5)
-            chan_cfg(setup, 6, 1, 10, lfsr_set=2, seeds=sat.seeds, partner=2,
-                     ti_target=target, sync_errors=10, coast=5)
+            for chan in (6, 7):
+                chan_cfg(setup, chan, 1, 10, lfsr_set=2, seeds=sat.seeds, partner=2,
+                         ti_target=target, sync_errors=10, coast=5)
             setup.add("pullin_ticks", 0, 100 * 24_000)
         else:
             chan_cfg(setup, 2, 0, 9, ti_target=target)
-            chan_cfg(setup, 6, 1, 10, lfsr_set=2, seeds=sat.seeds, partner=2, ti_target=target)
+            for chan in (6, 7):
+                chan_cfg(setup, chan, 1, 10, lfsr_set=2, seeds=sat.seeds, partner=2,
+                         ti_target=target)
+        # Channel 6 is idle until its handover, channel 7 is started first
         setup.add("e1_chan", 0, 2)
         setup.add("e5_chan", 0, 6)
+        setup.add("e5_active_chan", 0, 7)
+        # Ticks at which the E1 secondary code wraps from index 24 to 0
+        period = E1_LEN * E1_SEC * TWO32
+        for k in range(1, 8):
+            setup.add("sec_wrap", k - 1, -(-(((sat.g1 // period) + k) * period - sat.g1) // sat.r1))
         # Aided job centre: half-chip code phase at ticks that are multiples of 96,000
         _, _, chip, frac, _ = sat.state(0, 0)
         half = int(round(2 * (chip + frac / TWO32))) % 8184
         setup.add("acq_half", 0, half)
         setup.add("acq_rate", 0, sat.f1 & 0xFFFFFFFF)
-        default_ms = {"e2e": 320.0, "e2e_short": 270.0, "side_peak": 120.0}.get(scenario)
+        default_ms = {"e2e": 420.0, "e2e_short": 400.0, "side_peak": 120.0}.get(scenario)
         if scenario == "slip":
             # The E1 channel starts on the truth and syncs after 25 epochs,
             # near 108 ms. T_I then climbs two windows a step (4, 4, 12, 20,

@@ -85,6 +85,7 @@ module tb_top
 
   `include "top_infra.svh"
   `include "top_tests.svh"
+  `include "top_tests_e2e.svh"
   `include "top_tests_trk.svh"
   `include "top_tests_acq.svh"
   `include "top_tests_blank.svh"
