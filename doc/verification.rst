@@ -1881,6 +1881,10 @@ line, because the decision is now formed from the kept cell's value and no
 flag register is left to clear. Rows 31 to 34 were drawn from kg_acq_dwell
 after its replica-rate logic was added, and row 33 lands on it.
 
+Row 25, a condition on kg_loop's second aiding stage, left the table with its
+line, because kg_loop now runs its gains and the aiding on one shared
+multiplier and has no such stage.
+
 Rows 12, 28 and 29 first named a test that does not build the mutated module
 (kg_timebase in ``meas_unit``, kg_handover in ``lock_unit``). Those rows now
 name ``fe_unit`` and ``handover_unit``, which build and exercise it.
