@@ -1440,8 +1440,8 @@ Results
 ~~~~~~~
 
 Seed 1 gives the following. The CPU time is that of the simulation alone, on
-a machine busy with other builds, and most rows were measured before the two
-changes below, so they run about three times high.
+a machine busy with other builds. Most rows were measured before the two
+changes below, and those tests now take about a third of the CPU time given.
 
 Each scenario has its own initial block in ``tb_top``, and the generated C++
 is split into files and functions of at most 10,000 statements. With one
@@ -1828,12 +1828,13 @@ the top-level changes above. The suite took 117.5 of them, of which
 at a time since then, from a cold compiler cache on a loaded machine, the
 shipped build takes 13.5 CPU-minutes and its test 1.1, and the small build
 7.4 and ``top_smoke_small`` 1.8. The other small-configuration tests take
-11 to 108 CPU-seconds each (``top_prompt_burst`` 11, ``top_latency_small``
-19, ``top_dme`` 25, ``top_acq_refuse`` 39, ``top_rings`` 67), about a third
-of their earlier time. We therefore estimate the suite at about 68
-CPU-minutes, and 71 to 73 with an end-to-end test of 50 to 100 ms of signal
-at 2.8 CPU-seconds per millisecond. With lint and elab (2.8) that is within
-75 CPU-minutes, and with a mutant stage of 15 about 90 of the 100. This is
+11 to 67 CPU-seconds each (``top_prompt_burst`` 11, ``top_latency_small``
+19, ``top_dme`` 25, ``top_notch`` 25, ``top_acq_refuse`` 39, ``top_rings``
+67). If they took three times as long before, as ``top_smoke_small`` did,
+the suite now comes to about 68 CPU-minutes, and 71 to 73 with an
+end-to-end test of 50 to 100 ms of signal at 2.8 CPU-seconds per
+millisecond. With lint and elab (about 2.8 minutes) that is within 75
+CPU-minutes, and with a mutant stage of 15 about 90 of the 100. This is
 an estimate from single-test times. The whole run has not been repeated, and
 its eight-core wall time is not known. We expect its longest path to be the
 shipped build at four jobs and its test, but that has not been timed.
