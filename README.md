@@ -281,8 +281,9 @@ Implementation and flow:
   against 30 and 36 before. The eight-core wall time is not known (see
   `doc/verification.rst`, Suite and CI time).
 * The top level simulates at about 2.8 CPU-seconds per millisecond of
-  signal on a loaded machine (`make test-top_smoke_small`), short of one
-  millisecond per CPU-second. In a perf profile of `top_dme` the largest
+  signal on a loaded machine (`make test-top_smoke_small`), so a flow of
+  hundreds of milliseconds still costs several CPU-minutes or more. In a
+  perf profile of `top_dme` the largest
   single block is kg_coh_sync's stage 1 (`rtl/trk/kg_coh_sync.sv` line
   118), which counts the ones of every lane and group at every clock,
   whether or not a search is issuing. The generated function that holds it
