@@ -1215,10 +1215,14 @@ E1   0 to 7   96     5       5       5         7             0        220
 
 Every slip of a channel that relocks is flagged, with an invalid snapshot
 across it: E5a at 4 ms (2), 10 ms (3) and 20 ms (1), E1 at 4 ms (3), 12 ms
-(1) and 40 ms (1). The three unflagged E5a slips are one channel at 60 ms
-that lost lock in its first fade, went to reacquisition (counted once more
-in the relock column) and drifted by 24 to 32 cycles with every record
-invalid. It fails the 1 s relock of the specification. One valid E1
+(1) and 40 ms (1). The three unflagged E5a slips are one channel with a
+60 ms target that never reached track. From 0.2 s, still at 40 dB-Hz, it
+sat in secondary sync at T_I 1 ms with a frequency error of about -10 Hz,
+one turn per 100 ms secondary period, and never synced. The pull-in limit
+sent it to reacquisition at 5.06 s, during its first fade (counted once
+more in the relock column), and it drifted by 24 to 32 cycles over the
+fades with every record invalid. The cause lies in pull-in, not in the
+fade, but the test fails on it. One valid E1
 snapshot at 4 ms after a fade is 65.7 degrees off. Every other fade regains
 phase lock within 0.24 s.
 
@@ -1282,9 +1286,9 @@ Known issues
   seed 1) reaches track at 1.06 s, over the 1 s of the kg_lock section, since
   the E1 code gains were halved to their designed value.
 * ``trk_fade`` slips a cycle on seed 4 (E5a at 30 dB-Hz and 20 ms).
-* ``trk_fade_seeds``: one E5a channel at 60 ms loses lock in a 200 ms fade
-  and goes to reacquisition, and one valid E1 snapshot at 4 ms after a fade
-  is 65.7 degrees off (see Results).
+* ``trk_fade_seeds``: one E5a channel (60 ms target) never reaches track
+  before its fades, and one valid E1 snapshot at 4 ms after a fade is 65.7
+  degrees off (see Results).
 * ``trk_slip_detect``: 50 of 426 ramp slips at 30 dB-Hz go undetected, 43
   of them at T_I of 1 to 10 ms (see Results).
 * The steady phase error on the ramp is several times that of a second-order
