@@ -30,7 +30,8 @@ Runs that need hundreds of milliseconds of signal at the top level, or many
 seconds at dump level, are in `make test-long`, outside CI: `top_e2e`,
 `top_e2e_short`, `top_slip_validity`, `top_side_peak`, `top_loop_latency`,
 `top_acq_cold`, `top_acq_queue`, `top_dme_long`, `top_cw_sweep`,
-`acqv_doppler`, `trk_slip_rate`, `trk_scint_full` and `trk_jitter_full`.
+`acqv_doppler`, `trk_slip_rate`, `trk_slip_detect`, `trk_fade_seeds`,
+`trk_scint_full` and `trk_jitter_full`.
 
 ## Layout
 
@@ -219,9 +220,8 @@ Tracking and integrity:
   costs each window only about 4.6 dB of prompt power and a step of about
   64 degrees, which their noise hides. At 1 ms the misses are the first
   one or two snapshots after the ramp, judged valid before the 0 dB windows
-  showed the slip.
-  Half-cycle steps are detected at every T_I. A step of exactly one cycle
-  leaves the signal unchanged and cannot be seen.
+  showed the slip. Half-cycle steps are detected at every T_I. A step of
+  exactly one cycle leaves the signal unchanged and cannot be seen.
 
 Top level:
 
@@ -290,8 +290,9 @@ Implementation and flow:
   kg_handover meets it (0.88 ns) since its probe tick is registered; its
   cell count is about twice the earlier figure, most of the difference
   being the 64 registered apply ticks of its host-command marks (2,048
-  flops), so the earlier run did not cover the current RTL. kg_disc's CORDIC was pipelined twice (the first form
-  gave -5.84 ns), and the second form has no timing figure.
+  flops), so the earlier run did not cover the current RTL. kg_disc's
+  CORDIC was pipelined twice (the first form gave -5.84 ns), and the second
+  form has no timing figure.
 * `make pnr` passed elaboration of kg_top_small with the macros
   black-boxed but did not finish synthesis, so floorplan and the macro power
   grid have not been tried.
