@@ -901,8 +901,8 @@ E5a  20     1.075   1.034   1.017   1.005   1.002
 E5a  80     1.014   1.007   1.004   1.002   1.000
 ==== ====== ======= ======= ======= ======= =======
 
-The prompt also loses amplitude to the DLL's code error, by 3|x| on E1 and
-|x| on E5a for a code error x in chips. The sweep prints the rms code error of
+The prompt also loses amplitude to the DLL's code error, by ``3|x|`` on E1
+and ``|x|`` on E5a for a code error x in chips. The sweep prints the rms code error of
 every point, and ``make trk-jitter-budget`` repeats the Monte Carlo with the
 prompt scaled by the correlation at a Gaussian code error of that rms, which
 is the discriminator noise that the loop must turn into jitter.
@@ -961,7 +961,12 @@ Test                      Case and pass condition
                           ±5 %, without a slip of a quarter cycle or
                           reacquisition. ``trk_jitter_full`` (outside CI) runs
                           both bands at every T_I from 25 to 40 dB-Hz in
-                          steps of 2.5 dB.
+                          steps of 2.5 dB, as two simulations (one per band).
+                          Points below 20 ms are printed against the
+                          dot-product expression of the same section for
+                          information and are not judged. Every point also
+                          prints its slips, coasts, epochs out of track and
+                          rms code error.
 ``trk_e1_ti``             Use case 1 on E1-C with the VEMLE DLL: the case of
                           ``trk_e5a_ti`` on E1, one channel per T_I step (4, 4,
                           12, 20, 40, 60, 80, 100 ms), 30 dB-Hz, -0.8 Hz/s from
@@ -1105,23 +1110,149 @@ end on a steady phase near 90 degrees, the unstable point of the two-quadrant
 PLL. The PLL then slipped 2.5 cycles before it locked. The FLL part now ends
 only on windows that are also phase locked.
 
-``make test-trk_jitter`` and ``make test-trk_jitter_e5a`` (seed 1; the E1
-lines were run with 3,600 windows at 20 and 40 ms, before the count became
-4,000):
+``make test-trk_jitter`` and ``make test-trk_jitter_e5a`` (seed 1, 1.0 and
+0.5 CPU-minutes). Slips and coasts are totals over the point's eight channels
+after settling, and the code error is the rms over its windows:
 
-==== ===== ====== ========= ========== ========== ===== ========= ======
-Band C/N0  T_I    Effective Measured   Expected   Ratio 95 % CI   Result
-     dB-Hz (ms)   windows   (deg)      (deg)            (±%)
-==== ===== ====== ========= ========== ========== ===== ========= ======
-E1   40    20     767       1.88       1.82       1.03  5.0       pass
-E1   35    40     1,074     3.18       3.05       1.04  4.2       pass
-E1   30    60     789       4.99       4.73       1.06  4.9       pass
-E1   25    80     784       8.51       7.29       1.17  4.9       miss
-E1   32.5  100    793       2.81       2.79       1.01  4.9       pass
-E5a  25    20     814       13.32      10.85      1.23  4.9       miss
-==== ===== ====== ========= ========== ========== ===== ========= ======
+==== ===== ==== ========= ======== ======== ===== ======= ===== ====== ======== ========= ======
+Band C/N0  T_I  Effective Measured Expected Ratio 95 % CI Slips Coasts Code rms Reference Result
+     dB-Hz (ms) windows   (deg)    (deg)          (±%)                 (chip)
+==== ===== ==== ========= ======== ======== ===== ======= ===== ====== ======== ========= ======
+E1   40    20   820       1.87     1.82     1.027 4.8     0     0      0.0106   coherent  pass
+E1   35    40   1,255     3.17     3.05     1.037 3.9     0     0      0.0195   coherent  pass
+E1   30    60   786       5.20     4.73     1.100 4.9     0     0      0.0276   coherent  pass
+E1   25    80   779       8.97     7.29     1.231 5.0     16    14     0.0612   coherent  miss
+E1   32.5  100  779       2.87     2.79     1.030 5.0     0     0      0.0253   coherent  pass
+E5a  25    20   839       12.83    10.85    1.183 4.8     46    42     0.0946   coherent  miss
+==== ===== ==== ========= ======== ======== ===== ======= ===== ====== ======== ========= ======
 
-The full sweep (``make test-trk_jitter_full``) has not been run.
+``make test-trk_jitter_full`` on seed 1, both bands, with the design above.
+E1 ran as one simulation. E5a ran as the same simulation split by T_I
+(``+ti_ms``), because its single run takes about an hour, so each E5a T_I
+starts from its own tick and its figures differ from a single run's by the
+noise only (E5a at 20 ms and 25 dB-Hz measured 1.189 in a single run of an
+earlier build and 1.183 here). At 20 ms and above every point at 30 to 40
+dB-Hz passes. The misses are E1 at 25 dB-Hz from 20 to 80 ms and at 27.5
+dB-Hz at 20, 60 and 80 ms, and E5a at 25 dB-Hz at 20 and 100 ms. Four points
+(``pass, wide CI``) have a 95 % interval of 5.0 % that rounds past the ±5 %
+limit, because 2,400 windows at 60 ms and above are only just enough. The
+E1 simulation also raised two reacquisition requests, which the sweep does
+not attribute to a point. ``make trk-jitter-budget`` repeats
+the ATAN2 Monte Carlo with the prompt scaled at each point's rms code error,
+and it predicts every ratio at 20 ms and above within 0.07 (within 0.03 at
+25 dB-Hz and 20 ms on both bands). The cause is described in the kg_loop
+section (thermal jitter at low C/N0).
+
+==== ===== ==== ========= ======== ======== ===== ======= ===== ====== ======== =========== =============
+Band C/N0  T_I  Effective Measured Expected Ratio 95 % CI Slips Coasts Code rms Reference   Result
+     dB-Hz (ms) windows   (deg)    (deg)          (±%)                 (chip)
+==== ===== ==== ========= ======== ======== ===== ======= ===== ====== ======== =========== =============
+E1   25    4    148       19.76    12.84    1.540 11.4    20    20     0.0748   dot product information
+E1   27.5  4    211       11.30    8.96     1.262 9.5     0     0      0.0525   dot product information
+E1   30    4    214       7.96     6.42     1.241 9.5     2     0      0.0359   dot product information
+E1   32.5  4    222       4.86     4.68     1.039 9.3     0     0      0.0281   dot product information
+E1   35    4    213       3.65     3.45     1.056 9.5     0     0      0.0201   dot product information
+E1   37.5  4    218       2.60     2.56     1.012 9.4     0     0      0.0154   dot product information
+E1   40    4    219       1.91     1.91     0.998 9.4     0     0      0.0108   dot product information
+E1   25    12   545       15.61    11.21    1.393 5.9     36    34     0.0652   dot product information
+E1   27.5  12   612       9.51     8.17     1.165 5.6     3     3      0.0460   dot product information
+E1   30    12   580       6.60     6.02     1.096 5.8     0     0      0.0353   dot product information
+E1   32.5  12   573       4.86     4.47     1.088 5.8     0     0      0.0267   dot product information
+E1   35    12   580       3.41     3.33     1.024 5.8     0     0      0.0197   dot product information
+E1   37.5  12   639       2.45     2.49     0.984 5.5     0     0      0.0137   dot product information
+E1   40    12   535       1.88     1.87     1.008 6.0     0     0      0.0105   dot product information
+E1   25    20   806       13.79    10.24    1.347 4.9     8     8      0.0623   coherent    miss
+E1   27.5  20   834       9.25     7.68     1.205 4.8     2     2      0.0460   coherent    miss
+E1   30    20   791       6.62     5.76     1.150 4.9     1     0      0.0346   coherent    pass
+E1   32.5  20   845       4.57     4.32     1.059 4.8     0     0      0.0245   coherent    pass
+E1   35    20   811       3.40     3.24     1.051 4.9     0     0      0.0185   coherent    pass
+E1   37.5  20   857       2.43     2.43     1.000 4.7     0     0      0.0140   coherent    pass
+E1   40    20   830       1.85     1.82     1.017 4.8     0     0      0.0105   coherent    pass
+E1   25    40   1,241     12.24    9.65     1.268 3.9     33    32     0.0625   coherent    miss
+E1   27.5  40   1,267     8.18     7.24     1.131 3.9     4     3      0.0482   coherent    pass
+E1   30    40   1,255     5.90     5.43     1.087 3.9     1     0      0.0348   coherent    pass
+E1   32.5  40   1,234     4.41     4.07     1.084 3.9     0     0      0.0251   coherent    pass
+E1   35    40   1,235     3.26     3.05     1.068 3.9     0     0      0.0197   coherent    pass
+E1   37.5  40   1,251     2.41     2.29     1.052 3.9     0     0      0.0144   coherent    pass
+E1   40    40   1,223     1.78     1.72     1.036 4.0     0     0      0.0107   coherent    pass
+E1   25    60   773       10.28    8.42     1.221 5.0     18    15     0.0493   coherent    miss
+E1   27.5  60   773       7.34     6.31     1.164 5.0     0     0      0.0402   coherent    miss
+E1   30    60   769       5.37     4.73     1.135 5.0     0     0      0.0288   coherent    pass
+E1   32.5  60   765       3.79     3.55     1.069 5.0     0     0      0.0212   coherent    pass, wide CI
+E1   35    60   788       2.68     2.66     1.008 4.9     0     0      0.0162   coherent    pass
+E1   37.5  60   813       1.99     2.00     0.997 4.9     0     0      0.0116   coherent    pass
+E1   40    60   767       1.54     1.50     1.030 5.0     0     0      0.0090   coherent    pass, wide CI
+E1   25    80   781       8.98     7.29     1.233 5.0     13    11     0.0619   coherent    miss
+E1   27.5  80   807       6.32     5.47     1.156 4.9     1     1      0.0454   coherent    miss
+E1   30    80   774       4.31     4.10     1.052 5.0     0     0      0.0343   coherent    pass
+E1   32.5  80   783       3.24     3.07     1.055 5.0     0     0      0.0253   coherent    pass
+E1   35    80   786       2.40     2.30     1.043 4.9     0     0      0.0197   coherent    pass
+E1   37.5  80   783       1.82     1.73     1.055 5.0     0     0      0.0141   coherent    pass
+E1   40    80   766       1.34     1.30     1.035 5.0     0     0      0.0109   coherent    pass, wide CI
+E1   25    100  779       7.53     6.61     1.140 5.0     15    15     0.0578   coherent    pass
+E1   27.5  100  812       5.69     4.96     1.148 4.9     0     0      0.0451   coherent    pass
+E1   30    100  790       4.09     3.72     1.101 4.9     0     0      0.0333   coherent    pass
+E1   32.5  100  784       2.92     2.79     1.046 5.0     0     0      0.0262   coherent    pass
+E1   35    100  804       2.21     2.09     1.056 4.9     0     0      0.0186   coherent    pass
+E1   37.5  100  808       1.59     1.57     1.012 4.9     0     0      0.0140   coherent    pass
+E1   40    100  798       1.20     1.18     1.018 4.9     0     0      0.0107   coherent    pass
+E5a  25    1    97        12.94    19.72    0.656 14.1    35    32     0.0618   dot product information
+E5a  27.5  1    111       10.65    12.45    0.856 13.1    1     1      0.0461   dot product information
+E5a  30    1    117       7.63     8.19     0.932 12.8    0     0      0.0388   dot product information
+E5a  32.5  1    115       6.33     5.60     1.131 12.9    0     0      0.0338   dot product information
+E5a  35    1    115       4.33     3.95     1.097 12.9    0     0      0.0277   dot product information
+E5a  37.5  1    121       2.83     2.85     0.992 12.6    0     0      0.0244   dot product information
+E5a  40    1    119       2.09     2.09     1.002 12.7    0     0      0.0155   dot product information
+E5a  25    4    188       16.04    13.85    1.158 10.1    1     1      0.0790   dot product information
+E5a  27.5  4    243       10.33    9.60     1.076 8.9     0     0      0.0709   dot product information
+E5a  30    4    241       7.21     6.85     1.054 8.9     0     0      0.0486   dot product information
+E5a  32.5  4    218       5.12     4.98     1.029 9.4     0     0      0.0378   dot product information
+E5a  35    4    204       3.74     3.67     1.020 9.7     0     0      0.0295   dot product information
+E5a  37.5  4    227       2.74     2.72     1.007 9.2     0     0      0.0241   dot product information
+E5a  40    4    190       2.15     2.03     1.062 10.1    0     0      0.0172   dot product information
+E5a  25    10   487       14.67    12.20    1.202 6.3     23    19     0.0878   dot product information
+E5a  27.5  10   486       9.62     8.81     1.092 6.3     0     0      0.0713   dot product information
+E5a  30    10   486       6.72     6.46     1.041 6.3     0     0      0.0583   dot product information
+E5a  32.5  10   501       5.25     4.78     1.098 6.2     0     0      0.0428   dot product information
+E5a  35    10   516       3.58     3.56     1.006 6.1     0     0      0.0330   dot product information
+E5a  37.5  10   490       2.68     2.66     1.009 6.3     0     0      0.0244   dot product information
+E5a  40    10   488       2.00     1.99     1.008 6.3     0     0      0.0183   dot product information
+E5a  25    20   839       12.83    10.85    1.183 4.8     46    42     0.0946   coherent    miss
+E5a  27.5  20   835       9.01     8.13     1.108 4.8     0     0      0.0785   coherent    pass
+E5a  30    20   858       6.56     6.10     1.076 4.7     0     0      0.0573   coherent    pass
+E5a  32.5  20   815       4.90     4.57     1.071 4.9     0     0      0.0460   coherent    pass
+E5a  35    20   854       3.65     3.43     1.064 4.7     0     0      0.0325   coherent    pass
+E5a  37.5  20   843       2.62     2.57     1.018 4.8     0     0      0.0244   coherent    pass
+E5a  40    20   871       1.96     1.93     1.014 4.7     0     0      0.0184   coherent    pass
+E5a  25    40   1,247     11.35    10.23    1.110 3.9     17    16     0.1026   coherent    pass
+E5a  27.5  40   1,258     8.44     7.67     1.101 3.9     0     0      0.0779   coherent    pass
+E5a  30    40   1,229     6.02     5.75     1.047 4.0     0     0      0.0624   coherent    pass
+E5a  32.5  40   1,231     4.68     4.31     1.086 3.9     0     0      0.0448   coherent    pass
+E5a  35    40   1,248     3.21     3.23     0.992 3.9     0     0      0.0337   coherent    pass
+E5a  37.5  40   1,271     2.45     2.42     1.009 3.9     0     0      0.0253   coherent    pass
+E5a  40    40   1,251     1.85     1.82     1.019 3.9     0     0      0.0190   coherent    pass
+E5a  25    60   799       9.75     8.91     1.094 4.9     13    9      0.0847   coherent    pass
+E5a  27.5  60   779       6.92     6.68     1.035 5.0     1     0      0.0655   coherent    pass
+E5a  30    60   783       5.20     5.01     1.038 5.0     0     0      0.0504   coherent    pass
+E5a  32.5  60   780       3.92     3.76     1.042 5.0     0     0      0.0366   coherent    pass
+E5a  35    60   777       2.86     2.82     1.013 5.0     0     0      0.0274   coherent    pass
+E5a  37.5  60   787       2.24     2.11     1.062 4.9     0     0      0.0203   coherent    pass
+E5a  40    60   772       1.58     1.59     0.999 5.0     0     0      0.0156   coherent    pass
+E5a  25    80   793       8.69     7.72     1.126 4.9     4     4      0.1021   coherent    pass
+E5a  27.5  80   797       6.21     5.79     1.073 4.9     2     0      0.0802   coherent    pass
+E5a  30    80   792       4.61     4.34     1.062 4.9     0     0      0.0582   coherent    pass
+E5a  32.5  80   803       3.38     3.26     1.039 4.9     0     0      0.0459   coherent    pass
+E5a  35    80   797       2.54     2.44     1.042 4.9     0     0      0.0325   coherent    pass
+E5a  37.5  80   778       1.90     1.83     1.036 5.0     0     0      0.0251   coherent    pass
+E5a  40    80   768       1.39     1.37     1.016 5.0     0     0      0.0185   coherent    pass, wide CI
+E5a  25    100  788       8.14     7.00     1.162 4.9     10    9      0.1044   coherent    miss
+E5a  27.5  100  789       5.68     5.25     1.083 4.9     0     0      0.0780   coherent    pass
+E5a  30    100  815       4.04     3.94     1.026 4.9     0     0      0.0576   coherent    pass
+E5a  32.5  100  794       2.94     2.95     0.995 4.9     0     0      0.0446   coherent    pass
+E5a  35    100  801       2.21     2.21     1.000 4.9     0     0      0.0322   coherent    pass
+E5a  37.5  100  809       1.66     1.66     1.001 4.9     0     0      0.0240   coherent    pass
+E5a  40    100  782       1.25     1.24     1.003 5.0     0     0      0.0182   coherent    pass
+==== ===== ==== ========= ======== ======== ===== ======= ===== ====== ======== =========== =============
 
 ``make test-trk_fade``: all eight channels coast in the fade and regain
 phase lock in track 0.004 to 0.092 s after its end with no reacquisition,
@@ -1215,9 +1346,13 @@ set, because 3 s holds only a few decorrelation times.
 Known issues
 ~~~~~~~~~~~~
 
-* ``trk_jitter`` misses at 25 dB-Hz on both bands (E1 at 80 ms 1.17, E5a at
-  20 ms 1.23, with slips flagged on windows whose own noise passes 60
-  degrees but no slip of a quarter cycle and no reacquisition).
+* ``trk_jitter``, ``trk_jitter_e5a`` and ``trk_jitter_full`` miss at 25
+  dB-Hz (E1 at 20 to 80 ms, 1.22 to 1.35, E5a at 20 and 100 ms, 1.18 and
+  1.16) and on E1 at 27.5 dB-Hz (20, 60 and 80 ms, 1.16 to 1.21). The cause
+  is the prompt loss from the DLL's code error at the schedule's code
+  bandwidth, with ATAN2's own noise at low window SNR (see the kg_loop
+  section). Four points have a confidence interval of 5.0 %, just past
+  ±5 %.
 * ``trk_fade`` slips a cycle on seed 4 (E5a at 30 dB-Hz and 20 ms).
 * The steady phase error on the ramp is several times that of a second-order
   loop of the same noise bandwidth with a damping of 0.707 (about 3 degrees at

@@ -257,8 +257,8 @@ in the discriminator's input.
 At 25 dB-Hz that input is noisier than the expression assumes for two
 reasons. ATAN2 adds 7.6 % in sigma on E5a at 20 ms and 1.2 % on E1 at 80 ms,
 from a Monte Carlo of arg(A + n) (``make trk-jitter-budget``). The larger
-part is the DLL. Its code error scales the prompt by 1 - |x| on E5a and by
-1 - 3|x| on the E1 BOC peak. At the schedule's code bandwidth the rms code
+part is the DLL. Its code error scales the prompt by ``1 - |x|`` on E5a and
+by ``1 - 3|x|`` on the E1 BOC peak. At the schedule's code bandwidth the rms code
 error at 25 dB-Hz is 0.095 chip on E5a at 20 ms and 0.052 to 0.062 chip on E1,
 so the prompt loses about 7 % and 12 to 15 % of its amplitude. ATAN2 with
 that prompt loss predicts 1.20 and 1.19 times the expression's sigma, where

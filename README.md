@@ -101,7 +101,7 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Scintillation, five scenarios from S4 0.2 to 0.9, E1 and E5a at 30 and 40 dB-Hz, 64 channels for 3 s each | 63 misses in 81,397 valid epochs (0.77 in 1,000); severe alone 43 in 13,971 | `make test-trk_scint_full` (outside CI) |
 | Scintillation, severe scenario, eight channels for 3 s | 1 miss in 1,729 valid epochs (E1 at 30 dB-Hz), within the limit of 1 | `make test-trk_scint` |
 | Dump to command, 64 channels dumping in one tick | 2,099 cycles worst against 8,192 to the apply tick (100 us requirement: 9,600 cycles) | `make test-trk_latency` |
-| PLL jitter against the coherent expression, E1 at 20 to 100 ms, ±5 % confidence | 1.01 to 1.06 of it at 30 to 40 dB-Hz; 25 dB-Hz misses (see Known issues) | `make test-trk_jitter`, `make test-trk_jitter_e5a` |
+| PLL jitter against the coherent expression, both bands at 20 to 100 ms, 25 to 40 dB-Hz every 2.5 dB, ±5 % confidence | 0.99 to 1.15 of it at 30 to 40 dB-Hz on both bands; misses at 25 dB-Hz (E1 at 20 to 80 ms, 1.22 to 1.35; E5a at 20 and 100 ms, 1.18 and 1.16) and at 27.5 dB-Hz on E1 (20, 60 and 80 ms, 1.16 to 1.21), see Known issues | `make test-trk_jitter_full` (outside CI), `make test-trk_jitter`, `make test-trk_jitter_e5a` |
 | Noncoherent map against the model, 256 lanes | 4,096 cells bit-exact | `make test-acqv_map_full` |
 | Discriminator throughput | 32 cycles per channel | `make test-disc_unit` |
 | Notch filters against the Python model, two in series | 143,991 records bit-exact | `make test-fe_notch` |
@@ -173,11 +173,26 @@ open design or verification work.
 
 Tracking and integrity:
 
-* `trk_jitter`, `trk_jitter_e5a`: at 25 dB-Hz the PLL jitter is 1.17 (E1,
-  80 ms) and 1.23 (E5a, 20 ms) times the reference thesis's coherent
-  expression, against a 15% limit. The full sweep of both bands every 2.5 dB
-  (`make test-trk_jitter_full`, outside CI) has not been run, and points
-  below 20 ms are not printed against the dot-product expression.
+* `trk_jitter`, `trk_jitter_e5a`, `trk_jitter_full`: the PLL jitter misses
+  the 15% limit at 25 dB-Hz (E1 at 20 to 80 ms 1.22 to 1.35, E5a at 20 and
+  100 ms 1.18 and 1.16) and on E1 at 27.5 dB-Hz (20, 60 and 80 ms, 1.16 to
+  1.21). The loop is not the cause: its noise bandwidth from the table
+  equals the schedule's within 0.1 %, and fed with the RTL's own
+  discriminator noise it reproduces the measured jitter. The excess is in
+  the prompt. The DLL's code error (rms 0.095 chip on E5a and 0.05 to 0.06
+  chip on E1 at 25 dB-Hz) costs 7 % and 12 to 15 % of the prompt's
+  amplitude, ATAN2 adds 7.6 % on E5a at 20 ms, and together they predict
+  every measured ratio at 20 ms and above within 0.07. With the code error
+  removed from the signal model the same points measured 1.07 (E5a at
+  20 ms) and 1.03 (E1 at 80 ms, before the code bandwidth change). The code
+  error is that large because the normalized early-minus-late discriminator
+  loses slope at low window SNR (E1 0.54 against 2.0 at 25 dB-Hz and 20 ms),
+  which narrows the DLL but raises its code error. At the schedule's code
+  bandwidth even a coherent EMLE would leave E5a at about 0.097 chip, so the
+  loop and its table cannot meet the figure. A coherent VEMLE would cut the
+  E1 code error by about a third (estimated, not built). The fade test also
+  coasts falsely at 25 dB-Hz (42 coasts in eight channels over 10 s, E5a at
+  20 ms). `make trk-jitter-budget` prints the Monte Carlo figures.
 * The FLL part of pull-in now ends only on phase-locked steady windows, so an
   FLL bias above about 2.4 Hz at 4 ms would hold the FLL on until the
   pull-in limit (found by reasoning, not seen in the tracking tests). The
