@@ -1087,8 +1087,8 @@ T_I    Step    First at  Sync     Worst    Rms       Slips    Holds lock
 20     3       0.198     0.126    17.0     6.1       0        yes
 40     4       0.473     0.369    26.4     7.8       1        yes
 60     5       0.421     0.231    23.5     10.6      0        yes
-80     6       0.464     0.120    24.6     15.3      0        yes
-100    7       0.902     0.441    31.9     22.3      0        yes
+80     6       0.464     0.120    24.6     15.4      0        yes
+100    7       0.902     0.441    31.9     22.4      0        yes
 ====== ======= ========= ======== ======== ========= ======== ===========
 
 No channel coasted, slipped a cycle or left track after settling, and seeds
