@@ -287,7 +287,7 @@ use them). The same script runs a float64 model of the loop in hertz, cycles
 and chips with the gains read back from the table and fails if a rate differs
 from the integer model by more than 0.51 NCO units. On seed 1 the run has
 3,763 windows and 17 resets and makes 3,885 checks, all matching, and the
-largest differences from the float64 model are 0.4999 (carrier) and 0.4996
+largest differences from the float64 model are 0.4999 (carrier) and 0.4997
 (code) units, the final rounding.
 
 The test does not close the loop around a signal. Jitter, pull-in and
