@@ -111,6 +111,8 @@ First review
        listed. The target is unchanged.
      - ``top_cw`` (in CI) and ``top_cw_sweep`` (``make test-long``), failing
        and listed as known issues: 13.9 dB at 40 dB with the notch converged.
+       With kg_fe's AGC in the loop (``top_cw_agc``, ``make test-long``)
+       18.4 dB for one tone and 22.1 dB for two, also listed.
    * - 12
      - One CORDIC micro-rotation per cycle needs up to 9,200 cycles for 64
        channels against 8,192 to the apply tick.

@@ -1406,6 +1406,26 @@ Test                   What it does and checks
                        each), and one tone at 10, 15, 20 and 30 dB. The
                        converged flag is required where the tone is at least
                        18 dB over the noise. In ``make test-long``.
+``top_cw_agc``         The CW acceptance with the AGC in the loop. The E5a
+                       ADC model of the testbench takes analog samples
+                       (noise, satellite and tones, before any gain), scales
+                       them by kg_fe's gain word at 1 dB per step, rounds
+                       them and clips them to ±7 as the replayed codes are,
+                       so the AGC counts only the +7 codes. kg_fe's AGC runs
+                       with a window of 2^11 ticks, target 205/4096 and a
+                       dead band of ±41, from the gain word 32 after reset
+                       (noise at 0.5 steps per component). Clean, one
+                       tone (2.7183 MHz) and two tones (2.7183 and -3.3166
+                       MHz), 40 dB over the noise in the 24 MHz band, 45 ms
+                       each, records after 15 ms averaged. The output gain
+                       of the last notch is picked from the expected residue
+                       at the AGC's level. Each tone run must be within 1 dB
+                       of the clean run. In ``make test-long``.
+``top_cw_agc_sweep``   The same runs at AGC targets of 50, 100, 410 and
+                       820/4096 (clean and one tone, each tone run against
+                       the clean run at the default target, each clean run
+                       against it too), and one tone at 15, 17, 20 and 30 dB
+                       at the default target. In ``make test-long``.
 ====================== ========================================================
 
 In the end-to-end tests every valid record must lie within these bounds of
@@ -1542,6 +1562,12 @@ Test                   Result  CPU s   Figures
                                        after the start, so about ±2 dB).
 ``top_cw_sweep``       fail    see     45 ms runs, three records each, clean run
                                below   51.0 dB-Hz. See the table below.
+``top_cw_agc``         fail    see     45 ms runs with the AGC in the loop, three
+                               below   records each, clean run 50.55 dB-Hz. One
+                                       tone loses 18.41 dB and two tones 22.13
+                                       dB. See the table below.
+``top_cw_agc_sweep``   fail    see     Targets 100 and 205 only, and the tone at
+                               below   15 and 20 dB. See the table below.
 ``top_dme_long``       pass    1,830   Blanked fraction d of 0.0426 (E1) and
                                        0.0410 (E5a), counters equal to the model.
                                        Mean C/N0 of 9 records: E1 clean 40.91,
@@ -1611,6 +1637,50 @@ The loss therefore arises at the 4-bit ADC and not in the notch (see Open
 items). With two tones each tone is at 3.25 steps, so the noise is even
 further below a quantization step and the loss is larger.
 
+With the AGC in the loop (``make test-top_cw_agc`` and cases of ``make
+test-top_cw_agc_sweep``, about 500 CPU seconds per case, run case by case
+through their ``cw-agc-<scenario>`` targets and compared by the same
+``cw_tones.py compare`` command, two at a time), against the clean run's
+50.55 dB-Hz at target 205/4096:
+
+=========================================== ======== =========== ==========
+Case                                        Gain     C/N0 dB-Hz  Loss dB
+=========================================== ======== =========== ==========
+clean, target 205                           50       50.55       0
+tone at 2.7183 MHz, 40 dB, target 205       11, 12   32.14       18.41
+tone at 2.7183 MHz, 40 dB, target 100       11, 12   32.14       18.41
+two tones, 40 dB each, target 205           6, 7     28.42       22.13
+tone at 2.7183 MHz, 20 dB, target 205       31, 32   48.94       1.61
+tone at 2.7183 MHz, 15 dB, target 205       36       50.27       0.29
+=========================================== ======== =========== ==========
+
+The AGC settles where the generator's calculation puts it (word 50 for the
+clean run, 11.4 for one tone, 6.7 for two), one step per window from word
+32, so within 26 windows (2.2 ms) after reset.
+With a tone 40 dB over the noise the full-scale fraction is set by the
+tone's peak alone, so it jumps across one gain step of 1 dB, from 4 to
+about 520 codes in 4,096 (the AGC's window count read back), and the gain
+word alternates between 11 and 12 from one window to the next. Every target
+between those two counts (with its dead band) therefore gives the same gain
+sequence and the same samples, which is why targets 100 and 205 give the
+same C/N0 to the last bit. A target above about 520/4096 moves the tone
+into clipping and a target below 4/4096 below the top decision level, and
+both are expected to be worse, so the default target stays 205/4096. The
+clean runs at other targets, the targets 50, 410 and 820 and the tone at 17
+and 30 dB are in the sweep target but were not run for lack of time. The
+one-tone loss is 4.5 dB above the emulated run's 13.9 dB, whose tone sat at
+6.5 steps, exactly at the top decision level, while here it alternates
+between about 6.3 and 7.1 steps. The notch output power in the window was
+0.156 step², again at the ADC's quantization floor. Two tones lose 22.1 dB,
+less than the emulated 29.0 dB. The ADC stays the limit of the CW case.
+
+With the AGC in the loop the 1 dB limit holds for a tone 15 dB over the
+noise (0.29 dB) and not at 20 dB (1.61 dB). The 15 dB run itself fails the
+testbench's notch event check: its notch removed 14.5 dB of the input power
+(40.6 to 1.43 step² in the window), just short of the 15.05 dB that depth 5
+asks for, so no convergence event was raised. Its C/N0 is from the same
+records as every other case.
+
 Open items
 ~~~~~~~~~~
 
@@ -1649,9 +1719,10 @@ Open items
   decision level. The notch removes the tone to that floor and cannot
   recover what the ADC discarded, so the loss is set by the ADC and the AGC
   level, not by the notch depth or the notch width.
-* The sweep's AGC is an emulation in the sample generator (the composite
-  scaled to 6.5 steps RMS, the output gain picked from the expected residue),
-  not the closed kg_fe AGC loop, and only one level was run per case.
+* The ``top_cw_sweep`` AGC is an emulation in the sample generator (the
+  composite scaled to 6.5 steps RMS, the output gain picked from the
+  expected residue). ``top_cw_agc`` closes the loop through kg_fe's AGC but
+  still picks the notch output gain from the expected residue.
 * The sweep was run case by case with the same steps as the make target
   (sample generation, simulation, checker, comparison), two at a time, and
   not through ``make test-top_cw_sweep`` itself. ``top_rings`` and

@@ -30,6 +30,7 @@ Runs that need hundreds of milliseconds of signal at the top level, or many
 seconds at dump level, are in `make test-long`, outside CI: `top_e2e`,
 `top_e2e_short`, `top_slip_validity`, `top_side_peak`, `top_loop_latency`,
 `top_acq_cold`, `top_acq_queue`, `top_dme_long`, `top_cw_sweep`,
+`top_cw_agc`, `top_cw_agc_sweep`,
 `acqv_doppler`, `trk_slip_rate`, `trk_scint_full` and `trk_jitter_full`.
 
 ## Layout
@@ -109,6 +110,9 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Both notches inside `kg_fe` (one and two notches, a moving tone, freeze and re-enable) against the front-end model | 58,820 released samples and the final status of all four notches bit-exact | `make test-fe_notch_inside` |
 | Notch convergence to a 30 dB depth, 40 dB tone, step shift 6 | 5,232 samples against 4,971 predicted | `make test-fe_notch` |
 | C/N0 with a CW tone 40 dB over the noise, after notch convergence | see Known issues | `make test-top_cw`, `make test-top_cw_sweep` (outside CI) |
+| The same with kg_fe's AGC in the loop (testbench ADC at 1 dB per gain step), 45 ms | one tone 18.41 dB and two tones 22.13 dB below the clean run (limit 1 dB), see Known issues | `make test-top_cw_agc` (outside CI) |
+| AGC target against the loss, one tone at 40 dB | 18.41 dB at 100/4096 and at 205/4096 (the same gain sequence), default kept at 205/4096 | `make test-top_cw_agc_sweep` (outside CI, two targets run) |
+| Highest tone level within 1 dB, AGC in the loop | 15 dB over the noise (0.29 dB), not 20 dB (1.61 dB); 17 dB not run | `make test-top_cw_agc_sweep` (outside CI, two levels run) |
 | Code RAM arbiter wait, 66 requesters | 72 cycles worst, equal to its bound | `make test-code_mem` |
 | Blanking against the Python front-end model | 18,490 released samples equal, hand-worked runs in 8 pattern periods and after a reset in mid-pulse | `make test-fe_blank` |
 | AGC after a 10 dB step (0.75 dB per gain step, windows of 2^11 ticks) | settled in 13 windows against 15 | `make test-fe_blank` |
@@ -248,6 +252,18 @@ Front end:
   40 dB lose 29 dB. The 1 dB holds up to a tone 15 dB over the noise
   (0.75 dB) and not at 20 dB (2.3 dB). The AGC in these runs is emulated in
   the sample generator.
+* `top_cw_agc`, `top_cw_agc_sweep` (CW acceptance with kg_fe's AGC in the
+  loop): one tone at 40 dB loses 18.41 dB and two tones 22.13 dB. With the
+  tone that far over the noise the full-scale count jumps from about 4 to
+  520 in 4,096 across one 1 dB gain step, so the gain word alternates
+  between two steps every window and the tone's peak sits either just under
+  the top decision level or over it. Every target between those counts
+  gives the same samples (100 and 205 measured), and the loss is still set
+  by the 4-bit ADC. The 1 dB holds at 15 dB (0.29 dB) and not at 20 dB
+  (1.61 dB). The 15 dB run fails its notch event check, because the notch
+  removes 14.5 dB there against the 15 dB that its depth setting asks for.
+  Of the sweep only targets 100 and 205 and the levels 15 and 20 dB have
+  been run.
 * The AGC's blanking limit also lowers the gain under pulsed interference
   whose blanked duty exceeds the limit (one half by default), because it
   cannot tell noise triggers from pulses.
