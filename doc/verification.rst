@@ -1384,6 +1384,22 @@ Test                   What it does and checks
                        166.7 Hz). The load of channel 2 must apply with the
                        next generation, and 20 ms later the channel must be
                        in pull-in with a C/N0 of at least ``cn0_lock``.
+``top_acq_cold_full``  A cold search of the whole E1 code at 256 lanes (its
+                       own build with ``AcqLanes`` = 256 and the small
+                       engine count), centred on 0 Hz so that its slots span
+                       ±5.3 kHz, 1 ms by 8 rounds, 2 of 3, threshold
+                       multiplier 4.0 (about 1.4 % chance of a false alarm
+                       over the 131,072 cells of the search). The satellite
+                       is at 40 dB-Hz and +4 kHz, its cell drawn inside the
+                       last of the 32 batches, and its code is placed on that
+                       cell, quarter chips on the decimated samples, at the
+                       middle of the last search dwell. The testbench counts
+                       the dwells from the dwell start count at 0x1005 and
+                       records the result's tick against the submission. The
+                       checker applies the ``top_acq_cold`` bounds, and the
+                       cell must be within one half chip of the placed cell,
+                       in the last batch, after at least 34 dwells. The load
+                       must apply with the next generation.
 ``top_acq_refuse``     A running aided job and eight waiting host jobs fill
                        the queue. The tenth submit must set ``ACQ_STATUS``
                        bit 0, ``STATUS`` bit 19 and a count of one, and the
@@ -1692,10 +1708,9 @@ Open items
   kg_host section says. The result order of both runs was checked by running
   ``dv/scripts/top_check.py`` by hand.
 * ``top_acq_cold`` searches four batches of 32 lanes (128 half chips, set by
-  parameter word 2), not the whole code. At these dwell settings a search of
-  the whole code takes 256 batches at 32 lanes, about 4.2 s of signal, or
-  32 batches at 256 lanes, about 0.5 s on the shipped build. Neither has been
-  run at the top level.
+  parameter word 2), not the whole code. ``top_acq_cold_full`` searches the
+  whole code in 32 batches at 256 lanes, about 0.3 s of signal, and has not
+  yet run to the end (see the README's known issues).
 * Parameter word 1 of kg_acq was given as 183,072,768 for the nominal E1
   code rate, 1.2 ppm below 1.023 MHz over 24 MHz (183,072,981). The
   specification, the model and the tests now use 183,072,981.

@@ -238,8 +238,12 @@ Acquisition:
   queue-full event, which kg_host now raises for a refused submit
   (`top_acq_refuse` passes), and has not been run since.
 * The specification gives a host acquisition job no band field, so the
-  refusal of an E5a job cannot be shown at the top level. The top-level cold
-  search covers four batches, not the whole code.
+  refusal of an E5a job cannot be shown at the top level.
+* `top_acq_cold_full` (in `make test-long`), the cold search of the whole
+  code at 256 lanes with the satellite in the last batch, has been built but
+  has not yet run to the end, so its number of dwells and its time from
+  submission to verified result are not measured. `top_acq_cold` covers four
+  batches.
 
 Front end:
 
