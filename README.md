@@ -240,9 +240,9 @@ Acquisition:
 * The specification gives a host acquisition job no band field, so the
   refusal of an E5a job cannot be shown at the top level.
 * `top_acq_cold_full` (in `make test-long`), the cold search of the whole
-  code at 256 lanes with the satellite in the last batch, has been built but
-  has not yet run to the end, so its number of dwells and its time from
-  submission to verified result are not measured. `top_acq_cold` covers four
+  code at 256 lanes with the satellite in the last batch, has not yet run to
+  the end, so its number of dwells and its time from submission to verified
+  result are not measured. `top_acq_cold` covers four
   batches.
 
 Front end:
