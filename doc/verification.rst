@@ -1387,8 +1387,8 @@ Test                   What it does and checks
 ``top_acq_cold_full``  A cold search of the whole E1 code at 256 lanes (its
                        own build with ``AcqLanes`` = 256 and the small
                        engine count), centred on 0 Hz so that its slots span
-                       ±5.3 kHz, 1 ms by 6 rounds, 2 of 3, threshold
-                       multiplier 5.0 (about 0.3 % chance of a false alarm
+                       ±5.3 kHz, 1 ms by 8 rounds, 2 of 3, threshold
+                       multiplier 4.0 (about 1.4 % chance of a false alarm
                        over the 131,072 cells of the search). The satellite
                        is at 40 dB-Hz and +4 kHz, its cell drawn inside the
                        last of the 32 batches, and its code is placed on that
@@ -1709,7 +1709,7 @@ Open items
   ``dv/scripts/top_check.py`` by hand.
 * ``top_acq_cold`` searches four batches of 32 lanes (128 half chips, set by
   parameter word 2), not the whole code. ``top_acq_cold_full`` searches the
-  whole code in 32 batches at 256 lanes, about 0.23 s of signal, and has not
+  whole code in 32 batches at 256 lanes, about 0.3 s of signal, and has not
   yet run to the end (see the README's known issues).
 * Parameter word 1 of kg_acq was given as 183,072,768 for the nominal E1
   code rate, 1.2 ppm below 1.023 MHz over 24 MHz (183,072,981). The

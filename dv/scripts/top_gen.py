@@ -353,13 +353,13 @@ def build(scenario, seed, ms=0.0):
         default_ms = 165.0
     elif scenario == "acq_cold_full":
         # E1 satellite at 40 dB-Hz and +4 kHz (on slot 14 of the 1 ms
-        # dwells) for a cold search of the whole code at 256 lanes, 6 rounds
-        # of 1 ms and a threshold of 5 times the map mean (about 0.3 % chance
+        # dwells) for a cold search of the whole code at 256 lanes, 8 rounds
+        # of 1 ms and a threshold of 4 times the map mean (about 1.4 % chance
         # of a false alarm over the search). Its cell is drawn inside the
         # last batch, and its code is placed on that cell, quarter chips
         # aligned with the decimated samples, at the middle of the last
         # search dwell (31.5 dwells after the submission, near tick 48,000)
-        lanes, batches, rounds = 256, 32, 6
+        lanes, batches, rounds = 256, 32, 8
         first_cell = int(rng.integers(0, 8184))
         half = (first_cell + int(rng.integers(7950, 8176))) % 8184
         doppler = 4000.0
@@ -378,7 +378,7 @@ def build(scenario, seed, ms=0.0):
         setup.add("acq_c0", 0, first_cell)
         setup.add("acq_batches", 0, 0)
         setup.add("acq_rounds", 0, rounds)
-        setup.add("acq_mult", 0, 5 * 256)
+        setup.add("acq_mult", 0, 4 * 256)
         setup.add("truth_half", 0, half)
         setup.add("truth_g1", 0, sat.g1)
         setup.add("truth_r1", 0, sat.r1)
