@@ -74,6 +74,10 @@ SYN_FLOW_ARGS_kg_corr := SYN_BLACKBOXES=kg_corr_engine
 SYN_FLOW_ARGS_kg_host := SYNTH_MEMORY_MAX_BITS=16384
 SYN_ARGS = -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/flow \
 	NUM_CORES=1 FLOW_VARIANT=$* SYN_TOP=$* SYN_PARAMS="$(SYN_PARAMS_$*)" $(SYN_FLOW_ARGS_$*)
+# kg_acq and kg_corr stop after Yosys and are timed by OpenSTA alone
+SYN_NETLIST_UNITS := kg_acq kg_corr
+SYN_STEP = $(if $(filter $*,$(SYN_NETLIST_UNITS)),$(CURDIR)/$(BUILD)/flow/results/ihp-sg13g2/kirkcaldy/$*/1_2_yosys.v,synth)
+SYN_STA_EXE = $(if $(filter $*,$(SYN_NETLIST_UNITS)),OPENROAD_EXE=$(shell command -v sta))
 
 synth: $(addprefix synth-,$(SYN_PARTS) $(SYN_UNITS))
 	python3 syn/report.py $(BUILD)/flow kg_acq:kg_acq_lane kg_corr:kg_corr_engine \
@@ -81,8 +85,8 @@ synth: $(addprefix synth-,$(SYN_PARTS) $(SYN_UNITS))
 
 synth-%:
 	rm -f $(BUILD)/flow/reports/ihp-sg13g2/kirkcaldy/$*/sta.rpt
-	$(MAKE) $(SYN_ARGS) synth
-	$(MAKE) $(SYN_ARGS) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=sta
+	$(MAKE) $(SYN_ARGS) $(SYN_STEP)
+	$(MAKE) $(SYN_ARGS) $(SYN_STA_EXE) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=sta
 
 pnr:
 	$(MAKE) $(FLOW_ARGS)

@@ -145,7 +145,7 @@ def unit_figures(work, unit, part=None):
     if sta["design"] != unit:
         raise ReportError(f"{unit}: timing report is for {sta['design']}")
     check_abc_period(work / RESULT_DIR / unit / "clock_period.txt", sta["period"])
-    part_cell = re.compile(rf"^\\?{re.escape(part)}(\$.*)?$") if part else None
+    part_cell = re.compile(rf"(^|[\\$]){re.escape(part)}($|[\\$=])") if part else None
     macros = {n: c for n, c in stat["cells"].items() if MACRO_CELL.match(n)}
     parts = sum(c[0] for n, c in stat["cells"].items() if part_cell and part_cell.match(n))
     if part and not parts:

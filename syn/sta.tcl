@@ -2,8 +2,17 @@
 foreach lib $::env(SLOW_LIB_FILES) {
   read_liberty $lib
 }
-read_db $::env(RESULTS_DIR)/1_synth.odb
-read_sdc $::env(RESULTS_DIR)/1_synth.sdc
+# A unit with a black-boxed part has no layout database, because every
+# instance there needs a LEF view, so OpenSTA alone reads its netlist and
+# leaves the part's pins untimed
+if {[llength [info commands read_db]]} {
+  read_db $::env(RESULTS_DIR)/1_synth.odb
+  read_sdc $::env(RESULTS_DIR)/1_synth.sdc
+} else {
+  read_verilog $::env(RESULTS_DIR)/1_2_yosys.v
+  link_design $::env(DESIGN_NAME)
+  read_sdc $::env(RESULTS_DIR)/1_2_yosys.sdc
+}
 
 # Resets are not buffered yet, so recovery and removal stay off and only
 # data pins are timed
