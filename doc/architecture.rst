@@ -107,16 +107,71 @@ Doppler slots and the RAM depths. The shipped configuration has 16 engines
 and 256 lanes. The fast tests use a reduced configuration of two engines and
 32 lanes. The register map is the same for every configuration.
 
-Area
-----
+Area and timing
+---------------
 
-``make synth`` synthesizes each unit at the shipped size and the README's
-Synthesis section holds its table. Of the units that completed, the largest by
-standard-cell area are kg_loop (1.57 mm2), kg_coh (0.32 mm2), kg_fe (0.13
-mm2), kg_handover (0.13 mm2). The SRAM macros of those units add 1.29 mm2. The
-figures come before placement and include the buffers that ABC adds. Not yet
-synthesized at the shipped size: kg_acq, kg_corr, kg_corr_engine, kg_disc,
-kg_lock, kg_meas, kg_host.
+``make synth`` synthesizes each unit on its own at the shipped size and times
+it at the slow corner before placement, and the README's Synthesis section
+holds its table. kg_acq and kg_corr are too large for one flat run, so one
+acquisition lane and one correlator engine are synthesized on their own and
+black-boxed in their unit, and the unit's row adds 256 lanes or 16 engines.
+The figures come before placement and include the buffers that ABC adds.
+
+Of the units synthesized so far, the five largest by standard-cell area
+are these (kg_acq and kg_corr have no figure yet, and their 256 lanes and 16
+engines will make them larger than all of them):
+
+=========== ========== ==================================================
+Unit        Area (mm2) Reason
+=========== ========== ==================================================
+kg_host     3.24       27,902 flops, among them the 64-entry prompt skid
+                       buffer, kept in flops and read through wide
+                       multiplexers
+kg_meas     2.02       13,627 flops, among them the validity rows of every
+                       channel's held snapshots, next to 12 macros
+                       (1.80 mm2) for the snapshots
+kg_disc     1.17       a 16-stage CORDIC with three adders and 96 bits of
+                       registers per stage, the 52-bit normalizing shifter
+                       and the 33 x 33-bit multiplier
+kg_lock     1.04       5,742 flops and the estimator's averages of 64-bit
+                       powers
+kg_loop     0.96       the coefficient table in 4,608 flops and its reads,
+                       and 64-bit integrator arithmetic
+=========== ========== ==================================================
+
+The macros add 0.99 mm2 in kg_code_mem, 1.80 mm2 in kg_meas, 0.68 mm2 in
+kg_host and 0.15 mm2 in each of kg_coh, kg_loop and kg_lock.
+
+kg_loop used to take 117,196 cells and 1.572 mm2 of standard cells (``make
+synth-kg_loop`` before the change), far more than kg_coh, which holds more
+state. Each of its six gains had two 16 x 17-bit multipliers of its own and
+the carrier aiding two 32 x 18-bit ones, all used in one cycle of the 17 that
+a window holds the unit. They are now one multiplier of two 17-bit operands
+(one signed, one unsigned) that works through the 16 products in cycles 1 to
+16, so the command leaves 24 cycles after acceptance instead of 16. The
+arithmetic is unchanged and the commands stay bit-exact to the model (``make
+test-loop_unit``, ``make test-trkpipe_loop``). kg_disc still needs
+32 cycles per channel, so the pipeline's throughput does not change. After the
+change kg_loop takes 67,527 cells and 0.964 mm2 (``make synth-kg_loop``),
+49,669 cells and 0.608 mm2 less. Of what is left, the flops take 0.300 mm2
+(6,131 flops, 4,608 of them the 16 x 9 x 32-bit coefficient table), the
+multiplexers 0.175 mm2 (mostly the table's two reads, the six gains latched at
+acceptance and the host read), the buffers and inverters that ABC adds 0.340
+mm2 and other logic 0.149 mm2. The table would fit in one 256x32 macro of
+0.050 mm2, which would save about another 0.3 mm2, but a RAM needs its reset
+contents loaded after every reset and a host port that can wait, which changes
+the unit's interface. That is left for later.
+
+Timing before placement is pessimistic in one way and optimistic in
+another. No net is buffered for fanout yet, so a register that drives several
+hundred loads adds several nanoseconds, while wires add nothing. A macro read
+takes 6.4 ns at the slow corner, so the data of every RAM is registered before
+any logic uses it (kg_coh does so since its first synthesis gave -0.86 ns).
+The aiding sum that failed in kg_loop went with the shared multiplier. In
+kg_disc the operands are registered after the seven-way select, which took
+the select and the 52-bit negation off one cycle. Its worst path is now a
+CORDIC stage, in which the sign of y reaches 92 loads before the 37-bit
+addition. The units that miss 96 MHz are listed in the README's known issues.
 
 References
 ----------
