@@ -135,8 +135,14 @@ Liberty views. `syn/sta.tcl` then times each netlist at the slow corner
 (1.08 V, 125 C) before placement, with an ideal clock, no wire load and data
 pins only, and `syn/report.py` prints the tables. `make synth-MODULE` does the
 same for one module. The whole block is not synthesized at once because
-kg_acq alone holds about 213,000 flops. kg_fe is the E1 instance, with its
-decimator, and kg_corr_engine is one of the 16 engines of kg_corr.
+kg_acq alone holds about 213,000 flops. kg_acq and kg_corr do not go through
+one flat run either, so one lane (`kg_acq_lane`) and one engine
+(`kg_corr_engine`) are synthesized on their own and black-boxed in their
+unit. Those two units stop after Yosys and OpenSTA alone times their
+netlists, because the layout database needs a LEF view of every instance.
+Their rows add every instance of the part and take the worse slack of the
+two runs, and the paths between a unit and its parts are not timed. kg_fe is
+the E1 instance, with its decimator.
 
 The slack is pessimistic in one way and optimistic in another. ABC puts a
 buffer after most gates and no net is buffered for fanout yet, both of which
@@ -145,25 +151,36 @@ counts the gates of the worst path without buffers and inverters. A macro
 read alone takes 6.4 ns at this corner (RM_IHPSG13_1P_512x64 clock to
 output), so logic behind a macro output must wait for the next register.
 
-Last run of `make synth` (the rows present; the others are under Known
-issues):
+Last runs of `make synth-MODULE` (each unit alone), tabled by `python3
+syn/report.py`. kg_coh, kg_disc, kg_loop, kg_lock, kg_meas and kg_host were
+run on this design. The rows marked as an earlier run were not repeated
+here. kg_acq and kg_corr have no row yet (see Known issues).
 
 | Unit | Cells | Flops | Std area (mm2) | Macros | Macro area (mm2) | WNS (ns) | TNS (ns) | Failing endpoints |
 |---|---:|---:|---:|---:|---:|---:|---:|---:|
-| kg_fe | 7,659 | 1,246 | 0.134 | 0 | 0.000 | 1.99 | 0.0 | 0 |
-| kg_code_mem | 5,033 | 776 | 0.083 | 2 | 0.990 | 0.33 | 0.0 | 0 |
-| kg_coh | 20,853 | 2,452 | 0.325 | 1 | 0.150 | -0.86 | -193.2 | 387 |
-| kg_loop | 117,196 | 6,561 | 1.572 | 1 | 0.150 | -0.15 | -0.7 | 9 |
-| kg_handover | 10,043 | 490 | 0.130 | 0 | 0.000 | -1.78 | -13.8 | 14 |
-| total | 160,784 | 11,525 | 2.244 | 4 | 1.290 | -1.78 | | |
+| kg_fe (earlier run) | 7,659 | 1,246 | 0.134 | 0 | 0.000 | 1.99 | 0.0 | 0 |
+| kg_code_mem (earlier run) | 5,033 | 776 | 0.083 | 2 | 0.990 | 0.33 | 0.0 | 0 |
+| kg_coh | 21,038 | 2,516 | 0.327 | 1 | 0.150 | 3.59 | 0.0 | 0 |
+| kg_disc | 96,467 | 5,031 | 1.169 | 0 | 0.000 | -1.56 | -18.8 | 31 |
+| kg_loop | 67,527 | 6,131 | 0.964 | 1 | 0.150 | 0.07 | 0.0 | 0 |
+| kg_lock | 86,928 | 5,742 | 1.036 | 1 | 0.150 | -18.99 | -44195.2 | 3,227 |
+| kg_handover (earlier run) | 10,043 | 490 | 0.130 | 0 | 0.000 | -1.78 | -13.8 | 14 |
+| kg_meas | 139,549 | 13,627 | 2.020 | 12 | 1.800 | -41.36 | -385198.1 | 9,706 |
+| kg_host | 196,563 | 27,902 | 3.239 | 5 | 0.683 | -102.38 | -16411.4 | 391 |
+| total of the six units of this run | 608,072 | 60,949 | 8.755 | 20 | 2.933 | -102.38 | | |
+| total with the earlier rows (kg_acq and kg_corr not included) | 630,807 | 63,461 | 9.102 | 22 | 3.923 | -102.38 | | |
 
-| Unit | Worst path start | Worst path end | Slack (ns) | Logic levels |
+| Module | Worst path start | Worst path end | Slack (ns) | Logic levels |
 |---|---|---|---:|---:|
-| kg_fe | `param[232]` | `u_dc_q.estimate[20]$_DFFE_PN0P_` | 1.99 | 17 |
-| kg_code_mem | `u_code_ram.g_macro_8192x32.u_macro` | `host_rsp[28]$_SDFF_PN0_` | 0.33 | 3 |
-| kg_coh | `u_state_ram.g_macro_512x64.u_macro` | `sums_q[4][35]$_DFFE_PP_` | -0.86 | 18 |
-| kg_loop | `txn_q[471]$_DFFE_PN0P_` | `aid_low_q[46]$_DFFE_PN0P_` | -0.15 | 22 |
-| kg_handover | `time_now[6]` | `probe_req[31]` | -1.78 | 16 |
+| kg_fe (earlier run) | `param[232]` | `u_dc_q.estimate[20]$_DFFE_PN0P_` | 1.99 | 17 |
+| kg_code_mem (earlier run) | `u_code_ram.g_macro_8192x32.u_macro` | `host_rsp[28]$_SDFF_PN0_` | 0.33 | 3 |
+| kg_coh | `u_state_ram.g_macro_512x64.u_macro` | `old_state[0]$_DFF_P_` | 3.59 | 0 |
+| kg_disc | `u_cordic.vec_q[1][154]$_DFFE_PP_` | `u_cordic.vec_q[1][247]$_DFFE_PP_` | -1.56 | 34 |
+| kg_loop | `cycle_q[2]$_DFFE_PN0P_` | `mul_q[33]$_DFFE_PN0P_` | 0.07 | 28 |
+| kg_lock | `t_q[479]$_DFFE_PN0P_` | `u_est.n_avg_q[63]$_DFFE_PN0P_` | -18.99 | 47 |
+| kg_handover (earlier run) | `time_now[6]` | `probe_req[31]` | -1.78 | 16 |
+| kg_meas | `order[115]$_DFF_PN0_` | `u_valid.row_good[79]$_DFF_PN0_` | -41.36 | 16 |
+| kg_host | `u_prompt_skid.rd_ptr[0]$_DFFE_PN0P_` | `u_prompt_skid.u_ram.rd_data[0]$_DFFE_PP_` | -102.38 | 4 |
 
 ## Known issues
 
@@ -257,18 +274,36 @@ Front end:
 
 Implementation and flow:
 
-* `make synth` has produced 6 of the 11 units. kg_acq, kg_corr, kg_disc,
-  kg_lock, kg_meas and kg_host had not finished on a shared machine, so the
-  block has no total area or worst slack.
-* Timing at 96 MHz is not met before placement in kg_coh (-0.86 ns, the
-  512x64 state RAM's read data into the sums, 18 levels), kg_loop (-0.15 ns,
-  the aiding sum, 22 levels) and kg_handover (-1.78 ns, a combinational path
-  from `time_now` to `probe_req` under unit constraints). None of these has
-  been pipelined yet. kg_disc's CORDIC was pipelined twice (the first form
-  gave -5.84 ns), and the second form has no timing figure.
-* `make pnr` passed elaboration of kg_top_small with the macros
-  black-boxed but did not finish synthesis, so floorplan and the macro power
-  grid have not been tried.
+* `make synth` has not produced kg_acq and kg_corr. Their lane and engine
+  are synthesized on their own and black-boxed in the unit
+  (`make synth-kg_acq_lane`, `make synth-kg_corr_engine`, then
+  `make synth-kg_acq`, `make synth-kg_corr`), but the runs had not finished
+  on a shared machine, so the block has no total area.
+* Timing at 96 MHz is not met before placement in these units
+  (`make synth-MODULE`):
+  kg_disc -1.56 ns (31 endpoints), a CORDIC stage in which the sign of y
+  drives 92 loads with no buffer (2.2 ns) before the 37-bit addition, 34
+  levels. Registering the selected operands removed the first form's worst
+  path (-0.84 ns, the seven-way select and the 52-bit negation); the stage
+  itself has not been split.
+  kg_lock -18.99 ns (3,227 endpoints), `t_q` driving 488 loads (11.3 ns)
+  and then 47 levels into the estimator's noise average.
+  kg_meas -41.36 ns (9,706 endpoints) and kg_host -102.38 ns (391
+  endpoints), almost all of it one register driving a flop array's read
+  multiplexers with no buffer (968 loads, 38.9 ns, and 2,291 loads, 92.6 ns),
+  followed by 16 and 4 levels.
+  kg_handover -1.78 ns from an earlier run, `time_now` to `probe_req`.
+  Because nets are not buffered for fanout before placement, the figures of
+  kg_meas and kg_host say little about their logic, and none of these four
+  paths has been pipelined. kg_coh (+3.59 ns) and kg_loop (+0.07 ns) now
+  meet the clock.
+* `make pnr` now gets past the flow's memory check, which stopped the
+  first attempt of this design at synthesis. The second attempt was still
+  in synthesis of kg_top_small when this was written, so floorplan, the
+  macro power grid and routing have not been tried. `syn/pnr_report.py`
+  reads the setup and hold slack of both corners from `syn/pnr_sta.tcl`,
+  the area, utilization, power, DRC and antenna figures, and has not yet
+  had reports to read.
 * `.ci/run` takes about 41 minutes and 157 CPU-minutes on eight cores,
   against 30 minutes and 100 CPU-minutes. The two top-level builds cost
   about 65 CPU-minutes (`top_smoke_shipped` 36, `top_smoke_small` 30), each
