@@ -175,6 +175,9 @@ power_p, power_n exact                        exact
 Timing
 ------
 
-The CORDIC chains four 37-bit add-subtract steps in one cycle, each step's
-direction taken from the sign of the previous y. This is the unit's longest
-path and has not been through synthesis yet.
+Each CORDIC stage does one 37-bit add-subtract step, its direction taken from
+the sign of the previous stage's y. Before placement (``make synth-kg_disc``)
+this is the unit's longest path, at -1.56 ns against 96 MHz, because the sign
+register drives 92 loads with no buffer (2.2 ns) ahead of the 37-bit
+addition. The select and half-turn were one cycle until the first synthesis
+(-0.84 ns there), and the selected operands are now registered between them.
