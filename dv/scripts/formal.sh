@@ -40,7 +40,13 @@ for name in "$@"; do
   seconds=$(($(date +%s) - start))
   if [ "$status" = PASS ]; then
     passed=$((passed + 1))
-    printf 'PASS  %-24s proven (%d s)\n' "$name" "$seconds"
+    depth=$(awk '$1 == "mode" { mode = $2 } $1 == "depth" { depth = $2 } END { if (mode == "bmc") print depth }' \
+      "dv/formal/$file.sby")
+    if [ -n "$depth" ]; then
+      printf 'PASS  %-24s no failure to depth %d, bounded (%d s)\n' "$name" "$depth" "$seconds"
+    else
+      printf 'PASS  %-24s proven (%d s)\n' "$name" "$seconds"
+    fi
   else
     failed=$((failed + 1))
     printf 'FAIL  %-24s %s (%d s), see build/formal/%s.log\n' "$name" "${status:-did not run}" "$seconds" "${name/:/_}"
