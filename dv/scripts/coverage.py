@@ -112,8 +112,8 @@ def report():
                 if signal in module_ports(source):
                     key = (source, fields.get("o"))
                     toggle[key] = toggle.get(key, False) or count > 0
-            elif fields.get("page", "").startswith("v_user") or kind == "user":
-                key = (fields.get("h", ""), fields.get("o", ""), source, fields.get("l"))
+            elif kind in ("user", "covergroup") or fields.get("page", "").startswith(("v_user", "v_covergroup")):
+                key = (fields.get("h", ""), fields.get("bin", fields.get("o", "")), source, fields.get("l"))
                 user[key] = user.get(key, 0) + count
 
     units = sorted({source.split("/")[1] for source in line_hit} | {key[0].split("/")[1] for key in branch})
@@ -140,9 +140,10 @@ def report():
             for source, number, hit in sorted(lines):
                 if not hit:
                     handle.write(f"{source}:{number}\n")
-    print(f"functional cover points: {sum(1 for c in user.values() if c > 0)} of {len(user)} hit")
+    print(f"functional bins: {sum(1 for c in user.values() if c > 0)} of {len(user)} hit")
     for (hierarchy, name, source, line), count in sorted(user.items()):
-        print(f"  {count:>8}  {hierarchy} {name} ({source}:{line})")
+        if count == 0:
+            print(f"  not hit: {hierarchy} ({source}:{line})")
     print(f"units below {LINE_TARGET:.0f}% line coverage: {', '.join(below) if below else 'none'}")
     return 0
 
