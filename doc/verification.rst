@@ -1683,15 +1683,30 @@ The mutants are deliberate test bugs. Each row of ``dv/mutants/table.csv``
 is one changed line, applied to a copy of the tree under ``build/mutants``
 and never to the product, and run against the test named in its row. The
 lines were drawn with ``shuf`` by ``dv/scripts/mutants.py draw``, half from
-control lines and half from datapath lines of each unit, and the fault is
-the first operator of the script's fixed list that applies to the line. A
-row leaves the table only when it no longer builds or its line is gone, and
-later draws only add rows. ``make mutants`` runs every row. A failing test
-is a kill, while a build error or a wall-clock time-out is reported as such
-and is not a kill.
+control lines and half from datapath lines, and the fault is the first
+operator of the script's fixed list that applies to the line. Rows 1 to 42
+were drawn per unit. From row 43 on, every module gets at least three rows of
+its own, drawn from its file alone and run against the unit test that builds
+it. A row leaves the table only when it no longer builds or its line is
+gone, and later draws only add rows. A failing test is a kill, while a build
+error or a wall-clock time-out is reported as such and is not a kill.
 
-Two rows survive their tests, and ``dv/mutants/survivors.csv`` gives their
-disposition:
+``make mutants`` runs the rows listed in ``dv/mutants/ci.txt``, at least one
+per unit, each on the cheapest test that catches it, and is the stage that
+``.ci/run`` calls. ``make mutants-all`` runs every row and is run outside CI.
+
+Other changes to the RTL move the lines. ``mutants.py relocate`` moves each
+row's line number to the line that now holds its exact old text, the nearest
+one to the old number when the text occurs more than once, and prints every
+row whose text is gone. It is run after every merge that touches a mutated
+file.
+
+The draw skips code that no simulation builds, such as the SRAM macro
+hookup under ``KG_SRAM_MACROS``. Rows 46, 48, 49 and 51 were drawn before
+that rule and fall on those lines, so no unit test can reach them (see the
+survivors below).
+
+Survivors and their disposition (``dv/mutants/survivors.csv``):
 
 ===== ======================= =================================================
 Row   Disposition             Reason
@@ -1705,6 +1720,46 @@ Row   Disposition             Reason
 17    waived                  The reset value of ``rsp_err`` in kg_host_cmd is
                               overwritten on the first clock after reset and is
                               read only with ``rsp_valid``.
+46,   open                    SRAM macro lines, built only with
+48,                           ``KG_SRAM_MACROS`` for synthesis: the warning
+49,                           for a RAM built from flops (46, 49) and two BIST
+51                            tie-offs of the macro instances (48, 51). A
+                              test on the PDK's behavioural macro models would
+                              reach them and has not been written.
+59    killed by a new test    ``host_unit`` now also reads and writes words 6
+                              and 7 of the shadow and active channel blocks,
+                              which answer SLVERR.
+77    proven equivalent       A reset loop of kg_meas_valid that runs one
+                              index past the last channel writes nothing
+                              (proof about 6 CPU-minutes).
+86    killed by a new test    ``code_slot`` now rewrites the secondary RAM and
+                              loads every slot again with its configuration
+                              unchanged, so the preparation alone must fetch
+                              the new words.
+90    proven equivalent       A loop of kg_code_seek that runs one LFSR past
+                              the last writes nothing.
+95    killed by a new test    ``code_slot`` now changes the code slot under a
+                              running E1 slot and checks every chip once the
+                              window is valid again.
+114   proven equivalent       kg_coh_sync's ``busy`` feeds only an assertion
+                              of kg_coh.
+161   killed by a new test    ``fe_unit`` now reads the start words of the
+                              disabled notches and unmapped window words,
+                              which read zero.
+175   proven equivalent       A histogram clear loop one bin past the last.
+137,  ``acqv_map``            Survivors of ``acq_unit`` (reset values, the
+138,                          lane sum, the modulo unit, the queue's room),
+140,                          run against the bit-exact map test.
+143,                          The outcome is in the row's line of the last
+147,                          ``make mutants-all`` run.
+149,
+155
+101   waived                  The flop feeds only ``a_src_stable`` of
+                              kg_corr_cmd, which checks that a command source
+                              holds its request. Killing it needs a source
+                              that breaks the handshake on purpose, and the
+                              equivalence flow cannot read the mutant, whose
+                              reset no longer matches its edge.
 ===== ======================= =================================================
 
 Row 7, a redundant clear of ``hit`` in kg_acq_ctrl, left the table with its
@@ -1724,8 +1779,210 @@ equivalence proofs run in the same pool. ``mutant_equiv.sh`` merges the
 cells that gold and gate share (Yosys ``equiv_struct``) before it proves,
 which cut the proof of row 1 from about 150 to 55 CPU seconds. Every
 ``$equiv`` cell, those added by the merge included, must still be proven, and
-the proof of a killed row (row 2) still fails. Each result line gives the
-row's wall and CPU seconds.
+the proof of a killed row (row 2, row 88) still fails. Each result line gives
+the row's wall and CPU seconds.
+
+Rows 43 to 112 ran on a loaded machine, two at a time: 60 of 70 killed, 2,101
+CPU seconds in all, from 1 s (kg_ram_dp rows under ``fifo_unit``) to 156 s
+(row 106 under ``corr_unit``). Rows 113 to 175 cover kg_coh_sync, the
+host-command guard of kg_handover (drawn from its lines alone), the kg_lock
+submodules, every kg_acq module and the kg_fe submodules. They were drawn
+while those files were still changing, so ``relocate`` must be run on them
+after the merge. Their first run killed 21 of 22 tracking rows (340 CPU
+seconds), 13 of 15 front-end rows (1,316 CPU seconds) and 19 of 26
+acquisition rows (996 CPU seconds). kg_rst_sync and kg_top are built only by
+the top-level tests and have no rows, because each mutant would rebuild the
+top level (about 20 CPU-minutes).
+
+A survivor of its unit test may name another test of the suite in
+``survivors.csv`` (disposition ``test``). The runner then runs that test on
+the same mutant, and a kill there counts.
+
+Proofs
+------
+
+``make formal`` runs the SymbiYosys proofs in ``dv/formal`` through
+``dv/scripts/formal.sh`` and fails unless every one ends proven. A proof
+that fails, cannot run, times out (30 minutes) or ends undecided counts as
+failed. Each harness binds to the module's ports only, drives every input
+freely apart from the stated assumptions, starts in reset and may reset
+again at any cycle. Yosys does not read SVA implications, so the module is
+read first without its own assertions, at the harness's sizes, and the
+harness's properties are each one expression, written as clocked
+``assert property`` or as immediate assertions. The engine is ABC's PDR,
+which either proves a property for every reachable state, with no depth
+bound, or gives a counterexample, except for the DMA ring, which is checked
+by bounded model checking (``smtbmc`` with Bitwuzla) to a stated
+depth.
+
+=================== ============ ============================== ==========================
+Proof               Result       Properties                     Leaves out
+=================== ============ ============================== ==========================
+kg_fifo (depth 4,   proven,      words leave in order and       depths other than 4, the
+4 bits)             unbounded    unchanged (shadow queue),      SRAM macro model
+                                 ``count`` equals the words
+                                 held, no push when full and
+                                 ready whenever there is room
+                                 (after the first cycle out of
+                                 reset), no pop when empty, a
+                                 held word reaches the output
+                                 within 3 cycles
+kg_host_axil        proven,      nothing accepted or answered   the register blocks behind
+                    unbounded    in reset, B and R held with    the bus, which are
+                                 their payload until taken,     replaced by a responder
+                                 one write and one read at a    that answers each request
+                                 time, one bus request per      once, 1 to 5 cycles later
+                                 access with the access's
+                                 address, data and strobes, B
+                                 and R carry the bus answer
+                                 (OKAY or SLVERR), an idle
+                                 channel takes a request within
+                                 one cycle, a whole access is
+                                 answered within 16 cycles
+kg_host_ring        no failure   the first write is a head word one run (enable held, no
+(4-beat records,    to depth 16, of 0, data bursts in index      restart), OKAY responses
+FIFO of 8 beats,    bounded      order at the record's address  only (no halt), rings of 2
+batches of 4)                    with whole records, no burst   to 5 records, record
+                                 over a record the host has     contents (fixed at zero);
+                                 not read (tail moving only     PDR did not converge in
+                                 over published records), the   5 minutes, and BMC past 17
+                                 head written only once every   cycles took too long
+                                 data burst before it is
+                                 answered, and covering
+                                 exactly those records
+kg_code_arb, 10 and fails, see   grants only to requesters, at  other sizes, the RAM and
+17 requesters       below        most one per cycle,            host behind the arbiter
+(groups of 8)                    ``grant_id`` names the grant,
+                                 no grant in reset, a request
+                                 raised in cycle t is granted by
+                                 t + 8G (the kg_code bound)
+=================== ============ ============================== ==========================
+
+The arbiter proof fails on its wait bound. At 10 requesters (G = 2) the
+counterexample has requesters 0 and 1 of the first group raise their
+requests in the same cycle and requesters 2 to 7 theirs soon after, and
+requester 0 is granted 17 cycles after its request, one more than 8G. The
+same harness with the bound relaxed to 8G + 1 was proven for 10 and 17
+requesters (20 and 320 s), so the worst wait is exactly 8G + 1. The kg_code
+specification's argument leaves out the cycle that a request takes to reach
+its group's candidate register. ``make test-code_mem`` measures 15 cycles at
+this size, because its traffic never lines the group up this way. Either the
+bound in the specification or the arbiter must change.
+
+Not done: the command rules of a slot (a stop wins its tick, a load
+discards a rate or slew of its tick, a stale generation is dropped) and
+kg_nco's phase accumulation over an update. The kg_nco ports that show the
+used state (``u_state``, ``u_ready``, ``u_restart``) are not specified, so a
+harness on them would be written from the RTL. The engine tests cover both
+against the model.
+
+``make test-formal_sim`` (in ``make test``) runs the three harnesses in
+Verilator for 200,000 cycles of random stimulus within their assumptions,
+with resets at random cycles, so every harness property is also checked as a
+Verilator assertion. Its random traffic does not reach the arbiter's
+counterexample, so it passes.
+
+Coverage
+--------
+
+``make coverage`` rebuilds the unit tests under ``build/cov`` with
+Verilator's line, toggle and user coverage (``--coverage-line
+--coverage-toggle --coverage-user``), runs them with their usual seed and
+prints, per RTL unit (folder), the lines and branches hit and the toggles
+of module ports, merged over the tests. A test that fails or leaves no data
+fails the run. The uncovered lines of each unit are written to
+``build/cov/uncovered``. ``make coverage-report`` prints the tables again
+from the data files.
+
+The figure covers the unit tests only: ``fifo_unit``, ``code_mem``,
+``code_slot``, ``corr_unit``, ``coh_unit``, ``disc_unit``, ``loop_unit``,
+``lock_unit``, ``handover_unit``, ``host_unit``, ``meas_unit``,
+``fe_unit``, ``fe_blank``, ``fe_notch`` and ``acq_unit``. The engine,
+dump-level and top-level tests are not in it, so units that those tests
+exercise (kg_corr against the model, kg_acq statistics, kg_top) read lower
+than their verification is. Toggle coverage counts every bit of a port, so
+wide RAM and struct ports weigh as much as they hold. The only covergroups are
+those of the register map in ``host_unit`` (``tb_host_regcov``). The other
+functional coverage of the test plan (command pairs in one tick, T_I steps,
+lock states and transitions, acquisition job kinds, ring wrap under
+backpressure, front-end events) is not built. The target is 90 % of lines in every unit.
+
+Last run of ``make coverage`` (15 unit tests, 18 simulations, seed 1):
+
+====== ============== ============== ================ =====================
+Unit   Lines          Branches       Port toggles     Below 90 % of lines
+====== ============== ============== ================ =====================
+acq    386/413 93.5 % 200/210 95.2 % 3681/5666 65.0 % no
+code   280/280 100 %  155/156 99.4 % 3759/3944 95.3 % no
+common 12/12 100 %    30/30 100 %    1579/1634 96.6 % no
+corr   332/336 98.8 % 200/204 98.0 % 3465/5382 64.4 % no
+fe     195/201 97.0 % 139/140 99.3 % 1607/2080 77.3 % no
+host   502/537 93.5 % 217/234 92.7 % 6546/12792 51.2 % no
+meas   160/161 99.4 % 112/114 98.2 % 955/1618 59.0 %  no
+trk    892/913 97.7 % 509/528 96.4 % 4439/5694 78.0 % no
+====== ============== ============== ================ =====================
+
+Lines are Verilator's line coverage points, each a block of statements, so
+the counts are smaller than the files' line counts. Every unit is over the
+90 % line target on the unit tests alone, and the uncovered blocks are
+listed in ``build/cov/uncovered``. They have not yet been gone through one
+by one, so none is listed here with a reason. Of the 150 register bins of
+``host_unit`` (every register word of the map written and read, channel and
+counter blocks folded onto their first entry), 60 are hit. ``host_unit``
+reads and writes only the registers its checks need, so most read-only
+registers are never written and most write-only ones are never read.
+kg_top is built only by the top-level tests and has no figure.
+
+Corner cases
+------------
+
+Each corner case of the requirements has a counter in its test, and the
+test fails when the counter is zero, so a change that stops the case from
+occurring is caught. None is run at the top level yet. The engine tests
+count from the delivered dumps and the commands that the model found
+applied, so every counted event was also compared bit for bit with the
+model.
+
+================================= ===================== =========================== =======
+Case                              Level                 Test and counter            Count
+================================= ===================== =========================== =======
+NCO write on the cycle of a code  dump (engine array)   ``engine_cmd_epoch``,       11
+epoch                                                   rates, slews and loads
+                                                        applied on the first or
+                                                        last sample of an epoch
+secondary-code boundary at        unit (kg_handover)    ``handover_unit``, correct  2
+handover                                                loads whose target lies in
+                                                        another secondary period
+                                                        than the source
+Doppler through zero              dump (engine array)   ``engine_doppler_zero``,    12
+                                                        carrier rates that change
+                                                        sign or reach zero, with a
+                                                        dump after them
+blanking burst straddling a dump  dump (engine array)   ``engine_blank``, dumps     1
+                                                        whose last and next sample
+                                                        are both blanked
+all slots dumping in one cycle    dump (engine array,   ``engine_all_dump``, ticks  6
+                                  8 channels)           in which all 8 channels
+                                                        dump
+================================= ===================== =========================== =======
+
+``engine_doppler_zero`` steps the carrier rates of eight channels through
+zero by rate commands, from either side, onto exactly zero and across it
+by one rate unit, and compares every dump with the model. The blanking case
+drives the blank flags straight into the engines, not through kg_fe, whose
+blanking is compared with the model in ``fe_blank``.
+
+Register package
+----------------
+
+``dv/tb/common/kg_regs_pkg.sv`` gives the testbenches the register map of
+``sw/kg_regs.h``: every address and field as a constant or a function of
+the same name, and the two DMA record layouts as packed structs. It is
+written from the header by ``dv/scripts/gen_regs_pkg.py``, and ``make
+test-regs_pkg`` checks that the committed package is the header's
+translation and that every constant, and every macro at six argument
+values, gives the same value compiled as C and simulated as SV (576 values),
+with the record fields at the same bit offsets.
 
 Suite and CI time
 -----------------

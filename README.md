@@ -23,7 +23,9 @@ make lint elab test
 ```
 
 `.ci/run` installs what the tests need and runs these three targets and
-`make mutants`, printing the wall and CPU time of each stage. `make test`
+`make mutants` (the CI rows of the mutant table), printing the wall and CPU
+time of each stage. `make mutants-all` (every mutant row), `make coverage`
+and `make formal` run outside CI. `make test`
 prints every test's wall and CPU seconds on its result line, and
 `make test-NAME` runs one test. The test plan is in `doc/verification.rst`.
 Runs that need hundreds of milliseconds of signal at the top level, or many
@@ -122,7 +124,13 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Cold E1 search at the top level, 40 dB-Hz at +4.1 kHz, four batches of 32 lanes | detected and verified 0.34 half chip and 100 Hz from the truth, channel loaded with the next generation | `make test-top_acq_cold` (outside CI) |
 | Host submit to a full acquisition queue | refused in `ACQ_STATUS` with the queue-full event (`STATUS` bit 19), nine results in order | `make test-top_acq_refuse` |
 | Channel reacquisition job behind a full queue | held while the queue is full, served after the nine host jobs, no job from the E5a channel (last run before the queue-full event fix, which it then failed) | `make test-top_acq_queue` (outside CI) |
-| Mutants | see `doc/verification.rst`, Mutants | `make mutants` |
+| Mutants, rows 43 to 112 (70 rows, at least three per module outside kg_trk's lock, loop, coherent and handover files, kg_acq and kg_fe) | 60 killed on the first run; of the 10 survivors, 3 killed by new tests, 2 proven equivalent, 1 waived, 4 open (SRAM macro lines, see Known issues). 2,101 CPU-s on a loaded machine | `make mutants-all` (outside CI) |
+| Mutants in CI | the rows of `dv/mutants/ci.txt` (40 rows, every unit) | `make mutants` |
+| Proofs | kg_fifo and the AXI4-Lite slave proven (unbounded, PDR); DMA ring pointers hold to depth 16 (bounded); the code-RAM arbiter's 8G wait bound fails (see Known issues) | `make formal` (outside CI) |
+| Proof properties in simulation | hold over 200,000 random cycles with resets | `make test-formal_sim` |
+| Coverage of the unit tests, per unit (target 90 % of lines) | lines 93.5 % (acq, host) to 100 % (code, common), branches 92.7 to 100 %, port toggles 51 to 97 %; 60 of 150 register bins in `host_unit`. Unit tests only | `make coverage` (outside CI) |
+| Corner cases, each counted and required non-zero | NCO write on an epoch 11, all 8 slots dumping in one tick 6, blanking across a dump 1, Doppler through zero 12 (dump level); secondary boundary at handover 2 (unit level) | `make test-engine_cmd_epoch`, `test-engine_all_dump`, `test-engine_blank`, `test-engine_doppler_zero`, `test-handover_unit` |
+| Testbench register package against `sw/kg_regs.h` | 576 constant and macro values equal in C and SV | `make test-regs_pkg` |
 | `.ci/run` on eight cores, clean clone | lint 0.9, elab 1.9, tests 32 (117.5 CPU-minutes), mutants 5.7 (37 CPU-minutes): about 41 minutes wall and 157 CPU-minutes, see Known issues | `bash .ci/run` (per-stage times on its output) |
 
 ## Synthesis
@@ -274,4 +282,24 @@ Implementation and flow:
   about 65 CPU-minutes (`top_smoke_shipped` 36, `top_smoke_small` 30), each
   mostly one single-threaded compile of about 20 minutes, and the mutants 37.
   On two cores the run is estimated at about 90 minutes.
-* The coverage and formal targets are not set up.
+* `make formal` fails: the code-RAM arbiter grants a request at most 8G + 1
+  cycles after it is raised (proven at 10 and 17 requesters), one cycle over
+  the kg_code specification's bound of 8G. The counterexample lines up one
+  group's eight requesters behind each other. `code_mem` measures at most
+  8G because its traffic never meets that order. The specification or the
+  arbiter must change.
+* Not proven yet: a slot's command rules and kg_nco's phase accumulation
+  (the engine tests cover them). The DMA ring proof is bounded to 16 cycles,
+  one run without errors or restarts.
+* Coverage: the figure covers the unit tests only, and the testbenches have
+  covergroups only for the register map (`host_unit`). The other functional
+  bins of the test plan (command pairs in one tick, T_I steps, lock states
+  and transitions, acquisition job kinds, ring wrap under backpressure,
+  front-end events) are not built.
+* Mutant rows 46, 48, 49 and 51 lie on the SRAM macro hookup, which only
+  synthesis builds, and survive every unit test. They need a test on the
+  PDK's macro models. kg_top and kg_rst_sync have no mutant rows, because
+  each would rebuild the top level.
+* The corner cases run at dump level (engine array) and unit level
+  (kg_handover), not at the top level. The blanking case drives the
+  engines' blank flags directly, not through kg_fe.
