@@ -222,10 +222,10 @@ Test                        Case
                             generation. A start on an active channel, an
                             acquisition load with the current and with a stale
                             generation, a handover load, a stop and a rate in one
-                            tick, and a probe of a tick already passed. A load to
-                            a stopped channel, a rate to a channel beyond the
-                            configuration and an unknown operation, each a
-                            stale drop.
+                            tick, and a probe of a tick already passed. A load
+                            made for the run that a stop ended, a rate to a
+                            channel beyond the configuration and an unknown
+                            operation, each a stale drop.
 ``engine_reset``            Reset for 17 cycles while all channels run and
                             commands and snapshots are in flight. Tap-table
                             writes and eight starts wait during reset and are
@@ -521,8 +521,18 @@ decimated samples with their strobe ticks, the code and the script of jobs.
 The samples are made as the E1 front end would deliver them. A random E1-C
 code of 4,092 chips with the BOC(1,1) subcarrier and Gaussian noise of 2.5 LSB
 per component are sampled at 24 MSPS, rounded and clipped to ±7 and summed
-by the decimator's phase accumulator (732,291,924 per tick), and each sum is
-strobed in phase 1 of the tick three after its last sample. The sample delay
+by the model's decimator, which steps its phase accumulator by four times a
+code-rate word (732,291,924 per tick at the nominal rate), and each sum is
+strobed in phase 1 of the tick three after its last sample. The stream's
+code-rate word is set by the case: nominal in ``acqv_map`` and
+``acqv_aided``, the code rate of +5 kHz throughout ``acqv_false_alarm``, and
+the code rate of each job's centre from its offer in ``acqv_detect`` and
+``acqv_doppler``. Off the nominal rate the time link's rounding changes from
+one sample to the next every 77 ms or so (at 5 kHz), so the testbench logs the
+sample on which the sequencer takes each job's time link and the model uses
+that sample. Every job's word on ``decim_code_rate`` is checked against
+the model, and ``acq_decim`` checks the RTL decimator against the model's
+sum for sum. The sample delay
 D is 6 ticks. In ``acqv_detect`` signal and noise first pass a 129-tap FIR
 (Kaiser-windowed sinc, 16 MHz double-sided bandwidth, within 10^-4 of unity
 up to 7.5 MHz and below 10^-4 beyond 8.5 MHz), which stands in for the E1
@@ -533,9 +543,12 @@ A satellite on a cell (h, s) is placed so that every decimated sum holds
 exactly one quarter chip, the one the engine's replica gives that sample for
 cell h, and its Doppler is the Doppler of slot s. Its carrier phase is random
 and its code has no secondary modulation, so every dwell lies inside one
-secondary chip. In ``acqv_doppler`` the code also runs at its Doppler rate,
-(1 + f / 1,575.42 MHz) times the nominal rate, and is on its cell at the
-first sample of the dwell.
+secondary chip. In ``acqv_detect`` and ``acqv_doppler`` the code also runs at
+its Doppler rate, (1 + f / 1,575.42 MHz) times the nominal rate, and is on
+its cell, its quarter chips lined up with the decimated samples, at the first
+sample of its job. Each RTL job of ``acqv_detect`` has satellites of its own
+for that reason, because a satellite with code Doppler leaves its cell of
+the nominal time frame between jobs.
 
 Statistics
 ~~~~~~~~~~
@@ -603,10 +616,12 @@ Test                  Case
                       satellite; 3 ms with M = 0; 4 ms x 3 with a power shift of
                       0, so the satellite's cells clamp at 2^24 - 1; cold 2 ms
                       over two Doppler groups. A noise-only aided job of
-                      4 ms x 2 at +45 kHz, whose replica gains a quarter chip
-                      in the second round, and a noise-only cold search of two
-                      batches of 1 ms x 8 at -45 kHz, whose replica loses one
-                      in the first dwell, so the second starts from it. After every
+                      4 ms x 2 at +45 kHz and a noise-only cold search of two
+                      batches of 1 ms x 8 at -45 kHz, with code-rate words far
+                      from nominal. A cold search of 4 ms x 16 with the
+                      satellite in the first Doppler group, 4 kHz below the
+                      job's centre, whose replica loses a quarter chip in that
+                      dwell, so the verification dwell starts from it. After every
                       job the whole map and addresses 0x1000 to 0x100C are read.
                       Loads must also land within a quarter chip of the
                       satellite at the apply tick.
@@ -625,15 +640,19 @@ Test                  Case
                       within ±0.02. For information, the model also runs eight
                       dwells with every satellite half-way between two lanes
                       and two slots.
-``acqv_doppler``      Satellites at 30 dB-Hz with code Doppler, dwells of
-                      16 rounds of 4 ms. The RTL runs an aided job centred at
-                      +5 kHz with one verification dwell, which must verify
-                      with its code phase within a quarter chip of the
+``acqv_doppler``      Satellites with code Doppler, dwells of 16 rounds of
+                      4 ms. The RTL runs aided jobs centred at +5 and -5 kHz
+                      with one verification dwell each, which must verify
+                      with their code phase within a quarter chip of the
                       satellite at the job's first sample. The model then runs
                       dwells of 59 satellites each at centres of 0, +5 and
-                      -5 kHz, and the detection rates at ±5 kHz must be within
-                      0.05 of the rate at 0 Hz, at a fixed threshold of cell
-                      P_fa 10^-6.
+                      -5 kHz, at 30 and 40 dB-Hz, with the decimator at the
+                      centre's code rate. Every rate must be within 0.05 of
+                      Marcum-Q at a fixed threshold of cell P_fa 10^-6. For
+                      information, the model also runs eight dwells at
+                      +5 kHz with every satellite a quarter chip and half a
+                      step off its cell, and eight with the decimator at the
+                      nominal rate.
 ``acqv_aided``        The satellite at all twelve window offsets in zig-zag
                       order, each found on its own cell and confirmed from the
                       read-back window. A cold search of four batches that finds
@@ -664,7 +683,7 @@ registers.
 ============================================= ========================================
 Result (seed 1)                               Value
 ============================================= ========================================
-``acqv_map``                                  8 jobs, 15 dwells, 4,096 cells, 2 loads
+``acqv_map``                                  9 jobs, 18 dwells, 4,608 cells, 2 loads
                                               within a quarter chip of the satellite
 ``acqv_map_full``                             1 job, 2 dwells, 4,096 cells
 ``acqv_aided``                                27 jobs bit-exact, all 12 window offsets
@@ -678,13 +697,14 @@ so it includes the correlation between neighbouring cells.
 ============ ============== ============== ========== ================
 Threshold B  exp(-B/2σ^2)   Measured       Ratio      Standard error
 ============ ============== ============== ========== ================
-104,559      0.1000         0.0994         0.994      0.012
-159,232      0.0300         0.0294         0.979      0.023
-209,119      0.0100         0.0099         0.992      0.035
+104,559      0.1000         0.0987         0.987      0.012
+159,232      0.0300         0.0291         0.971      0.021
+209,119      0.0100         0.0094         0.939      0.037
 ============ ============== ============== ========== ================
 
-For information, the engine's own threshold (multiplier 4.6) was crossed by
-979 cells against 1,070 from the same formula at each dwell's threshold. The
+The stream's decimator runs at the code rate of +5 kHz. For information, the
+engine's own threshold (multiplier 4.6) was crossed by 979 cells against
+1,098 from the same formula at each dwell's threshold. The
 count is expected to run low, because every cell enters its own mean.
 
 Detection in ``make test-acqv_detect``, 2,478 trials per point (826 and 354
@@ -694,46 +714,50 @@ of them on the RTL), fixed thresholds:
 Point      Measured   95 %         Marcum-Q   Difference   Requirement met
            Pd         interval     reference
 ========== ========== ============ ========== ============ =================
-40 dB-Hz   0.754      ±0.017       0.764      -0.010       yes
-30 dB-Hz   0.475      ±0.020       0.447      +0.028       yes
+40 dB-Hz   0.761      ±0.017       0.764      -0.003       yes
+30 dB-Hz   0.468      ±0.020       0.447      +0.021       yes
 ========== ========== ============ ========== ============ =================
 
 With the MBOC table value of 0.5 dB the reference sat 0.042 and 0.067 below
 these figures, so the 30 dB-Hz point missed the target. The engine loses
 about what the test signal costs it: 0.10 dB in the band limit and 0.154 dB
 in quantization.
-The 32 noise-only model dwells give a mean map value of 1.003 ± 0.009 of
-the computed 2σ^2.
+The decimator runs at the code rate of the jobs' centre (2,345 Hz), and the
+satellites have code Doppler. The 32 noise-only model dwells give a mean map
+value of 1.002 ± 0.009 of the computed 2σ^2.
 
 For information, with every satellite half-way between two lanes (a quarter
 chip off each) and half-way between two slots, a cell of the four around it
-crossed B in 0.017 of 472 trials at 40 dB-Hz and 0.070 at 30 dB-Hz, because
+crossed B in 0.017 of 472 trials at 40 dB-Hz and 0.072 at 30 dB-Hz, because
 the BOC(1,1) correlation is 0.25 a quarter chip off its peak.
 
-Code Doppler in ``make test-acqv_doppler`` (outside CI), dwells of 16 rounds
-of 4 ms at 30 dB-Hz, fixed threshold at cell P_fa 10^-6. The RTL job at
-+5 kHz verified with its code phase on the satellite (replica one quarter chip
-ahead in each of its two dwells, both bit-exact). The rates come from 1,416
-model trials per point, with every satellite on its cell at the first sample
-of the dwell:
+Code Doppler in ``make test-acqv_doppler``, dwells of 16 rounds of 4 ms,
+fixed threshold at cell P_fa 10^-6, with the decimator at the code rate of
+the centre. Both RTL jobs (+5 and -5 kHz) verified with their code phase on
+the satellite and no replica step, bit-exact. The rates come from model
+trials with every satellite on its cell at the first sample of the dwell.
+The reference uses the losses of ``acqv_detect`` less the correlation loss
+(0.155 dB), because these streams have no band limit.
 
-========== ========== ============ ============== ================================
-Centre     Measured   95 %         Difference to  Replica at the nominal rate,
-           Pd         interval     0 Hz           for information (472 trials)
-========== ========== ============ ============== ================================
-0 Hz       0.996      ±0.003
-+5 kHz     0.886      ±0.017       -0.110         0.712
--5 kHz     0.891      ±0.016       -0.105         0.661
-========== ========== ============ ============== ================================
+========== ========== ========== ============ ========== ============
+C/N0       Centre     Measured   95 %         Marcum-Q   Difference
+                      Pd         interval
+========== ========== ========== ============ ========== ============
+30 dB-Hz   0 Hz       0.996      ±0.003       1.000      -0.003
+30 dB-Hz   +5 kHz     0.997      ±0.003       1.000      -0.003
+30 dB-Hz   -5 kHz     0.997      ±0.003       1.000      -0.003
+40 dB-Hz   0 Hz       1.000      ±0.008       1.000      0.000
+40 dB-Hz   +5 kHz     1.000      ±0.008       1.000      0.000
+40 dB-Hz   -5 kHz     1.000      ±0.008       1.000      0.000
+========== ========== ========== ============ ========== ============
 
-``acqv_doppler`` fails and is listed in ``dv/tests/known_failures.txt``.
-Following the code Doppler halves the loss, but the replica moves in whole
-quarter chips. At 5 kHz the code gains 0.83 quarter chip over the dwell and
-the replica steps once, at half a quarter chip, so the satellite sits up to an
-eighth of a chip off its lane, where the BOC(1,1) correlation is 0.625. That
-costs about 2 dB on average, while the satellite at 0 Hz stays on its lane. A
-±1 replica on samples a quarter chip long cannot follow the code more
-closely.
+The 30 dB-Hz points have 1,416 trials and the 40 dB-Hz points 354, whose
+interval is the rule of three because every trial crossed. For
+information, at +5 kHz and 30 dB-Hz with every satellite a quarter chip and
+half a Doppler step off its cell, none of 472 trials crossed B in any of the
+four cells around it, because the BOC(1,1) correlation is 0.25 there. With
+the decimator at the nominal rate and the replica stepping in whole quarter
+chips, the on-cell rate at +5 kHz was 0.913 of 472 trials.
 
 Limits of these tests
 ~~~~~~~~~~~~~~~~~~~~~
@@ -744,8 +768,12 @@ Limits of these tests
   higher for about 87.5 % of start samples than for the rest, so the cell
   that holds a satellite moves by a quarter chip from job to job.
 * The satellite signals have no secondary code. Only ``acqv_detect`` passes
-  them through the band limit, and only ``acqv_doppler`` gives them code
-  Doppler.
+  them through the band limit, and only ``acqv_detect`` and ``acqv_doppler``
+  give them code Doppler.
+* The acqv testbench replays the model's decimated stream, whose code-rate
+  word is chosen by the case, not taken from the RTL. The RTL decimator is
+  compared with the model's in ``acq_decim``, and the RTL decimator driven by
+  kg_acq's own word runs only at the top level.
 * The generation case checks that the load carries the job's channel and
   generation. The drop itself belongs to the command router and is checked
   here against its rule, not against ``kg_corr``.
@@ -882,6 +910,31 @@ phase error averaged over each window, about its mean, over the windows that
 end in track at the target step after settling. The per-epoch figure is
 printed beside it. A point passes within 15 % of the expression.
 
+The expression assumes a discriminator that is linear in the phase with a
+known amplitude. ATAN2 is not quite that when the window's SNR is low. A
+Monte Carlo of arg(A + n), with complex Gaussian n and A^2 / 2 sigma^2 =
+T_I C/N0, gives the phase noise below as a ratio of standard deviations to
+the coherent 1 / (2 T_I C/N0) (``make trk-jitter-budget``, two million
+samples a point, C/N0 less the model's correlation loss of 0.5 dB on E1 and
+1 dB on E5a). Without the loss, 25 dB-Hz at 20 ms gives a variance 11 % over
+the coherent one (5.4 % in sigma) and 80 ms under 2 %.
+
+==== ====== ======= ======= ======= ======= =======
+Band T_I    25      27.5    30      35      40
+     (ms)   dB-Hz   dB-Hz   dB-Hz   dB-Hz   dB-Hz
+==== ====== ======= ======= ======= ======= =======
+E1   20     1.064   1.029   1.015   1.005   1.001
+E1   80     1.012   1.005   1.004   1.001   1.000
+E5a  20     1.075   1.034   1.017   1.005   1.002
+E5a  80     1.014   1.007   1.004   1.002   1.000
+==== ====== ======= ======= ======= ======= =======
+
+The prompt also loses amplitude to the DLL's code error, by 3|x| on E1 and
+|x| on E5a for a code error x in chips. The sweep prints the rms code error of
+every point, and ``make trk-jitter-budget`` repeats the Monte Carlo with the
+prompt scaled by the correlation at a Gaussian code error of that rms, which
+is the discriminator noise that the loop must turn into jitter.
+
 Tests
 ~~~~~
 
@@ -1011,8 +1064,37 @@ Test                      Case and pass condition
 ``trk_scint_full``        ``make test-long`` only. All five scenarios at the
                           shipped size (16 channels each of E1 and E5a at 30
                           and 40 dB-Hz, T_I steps 0 to 3), 3 s each after
-                          1.5 s of settling, with the same pass condition
-                          over all valid snapshots.
+                          1.5 s of settling. Each scenario must have fewer
+                          than 1 miss in 1,000 of its own valid snapshots,
+                          and its availability (valid snapshots over all
+                          judged ones) is printed beside it. ``trk_scint``
+                          judges its one scenario the same way.
+``trk_slip_detect``       ``make test-long`` only. E5a at 30 dB-Hz, the shipped
+                          size, one channel for each of eight T_I steps and
+                          six kinds of event: carrier phase steps of half and
+                          one cycle, and one-cycle ramps completed within 1,
+                          2, 3 and 5 windows. Each channel has 16 events,
+                          max(1 s, 15 T_I) apart, at a random offset to the
+                          window grid and alternating in sign. An event
+                          slipped when the truth error moved by more than half
+                          a cycle from the snapshot before it to one
+                          max(0.6 s, 9 T_I) after it, and it is detected when
+                          a slip is flagged or an invalid snapshot lies
+                          between the two. No slip may go undetected and no
+                          valid snapshot may be a miss. A step of exactly one
+                          cycle leaves the signal unchanged, so it is printed
+                          but not judged.
+``trk_fade_seeds``        ``make test-long`` only. The shipped size: four
+                          channels for each band and T_I step at 30 dB-Hz,
+                          each with three 200 ms fades 25 dB deep, 3 s apart,
+                          so 12 fades on independent noise per point. A
+                          cycle slip over a fade must be flagged, with an
+                          invalid snapshot between the fade and a snapshot
+                          1.5 s after it, phase lock must return within 1 s
+                          with no reacquisition, and no valid snapshot may
+                          be a miss. Fades with a valid snapshot inside
+                          (while the phase still holds) are counted for
+                          information.
 ========================= =====================================================
 
 Each test prints its figures on lines starting with ``TRK`` and passes on
@@ -1072,10 +1154,13 @@ hold lock for 5 s with no coast, slip or reacquisition. The 100 ms channels
 reach their step 0.58 to 0.88 s after the start, and their worst phase error
 is 27.5 to 31.6 degrees.
 
-``make test-trk_acq_start``: 23 of the 24 channels reach track with the true
-secondary offset 0.15 to 0.61 s after their start, without a slip or
-reacquisition. The 40 dB-Hz channel started 0.25 chip and 41.7 Hz off on
-seed 1 needs 1.06 s.
+``make test-trk_acq_start``: all 24 channels reach track with the true
+secondary offset 0.18 to 0.68 s after their start, without a slip or
+reacquisition. The slowest is the 40 dB-Hz channel started 0.25 chip and
+41.7 Hz off on seed 1. It needed 1.06 s while the FLL part of pull-in could
+end on a steady phase near 90 degrees, the unstable point of the two-quadrant
+PLL. The PLL then slipped 2.5 cycles before it locked. The FLL part now ends
+only on windows that are also phase locked.
 
 ``make test-trk_jitter`` and ``make test-trk_jitter_e5a`` (seed 1; the E1
 lines were run with 3,600 windows at 20 and 40 ms, before the count became
@@ -1132,57 +1217,116 @@ one-cycle ramp makes the loop lose a cycle at every T_I (0.95 to 1.03 cycle
 against the truth) and is flagged at every T_I, at 1, 4 and 10 ms by the turn
 test of the short phasor.
 
-``make test-trk_scint``: 1,729 valid snapshots and one miss (E1 at 30 dB-Hz),
-against a limit of one.
+``make test-trk_scint``: 1,678 valid snapshots out of 2,400 (availability
+0.699) and no miss. Before the doubt rule of kg_lock it had 1,729 and one
+miss (E1 at 30 dB-Hz).
 
-``make test-trk_slip_rate`` (outside CI, 394 CPU seconds): windows from 2 s
-to 25 s and the false slips among them. It was run with the turn test and the
-fade test by window SNR level, before the E1 DLL gain change of kg_loop.
+``make test-trk_slip_detect`` (outside CI, 16 events a point, 236 CPU
+seconds): each cell gives the events in which the loop lost or gained a
+cycle, then how many of those were undetected. A slip is undetected when it
+was neither flagged nor separated by an invalid snapshot, or when a valid
+snapshot between the slip and the first invalid one was a miss.
 
-====== ========== ======== ======== ========= ======== ======== =========
-Step   T_I (ms)   E5a      E5a      E1        E1       E1       Both per
-       E5a / E1   windows  slips    windows   slips    coasts   1,000
-====== ========== ======== ======== ========= ======== ======== =========
-0      1 / 4      23,000   0        5,750     1        0        0.03
-1      4 / 4      5,750    0        5,750     0        0        0
-2      10 / 12    4,600    0        3,832     0        0        0
-3      20 / 20    3,450    1        3,450     1        0        0.29
-4      40 / 40    2,875    0        2,875     0        0        0
-5      60 / 60    2,298    0        2,301     1        0        0.22
-6      80 / 80    2,009    0        2,009     2        2        0.50
-7      100 / 100  1,610    0        1,610     0        0        0
-====== ========== ======== ======== ========= ======== ======== =========
+========== ====== ====== ====== ====== ====== ====== ====== ======
+Event      1 ms   4 ms   10 ms  20 ms  40 ms  60 ms  80 ms  100 ms
+========== ====== ====== ====== ====== ====== ====== ====== ======
+step 0.5   9 / 0  10 / 0 8 / 0  8 / 0  7 / 0  8 / 0  8 / 0  8 / 0
+ramp 1 w   16 / 2 16/14  16 / 7 16 / 5 16 / 0 16 / 0 16 / 1 16 / 0
+ramp 2 w   16 / 3 16 / 9 16 / 2 16 / 0 16 / 0 16 / 0 16 / 1 16 / 0
+ramp 3 w   16 / 0 16 / 5 16 / 0 16 / 0 16 / 0 15 / 0 15 / 0 9 / 0
+ramp 5 w   16 / 0 16 / 1 16 / 0 3 / 0  0 / 0  0 / 0  0 / 0  0 / 0
+step 1     16 / 0 16 / 8 16 / 4 16/14  16/15  16/16  16/16  16/15
+========== ====== ====== ====== ====== ====== ====== ====== ======
 
-Every step passes. With the fade test by window SNR level, E1 at 12 to
-40 ms no longer starts false coasts (before it, 4, 4 and 2 coasts at 12, 20
-and 40 ms, each reporting a possible slip at its exit). E1 alone at 80 ms
-flags 2 slips in 2,009 windows (1.0 in 1,000) and starts 2 false coasts,
-and every coast exit reports a possible slip.
+The half-cycle step slips the loop in about half the events, and every such
+slip is detected at every T_I. Of the 426 slips from ramps, 50 are
+undetected: 43 at 1 to 10 ms, 5 at 20 ms and 2 at 80 ms, nearly all from
+ramps completed within one or two windows. At 30 dB-Hz windows of 4 to
+20 ms have an SNR of 6 to 13 dB, and a cycle turned within one or two of
+them leaves the next window's phase where it was and costs each window only
+about 4.6 dB of prompt power and a step of about 64 degrees (for a ramp
+centred on the window edge), within the noise of such windows. At 1 ms the
+misses are the first one or two snapshots after the ramp, judged valid
+before the 0 dB windows showed the slip. A step of exactly one cycle leaves
+the signal unchanged and is not judged. Counting a slip as detected by any
+invalid snapshot between the snapshots around it (the first form of this
+test), the design without the doubt rule left 60 slips undetected and the
+design with it 30, and without it 4 half-cycle steps at 1 ms put valid
+snapshots 134 to 179 degrees off. Availability (valid snapshots over judged
+ones) over these runs is 0.22 to 0.31 at 1 ms, where the window SNR is
+0 dB, and 0.23 to 0.99 elsewhere, lowest where a slow ramp makes the loop
+step its T_I down.
 
-``make test-trk_scint_full`` (outside CI, 415 CPU seconds): misses and
+``make test-trk_fade_seeds`` (outside CI, 144 CPU seconds): 192 fades, 12
+for each band and T_I step.
+
+==== ======== ====== ======= ======= ========= ============= ======== =======
+Band T_I step Fades  Slips   Flagged Invalid   Fades with a  Relock   Worst
+                                     across    valid inside  over 1 s relock
+                                                                      (ms)
+==== ======== ====== ======= ======= ========= ============= ======== =======
+E5a  0 to 7   96     9       6       9         15            3 (+1)   240
+E1   0 to 7   96     5       5       5         7             0        220
+==== ======== ====== ======= ======= ========= ============= ======== =======
+
+Every slip of a channel that relocks is flagged, with an invalid snapshot
+across it: E5a at 4 ms (2), 10 ms (3) and 20 ms (1), E1 at 4 ms (3), 12 ms
+(1) and 40 ms (1). The three unflagged E5a slips are one channel at 60 ms
+that lost lock in its first fade, went to reacquisition (counted once more
+in the relock column) and drifted by 24 to 32 cycles with every record
+invalid. It fails the 1 s relock of the specification. One valid E1
+snapshot at 4 ms after a fade is 65.7 degrees off. Every other fade regains
+phase lock within 0.24 s.
+
+``make test-trk_slip_rate`` (outside CI, 173 CPU seconds): windows from 2 s
+to 25 s, the false slips among them and the windows not good, on the design
+with the doubt rule and the E1 DLL gain change.
+
+====== ========== ======== ======== ======== ========= ======== ======== ========= =========
+Step   T_I (ms)   E5a      E5a      E5a not  E1        E1       E1 not   Coasts    Both per
+       E5a / E1   windows  slips    good     windows   slips    good     (both)    1,000
+====== ========== ======== ======== ======== ========= ======== ======== ========= =========
+0      1 / 4      23,000   0        7,336    5,750     1        128      0         0.03
+1      4 / 4      5,750    0        22       5,750     0        149      0         0
+2      10 / 12    4,600    0        61       3,832     0        58       0         0
+3      20 / 20    3,450    1        19       3,450     0        12       0         0.14
+4      40 / 40    2,875    0        0        2,875     1        4        0         0.17
+5      60 / 60    2,298    0        2        2,300     0        5        0         0
+6      80 / 80    2,009    0        2        2,011     0        1        0         0
+7      100 / 100  1,610    0        4        1,610     0        4        0         0
+====== ========== ======== ======== ======== ========= ======== ======== ========= =========
+
+Every step passes, and no channel coasts. The E1 false coasts at 80 ms of
+the previous run (before the DLL gain change) are gone. At 1 ms on E5a the
+window SNR is 0 dB and a third of the windows are not good.
+
+``make test-trk_scint_full`` (outside CI, 215 CPU seconds): misses and
 valid 10 ms snapshots per scenario, over E1 and E5a at 30 and 40 dB-Hz,
 16 channels each, 3 s. S4 and phase rms are the values realized over the
 run, averaged over the channels (the phase rms includes the field's own
-phase).
+phase). Availability is the share of judged snapshots flagged valid.
 
-========= ======= ========= ======== ========= =======
-Scenario  S4      Phase rms Valid    Invalid   Misses
+========= ======= ========= ======== ========= ============ ======= =========
+Scenario  S4      Phase rms Valid    Invalid   Availability Misses  Per 1,000
                   (rad)
-========= ======= ========= ======== ========= =======
-weak      0.19    0.13      17,906   1,237     0
-moderate  0.36    0.34      17,737   1,406     0
-mid       0.55    0.61      16,624   2,520     5
-strong    0.74    1.14      15,159   3,985     15
-severe    0.81    1.64      13,971   5,175     43
-all                         81,397   14,323    63
-========= ======= ========= ======== ========= =======
+========= ======= ========= ======== ========= ============ ======= =========
+weak      0.19    0.13      17,755   1,390     0.927        0       0
+moderate  0.36    0.34      17,632   1,514     0.921        0       0
+mid       0.55    0.61      16,757   2,390     0.875        5       0.30
+strong    0.74    1.14      15,167   3,978     0.792        5       0.33
+severe    0.81    1.64      13,909   5,241     0.726        12      0.86
+all                         81,220   14,513                 22      0.27
+========= ======= ========= ======== ========= ============ ======= =========
 
-63 misses in 81,397 valid snapshots is 0.77 in 1,000, within the
-requirement over the scenarios together. The severe scenario alone has 3.1
-in 1,000 and the strong one 1.0. 44 of the 63 misses lie between 60 and
-75 degrees. One E1 channel at 30 dB-Hz and 12 ms (strong) turned a whole
-cycle over 100 ms while still judged good. The realized S4 of the severe scenario is 0.81 against 0.9
-set, because 3 s holds only a few decorrelation times.
+Every scenario is within the requirement on its own. 19 of the 22 misses
+lie between 60 and 76 degrees, and the worst are 85.9 and 93.7 degrees
+(severe, E1 at 4 ms and E5a at 4 ms). No miss carries a whole cycle. Before
+the doubt rule of kg_lock the same run gave 63 misses in 81,397 valid
+snapshots, the severe scenario alone 43 in 13,971 (3.1 in 1,000) at an
+availability of 0.730 and the strong one 15 in 15,159, so the rule removed
+two thirds of the misses for about 0.4% of availability. The realized S4 of
+the severe scenario is 0.81 against 0.9 set, because 3 s holds only a few
+decorrelation times.
 
 Known issues
 ~~~~~~~~~~~~
@@ -1190,10 +1334,12 @@ Known issues
 * ``trk_jitter`` misses at 25 dB-Hz on both bands (E1 at 80 ms 1.17, E5a at
   20 ms 1.23, with slips flagged on windows whose own noise passes 60
   degrees but no slip of a quarter cycle and no reacquisition).
-* ``trk_acq_start``: one channel of the 24 (40 dB-Hz, +0.25 chip, +41.7 Hz,
-  seed 1) reaches track at 1.06 s, over the 1 s of the kg_lock section, since
-  the E1 code gains were halved to their designed value.
 * ``trk_fade`` slips a cycle on seed 4 (E5a at 30 dB-Hz and 20 ms).
+* ``trk_fade_seeds``: one E5a channel at 60 ms loses lock in a 200 ms fade
+  and goes to reacquisition, and one valid E1 snapshot at 4 ms after a fade
+  is 65.7 degrees off (see Results).
+* ``trk_slip_detect``: 50 of 426 ramp slips at 30 dB-Hz go undetected, 43
+  of them at T_I of 1 to 10 ms (see Results).
 * The steady phase error on the ramp is several times that of a second-order
   loop of the same noise bandwidth with a damping of 0.707 (about 3 degrees at
   100 ms), which uses up part of the 60-degree margin.
@@ -1296,19 +1442,28 @@ Test                   What it does and checks
 ``top_prompt_burst``   Eight channels whose epochs end in the same tick, with a
                        memory that never stalls. Every prompt must arrive.
 ``top_e2e``            An aided E1 search (4 ms, one round, 2 of 3) from a
-                       code phase on the truth and a Doppler 84 Hz off, the
-                       load of channel 2, pull-in to phase lock, secondary
-                       sync and track, a host handover to E5a channel 6, E5a
-                       phase lock, sync and track, then records. The checker
-                       compares code phase, carrier advance and prompt ticks
-                       with the truth, and every valid record with the
-                       bounds below. 48 dB-Hz, T_I target 12 ms (E1) and
-                       10 ms (E5a), default limits, 320 ms of samples.
+                       code phase on the truth and a Doppler 84 Hz off, whose
+                       load starts the idle channel 2 with the generation
+                       read from its state word (0, then 1), pull-in to phase
+                       lock, secondary sync and track. Then two host
+                       handovers: to the idle E5a channel 6, requested about
+                       1,264 ticks before the E1 secondary code wraps from
+                       index 24 to 0, so that its extrapolation crosses the
+                       wrap, and to E5a channel 7, which was started rough
+                       and is active. Both E5a channels reach phase lock,
+                       sync and track, then records. The checker compares
+                       code phase, carrier advance and prompt ticks with the
+                       truth, every valid record with the bounds below, and
+                       the secondary chip of every E5a prompt from the first
+                       dump after the handover with the truth. 48 dB-Hz, T_I
+                       target 12 ms (E1) and 10 ms (E5a), default limits,
+                       420 ms of samples.
 ``top_e2e_short``      The ``top_e2e`` flow at 45 dB-Hz with a T_I target of
                        one step (4 ms on both bands), coast limits of 50 ms,
                        an E5a sync limit of 10 errors and a pull-in timeout
-                       of 100 ms, on 270 ms of samples, about the least that
-                       the two 100 ms secondary syncs leave.
+                       of 100 ms, on 400 ms of samples. The two secondary
+                       syncs take 100 ms each, and the wait for the wrap up
+                       to 100 ms more.
 ``top_slip_validity``  Channel 2 is started on the truth of an E1 signal,
                        synchronizes and steps up to T_I = 100 ms. The carrier
                        then steps by 0.35 cycle in the middle of an epoch
@@ -1440,18 +1595,32 @@ Results
 ~~~~~~~
 
 Seed 1 gives the following. The CPU time is that of the simulation alone, on
-a machine busy with other builds. The build of the small configuration takes
-about four minutes and that of the shipped one about ten. The small
-configuration simulates at about 5 CPU-seconds per millisecond of signal. A
-perf profile of a long run puts nearly all of that in the evaluation of the
-design's sequential logic, mostly the correlator and acquisition units, and
-little in the testbench. The tracking scenarios need hundreds of
-milliseconds of signal, so ``top_e2e``, ``top_e2e_short``,
-``top_slip_validity``, ``top_side_peak`` and ``top_loop_latency`` run in
-``make test-long`` and not in CI.
-about four minutes and that of the shipped one about ten. ``top_e2e`` and
-``top_slip_validity`` need 15 to 20 minutes of simulation each, and
-``top_dme_long`` about 30, so they run in ``make test-long`` and not in CI.
+a machine busy with other builds. Most rows were measured before the two
+changes below, and those tests now take about a third of the CPU time given.
+
+Each scenario has its own initial block in ``tb_top``, and the generated C++
+is split into files and functions of at most 10,000 statements. With one
+block that dispatched every scenario by name, Verilator inlined every task of
+every test into one coroutine of 164,000 lines, and its compile took about
+20 minutes on one core. From a cold compiler cache with two jobs, the small
+build now takes 7.4 CPU-minutes against 21.3 before (16 and 42 minutes of
+wall time on the same loaded machine, ``make build/top/small/Vtb_top``).
+
+The AXI4-Lite host model's tasks set their request in a variable that one
+process copies to the port by a nonblocking assignment. A nonblocking
+assignment inside the tasks is copied into every inlined call, and Verilator
+then tested 3,834 commit flags at every clock edge, about 40% of the run.
+``top_smoke_small`` went from 336 to 106 CPU-seconds for its 38 ms of signal
+(2.8 CPU-seconds per millisecond), with records and log equal to those of
+the run before. ``top_dme`` runs at 2.9 and ``top_rings`` at 2.7. The profile
+that remains is spread over the correlator engines, kg_coh_sync's stage-1
+counts, Verilator's scheduling and its assertion checks. Reading the sample
+files and the testbench's polling take under 1%.
+
+The tracking scenarios need hundreds of milliseconds of signal, so
+``top_e2e``, ``top_e2e_short``, ``top_slip_validity``, ``top_side_peak``,
+``top_loop_latency`` and ``top_dme_long`` run in ``make test-long`` and not
+in CI.
 
 ====================== ======= ======= ===========================================
 Test                   Result  CPU s   Figures
@@ -1767,6 +1936,10 @@ line, because the decision is now formed from the kept cell's value and no
 flag register is left to clear. Rows 31 to 34 were drawn from kg_acq_dwell
 after its replica-rate logic was added, and row 33 lands on it.
 
+Row 25, a condition on kg_loop's second aiding stage, left the table with its
+line, because kg_loop now runs its gains and the aiding on one shared
+multiplier and has no such stage.
+
 Rows 12, 28 and 29 first named a test that does not build the mutated module
 (kg_timebase in ``meas_unit``, kg_handover in ``lock_unit``). Those rows now
 name ``fe_unit`` and ``handover_unit``, which build and exercise it.
@@ -2005,7 +2178,7 @@ shared under a lock is charged to the test that made it::
 A failing test listed in ``dv/tests/known_failures.txt`` does not fail the
 suite, and a listed test that passes is flagged so that its line can go.
 
-Most of the time is C++ compilation, which is kept down in four ways:
+Most of the time is C++ compilation, which is kept down in five ways:
 
 * Tests of one testbench and parameter set share one build, made once under
   a lock (the engine, acqv, top, trk and trkpipe tests).
@@ -2022,12 +2195,16 @@ Most of the time is C++ compilation, which is kept down in four ways:
   unoptimized C++ (``VL_SHORT_FLAGS``), which cut the lock_unit build from 54
   to 31 CPU seconds. Longer simulations keep ``-O1``, because unoptimized
   code runs about ten times slower (coh_unit simulated for 42 s instead of 4).
+* The top-level builds split their C++ into files and functions of at
+  most 10,000 statements, after each scenario got its own initial block
+  (see the top-level results). Splitting alone had not helped, because one
+  coroutine held nearly the whole testbench and a coroutine is never split.
+  ``make test`` compiles the two top-level builds with four jobs
+  (``SUITE_TOP_JOBS``), because the shipped build and its test are the
+  longest path of the suite.
 
-Splitting large functions (``--output-split-cfuncs 2000``) did not speed up
-the top-level build. Compiled side by side with the default, the fast code of
-the small configuration took the same time (about 11 minutes of wall time on a
-loaded machine). We did not try unoptimized C++ on the top-level tests,
-because their simulations are long and would run about ten times slower.
+We did not try unoptimized C++ on the top-level tests, because their
+simulations are long and would run about ten times slower.
 
 The CPU time of each group was measured on a shared, loaded machine, before
 these changes by one timing run of every ``make test-NAME`` (four at a time)
@@ -2060,6 +2237,23 @@ few that are none of these (``acq_full`` at 2 CPU-minutes) would not close
 the gap. The eight-core wall time of ``.ci/run`` was not measured after the
 changes. On a two-core machine the run needs about 78 / 2 = 39 minutes plus
 the serial tail of the shipped build (about 10 minutes), well inside 120.
+
+The last measured ``.ci/run`` took 41 minutes and 157 CPU-minutes, before
+the top-level changes above. The suite took 117.5 of them, of which
+``top_smoke_shipped`` took 36 and ``top_smoke_small`` 30. Measured one test
+at a time since then, from a cold compiler cache on a loaded machine, the
+shipped build takes 13.5 CPU-minutes and its test 1.1, and the small build
+7.4 and ``top_smoke_small`` 1.8. The other small-configuration tests take
+11 to 67 CPU-seconds each (``top_prompt_burst`` 11, ``top_latency_small``
+19, ``top_dme`` 25, ``top_notch`` 25, ``top_acq_refuse`` 39, ``top_rings``
+67). If they took three times as long before, as ``top_smoke_small`` did,
+the suite now comes to about 68 CPU-minutes, and 71 to 73 with an
+end-to-end test of 50 to 100 ms of signal at 2.8 CPU-seconds per
+millisecond. With lint and elab (about 2.8 minutes) that is within 75
+CPU-minutes, and with a mutant stage of 15 about 90 of the 100. This is
+an estimate from single-test times. The whole run has not been repeated, and
+its eight-core wall time is not known. We expect its longest path to be the
+shipped build at four jobs and its test, but that has not been timed.
 
 Row 12 (kg_timebase under ``fe_unit``) is the dearest mutant at 227 CPU
 seconds, because the whole front-end test runs on with the broken time base.

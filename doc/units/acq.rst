@@ -38,23 +38,24 @@ Ports
 
 The port list is the one of ``u_acq`` in ``kg_top``.
 
-================= ===== ==========================================================
-Port              Dir   Use
-================= ===== ==========================================================
-``param``         in    eight parameter words, see Parameters
-``time_now``      in    low 32 bits of the tick count
-``sample``        in    decimated E1 sample, 8-bit signed I and Q
-``sample_valid``  in    one-cycle strobe per decimated sample (4.092 MSPS)
-``host_job``      in    job from the host, valid/ready
-``chan_job``      in    reacquisition job from a channel, valid/ready
-``code_rd_*``     out   request to the code-RAM arbiter, reader id ``NumChan``
-``code_rsp_*``    in    arbiter response, taken when ``code_rsp_id`` is ours
-``cmd``           out   channel load, valid/ready
-``result``        out   one ``kg_acq_result_t`` per job, one-cycle valid
-``rd_req``        in    host read, valid/ready, see Host address map
-``rd_rsp``        out   read data, valid exactly one cycle after acceptance
-``events``        out   one-cycle pulses, see Events
-================= ===== ==========================================================
+=================== ===== ==========================================================
+Port                Dir   Use
+=================== ===== ==========================================================
+``param``           in    eight parameter words, see Parameters
+``time_now``        in    low 32 bits of the tick count
+``sample``          in    decimated E1 sample, 8-bit signed I and Q
+``sample_valid``    in    one-cycle strobe per decimated sample (about 4.092 MSPS)
+``decim_code_rate`` out   code-rate word for the E1 decimator, see Decimator rate
+``host_job``        in    job from the host, valid/ready
+``chan_job``        in    reacquisition job from a channel, valid/ready
+``code_rd_*``       out   request to the code-RAM arbiter, reader id ``NumChan``
+``code_rsp_*``      in    arbiter response, taken when ``code_rsp_id`` is ours
+``cmd``             out   channel load, valid/ready
+``result``          out   one ``kg_acq_result_t`` per job, one-cycle valid
+``rd_req``          in    host read, valid/ready, see Host address map
+``rd_rsp``          out   read data, valid exactly one cycle after acceptance
+``events``          out   one-cycle pulses, see Events
+=================== ===== ==========================================================
 
 No port accepts a transfer while ``rst_n`` is low or in the first cycle
 after its release. ``host_job_ready``, ``chan_job_ready`` and
@@ -119,6 +120,37 @@ the job (see Replica), which is 0 when the job starts. So a result's code
 phase is the satellite's code phase at the job's first sample. The offset of
 the last job can be read at 0x1006.
 
+Decimator rate
+~~~~~~~~~~~~~~
+
+The E1 decimator in ``kg_fe`` steps its phase accumulator by four times the
+word on ``decim_code_rate``. While the sequencer takes S_J and T_J for a new
+job, it sets that word to the code rate of the job's centre f_J (its
+``carr_rate``) by the rule of the load command:
+param[1] + ((f_J x 681) >>> 20). The word changes in the cycle after the
+sample of S_J at the latest, holds until the next job and is 183,072,981
+(the nominal rate) after reset. From then on a decimated sample is one
+quarter of a received chip for a satellite at f_J, so the sample count S
+counts that satellite's quarter chips, and the time link above is the only
+place where nominal receiver time enters. The few samples after S_J that
+were already in the front end when the word changed are 3 ppm off at 5 kHz,
+which is nothing at the scale of a quarter chip.
+
+Code phase and the load both follow from this. A result's h is still the
+satellite's code phase at T_J against the nominal rate. At a later sample of
+count S the satellite at f_J sits at quarter chip 2h + O + S, whatever the
+time since T_J, and a satellite elsewhere in the search gains the code
+Doppler of its offset from f_J, which the replica follows with K (see
+Replica). The load command therefore takes its position from the sample
+count at a sample after the result, plus K, and only the last step from that
+sample to the apply tick uses the loaded code rate.
+
+For example, a cold job centred on 0 Hz keeps the nominal word, and a
+satellite at +4 kHz found in the last Doppler group gains 10.4 quarter chips
+per second on the sample count, which K tracks in whole quarter chips. An
+aided job at +5 kHz runs the decimator at 183,073,562, and its satellite stays
+on its quarter chip with K at 0.
+
 The tick of a decimated sample is ``time_now`` in the cycle of its strobe
 less the sample delay D of parameter word 3. The E1 decimator strobes a sum
 about 22.5 ticks after the middle of the samples it holds (see the kg_fe
@@ -176,10 +208,23 @@ Start and preroll
 After the slot rates are loaded, the sequencer picks a start count S0 about 63
 to 64 samples ahead of the current count (readable at 0x1005 once the dwell
 runs). It restarts the replica at quarter position
-Q = (2 h0 + O + S0 - 512) mod 16,368 and shifts 512 replica samples into the
-delay line at one per cycle. The dwell then starts on the sample whose count
-is S0. If that sample arrives before the preroll has finished, a new S0 is
-picked and the preroll starts again.
+Q = (2 h0 + O + S0 + K_0 - 512) mod 16,368 and shifts 512 replica samples into
+the delay line at one per cycle. The dwell then starts on the sample whose
+count is S0. If that sample arrives before the preroll has finished, a new S0
+is picked and the preroll starts again.
+
+A verification dwell waits for the code epoch. Its S0 is the first count at
+least 63 to 64 samples ahead at which 2 h0 + O + S0 + K_0 is a multiple of
+A = 4,092 T samples for T of 1 and 2 ms, and of A = 16,368 for 3 and 4 ms.
+This quarter position is the one every lane meets at the start of its first
+round (see Replica), so each lane's rounds start on the code epoch of its
+own cells, and a round of T = 1, 2 or 4 ms never contains an E1-C secondary
+chip boundary of a signal on the lane. Without the wait, a 4 ms round
+straddles a boundary, and when the two secondary chips differ the signal's
+Doppler response splits in two lobes with a dip between them, so the largest
+of the sixteen quarter-step slots is often a slot or more from the truth and
+the refinement is lost. The wait is up to A samples, 2 ms on average at
+T = 4 ms. Search dwells do not wait.
 
 Replica
 ~~~~~~~
@@ -192,14 +237,18 @@ sine-phased BOC(1,1) subcarrier. Words are read from code-RAM address
 after 4,091 is chip 0, so the last word's bits 28 to 31 are never used.
 
 The delay line takes one replica sample per cycle of the preroll. In the
-dwell it advances at the code rate of the dwell's centre rate f_c, which is
-the nominal rate (one replica sample per decimated sample) plus the carrier
-Doppler over 1,540. A replica NCO does this with a 32-bit fraction F and a
+dwell it advances one replica sample per decimated sample, which is the code
+rate of the job's centre f_J, plus the code Doppler of the dwell's offset
+f_c - f_J from it (the carrier offset over 1,540). The offset is zero in an
+aided search dwell, and up to about ±5 kHz in the outer Doppler groups of a
+cold search and in the verification dwells that follow them. A replica NCO
+does this with a 32-bit fraction F and a
 count K of the quarter chips gained. Both restart with every job, at
 F = 2^31 (so that the replica rounds) and K = 0, and carry over from one
 dwell of the job to the next. In a dwell:
 
-* step = (f_c x 15,974) >>> 20, the floor of the exact signed product, in
+* step = ((f_c - f_J) x 15,974) >>> 20, with f_c - f_J in 32-bit wrapping
+  arithmetic and the floor of the exact signed product, in
   2^-32 quarter chip per decimated sample (15,974 / 2^20 is
   24 / 1,575.42 to 6 x 10^-6)
 * every dwell sample after the first adds step to F, and the carry or borrow
@@ -214,10 +263,10 @@ how many steps it adds. Before the slot words of sample m the line takes
 Lane l reads the line two samples per lane deep, so at dwell sample m (count
 S = S0 + m) lane l correlates with replica sample
 (2 (h0 - l) + O + S + K_0 + k(m)) mod 16,368, where K_0 is K at the dwell's
-first sample. At 5 kHz the step is 13,631 and a dwell of 16 rounds of 4 ms
-gains 0.83 quarter chip, so the replica moves by one quarter chip about 38 ms
-into the first dwell. Between dwells K holds still, which leaves out the code
-Doppler of the few hundred samples between them.
+first sample. At an offset of 5 kHz the step is 13,631 and a dwell of 16
+rounds of 4 ms gains 0.83 quarter chip, so the replica moves by one quarter
+chip about 38 ms into the first dwell. Between dwells K holds still, which
+leaves out the code Doppler of the few hundred samples between them.
 
 Each decimated sample is sent to the lanes as eighteen words: two that may
 shift the delay line, then one per slot. They fit between two
@@ -462,14 +511,15 @@ A job spends the following, in cycles unless stated:
 
 * time link: up to one sample period, then 16 + 20 + 3
 * each dwell: 4 for planning, 19 for the slot rates, at least 512 for the
-  preroll, then the wait for S0 (up to 64 samples), then R N + 2 L - 1
-  samples, then at least 16 to drain and 18 for the threshold
+  preroll, then the wait for S0 (up to 64 samples, and up to A more in a
+  verification dwell), then R N + 2 L - 1 samples, then at least 16 to
+  drain and 18 for the threshold
 * result to load command: 3, one sample period, 17 and 2, then the command
   handshake
 
 In ``make test-acq_unit`` a cold job with one batch, T = 1 ms, R = 2 and
-three verification dwells of which two are needed took about 585,000 cycles
-(6.1 ms) from submission to result at 32 lanes.
+three verification dwells of which two are needed took about 721,000 cycles
+(7.5 ms) from submission to result at 32 lanes.
 
 Detection losses
 ----------------
@@ -546,18 +596,25 @@ by 256 and do not come from a synthesis of the whole block.
 Limits
 ------
 
-* The replica follows the code Doppler of the dwell's centre rate in whole
-  quarter chips, so a moving code sits up to an eighth of a chip from the
-  lanes between two steps. A slot away from the centre keeps the code Doppler
-  of its offset, about 0.22 quarter chip over 16 rounds of 4 ms in the outer
-  slots.
+* The decimator follows the job's centre, and the replica follows the rest of
+  a dwell's code Doppler in whole quarter chips. A satellite away from the
+  job's centre (the outer groups of a cold search) therefore sits up to an
+  eighth of a chip from the lanes between two steps, as on a fixed-rate
+  stream. A slot away from the dwell's centre keeps the code Doppler of its
+  offset, about 0.22 quarter chip over 16 rounds of 4 ms in the outer slots.
+* Search dwells start without regard to the code epoch, so a round of
+  T = 4 ms contains a secondary chip boundary of the signal. When the two
+  chips differ and the boundary falls a fraction x into the round, the
+  signal keeps (2x - 1)^2 of its power on its own slot, 4.8 dB less on
+  average over x. This lowers detection but does not move the reported
+  Doppler, which verification refines.
 * The replica, and with it the load command, follows the code Doppler of
   each dwell's centre rate, not that of the reported slot. After a
   verification dwell the two differ by at most half a quarter step.
-* The time link assumes that the decimated stream runs at exactly 4.092 MSPS
-  against the 24 MHz tick and is taken once per job. The kg_fe decimator runs
-  0.12 ppm off that rate, which moves a cell by about 0.1 chip per second of
-  job.
+* The time link is taken once per job against the nominal rate. The code-rate
+  word is exact to about 1.6 x 10^-4 of the code Doppler (681 / 2^20 for
+  1 / 1,540), which moves a satellite at the job's centre by about 0.002
+  quarter chip per second of job at 5 kHz.
 * The testbench runs with D = 0 only, because its source stamps every
   decimated sample with its own tick.
 * The unit tests run one directed case each. The false-alarm rate, the
@@ -597,3 +654,11 @@ readers' responses on the bus. ``make test-acq_unit`` runs at 32 lanes:
   satellite, whose first replica restart meets words still in flight
 
 ``make test-acq_full`` runs the cold case alone at 256 lanes.
+
+``dv/tb/acq/tb_acq_decim.sv`` replays full-rate samples into ``kg_fe_decim``
+with code-rate words that change between jobs, and ``make test-acq_decim``
+compares every sum with the model's decimator (see the kg_fe section).
+The acquisition testbenches above replay the model's own decimated stream,
+which follows the job's code rate where a test needs it (``acqv_detect``,
+``acqv_doppler``), and check the word on ``decim_code_rate`` of every job
+against the model.

@@ -112,19 +112,22 @@ Neither ``txn_ready`` nor ``tbl_req_ready`` is high in reset or in the first
 cycle after it. A reset drops the window in progress, and its integrators may
 or may not have been written, which is harmless because every channel starts
 again with a ``first`` window.
-The command is offered 16 cycles after the edge that accepts the window, and
+The command is offered 24 cycles after the edge that accepts the window, and
 the next window can be accepted in the cycle after the command is taken, so a
-window costs at least 18 cycles (kg_disc needs 32 per channel). A hold window
-returns to idle 16 cycles after acceptance. The two multiplies of every gain
-(16 x 16 bits each) and of the aiding ratio (32 x 17 bits each) are registered
-before they are summed, and no stage adds more than three 64-bit operands.
+window costs at least 26 cycles (kg_disc needs 32 per channel). A hold window
+returns to idle 24 cycles after acceptance. Every product goes through one
+multiplier of a signed and an unsigned 17-bit operand, one operation per cycle
+in cycles 1 to 16: the low and then the high half of each gain, and four
+partial products of the carrier command and the aiding ratio. Each result is
+registered before it is summed, and no stage adds more than three 64-bit
+operands.
 
 State RAM
 ---------
 
 The state RAM is ``kg_ram_sp`` of ``trk_ram_depth`` x 64. Channel *c* uses
 words 8c to 8c+2: F, A and C. The words are read in the accepting cycle and
-the two after it, and written in cycles 13 to 15 after acceptance. Words 8c+3
+the two after it, and written in cycles 22 to 24 after acceptance. Words 8c+3
 to 8c+7 are unused.
 
 Coefficient table
@@ -169,9 +172,13 @@ T_I             Carrier B_N        Code B_N
 =============== ================== ==============
 up to 40 ms     10 Hz              5 Hz
 60 ms           8 Hz               3.33 Hz
-80 ms           6 Hz               3.33 Hz
-100 ms          5 Hz               3.33 Hz
+80 ms           6 Hz               5 Hz
+100 ms          5 Hz               5 Hz
 =============== ================== ==============
+
+The code loop narrows to 3.33 Hz at 60 ms alone, where the thesis wants its
+B_N T_I at 0.2. At 80 and 100 ms it is back at 5 Hz, so the DLL runs at
+B_N T_I of 0.4 and 0.5.
 
 The loops are designed in the digital domain. The script models one update
 exactly: the discriminator sees the mean phase error over the window, the NCO
@@ -190,8 +197,8 @@ pull-in always runs at one epoch.
 The code gains are divided by the slope of kg_disc's code error at lock,
 taken from the ideal correlation and the band's taps: 2.0 for the E1 VEMLE
 (0.75 times the slope of 2.67 per chip of its ratio) and 1.0 for the E5a
-EMLE. Without it the E1 DLL ran at twice its designed gain, so at 80 ms its
-B_N T_I was near 0.5 instead of 0.27. At 25 dB-Hz the code error then reached
+EMLE. Without it the E1 DLL ran at twice its designed gain and about twice
+its designed noise bandwidth. At 25 dB-Hz and 80 ms the code error then reached
 0.2 chip, the prompt fell by 8 dB, and the fade test coasted the channel with
 the code frozen until the coast limit sent it to reacquisition (``make
 test-trk_jitter``, E1 at 80 ms).
@@ -235,6 +242,36 @@ rule, not a fault of the filter arithmetic. A third-order PLL
 loop, the bias adds to the thermal jitter against the 30-degree stress
 threshold of kg_lock.
 
+Thermal jitter at low C/N0
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The table's words give back the schedule. Read through the float64 model's
+gains, the second-order entries have a discrete noise bandwidth
+sum(h^2)/(2 T_I) within 0.1 % of B_N (1 - B_N T_I / 2) at every T_I, B_N T_I
+of 0.5 included. In the closed loop the jitter sweep confirms it. With
+``+window_trace=1`` it prints, for every measured window, the true mean phase
+error and the phase that kg_disc gave the loop. Their difference is the noise
+the loop was fed, and filtering it with the loop's impulse response reproduces
+the measured jitter to within 1 % at 25 dB-Hz (E5a at 20 ms, E1 at 80 ms).
+The noise is white (lag-one correlation within 0.02). So the loop turns its
+input into exactly the jitter of the expression, and any excess is already
+in the discriminator's input.
+
+At 25 dB-Hz that input is noisier than the expression assumes for two
+reasons. ATAN2 adds 7.6 % in sigma on E5a at 20 ms and 1.2 % on E1 at 80 ms,
+from a Monte Carlo of arg(A + n) (``make trk-jitter-budget``). The larger
+part is the DLL. Its code error scales the prompt by 1 - |x| on E5a and by
+1 - 3|x| on the E1 BOC peak. At the schedule's code bandwidth the rms code
+error at 25 dB-Hz is 0.095 chip on E5a at 20 ms and 0.052 to 0.062 chip on E1,
+so the prompt loses about 7 % and 12 to 15 % of its amplitude. ATAN2 with
+that prompt loss predicts 1.20 and 1.19 times the expression's sigma, where
+the sweep measures 1.18 and 1.19. Run with ``+ideal_code=1``, the signal model
+correlates as if the code error were zero while the DLL still runs, and the
+same points fall to 1.07 and 1.03. Neither the discriminator's word widths
+nor its amplitude normalization shows up. At 35 to 40 dB-Hz, where both
+effects are small, the noise the loop is fed is within 3 % of the prediction
+on both bands (0.99 to 1.05 of the coherent figure).
+
 Verification
 ------------
 
@@ -244,7 +281,7 @@ channels in every mode, both bands, both orders, first windows, table writes
 and reads, including addresses outside the map, and resets in the middle of a
 window) and replays them in ``tb_loop`` with random stalls on both
 handshakes. Every command, every integrator word in the state RAM and every
-table read must match the model exactly, and every command must appear 16
+table read must match the model exactly, and every command must appear 24
 cycles after its window. After each reset the testbench checks that no
 command or read data is valid, that neither port accepts in the first cycle
 after the release, that the interrupted window sends at most one command, and

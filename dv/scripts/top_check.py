@@ -269,14 +269,18 @@ def e2e(args, chk):
     sat = sats[0]
     meas = [meas_fields(w) for w in read_records(os.path.join(args.dir, "meas.txt"))]
     prompts = [prompt_fields(w) for w in read_records(os.path.join(args.dir, "prompt.txt"))]
-    for band, chan in ((0, kv[("e1_chan", 0)]), (1, kv[("e5_chan", 0)])):
+    # The loads start the idle E1 channel and the idle E5a channel at generation 1, and the
+    # active E5a channel, started once before, at generation 2
+    runs = ((0, kv[("e1_chan", 0)], 1), (1, kv[("e5_chan", 0)], 1),
+            (1, kv[("e5_active_chan", 0)], 2))
+    for band, chan, gen in runs:
         length, nsec = (top_gen.E1_LEN, top_gen.E1_SEC) if band == 0 else (top_gen.E5_LEN,
                                                                             top_gen.E5_SEC)
         period = length * nsec
         rate = sat.r1 if band == 0 else sat.r5
         freq = sat.f1 if band == 0 else sat.f5
-        name = "E1" if band == 0 else "E5a"
-        recs = [m for m in meas if m["kind"] == 1 and m["chan"] == chan and m["gen"] == 2]
+        name = f"E1 channel {chan}" if band == 0 else f"E5a channel {chan}"
+        recs = [m for m in meas if m["kind"] == 1 and m["chan"] == chan and m["gen"] == gen]
         locked = [m for m in recs if m["flags"] & 0x02]
         synced = [m for m in locked if m["flags"] & 0x04 and m["state"] == 3]
         valid = [m for m in recs if m["flags"] & 0x01]
@@ -305,16 +309,24 @@ def e2e(args, chk):
         check_valid_truth(chk, name, valid, sat, band)
         print(f"{name}: worst code error {worst_code:.3f} chips, worst carrier advance error "
               f"{worst_carr:.4f} cycles")
-        mine = [p for p in prompts if p["chan"] == chan and p["gen"] == 2]
+        mine = [p for p in prompts if p["chan"] == chan and p["gen"] == gen]
         chk.check(len(mine) > 0, f"{name}: no prompt records after the load")
         if mine:
             truth = dump_ticks(sat, band, mine[0]["tick"] - 50_000, mine[-1]["tick"] + 50_000)
             slack = 0.3 * TWO32 / rate
+            wrong_chip = 0
             for p in mine:
                 near = [e for t, e in truth if abs(t - p["tick"]) <= slack]
                 chk.check(len(near) == 1, f"{name} prompt at tick {p['tick']}: no epoch end within "
                                           f"{slack:.1f} ticks")
-            print(f"{name}: {len(mine)} prompt records on the truth's epoch ends")
+                # A handover load carries the secondary index, so every E5a dump from the
+                # first wipes the chip of the epoch that ended
+                if band == 1 and len(near) == 1 and p["sec_chip"] != sat.sec5p[near[0] % nsec]:
+                    wrong_chip += 1
+            chk.check(wrong_chip == 0, f"{name}: {wrong_chip} prompt records with a secondary chip "
+                                       f"other than the truth's")
+            print(f"{name}: {len(mine)} prompt records on the truth's epoch ends"
+                  f"{', secondary chips equal to the truth' if band == 1 else ''}")
 
 
 def slip(args, chk):
@@ -489,6 +501,32 @@ def acq_cold(args, chk):
     chk.check(result[0] & 3 == 3, f"result word 0 {result[0]:08x}: not detected and verified")
 
 
+def acq_cold_full(args, chk):
+    """The whole-code cold search: the acq_cold checks, the result's cell against the cell the
+    satellite was placed on in the last batch, and the dwells and time it took."""
+    acq_cold(args, chk)
+    kv = load_setup(os.path.join(args.dir, "setup.txt"))
+    path = os.path.join(args.dir, "acq_result.txt")
+    if not os.path.exists(path):
+        return
+    with open(path) as f:
+        fields = f.read().split()
+    if len(fields) < 8:
+        chk.check(False, "acq_result.txt has no dwell count")
+        return
+    submit, tick, dwells = int(fields[0]), int(fields[6], 16), int(fields[7])
+    half = int(fields[2], 16) & 0x3FFF
+    truth = kv[("truth_half", 0)]
+    c0 = kv[("acq_c0", 0)]
+    batch = ((half - c0) % 8184) // 256
+    elapsed = ((tick - submit) % TWO32) / 24_000
+    print(f"acq_cold_full: cell {half} in batch {batch}, placed on {truth}; {dwells} dwells, "
+          f"{elapsed:.1f} ms from the submission to the verified result")
+    chk.check(abs((half - truth + 4092) % 8184 - 4092) <= 1, f"cell {half}, satellite placed on {truth}")
+    chk.check(batch == 31, f"cell {half} is in batch {batch}, not the last")
+    chk.check(dwells >= 34, f"{dwells} dwells, fewer than 32 search and 2 verification dwells")
+
+
 def acq_queue(args, chk, reacq):
     """Results in queue order: host jobs 1 to 9, then the E1 channel's
     reacquisition job {01, channel}, and nothing from the E5a channel."""
@@ -534,6 +572,8 @@ def main():
         slip(args, chk)
     elif args.scenario == "acq_cold":
         acq_cold(args, chk)
+    elif args.scenario == "acq_cold_full":
+        acq_cold_full(args, chk)
     elif args.scenario in ("acq_queue", "acq_refuse"):
         acq_queue(args, chk, args.scenario == "acq_queue")
     elif args.scenario.startswith("dme"):

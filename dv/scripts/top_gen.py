@@ -293,20 +293,29 @@ def build(scenario, seed, ms=0.0):
         if scenario == "e2e_short":
             # Coast limits of 50 ms, ten sign errors for the 100-chip E5a match
             chan_cfg(setup, 2, 0, 9, ti_target=target, coast=5)
-            chan_cfg(setup, 6, 1, 10, lfsr_set=2, seeds=sat.seeds, partner=2,
-                     ti_target=target, sync_errors=10, coast=5)
+            for chan in (6, 7):
+                chan_cfg(setup, chan, 1, 10, lfsr_set=2, seeds=sat.seeds, partner=2,
+                         ti_target=target, sync_errors=10, coast=5)
             setup.add("pullin_ticks", 0, 100 * 24_000)
         else:
             chan_cfg(setup, 2, 0, 9, ti_target=target)
-            chan_cfg(setup, 6, 1, 10, lfsr_set=2, seeds=sat.seeds, partner=2, ti_target=target)
+            for chan in (6, 7):
+                chan_cfg(setup, chan, 1, 10, lfsr_set=2, seeds=sat.seeds, partner=2,
+                         ti_target=target)
+        # Channel 6 is idle until its handover, channel 7 is started first
         setup.add("e1_chan", 0, 2)
         setup.add("e5_chan", 0, 6)
+        setup.add("e5_active_chan", 0, 7)
+        # Ticks at which the E1 secondary code wraps from index 24 to 0
+        period = E1_LEN * E1_SEC * TWO32
+        for k in range(1, 8):
+            setup.add("sec_wrap", k - 1, -(-(((sat.g1 // period) + k) * period - sat.g1) // sat.r1))
         # Aided job centre: half-chip code phase at ticks that are multiples of 96,000
         _, _, chip, frac, _ = sat.state(0, 0)
         half = int(round(2 * (chip + frac / TWO32))) % 8184
         setup.add("acq_half", 0, half)
         setup.add("acq_rate", 0, sat.f1 & 0xFFFFFFFF)
-        default_ms = {"e2e": 320.0, "e2e_short": 270.0, "side_peak": 120.0}.get(scenario)
+        default_ms = {"e2e": 420.0, "e2e_short": 400.0, "side_peak": 120.0}.get(scenario)
         if scenario == "slip":
             # The E1 channel starts on the truth and syncs after 25 epochs,
             # near 108 ms. T_I then climbs two windows a step (4, 4, 12, 20,
@@ -351,6 +360,39 @@ def build(scenario, seed, ms=0.0):
         setup.add("truth_r1", 0, sat.r1)
         setup.add("truth_f1", 0, sat.f1 & 0xFFFFFFFF)
         default_ms = 165.0
+    elif scenario == "acq_cold_full":
+        # E1 satellite at 40 dB-Hz and +4 kHz (on slot 14 of the 1 ms
+        # dwells) for a cold search of the whole code at 256 lanes, 8 rounds
+        # of 1 ms and a threshold of 4 times the map mean (about 1.4 % chance
+        # of a false alarm over the search). Its cell is drawn inside the
+        # last batch, and its code is placed on that cell, quarter chips
+        # aligned with the decimated samples, at the middle of the last
+        # search dwell (31.5 dwells after the submission, near tick 48,000)
+        lanes, batches, rounds = 256, 32, 8
+        first_cell = int(rng.integers(0, 8184))
+        half = (first_cell + int(rng.integers(7950, 8176))) % 8184
+        doppler = 4000.0
+        dwell_ticks = (rounds * 4092 + 2 * lanes + 160) * 24_000 / 4092
+        middle = 48_000 + 31.5 * dwell_ticks
+        r1 = int(round((E1_NOMINAL * (1 + doppler / 1575.42e6)) * TWO32))
+        drift = middle * (4 * r1 - 732_291_924) / TWO32
+        period = int(rng.integers(0, E1_SEC))
+        sat = Satellite(rng, slot=9, doppler_hz=doppler,
+                        start_chip_e1=period * E1_LEN + (2 * half - drift) / 4, cn0_db=40.0)
+        sat.e5_codes(rng, tuple(maximal_masks(rng, 2)), lfsr_set=2)
+        sats.append(sat)
+        sat.memory(setup)
+        chan_cfg(setup, 2, 0, 9)
+        setup.add("e1_chan", 0, 2)
+        setup.add("acq_c0", 0, first_cell)
+        setup.add("acq_batches", 0, 0)
+        setup.add("acq_rounds", 0, rounds)
+        setup.add("acq_mult", 0, 4 * 256)
+        setup.add("truth_half", 0, half)
+        setup.add("truth_g1", 0, sat.g1)
+        setup.add("truth_r1", 0, sat.r1)
+        setup.add("truth_f1", 0, sat.f1 & 0xFFFFFFFF)
+        default_ms = (middle + 4 * dwell_ticks) / 24_000 + 10.0
     elif scenario in ("acq_queue", "acq_refuse"):
         # Noise only. E1 channel 2 and E5a channel 6 (partner 2) have codes
         # but no signal, so a started channel stays in pull-in

@@ -45,6 +45,8 @@ module tb_acqv;
   kg_word_t param[AcqParamWords];
   kg_acq_sample_t sample;
   logic sample_valid;
+  logic [31:0] decim_code_rate;
+  logic [31:0] decim_code_rate_seen;
   kg_acq_job_t host_job;
   logic host_job_valid;
   logic host_job_ready;
@@ -73,35 +75,36 @@ module tb_acqv;
       .Cfg           (Cfg),
       .NumCodeReaders(NumReaders)
   ) u_acq (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .param         (param),
-      .time_now      (time_now),
-      .sample        (sample),
-      .sample_valid  (sample_valid),
-      .host_job      (host_job),
-      .host_job_valid(host_job_valid),
-      .host_job_ready(host_job_ready),
-      .chan_job      (chan_job),
-      .chan_job_valid(chan_job_valid),
-      .chan_job_ready(chan_job_ready),
-      .code_rd_valid (acq_rd_valid),
-      .code_rd_addr  (acq_rd_addr),
-      .code_rd_grant (acq_rd_grant),
-      .code_rsp_valid(code_rsp_valid),
-      .code_rsp_id   (code_rsp_id),
-      .code_rsp_data (code_rsp_data),
-      .cmd           (cmd),
-      .cmd_valid     (cmd_valid),
-      .cmd_ready     (cmd_ready),
-      .result        (result),
-      .result_valid  (result_valid),
-      .rd_req        (rd_req),
-      .rd_req_valid  (rd_req_valid),
-      .rd_req_ready  (rd_req_ready),
-      .rd_rsp        (rd_rsp),
-      .rd_rsp_valid  (rd_rsp_valid),
-      .events        (events)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .param          (param),
+      .time_now       (time_now),
+      .sample         (sample),
+      .sample_valid   (sample_valid),
+      .decim_code_rate(decim_code_rate),
+      .host_job       (host_job),
+      .host_job_valid (host_job_valid),
+      .host_job_ready (host_job_ready),
+      .chan_job       (chan_job),
+      .chan_job_valid (chan_job_valid),
+      .chan_job_ready (chan_job_ready),
+      .code_rd_valid  (acq_rd_valid),
+      .code_rd_addr   (acq_rd_addr),
+      .code_rd_grant  (acq_rd_grant),
+      .code_rsp_valid (code_rsp_valid),
+      .code_rsp_id    (code_rsp_id),
+      .code_rsp_data  (code_rsp_data),
+      .cmd            (cmd),
+      .cmd_valid      (cmd_valid),
+      .cmd_ready      (cmd_ready),
+      .result         (result),
+      .result_valid   (result_valid),
+      .rd_req         (rd_req),
+      .rd_req_valid   (rd_req_valid),
+      .rd_req_ready   (rd_req_ready),
+      .rd_rsp         (rd_rsp),
+      .rd_rsp_valid   (rd_rsp_valid),
+      .events         (events)
   );
 
   logic [NumReaders-1:0] code_rd_valid;
@@ -244,6 +247,7 @@ module tb_acqv;
 
   always @(posedge clk) begin
     if (in_reset_window) begin
+      decim_code_rate_seen <= '0;
       if (host_job_ready || chan_job_ready || rd_req_ready)
         log_error("a port is ready in reset or in the first cycle after it");
       if (result_valid || cmd_valid || rd_rsp_valid || (events != '0))
@@ -253,6 +257,16 @@ module tb_acqv;
         result_count <= result_count + 1;
         $fdisplay(log_fd, "RES %0d %0d %0d %h", cycle, time_now, samples_sent, result);
       end
+      // Sample on which the sequencer takes the job's time link, which the
+      // checker needs exactly once the stream runs off the nominal rate
+      if (u_acq.u_ctrl.mod_start) begin
+        $fdisplay(log_fd, "SNAP %0d %0d %0d", cycle, time_now, samples_sent - 1);
+      end
+      // Decimator rate requested by the job
+      if (decim_code_rate != decim_code_rate_seen) begin
+        $fdisplay(log_fd, "DR %0d %0d %0d %h", cycle, time_now, samples_sent, decim_code_rate);
+      end
+      decim_code_rate_seen <= decim_code_rate;
       if (cmd_valid && cmd_ready) begin
         $fdisplay(log_fd, "CMD %0d %0d %0d %h", cycle, time_now, samples_sent, cmd);
       end
@@ -332,12 +346,25 @@ module tb_acqv;
   logic [31:0] last_s0 = '1;
   logic [31:0] last_status = '1;
 
+  // Verification dwells of one cell can start on the same sample count, so a
+  // dwell start is logged even when S0 reads the same. S0 is set a few tens of
+  // cycles after the start pulse.
+  int unsigned dwell_starts_pending = 0;
+  longint unsigned dwell_start_cycle = 0;
+  always @(posedge clk) begin
+    if (u_acq.dwell_start) begin
+      dwell_starts_pending++;
+      dwell_start_cycle = cycle;
+    end
+  end
+
   task automatic poll_registers();
     logic [31:0] value;
     host_read(16'h1005, value);
-    if (value != last_s0) begin
+    if (value != last_s0 || (dwell_starts_pending != 0 && cycle > dwell_start_cycle + 64)) begin
       $fdisplay(log_fd, "S0 %0d %0d %0d %0d", cycle, time_now, samples_sent, value);
       last_s0 = value;
+      dwell_starts_pending = 0;
     end
     host_read(16'h1004, value);
     if (value[15:0] != last_status[15:0]) begin

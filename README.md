@@ -31,8 +31,8 @@ prints every test's wall and CPU seconds on its result line, and
 Runs that need hundreds of milliseconds of signal at the top level, or many
 seconds at dump level, are in `make test-long`, outside CI: `top_e2e`,
 `top_e2e_short`, `top_slip_validity`, `top_side_peak`, `top_loop_latency`,
-`top_acq_cold`, `top_acq_queue`, `top_dme_long`, `top_cw_sweep`,
-`acqv_doppler`, `trk_slip_rate`, `trk_scint_full` and `trk_jitter_full`.
+`top_acq_cold`, `top_acq_cold_full`, `top_acq_queue`, `top_dme_long`,
+`top_cw_sweep`, `trk_slip_rate`, `trk_scint_full` and `trk_jitter_full`.
 
 ## Layout
 
@@ -52,8 +52,10 @@ seconds at dump level, are in `make test-long`, outside CI: `top_e2e`,
   restarts, sample and pulse counters), DC removal, two adaptive complex
   notch filters per band (LMS frequency step, programmable pole radius, power
   window with convergence and loss events), requantization to ±7, ADC
-  histograms, AGC that counts no blanked sample and the E1 decimator to
-  4.092 MSPS.
+  histograms, AGC that counts no blanked sample and lowers the gain while
+  more than a programmed fraction of the samples is blanked, and the E1
+  decimator to about 4.092 MSPS, timed per acquisition job at the code rate
+  of the search's centre Doppler.
 * 16 correlator engines of four slots: 32-bit carrier and code NCOs,
   seven complex correlators plus the first-half prompt, BOC(1,1) per tap,
   24-bit saturating dumps, separate pending registers for rates, slews,
@@ -68,10 +70,12 @@ seconds at dump level, are in `make test-long`, outside CI: `top_e2e`,
   generated coefficient table, a fade test by window SNR level from the
   estimator's statistics, two-part pull-in (FLL, then PLL alone until
   locked), coasting, slip detection on an averaged phasor and its turn,
+  windows that leave the phase in doubt judged not good,
   side-peak detection, T_I stepping, E1 reacquisition jobs and E5a handover
   requests guarded against host commands to the source.
-* Acquisition with 256 lanes and 16 Doppler slots, a replica that follows
-  the code Doppler of the search's centre, CFAR threshold after the last
+* Acquisition with 256 lanes and 16 Doppler slots on a decimated stream
+  that follows the code Doppler of the search's centre, a replica that
+  follows the rest in quarter chips, CFAR threshold after the last
   write, cold and aided zig-zag searches, M-of-N verification and channel
   loads.
 * 10 ms snapshots held until every covering window and the one after it
@@ -90,29 +94,35 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Float64 loop model against the fixed-point loop | within 0.51 NCO units | `make test-trkpipe_loop` |
 | E5a acceptance, 30 dB-Hz, -0.8 Hz/s from 2 kHz, 3 Hz error, 5 s | all eight T_I hold lock, no slip flagged at 1 ms | `make test-trk_e5a_ti` |
 | E1 acceptance with the VEMLE DLL, same case | all eight T_I hold lock, seeds 1 to 3 (24 channels) | `make test-trk_e1_ti` |
-| E1 start as an aided search leaves it (±0.25 chip, ±41.7 Hz) | 23 of 24 channels track with the true secondary index within 0.61 s, one at 1.06 s (see Known issues) | `make test-trk_acq_start` |
+| E1 start as an aided search leaves it (±0.25 chip, ±41.7 Hz) | all 24 channels track with the true secondary index within 0.18 to 0.68 s (1 s limit) | `make test-trk_acq_start` |
 | Phase lock after a 200 ms fade 25 dB deep | regained within 0.092 s, no reacquisition, no slip (seed 1) | `make test-trk_fade` |
+| Fades of 200 ms and 25 dB on 192 noise seeds, 30 dB-Hz, every T_I of both bands | 11 slips, all flagged with the records across them invalid; phase lock back within 0.24 s except one E5a channel at 60 ms that went to reacquisition (see Known issues) | `make test-trk_fade_seeds` (outside CI) |
 | E1 pull-in 0 and 180 degrees off, wrong secondary index | synced within 0.244 s, slew equal to the truth | `make test-trk_e1_pullin` |
 | E1 started on a BOC side peak, ±0.5 chip, 30 and 40 dB-Hz, two seeds | main peak within 0.22 s, at most one half-chip slew, no reacquisition, no good verdict before | `make test-trk_side_peak` |
-| False slips at 30 dB-Hz, 64 channels for 25 s, per T_I (both bands) | at most 0.50 in 1,000 windows (80 ms: 2 in 4,018), no E1 false coast at 12 to 40 ms (run before the DLL gain change) | `make test-trk_slip_rate` (outside CI) |
+| False slips at 30 dB-Hz, 64 channels for 25 s, per T_I (both bands) | at most 0.17 in 1,000 windows (40 ms: 1 in 5,750), no coast | `make test-trk_slip_rate` (outside CI) |
 | Slip detection at 30 dB-Hz, every T_I | half-cycle step and one-cycle ramp over max(20 ms, 2 T_I) flagged at every T_I, no false slip in 2,197 quiet windows | `make test-trk_slip` |
+| Slip detection against the slip's duration, E5a at 30 dB-Hz, 16 events a point | half-cycle steps: every slip detected at every T_I. One-cycle ramps: 50 of 426 slips undetected, 43 of them at 1 to 10 ms (table below) | `make test-trk_slip_detect` (outside CI) |
 | Window that orders the sync slew | not good, a snapshot before the slew applies is invalid | `make test-trk_sync_gap` |
-| False-alarm rate on 102,400 noise cells, three thresholds | 0.98 to 0.99 of exp(-B/2σ²) | `make test-acqv_false_alarm` |
-| Detection against Marcum-Q at 40 and 30 dB-Hz, 2,478 trials each | 0.754 against 0.764 (-0.010) and 0.475 against 0.447 (+0.028) | `make test-acqv_detect` |
-| Detection at ±5 kHz against 0 Hz, 16 rounds of 4 ms at 30 dB-Hz | 0.886 and 0.891 against 0.996 (0.712 and 0.661 with the replica at the nominal rate), see Known issues | `make test-acqv_doppler` (outside CI) |
-| Scintillation, five scenarios from S4 0.2 to 0.9, E1 and E5a at 30 and 40 dB-Hz, 64 channels for 3 s each | 63 misses in 81,397 valid epochs (0.77 in 1,000); severe alone 43 in 13,971 | `make test-trk_scint_full` (outside CI) |
-| Scintillation, severe scenario, eight channels for 3 s | 1 miss in 1,729 valid epochs (E1 at 30 dB-Hz), within the limit of 1 | `make test-trk_scint` |
+| False-alarm rate on 102,400 noise cells, three thresholds, decimator at the code rate of +5 kHz | 0.94 to 0.99 of exp(-B/2σ²) | `make test-acqv_false_alarm` |
+| Detection against Marcum-Q at 40 and 30 dB-Hz, 2,478 trials each, decimator at the jobs' code rate | 0.761 against 0.764 (-0.003) and 0.468 against 0.447 (+0.021) | `make test-acqv_detect` |
+| Detection at 0 and ±5 kHz against Marcum-Q, 16 rounds of 4 ms, 30 and 40 dB-Hz | 30 dB-Hz: 0.996, 0.997 and 0.997 ±0.003 against 1.000; 40 dB-Hz: 1.000 (354 trials each) | `make test-acqv_doppler` |
+| Detection at +5 kHz and 30 dB-Hz with the satellite a quarter chip and half a Doppler step off a cell, for information | 0.000 of 472 trials in any of the four cells around it | `make test-acqv_doppler` |
+| E1 decimator against the model's, 400,000 samples, 61 code-rate words | every sum exact | `make test-acq_decim` |
+| Scintillation, five scenarios from S4 0.2 to 0.9, E1 and E5a at 30 and 40 dB-Hz, 64 channels for 3 s each, misses per 1,000 valid epochs (availability) | weak 0 (0.927), moderate 0 (0.921), mid 0.30 (0.875), strong 0.33 (0.792), severe 0.86 (0.726): 22 misses in 81,220, the worst 93.7 degrees | `make test-trk_scint_full` (outside CI) |
+| Scintillation, severe scenario, eight channels for 3 s | no miss in 1,678 valid epochs (availability 0.699) | `make test-trk_scint` |
 | Dump to command, 64 channels dumping in one tick | 2,099 cycles worst against 8,192 to the apply tick (100 us requirement: 9,600 cycles) | `make test-trk_latency` |
 | PLL jitter against the coherent expression, E1 at 20 to 100 ms, ±5 % confidence | 1.01 to 1.06 of it at 30 to 40 dB-Hz; 25 dB-Hz misses (see Known issues) | `make test-trk_jitter`, `make test-trk_jitter_e5a` |
 | Noncoherent map against the model, 256 lanes | 4,096 cells bit-exact | `make test-acqv_map_full` |
 | Discriminator throughput | 32 cycles per channel | `make test-disc_unit` |
 | Notch filters against the Python model, two in series | 143,991 records bit-exact | `make test-fe_notch` |
+| Both notches inside `kg_fe` (one and two notches, a moving tone, freeze and re-enable) against the front-end model | 58,820 released samples and the final status of all four notches bit-exact | `make test-fe_notch_inside` |
 | Notch convergence to a 30 dB depth, 40 dB tone, step shift 6 | 5,232 samples against 4,971 predicted | `make test-fe_notch` |
 | C/N0 with a CW tone 40 dB over the noise, after notch convergence | see Known issues | `make test-top_cw`, `make test-top_cw_sweep` (outside CI) |
 | Code RAM arbiter wait, 66 requesters | 72 cycles worst, equal to its bound | `make test-code_mem` |
 | Blanking against the Python front-end model | 18,490 released samples equal, hand-worked runs in 8 pattern periods and after a reset in mid-pulse | `make test-fe_blank` |
 | AGC after a 10 dB step (0.75 dB per gain step, windows of 2^11 ticks) | settled in 13 windows against 15 | `make test-fe_blank` |
-| AGC with a CW tone, and with blanked pulses (duty 0.0875) | mean gain 38.2 and 47.0, expected 38 and 47 | `make test-fe_blank` |
+| AGC with a CW tone, and with blanked pulses (duty 0.0922) | mean gain 38.2 and 47.0, expected 38 and 47 | `make test-fe_blank` |
+| AGC with a blanking trigger that fires on noise (2 of 4), blanking limit 1/2 and 1/8 | gain 47.7 and 45.6 against 46.8 clean (limit ±3 steps), blanked 0.38 and 0.09 (limits 0.5 and 0.125); 63 and 0.97 without the limit | `make test-fe_blank` |
 | Blanking counters at the top level, DME-like pulse pairs on both bands, 8 ms | equal to the Python front-end model on the same ADC codes | `make test-top_dme` |
 | C/N0 with DME-like pulse pairs, 40 dB-Hz, 100 ms, blanking on, against the clean run less 10 log10(1 - d), limit 0.5 dB | E1 +0.09 dB (d = 0.0426), E5a -0.08 dB (d = 0.0410); blanking off -1.13 and -1.20 dB from the clean run | `make test-top_dme_long` (outside CI) |
 | Records under random AXI stalls and out-of-order responses | no gap or duplicate | `make test-host_unit`, `make test-top_smoke_small`, `make test-top_rings` |
@@ -125,13 +135,29 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Host submit to a full acquisition queue | refused in `ACQ_STATUS` with the queue-full event (`STATUS` bit 19), nine results in order | `make test-top_acq_refuse` |
 | Channel reacquisition job behind a full queue | held while the queue is full, served after the nine host jobs, no job from the E5a channel (last run before the queue-full event fix, which it then failed) | `make test-top_acq_queue` (outside CI) |
 | Mutants, rows 43 to 175 (at least three per module; kg_top and kg_rst_sync have none) | first runs: 113 of 133 killed by their own test; survivors: 4 killed by new tests, 4 proven equivalent, 1 waived (row 101), 7 acquisition rows run against `acqv_map`, 4 open (SRAM macro lines, see Known issues). Rows 1 to 42 not rerun | `make mutants-all` (outside CI) |
-| Mutants in CI | the rows of `dv/mutants/ci.txt` (40 rows, every unit) | `make mutants` |
+| Mutants in CI | the rows of `dv/mutants/ci.txt` (39 rows, every unit) | `make mutants` |
 | Proofs | kg_fifo and the AXI4-Lite slave proven (unbounded, PDR); DMA ring pointers hold to depth 16 (bounded); the code-RAM arbiter's 8G wait bound fails (see Known issues) | `make formal` (outside CI) |
 | Proof properties in simulation | hold over 200,000 random cycles with resets | `make test-formal_sim` |
 | Coverage of the unit tests, per unit (target 90 % of lines) | lines 93.5 % (acq, host) to 100 % (code, common), branches 92.7 to 100 %, port toggles 51 to 97 %; 60 of 150 register bins in `host_unit`. Unit tests only | `make coverage` (outside CI) |
 | Corner cases, each counted and required non-zero | NCO write on an epoch 11, all 8 slots dumping in one tick 6, blanking across a dump 1, Doppler through zero 12 (dump level); secondary boundary at handover 2 (unit level) | `make test-engine_cmd_epoch`, `test-engine_all_dump`, `test-engine_blank`, `test-engine_doppler_zero`, `test-handover_unit` |
 | Testbench register package against `sw/kg_regs.h` | 576 constant and macro values equal in C and SV | `make test-regs_pkg` |
-| `.ci/run` on eight cores, clean clone | lint 0.9, elab 1.9, tests 32 (117.5 CPU-minutes), mutants 5.7 (37 CPU-minutes): about 41 minutes wall and 157 CPU-minutes, see Known issues | `bash .ci/run` (per-stage times on its output) |
+| Top-level build, small configuration, cold compiler cache, two compile jobs, loaded machine | 7.4 CPU-minutes and 16 minutes wall (21.3 CPU-minutes and 42 minutes before the scenarios were split into their own initial blocks) | `make build/top/small/Vtb_top` |
+| Top-level simulation speed, small configuration, loaded machine | 2.8 CPU-seconds per millisecond of signal (38 ms in 106 CPU-s, 8.8 CPU-s/ms before the AXI4-Lite host model change); `top_dme` 2.9, `top_rings` 2.7 | `make test-top_smoke_small` |
+| `.ci/run` on eight cores, clean clone, before the top-level build and speed changes | lint 0.9, elab 1.9, tests 32 (117.5 CPU-minutes), mutants 5.7 (37 CPU-minutes): about 41 minutes wall and 157 CPU-minutes, see Known issues | `bash .ci/run` (per-stage times on its output) |
+
+Undetected slips in `make test-trk_slip_detect`: slips of the loop out of
+16 events each, then those not flagged nor separated by an invalid 10 ms
+snapshot, or with a valid snapshot off by more than 60 degrees before the
+first invalid one. A step of exactly one cycle leaves the signal unchanged
+and is not judged.
+
+| Event | 1 ms | 4 ms | 10 ms | 20 ms | 40 ms | 60 ms | 80 ms | 100 ms |
+|---|---|---|---|---|---|---|---|---|
+| step 0.5 cycle | 9 / 0 | 10 / 0 | 8 / 0 | 8 / 0 | 7 / 0 | 8 / 0 | 8 / 0 | 8 / 0 |
+| ramp within 1 window | 16 / 2 | 16 / 14 | 16 / 7 | 16 / 5 | 16 / 0 | 16 / 0 | 16 / 1 | 16 / 0 |
+| ramp within 2 windows | 16 / 3 | 16 / 9 | 16 / 2 | 16 / 0 | 16 / 0 | 16 / 0 | 16 / 1 | 16 / 0 |
+| ramp within 3 windows | 16 / 0 | 16 / 5 | 16 / 0 | 16 / 0 | 16 / 0 | 15 / 0 | 15 / 0 | 9 / 0 |
+| ramp within 5 windows | 16 / 0 | 16 / 1 | 16 / 0 | 3 / 0 | 0 / 0 | 0 / 0 | 0 / 0 | 0 / 0 |
 
 ## Synthesis
 
@@ -162,8 +188,8 @@ issues):
 | kg_code_mem | 5,033 | 776 | 0.083 | 2 | 0.990 | 0.33 | 0.0 | 0 |
 | kg_coh | 20,853 | 2,452 | 0.325 | 1 | 0.150 | -0.86 | -193.2 | 387 |
 | kg_loop | 117,196 | 6,561 | 1.572 | 1 | 0.150 | -0.15 | -0.7 | 9 |
-| kg_handover | 10,043 | 490 | 0.130 | 0 | 0.000 | -1.78 | -13.8 | 14 |
-| total | 160,784 | 11,525 | 2.244 | 4 | 1.290 | -1.78 | | |
+| kg_handover | 20,682 | 2,667 | 0.346 | 0 | 0.000 | 0.88 | 0.0 | 0 |
+| total | 171,423 | 13,702 | 2.460 | 4 | 1.290 | -0.86 | | |
 
 | Unit | Worst path start | Worst path end | Slack (ns) | Logic levels |
 |---|---|---|---:|---:|
@@ -171,7 +197,7 @@ issues):
 | kg_code_mem | `u_code_ram.g_macro_8192x32.u_macro` | `host_rsp[28]$_SDFF_PN0_` | 0.33 | 3 |
 | kg_coh | `u_state_ram.g_macro_512x64.u_macro` | `sums_q[4][35]$_DFFE_PP_` | -0.86 | 18 |
 | kg_loop | `txn_q[471]$_DFFE_PN0P_` | `aid_low_q[46]$_DFFE_PN0P_` | -0.15 | 22 |
-| kg_handover | `time_now[6]` | `probe_req[31]` | -1.78 | 16 |
+| kg_handover | `source_q[5]$_DFFE_PN0P_` | `cmd[299]` | 0.88 | 24 |
 
 ## Known issues
 
@@ -186,26 +212,32 @@ Tracking and integrity:
   expression, against a 15% limit. The full sweep of both bands every 2.5 dB
   (`make test-trk_jitter_full`, outside CI) has not been run, and points
   below 20 ms are not printed against the dot-product expression.
-* `trk_acq_start`: one of 24 E1 channels started as an aided search leaves
-  them (40 dB-Hz, +0.25 chip, +41.7 Hz) reaches track at 1.06 s, over the
-  1 s of the specification.
+* The FLL part of pull-in now ends only on phase-locked steady windows, so an
+  FLL bias above about 2.4 Hz at 4 ms would hold the FLL on until the
+  pull-in limit (found by reasoning, not seen in the tracking tests). The
+  top-level tests have not been run with this rule.
 * `trk_fade` slips a cycle on seed 4 (E5a at 30 dB-Hz and 20 ms). Seeds 1 to
   3 pass. The fade table of kg_lock was derived from the estimator's
   statistics and has not been compared with a simulation of the estimator.
-* kg_lock's turn test on the short phasor cannot tell the direction of a
-  half-turn step between two windows, so a slip that the signal completes
-  within about two windows at T_I of 20 ms and above may be missed (found by
-  reasoning). `trk_slip` flags its one ramp per T_I at every T_I, which is
-  not a detection rate.
-* The scintillation acceptance passes over all five scenarios together
-  (0.77 misses in 1,000 valid epochs), but the severe scenario alone misses
-  3.1 in 1,000 and the strong one 1.0.
-* `trk_slip_rate` was last run before the E1 DLL gain change: E1 alone at
-  30 dB-Hz and 80 ms flagged 2 false slips in 2,009 windows, from two false
-  coasts whose exits each report a possible slip.
-* A host command to a handover source that the command bus takes in the
-  last 512 ticks before n1 and that applies at or before n1 is not caught
-  by kg_handover.
+* `trk_fade_seeds` (in `make test-long`, 192 fades of 200 ms and 25 dB at
+  30 dB-Hz, 12 per band and T_I): 11 fades slip a cycle (E5a at 4, 10 and
+  20 ms, E1 at 4, 12 and 40 ms), and every one is flagged with an invalid
+  snapshot across it. One E5a channel at 60 ms loses lock in its first fade
+  and goes to reacquisition, so phase lock does not return within 1 s
+  (its three fades fail), and one valid snapshot (E1 at 4 ms, after a
+  fade) is 65.7 degrees off. Phase lock returns within 0.24 s everywhere
+  else.
+* `trk_slip_detect` (in `make test-long`): at 30 dB-Hz, 50 of 426 slips of
+  one-cycle ramps completed within one to five windows go undetected: 29 of
+  them within one window (4 ms: 14 of 16), 15 within two, 5 within three and
+  1 within five, at T_I of 1 to 20 ms and two at 80 ms. Windows of 4
+  to 20 ms have an SNR of 6 to 13 dB, and a turn within one or two of them
+  costs each window only about 4.6 dB of prompt power and a step of about
+  64 degrees, which their noise hides. At 1 ms the misses are the first
+  one or two snapshots after the ramp, judged valid before the 0 dB windows
+  showed the slip.
+  Half-cycle steps are detected at every T_I. A step of exactly one cycle
+  leaves the signal unchanged and cannot be seen.
 
 Top level:
 
@@ -228,13 +260,16 @@ Top level:
 
 Acquisition:
 
-* `acqv_doppler` (in `make test-long`): at ±5 kHz with 16 rounds of 4 ms,
-  detection at 30 dB-Hz is 0.886 and 0.891 against 0.996 at 0 Hz. The
-  replica follows the code Doppler in whole quarter chips, so a moving code
-  sits up to an eighth of a chip off its lane. Timing the E1 decimator at
-  the centre's code rate, emulated in the model only, gave 0.996 and 0.994,
-  but it is not built: the testbenches replay precomputed decimated streams
-  and need a decimator of their own first.
+* The E1 decimator follows the code Doppler of the job's centre only. In a
+  cold search a satellite in an outer Doppler group keeps the code Doppler of
+  its offset from the centre (up to about 5 kHz), which the replica follows
+  in whole quarter chips, so it can sit up to an eighth of a chip off its
+  lane, as on a fixed-rate stream.
+* Lanes half a chip apart leave a satellite up to a quarter chip from the
+  nearest lane, where the BOC(1,1) correlation is 0.25. At +5 kHz and
+  30 dB-Hz with 16 rounds of 4 ms such a satellite, also half a Doppler step
+  off, crossed the threshold in none of 472 model trials
+  (`make test-acqv_doppler`, for information).
 * `top_acq_queue` (in `make test-long`) failed only on the missing
   queue-full event, which kg_host now raises for a refused submit
   (`top_acq_refuse` passes), and has not been run since.
@@ -253,15 +288,11 @@ Front end:
   40 dB lose 29 dB. The 1 dB holds up to a tone 15 dB over the noise
   (0.75 dB) and not at 20 dB (2.3 dB). The AGC in these runs is emulated in
   the sample generator.
-* Blanking whose trigger fires on noise at the AGC's operating point (2 of 4
-  at a target of 205/4096) makes the AGC raise the gain until nearly every
-  sample is blanked, because blanked samples leave its count. The trigger
-  must be set to stay quiet on noise (4 of 4 there). Nothing in the design
-  prevents the runaway.
-* `fe_unit` runs with the notches off, and no test compares `kg_fe`'s
-  samples with the notches on against the model bit for bit (the notch
-  itself is compared in `fe_notch`). Each notch has its own multipliers
-  rather than sharing them over the four cycles of a tick.
+* The AGC's blanking limit also lowers the gain under pulsed interference
+  whose blanked duty exceeds the limit (one half by default), because it
+  cannot tell noise triggers from pulses.
+* Each notch has its own multipliers rather than sharing them over the four
+  cycles of a tick.
 
 Implementation and flow:
 
@@ -269,19 +300,35 @@ Implementation and flow:
   kg_lock, kg_meas and kg_host had not finished on a shared machine, so the
   block has no total area or worst slack.
 * Timing at 96 MHz is not met before placement in kg_coh (-0.86 ns, the
-  512x64 state RAM's read data into the sums, 18 levels), kg_loop (-0.15 ns,
-  the aiding sum, 22 levels) and kg_handover (-1.78 ns, a combinational path
-  from `time_now` to `probe_req` under unit constraints). None of these has
-  been pipelined yet. kg_disc's CORDIC was pipelined twice (the first form
+  512x64 state RAM's read data into the sums, 18 levels) and kg_loop
+  (-0.15 ns, the aiding sum, 22 levels). Neither has been pipelined yet.
+  kg_handover meets it (0.88 ns) since its probe tick is registered; its
+  cell count is about twice the earlier figure, most of the difference
+  being the 64 registered apply ticks of its host-command marks (2,048
+  flops), so the earlier run did not cover the current RTL. kg_disc's CORDIC was pipelined twice (the first form
   gave -5.84 ns), and the second form has no timing figure.
 * `make pnr` passed elaboration of kg_top_small with the macros
   black-boxed but did not finish synthesis, so floorplan and the macro power
   grid have not been tried.
-* `.ci/run` takes about 41 minutes and 157 CPU-minutes on eight cores,
-  against 30 minutes and 100 CPU-minutes. The two top-level builds cost
-  about 65 CPU-minutes (`top_smoke_shipped` 36, `top_smoke_small` 30), each
-  mostly one single-threaded compile of about 20 minutes, and the mutants 37.
-  On two cores the run is estimated at about 90 minutes.
+* `.ci/run` took about 41 minutes and 157 CPU-minutes on eight cores
+  (against 30 minutes and 100 CPU-minutes) before the top-level build was
+  split, and has not been run since. From single-test times the suite is
+  estimated at about 68 CPU-minutes (71 to 73 with an end-to-end test), so
+  lint, elab and test at about 75 and the whole run at about 90 with a
+  mutant stage of 15 CPU-minutes. `top_smoke_small` and `top_smoke_shipped`
+  with their builds now take about 9 and 15 CPU-minutes from a cold cache,
+  against 30 and 36 before. The eight-core wall time is not known (see
+  `doc/verification.rst`, Suite and CI time).
+* The top level simulates at about 2.8 CPU-seconds per millisecond of
+  signal on a loaded machine (`make test-top_smoke_small`), so a flow of
+  hundreds of milliseconds still costs several CPU-minutes or more. In a
+  perf profile of `top_dme` the largest
+  single block is kg_coh_sync's stage 1 (`rtl/trk/kg_coh_sync.sv` line
+  118), which counts the ones of every lane and group at every clock,
+  whether or not a search is issuing. The generated function that holds it
+  takes 11% of the run. The rest is spread over the correlator engines
+  (kg_nco, kg_code_e1_reader, kg_code_slot), Verilator's scheduling and its
+  assertion checks (4%), with no other module above about 6%.
 * `make formal` fails: the code-RAM arbiter grants a request at most 8G + 1
   cycles after it is raised (proven at 10 and 17 requesters), one cycle over
   the kg_code specification's bound of 8G. The counterexample lines up one
