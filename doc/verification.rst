@@ -1916,13 +1916,15 @@ Row   Disposition             Reason
                               disabled notches and unmapped window words,
                               which read zero.
 175   proven equivalent       A histogram clear loop one bin past the last.
-137,  ``acqv_map``            Survivors of ``acq_unit`` (reset values, the
-138,                          lane sum, the modulo unit, the queue's room),
-140,                          run against the bit-exact map test.
-143,                          The outcome is in the row's line of the last
-147,                          ``make mutants-all`` run.
-149,
-155
+137,  open                    Survivors of ``acq_unit`` that also survive
+138,                          the bit-exact ``acqv_map``, which the runner
+140,                          tries through their ``test`` disposition: two
+143,                          reset values (137, 138), a loop one group past
+147,                          the last (140), the lane sum (143), the modulo
+149,                          unit's compare and input width (147, 149) and
+155                           the queue's room (155). Each needs a test or an
+                              equivalence proof. The proof of 140 did not
+                              finish within 15 minutes.
 101   waived                  The flop feeds only ``a_src_stable`` of
                               kg_corr_cmd, which checks that a command source
                               holds its request. Killing it needs a source
@@ -1963,7 +1965,8 @@ submodules, every kg_acq module and the kg_fe submodules. They were drawn
 while those files were still changing, so ``relocate`` must be run on them
 after the merge. Their first run killed 21 of 22 tracking rows (340 CPU
 seconds), 13 of 15 front-end rows (1,316 CPU seconds) and 19 of 26
-acquisition rows (996 CPU seconds). kg_rst_sync and kg_top are built only by
+acquisition rows (996 CPU seconds). Rows 176 to 178 cover kg_lock_cond,
+which arrived with the last merge. kg_rst_sync and kg_top are built only by
 the top-level tests and have no rows, because each mutant would rebuild the
 top level (about 20 CPU-minutes).
 
