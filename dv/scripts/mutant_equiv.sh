@@ -40,9 +40,9 @@ endmodule
 SV
 common="rtl/pkg/kg_pkg.sv $dir/ram_bb.sv $*"
 TMPDIR=/tmp yosys -q -l "$dir/equiv.log" -p "
-  read_slang --ignore-assertions --top $top $common $dir/gold.sv; prep -top $top; flatten;
+  read_slang --ignore-assertions --top $top $common $dir/gold.sv; prep -top $top; memory_map; opt_clean; flatten;
   rename $top gold; design -stash gold;
-  read_slang --ignore-assertions --top $top $common $dir/gate.sv; prep -top $top; flatten;
+  read_slang --ignore-assertions --top $top $common $dir/gate.sv; prep -top $top; memory_map; opt_clean; flatten;
   rename $top gate; design -stash gate;
   design -copy-from gold -as gold gold; design -copy-from gate -as gate gate;
   equiv_make gold gate equiv; hierarchy -top equiv; async2sync;
