@@ -1916,6 +1916,8 @@ Row   Disposition             Reason
                               disabled notches and unmapped window words,
                               which read zero.
 175   proven equivalent       A histogram clear loop one bin past the last.
+178   proven equivalent       ``>`` to ``>=`` in a shift of kg_lock_cond
+                              that gives 0 either way at the bound.
 137,  open                    Survivors of ``acq_unit`` that also survive
 138,                          the bit-exact ``acqv_map``, which the runner
 140,                          tries through their ``test`` disposition: two
@@ -1966,7 +1968,10 @@ while those files were still changing, so ``relocate`` must be run on them
 after the merge. Their first run killed 21 of 22 tracking rows (340 CPU
 seconds), 13 of 15 front-end rows (1,316 CPU seconds) and 19 of 26
 acquisition rows (996 CPU seconds). Rows 176 to 178 cover kg_lock_cond,
-which arrived with the last merge. kg_rst_sync and kg_top are built only by
+which arrived with the last merge: two killed by ``lock_unit`` and one
+proven equivalent. ``mutant_equiv.sh`` maps ROM tables to cells
+(``memory_map``) before it proves, because Yosys cannot reason about a
+table kept as a memory. kg_rst_sync and kg_top are built only by
 the top-level tests and have no rows, because each mutant would rebuild the
 top level (about 20 CPU-minutes).
 

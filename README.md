@@ -134,7 +134,7 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Cold E1 search at the top level, 40 dB-Hz at +4.1 kHz, four batches of 32 lanes | detected and verified 0.34 half chip and 100 Hz from the truth, channel loaded with the next generation | `make test-top_acq_cold` (outside CI) |
 | Host submit to a full acquisition queue | refused in `ACQ_STATUS` with the queue-full event (`STATUS` bit 19), nine results in order | `make test-top_acq_refuse` |
 | Channel reacquisition job behind a full queue | held while the queue is full, served after the nine host jobs, no job from the E5a channel (last run before the queue-full event fix, which it then failed) | `make test-top_acq_queue` (outside CI) |
-| Mutants, rows 43 to 178 (at least three per module; kg_top and kg_rst_sync have none) | first runs of rows 43 to 175: 113 of 133 killed by their own test; of the 20 survivors, 4 killed by new tests, 4 proven equivalent, 1 waived (row 101), 11 open (see Known issues). Rows 1 to 42 not rerun | `make mutants-all` (outside CI) |
+| Mutants, rows 43 to 178 (at least three per module; kg_top and kg_rst_sync have none) | first runs: 115 of 136 killed by their own test; of the 21 survivors, 4 killed by new tests, 5 proven equivalent, 1 waived (row 101), 11 open (see Known issues). Rows 1 to 42 not rerun | `make mutants-all` (outside CI) |
 | Mutants in CI | the rows of `dv/mutants/ci.txt` (39 rows, every unit) | `make mutants` |
 | Proofs | kg_fifo and the AXI4-Lite slave proven (unbounded, PDR); DMA ring pointers hold to depth 16 (bounded); the code-RAM arbiter's 8G wait bound fails (see Known issues) | `make formal` (outside CI) |
 | Proof properties in simulation | hold over 200,000 random cycles with resets | `make test-formal_sim` |
