@@ -23,7 +23,9 @@ make lint elab test
 ```
 
 `.ci/run` installs what the tests need and runs these three targets and
-`make mutants`, printing the wall and CPU time of each stage. `make test`
+`make mutants` (the CI rows of the mutant table), printing the wall and CPU
+time of each stage. `make mutants-all` (every mutant row), `make coverage`
+and `make formal` run outside CI. `make test`
 prints every test's wall and CPU seconds on its result line, and
 `make test-NAME` runs one test. The test plan is in `doc/verification.rst`.
 Runs that need hundreds of milliseconds of signal at the top level, or many
@@ -136,7 +138,13 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Cold E1 search at the top level, 40 dB-Hz at +4.1 kHz, four batches of 32 lanes | detected and verified 0.34 half chip and 100 Hz from the truth, channel loaded with the next generation | `make test-top_acq_cold` (outside CI) |
 | Host submit to a full acquisition queue | refused in `ACQ_STATUS` with the queue-full event (`STATUS` bit 19), nine results in order | `make test-top_acq_refuse` |
 | Channel reacquisition job behind a full queue | held while the queue is full, served after the nine host jobs, no job from the E5a channel (last run before the queue-full event fix, which it then failed) | `make test-top_acq_queue` (outside CI) |
-| Mutants | see `doc/verification.rst`, Mutants | `make mutants` |
+| Mutants, rows 43 to 178 (at least three per module; kg_top and kg_rst_sync have none) | first runs: 115 of 136 killed by their own test; of the 21 survivors, 4 killed by new tests, 5 proven equivalent, 1 waived (row 101), 11 open (see Known issues). Rows 1 to 42 not rerun | `make mutants-all` (outside CI) |
+| Mutants in CI | the rows of `dv/mutants/ci.txt` (39 rows, every unit) | `make mutants` |
+| Proofs | kg_fifo and the AXI4-Lite slave proven (unbounded, PDR); DMA ring pointers hold to depth 16 (bounded); the code-RAM arbiter's 8G wait bound fails (see Known issues) | `make formal` (outside CI) |
+| Proof properties in simulation | hold over 200,000 random cycles with resets | `make test-formal_sim` |
+| Coverage of the unit tests, per unit (target 90 % of lines) | lines 93.5 % (acq, host) to 100 % (code, common), branches 92.7 to 100 %, port toggles 51 to 97 %; 60 of 150 register bins in `host_unit`. Unit tests only | `make coverage` (outside CI) |
+| Corner cases, each counted and required non-zero | NCO write on an epoch 11, all 8 slots dumping in one tick 6, blanking across a dump 1, Doppler through zero 12 (dump level); secondary boundary at handover 2 (unit level) | `make test-engine_cmd_epoch`, `test-engine_all_dump`, `test-engine_blank`, `test-engine_doppler_zero`, `test-handover_unit` |
+| Testbench register package against `sw/kg_regs.h` | 576 constant and macro values equal in C and SV | `make test-regs_pkg` |
 | Top-level build, small configuration, cold compiler cache, two compile jobs, loaded machine | 7.4 CPU-minutes and 16 minutes wall (21.3 CPU-minutes and 42 minutes before the scenarios were split into their own initial blocks) | `make build/top/small/Vtb_top` |
 | Top-level simulation speed, small configuration, loaded machine | 2.8 CPU-seconds per millisecond of signal (38 ms in 106 CPU-s, 8.8 CPU-s/ms before the AXI4-Lite host model change); `top_dme` 2.9, `top_rings` 2.7 | `make test-top_smoke_small` |
 | `.ci/run` on eight cores, clean clone, before the top-level build and speed changes | lint 0.9, elab 1.9, tests 32 (117.5 CPU-minutes), mutants 5.7 (37 CPU-minutes): about 41 minutes wall and 157 CPU-minutes, see Known issues | `bash .ci/run` (per-stage times on its output) |
@@ -387,4 +395,29 @@ Implementation and flow:
   takes 11% of the run. The rest is spread over the correlator engines
   (kg_nco, kg_code_e1_reader, kg_code_slot), Verilator's scheduling and its
   assertion checks (4%), with no other module above about 6%.
-* The coverage and formal targets are not set up.
+* `make formal` fails: the code-RAM arbiter grants a request at most 8G + 1
+  cycles after it is raised (proven at 10 and 17 requesters), one cycle over
+  the kg_code specification's bound of 8G. The counterexample lines up one
+  group's eight requesters behind each other. `code_mem` measures at most
+  8G because its traffic never meets that order. The specification or the
+  arbiter must change.
+* Not proven yet: a slot's command rules and kg_nco's phase accumulation
+  (the engine tests cover them). The DMA ring proof is bounded to 16 cycles,
+  one run without errors or restarts.
+* Coverage: the figure covers the unit tests only, and the testbenches have
+  covergroups only for the register map (`host_unit`). The other functional
+  bins of the test plan (command pairs in one tick, T_I steps, lock states
+  and transitions, acquisition job kinds, ring wrap under backpressure,
+  front-end events) are not built.
+* Mutant rows 46, 48, 49 and 51 lie on the SRAM macro hookup, which only
+  synthesis builds, and survive every unit test. They need a test on the
+  PDK's macro models. Rows 137, 138, 140, 143, 147, 149 and 155 (kg_acq:
+  reset values, the lane sum, the modulo unit, the queue's room) survive
+  both `acq_unit` and the bit-exact `acqv_map` and need tests or proofs.
+  Rows 113 to 178 were drawn while other changes to their files were still
+  being merged, so `python3 dv/scripts/mutants.py relocate` must be run
+  after every merge that touches them. kg_top and kg_rst_sync have no mutant rows, because
+  each would rebuild the top level.
+* The corner cases run at dump level (engine array) and unit level
+  (kg_handover), not at the top level. The blanking case drives the
+  engines' blank flags directly, not through kg_fe.
