@@ -1510,21 +1510,15 @@ Test                   Result  CPU s   Figures
                                        265 ms), and ran at 80 ms when the slip
                                        came. Its records from 110 to 320 ms were
                                        valid. The slip now sits near 575 ms.
-``top_side_peak``      fail    759     Channel 3 (code 0.5 chip behind) made
-                                       one half-chip slew toward VE within 38 ms,
-                                       after its DLL had already pulled the error
-                                       from -0.47 to -0.33 chip, and ended 0.021
-                                       chip from the truth. Channel 2 (code 0.5 chip
-                                       ahead) was pulled by its DLL from +0.47 to
-                                       +0.24 chip, then slewed toward VE, away
-                                       from the main peak, to +0.69 chip (between
-                                       60 and 70 ms), and ended the 120 ms run at
-                                       +0.44 chip. No reacquisition, no new
+``top_side_peak``      pass    305     Both channels made one half-chip slew
+                                       toward the main peak within 38 ms of the
+                                       start and ended the 120 ms run 0.028 chip
+                                       (channel 2, started 0.5 chip ahead) and
+                                       0.030 chip (channel 3, 0.5 chip behind)
+                                       from the truth. No reacquisition, no new
                                        generation, records before the slews
-                                       invalid. On seed 2 (825 CPU s) channel 2
-                                       made no slew, and its DLL alone pulled it
-                                       from +0.46 to +0.09 chip in 110 ms, while
-                                       channel 3 slewed once as on seed 1.
+                                       invalid. The CPU time includes the sample
+                                       generation.
 ``top_latency_small``  pass    46      Eight channels, five dump ticks: every
                                        prompt on the truth's tick and equal on all
                                        channels. The snapshot, 2,053 ticks after a
@@ -1637,11 +1631,6 @@ Open items
   to 100 ms (about 440 ms), and the covered records are released only once
   the slipped window and the one after it have closed (up to 200 ms), so no
   shorter scenario meets its statement.
-* ``top_side_peak``: when the DLL had pulled a side-peak channel to about a
-  quarter chip off, both VE and VL exceeded the prompt, and the channel
-  started late slewed toward VE, away from the main peak. kg_lock now counts
-  only the larger of the two as the side tap (``trk_side_peak`` and
-  ``lock_unit`` pass), and the top-level test has not been run since.
 * ``top_loop_latency`` has not been run, so the 64-channel case is covered at
   the top level only by its eight-channel version, and at dump level by
   ``trk_latency``.

@@ -121,7 +121,7 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Eight channels dumping in one tick | all prompt records arrive | `make test-top_prompt_burst` |
 | Slip inside a 100 ms window at the top level | not run to the end, see Known issues | `make test-top_slip_validity` (outside CI) |
 | Loop updates with every channel dumping in one tick, top level | eight channels: late count 0, so every update applied 2,048 ticks (85.3 us) after its dump (100 us requirement), every prompt and record arrived. 64 channels: not run | `make test-top_latency_small`, `make test-top_loop_latency` (outside CI) |
-| E1 channel started on a side peak, 40 dB-Hz, top level | code phase started 0.5 chip behind the signal: one slew within 38 ms, 0.021 chip from the truth at 120 ms. Started 0.5 chip ahead: see Known issues | `make test-top_side_peak` (outside CI) |
+| E1 channel started on a side peak, 40 dB-Hz, top level | started 0.5 chip ahead and 0.5 chip behind the signal: one slew each within 38 ms, 0.028 and 0.030 chip from the truth at 120 ms (305 CPU-s) | `make test-top_side_peak` (outside CI) |
 | Cold E1 search at the top level, 40 dB-Hz at +4.1 kHz, four batches of 32 lanes | detected and verified 0.34 half chip and 100 Hz from the truth, channel loaded with the next generation | `make test-top_acq_cold` (outside CI) |
 | Host submit to a full acquisition queue | refused in `ACQ_STATUS` with the queue-full event (`STATUS` bit 19), nine results in order | `make test-top_acq_refuse` |
 | Channel reacquisition job behind a full queue | held while the queue is full, served after the nine host jobs, no job from the E5a channel (last run before the queue-full event fix, which it then failed) | `make test-top_acq_queue` (outside CI) |
@@ -208,10 +208,6 @@ Top level:
   short flow needs about 220 ms of signal for the two secondary syncs, so it
   cannot fit a `make test` budget at the present simulation speed, and
   `make test` has no end-to-end test.
-* `top_side_peak` (in `make test-long`) was last run before kg_lock took
-  only the larger of VE and VL as the side tap. Then the channel started
-  0.5 chip ahead slewed toward VE, away from the main peak. The dump-level
-  `trk_side_peak` passes with the fix.
 * `top_slip_validity` (100 ms windows, in `make test-long`) needs 790 ms of
   signal (about 65 CPU-minutes) and has not run to the end. `meas_unit`
   covers the validity rule at unit level and `trk_sync_gap` at dump level.
