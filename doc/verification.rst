@@ -1483,22 +1483,24 @@ Test                   Result  CPU s   Figures
                                        290 bursts, 11 answered out of order.
 ``top_prompt_burst``   pass    30      All 24 prompts arrive, both drop counters
                                        read 0.
-``top_e2e``            fail    930     Detected and verified on the true half chip,
-                                       Doppler 88 units (0.5 Hz) from the truth,
-                                       load applied with generation 2, pull-in to
-                                       phase lock. Fails at secondary sync (known
-                                       issue). Measured on 160 ms of samples. The
-                                       320 ms version has not been run.
-``top_e2e_short``      fail    1,548   Detected and verified on the true half
-                                       chip, Doppler 88 units (0.5 Hz) from the
-                                       truth, load at 12.4 ms, phase lock at
-                                       56 ms (C/N0 45.9 dB-Hz). Fails at secondary
-                                       sync: at 256 ms the channel is synced but
-                                       still in pull-in without phase lock
-                                       (state word 0x28009), phase lock in 2 of
-                                       23 records, code within 0.031 chip of the
-                                       truth. The handover and E5a steps did not
-                                       run (known issue).
+``top_e2e``            not run —       Not run on the current design.
+``top_e2e_short``      fail    791     Every step passes. Detected and verified
+                                       on the true half chip, Doppler 88 units
+                                       (0.5 Hz) from the truth, the load starts
+                                       the idle channel 2 at tick 409,131, phase
+                                       lock by 57 ms (C/N0 43.2 dB-Hz), sync by
+                                       161 ms. The handover to the idle channel
+                                       6 is requested 1,264 ticks before the E1
+                                       wrap at tick 4,051,611, the one to the
+                                       active channel 7 after it, both done. E5a
+                                       phase lock by 200 ms (39.4 dB-Hz), sync by
+                                       270 ms, 295 ms in all. Channels 2 and 6
+                                       stay within 0.030 chip of the truth and
+                                       every E5a prompt carries the truth's
+                                       secondary chip. Channel 7 drifts from
+                                       0.150 to 0.180 chip off the truth over its
+                                       last 72 ms and fails the checker (known
+                                       issue).
 ``top_slip_validity``  not run 1,938   The 100 ms case needs 790 ms of samples,
                                        about 65 CPU minutes, and has not been run
                                        to the end. A first run with the slip at
@@ -1617,15 +1619,10 @@ further below a quantization step and the loss is larger.
 Open items
 ~~~~~~~~~~
 
-* ``top_e2e``: before the two-part pull-in of kg_lock was merged, the E1
-  channel loaded by the aided search tracked the code within 0.035 chip and
-  the frequency within 3 Hz, and secondary sync found the right index, but
-  the prompt phase stayed between -55 and -21 degrees with the FLL on, and
-  the channel never left pull-in. With the two-part pull-in it reached phase
-  lock 44 ms after the load and was still in pull-in when 160 ms of samples
-  ended. Neither ``top_e2e`` (now 320 ms of samples) nor ``top_e2e_short``
-  has been run since, so the handover and the E5a steps have not run at the
-  top level.
+* ``top_e2e_short``: an E5a channel loaded by a handover while it was
+  active keeps a code error of 0.15 to 0.18 chip that grows, while a channel
+  loaded from idle tracks within 0.03 chip. Some per-channel state survives
+  the load; the cause has not been located.
 * ``top_slip_validity`` needs 790 ms of signal and has not been run to the
   end. Secondary sync takes 25 epochs, T_I then climbs two windows a step up
   to 100 ms (about 440 ms), and the covered records are released only once

@@ -300,6 +300,9 @@ def e2e(args, chk):
             advance = (b["carr"] - a["carr"]) / TWO32
             true = freq * (b["time"] - a["time"]) / TWO32
             err = wrap(advance - true, 1.0e12)
+            # Secondary sync on the complement slews the carrier by half a cycle
+            if not a["flags"] & 0x04 and b["flags"] & 0x04:
+                err = wrap(err, 0.5)
             worst_carr = max(worst_carr, abs(err))
             chk.check(abs(err) < 0.1, f"{name} t={b['time']}: carrier advanced {advance:.4f} cycles,"
                       f" truth {true:.4f}")
@@ -313,7 +316,9 @@ def e2e(args, chk):
         chk.check(len(mine) > 0, f"{name}: no prompt records after the load")
         if mine:
             truth = dump_ticks(sat, band, mine[0]["tick"] - 50_000, mine[-1]["tick"] + 50_000)
-            slack = 0.3 * TWO32 / rate
+            # Dump ticks are whole ticks, so a code error of e chips moves one by up to
+            # e / rate rounded up: 0.3 chip is 7 ticks on E1 but less than one on E5a
+            slack = 0.3 * TWO32 / rate + 1
             wrong_chip = 0
             for p in mine:
                 near = [e for t, e in truth if abs(t - p["tick"]) <= slack]

@@ -3,11 +3,12 @@
 # each build is made once under a lock when the suite runs tests in parallel.
 TESTS += top_smoke_small top_rings top_prompt_burst top_smoke_shipped top_dme
 
-# The tracking scenarios need hundreds of milliseconds of signal at about 5
-# CPU-seconds per millisecond, so they run in make test-long, outside CI
+# The tracking scenarios need hundreds of milliseconds of signal at about 3
+# CPU-seconds per millisecond, so they run in make test-long, outside CI. The
+# short end-to-end flow (about 300 ms of signal) is the one exception.
 LONG_TESTS += top_e2e top_slip_validity top_dme_long
-TESTS += top_latency_small
-LONG_TESTS += top_loop_latency top_e2e_short top_side_peak
+TESTS += top_latency_small top_e2e_short
+LONG_TESTS += top_loop_latency top_side_peak
 
 # Acquisition at the top level. The cold search and the reacquisition behind a
 # full queue need 13 to 15 minutes of simulation each, so they run in make

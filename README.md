@@ -28,7 +28,7 @@ prints every test's wall and CPU seconds on its result line, and
 `make test-NAME` runs one test. The test plan is in `doc/verification.rst`.
 Runs that need hundreds of milliseconds of signal at the top level, or many
 seconds at dump level, are in `make test-long`, outside CI: `top_e2e`,
-`top_e2e_short`, `top_slip_validity`, `top_side_peak`, `top_loop_latency`,
+`top_slip_validity`, `top_side_peak`, `top_loop_latency`,
 `top_acq_cold`, `top_acq_queue`, `top_dme_long`, `top_cw_sweep`,
 `acqv_doppler`, `trk_slip_rate`, `trk_scint_full` and `trk_jitter_full`.
 
@@ -122,7 +122,8 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Slip inside a 100 ms window at the top level | not run to the end, see Known issues | `make test-top_slip_validity` (outside CI) |
 | Loop updates with every channel dumping in one tick, top level | eight channels: late count 0, so every update applied 2,048 ticks (85.3 us) after its dump (100 us requirement), every prompt and record arrived. 64 channels: not run | `make test-top_latency_small`, `make test-top_loop_latency` (outside CI) |
 | E1 channel started on a side peak, 40 dB-Hz, top level | started 0.5 chip ahead and 0.5 chip behind the signal: one slew each within 38 ms, 0.028 and 0.030 chip from the truth at 120 ms (305 CPU-s) | `make test-top_side_peak` (outside CI) |
-| Cold E1 search at the top level, 40 dB-Hz at +4.1 kHz, four batches of 32 lanes | detected and verified 0.34 half chip and 100 Hz from the truth, channel loaded with the next generation | `make test-top_acq_cold` (outside CI) |
+| Cold E1 search at the top level, 40 dB-Hz at +4.1 kHz, four batches of 32 lanes | detected and verified 0.34 half chip and 66.7 Hz from the truth, active channel loaded with the next generation (358 CPU-s) | `make test-top_acq_cold` (outside CI) |
+| End-to-end flow, 45 dB-Hz, T_I 4 ms, 295 ms of signal | aided search 0 half chips and 88 units (0.5 Hz) from the truth, load starts the idle E1 channel, phase lock by 57 ms, sync by 161 ms, handover across the E1 secondary wrap starts the idle E5a channel, E5a phase lock by 200 ms and sync by 270 ms; idle-loaded channels within 0.030 chip of the truth, every E5a prompt on the truth's secondary chip. The E5a channel loaded while active fails, see Known issues (791 CPU-s of simulation) | `make test-top_e2e_short` |
 | Host submit to a full acquisition queue | refused in `ACQ_STATUS` with the queue-full event (`STATUS` bit 19), nine results in order | `make test-top_acq_refuse` |
 | Channel reacquisition job behind a full queue | held while the queue is full, served after the nine host jobs, no job from the E5a channel (last run before the queue-full event fix, which it then failed) | `make test-top_acq_queue` (outside CI) |
 | Mutants | see `doc/verification.rst`, Mutants | `make mutants` |
@@ -201,13 +202,16 @@ Tracking and integrity:
 
 Top level:
 
-* `top_e2e` and `top_e2e_short` (in `make test-long`) have not been run
-  since the two-part pull-in was merged. Before it, the E1 channel loaded by
-  the aided search reached phase lock but stayed in pull-in, so the handover
-  and E5a steps of the end-to-end flow have never run at the top level. The
-  short flow needs about 220 ms of signal for the two secondary syncs, so it
-  cannot fit a `make test` budget at the present simulation speed, and
-  `make test` has no end-to-end test.
+* `top_e2e_short` (in `make test`) passes every step of the flow, but the
+  E5a channel that was active (started rough) when its handover load came
+  drifts from 0.150 to 0.180 chip off the truth over its last 72 ms, against
+  the checker's 0.15 chip, while the idle channel loaded by the same kind of
+  handover holds within 0.030 chip. Some per-channel tracking state survives
+  a load into an active channel; the cause has not been located. The test
+  takes 13.2 CPU-minutes of simulation, above the 10 we aim at for one CI
+  test, because the two secondary syncs need 100 ms of signal each.
+* `top_e2e` (48 dB-Hz, in `make test-long`) has not been run on the current
+  design.
 * `top_slip_validity` (100 ms windows, in `make test-long`) needs 790 ms of
   signal (about 65 CPU-minutes) and has not run to the end. `meas_unit`
   covers the validity rule at unit level and `trk_sync_gap` at dump level.
