@@ -1818,22 +1818,24 @@ Test                   Result  CPU s   Figures
                                        290 bursts, 11 answered out of order.
 ``top_prompt_burst``   pass    30      All 24 prompts arrive, both drop counters
                                        read 0.
-``top_e2e``            fail    930     Detected and verified on the true half chip,
-                                       Doppler 88 units (0.5 Hz) from the truth,
-                                       load applied with generation 2, pull-in to
-                                       phase lock. Fails at secondary sync (known
-                                       issue). Measured on 160 ms of samples. The
-                                       320 ms version has not been run.
-``top_e2e_short``      fail    1,548   Detected and verified on the true half
-                                       chip, Doppler 88 units (0.5 Hz) from the
-                                       truth, load at 12.4 ms, phase lock at
-                                       56 ms (C/N0 45.9 dB-Hz). Fails at secondary
-                                       sync: at 256 ms the channel is synced but
-                                       still in pull-in without phase lock
-                                       (state word 0x28009), phase lock in 2 of
-                                       23 records, code within 0.031 chip of the
-                                       truth. The handover and E5a steps did not
-                                       run (known issue).
+``top_e2e``            not run —       Not run on the current design.
+``top_e2e_short``      fail    791     Every step passes. Detected and verified
+                                       on the true half chip, Doppler 88 units
+                                       (0.5 Hz) from the truth, the load starts
+                                       the idle channel 2 at tick 409,131, phase
+                                       lock by 57 ms (C/N0 43.2 dB-Hz), sync by
+                                       161 ms. The handover to the idle channel
+                                       6 is requested 1,264 ticks before the E1
+                                       wrap at tick 4,051,611, the one to the
+                                       active channel 7 after it, both done. E5a
+                                       phase lock by 200 ms (39.4 dB-Hz), sync by
+                                       270 ms, 295 ms in all. Channels 2 and 6
+                                       stay within 0.030 chip of the truth and
+                                       every E5a prompt carries the truth's
+                                       secondary chip. Channel 7 drifts from
+                                       0.150 to 0.180 chip off the truth over its
+                                       last 72 ms and fails the checker (known
+                                       issue).
 ``top_slip_validity``  not run 1,938   The 100 ms case needs 790 ms of samples,
                                        about 65 CPU minutes, and has not been run
                                        to the end. A first run with the slip at
@@ -1845,21 +1847,15 @@ Test                   Result  CPU s   Figures
                                        265 ms), and ran at 80 ms when the slip
                                        came. Its records from 110 to 320 ms were
                                        valid. The slip now sits near 575 ms.
-``top_side_peak``      fail    759     Channel 3 (code 0.5 chip behind) made
-                                       one half-chip slew toward VE within 38 ms,
-                                       after its DLL had already pulled the error
-                                       from -0.47 to -0.33 chip, and ended 0.021
-                                       chip from the truth. Channel 2 (code 0.5 chip
-                                       ahead) was pulled by its DLL from +0.47 to
-                                       +0.24 chip, then slewed toward VE, away
-                                       from the main peak, to +0.69 chip (between
-                                       60 and 70 ms), and ended the 120 ms run at
-                                       +0.44 chip. No reacquisition, no new
+``top_side_peak``      pass    305     Both channels made one half-chip slew
+                                       toward the main peak within 38 ms of the
+                                       start and ended the 120 ms run 0.028 chip
+                                       (channel 2, started 0.5 chip ahead) and
+                                       0.030 chip (channel 3, 0.5 chip behind)
+                                       from the truth. No reacquisition, no new
                                        generation, records before the slews
-                                       invalid. On seed 2 (825 CPU s) channel 2
-                                       made no slew, and its DLL alone pulled it
-                                       from +0.46 to +0.09 chip in 110 ms, while
-                                       channel 3 slewed once as on seed 1.
+                                       invalid. The CPU time includes the sample
+                                       generation.
 ``top_latency_small``  pass    46      Eight channels, five dump ticks: every
                                        prompt on the truth's tick and equal on all
                                        channels. The snapshot, 2,053 ticks after a
@@ -2008,25 +2004,15 @@ records as every other case.
 Open items
 ~~~~~~~~~~
 
-* ``top_e2e``: before the two-part pull-in of kg_lock was merged, the E1
-  channel loaded by the aided search tracked the code within 0.035 chip and
-  the frequency within 3 Hz, and secondary sync found the right index, but
-  the prompt phase stayed between -55 and -21 degrees with the FLL on, and
-  the channel never left pull-in. With the two-part pull-in it reached phase
-  lock 44 ms after the load and was still in pull-in when 160 ms of samples
-  ended. Neither ``top_e2e`` (now 320 ms of samples) nor ``top_e2e_short``
-  has been run since, so the handover and the E5a steps have not run at the
-  top level.
+* ``top_e2e_short``: an E5a channel loaded by a handover while it was
+  active keeps a code error of 0.15 to 0.18 chip that grows, while a channel
+  loaded from idle tracks within 0.03 chip. Some per-channel state survives
+  the load; the cause has not been located.
 * ``top_slip_validity`` needs 790 ms of signal and has not been run to the
   end. Secondary sync takes 25 epochs, T_I then climbs two windows a step up
   to 100 ms (about 440 ms), and the covered records are released only once
   the slipped window and the one after it have closed (up to 200 ms), so no
   shorter scenario meets its statement.
-* ``top_side_peak``: when the DLL had pulled a side-peak channel to about a
-  quarter chip off, both VE and VL exceeded the prompt, and the channel
-  started late slewed toward VE, away from the main peak. kg_lock now counts
-  only the larger of the two as the side tap (``trk_side_peak`` and
-  ``lock_unit`` pass), and the top-level test has not been run since.
 * ``top_loop_latency`` has not been run, so the 64-channel case is covered at
   the top level only by its eight-channel version, and at dump level by
   ``trk_latency``.
