@@ -1566,7 +1566,441 @@ Test                   What it does and checks
 In the end-to-end tests every valid record must lie within these bounds of
 the generator's truth:
 
-=.. list-table::
+==================== ============ ==============================================
+Quantity             Bound        Reason
+==================== ============ ==============================================
+code phase           0.1 chip     about ten times the thermal jitter of a 5 Hz
+                                  early-late DLL at 45 dB-Hz (0.009 chip at the
+                                  1-chip spacing of E5a, less for E1)
+carrier phase        60 degrees   the ATAN2 slip threshold, taken modulo a
+                                  cycle against the truth's phase
+Doppler              3 Hz         the initial frequency error that the loops
+                                  must remove in the tracking acceptance
+==================== ============ ==============================================
+
+In the side-peak test a record is on the main peak when its code phase is
+within 1/3 chip of the truth, where the BOC(1,1) correlation has its first
+zero. The loops move the code by well under a tenth of a chip in 10 ms, so a
+slew shows as a step of more than 0.3 chip between two records.
+
+The host cannot see an apply directly. A command that reaches its slot after
+its apply tick is applied at once and counted as late, so in
+``top_loop_latency`` a late count of zero means that every loop update applied
+at its dump tick plus 2,048 ticks, 85.3 us after the dump, against the 100 us
+of the requirement. All 64 channels see the same samples from the same state,
+so an update applied at another tick on one channel would also make its later
+prompts and its snapshot differ from the others.
+
+Results
+~~~~~~~
+
+Seed 1 gives the following. The CPU time is that of the simulation alone, on
+a machine busy with other builds. Most rows were measured before the two
+changes below, and those tests now take about a third of the CPU time given.
+
+Each scenario has its own initial block in ``tb_top``, and the generated C++
+is split into files and functions of at most 10,000 statements. With one
+block that dispatched every scenario by name, Verilator inlined every task of
+every test into one coroutine of 164,000 lines, and its compile took about
+20 minutes on one core. From a cold compiler cache with two jobs, the small
+build now takes 7.4 CPU-minutes against 21.3 before (16 and 42 minutes of
+wall time on the same loaded machine, ``make build/top/small/Vtb_top``).
+
+The AXI4-Lite host model's tasks set their request in a variable that one
+process copies to the port by a nonblocking assignment. A nonblocking
+assignment inside the tasks is copied into every inlined call, and Verilator
+then tested 3,834 commit flags at every clock edge, about 40% of the run.
+``top_smoke_small`` went from 336 to 106 CPU-seconds for its 38 ms of signal
+(2.8 CPU-seconds per millisecond), with records and log equal to those of
+the run before. ``top_dme`` runs at 2.9 and ``top_rings`` at 2.7. The profile
+that remains is spread over the correlator engines, kg_coh_sync's stage-1
+counts, Verilator's scheduling and its assertion checks. Reading the sample
+files and the testbench's polling take under 1%.
+
+The tracking scenarios need hundreds of milliseconds of signal, so
+``top_e2e``, ``top_e2e_short``, ``top_slip_validity``, ``top_side_peak``,
+``top_loop_latency`` and ``top_dme_long`` run in ``make test-long`` and not
+in CI.
+
+====================== ======= ======= ===========================================
+Test                   Result  CPU s   Figures
+====================== ======= ======= ===========================================
+``top_smoke_small``    pass    140-240 The held write and read are taken at the
+                                       fourth edge after ``rst_n`` rises. 520
+                                       memory words read back. 36 prompt records,
+                                       4 epoch headers and 3 channel records, whose
+                                       code and carrier phases equal the truth in
+                                       every bit. C/N0 50.4 to 50.6 dB-Hz for a
+                                       50 dB-Hz signal.
+``top_rings``          pass    140-170 No gap from 0xFFFFFFF0 through 0. A full
+                                       ring dropped 9 records, counted 9, gap 9.
+                                       The count of 12 notified after 12 records,
+                                       the timeout 30,005 cycles after the first
+                                       unreported head response. After the error
+                                       response the gap was 17, of which 16
+                                       counted and 1 record in the failed burst.
+                                       24 prompts without a gap after the reset.
+                                       290 bursts, 11 answered out of order.
+``top_prompt_burst``   pass    30      All 24 prompts arrive, both drop counters
+                                       read 0.
+``top_e2e``            fail    930     Detected and verified on the true half chip,
+                                       Doppler 88 units (0.5 Hz) from the truth,
+                                       load applied with generation 2, pull-in to
+                                       phase lock. Fails at secondary sync (known
+                                       issue). Measured on 160 ms of samples. The
+                                       320 ms version has not been run.
+``top_e2e_short``      fail    1,548   Detected and verified on the true half
+                                       chip, Doppler 88 units (0.5 Hz) from the
+                                       truth, load at 12.4 ms, phase lock at
+                                       56 ms (C/N0 45.9 dB-Hz). Fails at secondary
+                                       sync: at 256 ms the channel is synced but
+                                       still in pull-in without phase lock
+                                       (state word 0x28009), phase lock in 2 of
+                                       23 records, code within 0.031 chip of the
+                                       truth. The handover and E5a steps did not
+                                       run (known issue).
+``top_slip_validity``  not run 1,938   The 100 ms case needs 790 ms of samples,
+                                       about 65 CPU minutes, and has not been run
+                                       to the end. A first run with the slip at
+                                       399 ms stopped at the T_I 100 ms step.
+                                       The channel synced at 101 ms and climbed
+                                       two windows a step, as the kg_lock section
+                                       specifies (12 ms at 120 ms, 20 ms near
+                                       150 ms, 40 ms near 190 ms, 60 ms near
+                                       265 ms), and ran at 80 ms when the slip
+                                       came. Its records from 110 to 320 ms were
+                                       valid. The slip now sits near 575 ms.
+``top_side_peak``      fail    759     Channel 3 (code 0.5 chip behind) made
+                                       one half-chip slew toward VE within 38 ms,
+                                       after its DLL had already pulled the error
+                                       from -0.47 to -0.33 chip, and ended 0.021
+                                       chip from the truth. Channel 2 (code 0.5 chip
+                                       ahead) was pulled by its DLL from +0.47 to
+                                       +0.24 chip, then slewed toward VE, away
+                                       from the main peak, to +0.69 chip (between
+                                       60 and 70 ms), and ended the 120 ms run at
+                                       +0.44 chip. No reacquisition, no new
+                                       generation, records before the slews
+                                       invalid. On seed 2 (825 CPU s) channel 2
+                                       made no slew, and its DLL alone pulled it
+                                       from +0.46 to +0.09 chip in 110 ms, while
+                                       channel 3 slewed once as on seed 1.
+``top_latency_small``  pass    46      Eight channels, five dump ticks: every
+                                       prompt on the truth's tick and equal on all
+                                       channels. The snapshot, 2,053 ticks after a
+                                       dump, gives one NCO state on all eight and
+                                       a Doppler moved by the loop (1,369.01 Hz
+                                       against 1,369.55 Hz). Late commands,
+                                       overruns, stale drops and ring drops 0, so
+                                       every update applied 2,048 ticks (85.3 us)
+                                       after its dump.
+``top_loop_latency``   not run         The shipped build did not complete in the
+                                       time available on a loaded machine.
+``top_smoke_shipped``  pass    80      One prompt record of the started channel,
+                                       with the truth's tick and secondary chip.
+``top_dme``            pass    53      E1 6,995 blanked samples in 35 pulses and
+                                       E5a 6,159 in 31, of 191,801 samples, equal
+                                       to the model.
+``top_notch``          pass    54      Notch at 2,718.34 kHz for the 2,718.30 kHz
+                                       tone, within 10 kHz at the first read
+                                       (0.55 ms), converged, E5a notch bit set.
+                                       C/N0 38.5 dB-Hz.
+``top_cw``             fail    115     Clean 49.4 dB-Hz, with the tone 38.5
+                                       dB-Hz: 10.9 dB lost against the 1 dB
+                                       limit (one record each, four windows
+                                       after the start, so about ±2 dB).
+``top_cw_sweep``       fail    see     45 ms runs, three records each, clean run
+                               below   51.0 dB-Hz. See the table below.
+``top_dme_long``       pass    1,830   Blanked fraction d of 0.0426 (E1) and
+                                       0.0410 (E5a), counters equal to the model.
+                                       Mean C/N0 of 9 records: E1 clean 40.91,
+                                       blanked 40.82 dB-Hz (+0.09 dB from the
+                                       clean run less the duty-cycle loss), E5a
+                                       38.85 and 38.59 (-0.08 dB). Without
+                                       blanking E1 loses 1.13 dB and E5a 1.20 dB.
+                                       Through the Python front-end model the
+                                       released samples' SNR against the known
+                                       signal drops by 0.201 and 0.191 dB with
+                                       blanking, against duty-cycle losses of
+                                       0.189 and 0.182 dB, and by 1.52 and 1.50
+                                       dB without.
+``top_acq_cold``       pass    760     Truth at half chip 3,993.66 in the last of
+``top_acq_cold``       pass    760-920 Truth at half chip 3,993.66 in the last of
+                                       the four batches. Detected there and
+                                       verified by two dwells, half chip 3,994
+                                       (error +0.34, bound 1.51 with 0.51 of code
+                                       Doppler drift), Doppler 4,000 Hz (error
+                                       -100 Hz, bound 166.7 Hz), result 96 ms
+                                       after the submit. The load applies with
+                                       generation 2, and 20 ms later the channel
+                                       is in pull-in at 22.2 dB-Hz.
+``top_acq_refuse``     fail    90-110  The tenth submit is refused in
+                                       ``ACQ_STATUS`` with eight jobs queued
+                                       behind job 1, and the nine results come
+                                       back in submit order, but ``STATUS`` bit
+                                       19 stays clear and its counter at 0 (known
+                                       issue).
+``top_acq_queue``      fail    1,040   Both channels reach reacquisition 102 ms
+                                       in, behind job 1, and the queue still
+                                       holds eight jobs 1 ms later. The results
+                                       come back as jobs 1 to 9 and then 0x42
+                                       (channel 2, generation 1, not detected),
+                                       with a load-dropped event, and nothing
+                                       from the E5a channel and no handover
+                                       response. Fails on ``STATUS`` bit 19 only,
+                                       as ``top_acq_refuse``.
+====================== ======= ======= ===========================================
+
+The sweep (``make test-top_cw_sweep``, about 300 CPU seconds per case) gave,
+against the clean run's 51.0 dB-Hz:
+
+=========================================== =========== ==========
+Case                                        C/N0 dB-Hz  Loss dB
+=========================================== =========== ==========
+tone at 2.7183 MHz, 40 dB, no notch         33.4        17.6
+tone at 2.7183 MHz, 40 dB                   37.1        13.9
+tone at 618 kHz, 40 dB                      37.7        13.4
+tone at 4.1421 MHz, 10 kHz/s, 40 dB         36.5        14.5
+two tones, 40 dB each                       22.0        29.0
+tone at 2.7183 MHz, 20 dB                   48.8        2.3
+tone at 2.7183 MHz, 15 dB                   50.3        0.75
+tone at 2.7183 MHz, 10 dB                   51.0        0.0
+=========================================== =========== ==========
+
+The 1 dB limit therefore holds up to a tone 15 dB over the noise, and not
+at 20 dB. The 30 dB case is in the target but has not been run. Every run
+uses the same seed, so the clean and tone runs share their noise and signal
+samples and the comparison is paired. In every notched case each notch sat
+within 0.2 kHz of its tone at the end, except the first notch of the two
+tones, 1.9 kHz off, as the bias of the other tone predicts (1.8 kHz, see the
+kg_fe specification). At 40 dB the last notch's output
+power (0.17 to 0.195 step², from the window) was within 0.7 dB of the ADC's
+own quantization noise (2/12 step²), 23 dB below its input with one tone.
+The loss therefore arises at the 4-bit ADC and not in the notch (see Open
+items). With two tones each tone is at 3.25 steps, so the noise is even
+further below a quantization step and the loss is larger.
+
+Open items
+~~~~~~~~~~
+
+* ``top_e2e``: before the two-part pull-in of kg_lock was merged, the E1
+  channel loaded by the aided search tracked the code within 0.035 chip and
+  the frequency within 3 Hz, and secondary sync found the right index, but
+  the prompt phase stayed between -55 and -21 degrees with the FLL on, and
+  the channel never left pull-in. With the two-part pull-in it reached phase
+  lock 44 ms after the load and was still in pull-in when 160 ms of samples
+  ended. Neither ``top_e2e`` (now 320 ms of samples) nor ``top_e2e_short``
+  has been run since, so the handover and the E5a steps have not run at the
+  top level.
+* ``top_slip_validity`` needs 790 ms of signal and has not been run to the
+  end. Secondary sync takes 25 epochs, T_I then climbs two windows a step up
+  to 100 ms (about 440 ms), and the covered records are released only once
+  the slipped window and the one after it have closed (up to 200 ms), so no
+  shorter scenario meets its statement.
+* ``top_side_peak``: when the DLL had pulled a side-peak channel to about a
+  quarter chip off, both VE and VL exceeded the prompt, and the channel
+  started late slewed toward VE, away from the main peak. kg_lock now counts
+  only the larger of the two as the side tap (``trk_side_peak`` and
+  ``lock_unit`` pass), and the top-level test has not been run since.
+* ``top_loop_latency`` has not been run, so the 64-channel case is covered at
+  the top level only by its eight-channel version, and at dump level by
+  ``trk_latency``.
+* The tracking scenarios are far over the few minutes a test should take.
+* The accumulated-phase check is exact only where the loop gains are set to
+  zero (``top_smoke_small``). With the loops running, the checker compares
+  each carrier advance with the truth within 0.1 cycle.
+* ``top_cw`` and ``top_cw_sweep`` miss the 1 dB limit of the CW acceptance.
+  With the tone 40 dB over the noise and the composite at 6.5 steps RMS,
+  the thermal noise that carries the signal is 0.065 steps RMS at the ADC,
+  16 dB below the quantization error of a one-step quantizer. The ADC
+  output is the quantized tone plus a quantization error that follows the
+  tone's phase, and the signal only reaches it where the tone sits near a
+  decision level. The notch removes the tone to that floor and cannot
+  recover what the ADC discarded, so the loss is set by the ADC and the AGC
+  level, not by the notch depth or the notch width.
+* The sweep's AGC is an emulation in the sample generator (the composite
+  scaled to 6.5 steps RMS, the output gain picked from the expected residue),
+  not the closed kg_fe AGC loop, and only one level was run per case.
+* The sweep was run case by case with the same steps as the make target
+  (sample generation, simulation, checker, comparison), two at a time, and
+  not through ``make test-top_cw_sweep`` itself. ``top_rings`` and
+  ``top_prompt_burst`` were not rerun after the front-end latency grew to
+  four ticks (``top_smoke_small`` was, and passes).
+* ``top_acq_refuse`` and ``top_acq_queue`` failed because a refused host
+  submit set ``ACQ_STATUS`` bit 0 but not ``STATUS`` bit 19: kg_host offers
+  a job only while the queue is ready, so kg_acq never saw a refused offer.
+  kg_host now raises the queue-full event for a refused submit itself, as the
+  kg_host section says. The result order of both runs was checked by running
+  ``dv/scripts/top_check.py`` by hand.
+* ``top_acq_cold`` searches four batches of 32 lanes (128 half chips, set by
+  parameter word 2), not the whole code. At these dwell settings a search of
+  the whole code takes 256 batches at 32 lanes, about 4.2 s of signal, or
+  32 batches at 256 lanes, about 0.5 s on the shipped build. Neither has been
+  run at the top level.
+* Parameter word 1 of kg_acq was given as 183,072,768 for the nominal E1
+  code rate, 1.2 ppm below 1.023 MHz over 24 MHz (183,072,981). The
+  specification, the model and the tests now use 183,072,981.
+* The job registers carry no band, so the specification defines no E5a job
+  from the host, and no test submits one. ``top_acq_queue`` checks the case
+  the specification does name, that an E5a channel in reacquisition raises
+  no acquisition job.
+
+Mutants
+-------
+
+The mutants are deliberate test bugs. Each row of ``dv/mutants/table.csv``
+is one changed line, applied to a copy of the tree under ``build/mutants``
+and never to the product, and run against the test named in its row. The
+lines were drawn with ``shuf`` by ``dv/scripts/mutants.py draw``, half from
+control lines and half from datapath lines, and the fault is the first
+operator of the script's fixed list that applies to the line. Rows 1 to 42
+were drawn per unit. From row 43 on, every module gets at least three rows of
+its own, drawn from its file alone and run against the unit test that builds
+it. A row leaves the table only when it no longer builds or its line is
+gone, and later draws only add rows. A failing test is a kill, while a build
+error or a wall-clock time-out is reported as such and is not a kill.
+
+``make mutants`` runs the rows listed in ``dv/mutants/ci.txt``, at least one
+per unit, each on the cheapest test that catches it, and is the stage that
+``.ci/run`` calls. ``make mutants-all`` runs every row and is run outside CI.
+The 27 CI rows from row 43 on took 314 CPU seconds in all in their first
+runs (4 to 21 s each). The 12 older CI rows were not rerun here, and
+``make mutants`` as a whole has not been timed, so its share of the CI
+budget (about 15 CPU-minutes) is not yet measured.
+
+Other changes to the RTL move the lines. ``mutants.py relocate`` moves each
+row's line number to the line that now holds its exact old text, the nearest
+one to the old number when the text occurs more than once, and prints every
+row whose text is gone. It is run after every merge that touches a mutated
+file.
+
+The draw skips code that no simulation builds, such as the SRAM macro
+hookup under ``KG_SRAM_MACROS``. Rows 46, 48, 49 and 51 were drawn before
+that rule and fall on those lines, so no unit test can reach them (see the
+survivors below).
+
+Survivors and their disposition (``dv/mutants/survivors.csv``):
+
+===== ======================= =================================================
+Row   Disposition             Reason
+===== ======================= =================================================
+1     proven equivalent       Changing ``>`` to ``>=`` in kg_coh's half-prompt
+                              clamp only matters when the value equals the
+                              clamp, which is unchanged. ``make mutants`` runs
+                              the proof in ``dv/scripts/mutant_equiv.sh``
+                              (Yosys ``equiv_simple`` and ``equiv_induct``, RAM
+                              wrapper as a black box).
+17    waived                  The reset value of ``rsp_err`` in kg_host_cmd is
+                              overwritten on the first clock after reset and is
+                              read only with ``rsp_valid``.
+46,   open                    SRAM macro lines, built only with
+48,                           ``KG_SRAM_MACROS`` for synthesis: the warning
+49,                           for a RAM built from flops (46, 49) and two BIST
+51                            tie-offs of the macro instances (48, 51). A
+                              test on the PDK's behavioural macro models would
+                              reach them and has not been written.
+59    killed by a new test    ``host_unit`` now also reads and writes words 6
+                              and 7 of the shadow and active channel blocks,
+                              which answer SLVERR.
+77    proven equivalent       A reset loop of kg_meas_valid that runs one
+                              index past the last channel writes nothing
+                              (proof about 6 CPU-minutes).
+86    killed by a new test    ``code_slot`` now rewrites the secondary RAM and
+                              loads every slot again with its configuration
+                              unchanged, so the preparation alone must fetch
+                              the new words.
+90    proven equivalent       A loop of kg_code_seek that runs one LFSR past
+                              the last writes nothing.
+95    killed by a new test    ``code_slot`` now changes the code slot under a
+                              running E1 slot and checks every chip once the
+                              window is valid again.
+114   proven equivalent       kg_coh_sync's ``busy`` feeds only an assertion
+                              of kg_coh.
+161   killed by a new test    ``fe_unit`` now reads the start words of the
+                              disabled notches and unmapped window words,
+                              which read zero.
+175   proven equivalent       A histogram clear loop one bin past the last.
+178   proven equivalent       ``>`` to ``>=`` in a shift of kg_lock_cond
+                              that gives 0 either way at the bound.
+137,  open                    Survivors of ``acq_unit`` that also survive
+138,                          the bit-exact ``acqv_map``, which the runner
+140,                          tries through their ``test`` disposition: two
+143,                          reset values (137, 138), a loop one group past
+147,                          the last (140), the lane sum (143), the modulo
+149,                          unit's compare and input width (147, 149) and
+155                           the queue's room (155). Each needs a test or an
+                              equivalence proof. The proof of 140 did not
+                              finish within 15 minutes.
+101   waived                  The flop feeds only ``a_src_stable`` of
+                              kg_corr_cmd, which checks that a command source
+                              holds its request. Killing it needs a source
+                              that breaks the handshake on purpose, and the
+                              equivalence flow cannot read the mutant, whose
+                              reset no longer matches its edge.
+===== ======================= =================================================
+
+Row 7, a redundant clear of ``hit`` in kg_acq_ctrl, left the table with its
+line, because the decision is now formed from the kept cell's value and no
+flag register is left to clear. Rows 31 to 34 were drawn from kg_acq_dwell
+after its replica-rate logic was added, and row 33 lands on it.
+
+Row 25, a condition on kg_loop's second aiding stage, left the table with its
+line, because kg_loop now runs its gains and the aiding on one shared
+multiplier and has no such stage.
+
+Rows 12, 28 and 29 first named a test that does not build the mutated module
+(kg_timebase in ``meas_unit``, kg_handover in ``lock_unit``). Those rows now
+name ``fe_unit`` and ``handover_unit``, which build and exercise it.
+
+The runner compiles each copy through the tree's compiler cache (see Suite
+and CI time below), so a copy recompiles only the generated files that its
+changed line reaches. Rows run ``MUTANT_JOBS`` at a time, one per core by
+default, and the longest tests of the last suite run start first. The
+equivalence proofs run in the same pool. ``mutant_equiv.sh`` merges the
+cells that gold and gate share (Yosys ``equiv_struct``) before it proves,
+which cut the proof of row 1 from about 150 to 55 CPU seconds. Every
+``$equiv`` cell, those added by the merge included, must still be proven, and
+the proof of a killed row (row 2, row 88) still fails. Each result line gives
+the row's wall and CPU seconds.
+
+Rows 43 to 112 ran on a loaded machine, two at a time: 60 of 70 killed, 2,101
+CPU seconds in all, from 1 s (kg_ram_dp rows under ``fifo_unit``) to 156 s
+(row 106 under ``corr_unit``). Rows 113 to 175 cover kg_coh_sync, the
+host-command guard of kg_handover (drawn from its lines alone), the kg_lock
+submodules, every kg_acq module and the kg_fe submodules. They were drawn
+while those files were still changing, so ``relocate`` must be run on them
+after the merge. Their first run killed 21 of 22 tracking rows (340 CPU
+seconds), 13 of 15 front-end rows (1,316 CPU seconds) and 19 of 26
+acquisition rows (996 CPU seconds). Rows 176 to 178 cover kg_lock_cond,
+which arrived with the last merge: two killed by ``lock_unit`` and one
+proven equivalent. ``mutant_equiv.sh`` maps ROM tables to cells
+(``memory_map``) before it proves, because Yosys cannot reason about a
+table kept as a memory. kg_rst_sync and kg_top are built only by
+the top-level tests and have no rows, because each mutant would rebuild the
+top level (about 20 CPU-minutes).
+
+A survivor of its unit test may name another test of the suite in
+``survivors.csv`` (disposition ``test``). The runner then runs that test on
+the same mutant, and a kill there counts.
+
+Proofs
+------
+
+``make formal`` runs the SymbiYosys proofs in ``dv/formal`` through
+``dv/scripts/formal.sh`` and fails unless every one ends proven. A proof
+that fails, cannot run, times out (30 minutes) or ends undecided counts as
+failed. Each harness binds to the module's ports only, drives every input
+freely apart from the stated assumptions, starts in reset and may reset
+again at any cycle. Yosys does not read SVA implications, so the module is
+read first without its own assertions, at the harness's sizes, and the
+harness's properties are each one expression, written as clocked
+``assert property`` or as immediate assertions. The engine is ABC's PDR,
+which either proves a property for every reachable state, with no depth
+bound, or gives a counterexample, except for the DMA ring, which is checked
+by bounded model checking (``smtbmc`` with Bitwuzla) to a stated
+depth.
+
+.. list-table::
    :header-rows: 1
    :widths: 18 14 42 26
 
