@@ -1863,10 +1863,10 @@ error or a wall-clock time-out is reported as such and is not a kill.
 ``make mutants`` runs the rows listed in ``dv/mutants/ci.txt``, at least one
 per unit, each on the cheapest test that catches it, and is the stage that
 ``.ci/run`` calls. ``make mutants-all`` runs every row and is run outside CI.
-The 27 CI rows from row 43 on took 314 CPU seconds in all in their first
-runs (4 to 21 s each). The 12 older CI rows were not rerun here, and
-``make mutants`` as a whole has not been timed, so its share of the CI
-budget (about 15 CPU-minutes) is not yet measured.
+After the last merge, ``make mutants`` with ``MUTANT_JOBS=2`` killed all 39
+CI rows in 253 s of wall time and 8.0 CPU-minutes (477 CPU seconds in the
+runs themselves), within its share of about 15 CPU-minutes. The compiler
+cache was warm from earlier builds, as it is in CI after ``make test``.
 
 Other changes to the RTL move the lines. ``mutants.py relocate`` moves each
 row's line number to the line that now holds its exact old text, the nearest

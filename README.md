@@ -135,7 +135,7 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Host submit to a full acquisition queue | refused in `ACQ_STATUS` with the queue-full event (`STATUS` bit 19), nine results in order | `make test-top_acq_refuse` |
 | Channel reacquisition job behind a full queue | held while the queue is full, served after the nine host jobs, no job from the E5a channel (last run before the queue-full event fix, which it then failed) | `make test-top_acq_queue` (outside CI) |
 | Mutants, rows 43 to 178 (at least three per module; kg_top and kg_rst_sync have none) | first runs: 115 of 136 killed by their own test; of the 21 survivors, 4 killed by new tests, 5 proven equivalent, 1 waived (row 101), 11 open (see Known issues). Rows 1 to 42 not rerun | `make mutants-all` (outside CI) |
-| Mutants in CI | the rows of `dv/mutants/ci.txt` (39 rows, every unit) | `make mutants` |
+| Mutants in CI | the 39 rows of `dv/mutants/ci.txt` (every unit): all killed, 8.0 CPU-minutes and 253 s wall with two at a time, warm compiler cache, loaded machine | `make mutants` |
 | Proofs | kg_fifo and the AXI4-Lite slave proven (unbounded, PDR); DMA ring pointers hold to depth 16 (bounded); the code-RAM arbiter's 8G wait bound fails (see Known issues) | `make formal` (outside CI) |
 | Proof properties in simulation | hold over 200,000 random cycles with resets | `make test-formal_sim` |
 | Coverage of the unit tests, per unit (target 90 % of lines) | lines 93.5 % (acq, host) to 100 % (code, common), branches 92.7 to 100 %, port toggles 51 to 97 %; 60 of 150 register bins in `host_unit`. Unit tests only | `make coverage` (outside CI) |
