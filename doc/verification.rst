@@ -2074,10 +2074,10 @@ error or a wall-clock time-out is reported as such and is not a kill.
 ``make mutants`` runs the rows listed in ``dv/mutants/ci.txt``, at least one
 per unit, each on the cheapest test that catches it, and is the stage that
 ``.ci/run`` calls. ``make mutants-all`` runs every row and is run outside CI.
-The 27 CI rows from row 43 on took 314 CPU seconds in all in their first
-runs (4 to 21 s each). The 12 older CI rows were not rerun here, and
-``make mutants`` as a whole has not been timed, so its share of the CI
-budget (about 15 CPU-minutes) is not yet measured.
+After the last merge, ``make mutants`` with ``MUTANT_JOBS=2`` killed all 39
+CI rows in 253 s of wall time and 8.0 CPU-minutes (477 CPU seconds in the
+runs themselves), within its share of about 15 CPU-minutes. The compiler
+cache was warm from earlier builds, as it is in CI after ``make test``.
 
 Other changes to the RTL move the lines. ``mutants.py relocate`` moves each
 row's line number to the line that now holds its exact old text, the nearest
@@ -2211,48 +2211,47 @@ bound, or gives a counterexample, except for the DMA ring, which is checked
 by bounded model checking (``smtbmc`` with Bitwuzla) to a stated
 depth.
 
-=================== ============ ============================== ==========================
-Proof               Result       Properties                     Leaves out
-=================== ============ ============================== ==========================
-kg_fifo (depth 4,   proven,      words leave in order and       depths other than 4, the
-4 bits)             unbounded    unchanged (shadow queue),      SRAM macro model
-                                 ``count`` equals the words
-                                 held, no push when full and
-                                 ready whenever there is room
-                                 (after the first cycle out of
-                                 reset), no pop when empty, a
-                                 held word reaches the output
-                                 within 3 cycles
-kg_host_axil        proven,      nothing accepted or answered   the register blocks behind
-                    unbounded    in reset, B and R held with    the bus, which are
-                                 their payload until taken,     replaced by a responder
-                                 one write and one read at a    that answers each request
-                                 time, one bus request per      once, 1 to 5 cycles later
-                                 access with the access's
-                                 address, data and strobes, B
-                                 and R carry the bus answer
-                                 (OKAY or SLVERR), an idle
-                                 channel takes a request within
-                                 one cycle, a whole access is
-                                 answered within 16 cycles
-kg_host_ring        no failure   the first write is a head word one run (enable held, no
-(4-beat records,    to depth 16, of 0, data bursts in index      restart), OKAY responses
-FIFO of 8 beats,    bounded      order at the record's address  only (no halt), rings of 2
-batches of 4)                    with whole records, no burst   to 5 records, record
-                                 over a record the host has     contents (fixed at zero);
-                                 not read (tail moving only     PDR did not converge in
-                                 over published records), the   5 minutes, and BMC past 17
-                                 head written only once every   cycles took too long
-                                 data burst before it is
-                                 answered, and covering
-                                 exactly those records
-kg_code_arb, 10 and fails, see   grants only to requesters, at  other sizes, the RAM and
-17 requesters       below        most one per cycle,            host behind the arbiter
-(groups of 8)                    ``grant_id`` names the grant,
-                                 no grant in reset, a request
-                                 raised in cycle t is granted by
-                                 t + 8G (the kg_code bound)
-=================== ============ ============================== ==========================
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 42 26
+
+   * - Proof
+     - Result
+     - Properties
+     - Leaves out
+   * - kg_fifo (depth 4, 4 bits)
+     - proven, unbounded
+     - words leave in order and unchanged (shadow queue), ``count`` equals
+       the words held, no push when full and ready whenever there is room
+       (after the first cycle out of reset), no pop when empty, a held word
+       reaches the output within 3 cycles
+     - depths other than 4, the SRAM macro model
+   * - kg_host_axil
+     - proven, unbounded
+     - nothing accepted or answered in reset, B and R held with their
+       payload until taken, one write and one read at a time, one bus
+       request per access with the access's address, data and strobes, B
+       and R carry the bus answer (OKAY or SLVERR), an idle channel takes a
+       request within one cycle, a whole access is answered within 16
+       cycles
+     - the register blocks behind the bus, replaced by a responder that
+       answers each request once, 1 to 5 cycles later
+   * - kg_host_ring (4-beat records, FIFO of 8 beats, batches of 4)
+     - no failure to depth 16, bounded
+     - the first write is a head word of 0, data bursts in index order at
+       the record's address with whole records, no burst over a record the
+       host has not read (the tail moving only over published records), the
+       head written only once every data burst before it is answered, and
+       covering exactly those records
+     - one run (enable held, no restart), OKAY responses only (no halt),
+       rings of 2 to 5 records, record contents (fixed at zero). PDR did
+       not converge in 5 minutes, and BMC past 17 cycles took too long.
+   * - kg_code_arb, 10 and 17 requesters (groups of 8)
+     - fails, see below
+     - grants only to requesters, at most one per cycle, ``grant_id`` names
+       the grant, no grant in reset, a request raised in cycle t is granted
+       by t + 8G (the kg_code bound)
+     - other sizes, the RAM and host behind the arbiter
 
 The arbiter proof fails on its wait bound. At 10 requesters (G = 2) the
 counterexample has requesters 0 and 1 of the first group raise their
@@ -2305,18 +2304,18 @@ backpressure, front-end events) is not built. The target is 90 % of lines in eve
 
 Last run of ``make coverage`` (15 unit tests, 18 simulations, seed 1):
 
-====== ============== ============== ================ =====================
-Unit   Lines          Branches       Port toggles     Below 90 % of lines
-====== ============== ============== ================ =====================
-acq    386/413 93.5 % 200/210 95.2 % 3681/5666 65.0 % no
-code   280/280 100 %  155/156 99.4 % 3759/3944 95.3 % no
-common 12/12 100 %    30/30 100 %    1579/1634 96.6 % no
-corr   332/336 98.8 % 200/204 98.0 % 3465/5382 64.4 % no
-fe     195/201 97.0 % 139/140 99.3 % 1607/2080 77.3 % no
-host   502/537 93.5 % 217/234 92.7 % 6546/12792 51.2 % no
-meas   160/161 99.4 % 112/114 98.2 % 955/1618 59.0 %  no
-trk    892/913 97.7 % 509/528 96.4 % 4439/5694 78.0 % no
-====== ============== ============== ================ =====================
+====== =============== =============== ================== ==========
+Unit   Lines           Branches        Port toggles       Below 90 %
+====== =============== =============== ================== ==========
+acq    386/413 93.5 %  200/210 95.2 %  3681/5666 65.0 %   no
+code   280/280 100 %   155/156 99.4 %  3759/3944 95.3 %   no
+common 12/12 100 %     30/30 100 %     1579/1634 96.6 %   no
+corr   332/336 98.8 %  200/204 98.0 %  3465/5382 64.4 %   no
+fe     195/201 97.0 %  139/140 99.3 %  1607/2080 77.3 %   no
+host   502/537 93.5 %  217/234 92.7 %  6546/12792 51.2 %  no
+meas   160/161 99.4 %  112/114 98.2 %  955/1618 59.0 %    no
+trk    892/913 97.7 %  509/528 96.4 %  4439/5694 78.0 %   no
+====== =============== =============== ================== ==========
 
 Lines are Verilator's line coverage points, each a block of statements, so
 the counts are smaller than the files' line counts. Every unit is over the
