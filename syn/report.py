@@ -17,7 +17,8 @@ STAT_SKIP = re.compile(
     r"public wire bits|ports|port bits|memories|memory bits|processes))\s*$"
 )
 STAT_TOTAL = re.compile(r"^\s*(\d+)\s+([0-9.E+]+)\s+cells\s*$")
-STAT_CELL = re.compile(r"^\s*(\d+)\s+([0-9.E+-]+)\s+(\S+)\s*$")
+STAT_CELL = re.compile(r"^\s*(\d+)\s+([0-9.E+-]+|-)\s+(\S+)\s*$")
+STAT_UNKNOWN = re.compile(r"^\s*Area for cell type \\?(\S+) is unknown!\s*$")
 STAT_AREA = re.compile(r"^\s*Chip area for module '\\?(\S+)': ([0-9.]+)\s*$")
 STAT_SEQ = re.compile(r"^\s*of which used for sequential elements: ([0-9.]+) \(([0-9.]+)%\)\s*$")
 
@@ -42,7 +43,7 @@ def parse_stat(path):
     start = next((i for i, line in enumerate(lines) if line.startswith("=== ")), None)
     if start is None:
         raise ReportError(f"{path}: no module statistics")
-    result = {"cells": {}, "total": None, "area": None, "seq_area": None}
+    result = {"cells": {}, "total": None, "area": None, "seq_area": None, "unknown": set()}
     for line in lines[start:]:
         if not line.strip() or STAT_SKIP.match(line):
             continue
@@ -58,9 +59,15 @@ def parse_stat(path):
         if match:
             result["seq_area"] = float(match.group(1))
             continue
+        match = STAT_UNKNOWN.match(line)
+        if match:
+            result["unknown"].add(match.group(1))
+            continue
         match = STAT_CELL.match(line)
         if match:
-            result["cells"][match.group(3)] = (int(match.group(1)), float(match.group(2)))
+            # A black box has no area of its own
+            area = 0.0 if match.group(2) == "-" else float(match.group(2))
+            result["cells"][match.group(3)] = (int(match.group(1)), area)
             continue
         raise ReportError(f"{path}: unparsed line: {line!r}")
     for key in ("total", "area"):
@@ -150,6 +157,9 @@ def unit_figures(work, unit, part=None):
     parts = sum(c[0] for n, c in stat["cells"].items() if part_cell and part_cell.match(n))
     if part and not parts:
         raise ReportError(f"{unit}: no black-boxed {part} in its statistics")
+    unknown = {n for n in stat["unknown"] if not (part_cell and part_cell.match(n))}
+    if unknown:
+        raise ReportError(f"{unit}: no area for {', '.join(sorted(unknown))}")
     seq = sum(c[0] for n, c in stat["cells"].items() if SEQ_CELL.match(n))
     macro_count = sum(c[0] for c in macros.values())
     macro_area = sum(c[1] for c in macros.values())

@@ -9,7 +9,16 @@ if {[llength [info commands read_db]]} {
   read_db $::env(RESULTS_DIR)/1_synth.odb
   read_sdc $::env(RESULTS_DIR)/1_synth.sdc
 } else {
-  read_verilog $::env(RESULTS_DIR)/1_2_yosys.v
+  # OpenSTA's reader takes no parameters on an instance, which Yosys writes
+  # for the black-boxed part, so they are stripped from a copy of the netlist
+  set netlist [open $::env(RESULTS_DIR)/1_2_yosys.v]
+  set text [read $netlist]
+  close $netlist
+  regsub -all {#\(\s*(\.[A-Za-z_][A-Za-z0-9_]*\([^()]*\),?\s*)+\)} $text {} text
+  set netlist [open $::env(RESULTS_DIR)/1_2_yosys_sta.v w]
+  puts -nonewline $netlist $text
+  close $netlist
+  read_verilog $::env(RESULTS_DIR)/1_2_yosys_sta.v
   link_design $::env(DESIGN_NAME)
   read_sdc $::env(RESULTS_DIR)/1_2_yosys.sdc
 }
