@@ -118,12 +118,15 @@ black-boxed in their unit, and the unit's row adds 256 lanes or 16 engines.
 The figures come before placement and include the buffers that ABC adds.
 
 Of the units synthesized so far, the five largest by standard-cell area
-are these (kg_acq and kg_corr have no figure yet, and their 256 lanes and 16
-engines will make them larger than all of them):
+are these. kg_acq has no figure yet, but its 256 lanes alone take about 15.4
+mm2 (``make synth-kg_acq_lane``: 0.060 mm2 and 641 flops each).
 
 =========== ========== ==================================================
 Unit        Area (mm2) Reason
 =========== ========== ==================================================
+kg_corr     33.79      16 engines of 1.99 mm2 and 14,153 flops each, for
+                       four slots of NCOs, correlators, dumps and pending
+                       commands
 kg_host     3.24       27,902 flops, among them the 64-entry prompt skid
                        buffer, kept in flops and read through wide
                        multiplexers
@@ -135,10 +138,9 @@ kg_disc     1.17       a 16-stage CORDIC with three adders and 96 bits of
                        and the 33 x 33-bit multiplier
 kg_lock     1.04       5,742 flops and the estimator's averages of 64-bit
                        powers
-kg_loop     0.96       the coefficient table in 4,608 flops and its reads,
-                       and 64-bit integrator arithmetic
 =========== ========== ==================================================
 
+kg_loop follows with 0.96 mm2.
 The macros add 0.99 mm2 in kg_code_mem, 1.80 mm2 in kg_meas, 0.68 mm2 in
 kg_host and 0.15 mm2 in each of kg_coh, kg_loop and kg_lock.
 

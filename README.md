@@ -151,13 +151,15 @@ counts the gates of the worst path without buffers and inverters. A macro
 read alone takes 6.4 ns at this corner (RM_IHPSG13_1P_512x64 clock to
 output), so logic behind a macro output must wait for the next register.
 
-Last runs of `make synth-MODULE` (each unit alone), tabled by `python3
-syn/report.py`. kg_coh, kg_disc, kg_loop, kg_lock, kg_meas and kg_host were
-run on this design. The rows marked as an earlier run were not repeated
-here. kg_acq and kg_corr have no row yet (see Known issues).
+Last runs of `make synth-MODULE` (each unit alone, kg_corr after `make
+synth-kg_corr_engine`), tabled by `python3 syn/report.py`. kg_corr, kg_coh,
+kg_disc, kg_loop, kg_lock, kg_meas and kg_host were run on this design. The
+rows marked as an earlier run were not repeated here. kg_acq has no row yet
+(see Known issues).
 
 | Unit | Cells | Flops | Std area (mm2) | Macros | Macro area (mm2) | WNS (ns) | TNS (ns) | Failing endpoints |
 |---|---:|---:|---:|---:|---:|---:|---:|---:|
+| kg_corr (16 x kg_corr_engine black-boxed) | 2,466,197 | 232,907 | 33.788 | 0 | 0.000 | -395.15 | -281853.1 | 17,558 |
 | kg_fe (earlier run) | 7,659 | 1,246 | 0.134 | 0 | 0.000 | 1.99 | 0.0 | 0 |
 | kg_code_mem (earlier run) | 5,033 | 776 | 0.083 | 2 | 0.990 | 0.33 | 0.0 | 0 |
 | kg_coh | 21,038 | 2,516 | 0.327 | 1 | 0.150 | 3.59 | 0.0 | 0 |
@@ -167,11 +169,13 @@ here. kg_acq and kg_corr have no row yet (see Known issues).
 | kg_handover (earlier run) | 10,043 | 490 | 0.130 | 0 | 0.000 | -1.78 | -13.8 | 14 |
 | kg_meas | 139,549 | 13,627 | 2.020 | 12 | 1.800 | -41.36 | -385198.1 | 9,706 |
 | kg_host | 196,563 | 27,902 | 3.239 | 5 | 0.683 | -102.38 | -16411.4 | 391 |
-| total of the six units of this run | 608,072 | 60,949 | 8.755 | 20 | 2.933 | -102.38 | | |
-| total with the earlier rows (kg_acq and kg_corr not included) | 630,807 | 63,461 | 9.102 | 22 | 3.923 | -102.38 | | |
+| total of the units of this run | 3,074,269 | 293,856 | 42.543 | 20 | 2.933 | -395.15 | | |
+| total with the earlier rows | 3,097,004 | 296,368 | 42.890 | 22 | 3.923 | -395.15 | | |
 
 | Module | Worst path start | Worst path end | Slack (ns) | Logic levels |
 |---|---|---|---:|---:|
+| kg_corr | `u_collector.pick_chan_q[0]$_DFFE_PP_` | `u_collector.read_q[0]$_DFFE_PP_` | -395.15 | 4 |
+| kg_corr_engine | `cfg[134]` | `u_seek.u_seek.ahead[383]$_DFFE_PP_` | -1.83 | 23 |
 | kg_fe (earlier run) | `param[232]` | `u_dc_q.estimate[20]$_DFFE_PN0P_` | 1.99 | 17 |
 | kg_code_mem (earlier run) | `u_code_ram.g_macro_8192x32.u_macro` | `host_rsp[28]$_SDFF_PN0_` | 0.33 | 3 |
 | kg_coh | `u_state_ram.g_macro_512x64.u_macro` | `old_state[0]$_DFF_P_` | 3.59 | 0 |
@@ -274,11 +278,12 @@ Front end:
 
 Implementation and flow:
 
-* `make synth` has not produced kg_acq and kg_corr. Their lane and engine
-  are synthesized on their own and black-boxed in the unit
-  (`make synth-kg_acq_lane`, `make synth-kg_corr_engine`, then
-  `make synth-kg_acq`, `make synth-kg_corr`), but the runs had not finished
-  on a shared machine, so the block has no total area.
+* `make synth` has not produced kg_acq, so the block has no total area.
+  Its lane has a figure (`make synth-kg_acq_lane`: 2,991 cells, 641 flops,
+  0.060 mm2, -0.44 ns from the `bcast` input to the `dump_i` output under
+  the unit budgets of 0.4 of the period at each end), so its 256 lanes alone
+  take about 15.4 mm2. `make synth-kg_acq`, with the lanes black-boxed, had
+  not finished on a shared machine.
 * Timing at 96 MHz is not met before placement in these units
   (`make synth-MODULE`):
   kg_disc -1.56 ns (31 endpoints), a CORDIC stage in which the sign of y
@@ -292,10 +297,17 @@ Implementation and flow:
   endpoints), almost all of it one register driving a flop array's read
   multiplexers with no buffer (968 loads, 38.9 ns, and 2,291 loads, 92.6 ns),
   followed by 16 and 4 levels.
+  kg_corr -395.15 ns (17,558 endpoints with its engines), the collector's
+  `pick_chan_q` driving 8,353 loads with no buffer (337 ns), then 4 levels.
+  One engine alone (`make synth-kg_corr_engine`) gives -1.83 ns from the
+  `cfg` input, with the generic input delay of 0.4 of the period, into the
+  seek unit, 23 levels.
   kg_handover -1.78 ns from an earlier run, `time_now` to `probe_req`.
   Because nets are not buffered for fanout before placement, the figures of
-  kg_meas and kg_host say little about their logic, and none of these four
-  paths has been pipelined. kg_coh (+3.59 ns) and kg_loop (+0.07 ns) now
+  kg_corr, kg_meas and kg_host say little about their logic. Every unit is
+  timed with the same budget of 0.4 of the period on each input and output,
+  not with the delays that kg_top gives it. None of these paths has been
+  pipelined. kg_coh (+3.59 ns) and kg_loop (+0.07 ns) now
   meet the clock.
 * `make pnr` now gets past the flow's memory check, which stopped the
   first attempt of this design at synthesis. The second attempt was still
