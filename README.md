@@ -153,9 +153,10 @@ output), so logic behind a macro output must wait for the next register.
 
 Last runs of `make synth-MODULE` (each unit alone, kg_corr after `make
 synth-kg_corr_engine`), tabled by `python3 syn/report.py`. kg_corr, kg_coh,
-kg_disc, kg_loop, kg_lock, kg_meas and kg_host were run on this design. The
-rows marked as an earlier run were not repeated here. kg_acq has no row yet
-(see Known issues).
+kg_disc, kg_loop, kg_lock, kg_meas and kg_host were run on this design, and
+kg_handover on the same design with its probe tick registered in another
+branch. The rows marked as an earlier run were not repeated here. kg_acq has
+no row yet (see Known issues).
 
 | Unit | Cells | Flops | Std area (mm2) | Macros | Macro area (mm2) | WNS (ns) | TNS (ns) | Failing endpoints |
 |---|---:|---:|---:|---:|---:|---:|---:|---:|
@@ -166,11 +167,11 @@ rows marked as an earlier run were not repeated here. kg_acq has no row yet
 | kg_disc | 96,467 | 5,031 | 1.169 | 0 | 0.000 | -1.56 | -18.8 | 31 |
 | kg_loop | 67,527 | 6,131 | 0.964 | 1 | 0.150 | 0.07 | 0.0 | 0 |
 | kg_lock | 86,928 | 5,742 | 1.036 | 1 | 0.150 | -18.99 | -44195.2 | 3,227 |
-| kg_handover (earlier run) | 10,043 | 490 | 0.130 | 0 | 0.000 | -1.78 | -13.8 | 14 |
+| kg_handover (registered probe tick) | 21,025 | 2,667 | 0.340 | 0 | 0.000 | 0.73 | 0.0 | 0 |
 | kg_meas | 139,549 | 13,627 | 2.020 | 12 | 1.800 | -41.36 | -385198.1 | 9,706 |
 | kg_host | 196,563 | 27,902 | 3.239 | 5 | 0.683 | -102.38 | -16411.4 | 391 |
 | total of the units of this run | 3,074,269 | 293,856 | 42.543 | 20 | 2.933 | -395.15 | | |
-| total with the earlier rows | 3,097,004 | 296,368 | 42.890 | 22 | 3.923 | -395.15 | | |
+| total with the other rows | 3,107,986 | 298,545 | 43.100 | 22 | 3.923 | -395.15 | | |
 
 | Module | Worst path start | Worst path end | Slack (ns) | Logic levels |
 |---|---|---|---:|---:|
@@ -182,7 +183,7 @@ rows marked as an earlier run were not repeated here. kg_acq has no row yet
 | kg_disc | `u_cordic.vec_q[1][154]$_DFFE_PP_` | `u_cordic.vec_q[1][247]$_DFFE_PP_` | -1.56 | 34 |
 | kg_loop | `cycle_q[2]$_DFFE_PN0P_` | `mul_q[33]$_DFFE_PN0P_` | 0.07 | 28 |
 | kg_lock | `t_q[479]$_DFFE_PN0P_` | `u_est.n_avg_q[63]$_DFFE_PN0P_` | -18.99 | 47 |
-| kg_handover (earlier run) | `time_now[6]` | `probe_req[31]` | -1.78 | 16 |
+| kg_handover (registered probe tick) | `source_q[3]$_DFFE_PN0P_` | `cmd[297]` | 0.73 | 23 |
 | kg_meas | `order[115]$_DFF_PN0_` | `u_valid.row_good[79]$_DFF_PN0_` | -41.36 | 16 |
 | kg_host | `u_prompt_skid.rd_ptr[0]$_DFFE_PN0P_` | `u_prompt_skid.u_ram.rd_data[0]$_DFFE_PP_` | -102.38 | 4 |
 
@@ -302,13 +303,12 @@ Implementation and flow:
   One engine alone (`make synth-kg_corr_engine`) gives -1.83 ns from the
   `cfg` input, with the generic input delay of 0.4 of the period, into the
   seek unit, 23 levels.
-  kg_handover -1.78 ns from an earlier run, `time_now` to `probe_req`.
   Because nets are not buffered for fanout before placement, the figures of
   kg_corr, kg_meas and kg_host say little about their logic. Every unit is
   timed with the same budget of 0.4 of the period on each input and output,
   not with the delays that kg_top gives it. None of these paths has been
-  pipelined. kg_coh (+3.59 ns) and kg_loop (+0.07 ns) now
-  meet the clock.
+  pipelined. kg_coh (+3.59 ns), kg_loop (+0.07 ns) and kg_handover
+  (+0.73 ns, with its probe tick registered) now meet the clock.
 * `make pnr` now gets past the flow's memory check, which stopped the
   first attempt of this design at synthesis. The second attempt was still
   in synthesis of kg_top_small when this was written, so floorplan, the
