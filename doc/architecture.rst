@@ -117,9 +117,7 @@ acquisition lane and one correlator engine are synthesized on their own and
 black-boxed in their unit, and the unit's row adds 256 lanes or 16 engines.
 The figures come before placement and include the buffers that ABC adds.
 
-Of the units synthesized so far, the five largest by standard-cell area
-are these. kg_acq has no figure yet, but its 256 lanes alone take about 15.4
-mm2 (``make synth-kg_acq_lane``: 0.060 mm2 and 641 flops each).
+The five largest units by standard-cell area are these (``make synth``):
 
 =========== ========== ==================================================
 Unit        Area (mm2) Reason
@@ -127,6 +125,9 @@ Unit        Area (mm2) Reason
 kg_corr     33.79      16 engines of 1.99 mm2 and 14,153 flops each, for
                        four slots of NCOs, correlators, dumps and pending
                        commands
+kg_acq      16.39      256 lanes of 16 slot accumulators in flops (0.060
+                       mm2 and 641 flops each), 15.4 mm2 together, and the
+                       replica delay line
 kg_host     3.24       27,902 flops, among them the 64-entry prompt skid
                        buffer, kept in flops and read through wide
                        multiplexers
@@ -135,14 +136,12 @@ kg_meas     2.02       13,627 flops, among them the validity rows of every
                        (1.80 mm2) for the snapshots
 kg_disc     1.17       a 16-stage CORDIC with three adders and 96 bits of
                        registers per stage, the 52-bit normalizing shifter
-                       and the 33 x 33-bit multiplier
-kg_lock     1.04       5,742 flops and the estimator's averages of 64-bit
-                       powers
+                       and a 33 x 33-bit multiplier
 =========== ========== ==================================================
 
-kg_loop follows with 0.96 mm2.
-The macros add 0.99 mm2 in kg_code_mem, 1.80 mm2 in kg_meas, 0.68 mm2 in
-kg_host and 0.15 mm2 in each of kg_coh, kg_loop and kg_lock.
+kg_lock (1.04 mm2) and kg_loop (0.96 mm2) follow. The macros add 0.99 mm2 in
+kg_code_mem, 1.80 mm2 in kg_meas, 0.68 mm2 in kg_host, 0.40 mm2 in kg_acq and
+0.15 mm2 in each of kg_coh, kg_loop and kg_lock.
 
 kg_loop used to take 117,196 cells and 1.572 mm2 of standard cells (``make
 synth-kg_loop`` before the change), far more than kg_coh, which holds more

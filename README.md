@@ -151,15 +151,17 @@ counts the gates of the worst path without buffers and inverters. A macro
 read alone takes 6.4 ns at this corner (RM_IHPSG13_1P_512x64 clock to
 output), so logic behind a macro output must wait for the next register.
 
-Last runs of `make synth-MODULE` (each unit alone, kg_corr after `make
-synth-kg_corr_engine`), tabled by `python3 syn/report.py`. kg_corr, kg_coh,
-kg_disc, kg_loop, kg_lock, kg_meas and kg_host were run on this design, and
-kg_handover on the same design with its probe tick registered in another
-branch. The rows marked as an earlier run were not repeated here. kg_acq has
-no row yet (see Known issues).
+Last runs of `make synth-MODULE` (each unit alone, kg_acq and kg_corr after
+`make synth-kg_acq_lane` and `make synth-kg_corr_engine`), tabled by
+`python3 syn/report.py`. kg_acq, kg_corr, kg_coh, kg_disc, kg_loop, kg_lock,
+kg_meas and kg_host were run on this design, and kg_handover on the same
+design with its probe tick registered in another branch. The rows marked as
+an earlier run were not repeated here, and the block total adds them and
+kg_handover to the total of this run.
 
 | Unit | Cells | Flops | Std area (mm2) | Macros | Macro area (mm2) | WNS (ns) | TNS (ns) | Failing endpoints |
 |---|---:|---:|---:|---:|---:|---:|---:|---:|
+| kg_acq (256 x kg_acq_lane black-boxed) | 856,561 | 171,404 | 16.392 | 2 | 0.404 | -4.87 | -477.6 | 1,110 |
 | kg_corr (16 x kg_corr_engine black-boxed) | 2,466,197 | 232,907 | 33.788 | 0 | 0.000 | -395.15 | -281853.1 | 17,558 |
 | kg_fe (earlier run) | 7,659 | 1,246 | 0.134 | 0 | 0.000 | 1.99 | 0.0 | 0 |
 | kg_code_mem (earlier run) | 5,033 | 776 | 0.083 | 2 | 0.990 | 0.33 | 0.0 | 0 |
@@ -170,11 +172,13 @@ no row yet (see Known issues).
 | kg_handover (registered probe tick) | 21,025 | 2,667 | 0.340 | 0 | 0.000 | 0.73 | 0.0 | 0 |
 | kg_meas | 139,549 | 13,627 | 2.020 | 12 | 1.800 | -41.36 | -385198.1 | 9,706 |
 | kg_host | 196,563 | 27,902 | 3.239 | 5 | 0.683 | -102.38 | -16411.4 | 391 |
-| total of the units of this run | 3,074,269 | 293,856 | 42.543 | 20 | 2.933 | -395.15 | | |
-| total with the other rows | 3,107,986 | 298,545 | 43.100 | 22 | 3.923 | -395.15 | | |
+| total of the units of this run | 3,930,830 | 465,260 | 58.935 | 22 | 3.337 | -395.15 | | |
+| total of the block | 3,964,547 | 469,949 | 59.492 | 24 | 4.327 | -395.15 | | |
 
 | Module | Worst path start | Worst path end | Slack (ns) | Logic levels |
 |---|---|---|---:|---:|
+| kg_acq | `u_map.u_ram_low.g_macro_4096x8.u_macro` | `u_map.written[12]$_DFF_P_` | -4.87 | 21 |
+| kg_acq_lane | `bcast[23]` | `dump_i[19]` | -0.44 | 3 |
 | kg_corr | `u_collector.pick_chan_q[0]$_DFFE_PP_` | `u_collector.read_q[0]$_DFFE_PP_` | -395.15 | 4 |
 | kg_corr_engine | `cfg[134]` | `u_seek.u_seek.ahead[383]$_DFFE_PP_` | -1.83 | 23 |
 | kg_fe (earlier run) | `param[232]` | `u_dc_q.estimate[20]$_DFFE_PN0P_` | 1.99 | 17 |
@@ -279,12 +283,6 @@ Front end:
 
 Implementation and flow:
 
-* `make synth` has not produced kg_acq, so the block has no total area.
-  Its lane has a figure (`make synth-kg_acq_lane`: 2,991 cells, 641 flops,
-  0.060 mm2, -0.44 ns from the `bcast` input to the `dump_i` output under
-  the unit budgets of 0.4 of the period at each end), so its 256 lanes alone
-  take about 15.4 mm2. `make synth-kg_acq`, with the lanes black-boxed, had
-  not finished on a shared machine.
 * Timing at 96 MHz is not met before placement in these units
   (`make synth-MODULE`):
   kg_disc -1.56 ns (31 endpoints), a CORDIC stage in which the sign of y
@@ -298,6 +296,11 @@ Implementation and flow:
   endpoints), almost all of it one register driving a flop array's read
   multiplexers with no buffer (968 loads, 38.9 ns, and 2,291 loads, 92.6 ns),
   followed by 16 and 4 levels.
+  kg_acq -4.87 ns (1,110 endpoints with its lanes), the noncoherent map's
+  4096x8 macro read (8.8 ns clock to output) followed by 21 levels into
+  `u_map.written`, so that read needs a register like kg_coh's. One lane
+  alone (`make synth-kg_acq_lane`) gives -0.44 ns from the `bcast` input to
+  the `dump_i` output, a path through the lane under the generic budgets.
   kg_corr -395.15 ns (17,558 endpoints with its engines), the collector's
   `pick_chan_q` driving 8,353 loads with no buffer (337 ns), then 4 levels.
   One engine alone (`make synth-kg_corr_engine`) gives -1.83 ns from the
