@@ -312,13 +312,15 @@ Implementation and flow:
   not with the delays that kg_top gives it. None of these paths has been
   pipelined. kg_coh (+3.59 ns), kg_loop (+0.07 ns) and kg_handover
   (+0.73 ns, with its probe tick registered) now meet the clock.
-* `make pnr` now gets past the flow's memory check, which stopped the
-  first attempt of this design at synthesis. The second attempt was still
-  in synthesis of kg_top_small when this was written, so floorplan, the
-  macro power grid and routing have not been tried. `syn/pnr_report.py`
-  reads the setup and hold slack of both corners from `syn/pnr_sta.tcl`,
-  the area, utilization, power, DRC and antenna figures, and has not yet
-  had reports to read.
+* `make pnr` has not produced a layout. The first attempt on this design
+  stopped in synthesis at the flow's memory check (an array of 12,288 bits
+  kept in flops), which `make pnr` now raises. The second attempt was still
+  in synthesis, in ABC's mapping of kg_top_small, after 105 minutes and 34
+  CPU-minutes on a shared machine, so floorplan, the macro power grid,
+  placement and routing have not been tried. `syn/pnr_sta.tcl` (setup and
+  hold slack at both corners) and `syn/pnr_report.py` (those figures, area,
+  utilization, power, DRC and antenna counts) have not yet had reports to
+  read.
 * `.ci/run` takes about 41 minutes and 157 CPU-minutes on eight cores,
   against 30 minutes and 100 CPU-minutes. The two top-level builds cost
   about 65 CPU-minutes (`top_smoke_shipped` 36, `top_smoke_small` 30), each
