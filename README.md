@@ -135,7 +135,7 @@ Liberty views. `syn/sta.tcl` then times each netlist at the slow corner
 (1.08 V, 125 C) before placement, with an ideal clock, no wire load and data
 pins only, and `syn/report.py` prints the tables. `make synth-MODULE` does the
 same for one module. The whole block is not synthesized at once because
-kg_acq alone holds about 213,000 flops. kg_acq and kg_corr do not go through
+kg_acq alone holds about 171,000 flops. kg_acq and kg_corr do not go through
 one flat run either, so one lane (`kg_acq_lane`) and one engine
 (`kg_corr_engine`) are synthesized on their own and black-boxed in their
 unit. Those two units stop after Yosys and OpenSTA alone times their
