@@ -174,7 +174,7 @@ Liberty views. `syn/sta.tcl` then times each netlist at the slow corner
 (1.08 V, 125 C) before placement, with an ideal clock, no wire load and data
 pins only, and `syn/report.py` prints the tables. `make synth-MODULE` does the
 same for one module. The whole block is not synthesized at once because
-kg_acq alone holds about 213,000 flops. kg_acq and kg_corr do not go through
+kg_acq alone holds about 171,000 flops. kg_acq and kg_corr do not go through
 one flat run either, so one lane (`kg_acq_lane`) and one engine
 (`kg_corr_engine`) are synthesized on their own and black-boxed in their
 unit. Those two units stop after Yosys and OpenSTA alone times their
@@ -190,32 +190,43 @@ counts the gates of the worst path without buffers and inverters. A macro
 read alone takes 6.4 ns at this corner (RM_IHPSG13_1P_512x64 clock to
 output), so logic behind a macro output must wait for the next register.
 
-Last runs of `make synth-MODULE` (each unit alone), tabled by `python3
-syn/report.py`. kg_coh, kg_disc, kg_loop, kg_lock, kg_meas and kg_host were
-run on this design. The rows marked as an earlier run were not repeated
-here. kg_acq and kg_corr have no row yet (see Known issues).
+Last runs of `make synth-MODULE` (each unit alone, kg_acq and kg_corr after
+`make synth-kg_acq_lane` and `make synth-kg_corr_engine`), tabled by
+`python3 syn/report.py`. kg_acq, kg_corr, kg_coh, kg_disc, kg_loop, kg_lock,
+kg_meas and kg_host were run on this design, and kg_handover on the same
+design with its probe tick registered in another branch. The rows marked as
+an earlier run were not repeated here, and the block total adds them and
+kg_handover to the total of this run.
 
 | Unit | Cells | Flops | Std area (mm2) | Macros | Macro area (mm2) | WNS (ns) | TNS (ns) | Failing endpoints |
 |---|---:|---:|---:|---:|---:|---:|---:|---:|
+| kg_acq (256 x kg_acq_lane black-boxed) | 856,561 | 171,404 | 16.392 | 2 | 0.404 | -4.87 | -477.6 | 1,110 |
+| kg_corr (16 x kg_corr_engine black-boxed) | 2,466,197 | 232,907 | 33.788 | 0 | 0.000 | -395.15 | -281853.1 | 17,558 |
 | kg_fe (earlier run) | 7,659 | 1,246 | 0.134 | 0 | 0.000 | 1.99 | 0.0 | 0 |
 | kg_code_mem (earlier run) | 5,033 | 776 | 0.083 | 2 | 0.990 | 0.33 | 0.0 | 0 |
 | kg_coh | 21,038 | 2,516 | 0.327 | 1 | 0.150 | 3.59 | 0.0 | 0 |
 | kg_disc | 96,467 | 5,031 | 1.169 | 0 | 0.000 | -1.56 | -18.8 | 31 |
 | kg_loop | 67,527 | 6,131 | 0.964 | 1 | 0.150 | 0.07 | 0.0 | 0 |
 | kg_lock | 86,928 | 5,742 | 1.036 | 1 | 0.150 | -18.99 | -44195.2 | 3,227 |
-| kg_handover | 20,682 | 2,667 | 0.346 | 0 | 0.000 | 0.88 | 0.0 | 0 |
+| kg_handover (registered probe tick) | 21,025 | 2,667 | 0.340 | 0 | 0.000 | 0.73 | 0.0 | 0 |
 | kg_meas | 139,549 | 13,627 | 2.020 | 12 | 1.800 | -41.36 | -385198.1 | 9,706 |
 | kg_host | 196,563 | 27,902 | 3.239 | 5 | 0.683 | -102.38 | -16411.4 | 391 |
+| total of the units of this run | 3,930,830 | 465,260 | 58.935 | 22 | 3.337 | -395.15 | | |
+| total of the block | 3,964,547 | 469,949 | 59.492 | 24 | 4.327 | -395.15 | | |
 
 | Module | Worst path start | Worst path end | Slack (ns) | Logic levels |
 |---|---|---|---:|---:|
+| kg_acq | `u_map.u_ram_low.g_macro_4096x8.u_macro` | `u_map.written[12]$_DFF_P_` | -4.87 | 21 |
+| kg_acq_lane | `bcast[23]` | `dump_i[19]` | -0.44 | 3 |
+| kg_corr | `u_collector.pick_chan_q[0]$_DFFE_PP_` | `u_collector.read_q[0]$_DFFE_PP_` | -395.15 | 4 |
+| kg_corr_engine | `cfg[134]` | `u_seek.u_seek.ahead[383]$_DFFE_PP_` | -1.83 | 23 |
 | kg_fe (earlier run) | `param[232]` | `u_dc_q.estimate[20]$_DFFE_PN0P_` | 1.99 | 17 |
 | kg_code_mem (earlier run) | `u_code_ram.g_macro_8192x32.u_macro` | `host_rsp[28]$_SDFF_PN0_` | 0.33 | 3 |
 | kg_coh | `u_state_ram.g_macro_512x64.u_macro` | `old_state[0]$_DFF_P_` | 3.59 | 0 |
 | kg_disc | `u_cordic.vec_q[1][154]$_DFFE_PP_` | `u_cordic.vec_q[1][247]$_DFFE_PP_` | -1.56 | 34 |
 | kg_loop | `cycle_q[2]$_DFFE_PN0P_` | `mul_q[33]$_DFFE_PN0P_` | 0.07 | 28 |
 | kg_lock | `t_q[479]$_DFFE_PN0P_` | `u_est.n_avg_q[63]$_DFFE_PN0P_` | -18.99 | 47 |
-| kg_handover | `source_q[5]$_DFFE_PN0P_` | `cmd[299]` | 0.88 | 24 |
+| kg_handover (registered probe tick) | `source_q[3]$_DFFE_PN0P_` | `cmd[297]` | 0.73 | 23 |
 | kg_meas | `order[115]$_DFF_PN0_` | `u_valid.row_good[79]$_DFF_PN0_` | -41.36 | 16 |
 | kg_host | `u_prompt_skid.rd_ptr[0]$_DFFE_PN0P_` | `u_prompt_skid.u_ram.rd_data[0]$_DFFE_PP_` | -102.38 | 4 |
 
@@ -347,11 +358,6 @@ Front end:
 
 Implementation and flow:
 
-* `make synth` has not produced kg_acq and kg_corr. Their lane and engine
-  are synthesized on their own and black-boxed in the unit
-  (`make synth-kg_acq_lane`, `make synth-kg_corr_engine`, then
-  `make synth-kg_acq`, `make synth-kg_corr`), but the runs had not finished
-  on a shared machine, so the block has no total area.
 * Timing at 96 MHz is not met before placement in these units
   (`make synth-MODULE`):
   kg_disc -1.56 ns (31 endpoints), a CORDIC stage in which the sign of y
@@ -365,17 +371,31 @@ Implementation and flow:
   endpoints), almost all of it one register driving a flop array's read
   multiplexers with no buffer (968 loads, 38.9 ns, and 2,291 loads, 92.6 ns),
   followed by 16 and 4 levels.
+  kg_acq -4.87 ns (1,110 endpoints with its lanes), the noncoherent map's
+  4096x8 macro read (8.8 ns clock to output) followed by 21 levels into
+  `u_map.written`, so that read needs a register like kg_coh's. One lane
+  alone (`make synth-kg_acq_lane`) gives -0.44 ns from the `bcast` input to
+  the `dump_i` output, a path through the lane under the generic budgets.
+  kg_corr -395.15 ns (17,558 endpoints with its engines), the collector's
+  `pick_chan_q` driving 8,353 loads with no buffer (337 ns), then 4 levels.
+  One engine alone (`make synth-kg_corr_engine`) gives -1.83 ns from the
+  `cfg` input, with the generic input delay of 0.4 of the period, into the
+  seek unit, 23 levels.
   Because nets are not buffered for fanout before placement, the figures of
-  kg_meas and kg_host say little about their logic, and none of these four
-  paths has been pipelined. kg_coh (+3.59 ns), kg_loop (+0.07 ns) and kg_handover
-  (+0.88 ns, its probe tick now registered) meet the clock.
-* `make pnr` now gets past the flow's memory check, which stopped the
-  first attempt of this design at synthesis. The second attempt was still
-  in synthesis of kg_top_small when this was written, so floorplan, the
-  macro power grid and routing have not been tried. `syn/pnr_report.py`
-  reads the setup and hold slack of both corners from `syn/pnr_sta.tcl`,
-  the area, utilization, power, DRC and antenna figures, and has not yet
-  had reports to read.
+  kg_corr, kg_meas and kg_host say little about their logic. Every unit is
+  timed with the same budget of 0.4 of the period on each input and output,
+  not with the delays that kg_top gives it. None of these paths has been
+  pipelined. kg_coh (+3.59 ns), kg_loop (+0.07 ns) and kg_handover
+  (+0.73 ns, with its probe tick registered) now meet the clock.
+* `make pnr` has not produced a layout. The first attempt on this design
+  stopped in synthesis at the flow's memory check (an array of 12,288 bits
+  kept in flops), which `make pnr` now raises. The second attempt was still
+  in synthesis, in ABC's mapping of kg_top_small, after 105 minutes and 34
+  CPU-minutes on a shared machine, so floorplan, the macro power grid,
+  placement and routing have not been tried. `syn/pnr_sta.tcl` (setup and
+  hold slack at both corners) and `syn/pnr_report.py` (those figures, area,
+  utilization, power, DRC and antenna counts) have not yet had reports to
+  read.
 * `.ci/run` took about 41 minutes and 157 CPU-minutes on eight cores
   (against 30 minutes and 100 CPU-minutes) before the top-level build was
   split, and has not been run since. From single-test times the suite is
