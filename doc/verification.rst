@@ -1609,6 +1609,17 @@ Test                   Result  CPU s   Figures
                                        after the submit. The load applies with
                                        generation 2, and 20 ms later the channel
                                        is in pull-in at 22.2 dB-Hz.
+``top_acq_cold_full``  pass    1,273   Satellite placed on half chip 3,753 in the
+                                       last of 32 batches. Detected there after
+                                       32 search dwells and verified by two
+                                       (34 dwells), half chip 3,753 (error
+                                       +1.35 against the truth at the submit,
+                                       bound 2.45 with 1.45 of code Doppler
+                                       drift), Doppler error 2 units (0.0 Hz),
+                                       peak 2,574,129 against a threshold of
+                                       998,972, result 278.1 ms after the
+                                       submit. The load applies with generation
+                                       2.
 ``top_acq_refuse``     fail    90-110  The tenth submit is refused in
                                        ``ACQ_STATUS`` with eight jobs queued
                                        behind job 1, and the nine results come
@@ -1709,8 +1720,8 @@ Open items
   ``dv/scripts/top_check.py`` by hand.
 * ``top_acq_cold`` searches four batches of 32 lanes (128 half chips, set by
   parameter word 2), not the whole code. ``top_acq_cold_full`` searches the
-  whole code in 32 batches at 256 lanes, about 0.3 s of signal, and has not
-  yet run to the end (see the README's known issues).
+  whole code in 32 batches at 256 lanes, about 0.3 s of signal, at the small
+  engine count only.
 * Parameter word 1 of kg_acq was given as 183,072,768 for the nominal E1
   code rate, 1.2 ppm below 1.023 MHz over 24 MHz (183,072,981). The
   specification, the model and the tests now use 183,072,981.
