@@ -111,6 +111,8 @@ First review
        listed. The target is unchanged.
      - ``top_cw`` (in CI) and ``top_cw_sweep`` (``make test-long``), failing
        and listed as known issues: 13.9 dB at 40 dB with the notch converged.
+       With kg_fe's AGC in the loop (``top_cw_agc``, ``make test-long``)
+       18.4 dB for one tone and 22.1 dB for two, also listed.
    * - 12
      - One CORDIC micro-rotation per cycle needs up to 9,200 cycles for 64
        channels against 8,192 to the apply tick.
@@ -270,8 +272,9 @@ Corrections in the tracking path
        degrees. A short phasor with two halvings less flags a turn of 270
        degrees, which catches a slip completed within a few windows.
      - ``trk_slip`` (no false slip at any T_I, half-cycle step and
-       one-cycle ramp flagged at every T_I), ``trk_slip_rate`` in ``make
-       test-long``
+       one-cycle ramp flagged at every T_I), ``trk_slip_rate`` and
+       ``trk_slip_detect`` (detection against the slip's duration, with the
+       windows in doubt judged not good) in ``make test-long``
    * - T3
      - Between a BOC side peak and the main peak the prompt passes through
        zero and both VE and VL exceed it, so the side count restarted on

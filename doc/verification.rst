@@ -910,6 +910,31 @@ phase error averaged over each window, about its mean, over the windows that
 end in track at the target step after settling. The per-epoch figure is
 printed beside it. A point passes within 15 % of the expression.
 
+The expression assumes a discriminator that is linear in the phase with a
+known amplitude. ATAN2 is not quite that when the window's SNR is low. A
+Monte Carlo of arg(A + n), with complex Gaussian n and A^2 / 2 sigma^2 =
+T_I C/N0, gives the phase noise below as a ratio of standard deviations to
+the coherent 1 / (2 T_I C/N0) (``make trk-jitter-budget``, two million
+samples a point, C/N0 less the model's correlation loss of 0.5 dB on E1 and
+1 dB on E5a). Without the loss, 25 dB-Hz at 20 ms gives a variance 11 % over
+the coherent one (5.4 % in sigma) and 80 ms under 2 %.
+
+==== ====== ======= ======= ======= ======= =======
+Band T_I    25      27.5    30      35      40
+     (ms)   dB-Hz   dB-Hz   dB-Hz   dB-Hz   dB-Hz
+==== ====== ======= ======= ======= ======= =======
+E1   20     1.064   1.029   1.015   1.005   1.001
+E1   80     1.012   1.005   1.004   1.001   1.000
+E5a  20     1.075   1.034   1.017   1.005   1.002
+E5a  80     1.014   1.007   1.004   1.002   1.000
+==== ====== ======= ======= ======= ======= =======
+
+The prompt also loses amplitude to the DLL's code error, by ``3|x|`` on E1
+and ``|x|`` on E5a for a code error x in chips. The sweep prints the rms code error of
+every point, and ``make trk-jitter-budget`` repeats the Monte Carlo with the
+prompt scaled by the correlation at a Gaussian code error of that rms, which
+is the discriminator noise that the loop must turn into jitter.
+
 Tests
 ~~~~~
 
@@ -964,7 +989,12 @@ Test                      Case and pass condition
                           ±5 %, without a slip of a quarter cycle or
                           reacquisition. ``trk_jitter_full`` (outside CI) runs
                           both bands at every T_I from 25 to 40 dB-Hz in
-                          steps of 2.5 dB.
+                          steps of 2.5 dB, as two simulations (one per band).
+                          Points below 20 ms are printed against the
+                          dot-product expression of the same section for
+                          information and are not judged. Every point also
+                          prints its slips, coasts, epochs out of track and
+                          rms code error.
 ``trk_e1_ti``             Use case 1 on E1-C with the VEMLE DLL: the case of
                           ``trk_e5a_ti`` on E1, one channel per T_I step (4, 4,
                           12, 20, 40, 60, 80, 100 ms), 30 dB-Hz, -0.8 Hz/s from
@@ -1039,8 +1069,37 @@ Test                      Case and pass condition
 ``trk_scint_full``        ``make test-long`` only. All five scenarios at the
                           shipped size (16 channels each of E1 and E5a at 30
                           and 40 dB-Hz, T_I steps 0 to 3), 3 s each after
-                          1.5 s of settling, with the same pass condition
-                          over all valid snapshots.
+                          1.5 s of settling. Each scenario must have fewer
+                          than 1 miss in 1,000 of its own valid snapshots,
+                          and its availability (valid snapshots over all
+                          judged ones) is printed beside it. ``trk_scint``
+                          judges its one scenario the same way.
+``trk_slip_detect``       ``make test-long`` only. E5a at 30 dB-Hz, the shipped
+                          size, one channel for each of eight T_I steps and
+                          six kinds of event: carrier phase steps of half and
+                          one cycle, and one-cycle ramps completed within 1,
+                          2, 3 and 5 windows. Each channel has 16 events,
+                          max(1 s, 15 T_I) apart, at a random offset to the
+                          window grid and alternating in sign. An event
+                          slipped when the truth error moved by more than half
+                          a cycle from the snapshot before it to one
+                          max(0.6 s, 9 T_I) after it, and it is detected when
+                          a slip is flagged or an invalid snapshot lies
+                          between the two. No slip may go undetected and no
+                          valid snapshot may be a miss. A step of exactly one
+                          cycle leaves the signal unchanged, so it is printed
+                          but not judged.
+``trk_fade_seeds``        ``make test-long`` only. The shipped size: four
+                          channels for each band and T_I step at 30 dB-Hz,
+                          each with three 200 ms fades 25 dB deep, 3 s apart,
+                          so 12 fades on independent noise per point. A
+                          cycle slip over a fade must be flagged, with an
+                          invalid snapshot between the fade and a snapshot
+                          1.5 s after it, phase lock must return within 1 s
+                          with no reacquisition, and no valid snapshot may
+                          be a miss. Fades with a valid snapshot inside
+                          (while the phase still holds) are counted for
+                          information.
 ========================= =====================================================
 
 Each test prints its figures on lines starting with ``TRK`` and passes on
@@ -1085,8 +1144,8 @@ T_I    Step    First at  Sync     Worst    Rms       Slips    Holds lock
 20     3       0.198     0.126    17.0     6.1       0        yes
 40     4       0.473     0.369    26.4     7.8       1        yes
 60     5       0.421     0.231    23.5     10.6      0        yes
-80     6       0.464     0.120    24.6     15.3      0        yes
-100    7       0.902     0.441    31.9     22.3      0        yes
+80     6       0.464     0.120    24.6     15.4      0        yes
+100    7       0.902     0.441    31.9     22.4      0        yes
 ====== ======= ========= ======== ======== ========= ======== ===========
 
 No channel coasted, slipped a cycle or left track after settling, and seeds
@@ -1100,28 +1159,157 @@ hold lock for 5 s with no coast, slip or reacquisition. The 100 ms channels
 reach their step 0.58 to 0.88 s after the start, and their worst phase error
 is 27.5 to 31.6 degrees.
 
-``make test-trk_acq_start``: 23 of the 24 channels reach track with the true
-secondary offset 0.15 to 0.61 s after their start, without a slip or
-reacquisition. The 40 dB-Hz channel started 0.25 chip and 41.7 Hz off on
-seed 1 needs 1.06 s.
+``make test-trk_acq_start``: all 24 channels reach track with the true
+secondary offset 0.18 to 0.68 s after their start, without a slip or
+reacquisition. The slowest is the 40 dB-Hz channel started 0.25 chip and
+41.7 Hz off on seed 1. It needed 1.06 s while the FLL part of pull-in could
+end on a steady phase near 90 degrees, the unstable point of the two-quadrant
+PLL. The PLL then slipped 2.5 cycles before it locked. The FLL part now ends
+only on windows that are also phase locked.
 
-``make test-trk_jitter`` and ``make test-trk_jitter_e5a`` (seed 1; the E1
-lines were run with 3,600 windows at 20 and 40 ms, before the count became
-4,000):
+``make test-trk_jitter`` and ``make test-trk_jitter_e5a`` (seed 1, 1.0 and
+0.5 CPU-minutes). Slips and coasts are totals over the point's eight channels
+after settling, and the code error is the rms over its windows:
 
-==== ===== ====== ========= ========== ========== ===== ========= ======
-Band C/N0  T_I    Effective Measured   Expected   Ratio 95 % CI   Result
-     dB-Hz (ms)   windows   (deg)      (deg)            (±%)
-==== ===== ====== ========= ========== ========== ===== ========= ======
-E1   40    20     767       1.88       1.82       1.03  5.0       pass
-E1   35    40     1,074     3.18       3.05       1.04  4.2       pass
-E1   30    60     789       4.99       4.73       1.06  4.9       pass
-E1   25    80     784       8.51       7.29       1.17  4.9       miss
-E1   32.5  100    793       2.81       2.79       1.01  4.9       pass
-E5a  25    20     814       13.32      10.85      1.23  4.9       miss
-==== ===== ====== ========= ========== ========== ===== ========= ======
+==== ===== ==== ========= ======== ======== ===== ======= ===== ====== ======== ========= ======
+Band C/N0  T_I  Effective Measured Expected Ratio 95 % CI Slips Coasts Code rms Reference Result
+     dB-Hz (ms) windows   (deg)    (deg)          (±%)                 (chip)
+==== ===== ==== ========= ======== ======== ===== ======= ===== ====== ======== ========= ======
+E1   40    20   820       1.87     1.82     1.027 4.8     0     0      0.0106   coherent  pass
+E1   35    40   1,255     3.17     3.05     1.037 3.9     0     0      0.0195   coherent  pass
+E1   30    60   786       5.20     4.73     1.100 4.9     0     0      0.0276   coherent  pass
+E1   25    80   779       8.97     7.29     1.231 5.0     16    14     0.0612   coherent  miss
+E1   32.5  100  779       2.87     2.79     1.030 5.0     0     0      0.0253   coherent  pass
+E5a  25    20   839       12.83    10.85    1.183 4.8     46    42     0.0946   coherent  miss
+==== ===== ==== ========= ======== ======== ===== ======= ===== ====== ======== ========= ======
 
-The full sweep (``make test-trk_jitter_full``) has not been run.
+``make test-trk_jitter_full`` on seed 1, both bands, with the design above.
+E1 ran as one simulation. E5a ran as the same simulation split by T_I
+(``+ti_ms``), because its single run takes about an hour, so each E5a T_I
+starts from its own tick and its figures differ from a single run's by the
+noise only (E5a at 20 ms and 25 dB-Hz measured 1.189 in a single run of an
+earlier build and 1.183 here). At 20 ms and above every point at 30 to 40
+dB-Hz passes. The misses are E1 at 25 dB-Hz from 20 to 80 ms and at 27.5
+dB-Hz at 20, 60 and 80 ms, and E5a at 25 dB-Hz at 20 and 100 ms. Four points
+(``pass, wide CI``) have a 95 % interval of 5.0 % that rounds past the ±5 %
+limit, because 2,400 windows at 60 ms and above are only just enough. The
+E1 simulation also raised two reacquisition requests, which the sweep does
+not attribute to a point. ``make trk-jitter-budget`` repeats
+the ATAN2 Monte Carlo with the prompt scaled at each point's rms code error,
+and it predicts every ratio at 20 ms and above within 0.07 (within 0.03 at
+25 dB-Hz and 20 ms on both bands). The cause is described in the kg_loop
+section (thermal jitter at low C/N0).
+
+==== ===== ==== ========= ======== ======== ===== ======= ===== ====== ======== =========== =============
+Band C/N0  T_I  Effective Measured Expected Ratio 95 % CI Slips Coasts Code rms Reference   Result
+     dB-Hz (ms) windows   (deg)    (deg)          (±%)                 (chip)
+==== ===== ==== ========= ======== ======== ===== ======= ===== ====== ======== =========== =============
+E1   25    4    148       19.76    12.84    1.540 11.4    20    20     0.0748   dot product information
+E1   27.5  4    211       11.30    8.96     1.262 9.5     0     0      0.0525   dot product information
+E1   30    4    214       7.96     6.42     1.241 9.5     2     0      0.0359   dot product information
+E1   32.5  4    222       4.86     4.68     1.039 9.3     0     0      0.0281   dot product information
+E1   35    4    213       3.65     3.45     1.056 9.5     0     0      0.0201   dot product information
+E1   37.5  4    218       2.60     2.56     1.012 9.4     0     0      0.0154   dot product information
+E1   40    4    219       1.91     1.91     0.998 9.4     0     0      0.0108   dot product information
+E1   25    12   545       15.61    11.21    1.393 5.9     36    34     0.0652   dot product information
+E1   27.5  12   612       9.51     8.17     1.165 5.6     3     3      0.0460   dot product information
+E1   30    12   580       6.60     6.02     1.096 5.8     0     0      0.0353   dot product information
+E1   32.5  12   573       4.86     4.47     1.088 5.8     0     0      0.0267   dot product information
+E1   35    12   580       3.41     3.33     1.024 5.8     0     0      0.0197   dot product information
+E1   37.5  12   639       2.45     2.49     0.984 5.5     0     0      0.0137   dot product information
+E1   40    12   535       1.88     1.87     1.008 6.0     0     0      0.0105   dot product information
+E1   25    20   806       13.79    10.24    1.347 4.9     8     8      0.0623   coherent    miss
+E1   27.5  20   834       9.25     7.68     1.205 4.8     2     2      0.0460   coherent    miss
+E1   30    20   791       6.62     5.76     1.150 4.9     1     0      0.0346   coherent    pass
+E1   32.5  20   845       4.57     4.32     1.059 4.8     0     0      0.0245   coherent    pass
+E1   35    20   811       3.40     3.24     1.051 4.9     0     0      0.0185   coherent    pass
+E1   37.5  20   857       2.43     2.43     1.000 4.7     0     0      0.0140   coherent    pass
+E1   40    20   830       1.85     1.82     1.017 4.8     0     0      0.0105   coherent    pass
+E1   25    40   1,241     12.24    9.65     1.268 3.9     33    32     0.0625   coherent    miss
+E1   27.5  40   1,267     8.18     7.24     1.131 3.9     4     3      0.0482   coherent    pass
+E1   30    40   1,255     5.90     5.43     1.087 3.9     1     0      0.0348   coherent    pass
+E1   32.5  40   1,234     4.41     4.07     1.084 3.9     0     0      0.0251   coherent    pass
+E1   35    40   1,235     3.26     3.05     1.068 3.9     0     0      0.0197   coherent    pass
+E1   37.5  40   1,251     2.41     2.29     1.052 3.9     0     0      0.0144   coherent    pass
+E1   40    40   1,223     1.78     1.72     1.036 4.0     0     0      0.0107   coherent    pass
+E1   25    60   773       10.28    8.42     1.221 5.0     18    15     0.0493   coherent    miss
+E1   27.5  60   773       7.34     6.31     1.164 5.0     0     0      0.0402   coherent    miss
+E1   30    60   769       5.37     4.73     1.135 5.0     0     0      0.0288   coherent    pass
+E1   32.5  60   765       3.79     3.55     1.069 5.0     0     0      0.0212   coherent    pass, wide CI
+E1   35    60   788       2.68     2.66     1.008 4.9     0     0      0.0162   coherent    pass
+E1   37.5  60   813       1.99     2.00     0.997 4.9     0     0      0.0116   coherent    pass
+E1   40    60   767       1.54     1.50     1.030 5.0     0     0      0.0090   coherent    pass, wide CI
+E1   25    80   781       8.98     7.29     1.233 5.0     13    11     0.0619   coherent    miss
+E1   27.5  80   807       6.32     5.47     1.156 4.9     1     1      0.0454   coherent    miss
+E1   30    80   774       4.31     4.10     1.052 5.0     0     0      0.0343   coherent    pass
+E1   32.5  80   783       3.24     3.07     1.055 5.0     0     0      0.0253   coherent    pass
+E1   35    80   786       2.40     2.30     1.043 4.9     0     0      0.0197   coherent    pass
+E1   37.5  80   783       1.82     1.73     1.055 5.0     0     0      0.0141   coherent    pass
+E1   40    80   766       1.34     1.30     1.035 5.0     0     0      0.0109   coherent    pass, wide CI
+E1   25    100  779       7.53     6.61     1.140 5.0     15    15     0.0578   coherent    pass
+E1   27.5  100  812       5.69     4.96     1.148 4.9     0     0      0.0451   coherent    pass
+E1   30    100  790       4.09     3.72     1.101 4.9     0     0      0.0333   coherent    pass
+E1   32.5  100  784       2.92     2.79     1.046 5.0     0     0      0.0262   coherent    pass
+E1   35    100  804       2.21     2.09     1.056 4.9     0     0      0.0186   coherent    pass
+E1   37.5  100  808       1.59     1.57     1.012 4.9     0     0      0.0140   coherent    pass
+E1   40    100  798       1.20     1.18     1.018 4.9     0     0      0.0107   coherent    pass
+E5a  25    1    97        12.94    19.72    0.656 14.1    35    32     0.0618   dot product information
+E5a  27.5  1    111       10.65    12.45    0.856 13.1    1     1      0.0461   dot product information
+E5a  30    1    117       7.63     8.19     0.932 12.8    0     0      0.0388   dot product information
+E5a  32.5  1    115       6.33     5.60     1.131 12.9    0     0      0.0338   dot product information
+E5a  35    1    115       4.33     3.95     1.097 12.9    0     0      0.0277   dot product information
+E5a  37.5  1    121       2.83     2.85     0.992 12.6    0     0      0.0244   dot product information
+E5a  40    1    119       2.09     2.09     1.002 12.7    0     0      0.0155   dot product information
+E5a  25    4    188       16.04    13.85    1.158 10.1    1     1      0.0790   dot product information
+E5a  27.5  4    243       10.33    9.60     1.076 8.9     0     0      0.0709   dot product information
+E5a  30    4    241       7.21     6.85     1.054 8.9     0     0      0.0486   dot product information
+E5a  32.5  4    218       5.12     4.98     1.029 9.4     0     0      0.0378   dot product information
+E5a  35    4    204       3.74     3.67     1.020 9.7     0     0      0.0295   dot product information
+E5a  37.5  4    227       2.74     2.72     1.007 9.2     0     0      0.0241   dot product information
+E5a  40    4    190       2.15     2.03     1.062 10.1    0     0      0.0172   dot product information
+E5a  25    10   487       14.67    12.20    1.202 6.3     23    19     0.0878   dot product information
+E5a  27.5  10   486       9.62     8.81     1.092 6.3     0     0      0.0713   dot product information
+E5a  30    10   486       6.72     6.46     1.041 6.3     0     0      0.0583   dot product information
+E5a  32.5  10   501       5.25     4.78     1.098 6.2     0     0      0.0428   dot product information
+E5a  35    10   516       3.58     3.56     1.006 6.1     0     0      0.0330   dot product information
+E5a  37.5  10   490       2.68     2.66     1.009 6.3     0     0      0.0244   dot product information
+E5a  40    10   488       2.00     1.99     1.008 6.3     0     0      0.0183   dot product information
+E5a  25    20   839       12.83    10.85    1.183 4.8     46    42     0.0946   coherent    miss
+E5a  27.5  20   835       9.01     8.13     1.108 4.8     0     0      0.0785   coherent    pass
+E5a  30    20   858       6.56     6.10     1.076 4.7     0     0      0.0573   coherent    pass
+E5a  32.5  20   815       4.90     4.57     1.071 4.9     0     0      0.0460   coherent    pass
+E5a  35    20   854       3.65     3.43     1.064 4.7     0     0      0.0325   coherent    pass
+E5a  37.5  20   843       2.62     2.57     1.018 4.8     0     0      0.0244   coherent    pass
+E5a  40    20   871       1.96     1.93     1.014 4.7     0     0      0.0184   coherent    pass
+E5a  25    40   1,247     11.35    10.23    1.110 3.9     17    16     0.1026   coherent    pass
+E5a  27.5  40   1,258     8.44     7.67     1.101 3.9     0     0      0.0779   coherent    pass
+E5a  30    40   1,229     6.02     5.75     1.047 4.0     0     0      0.0624   coherent    pass
+E5a  32.5  40   1,231     4.68     4.31     1.086 3.9     0     0      0.0448   coherent    pass
+E5a  35    40   1,248     3.21     3.23     0.992 3.9     0     0      0.0337   coherent    pass
+E5a  37.5  40   1,271     2.45     2.42     1.009 3.9     0     0      0.0253   coherent    pass
+E5a  40    40   1,251     1.85     1.82     1.019 3.9     0     0      0.0190   coherent    pass
+E5a  25    60   799       9.75     8.91     1.094 4.9     13    9      0.0847   coherent    pass
+E5a  27.5  60   779       6.92     6.68     1.035 5.0     1     0      0.0655   coherent    pass
+E5a  30    60   783       5.20     5.01     1.038 5.0     0     0      0.0504   coherent    pass
+E5a  32.5  60   780       3.92     3.76     1.042 5.0     0     0      0.0366   coherent    pass
+E5a  35    60   777       2.86     2.82     1.013 5.0     0     0      0.0274   coherent    pass
+E5a  37.5  60   787       2.24     2.11     1.062 4.9     0     0      0.0203   coherent    pass
+E5a  40    60   772       1.58     1.59     0.999 5.0     0     0      0.0156   coherent    pass
+E5a  25    80   793       8.69     7.72     1.126 4.9     4     4      0.1021   coherent    pass
+E5a  27.5  80   797       6.21     5.79     1.073 4.9     2     0      0.0802   coherent    pass
+E5a  30    80   792       4.61     4.34     1.062 4.9     0     0      0.0582   coherent    pass
+E5a  32.5  80   803       3.38     3.26     1.039 4.9     0     0      0.0459   coherent    pass
+E5a  35    80   797       2.54     2.44     1.042 4.9     0     0      0.0325   coherent    pass
+E5a  37.5  80   778       1.90     1.83     1.036 5.0     0     0      0.0251   coherent    pass
+E5a  40    80   768       1.39     1.37     1.016 5.0     0     0      0.0185   coherent    pass, wide CI
+E5a  25    100  788       8.14     7.00     1.162 4.9     10    9      0.1044   coherent    miss
+E5a  27.5  100  789       5.68     5.25     1.083 4.9     0     0      0.0780   coherent    pass
+E5a  30    100  815       4.04     3.94     1.026 4.9     0     0      0.0576   coherent    pass
+E5a  32.5  100  794       2.94     2.95     0.995 4.9     0     0      0.0446   coherent    pass
+E5a  35    100  801       2.21     2.21     1.000 4.9     0     0      0.0322   coherent    pass
+E5a  37.5  100  809       1.66     1.66     1.001 4.9     0     0      0.0240   coherent    pass
+E5a  40    100  782       1.25     1.24     1.003 5.0     0     0      0.0182   coherent    pass
+==== ===== ==== ========= ======== ======== ===== ======= ===== ====== ======== =========== =============
 
 ``make test-trk_fade``: all eight channels coast in the fade and regain
 phase lock in track 0.004 to 0.092 s after its end with no reacquisition,
@@ -1160,68 +1348,137 @@ one-cycle ramp makes the loop lose a cycle at every T_I (0.95 to 1.03 cycle
 against the truth) and is flagged at every T_I, at 1, 4 and 10 ms by the turn
 test of the short phasor.
 
-``make test-trk_scint``: 1,729 valid snapshots and one miss (E1 at 30 dB-Hz),
-against a limit of one.
+``make test-trk_scint``: 1,678 valid snapshots out of 2,400 (availability
+0.699) and no miss. Before the doubt rule of kg_lock it had 1,729 and one
+miss (E1 at 30 dB-Hz).
 
-``make test-trk_slip_rate`` (outside CI, 394 CPU seconds): windows from 2 s
-to 25 s and the false slips among them. It was run with the turn test and the
-fade test by window SNR level, before the E1 DLL gain change of kg_loop.
+``make test-trk_slip_detect`` (outside CI, 16 events a point, 236 CPU
+seconds): each cell gives the events in which the loop lost or gained a
+cycle, then how many of those were undetected. A slip is undetected when it
+was neither flagged nor separated by an invalid snapshot, or when a valid
+snapshot between the slip and the first invalid one was a miss.
 
-====== ========== ======== ======== ========= ======== ======== =========
-Step   T_I (ms)   E5a      E5a      E1        E1       E1       Both per
-       E5a / E1   windows  slips    windows   slips    coasts   1,000
-====== ========== ======== ======== ========= ======== ======== =========
-0      1 / 4      23,000   0        5,750     1        0        0.03
-1      4 / 4      5,750    0        5,750     0        0        0
-2      10 / 12    4,600    0        3,832     0        0        0
-3      20 / 20    3,450    1        3,450     1        0        0.29
-4      40 / 40    2,875    0        2,875     0        0        0
-5      60 / 60    2,298    0        2,301     1        0        0.22
-6      80 / 80    2,009    0        2,009     2        2        0.50
-7      100 / 100  1,610    0        1,610     0        0        0
-====== ========== ======== ======== ========= ======== ======== =========
+========== ====== ====== ====== ====== ====== ====== ====== ======
+Event      1 ms   4 ms   10 ms  20 ms  40 ms  60 ms  80 ms  100 ms
+========== ====== ====== ====== ====== ====== ====== ====== ======
+step 0.5   9 / 0  10 / 0 8 / 0  8 / 0  7 / 0  8 / 0  8 / 0  8 / 0
+ramp 1 w   16 / 2 16/14  16 / 7 16 / 5 16 / 0 16 / 0 16 / 1 16 / 0
+ramp 2 w   16 / 3 16 / 9 16 / 2 16 / 0 16 / 0 16 / 0 16 / 1 16 / 0
+ramp 3 w   16 / 0 16 / 5 16 / 0 16 / 0 16 / 0 15 / 0 15 / 0 9 / 0
+ramp 5 w   16 / 0 16 / 1 16 / 0 3 / 0  0 / 0  0 / 0  0 / 0  0 / 0
+step 1     16 / 0 16 / 8 16 / 4 16/14  16/15  16/16  16/16  16/15
+========== ====== ====== ====== ====== ====== ====== ====== ======
 
-Every step passes. With the fade test by window SNR level, E1 at 12 to
-40 ms no longer starts false coasts (before it, 4, 4 and 2 coasts at 12, 20
-and 40 ms, each reporting a possible slip at its exit). E1 alone at 80 ms
-flags 2 slips in 2,009 windows (1.0 in 1,000) and starts 2 false coasts,
-and every coast exit reports a possible slip.
+The half-cycle step slips the loop in about half the events, and every such
+slip is detected at every T_I. Of the 426 slips from ramps, 50 are
+undetected: 43 at 1 to 10 ms, 5 at 20 ms and 2 at 80 ms, nearly all from
+ramps completed within one or two windows. At 30 dB-Hz windows of 4 to
+20 ms have an SNR of 6 to 13 dB, and a cycle turned within one or two of
+them leaves the next window's phase where it was and costs each window only
+about 4.6 dB of prompt power and a step of about 64 degrees (for a ramp
+centred on the window edge), within the noise of such windows. At 1 ms the
+misses are the first one or two snapshots after the ramp, judged valid
+before the 0 dB windows showed the slip. A step of exactly one cycle leaves
+the signal unchanged and is not judged. Counting a slip as detected by any
+invalid snapshot between the snapshots around it (the first form of this
+test), the design without the doubt rule left 60 slips undetected and the
+design with it 30, and without it 4 half-cycle steps at 1 ms put valid
+snapshots 134 to 179 degrees off. Availability (valid snapshots over judged
+ones) over these runs is 0.22 to 0.31 at 1 ms, where the window SNR is
+0 dB, and 0.23 to 0.99 elsewhere, lowest where a slow ramp makes the loop
+step its T_I down.
 
-``make test-trk_scint_full`` (outside CI, 415 CPU seconds): misses and
+``make test-trk_fade_seeds`` (outside CI, 144 CPU seconds): 192 fades, 12
+for each band and T_I step.
+
+==== ======== ====== ======= ======= ========= ============= ======== =======
+Band T_I step Fades  Slips   Flagged Invalid   Fades with a  Relock   Worst
+                                     across    valid inside  over 1 s relock
+                                                                      (ms)
+==== ======== ====== ======= ======= ========= ============= ======== =======
+E5a  0 to 7   96     9       6       9         15            3 (+1)   240
+E1   0 to 7   96     5       5       5         7             0        220
+==== ======== ====== ======= ======= ========= ============= ======== =======
+
+Every slip of a channel that relocks is flagged, with an invalid snapshot
+across it: E5a at 4 ms (2), 10 ms (3) and 20 ms (1), E1 at 4 ms (3), 12 ms
+(1) and 40 ms (1). The three unflagged E5a slips are one channel with a
+60 ms target that never reached track. From 0.2 s, still at 40 dB-Hz, it
+sat in secondary sync at T_I 1 ms with a frequency error of about -10 Hz,
+one turn per 100 ms secondary period, and never synced. The pull-in limit
+sent it to reacquisition at 5.06 s, during its first fade (counted once
+more in the relock column), and it drifted by 24 to 32 cycles over the
+fades with every record invalid. The cause lies in pull-in, not in the
+fade, but the test fails on it. One valid E1
+snapshot at 4 ms after a fade is 65.7 degrees off. Every other fade regains
+phase lock within 0.24 s.
+
+``make test-trk_slip_rate`` (outside CI, 173 CPU seconds): windows from 2 s
+to 25 s, the false slips among them and the windows not good, on the design
+with the doubt rule and the E1 DLL gain change.
+
+====== ========== ======== ======== ======== ========= ======== ======== ========= =========
+Step   T_I (ms)   E5a      E5a      E5a not  E1        E1       E1 not   Coasts    Both per
+       E5a / E1   windows  slips    good     windows   slips    good     (both)    1,000
+====== ========== ======== ======== ======== ========= ======== ======== ========= =========
+0      1 / 4      23,000   0        7,336    5,750     1        128      0         0.03
+1      4 / 4      5,750    0        22       5,750     0        149      0         0
+2      10 / 12    4,600    0        61       3,832     0        58       0         0
+3      20 / 20    3,450    1        19       3,450     0        12       0         0.14
+4      40 / 40    2,875    0        0        2,875     1        4        0         0.17
+5      60 / 60    2,298    0        2        2,300     0        5        0         0
+6      80 / 80    2,009    0        2        2,011     0        1        0         0
+7      100 / 100  1,610    0        4        1,610     0        4        0         0
+====== ========== ======== ======== ======== ========= ======== ======== ========= =========
+
+Every step passes, and no channel coasts. The E1 false coasts at 80 ms of
+the previous run (before the DLL gain change) are gone. At 1 ms on E5a the
+window SNR is 0 dB and a third of the windows are not good.
+
+``make test-trk_scint_full`` (outside CI, 215 CPU seconds): misses and
 valid 10 ms snapshots per scenario, over E1 and E5a at 30 and 40 dB-Hz,
 16 channels each, 3 s. S4 and phase rms are the values realized over the
 run, averaged over the channels (the phase rms includes the field's own
-phase).
+phase). Availability is the share of judged snapshots flagged valid.
 
-========= ======= ========= ======== ========= =======
-Scenario  S4      Phase rms Valid    Invalid   Misses
+========= ======= ========= ======== ========= ============ ======= =========
+Scenario  S4      Phase rms Valid    Invalid   Availability Misses  Per 1,000
                   (rad)
-========= ======= ========= ======== ========= =======
-weak      0.19    0.13      17,906   1,237     0
-moderate  0.36    0.34      17,737   1,406     0
-mid       0.55    0.61      16,624   2,520     5
-strong    0.74    1.14      15,159   3,985     15
-severe    0.81    1.64      13,971   5,175     43
-all                         81,397   14,323    63
-========= ======= ========= ======== ========= =======
+========= ======= ========= ======== ========= ============ ======= =========
+weak      0.19    0.13      17,755   1,390     0.927        0       0
+moderate  0.36    0.34      17,632   1,514     0.921        0       0
+mid       0.55    0.61      16,757   2,390     0.875        5       0.30
+strong    0.74    1.14      15,167   3,978     0.792        5       0.33
+severe    0.81    1.64      13,909   5,241     0.726        12      0.86
+all                         81,220   14,513                 22      0.27
+========= ======= ========= ======== ========= ============ ======= =========
 
-63 misses in 81,397 valid snapshots is 0.77 in 1,000, within the
-requirement over the scenarios together. The severe scenario alone has 3.1
-in 1,000 and the strong one 1.0. 44 of the 63 misses lie between 60 and
-75 degrees. One E1 channel at 30 dB-Hz and 12 ms (strong) turned a whole
-cycle over 100 ms while still judged good. The realized S4 of the severe scenario is 0.81 against 0.9
-set, because 3 s holds only a few decorrelation times.
+Every scenario is within the requirement on its own. 19 of the 22 misses
+lie between 60 and 76 degrees, and the worst are 85.9 and 93.7 degrees
+(severe, E1 at 4 ms and E5a at 4 ms). No miss carries a whole cycle. Before
+the doubt rule of kg_lock the same run gave 63 misses in 81,397 valid
+snapshots, the severe scenario alone 43 in 13,971 (3.1 in 1,000) at an
+availability of 0.730 and the strong one 15 in 15,159, so the rule removed
+two thirds of the misses for about 0.4% of availability. The realized S4 of
+the severe scenario is 0.81 against 0.9 set, because 3 s holds only a few
+decorrelation times.
 
 Known issues
 ~~~~~~~~~~~~
 
-* ``trk_jitter`` misses at 25 dB-Hz on both bands (E1 at 80 ms 1.17, E5a at
-  20 ms 1.23, with slips flagged on windows whose own noise passes 60
-  degrees but no slip of a quarter cycle and no reacquisition).
-* ``trk_acq_start``: one channel of the 24 (40 dB-Hz, +0.25 chip, +41.7 Hz,
-  seed 1) reaches track at 1.06 s, over the 1 s of the kg_lock section, since
-  the E1 code gains were halved to their designed value.
+* ``trk_jitter``, ``trk_jitter_e5a`` and ``trk_jitter_full`` miss at 25
+  dB-Hz (E1 at 20 to 80 ms, 1.22 to 1.35, E5a at 20 and 100 ms, 1.18 and
+  1.16) and on E1 at 27.5 dB-Hz (20, 60 and 80 ms, 1.16 to 1.21). The cause
+  is the prompt loss from the DLL's code error at the schedule's code
+  bandwidth, with ATAN2's own noise at low window SNR (see the kg_loop
+  section). Four points have a confidence interval of 5.0 %, just past
+  ±5 %.
 * ``trk_fade`` slips a cycle on seed 4 (E5a at 30 dB-Hz and 20 ms).
+* ``trk_fade_seeds``: one E5a channel (60 ms target) never reaches track
+  before its fades, and one valid E1 snapshot at 4 ms after a fade is 65.7
+  degrees off (see Results).
+* ``trk_slip_detect``: 50 of 426 ramp slips at 30 dB-Hz go undetected, 43
+  of them at T_I of 1 to 10 ms (see Results).
 * The steady phase error on the ramp is several times that of a second-order
   loop of the same noise bandwidth with a damping of 0.707 (about 3 degrees at
   100 ms), which uses up part of the 60-degree margin.
@@ -1324,19 +1581,28 @@ Test                   What it does and checks
 ``top_prompt_burst``   Eight channels whose epochs end in the same tick, with a
                        memory that never stalls. Every prompt must arrive.
 ``top_e2e``            An aided E1 search (4 ms, one round, 2 of 3) from a
-                       code phase on the truth and a Doppler 84 Hz off, the
-                       load of channel 2, pull-in to phase lock, secondary
-                       sync and track, a host handover to E5a channel 6, E5a
-                       phase lock, sync and track, then records. The checker
-                       compares code phase, carrier advance and prompt ticks
-                       with the truth, and every valid record with the
-                       bounds below. 48 dB-Hz, T_I target 12 ms (E1) and
-                       10 ms (E5a), default limits, 320 ms of samples.
+                       code phase on the truth and a Doppler 84 Hz off, whose
+                       load starts the idle channel 2 with the generation
+                       read from its state word (0, then 1), pull-in to phase
+                       lock, secondary sync and track. Then two host
+                       handovers: to the idle E5a channel 6, requested about
+                       1,264 ticks before the E1 secondary code wraps from
+                       index 24 to 0, so that its extrapolation crosses the
+                       wrap, and to E5a channel 7, which was started rough
+                       and is active. Both E5a channels reach phase lock,
+                       sync and track, then records. The checker compares
+                       code phase, carrier advance and prompt ticks with the
+                       truth, every valid record with the bounds below, and
+                       the secondary chip of every E5a prompt from the first
+                       dump after the handover with the truth. 48 dB-Hz, T_I
+                       target 12 ms (E1) and 10 ms (E5a), default limits,
+                       420 ms of samples.
 ``top_e2e_short``      The ``top_e2e`` flow at 45 dB-Hz with a T_I target of
                        one step (4 ms on both bands), coast limits of 50 ms,
                        an E5a sync limit of 10 errors and a pull-in timeout
-                       of 100 ms, on 270 ms of samples, about the least that
-                       the two 100 ms secondary syncs leave.
+                       of 100 ms, on 400 ms of samples. The two secondary
+                       syncs take 100 ms each, and the wait for the wrap up
+                       to 100 ms more.
 ``top_slip_validity``  Channel 2 is started on the truth of an E1 signal,
                        synchronizes and steps up to T_I = 100 ms. The carrier
                        then steps by 0.35 cycle in the middle of an epoch
@@ -1450,6 +1716,26 @@ Test                   What it does and checks
                        each), and one tone at 10, 15, 20 and 30 dB. The
                        converged flag is required where the tone is at least
                        18 dB over the noise. In ``make test-long``.
+``top_cw_agc``         The CW acceptance with the AGC in the loop. The E5a
+                       ADC model of the testbench takes analog samples
+                       (noise, satellite and tones, before any gain), scales
+                       them by kg_fe's gain word at 1 dB per step, rounds
+                       them and clips them to ±7 as the replayed codes are,
+                       so the AGC counts only the +7 codes. kg_fe's AGC runs
+                       with a window of 2^11 ticks, target 205/4096 and a
+                       dead band of ±41, from the gain word 32 after reset
+                       (noise at 0.5 steps per component). Clean, one
+                       tone (2.7183 MHz) and two tones (2.7183 and -3.3166
+                       MHz), 40 dB over the noise in the 24 MHz band, 45 ms
+                       each, records after 15 ms averaged. The output gain
+                       of the last notch is picked from the expected residue
+                       at the AGC's level. Each tone run must be within 1 dB
+                       of the clean run. In ``make test-long``.
+``top_cw_agc_sweep``   The same runs at AGC targets of 50, 100, 410 and
+                       820/4096 (clean and one tone, each tone run against
+                       the clean run at the default target, each clean run
+                       against it too), and one tone at 15, 17, 20 and 30 dB
+                       at the default target. In ``make test-long``.
 ====================== ========================================================
 
 In the end-to-end tests every valid record must lie within these bounds of
@@ -1484,18 +1770,32 @@ Results
 ~~~~~~~
 
 Seed 1 gives the following. The CPU time is that of the simulation alone, on
-a machine busy with other builds. The build of the small configuration takes
-about four minutes and that of the shipped one about ten. The small
-configuration simulates at about 5 CPU-seconds per millisecond of signal. A
-perf profile of a long run puts nearly all of that in the evaluation of the
-design's sequential logic, mostly the correlator and acquisition units, and
-little in the testbench. The tracking scenarios need hundreds of
-milliseconds of signal, so ``top_e2e``, ``top_e2e_short``,
-``top_slip_validity``, ``top_side_peak`` and ``top_loop_latency`` run in
-``make test-long`` and not in CI.
-about four minutes and that of the shipped one about ten. ``top_e2e`` and
-``top_slip_validity`` need 15 to 20 minutes of simulation each, and
-``top_dme_long`` about 30, so they run in ``make test-long`` and not in CI.
+a machine busy with other builds. Most rows were measured before the two
+changes below, and those tests now take about a third of the CPU time given.
+
+Each scenario has its own initial block in ``tb_top``, and the generated C++
+is split into files and functions of at most 10,000 statements. With one
+block that dispatched every scenario by name, Verilator inlined every task of
+every test into one coroutine of 164,000 lines, and its compile took about
+20 minutes on one core. From a cold compiler cache with two jobs, the small
+build now takes 7.4 CPU-minutes against 21.3 before (16 and 42 minutes of
+wall time on the same loaded machine, ``make build/top/small/Vtb_top``).
+
+The AXI4-Lite host model's tasks set their request in a variable that one
+process copies to the port by a nonblocking assignment. A nonblocking
+assignment inside the tasks is copied into every inlined call, and Verilator
+then tested 3,834 commit flags at every clock edge, about 40% of the run.
+``top_smoke_small`` went from 336 to 106 CPU-seconds for its 38 ms of signal
+(2.8 CPU-seconds per millisecond), with records and log equal to those of
+the run before. ``top_dme`` runs at 2.9 and ``top_rings`` at 2.7. The profile
+that remains is spread over the correlator engines, kg_coh_sync's stage-1
+counts, Verilator's scheduling and its assertion checks. Reading the sample
+files and the testbench's polling take under 1%.
+
+The tracking scenarios need hundreds of milliseconds of signal, so
+``top_e2e``, ``top_e2e_short``, ``top_slip_validity``, ``top_side_peak``,
+``top_loop_latency`` and ``top_dme_long`` run in ``make test-long`` and not
+in CI.
 
 ====================== ======= ======= ===========================================
 Test                   Result  CPU s   Figures
@@ -1518,22 +1818,24 @@ Test                   Result  CPU s   Figures
                                        290 bursts, 11 answered out of order.
 ``top_prompt_burst``   pass    30      All 24 prompts arrive, both drop counters
                                        read 0.
-``top_e2e``            fail    930     Detected and verified on the true half chip,
-                                       Doppler 88 units (0.5 Hz) from the truth,
-                                       load applied with generation 2, pull-in to
-                                       phase lock. Fails at secondary sync (known
-                                       issue). Measured on 160 ms of samples. The
-                                       320 ms version has not been run.
-``top_e2e_short``      fail    1,548   Detected and verified on the true half
-                                       chip, Doppler 88 units (0.5 Hz) from the
-                                       truth, load at 12.4 ms, phase lock at
-                                       56 ms (C/N0 45.9 dB-Hz). Fails at secondary
-                                       sync: at 256 ms the channel is synced but
-                                       still in pull-in without phase lock
-                                       (state word 0x28009), phase lock in 2 of
-                                       23 records, code within 0.031 chip of the
-                                       truth. The handover and E5a steps did not
-                                       run (known issue).
+``top_e2e``            not run —       Not run on the current design.
+``top_e2e_short``      fail    791     Every step passes. Detected and verified
+                                       on the true half chip, Doppler 88 units
+                                       (0.5 Hz) from the truth, the load starts
+                                       the idle channel 2 at tick 409,131, phase
+                                       lock by 57 ms (C/N0 43.2 dB-Hz), sync by
+                                       161 ms. The handover to the idle channel
+                                       6 is requested 1,264 ticks before the E1
+                                       wrap at tick 4,051,611, the one to the
+                                       active channel 7 after it, both done. E5a
+                                       phase lock by 200 ms (39.4 dB-Hz), sync by
+                                       270 ms, 295 ms in all. Channels 2 and 6
+                                       stay within 0.030 chip of the truth and
+                                       every E5a prompt carries the truth's
+                                       secondary chip. Channel 7 drifts from
+                                       0.150 to 0.180 chip off the truth over its
+                                       last 72 ms and fails the checker (known
+                                       issue).
 ``top_slip_validity``  not run 1,938   The 100 ms case needs 790 ms of samples,
                                        about 65 CPU minutes, and has not been run
                                        to the end. A first run with the slip at
@@ -1545,21 +1847,15 @@ Test                   Result  CPU s   Figures
                                        265 ms), and ran at 80 ms when the slip
                                        came. Its records from 110 to 320 ms were
                                        valid. The slip now sits near 575 ms.
-``top_side_peak``      fail    759     Channel 3 (code 0.5 chip behind) made
-                                       one half-chip slew toward VE within 38 ms,
-                                       after its DLL had already pulled the error
-                                       from -0.47 to -0.33 chip, and ended 0.021
-                                       chip from the truth. Channel 2 (code 0.5 chip
-                                       ahead) was pulled by its DLL from +0.47 to
-                                       +0.24 chip, then slewed toward VE, away
-                                       from the main peak, to +0.69 chip (between
-                                       60 and 70 ms), and ended the 120 ms run at
-                                       +0.44 chip. No reacquisition, no new
+``top_side_peak``      pass    305     Both channels made one half-chip slew
+                                       toward the main peak within 38 ms of the
+                                       start and ended the 120 ms run 0.028 chip
+                                       (channel 2, started 0.5 chip ahead) and
+                                       0.030 chip (channel 3, 0.5 chip behind)
+                                       from the truth. No reacquisition, no new
                                        generation, records before the slews
-                                       invalid. On seed 2 (825 CPU s) channel 2
-                                       made no slew, and its DLL alone pulled it
-                                       from +0.46 to +0.09 chip in 110 ms, while
-                                       channel 3 slewed once as on seed 1.
+                                       invalid. The CPU time includes the sample
+                                       generation.
 ``top_latency_small``  pass    46      Eight channels, five dump ticks: every
                                        prompt on the truth's tick and equal on all
                                        channels. The snapshot, 2,053 ticks after a
@@ -1586,6 +1882,12 @@ Test                   Result  CPU s   Figures
                                        after the start, so about ±2 dB).
 ``top_cw_sweep``       fail    see     45 ms runs, three records each, clean run
                                below   51.0 dB-Hz. See the table below.
+``top_cw_agc``         fail    see     45 ms runs with the AGC in the loop, three
+                               below   records each, clean run 50.55 dB-Hz. One
+                                       tone loses 18.41 dB and two tones 22.13
+                                       dB. See the table below.
+``top_cw_agc_sweep``   fail    see     Targets 100 and 205 only, and the tone at
+                               below   15 and 20 dB. See the table below.
 ``top_dme_long``       pass    1,830   Blanked fraction d of 0.0426 (E1) and
                                        0.0410 (E5a), counters equal to the model.
                                        Mean C/N0 of 9 records: E1 clean 40.91,
@@ -1666,28 +1968,62 @@ The loss therefore arises at the 4-bit ADC and not in the notch (see Open
 items). With two tones each tone is at 3.25 steps, so the noise is even
 further below a quantization step and the loss is larger.
 
+With the AGC in the loop (``make test-top_cw_agc`` and cases of ``make
+test-top_cw_agc_sweep``, about 500 CPU seconds per case, run case by case
+through their ``cw-agc-<scenario>`` targets and compared by the same
+``cw_tones.py compare`` command, two at a time), against the clean run's
+50.55 dB-Hz at target 205/4096:
+
+=========================================== ======== =========== ==========
+Case                                        Gain     C/N0 dB-Hz  Loss dB
+=========================================== ======== =========== ==========
+clean, target 205                           50       50.55       0
+tone at 2.7183 MHz, 40 dB, target 205       11, 12   32.14       18.41
+tone at 2.7183 MHz, 40 dB, target 100       11, 12   32.14       18.41
+two tones, 40 dB each, target 205           6, 7     28.42       22.13
+tone at 2.7183 MHz, 20 dB, target 205       31, 32   48.94       1.61
+tone at 2.7183 MHz, 15 dB, target 205       36       50.27       0.29
+=========================================== ======== =========== ==========
+
+The AGC settles where the generator's calculation puts it (word 50 for the
+clean run, 11.4 for one tone, 6.7 for two), one step per window from word
+32, so within 26 windows (2.2 ms) after reset.
+With a tone 40 dB over the noise the full-scale fraction is set by the
+tone's peak alone, so it jumps across one gain step of 1 dB, from 4 to
+about 520 codes in 4,096 (the AGC's window count read back), and the gain
+word alternates between 11 and 12 from one window to the next. Every target
+between those two counts (with its dead band) therefore gives the same gain
+sequence and the same samples, which is why targets 100 and 205 give the
+same C/N0 to the last bit. A target above about 520/4096 moves the tone
+into clipping and a target below 4/4096 below the top decision level, and
+both are expected to be worse, so the default target stays 205/4096. The
+clean runs at other targets, the targets 50, 410 and 820 and the tone at 17
+and 30 dB are in the sweep target but were not run for lack of time. The
+one-tone loss is 4.5 dB above the emulated run's 13.9 dB, whose tone sat at
+6.5 steps, exactly at the top decision level, while here it alternates
+between about 6.3 and 7.1 steps. The notch output power in the window was
+0.156 step², again at the ADC's quantization floor. Two tones lose 22.1 dB,
+less than the emulated 29.0 dB. The ADC stays the limit of the CW case.
+
+With the AGC in the loop the 1 dB limit holds for a tone 15 dB over the
+noise (0.29 dB) and not at 20 dB (1.61 dB). The 15 dB run itself fails the
+testbench's notch event check: its notch removed 14.5 dB of the input power
+(40.6 to 1.43 step² in the window), just short of the 15.05 dB that depth 5
+asks for, so no convergence event was raised. Its C/N0 is from the same
+records as every other case.
+
 Open items
 ~~~~~~~~~~
 
-* ``top_e2e``: before the two-part pull-in of kg_lock was merged, the E1
-  channel loaded by the aided search tracked the code within 0.035 chip and
-  the frequency within 3 Hz, and secondary sync found the right index, but
-  the prompt phase stayed between -55 and -21 degrees with the FLL on, and
-  the channel never left pull-in. With the two-part pull-in it reached phase
-  lock 44 ms after the load and was still in pull-in when 160 ms of samples
-  ended. Neither ``top_e2e`` (now 320 ms of samples) nor ``top_e2e_short``
-  has been run since, so the handover and the E5a steps have not run at the
-  top level.
+* ``top_e2e_short``: an E5a channel loaded by a handover while it was
+  active keeps a code error of 0.15 to 0.18 chip that grows, while a channel
+  loaded from idle tracks within 0.03 chip. Some per-channel state survives
+  the load; the cause has not been located.
 * ``top_slip_validity`` needs 790 ms of signal and has not been run to the
   end. Secondary sync takes 25 epochs, T_I then climbs two windows a step up
   to 100 ms (about 440 ms), and the covered records are released only once
   the slipped window and the one after it have closed (up to 200 ms), so no
   shorter scenario meets its statement.
-* ``top_side_peak``: when the DLL had pulled a side-peak channel to about a
-  quarter chip off, both VE and VL exceeded the prompt, and the channel
-  started late slewed toward VE, away from the main peak. kg_lock now counts
-  only the larger of the two as the side tap (``trk_side_peak`` and
-  ``lock_unit`` pass), and the top-level test has not been run since.
 * ``top_loop_latency`` has not been run, so the 64-channel case is covered at
   the top level only by its eight-channel version, and at dump level by
   ``trk_latency``.
@@ -1704,9 +2040,10 @@ Open items
   decision level. The notch removes the tone to that floor and cannot
   recover what the ADC discarded, so the loss is set by the ADC and the AGC
   level, not by the notch depth or the notch width.
-* The sweep's AGC is an emulation in the sample generator (the composite
-  scaled to 6.5 steps RMS, the output gain picked from the expected residue),
-  not the closed kg_fe AGC loop, and only one level was run per case.
+* The ``top_cw_sweep`` AGC is an emulation in the sample generator (the
+  composite scaled to 6.5 steps RMS, the output gain picked from the
+  expected residue). ``top_cw_agc`` closes the loop through kg_fe's AGC but
+  still picks the notch output gain from the expected residue.
 * The sweep was run case by case with the same steps as the make target
   (sample generation, simulation, checker, comparison), two at a time, and
   not through ``make test-top_cw_sweep`` itself. ``top_rings`` and
@@ -1737,15 +2074,34 @@ The mutants are deliberate test bugs. Each row of ``dv/mutants/table.csv``
 is one changed line, applied to a copy of the tree under ``build/mutants``
 and never to the product, and run against the test named in its row. The
 lines were drawn with ``shuf`` by ``dv/scripts/mutants.py draw``, half from
-control lines and half from datapath lines of each unit, and the fault is
-the first operator of the script's fixed list that applies to the line. A
-row leaves the table only when it no longer builds or its line is gone, and
-later draws only add rows. ``make mutants`` runs every row. A failing test
-is a kill, while a build error or a wall-clock time-out is reported as such
-and is not a kill.
+control lines and half from datapath lines, and the fault is the first
+operator of the script's fixed list that applies to the line. Rows 1 to 42
+were drawn per unit. From row 43 on, every module gets at least three rows of
+its own, drawn from its file alone and run against the unit test that builds
+it. A row leaves the table only when it no longer builds or its line is
+gone, and later draws only add rows. A failing test is a kill, while a build
+error or a wall-clock time-out is reported as such and is not a kill.
 
-Two rows survive their tests, and ``dv/mutants/survivors.csv`` gives their
-disposition:
+``make mutants`` runs the rows listed in ``dv/mutants/ci.txt``, at least one
+per unit, each on the cheapest test that catches it, and is the stage that
+``.ci/run`` calls. ``make mutants-all`` runs every row and is run outside CI.
+After the last merge, ``make mutants`` with ``MUTANT_JOBS=2`` killed all 39
+CI rows in 253 s of wall time and 8.0 CPU-minutes (477 CPU seconds in the
+runs themselves), within its share of about 15 CPU-minutes. The compiler
+cache was warm from earlier builds, as it is in CI after ``make test``.
+
+Other changes to the RTL move the lines. ``mutants.py relocate`` moves each
+row's line number to the line that now holds its exact old text, the nearest
+one to the old number when the text occurs more than once, and prints every
+row whose text is gone. It is run after every merge that touches a mutated
+file.
+
+The draw skips code that no simulation builds, such as the SRAM macro
+hookup under ``KG_SRAM_MACROS``. Rows 46, 48, 49 and 51 were drawn before
+that rule and fall on those lines, so no unit test can reach them (see the
+survivors below).
+
+Survivors and their disposition (``dv/mutants/survivors.csv``):
 
 ===== ======================= =================================================
 Row   Disposition             Reason
@@ -1759,12 +2115,60 @@ Row   Disposition             Reason
 17    waived                  The reset value of ``rsp_err`` in kg_host_cmd is
                               overwritten on the first clock after reset and is
                               read only with ``rsp_valid``.
+46,   open                    SRAM macro lines, built only with
+48,                           ``KG_SRAM_MACROS`` for synthesis: the warning
+49,                           for a RAM built from flops (46, 49) and two BIST
+51                            tie-offs of the macro instances (48, 51). A
+                              test on the PDK's behavioural macro models would
+                              reach them and has not been written.
+59    killed by a new test    ``host_unit`` now also reads and writes words 6
+                              and 7 of the shadow and active channel blocks,
+                              which answer SLVERR.
+77    proven equivalent       A reset loop of kg_meas_valid that runs one
+                              index past the last channel writes nothing
+                              (proof about 6 CPU-minutes).
+86    killed by a new test    ``code_slot`` now rewrites the secondary RAM and
+                              loads every slot again with its configuration
+                              unchanged, so the preparation alone must fetch
+                              the new words.
+90    proven equivalent       A loop of kg_code_seek that runs one LFSR past
+                              the last writes nothing.
+95    killed by a new test    ``code_slot`` now changes the code slot under a
+                              running E1 slot and checks every chip once the
+                              window is valid again.
+114   proven equivalent       kg_coh_sync's ``busy`` feeds only an assertion
+                              of kg_coh.
+161   killed by a new test    ``fe_unit`` now reads the start words of the
+                              disabled notches and unmapped window words,
+                              which read zero.
+175   proven equivalent       A histogram clear loop one bin past the last.
+178   proven equivalent       ``>`` to ``>=`` in a shift of kg_lock_cond
+                              that gives 0 either way at the bound.
+137,  open                    Survivors of ``acq_unit`` that also survive
+138,                          the bit-exact ``acqv_map``, which the runner
+140,                          tries through their ``test`` disposition: two
+143,                          reset values (137, 138), a loop one group past
+147,                          the last (140), the lane sum (143), the modulo
+149,                          unit's compare and input width (147, 149) and
+155                           the queue's room (155). Each needs a test or an
+                              equivalence proof. The proof of 140 did not
+                              finish within 15 minutes.
+101   waived                  The flop feeds only ``a_src_stable`` of
+                              kg_corr_cmd, which checks that a command source
+                              holds its request. Killing it needs a source
+                              that breaks the handshake on purpose, and the
+                              equivalence flow cannot read the mutant, whose
+                              reset no longer matches its edge.
 ===== ======================= =================================================
 
 Row 7, a redundant clear of ``hit`` in kg_acq_ctrl, left the table with its
 line, because the decision is now formed from the kept cell's value and no
 flag register is left to clear. Rows 31 to 34 were drawn from kg_acq_dwell
 after its replica-rate logic was added, and row 33 lands on it.
+
+Row 25, a condition on kg_loop's second aiding stage, left the table with its
+line, because kg_loop now runs its gains and the aiding on one shared
+multiplier and has no such stage.
 
 Rows 12, 28 and 29 first named a test that does not build the mutated module
 (kg_timebase in ``meas_unit``, kg_handover in ``lock_unit``). Those rows now
@@ -1778,8 +2182,213 @@ equivalence proofs run in the same pool. ``mutant_equiv.sh`` merges the
 cells that gold and gate share (Yosys ``equiv_struct``) before it proves,
 which cut the proof of row 1 from about 150 to 55 CPU seconds. Every
 ``$equiv`` cell, those added by the merge included, must still be proven, and
-the proof of a killed row (row 2) still fails. Each result line gives the
-row's wall and CPU seconds.
+the proof of a killed row (row 2, row 88) still fails. Each result line gives
+the row's wall and CPU seconds.
+
+Rows 43 to 112 ran on a loaded machine, two at a time: 60 of 70 killed, 2,101
+CPU seconds in all, from 1 s (kg_ram_dp rows under ``fifo_unit``) to 156 s
+(row 106 under ``corr_unit``). Rows 113 to 175 cover kg_coh_sync, the
+host-command guard of kg_handover (drawn from its lines alone), the kg_lock
+submodules, every kg_acq module and the kg_fe submodules. They were drawn
+while those files were still changing, so ``relocate`` must be run on them
+after the merge. Their first run killed 21 of 22 tracking rows (340 CPU
+seconds), 13 of 15 front-end rows (1,316 CPU seconds) and 19 of 26
+acquisition rows (996 CPU seconds). Rows 176 to 178 cover kg_lock_cond,
+which arrived with the last merge: two killed by ``lock_unit`` and one
+proven equivalent. ``mutant_equiv.sh`` maps ROM tables to cells
+(``memory_map``) before it proves, because Yosys cannot reason about a
+table kept as a memory. kg_rst_sync and kg_top are built only by
+the top-level tests and have no rows, because each mutant would rebuild the
+top level (about 20 CPU-minutes).
+
+A survivor of its unit test may name another test of the suite in
+``survivors.csv`` (disposition ``test``). The runner then runs that test on
+the same mutant, and a kill there counts.
+
+Proofs
+------
+
+``make formal`` runs the SymbiYosys proofs in ``dv/formal`` through
+``dv/scripts/formal.sh`` and fails unless every one ends proven. A proof
+that fails, cannot run, times out (30 minutes) or ends undecided counts as
+failed. Each harness binds to the module's ports only, drives every input
+freely apart from the stated assumptions, starts in reset and may reset
+again at any cycle. Yosys does not read SVA implications, so the module is
+read first without its own assertions, at the harness's sizes, and the
+harness's properties are each one expression, written as clocked
+``assert property`` or as immediate assertions. The engine is ABC's PDR,
+which either proves a property for every reachable state, with no depth
+bound, or gives a counterexample, except for the DMA ring, which is checked
+by bounded model checking (``smtbmc`` with Bitwuzla) to a stated
+depth.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 42 26
+
+   * - Proof
+     - Result
+     - Properties
+     - Leaves out
+   * - kg_fifo (depth 4, 4 bits)
+     - proven, unbounded
+     - words leave in order and unchanged (shadow queue), ``count`` equals
+       the words held, no push when full and ready whenever there is room
+       (after the first cycle out of reset), no pop when empty, a held word
+       reaches the output within 3 cycles
+     - depths other than 4, the SRAM macro model
+   * - kg_host_axil
+     - proven, unbounded
+     - nothing accepted or answered in reset, B and R held with their
+       payload until taken, one write and one read at a time, one bus
+       request per access with the access's address, data and strobes, B
+       and R carry the bus answer (OKAY or SLVERR), an idle channel takes a
+       request within one cycle, a whole access is answered within 16
+       cycles
+     - the register blocks behind the bus, replaced by a responder that
+       answers each request once, 1 to 5 cycles later
+   * - kg_host_ring (4-beat records, FIFO of 8 beats, batches of 4)
+     - no failure to depth 16, bounded
+     - the first write is a head word of 0, data bursts in index order at
+       the record's address with whole records, no burst over a record the
+       host has not read (the tail moving only over published records), the
+       head written only once every data burst before it is answered, and
+       covering exactly those records
+     - one run (enable held, no restart), OKAY responses only (no halt),
+       rings of 2 to 5 records, record contents (fixed at zero). PDR did
+       not converge in 5 minutes, and BMC past 17 cycles took too long.
+   * - kg_code_arb, 10 and 17 requesters (groups of 8)
+     - fails, see below
+     - grants only to requesters, at most one per cycle, ``grant_id`` names
+       the grant, no grant in reset, a request raised in cycle t is granted
+       by t + 8G (the kg_code bound)
+     - other sizes, the RAM and host behind the arbiter
+
+The arbiter proof fails on its wait bound. At 10 requesters (G = 2) the
+counterexample has requesters 0 and 1 of the first group raise their
+requests in the same cycle and requesters 2 to 7 theirs soon after, and
+requester 0 is granted 17 cycles after its request, one more than 8G. The
+same harness with the bound relaxed to 8G + 1 was proven for 10 and 17
+requesters (20 and 320 s), so the worst wait is exactly 8G + 1. The kg_code
+specification's argument leaves out the cycle that a request takes to reach
+its group's candidate register. ``make test-code_mem`` measures 15 cycles at
+this size, because its traffic never lines the group up this way. Either the
+bound in the specification or the arbiter must change.
+
+Not done: the command rules of a slot (a stop wins its tick, a load
+discards a rate or slew of its tick, a stale generation is dropped) and
+kg_nco's phase accumulation over an update. The kg_nco ports that show the
+used state (``u_state``, ``u_ready``, ``u_restart``) are not specified, so a
+harness on them would be written from the RTL. The engine tests cover both
+against the model.
+
+``make test-formal_sim`` (in ``make test``) runs the three harnesses in
+Verilator for 200,000 cycles of random stimulus within their assumptions,
+with resets at random cycles, so every harness property is also checked as a
+Verilator assertion. Its random traffic does not reach the arbiter's
+counterexample, so it passes.
+
+Coverage
+--------
+
+``make coverage`` rebuilds the unit tests under ``build/cov`` with
+Verilator's line, toggle and user coverage (``--coverage-line
+--coverage-toggle --coverage-user``), runs them with their usual seed and
+prints, per RTL unit (folder), the lines and branches hit and the toggles
+of module ports, merged over the tests. A test that fails or leaves no data
+fails the run. The uncovered lines of each unit are written to
+``build/cov/uncovered``. ``make coverage-report`` prints the tables again
+from the data files.
+
+The figure covers the unit tests only: ``fifo_unit``, ``code_mem``,
+``code_slot``, ``corr_unit``, ``coh_unit``, ``disc_unit``, ``loop_unit``,
+``lock_unit``, ``handover_unit``, ``host_unit``, ``meas_unit``,
+``fe_unit``, ``fe_blank``, ``fe_notch`` and ``acq_unit``. The engine,
+dump-level and top-level tests are not in it, so units that those tests
+exercise (kg_corr against the model, kg_acq statistics, kg_top) read lower
+than their verification is. Toggle coverage counts every bit of a port, so
+wide RAM and struct ports weigh as much as they hold. The only covergroups are
+those of the register map in ``host_unit`` (``tb_host_regcov``). The other
+functional coverage of the test plan (command pairs in one tick, T_I steps,
+lock states and transitions, acquisition job kinds, ring wrap under
+backpressure, front-end events) is not built. The target is 90 % of lines in every unit.
+
+Last run of ``make coverage`` (15 unit tests, 18 simulations, seed 1):
+
+====== =============== =============== ================== ==========
+Unit   Lines           Branches        Port toggles       Below 90 %
+====== =============== =============== ================== ==========
+acq    386/413 93.5 %  200/210 95.2 %  3681/5666 65.0 %   no
+code   280/280 100 %   155/156 99.4 %  3759/3944 95.3 %   no
+common 12/12 100 %     30/30 100 %     1579/1634 96.6 %   no
+corr   332/336 98.8 %  200/204 98.0 %  3465/5382 64.4 %   no
+fe     195/201 97.0 %  139/140 99.3 %  1607/2080 77.3 %   no
+host   502/537 93.5 %  217/234 92.7 %  6546/12792 51.2 %  no
+meas   160/161 99.4 %  112/114 98.2 %  955/1618 59.0 %    no
+trk    892/913 97.7 %  509/528 96.4 %  4439/5694 78.0 %   no
+====== =============== =============== ================== ==========
+
+Lines are Verilator's line coverage points, each a block of statements, so
+the counts are smaller than the files' line counts. Every unit is over the
+90 % line target on the unit tests alone, and the uncovered blocks are
+listed in ``build/cov/uncovered``. They have not yet been gone through one
+by one, so none is listed here with a reason. Of the 150 register bins of
+``host_unit`` (every register word of the map written and read, channel and
+counter blocks folded onto their first entry), 60 are hit. ``host_unit``
+reads and writes only the registers its checks need, so most read-only
+registers are never written and most write-only ones are never read.
+kg_top is built only by the top-level tests and has no figure.
+
+Corner cases
+------------
+
+Each corner case of the requirements has a counter in its test, and the
+test fails when the counter is zero, so a change that stops the case from
+occurring is caught. None is run at the top level yet. The engine tests
+count from the delivered dumps and the commands that the model found
+applied, so every counted event was also compared bit for bit with the
+model.
+
+================================= ===================== =========================== =======
+Case                              Level                 Test and counter            Count
+================================= ===================== =========================== =======
+NCO write on the cycle of a code  dump (engine array)   ``engine_cmd_epoch``,       11
+epoch                                                   rates, slews and loads
+                                                        applied on the first or
+                                                        last sample of an epoch
+secondary-code boundary at        unit (kg_handover)    ``handover_unit``, correct  2
+handover                                                loads whose target lies in
+                                                        another secondary period
+                                                        than the source
+Doppler through zero              dump (engine array)   ``engine_doppler_zero``,    12
+                                                        carrier rates that change
+                                                        sign or reach zero, with a
+                                                        dump after them
+blanking burst straddling a dump  dump (engine array)   ``engine_blank``, dumps     1
+                                                        whose last and next sample
+                                                        are both blanked
+all slots dumping in one cycle    dump (engine array,   ``engine_all_dump``, ticks  6
+                                  8 channels)           in which all 8 channels
+                                                        dump
+================================= ===================== =========================== =======
+
+``engine_doppler_zero`` steps the carrier rates of eight channels through
+zero by rate commands, from either side, onto exactly zero and across it
+by one rate unit, and compares every dump with the model. The blanking case
+drives the blank flags straight into the engines, not through kg_fe, whose
+blanking is compared with the model in ``fe_blank``.
+
+Register package
+----------------
+
+``dv/tb/common/kg_regs_pkg.sv`` gives the testbenches the register map of
+``sw/kg_regs.h``: every address and field as a constant or a function of
+the same name, and the two DMA record layouts as packed structs. It is
+written from the header by ``dv/scripts/gen_regs_pkg.py``, and ``make
+test-regs_pkg`` checks that the committed package is the header's
+translation and that every constant, and every macro at six argument
+values, gives the same value compiled as C and simulated as SV (576 values),
+with the record fields at the same bit offsets.
 
 Suite and CI time
 -----------------
@@ -1802,7 +2411,7 @@ shared under a lock is charged to the test that made it::
 A failing test listed in ``dv/tests/known_failures.txt`` does not fail the
 suite, and a listed test that passes is flagged so that its line can go.
 
-Most of the time is C++ compilation, which is kept down in four ways:
+Most of the time is C++ compilation, which is kept down in five ways:
 
 * Tests of one testbench and parameter set share one build, made once under
   a lock (the engine, acqv, top, trk and trkpipe tests).
@@ -1819,12 +2428,16 @@ Most of the time is C++ compilation, which is kept down in four ways:
   unoptimized C++ (``VL_SHORT_FLAGS``), which cut the lock_unit build from 54
   to 31 CPU seconds. Longer simulations keep ``-O1``, because unoptimized
   code runs about ten times slower (coh_unit simulated for 42 s instead of 4).
+* The top-level builds split their C++ into files and functions of at
+  most 10,000 statements, after each scenario got its own initial block
+  (see the top-level results). Splitting alone had not helped, because one
+  coroutine held nearly the whole testbench and a coroutine is never split.
+  ``make test`` compiles the two top-level builds with four jobs
+  (``SUITE_TOP_JOBS``), because the shipped build and its test are the
+  longest path of the suite.
 
-Splitting large functions (``--output-split-cfuncs 2000``) did not speed up
-the top-level build. Compiled side by side with the default, the fast code of
-the small configuration took the same time (about 11 minutes of wall time on a
-loaded machine). We did not try unoptimized C++ on the top-level tests,
-because their simulations are long and would run about ten times slower.
+We did not try unoptimized C++ on the top-level tests, because their
+simulations are long and would run about ten times slower.
 
 The CPU time of each group was measured on a shared, loaded machine, before
 these changes by one timing run of every ``make test-NAME`` (four at a time)
@@ -1857,6 +2470,23 @@ few that are none of these (``acq_full`` at 2 CPU-minutes) would not close
 the gap. The eight-core wall time of ``.ci/run`` was not measured after the
 changes. On a two-core machine the run needs about 78 / 2 = 39 minutes plus
 the serial tail of the shipped build (about 10 minutes), well inside 120.
+
+The last measured ``.ci/run`` took 41 minutes and 157 CPU-minutes, before
+the top-level changes above. The suite took 117.5 of them, of which
+``top_smoke_shipped`` took 36 and ``top_smoke_small`` 30. Measured one test
+at a time since then, from a cold compiler cache on a loaded machine, the
+shipped build takes 13.5 CPU-minutes and its test 1.1, and the small build
+7.4 and ``top_smoke_small`` 1.8. The other small-configuration tests take
+11 to 67 CPU-seconds each (``top_prompt_burst`` 11, ``top_latency_small``
+19, ``top_dme`` 25, ``top_notch`` 25, ``top_acq_refuse`` 39, ``top_rings``
+67). If they took three times as long before, as ``top_smoke_small`` did,
+the suite now comes to about 68 CPU-minutes, and 71 to 73 with an
+end-to-end test of 50 to 100 ms of signal at 2.8 CPU-seconds per
+millisecond. With lint and elab (about 2.8 minutes) that is within 75
+CPU-minutes, and with a mutant stage of 15 about 90 of the 100. This is
+an estimate from single-test times. The whole run has not been repeated, and
+its eight-core wall time is not known. We expect its longest path to be the
+shipped build at four jobs and its test, but that has not been timed.
 
 Row 12 (kg_timebase under ``fe_unit``) is the dearest mutant at 227 CPU
 seconds, because the whole front-end test runs on with the broken time base.

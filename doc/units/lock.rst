@@ -171,9 +171,14 @@ ChReacq     LoopHold     only by a fresh window (a load by kg_acq or handover)
 
 Pull-in runs in two parts. While the window SNR is at least ``fll_snr``
 (default 15 dB) it starts with the FLL on (``LoopPullIn``). In this part the
-lock counter counts windows with C/N0 at least ``cn0_lock`` and a PLI vector
-of at least ``fll_lock`` (see PLI), so it counts while the phase holds
-still, even away from zero. After ``lock_windows`` such windows in a row the
+lock counter counts windows with C/N0 at least ``cn0_lock``, a PLI vector
+of at least ``fll_lock`` (see PLI) and a PLI of at least ``pli_lock``, so it
+counts while the phase holds still within about 39 degrees of 0 or 180
+degrees. A phase that holds still near 90 degrees is the unstable point of
+the two-quadrant PLL, where the loop can hang for a while: an E1 channel
+loaded 0.25 chip and 41.7 Hz off at 40 dB-Hz ended the FLL part there, and
+the PLL alone then slipped 2.5 cycles and reached track only after 1.06 s.
+After ``lock_windows`` such windows in a row the
 FLL is switched off for the rest of pull-in (``LoopTrack``), the counter
 starts again and counts locked windows, and ``lock_windows`` of those in a
 row end pull-in. Below ``fll_snr`` the FLL part is skipped, because the FLL
@@ -184,7 +189,9 @@ The FLL has to go before the lock test. An FLL and a PLL that feed the same
 frequency integrator settle where their two terms cancel, so any bias of the
 FLL's estimate holds the phase away from zero: 1 Hz of FLL bias gives about
 -16 degrees at 4 ms with the default table. Near -40 degrees the PLI sits at
-its threshold and the channel could stay in pull-in with the FLL on. The
+its threshold, so an FLL bias beyond about 2.4 Hz at 4 ms would keep the FLL
+part from ending until the pull-in limit. None of the dump-level tracking
+tests reaches that case. The
 opposite fault is also closed: with a PLI that started from one window, an
 E1 channel loaded 30 Hz off left pull-in after eight windows with 22 Hz
 still to go, and the two-quadrant PLL alone could not pull it in.
@@ -493,7 +500,8 @@ Every judged window gives one verdict: channel, generation, window end tick,
 * the state after the window is track, synced and in phase lock,
 * no slip, and the averaged phase is within 60 degrees (see Slips),
 * no saturation,
-* the window orders no slew, and its side-tap count is below two.
+* the window orders no slew, and its side-tap count is below two,
+* the window leaves no doubt about its phase (see below).
 
 A window that coasts, pulls in or waits for sync is never good. A slew
 applies 2,048 ticks after the window that orders it, so a 10 ms snapshot in
@@ -504,6 +512,34 @@ window of the channel ends at least 1 ms later, after the slew. A window
 with a side tap seen twice in a row may sit on a side peak, half a chip off,
 so it is not good either. No verdict is sent for a dropped window or for a window
 whose channel was stopped or restarted while it was being judged.
+
+A window can leave the phase in doubt without any slip being flagged, and
+such a window is not good. The tests depend on the window SNR (C/N0 T_I),
+because a window's own phase noise must stay well below each limit:
+
+============== ========================================================
+Window SNR     The window is in doubt when
+============== ========================================================
+any            its short phasor has turned 90 degrees or more from where
+               the turn count started (a slip may be under way)
+6 dB and up    the step from the previous window's phase error exceeds
+               90 degrees (its direction is not known), its phase error
+               exceeds 60 degrees, or its prompt power is 9 dB or more
+               below the prompt power average (a deep amplitude fade,
+               in which the phase of the signal turns fast)
+13 dB and up   (``quiet_snr``) the step exceeds ``jump_phase`` (45
+               degrees), the phase error exceeds ``stress_phase`` (45
+               degrees), or the prompt power is 6 dB below the average
+16 dB and up   the prompt power is 3 dB below the average
+============== ========================================================
+
+A one-cycle turn of the signal within one window leaves the next window's
+phase where it was, so it shows only as a loss of prompt power and a step
+of under 90 degrees, which is why the power limit tightens with the SNR.
+At 6 dB the difference of two windows' phase noise is about 29 degrees
+rms, so 90 degrees is about three standard deviations, and at 13 dB 45
+degrees is 3.2. A 3 dB power loss at 16 dB lies 2.6 standard deviations of
+the prompt amplitude below its mean.
 
 The flags of a channel change at the decision of each of its windows:
 ``state``, ``synced``, ``phase_lock``, ``coast_seen``, ``sat_seen``,

@@ -23,14 +23,17 @@ make lint elab test
 ```
 
 `.ci/run` installs what the tests need and runs these three targets and
-`make mutants`, printing the wall and CPU time of each stage. `make test`
+`make mutants` (the CI rows of the mutant table), printing the wall and CPU
+time of each stage. `make mutants-all` (every mutant row), `make coverage`
+and `make formal` run outside CI. `make test`
 prints every test's wall and CPU seconds on its result line, and
 `make test-NAME` runs one test. The test plan is in `doc/verification.rst`.
 Runs that need hundreds of milliseconds of signal at the top level, or many
 seconds at dump level, are in `make test-long`, outside CI: `top_e2e`,
-`top_e2e_short`, `top_slip_validity`, `top_side_peak`, `top_loop_latency`,
+`top_slip_validity`, `top_side_peak`, `top_loop_latency`,
 `top_acq_cold`, `top_acq_cold_full`, `top_acq_queue`, `top_dme_long`,
-`top_cw_sweep`, `trk_slip_rate`, `trk_scint_full` and `trk_jitter_full`.
+`top_cw_sweep`, `top_cw_agc`, `top_cw_agc_sweep`, `trk_slip_rate`,
+`trk_slip_detect`, `trk_fade_seeds`, `trk_scint_full` and `trk_jitter_full`.
 
 ## Layout
 
@@ -68,6 +71,7 @@ seconds at dump level, are in `make test-long`, outside CI: `top_e2e`,
   generated coefficient table, a fade test by window SNR level from the
   estimator's statistics, two-part pull-in (FLL, then PLL alone until
   locked), coasting, slip detection on an averaged phasor and its turn,
+  windows that leave the phase in doubt judged not good,
   side-peak detection, T_I stepping, E1 reacquisition jobs and E5a handover
   requests guarded against host commands to the source.
 * Acquisition with 256 lanes and 16 Doppler slots on a decimated stream
@@ -91,28 +95,33 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Float64 loop model against the fixed-point loop | within 0.51 NCO units | `make test-trkpipe_loop` |
 | E5a acceptance, 30 dB-Hz, -0.8 Hz/s from 2 kHz, 3 Hz error, 5 s | all eight T_I hold lock, no slip flagged at 1 ms | `make test-trk_e5a_ti` |
 | E1 acceptance with the VEMLE DLL, same case | all eight T_I hold lock, seeds 1 to 3 (24 channels) | `make test-trk_e1_ti` |
-| E1 start as an aided search leaves it (±0.25 chip, ±41.7 Hz) | 23 of 24 channels track with the true secondary index within 0.61 s, one at 1.06 s (see Known issues) | `make test-trk_acq_start` |
+| E1 start as an aided search leaves it (±0.25 chip, ±41.7 Hz) | all 24 channels track with the true secondary index within 0.18 to 0.68 s (1 s limit) | `make test-trk_acq_start` |
 | Phase lock after a 200 ms fade 25 dB deep | regained within 0.092 s, no reacquisition, no slip (seed 1) | `make test-trk_fade` |
+| Fades of 200 ms and 25 dB on 192 noise seeds, 30 dB-Hz, every T_I of both bands | 11 slips, all flagged with the records across them invalid; phase lock back within 0.24 s. One E5a channel at 60 ms never reached track before its fades (see Known issues) | `make test-trk_fade_seeds` (outside CI) |
 | E1 pull-in 0 and 180 degrees off, wrong secondary index | synced within 0.244 s, slew equal to the truth | `make test-trk_e1_pullin` |
 | E1 started on a BOC side peak, ±0.5 chip, 30 and 40 dB-Hz, two seeds | main peak within 0.22 s, at most one half-chip slew, no reacquisition, no good verdict before | `make test-trk_side_peak` |
-| False slips at 30 dB-Hz, 64 channels for 25 s, per T_I (both bands) | at most 0.50 in 1,000 windows (80 ms: 2 in 4,018), no E1 false coast at 12 to 40 ms (run before the DLL gain change) | `make test-trk_slip_rate` (outside CI) |
+| False slips at 30 dB-Hz, 64 channels for 25 s, per T_I (both bands) | at most 0.17 in 1,000 windows (40 ms: 1 in 5,750), no coast | `make test-trk_slip_rate` (outside CI) |
 | Slip detection at 30 dB-Hz, every T_I | half-cycle step and one-cycle ramp over max(20 ms, 2 T_I) flagged at every T_I, no false slip in 2,197 quiet windows | `make test-trk_slip` |
+| Slip detection against the slip's duration, E5a at 30 dB-Hz, 16 events a point | half-cycle steps: every slip detected at every T_I. One-cycle ramps: 50 of 426 slips undetected, 43 of them at 1 to 10 ms (table below) | `make test-trk_slip_detect` (outside CI) |
 | Window that orders the sync slew | not good, a snapshot before the slew applies is invalid | `make test-trk_sync_gap` |
 | False-alarm rate on 102,400 noise cells, three thresholds, decimator at the code rate of +5 kHz | 0.94 to 0.99 of exp(-B/2σ²) | `make test-acqv_false_alarm` |
 | Detection against Marcum-Q at 40 and 30 dB-Hz, 2,478 trials each, decimator at the jobs' code rate | 0.761 against 0.764 (-0.003) and 0.468 against 0.447 (+0.021) | `make test-acqv_detect` |
 | Detection at 0 and ±5 kHz against Marcum-Q, 16 rounds of 4 ms, 30 and 40 dB-Hz | 30 dB-Hz: 0.996, 0.997 and 0.997 ±0.003 against 1.000; 40 dB-Hz: 1.000 (354 trials each) | `make test-acqv_doppler` |
 | Detection at +5 kHz and 30 dB-Hz with the satellite a quarter chip and half a Doppler step off a cell, for information | 0.000 of 472 trials in any of the four cells around it | `make test-acqv_doppler` |
 | E1 decimator against the model's, 400,000 samples, 61 code-rate words | every sum exact | `make test-acq_decim` |
-| Scintillation, five scenarios from S4 0.2 to 0.9, E1 and E5a at 30 and 40 dB-Hz, 64 channels for 3 s each | 63 misses in 81,397 valid epochs (0.77 in 1,000); severe alone 43 in 13,971 | `make test-trk_scint_full` (outside CI) |
-| Scintillation, severe scenario, eight channels for 3 s | 1 miss in 1,729 valid epochs (E1 at 30 dB-Hz), within the limit of 1 | `make test-trk_scint` |
+| Scintillation, five scenarios from S4 0.2 to 0.9, E1 and E5a at 30 and 40 dB-Hz, 64 channels for 3 s each, misses per 1,000 valid epochs (availability) | weak 0 (0.927), moderate 0 (0.921), mid 0.30 (0.875), strong 0.33 (0.792), severe 0.86 (0.726): 22 misses in 81,220, the worst 93.7 degrees | `make test-trk_scint_full` (outside CI) |
+| Scintillation, severe scenario, eight channels for 3 s | no miss in 1,678 valid epochs (availability 0.699) | `make test-trk_scint` |
 | Dump to command, 64 channels dumping in one tick | 2,099 cycles worst against 8,192 to the apply tick (100 us requirement: 9,600 cycles) | `make test-trk_latency` |
-| PLL jitter against the coherent expression, E1 at 20 to 100 ms, ±5 % confidence | 1.01 to 1.06 of it at 30 to 40 dB-Hz; 25 dB-Hz misses (see Known issues) | `make test-trk_jitter`, `make test-trk_jitter_e5a` |
+| PLL jitter against the coherent expression, both bands at 20 to 100 ms, 25 to 40 dB-Hz every 2.5 dB, ±5 % confidence | 0.99 to 1.15 of it at 30 to 40 dB-Hz on both bands; misses at 25 dB-Hz (E1 at 20 to 80 ms, 1.22 to 1.35; E5a at 20 and 100 ms, 1.18 and 1.16) and at 27.5 dB-Hz on E1 (20, 60 and 80 ms, 1.16 to 1.21), see Known issues | `make test-trk_jitter_full` (outside CI), `make test-trk_jitter`, `make test-trk_jitter_e5a` |
 | Noncoherent map against the model, 256 lanes | 4,096 cells bit-exact | `make test-acqv_map_full` |
 | Discriminator throughput | 32 cycles per channel | `make test-disc_unit` |
 | Notch filters against the Python model, two in series | 143,991 records bit-exact | `make test-fe_notch` |
 | Both notches inside `kg_fe` (one and two notches, a moving tone, freeze and re-enable) against the front-end model | 58,820 released samples and the final status of all four notches bit-exact | `make test-fe_notch_inside` |
 | Notch convergence to a 30 dB depth, 40 dB tone, step shift 6 | 5,232 samples against 4,971 predicted | `make test-fe_notch` |
 | C/N0 with a CW tone 40 dB over the noise, after notch convergence | see Known issues | `make test-top_cw`, `make test-top_cw_sweep` (outside CI) |
+| The same with kg_fe's AGC in the loop (testbench ADC at 1 dB per gain step), 45 ms | one tone 18.41 dB and two tones 22.13 dB below the clean run (limit 1 dB), see Known issues | `make test-top_cw_agc` (outside CI) |
+| AGC target against the loss, one tone at 40 dB | 18.41 dB at 100/4096 and at 205/4096 (the same gain sequence), default kept at 205/4096 | `make test-top_cw_agc_sweep` (outside CI, two targets run) |
+| Highest tone level within 1 dB, AGC in the loop | 15 dB over the noise (0.29 dB), not 20 dB (1.61 dB); 17 dB not run | `make test-top_cw_agc_sweep` (outside CI, two levels run) |
 | Code RAM arbiter wait, 66 requesters | 72 cycles worst, equal to its bound | `make test-code_mem` |
 | Blanking against the Python front-end model | 18,490 released samples equal, hand-worked runs in 8 pattern periods and after a reset in mid-pulse | `make test-fe_blank` |
 | AGC after a 10 dB step (0.75 dB per gain step, windows of 2^11 ticks) | settled in 13 windows against 15 | `make test-fe_blank` |
@@ -125,13 +134,36 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Eight channels dumping in one tick | all prompt records arrive | `make test-top_prompt_burst` |
 | Slip inside a 100 ms window at the top level | not run to the end, see Known issues | `make test-top_slip_validity` (outside CI) |
 | Loop updates with every channel dumping in one tick, top level | eight channels: late count 0, so every update applied 2,048 ticks (85.3 us) after its dump (100 us requirement), every prompt and record arrived. 64 channels: not run | `make test-top_latency_small`, `make test-top_loop_latency` (outside CI) |
-| E1 channel started on a side peak, 40 dB-Hz, top level | code phase started 0.5 chip behind the signal: one slew within 38 ms, 0.021 chip from the truth at 120 ms. Started 0.5 chip ahead: see Known issues | `make test-top_side_peak` (outside CI) |
+| E1 channel started on a side peak, 40 dB-Hz, top level | started 0.5 chip ahead and 0.5 chip behind the signal: one slew each within 38 ms, 0.028 and 0.030 chip from the truth at 120 ms (305 CPU-s) | `make test-top_side_peak` (outside CI) |
 | Cold search of the whole E1 code at the top level, 256 lanes, ±5.3 kHz, 1 ms by 8 rounds, 40 dB-Hz at +4 kHz with its cell in the last of 32 batches | detected on the placed cell and verified 2 of 2: 34 dwells, 278.1 ms from submission to verified result, Doppler within 1 Hz, channel loaded with the next generation (21 CPU-minutes of simulation, 7 to build) | `make test-top_acq_cold_full` (outside CI) |
-| Cold E1 search at the top level, 40 dB-Hz at +4.1 kHz, four batches of 32 lanes | detected and verified 0.34 half chip and 100 Hz from the truth, channel loaded with the next generation | `make test-top_acq_cold` (outside CI) |
+| Cold E1 search at the top level, 40 dB-Hz at +4.1 kHz, four batches of 32 lanes | detected and verified 0.34 half chip and 66.7 Hz from the truth, active channel loaded with the next generation (358 CPU-s) | `make test-top_acq_cold` (outside CI) |
+| End-to-end flow, 45 dB-Hz, T_I 4 ms, 295 ms of signal | aided search 0 half chips and 88 units (0.5 Hz) from the truth, load starts the idle E1 channel, phase lock by 57 ms, sync by 161 ms, handover across the E1 secondary wrap starts the idle E5a channel, E5a phase lock by 200 ms and sync by 270 ms; idle-loaded channels within 0.030 chip of the truth, every E5a prompt on the truth's secondary chip. The E5a channel loaded while active fails, see Known issues (791 CPU-s of simulation) | `make test-top_e2e_short` |
 | Host submit to a full acquisition queue | refused in `ACQ_STATUS` with the queue-full event (`STATUS` bit 19), nine results in order | `make test-top_acq_refuse` |
 | Channel reacquisition job behind a full queue | held while the queue is full, served after the nine host jobs, no job from the E5a channel (last run before the queue-full event fix, which it then failed) | `make test-top_acq_queue` (outside CI) |
-| Mutants | see `doc/verification.rst`, Mutants | `make mutants` |
-| `.ci/run` on eight cores, clean clone | lint 0.9, elab 1.9, tests 32 (117.5 CPU-minutes), mutants 5.7 (37 CPU-minutes): about 41 minutes wall and 157 CPU-minutes, see Known issues | `bash .ci/run` (per-stage times on its output) |
+| Mutants, rows 43 to 178 (at least three per module; kg_top and kg_rst_sync have none) | first runs: 115 of 136 killed by their own test; of the 21 survivors, 4 killed by new tests, 5 proven equivalent, 1 waived (row 101), 11 open (see Known issues). Rows 1 to 42 not rerun | `make mutants-all` (outside CI) |
+| Mutants in CI | the 39 rows of `dv/mutants/ci.txt` (every unit): all killed, 8.0 CPU-minutes and 253 s wall with two at a time, warm compiler cache, loaded machine | `make mutants` |
+| Proofs | kg_fifo and the AXI4-Lite slave proven (unbounded, PDR); DMA ring pointers hold to depth 16 (bounded); the code-RAM arbiter's 8G wait bound fails (see Known issues) | `make formal` (outside CI) |
+| Proof properties in simulation | hold over 200,000 random cycles with resets | `make test-formal_sim` |
+| Coverage of the unit tests, per unit (target 90 % of lines) | lines 93.5 % (acq, host) to 100 % (code, common), branches 92.7 to 100 %, port toggles 51 to 97 %; 60 of 150 register bins in `host_unit`. Unit tests only | `make coverage` (outside CI) |
+| Corner cases, each counted and required non-zero | NCO write on an epoch 11, all 8 slots dumping in one tick 6, blanking across a dump 1, Doppler through zero 12 (dump level); secondary boundary at handover 2 (unit level) | `make test-engine_cmd_epoch`, `test-engine_all_dump`, `test-engine_blank`, `test-engine_doppler_zero`, `test-handover_unit` |
+| Testbench register package against `sw/kg_regs.h` | 576 constant and macro values equal in C and SV | `make test-regs_pkg` |
+| Top-level build, small configuration, cold compiler cache, two compile jobs, loaded machine | 7.4 CPU-minutes and 16 minutes wall (21.3 CPU-minutes and 42 minutes before the scenarios were split into their own initial blocks) | `make build/top/small/Vtb_top` |
+| Top-level simulation speed, small configuration, loaded machine | 2.8 CPU-seconds per millisecond of signal (38 ms in 106 CPU-s, 8.8 CPU-s/ms before the AXI4-Lite host model change); `top_dme` 2.9, `top_rings` 2.7 | `make test-top_smoke_small` |
+| `.ci/run` on eight cores, clean clone, before the top-level build and speed changes | lint 0.9, elab 1.9, tests 32 (117.5 CPU-minutes), mutants 5.7 (37 CPU-minutes): about 41 minutes wall and 157 CPU-minutes, see Known issues | `bash .ci/run` (per-stage times on its output) |
+
+Undetected slips in `make test-trk_slip_detect`: slips of the loop out of
+16 events each, then those not flagged nor separated by an invalid 10 ms
+snapshot, or with a valid snapshot off by more than 60 degrees before the
+first invalid one. A step of exactly one cycle leaves the signal unchanged
+and is not judged.
+
+| Event | 1 ms | 4 ms | 10 ms | 20 ms | 40 ms | 60 ms | 80 ms | 100 ms |
+|---|---|---|---|---|---|---|---|---|
+| step 0.5 cycle | 9 / 0 | 10 / 0 | 8 / 0 | 8 / 0 | 7 / 0 | 8 / 0 | 8 / 0 | 8 / 0 |
+| ramp within 1 window | 16 / 2 | 16 / 14 | 16 / 7 | 16 / 5 | 16 / 0 | 16 / 0 | 16 / 1 | 16 / 0 |
+| ramp within 2 windows | 16 / 3 | 16 / 9 | 16 / 2 | 16 / 0 | 16 / 0 | 16 / 0 | 16 / 1 | 16 / 0 |
+| ramp within 3 windows | 16 / 0 | 16 / 5 | 16 / 0 | 16 / 0 | 16 / 0 | 15 / 0 | 15 / 0 | 9 / 0 |
+| ramp within 5 windows | 16 / 0 | 16 / 1 | 16 / 0 | 3 / 0 | 0 / 0 | 0 / 0 | 0 / 0 | 0 / 0 |
 
 ## Synthesis
 
@@ -143,8 +175,14 @@ Liberty views. `syn/sta.tcl` then times each netlist at the slow corner
 (1.08 V, 125 C) before placement, with an ideal clock, no wire load and data
 pins only, and `syn/report.py` prints the tables. `make synth-MODULE` does the
 same for one module. The whole block is not synthesized at once because
-kg_acq alone holds about 213,000 flops. kg_fe is the E1 instance, with its
-decimator, and kg_corr_engine is one of the 16 engines of kg_corr.
+kg_acq alone holds about 213,000 flops. kg_acq and kg_corr do not go through
+one flat run either, so one lane (`kg_acq_lane`) and one engine
+(`kg_corr_engine`) are synthesized on their own and black-boxed in their
+unit. Those two units stop after Yosys and OpenSTA alone times their
+netlists, because the layout database needs a LEF view of every instance.
+Their rows add every instance of the part and take the worse slack of the
+two runs, and the paths between a unit and its parts are not timed. kg_fe is
+the E1 instance, with its decimator.
 
 The slack is pessimistic in one way and optimistic in another. ABC puts a
 buffer after most gates and no net is buffered for fanout yet, both of which
@@ -153,25 +191,34 @@ counts the gates of the worst path without buffers and inverters. A macro
 read alone takes 6.4 ns at this corner (RM_IHPSG13_1P_512x64 clock to
 output), so logic behind a macro output must wait for the next register.
 
-Last run of `make synth` (the rows present; the others are under Known
-issues):
+Last runs of `make synth-MODULE` (each unit alone), tabled by `python3
+syn/report.py`. kg_coh, kg_disc, kg_loop, kg_lock, kg_meas and kg_host were
+run on this design. The rows marked as an earlier run were not repeated
+here. kg_acq and kg_corr have no row yet (see Known issues).
 
 | Unit | Cells | Flops | Std area (mm2) | Macros | Macro area (mm2) | WNS (ns) | TNS (ns) | Failing endpoints |
 |---|---:|---:|---:|---:|---:|---:|---:|---:|
-| kg_fe | 7,659 | 1,246 | 0.134 | 0 | 0.000 | 1.99 | 0.0 | 0 |
-| kg_code_mem | 5,033 | 776 | 0.083 | 2 | 0.990 | 0.33 | 0.0 | 0 |
-| kg_coh | 20,853 | 2,452 | 0.325 | 1 | 0.150 | -0.86 | -193.2 | 387 |
-| kg_loop | 117,196 | 6,561 | 1.572 | 1 | 0.150 | -0.15 | -0.7 | 9 |
+| kg_fe (earlier run) | 7,659 | 1,246 | 0.134 | 0 | 0.000 | 1.99 | 0.0 | 0 |
+| kg_code_mem (earlier run) | 5,033 | 776 | 0.083 | 2 | 0.990 | 0.33 | 0.0 | 0 |
+| kg_coh | 21,038 | 2,516 | 0.327 | 1 | 0.150 | 3.59 | 0.0 | 0 |
+| kg_disc | 96,467 | 5,031 | 1.169 | 0 | 0.000 | -1.56 | -18.8 | 31 |
+| kg_loop | 67,527 | 6,131 | 0.964 | 1 | 0.150 | 0.07 | 0.0 | 0 |
+| kg_lock | 86,928 | 5,742 | 1.036 | 1 | 0.150 | -18.99 | -44195.2 | 3,227 |
 | kg_handover | 20,682 | 2,667 | 0.346 | 0 | 0.000 | 0.88 | 0.0 | 0 |
-| total | 171,423 | 13,702 | 2.460 | 4 | 1.290 | -0.86 | | |
+| kg_meas | 139,549 | 13,627 | 2.020 | 12 | 1.800 | -41.36 | -385198.1 | 9,706 |
+| kg_host | 196,563 | 27,902 | 3.239 | 5 | 0.683 | -102.38 | -16411.4 | 391 |
 
-| Unit | Worst path start | Worst path end | Slack (ns) | Logic levels |
+| Module | Worst path start | Worst path end | Slack (ns) | Logic levels |
 |---|---|---|---:|---:|
-| kg_fe | `param[232]` | `u_dc_q.estimate[20]$_DFFE_PN0P_` | 1.99 | 17 |
-| kg_code_mem | `u_code_ram.g_macro_8192x32.u_macro` | `host_rsp[28]$_SDFF_PN0_` | 0.33 | 3 |
-| kg_coh | `u_state_ram.g_macro_512x64.u_macro` | `sums_q[4][35]$_DFFE_PP_` | -0.86 | 18 |
-| kg_loop | `txn_q[471]$_DFFE_PN0P_` | `aid_low_q[46]$_DFFE_PN0P_` | -0.15 | 22 |
+| kg_fe (earlier run) | `param[232]` | `u_dc_q.estimate[20]$_DFFE_PN0P_` | 1.99 | 17 |
+| kg_code_mem (earlier run) | `u_code_ram.g_macro_8192x32.u_macro` | `host_rsp[28]$_SDFF_PN0_` | 0.33 | 3 |
+| kg_coh | `u_state_ram.g_macro_512x64.u_macro` | `old_state[0]$_DFF_P_` | 3.59 | 0 |
+| kg_disc | `u_cordic.vec_q[1][154]$_DFFE_PP_` | `u_cordic.vec_q[1][247]$_DFFE_PP_` | -1.56 | 34 |
+| kg_loop | `cycle_q[2]$_DFFE_PN0P_` | `mul_q[33]$_DFFE_PN0P_` | 0.07 | 28 |
+| kg_lock | `t_q[479]$_DFFE_PN0P_` | `u_est.n_avg_q[63]$_DFFE_PN0P_` | -18.99 | 47 |
 | kg_handover | `source_q[5]$_DFFE_PN0P_` | `cmd[299]` | 0.88 | 24 |
+| kg_meas | `order[115]$_DFF_PN0_` | `u_valid.row_good[79]$_DFF_PN0_` | -41.36 | 16 |
+| kg_host | `u_prompt_skid.rd_ptr[0]$_DFFE_PN0P_` | `u_prompt_skid.u_ram.rd_data[0]$_DFFE_PP_` | -102.38 | 4 |
 
 ## Known issues
 
@@ -181,42 +228,66 @@ open design or verification work.
 
 Tracking and integrity:
 
-* `trk_jitter`, `trk_jitter_e5a`: at 25 dB-Hz the PLL jitter is 1.17 (E1,
-  80 ms) and 1.23 (E5a, 20 ms) times the reference thesis's coherent
-  expression, against a 15% limit. The full sweep of both bands every 2.5 dB
-  (`make test-trk_jitter_full`, outside CI) has not been run, and points
-  below 20 ms are not printed against the dot-product expression.
-* `trk_acq_start`: one of 24 E1 channels started as an aided search leaves
-  them (40 dB-Hz, +0.25 chip, +41.7 Hz) reaches track at 1.06 s, over the
-  1 s of the specification.
+* `trk_jitter`, `trk_jitter_e5a`, `trk_jitter_full`: the PLL jitter misses
+  the 15% limit at 25 dB-Hz (E1 at 20 to 80 ms 1.22 to 1.35, E5a at 20 and
+  100 ms 1.18 and 1.16) and on E1 at 27.5 dB-Hz (20, 60 and 80 ms, 1.16 to
+  1.21). The loop is not the cause: its noise bandwidth from the table
+  equals the schedule's within 0.1 %, and fed with the RTL's own
+  discriminator noise it reproduces the measured jitter. The excess is in
+  the prompt. The DLL's code error (rms 0.095 chip on E5a and 0.05 to 0.06
+  chip on E1 at 25 dB-Hz) costs 7 % and 12 to 15 % of the prompt's
+  amplitude, ATAN2 adds 7.6 % on E5a at 20 ms, and together they predict
+  every measured ratio at 20 ms and above within 0.07. With the code error
+  removed from the signal model the same points measured 1.07 (E5a at
+  20 ms) and 1.03 (E1 at 80 ms, before the code bandwidth change). The code
+  error is that large because the normalized early-minus-late discriminator
+  loses slope at low window SNR (E1 0.54 against 2.0 at 25 dB-Hz and 20 ms),
+  which narrows the DLL but raises its code error. At the schedule's code
+  bandwidth even a coherent EMLE would leave E5a at about 0.097 chip, so the
+  loop and its table cannot meet the figure. A coherent VEMLE would cut the
+  E1 code error by about a third (estimated, not built). The fade test also
+  coasts falsely at 25 dB-Hz (42 coasts in eight channels over 10 s, E5a at
+  20 ms). `make trk-jitter-budget` prints the Monte Carlo figures.
+* The FLL part of pull-in now ends only on phase-locked steady windows, so an
+  FLL bias above about 2.4 Hz at 4 ms would hold the FLL on until the
+  pull-in limit (found by reasoning, not seen in the tracking tests). The
+  top-level tests have not been run with this rule.
 * `trk_fade` slips a cycle on seed 4 (E5a at 30 dB-Hz and 20 ms). Seeds 1 to
   3 pass. The fade table of kg_lock was derived from the estimator's
   statistics and has not been compared with a simulation of the estimator.
-* kg_lock's turn test on the short phasor cannot tell the direction of a
-  half-turn step between two windows, so a slip that the signal completes
-  within about two windows at T_I of 20 ms and above may be missed (found by
-  reasoning). `trk_slip` flags its one ramp per T_I at every T_I, which is
-  not a detection rate.
-* The scintillation acceptance passes over all five scenarios together
-  (0.77 misses in 1,000 valid epochs), but the severe scenario alone misses
-  3.1 in 1,000 and the strong one 1.0.
-* `trk_slip_rate` was last run before the E1 DLL gain change: E1 alone at
-  30 dB-Hz and 80 ms flagged 2 false slips in 2,009 windows, from two false
-  coasts whose exits each report a possible slip.
+* `trk_fade_seeds` (in `make test-long`, 192 fades of 200 ms and 25 dB at
+  30 dB-Hz, 12 per band and T_I): 11 fades slip a cycle (E5a at 4, 10 and
+  20 ms, E1 at 4, 12 and 40 ms), and every one is flagged with an invalid
+  snapshot across it. Phase lock returns within 0.24 s. One E5a channel
+  (60 ms target) never reached track: from 0.2 s, still at 40 dB-Hz, it sat
+  in secondary sync at T_I 1 ms with a frequency error of about -10 Hz (one
+  turn per 100 ms secondary period), never synced, and the pull-in limit
+  sent it to reacquisition at 5.06 s, during its first fade. The test
+  fails on it. One valid snapshot (E1 at 4 ms, after a fade) is 65.7
+  degrees off.
+* `trk_slip_detect` (in `make test-long`): at 30 dB-Hz, 50 of 426 slips of
+  one-cycle ramps completed within one to five windows go undetected: 29 of
+  them within one window (4 ms: 14 of 16), 15 within two, 5 within three and
+  1 within five, at T_I of 1 to 20 ms and two at 80 ms. Windows of 4
+  to 20 ms have an SNR of 6 to 13 dB, and a turn within one or two of them
+  costs each window only about 4.6 dB of prompt power and a step of about
+  64 degrees, which their noise hides. At 1 ms the misses are the first
+  one or two snapshots after the ramp, judged valid before the 0 dB windows
+  showed the slip. Half-cycle steps are detected at every T_I. A step of
+  exactly one cycle leaves the signal unchanged and cannot be seen.
 
 Top level:
 
-* `top_e2e` and `top_e2e_short` (in `make test-long`) have not been run
-  since the two-part pull-in was merged. Before it, the E1 channel loaded by
-  the aided search reached phase lock but stayed in pull-in, so the handover
-  and E5a steps of the end-to-end flow have never run at the top level. The
-  short flow needs about 220 ms of signal for the two secondary syncs, so it
-  cannot fit a `make test` budget at the present simulation speed, and
-  `make test` has no end-to-end test.
-* `top_side_peak` (in `make test-long`) was last run before kg_lock took
-  only the larger of VE and VL as the side tap. Then the channel started
-  0.5 chip ahead slewed toward VE, away from the main peak. The dump-level
-  `trk_side_peak` passes with the fix.
+* `top_e2e_short` (in `make test`) passes every step of the flow, but the
+  E5a channel that was active (started rough) when its handover load came
+  drifts from 0.150 to 0.180 chip off the truth over its last 72 ms, against
+  the checker's 0.15 chip, while the idle channel loaded by the same kind of
+  handover holds within 0.030 chip. Some per-channel tracking state survives
+  a load into an active channel; the cause has not been located. The test
+  takes 13.2 CPU-minutes of simulation, above the 10 we aim at for one CI
+  test, because the two secondary syncs need 100 ms of signal each.
+* `top_e2e` (48 dB-Hz, in `make test-long`) has not been run on the current
+  design.
 * `top_slip_validity` (100 ms windows, in `make test-long`) needs 790 ms of
   signal (about 65 CPU-minutes) and has not run to the end. `meas_unit`
   covers the validity rule at unit level and `trk_sync_gap` at dump level.
@@ -252,6 +323,18 @@ Front end:
   40 dB lose 29 dB. The 1 dB holds up to a tone 15 dB over the noise
   (0.75 dB) and not at 20 dB (2.3 dB). The AGC in these runs is emulated in
   the sample generator.
+* `top_cw_agc`, `top_cw_agc_sweep` (CW acceptance with kg_fe's AGC in the
+  loop): one tone at 40 dB loses 18.41 dB and two tones 22.13 dB. With the
+  tone that far over the noise the full-scale count jumps from about 4 to
+  520 in 4,096 across one 1 dB gain step, so the gain word alternates
+  between two steps every window and the tone's peak sits either just under
+  the top decision level or over it. Every target between those counts
+  gives the same samples (100 and 205 measured), and the loss is still set
+  by the 4-bit ADC. The 1 dB holds at 15 dB (0.29 dB) and not at 20 dB
+  (1.61 dB). The 15 dB run fails its notch event check, because the notch
+  removes 14.5 dB there against the 15 dB that its depth setting asks for.
+  Of the sweep only targets 100 and 205 and the levels 15 and 20 dB have
+  been run.
 * The AGC's blanking limit also lowers the gain under pulsed interference
   whose blanked duty exceeds the limit (one half by default), because it
   cannot tell noise triggers from pulses.
@@ -260,23 +343,77 @@ Front end:
 
 Implementation and flow:
 
-* `make synth` has produced 6 of the 11 units. kg_acq, kg_corr, kg_disc,
-  kg_lock, kg_meas and kg_host had not finished on a shared machine, so the
-  block has no total area or worst slack.
-* Timing at 96 MHz is not met before placement in kg_coh (-0.86 ns, the
-  512x64 state RAM's read data into the sums, 18 levels) and kg_loop
-  (-0.15 ns, the aiding sum, 22 levels). Neither has been pipelined yet.
-  kg_handover meets it (0.88 ns) since its probe tick is registered; its
-  cell count is about twice the earlier figure, most of the difference
-  being the 64 registered apply ticks of its host-command marks (2,048
-  flops), so the earlier run did not cover the current RTL. kg_disc's CORDIC was pipelined twice (the first form
-  gave -5.84 ns), and the second form has no timing figure.
-* `make pnr` passed elaboration of kg_top_small with the macros
-  black-boxed but did not finish synthesis, so floorplan and the macro power
-  grid have not been tried.
-* `.ci/run` takes about 41 minutes and 157 CPU-minutes on eight cores,
-  against 30 minutes and 100 CPU-minutes. The two top-level builds cost
-  about 65 CPU-minutes (`top_smoke_shipped` 36, `top_smoke_small` 30), each
-  mostly one single-threaded compile of about 20 minutes, and the mutants 37.
-  On two cores the run is estimated at about 90 minutes.
-* The coverage and formal targets are not set up.
+* `make synth` has not produced kg_acq and kg_corr. Their lane and engine
+  are synthesized on their own and black-boxed in the unit
+  (`make synth-kg_acq_lane`, `make synth-kg_corr_engine`, then
+  `make synth-kg_acq`, `make synth-kg_corr`), but the runs had not finished
+  on a shared machine, so the block has no total area.
+* Timing at 96 MHz is not met before placement in these units
+  (`make synth-MODULE`):
+  kg_disc -1.56 ns (31 endpoints), a CORDIC stage in which the sign of y
+  drives 92 loads with no buffer (2.2 ns) before the 37-bit addition, 34
+  levels. Registering the selected operands removed the first form's worst
+  path (-0.84 ns, the seven-way select and the 52-bit negation); the stage
+  itself has not been split.
+  kg_lock -18.99 ns (3,227 endpoints), `t_q` driving 488 loads (11.3 ns)
+  and then 47 levels into the estimator's noise average.
+  kg_meas -41.36 ns (9,706 endpoints) and kg_host -102.38 ns (391
+  endpoints), almost all of it one register driving a flop array's read
+  multiplexers with no buffer (968 loads, 38.9 ns, and 2,291 loads, 92.6 ns),
+  followed by 16 and 4 levels.
+  Because nets are not buffered for fanout before placement, the figures of
+  kg_meas and kg_host say little about their logic, and none of these four
+  paths has been pipelined. kg_coh (+3.59 ns), kg_loop (+0.07 ns) and kg_handover
+  (+0.88 ns, its probe tick now registered) meet the clock.
+* `make pnr` now gets past the flow's memory check, which stopped the
+  first attempt of this design at synthesis. The second attempt was still
+  in synthesis of kg_top_small when this was written, so floorplan, the
+  macro power grid and routing have not been tried. `syn/pnr_report.py`
+  reads the setup and hold slack of both corners from `syn/pnr_sta.tcl`,
+  the area, utilization, power, DRC and antenna figures, and has not yet
+  had reports to read.
+* `.ci/run` took about 41 minutes and 157 CPU-minutes on eight cores
+  (against 30 minutes and 100 CPU-minutes) before the top-level build was
+  split, and has not been run since. From single-test times the suite is
+  estimated at about 68 CPU-minutes (71 to 73 with an end-to-end test), so
+  lint, elab and test at about 75 and the whole run at about 90 with a
+  mutant stage of 15 CPU-minutes. `top_smoke_small` and `top_smoke_shipped`
+  with their builds now take about 9 and 15 CPU-minutes from a cold cache,
+  against 30 and 36 before. The eight-core wall time is not known (see
+  `doc/verification.rst`, Suite and CI time).
+* The top level simulates at about 2.8 CPU-seconds per millisecond of
+  signal on a loaded machine (`make test-top_smoke_small`), so a flow of
+  hundreds of milliseconds still costs several CPU-minutes or more. In a
+  perf profile of `top_dme` the largest
+  single block is kg_coh_sync's stage 1 (`rtl/trk/kg_coh_sync.sv` line
+  118), which counts the ones of every lane and group at every clock,
+  whether or not a search is issuing. The generated function that holds it
+  takes 11% of the run. The rest is spread over the correlator engines
+  (kg_nco, kg_code_e1_reader, kg_code_slot), Verilator's scheduling and its
+  assertion checks (4%), with no other module above about 6%.
+* `make formal` fails: the code-RAM arbiter grants a request at most 8G + 1
+  cycles after it is raised (proven at 10 and 17 requesters), one cycle over
+  the kg_code specification's bound of 8G. The counterexample lines up one
+  group's eight requesters behind each other. `code_mem` measures at most
+  8G because its traffic never meets that order. The specification or the
+  arbiter must change.
+* Not proven yet: a slot's command rules and kg_nco's phase accumulation
+  (the engine tests cover them). The DMA ring proof is bounded to 16 cycles,
+  one run without errors or restarts.
+* Coverage: the figure covers the unit tests only, and the testbenches have
+  covergroups only for the register map (`host_unit`). The other functional
+  bins of the test plan (command pairs in one tick, T_I steps, lock states
+  and transitions, acquisition job kinds, ring wrap under backpressure,
+  front-end events) are not built.
+* Mutant rows 46, 48, 49 and 51 lie on the SRAM macro hookup, which only
+  synthesis builds, and survive every unit test. They need a test on the
+  PDK's macro models. Rows 137, 138, 140, 143, 147, 149 and 155 (kg_acq:
+  reset values, the lane sum, the modulo unit, the queue's room) survive
+  both `acq_unit` and the bit-exact `acqv_map` and need tests or proofs.
+  Rows 113 to 178 were drawn while other changes to their files were still
+  being merged, so `python3 dv/scripts/mutants.py relocate` must be run
+  after every merge that touches them. kg_top and kg_rst_sync have no mutant rows, because
+  each would rebuild the top level.
+* The corner cases run at dump level (engine array) and unit level
+  (kg_handover), not at the top level. The blanking case drives the
+  engines' blank flags directly, not through kg_fe.
