@@ -1576,15 +1576,15 @@ Test                   Result  CPU s   Figures
                                        back in submit order, but ``STATUS`` bit
                                        19 stays clear and its counter at 0 (known
                                        issue).
-``top_acq_queue``      fail    1,040   Both channels reach reacquisition 102 ms
+``top_acq_queue``      pass    408     Both channels reach reacquisition 102 ms
                                        in, behind job 1, and the queue still
                                        holds eight jobs 1 ms later. The results
                                        come back as jobs 1 to 9 and then 0x42
                                        (channel 2, generation 1, not detected),
                                        with a load-dropped event, and nothing
                                        from the E5a channel and no handover
-                                       response. Fails on ``STATUS`` bit 19 only,
-                                       as ``top_acq_refuse``.
+                                       response. With the queue-full event in
+                                       kg_host it now passes.
 ====================== ======= ======= ===========================================
 
 The sweep (``make test-top_cw_sweep``, about 300 CPU seconds per case) gave,

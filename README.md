@@ -125,7 +125,7 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Cold E1 search at the top level, 40 dB-Hz at +4.1 kHz, four batches of 32 lanes | detected and verified 0.34 half chip and 66.7 Hz from the truth, active channel loaded with the next generation (358 CPU-s) | `make test-top_acq_cold` (outside CI) |
 | End-to-end flow, 45 dB-Hz, T_I 4 ms, 295 ms of signal | aided search 0 half chips and 88 units (0.5 Hz) from the truth, load starts the idle E1 channel, phase lock by 57 ms, sync by 161 ms, handover across the E1 secondary wrap starts the idle E5a channel, E5a phase lock by 200 ms and sync by 270 ms; idle-loaded channels within 0.030 chip of the truth, every E5a prompt on the truth's secondary chip. The E5a channel loaded while active fails, see Known issues (791 CPU-s of simulation) | `make test-top_e2e_short` |
 | Host submit to a full acquisition queue | refused in `ACQ_STATUS` with the queue-full event (`STATUS` bit 19), nine results in order | `make test-top_acq_refuse` |
-| Channel reacquisition job behind a full queue | held while the queue is full, served after the nine host jobs, no job from the E5a channel (last run before the queue-full event fix, which it then failed) | `make test-top_acq_queue` (outside CI) |
+| Channel reacquisition job behind a full queue | held while the queue is full, served after the nine host jobs, no job from the E5a channel (408 CPU-s) | `make test-top_acq_queue` (outside CI) |
 | Mutants | see `doc/verification.rst`, Mutants | `make mutants` |
 | `.ci/run` on eight cores, clean clone | lint 0.9, elab 1.9, tests 32 (117.5 CPU-minutes), mutants 5.7 (37 CPU-minutes): about 41 minutes wall and 157 CPU-minutes, see Known issues | `bash .ci/run` (per-stage times on its output) |
 
@@ -227,9 +227,6 @@ Acquisition:
   the centre's code rate, emulated in the model only, gave 0.996 and 0.994,
   but it is not built: the testbenches replay precomputed decimated streams
   and need a decimator of their own first.
-* `top_acq_queue` (in `make test-long`) failed only on the missing
-  queue-full event, which kg_host now raises for a refused submit
-  (`top_acq_refuse` passes), and has not been run since.
 * The specification gives a host acquisition job no band field, so the
   refusal of an E5a job cannot be shown at the top level. The top-level cold
   search covers four batches, not the whole code.
