@@ -1576,15 +1576,11 @@ Test                   Result  CPU s   Figures
                                        back in submit order, but ``STATUS`` bit
                                        19 stays clear and its counter at 0 (known
                                        issue).
-``top_acq_queue``      pass    408     Both channels reach reacquisition 102 ms
-                                       in, behind job 1, and the queue still
-                                       holds eight jobs 1 ms later. The results
-                                       come back as jobs 1 to 9 and then 0x42
-                                       (channel 2, generation 1, not detected),
-                                       with a load-dropped event, and nothing
-                                       from the E5a channel and no handover
-                                       response. With the queue-full event in
-                                       kg_host it now passes.
+``top_acq_queue``      pass    408     The queue is full at tick 1,440,000 and the
+                                       channel's reacquisition job waits behind
+                                       it. The results come back as jobs 1 to 9
+                                       and then 0x42, the channel's job, and the
+                                       checker's three checks pass.
 ====================== ======= ======= ===========================================
 
 The sweep (``make test-top_cw_sweep``, about 300 CPU seconds per case) gave,
