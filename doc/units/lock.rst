@@ -52,12 +52,12 @@ Timing
 
 One window is processed at a time. ``disc_txn_ready`` is high only when the
 unit is idle, and never in reset or in the first cycle after it. The window is
-offered to kg_loop 16 cycles after the edge that accepts it, and its verdict
-pulses 11 cycles after that edge. A window whose T_I step differs from the
+offered to kg_loop 20 cycles after the edge that accepts it, and its verdict
+pulses 15 cycles after that edge. A window whose T_I step differs from the
 channel's previous window, and which is not fresh, takes 17 cycles more for
 the noise scaling (see C/N0). A slew command, when there is one, is
 offered in the same cycle as the window. The next window is accepted once both
-have been taken, so windows are accepted at least 18 cycles apart, against
+have been taken, so windows are accepted at least 22 cycles apart, against
 kg_disc's 32. A handover request is raised one cycle after the verdict, and an
 acquisition job 35 cycles after it, once its code phase is computed (see
 Reacquisition).
@@ -614,7 +614,7 @@ jump-test enable, the window SNR level, the hold times of the coast and
 saturation flags, the bit that ends the FLL part of pull-in and the bit that
 ends the fast climb) and the slip word below. Words 0 to 3 are read in the
 accepting cycle and the three after it, word 4 in the cycle after those, and
-all five are written in cycles 11 to 15 after acceptance. Per-channel flags,
+all five are written in cycles 15 to 19 after acceptance. Per-channel flags,
 ``synced``, restart and the request-sent bit, and the last generation seen,
 are flops.
 
@@ -691,7 +691,7 @@ and requests after each step:
 * a reset in the middle of a window: outputs low, nothing accepted in the
   first cycle after the release, and the channel's next window (without
   ``first``) starts fresh and reaches kg_loop as ``first``;
-* the window latency (16 cycles) and the verdict latency (11 cycles) on every
+* the window latency (20 cycles) and the verdict latency (15 cycles) on every
   window, 17 cycles more on a window whose T_I step changed.
 
 On seed 1 the test makes 1,983 checks and all pass. It is a directed test

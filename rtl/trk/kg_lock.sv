@@ -4,8 +4,8 @@
 // (pull-in, secondary sync, track, coast, reacquisition), steps T_I, and then
 // passes the window on with a loop mode and a verdict. Slews for secondary
 // sync and side peaks, aided acquisition jobs and E5a handover requests also
-// leave from here. One window is processed at a time and reaches kg_loop 16
-// cycles after acceptance, or 33 when its T_I step changed.
+// leave from here. One window is processed at a time and reaches kg_loop 20
+// cycles after acceptance, or 37 when its T_I step changed.
 module kg_lock
   import kg_pkg::*;
   import kg_lock_table_pkg::*;
@@ -60,18 +60,26 @@ module kg_lock
   // Parameters
   // ---------------------------------------------------------------------------
 
-  kg_lock_param_t prm;
+  // The host's parameter words arrive late in the cycle, so the decoded
+  // fields are registered. A write takes effect one cycle later.
+  kg_lock_param_t prm_q;
 
-  assign prm = kg_lock_decode(
-      param[0],
-      param[1][22:0],
-      param[1][31:24],
-      param[2],
-      param[3][27:0],
-      param[4],
-      param[5],
-      param[7]
-  );
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prm_q <= '0;
+    end else begin
+      prm_q <= kg_lock_decode(
+          param[0],
+          param[1][22:0],
+          param[1][31:24],
+          param[2],
+          param[3][27:0],
+          param[4],
+          param[5],
+          param[7]
+      );
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Per-channel flags and control
@@ -158,6 +166,56 @@ module kg_lock
     end else if (accept) begin
       t_q <= disc_txn;
     end
+  end
+
+  // The window's channel, one-hot. Every per-channel lookup selects with it,
+  // because the binary channel number as the select of all those multiplexers
+  // was one flop driving several hundred gates.
+  logic [NumChan-1:0] chan_sel_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chan_sel_q <= '0;
+    end else if (accept) begin
+      chan_sel_q <= NumChan'(1) << disc_txn.chan;
+    end
+  end
+
+  // Per-channel state and configuration of the window's channel
+  logic [15:0] chan_cn0;
+  kg_chan_state_e chan_state;
+  logic chan_synced;
+  logic [TiStepW-1:0] chan_ti;
+  logic chan_issued;
+  logic chan_live;
+  kg_chan_cfg_t chan_cfg_now;
+
+  always_comb begin
+    logic [2:0] state_bits;
+    logic active_bit;
+    logic [GenW-1:0] gen_bits;
+    chan_cn0 = '0;
+    state_bits = '0;
+    chan_synced = 1'b0;
+    chan_ti = '0;
+    chan_issued = 1'b0;
+    active_bit = 1'b0;
+    gen_bits = '0;
+    chan_cfg_now = '0;
+    for (int index = 0; index < NumChan; index++) begin
+      if (chan_sel_q[index]) begin
+        chan_cn0 = chan_cn0 | flags[index].cn0;
+        state_bits = state_bits | state_q[index];
+        chan_synced = chan_synced | synced_q[index];
+        chan_ti = chan_ti | ti_q[index];
+        chan_issued = chan_issued | issued_q[index];
+        active_bit = active_bit | chan_active[index];
+        gen_bits = gen_bits | chan_gen[index];
+        chan_cfg_now = chan_cfg_now | chan_cfg[index];
+      end
+    end
+    chan_state = kg_chan_state_e'(state_bits);
+    chan_live  = active_bit && (gen_bits == t_q.gen);
   end
 
   // ---------------------------------------------------------------------------
@@ -303,6 +361,24 @@ module kg_lock
   assign ratio_entry = kg_lock_noise_ratio(t_q.band, misc_a_q.last_ti, t_q.ti_step);
   assign rescale = !fresh_q && (misc_a_q.last_ti != t_q.ti_step) && ratio_entry[LockRatioW];
 
+  // Averaging controls, registered in the last read cycle. The shifts come
+  // from the fade table entry that kg_lock_cond registers in the same cycle.
+  logic est_fresh_q;
+  logic est_rescale_q;
+  logic [LockRatioW-1:0] est_ratio_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      est_fresh_q   <= 1'b0;
+      est_rescale_q <= 1'b0;
+      est_ratio_q   <= '0;
+    end else if (stage_q == StRead3) begin
+      est_fresh_q   <= restart_avg;
+      est_rescale_q <= rescale;
+      est_ratio_q   <= ratio_entry[LockRatioW-1:0];
+    end
+  end
+
   kg_lock_est u_est (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -311,9 +387,9 @@ module kg_lock
       .power_n  (t_q.power_n),
       .p_avg    (p_avg_q),
       .n_avg    (ram_rdata),
-      .fresh    (restart_avg),
-      .rescale  (rescale),
-      .ratio    (ratio_entry[LockRatioW-1:0]),
+      .fresh    (est_fresh_q),
+      .rescale  (est_rescale_q),
+      .ratio    (est_ratio_q),
       .shift    (avg_shift),
       .shift_n  (noise_shift),
       .band     (t_q.band),
@@ -358,19 +434,20 @@ module kg_lock
   logic [TiStepW-1:0] ti_now;
   logic [TiStepW-1:0] ti_next;
 
-  assign ti_now = ti_q[t_q.chan];
+  assign ti_now = chan_ti;
 
   kg_lock_cond u_cond (
       .clk         (clk),
       .rst_n       (rst_n),
+      .read        (stage_q == StRead3),
       .start       (stage_q == StStart),
       .cond        (stage_q == StCond),
-      .prm         (prm),
+      .prm         (prm_q),
       .window      (t_q),
       .fresh       (fresh_q),
       .restart_avg (restart_avg),
       .cn0_new     (cn0_new),
-      .cn0_held    (flags[t_q.chan].cn0),
+      .cn0_held    (chan_cn0),
       .p_avg       (p_avg_q),
       .ti_next     (ti_next),
       .misc_a      (misc_a_q),
@@ -436,13 +513,13 @@ module kg_lock
       && synced_q[cfg_partner] && chan_active[cfg_partner];
 
   kg_lock_fsm u_fsm (
-      .lock_windows   (prm.lock_windows),
-      .pullin_limit   (prm.pullin_limit),
-      .coast_default  (prm.coast_default),
-      .side_windows   (prm.side_windows),
-      .stepup_windows (prm.stepup_windows),
-      .stress_windows (prm.stress_windows),
-      .retry_windows  (prm.retry_windows),
+      .lock_windows   (prm_q.lock_windows),
+      .pullin_limit   (prm_q.pullin_limit),
+      .coast_default  (prm_q.coast_default),
+      .side_windows   (prm_q.side_windows),
+      .stepup_windows (prm_q.stepup_windows),
+      .stress_windows (prm_q.stress_windows),
+      .retry_windows  (prm_q.retry_windows),
       .fresh          (fresh_q),
       .first          (t_q.first),
       .sync_found     (t_q.sync.found),
@@ -450,10 +527,10 @@ module kg_lock
       .phase_err      (t_q.phase_err),
       .window_ti      (t_q.ti_step),
       .window_ms      (window_ms),
-      .state_old      (state_q[t_q.chan]),
-      .synced_old     (synced_q[t_q.chan]),
+      .state_old      (chan_state),
+      .synced_old     (chan_synced),
       .ti_old         (ti_now),
-      .issued         (issued_q[t_q.chan]),
+      .issued         (chan_issued),
       .misc_a         (misc_a_q),
       .misc_b         (misc_b_q),
       .misc_c         (slip_word),
@@ -525,7 +602,7 @@ module kg_lock
   assign decide = (stage_q == StDecide);
 
   // A channel stopped or restarted during the window keeps what the host set
-  assign write_back = decide && chan_active[t_q.chan] && (chan_gen[t_q.chan] == t_q.gen);
+  assign write_back = decide && chan_live;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -597,10 +674,29 @@ module kg_lock
 
   // Channel configuration
   assign ti_next = (ti_now == 3'd7) ? ti_now : ti_now + 3'd1;
-  assign cfg_band = chan_cfg[t_q.chan].band;
-  assign cfg_partner = chan_cfg[t_q.chan].partner;
-  assign cfg_ti_target = chan_cfg[t_q.chan].ti_target;
-  assign cfg_coast_limit = chan_cfg[t_q.chan].coast_limit;
+  assign cfg_band = chan_cfg_now.band;
+  assign cfg_partner = chan_cfg_now.partner;
+  assign cfg_ti_target = chan_cfg_now.ti_target;
+  assign cfg_coast_limit = chan_cfg_now.coast_limit;
+
+  // The channel of the last decided window, one-hot, for the same reason
+  logic [NumChan-1:0] out_sel_q;
+  kg_chan_cfg_t out_cfg;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_sel_q <= '0;
+    end else if (decide) begin
+      out_sel_q <= chan_sel_q;
+    end
+  end
+
+  always_comb begin
+    out_cfg = '0;
+    for (int index = 0; index < NumChan; index++) begin
+      if (out_sel_q[index]) out_cfg = out_cfg | chan_cfg[index];
+    end
+  end
 
   // Per-channel flops
   logic request_sent;
@@ -618,7 +714,7 @@ module kg_lock
       .accepted      (accept && !stale),
       .accepted_chan (disc_txn.chan),
       .write_back    (write_back),
-      .chan          (t_q.chan),
+      .chan_sel      (chan_sel_q),
       .fresh         (fresh_q),
       .state_new     (state_new),
       .synced_new    (synced_new),
@@ -631,7 +727,7 @@ module kg_lock
       .slew_sync     (slew_sync),
       .leave_reacq   (fresh_q || state_new != ChReacq),
       .request_sent  (request_sent),
-      .request_chan  (out_txn_q.disc.chan),
+      .request_sel   (out_sel_q),
       .state         (state_q),
       .synced        (synced_q),
       .ti_step       (ti_q),
@@ -654,8 +750,8 @@ module kg_lock
       .tick            (out_txn_q.disc.tick),
       .carr_rate       (out_txn_q.disc.carr_rate),
       .code_rate       (out_txn_q.disc.code_rate),
-      .code_slot       (chan_cfg[out_txn_q.disc.chan].code_slot),
-      .partner         (chan_cfg[out_txn_q.disc.chan].partner),
+      .code_slot       (out_cfg.code_slot),
+      .partner         (out_cfg.partner),
       .job_word        (param[6][29:0]),
       .job_busy        (job_busy),
       .reacq_job       (reacq_job),

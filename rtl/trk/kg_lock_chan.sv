@@ -17,7 +17,7 @@ module kg_lock_chan
     input logic [ChanW-1:0] accepted_chan,
 
     input logic                         write_back,
-    input logic           [  ChanW-1:0] chan,
+    input logic           [NumChan-1:0] chan_sel,
     input logic                         fresh,
     input kg_chan_state_e               state_new,
     input logic                         synced_new,
@@ -30,8 +30,8 @@ module kg_lock_chan
     input logic                         slew_sync,
     input logic                         leave_reacq,
 
-    input logic             request_sent,
-    input logic [ChanW-1:0] request_chan,
+    input logic               request_sent,
+    input logic [NumChan-1:0] request_sel,
 
     output kg_chan_state_e               state   [NumChan],
     output logic           [NumChan-1:0] synced,
@@ -70,6 +70,16 @@ module kg_lock_chan
       coh_ctrl[index].ti_step = ti_q[index];
       coh_ctrl[index].synced = synced_q[index];
       coh_ctrl[index].restart = restart_q[index];
+    end
+  end
+
+  // Slip count of the decided channel, so that one incrementer serves all
+  logic [15:0] slip_count_sel;
+
+  always_comb begin
+    slip_count_sel = '0;
+    for (int index = 0; index < NumChan; index++) begin
+      if (chan_sel[index]) slip_count_sel = slip_count_sel | slip_count_q[index];
     end
   end
 
@@ -113,21 +123,24 @@ module kg_lock_chan
 
       if (accepted) restart_q[accepted_chan] <= 1'b0;
 
-      // Window decision, only for the channel's current run
-      if (write_back) begin
-        state_q[chan] <= state_new;
-        synced_q[chan] <= synced_new;
-        phase_lock_q[chan] <= phase_lock_new;
-        coast_seen_q[chan] <= coast_flag;
-        sat_seen_q[chan] <= sat_flag;
-        cn0_q[chan] <= cn0_new;
-        ti_q[chan] <= ti_new;
-        if (fresh) slip_count_q[chan] <= slip ? 16'd1 : 16'd0;
-        else if (slip) slip_count_q[chan] <= slip_count_q[chan] + 16'd1;
-        if (slew_sync) restart_q[chan] <= 1'b1;
-        if (leave_reacq) issued_q[chan] <= 1'b0;
+      // Window decision, only for the channel's current run. The channel
+      // comes one-hot, so that no flop selects all 64 channels.
+      for (int index = 0; index < NumChan; index++) begin
+        if (write_back && chan_sel[index]) begin
+          state_q[index] <= state_new;
+          synced_q[index] <= synced_new;
+          phase_lock_q[index] <= phase_lock_new;
+          coast_seen_q[index] <= coast_flag;
+          sat_seen_q[index] <= sat_flag;
+          cn0_q[index] <= cn0_new;
+          ti_q[index] <= ti_new;
+          if (fresh) slip_count_q[index] <= slip ? 16'd1 : 16'd0;
+          else if (slip) slip_count_q[index] <= slip_count_sel + 16'd1;
+          if (slew_sync) restart_q[index] <= 1'b1;
+          if (leave_reacq) issued_q[index] <= 1'b0;
+        end
+        if (request_sent && request_sel[index]) issued_q[index] <= 1'b1;
       end
-      if (request_sent) issued_q[request_chan] <= 1'b1;
     end
   end
 
@@ -136,7 +149,7 @@ module kg_lock_chan
     assert property (@(posedge clk) disable iff (!rst_n)
                      !chan_active[index] |=> state_q[index] == ChIdle || chan_active[index]);
     assert property (@(posedge clk) disable iff (!rst_n)
-                     new_run[index] && !(write_back && chan == ChanW'(index))
+                     new_run[index] && !(write_back && chan_sel[index])
                      |=> !synced_q[index] && !restart_q[index] && state_q[index] == ChIdle);
   end
 

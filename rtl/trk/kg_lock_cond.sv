@@ -11,6 +11,7 @@ module kg_lock_cond
     input logic clk,
     input logic rst_n,
 
+    input logic read,
     input logic start,
     input logic cond,
 
@@ -74,6 +75,9 @@ module kg_lock_cond
   // Fade level and averaging shifts
   // ---------------------------------------------------------------------------
 
+  // The table entry is registered in the last read cycle and holds to the
+  // end of the window. Its inputs hold as well, except the held C/N0 on a new
+  // generation, and such a window writes nothing back.
   logic [LockLevelW-1:0] level_now;
   kg_lock_fade_t fade_entry;
   logic signed [17:0] fade_cn0;
@@ -81,7 +85,15 @@ module kg_lock_cond
   assign level_now = restart_avg ? level_for(
       cn0_held, window.band, window.ti_step
   ) : misc_b.level_hold;
-  assign fade_entry = kg_lock_fade_t'(kg_lock_fade(level_now));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fade_entry <= '0;
+    end else if (read) begin
+      fade_entry <= kg_lock_fade_t'(kg_lock_fade(level_now));
+    end
+  end
+
   assign avg_shift = (fade_entry.shift > prm.avg_max_shift) ? prm.avg_max_shift : fade_entry.shift;
 
   // Noise does not fade, so its average is always three halvings longer
@@ -103,16 +115,24 @@ module kg_lock_cond
   // PLI: average of cos 2phi over windows
   // ---------------------------------------------------------------------------
 
-  logic signed [15:0] cos_now;
-  logic signed [15:0] sin_now;
+  logic signed [15:0] cos_q;
+  logic signed [15:0] sin_q;
   logic signed [16:0] pli_diff;
   logic signed [16:0] pli_sin_diff;
 
-  // The top six bits of 2 phi index the table
-  assign cos_now = kg_lock_cos(window.phase_err[14:9]);
-  assign sin_now = kg_lock_cos(window.phase_err[14:9] - 6'd16);
-  assign pli_diff = 17'(cos_now) - 17'(misc_a.pli);
-  assign pli_sin_diff = 17'(sin_now) - 17'(misc_b.pli_sin);
+  // The top six bits of 2 phi index the table. The window holds from its
+  // acceptance, so the table reads are registered in every cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cos_q <= '0;
+      sin_q <= '0;
+    end else begin
+      cos_q <= kg_lock_cos(window.phase_err[14:9]);
+      sin_q <= kg_lock_cos(window.phase_err[14:9] - 6'd16);
+    end
+  end
+  assign pli_diff = 17'(cos_q) - 17'(misc_a.pli);
+  assign pli_sin_diff = 17'(sin_q) - 17'(misc_b.pli_sin);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -121,9 +141,9 @@ module kg_lock_cond
     end else if (start) begin
       // Both averages start from zero, so one lucky window cannot show lock
       pli_new <= 16'((fresh ? 17'sd0 : 17'(misc_a.pli))
-                     + ((fresh ? 17'(cos_now) : pli_diff) >>> prm.pli_shift));
+                     + ((fresh ? 17'(cos_q) : pli_diff) >>> prm.pli_shift));
       pli_sin_new <= 16'((fresh ? 17'sd0 : 17'(misc_b.pli_sin))
-                         + ((fresh ? 17'(sin_now) : pli_sin_diff) >>> prm.pli_shift));
+                         + ((fresh ? 17'(sin_q) : pli_sin_diff) >>> prm.pli_shift));
     end
   end
 
@@ -149,6 +169,30 @@ module kg_lock_cond
   assign fll_quiet_now = window_snr >= $signed({2'b00, prm.fll_snr});
   assign steady_limit = 32'({prm.fll_lock, 6'd0}) * 32'({prm.fll_lock, 6'd0});
 
+  // Side tap limit, the prompt plus 1/2^side_margin of it, registered in
+  // every cycle from the held window
+  logic [32:0] side_limit_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      side_limit_q <= '0;
+    end else begin
+      side_limit_q <= 33'(window.mag_p) + 33'(window.mag_p >> prm.side_margin);
+    end
+  end
+
+  // Squared length of the PLI vector, registered in every cycle. Both
+  // averages change only at the start, long before the condition stage.
+  logic [31:0] pli_power_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pli_power_q <= '0;
+    end else begin
+      pli_power_q <= 32'(pli_new * pli_new) + 32'(pli_sin_new * pli_sin_new);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cn0_ok <= 1'b0;
@@ -170,11 +214,11 @@ module kg_lock_cond
       cn0_ok <= cn0_new >= prm.cn0_lock;
       cn0_back <= 17'(cn0_new) >= 17'(prm.cn0_lock) + 17'(prm.cn0_hyst);
       pli_ok <= pli_new >= $signed(prm.pli_lock);
-      steady <= 32'(pli_new * pli_new) + 32'(pli_sin_new * pli_sin_new) >= steady_limit;
+      steady <= pli_power_q >= steady_limit;
       side_early <= (window.band == BandE1) && (window.mag_ve >= window.mag_vl)
-          && (33'(window.mag_ve) > 33'(window.mag_p) + 33'(window.mag_p >> prm.side_margin));
+          && (33'(window.mag_ve) > side_limit_q);
       side_late <= (window.band == BandE1) && (window.mag_vl > window.mag_ve)
-          && (33'(window.mag_vl) > 33'(window.mag_p) + 33'(window.mag_p >> prm.side_margin));
+          && (33'(window.mag_vl) > side_limit_q);
       stress <= quiet && (magnitude(window.phase_err) > prm.stress_phase);
       fll_quiet <= fll_quiet_now;
       faded <= $signed({2'b00, cn0_new}) < fade_cn0;
@@ -231,19 +275,31 @@ module kg_lock_cond
   // the window SNR falls
   // ---------------------------------------------------------------------------
 
-  logic [ 2:0] phasor_shift;
-  logic [ 2:0] short_shift;
-  logic [15:0] phase_round;
-  logic        unused_slip;
+  logic        [ 2:0] phasor_shift;
+  logic        [ 2:0] short_shift;
+  logic        [15:0] phase_round;
+  logic signed [15:0] round_cos_q;
+  logic signed [15:0] round_sin_q;
+  logic               unused_slip;
 
   // The phasor takes the top six bits of the rounded phase, and slip_phase
   // has no use since the phasor test replaced the plain 60-degree test. The
   // structs carry fields for other stages.
-  assign unused_slip = ^{phase_round[9:0], prm, window, misc_a, misc_b, misc_c};
+  assign unused_slip  = ^{phase_round[9:0], prm, window, misc_a, misc_b, misc_c};
 
-  assign jump_phase = window.phase_err - misc_a.prev_phase;
+  assign jump_phase   = window.phase_err - misc_a.prev_phase;
   assign phasor_shift = kg_lock_phasor_shift(window_snr);
-  assign phase_round = window.phase_err + 16'sd512;
+  assign phase_round  = window.phase_err + 16'sd512;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      round_cos_q <= '0;
+      round_sin_q <= '0;
+    end else begin
+      round_cos_q <= kg_lock_cos(phase_round[15:10]);
+      round_sin_q <= kg_lock_cos(phase_round[15:10] - 6'd16);
+    end
+  end
 
   // The short phasor averages two halvings less, and not at all from 6 dB
   // up, so that it can still follow a turn made within two windows
@@ -264,16 +320,10 @@ module kg_lock_cond
       jump <= 1'b0;
     end else if (cond) begin
       jump <= misc_b.prev_valid && jump_quiet && (magnitude(jump_phase) > prm.jump_phase);
-      phasor_re <= kg_lock_phasor_step(
-          misc_c.phasor_re, kg_lock_cos(phase_round[15:10]), phasor_shift
-      );
-      phasor_im <= kg_lock_phasor_step(
-          misc_c.phasor_im, kg_lock_cos(phase_round[15:10] - 6'd16), phasor_shift
-      );
-      short_re <= kg_lock_short_step(misc_c.short_re, kg_lock_cos(phase_round[15:10]), short_shift);
-      short_im <= kg_lock_short_step(
-          misc_c.short_im, kg_lock_cos(phase_round[15:10] - 6'd16), short_shift
-      );
+      phasor_re <= kg_lock_phasor_step(misc_c.phasor_re, round_cos_q, phasor_shift);
+      phasor_im <= kg_lock_phasor_step(misc_c.phasor_im, round_sin_q, phasor_shift);
+      short_re <= kg_lock_short_step(misc_c.short_re, round_cos_q, short_shift);
+      short_im <= kg_lock_short_step(misc_c.short_im, round_sin_q, short_shift);
     end
   end
 

@@ -1,7 +1,7 @@
 // Prompt and noise power filters and the C/N0 estimate of kg_lock. The two
 // powers are averaged over windows, and C/N0 is 10 log10((P - N) / N) plus
 // 10 log10(1 / T_I), with both logarithms taken by leading one and a table.
-// Five cycles from in_valid to out_valid, or 22 when the noise average is
+// Nine cycles from in_valid to out_valid, or 26 when the noise average is
 // first scaled for a change of T_I (16 shift-and-add steps and one more).
 module kg_lock_est
   import kg_pkg::*;
@@ -38,12 +38,13 @@ module kg_lock_est
 
   typedef logic signed [PowW:0] wide_t;
 
-  logic [4:0] valid_q;
+  logic [8:0] valid_q;
 
   // Noise average times the ratio in 2^-13, saturating
   logic scaling_q;
   logic scale_done_q;
   logic [3:0] scale_bit_q;
+  logic [LockRatioW-1:0] ratio_bits_q;
   logic [PowW-1:0] noise_in_q;
   logic [PowW+LockRatioW-1:0] scaled_q;
   logic [PowW-1:0] noise_scaled;
@@ -60,6 +61,7 @@ module kg_lock_est
       scaling_q <= 1'b0;
       scale_done_q <= 1'b0;
       scale_bit_q <= '0;
+      ratio_bits_q <= '0;
       noise_in_q <= '0;
       scaled_q <= '0;
     end else begin
@@ -67,11 +69,13 @@ module kg_lock_est
       if (in_valid && rescale) begin
         scaling_q <= 1'b1;
         scale_bit_q <= 4'(LockRatioW - 1);
+        ratio_bits_q <= ratio;
         noise_in_q <= n_avg;
         scaled_q <= '0;
       end else if (scaling_q) begin
-        scaled_q <= {scaled_q[PowW+LockRatioW-2:0], 1'b0} + (ratio[scale_bit_q] ? (PowW + LockRatioW)'(noise_in_q) : '0);
+        scaled_q <= {scaled_q[PowW+LockRatioW-2:0], 1'b0} + (ratio_bits_q[LockRatioW-1] ? (PowW + LockRatioW)'(noise_in_q) : '0);
         scale_bit_q <= scale_bit_q - 4'd1;
+        ratio_bits_q <= {ratio_bits_q[LockRatioW-2:0], 1'b0};
         if (scale_bit_q == '0) scaling_q <= 1'b0;
       end
     end
@@ -81,40 +85,73 @@ module kg_lock_est
     if (!rst_n) begin
       valid_q <= '0;
     end else begin
-      valid_q <= {valid_q[3:0], start};
+      valid_q <= {valid_q[7:0], start};
     end
   end
 
-  assign out_valid = valid_q[4];
+  assign out_valid = valid_q[8];
 
-  // Window averages
-  function automatic logic [PowW-1:0] average(input logic [PowW-1:0] sample,
-                                              input logic [PowW-1:0] mean, input logic [2:0] step);
-    wide_t diff;
-    diff = wide_t'({1'b0, sample}) - wide_t'({1'b0, mean});
-    average = PowW'(wide_t'({1'b0, mean}) + (diff >>> step));
-  endfunction
+  // The noise average comes straight from the state RAM, whose read alone
+  // takes most of a cycle, so it is registered before any arithmetic
+  logic [PowW-1:0] n_in_q;
+  logic            n_in_restart_q;
 
-  logic [ PowW-1:0] p_avg_q;
-  logic [ PowW-1:0] n_avg_q;
-  logic [TiStepW:0] entry_q [4];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      n_in_q <= '0;
+      n_in_restart_q <= 1'b0;
+    end else if (start) begin
+      n_in_q <= n_avg_in;
+      n_in_restart_q <= fresh && !scale_done_q;
+    end
+  end
+
+  // Window averages X + (x - X) / 2^s, the difference in one cycle and the
+  // shift and sum in the next. A restart keeps x as the mean with no
+  // difference. The other inputs hold until the window ends.
+  wide_t             p_mean_q;
+  wide_t             n_mean_q;
+  wide_t             p_diff_q;
+  wide_t             n_diff_q;
+  logic              p_restart;
+  logic              n_restart;
+  logic  [ PowW-1:0] p_avg_q;
+  logic  [ PowW-1:0] n_avg_q;
+  logic  [TiStepW:0] entry_q   [8];
+
+  assign p_restart = fresh;
+  assign n_restart = n_in_restart_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p_mean_q <= '0;
+      n_mean_q <= '0;
+      p_diff_q <= '0;
+      n_diff_q <= '0;
+    end else if (valid_q[0]) begin
+      p_mean_q <= wide_t'({1'b0, p_restart ? power_p : p_avg});
+      n_mean_q <= wide_t'({1'b0, n_restart ? power_n : n_in_q});
+      p_diff_q <= p_restart ? '0 : wide_t'({1'b0, power_p}) - wide_t'({1'b0, p_avg});
+      n_diff_q <= n_restart ? '0 : wide_t'({1'b0, power_n}) - wide_t'({1'b0, n_in_q});
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       p_avg_q <= '0;
       n_avg_q <= '0;
-    end else if (start) begin
-      p_avg_q <= fresh ? power_p : average(power_p, p_avg, shift);
-      n_avg_q <= (fresh && !scale_done_q) ? power_n : average(power_n, n_avg_in, shift_n);
+    end else if (valid_q[1]) begin
+      p_avg_q <= PowW'(p_mean_q + (p_diff_q >>> shift));
+      n_avg_q <= PowW'(n_mean_q + (n_diff_q >>> shift_n));
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int stage = 0; stage < 4; stage++) entry_q[stage] <= '0;
+      for (int stage = 0; stage < 8; stage++) entry_q[stage] <= '0;
     end else begin
       if (start) entry_q[0] <= {band, ti_step};
-      for (int stage = 1; stage < 4; stage++) entry_q[stage] <= entry_q[stage-1];
+      for (int stage = 1; stage < 8; stage++) entry_q[stage] <= entry_q[stage-1];
     end
   end
 
@@ -126,14 +163,23 @@ module kg_lock_est
     end
   endfunction
 
-  wide_t signal;
+  wide_t signal_diff_q;
+  logic [PowW-1:0] noise_diff_q;
   logic [PowW-1:0] signal_q;
   logic [PowW-1:0] noise_q;
   logic valid_ratio_q;
   logic [MsbW-1:0] signal_msb_q;
   logic [MsbW-1:0] noise_msb_q;
 
-  assign signal = wide_t'({1'b0, p_avg_q}) - wide_t'({1'b0, n_avg_q});
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      signal_diff_q <= '0;
+      noise_diff_q  <= '0;
+    end else begin
+      signal_diff_q <= wide_t'({1'b0, p_avg_q}) - wide_t'({1'b0, n_avg_q});
+      noise_diff_q  <= n_avg_q;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -143,11 +189,12 @@ module kg_lock_est
       signal_msb_q <= '0;
       noise_msb_q <= '0;
     end else begin
-      signal_q <= signal[PowW-1:0];
-      noise_q <= n_avg_q;
-      valid_ratio_q <= !signal[PowW] && (signal[PowW-1:0] != '0) && (n_avg_q != '0);
-      signal_msb_q <= leading_one(signal[PowW-1:0]);
-      noise_msb_q <= leading_one(n_avg_q);
+      signal_q <= signal_diff_q[PowW-1:0];
+      noise_q <= noise_diff_q;
+      valid_ratio_q <= !signal_diff_q[PowW] && (signal_diff_q[PowW-1:0] != '0)
+          && (noise_diff_q != '0);
+      signal_msb_q <= leading_one(signal_diff_q[PowW-1:0]);
+      noise_msb_q <= leading_one(noise_diff_q);
     end
   end
 
@@ -177,27 +224,30 @@ module kg_lock_est
     end
   end
 
-  // Ratio in decibels
-  logic signed [LogW:0] log_diff;
+  // Ratio in decibels, the difference and the product in cycles of their own
+  logic signed [LogW:0] log_diff_q;
+  logic valid_diff_q;
   logic signed [LogW+17:0] db_product_q;
   logic valid_db_q;
 
-  assign log_diff = $signed({1'b0, signal_log_q}) - $signed({1'b0, noise_log_q});
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      log_diff_q   <= '0;
+      valid_diff_q <= 1'b0;
       db_product_q <= '0;
       valid_db_q   <= 1'b0;
     end else begin
-      db_product_q <= (LogW + 18)'(log_diff) * (LogW + 18)'($signed({1'b0, DbPerLog}));
-      valid_db_q   <= valid_log_q;
+      log_diff_q   <= $signed({1'b0, signal_log_q}) - $signed({1'b0, noise_log_q});
+      valid_diff_q <= valid_log_q;
+      db_product_q <= (LogW + 18)'(log_diff_q) * (LogW + 18)'($signed({1'b0, DbPerLog}));
+      valid_db_q   <= valid_diff_q;
     end
   end
 
   logic signed [LogW+17:0] cn0_sum;
 
   assign cn0_sum = (db_product_q >>> 16) + (LogW + 18)'($signed(
-      {1'b0, kg_lock_ti_db(entry_q[3][TiStepW], entry_q[3][TiStepW-1:0])}
+      {1'b0, kg_lock_ti_db(entry_q[7][TiStepW], entry_q[7][TiStepW-1:0])}
   ));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -205,7 +255,7 @@ module kg_lock_est
       cn0 <= '0;
       p_avg_new <= '0;
       n_avg_new <= '0;
-    end else if (valid_q[3]) begin
+    end else if (valid_q[7]) begin
       if (!valid_db_q || cn0_sum < 0) begin
         cn0 <= '0;
       end else if (cn0_sum > (LogW + 18)'(16'hFFFF)) begin
@@ -222,6 +272,6 @@ module kg_lock_est
 
   // Assertions
   assert property (@(posedge clk) disable iff (!rst_n)
-                   in_valid |-> !(|valid_q[3:0]) && !scaling_q && !scale_done_q);
+                   in_valid |-> !(|valid_q[7:0]) && !scaling_q && !scale_done_q);
 
 endmodule
