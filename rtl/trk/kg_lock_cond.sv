@@ -94,10 +94,21 @@ module kg_lock_cond
     end
   end
 
-  assign avg_shift = (fade_entry.shift > prm.avg_max_shift) ? prm.avg_max_shift : fade_entry.shift;
+  // Both shifts are registered as well, first used two cycles after the start
+  logic [2:0] shift_now;
 
-  // Noise does not fade, so its average is always three halvings longer
-  assign noise_shift = (avg_shift > 3'd4) ? 3'd7 : avg_shift + 3'd3;
+  assign shift_now = (fade_entry.shift > prm.avg_max_shift) ? prm.avg_max_shift : fade_entry.shift;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      avg_shift   <= '0;
+      noise_shift <= '0;
+    end else begin
+      avg_shift   <= shift_now;
+      // Noise does not fade, so its average is always three halvings longer
+      noise_shift <= (shift_now > 3'd4) ? 3'd7 : shift_now + 3'd3;
+    end
+  end
 
   // A window is faded below the lower of the lock threshold and the level's
   // own threshold
@@ -183,13 +194,19 @@ module kg_lock_cond
 
   // Squared length of the PLI vector, registered in every cycle. Both
   // averages change only at the start, long before the condition stage.
+  logic [31:0] pli_cos_square_q;
+  logic [31:0] pli_sin_square_q;
   logic [31:0] pli_power_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      pli_cos_square_q <= '0;
+      pli_sin_square_q <= '0;
       pli_power_q <= '0;
     end else begin
-      pli_power_q <= 32'(pli_new * pli_new) + 32'(pli_sin_new * pli_sin_new);
+      pli_cos_square_q <= 32'(pli_new * pli_new);
+      pli_sin_square_q <= 32'(pli_sin_new * pli_sin_new);
+      pli_power_q <= pli_cos_square_q + pli_sin_square_q;
     end
   end
 
