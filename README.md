@@ -180,8 +180,9 @@ issues):
 | kg_code_mem | 5,033 | 776 | 0.083 | 2 | 0.990 | 0.33 | 0.0 | 0 |
 | kg_coh | 20,853 | 2,452 | 0.325 | 1 | 0.150 | -0.86 | -193.2 | 387 |
 | kg_loop | 117,196 | 6,561 | 1.572 | 1 | 0.150 | -0.15 | -0.7 | 9 |
+| kg_lock | 89,589 | 6,791 | 1.116 | 1 | 0.150 | -2.11 | -2075.4 | 1,510 |
 | kg_handover | 20,682 | 2,667 | 0.346 | 0 | 0.000 | 0.88 | 0.0 | 0 |
-| total | 171,423 | 13,702 | 2.460 | 4 | 1.290 | -0.86 | | |
+| total | 261,012 | 20,493 | 3.576 | 5 | 1.440 | -2.11 | | |
 
 | Unit | Worst path start | Worst path end | Slack (ns) | Logic levels |
 |---|---|---|---:|---:|
@@ -189,6 +190,7 @@ issues):
 | kg_code_mem | `u_code_ram.g_macro_8192x32.u_macro` | `host_rsp[28]$_SDFF_PN0_` | 0.33 | 3 |
 | kg_coh | `u_state_ram.g_macro_512x64.u_macro` | `sums_q[4][35]$_DFFE_PP_` | -0.86 | 18 |
 | kg_loop | `txn_q[471]$_DFFE_PN0P_` | `aid_low_q[46]$_DFFE_PN0P_` | -0.15 | 22 |
+| kg_lock | `u_est.ratio_bits_q[15]$_DFFE_PN0P_` | `u_est.scaled_q[72]$_DFFE_PN0P_` | -2.11 | 33 |
 | kg_handover | `source_q[5]$_DFFE_PN0P_` | `cmd[299]` | 0.88 | 24 |
 
 ## Known issues
@@ -288,9 +290,9 @@ Front end:
 
 Implementation and flow:
 
-* `make synth` has produced 6 of the 11 units. kg_acq, kg_corr, kg_disc,
-  kg_lock, kg_meas and kg_host had not finished on a shared machine, so the
-  block has no total area or worst slack.
+* `make synth` has produced 7 of the 11 units. kg_acq, kg_corr, kg_disc,
+  kg_meas and kg_host had not finished on a shared machine, so the block has
+  no total area or worst slack.
 * Timing at 96 MHz is not met before placement in kg_coh (-0.86 ns, the
   512x64 state RAM's read data into the sums, 18 levels) and kg_loop
   (-0.15 ns, the aiding sum, 22 levels). Neither has been pipelined yet.
@@ -299,6 +301,15 @@ Implementation and flow:
   being the 64 registered apply ticks of its host-command marks (2,048
   flops), so the earlier run did not cover the current RTL. kg_disc's CORDIC was pipelined twice (the first form
   gave -5.84 ns), and the second form has no timing figure.
+* kg_lock misses 96 MHz before placement by 2.11 ns (`make synth-kg_lock`,
+  TNS -2075.4 ns, 1,510 failing endpoints). Its first run gave -20.13 ns and
+  3,240 failing endpoints, most of it from one flop of the window's channel
+  number selecting the state of all 64 channels. The worst path is now one
+  shift-and-add step of the noise scaling on a T_I change (33 levels into
+  `u_est.scaled_q`), followed by the state machine's decision into the
+  per-channel flags and counter words (-2.00 ns into `misc_b_new_q`). The
+  scaling step can be split over two cycles and the decision needs a cycle
+  of its own. Neither has been done.
 * `make pnr` passed elaboration of kg_top_small with the macros
   black-boxed but did not finish synthesis, so floorplan and the macro power
   grid have not been tried.
