@@ -2166,6 +2166,9 @@ Row 25, a condition on kg_loop's second aiding stage, left the table with its
 line, because kg_loop now runs its gains and the aiding on one shared
 multiplier and has no such stage.
 
+Row 124, the restart mark of kg_lock_chan on a sync slew, left the table with
+its line, because the mark is now written through a one-hot channel loop.
+
 Rows 12, 28 and 29 first named a test that does not build the mutated module
 (kg_timebase in ``meas_unit``, kg_handover in ``lock_unit``). Those rows now
 name ``fe_unit`` and ``handover_unit``, which build and exercise it.
