@@ -31,7 +31,7 @@ LONG_TESTS :=
 SUITE_JOBS ?= $(shell nproc)
 TEST_JOBS ?= 2
 SUITE_TOP_JOBS ?= 4
-SUITE_FIRST := top_smoke_shipped top_smoke_small trk_jitter trk_e5a_ti acqv_false_alarm
+SUITE_FIRST := top_e2e_short top_smoke_shipped top_smoke_small trk_jitter trk_e5a_ti acqv_false_alarm
 
 .PHONY: all lint elab test test-long model mutants mutants-all pnr synth clean
 all: lint elab test
