@@ -1018,6 +1018,17 @@ Test                      Case and pass condition
                           the restart, the first rate of the new run must lie
                           within 20 Hz of its loaded rate, and the new run must
                           hold lock.
+``trk_load``              Two E5a and two E1 channels at 45 dB-Hz and T_I
+                          step 1 start with the NCO at 0 Hz and the code far
+                          off, so they track noise (on seed 1 all four are
+                          in secondary sync at the load). After 1 s one
+                          channel of each band is loaded while running and
+                          the other is stopped and started, all at -2,210 Hz
+                          with the code 0.05 chip off, and the last old dump
+                          is delivered late. From 1.5 s on, sampled every
+                          10 ms, the model's code error must stay within
+                          0.05 chip, with no old-generation command, no lost
+                          window and no reacquisition.
 ``trk_latency``           The shipped size, 64 channels (32 E5a, 32 E1) at
                           45 dB-Hz with one code state and T_I of one epoch,
                           so that every fourth batch closes a window on all 64
@@ -1326,6 +1337,10 @@ half-cycle fields match the truth, and ends with an rms phase error under
 ``make test-trk_restart``: no command of the old generation after any restart,
 the first rate of every new run within 1.7 Hz of its loaded rate, and every
 new run holds lock. kg_lock counted one stale drop per restart.
+
+``make test-trk_load``: the worst code error after settling is 0.027 chip
+(E5a) and 0.014 chip (E1) on the channels loaded while running, against
+0.030 and 0.020 chip on the stopped and started ones.
 
 ``make test-trk_latency`` (64 channels): the worst time from a batch of dumps
 to a command is 2,099 cycles against 8,192, with every apply tick right.

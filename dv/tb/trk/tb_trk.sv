@@ -813,6 +813,73 @@ module tb_trk #(
     for (int chan = 0; chan < Cases; chan++) report_commands(chan);
   endtask
 
+  // Load into a running channel. Every channel starts rough, its NCO at
+  // 0 Hz with the code far off, so it tracks noise (on seed 1 every channel
+  // has reached secondary sync on it by the load). After 1 s
+  // channels 0 and 1 are loaded without a stop, and channels 2 and 3 are
+  // stopped first, all at -2,210 Hz with the code 0.05 chip off. The last
+  // dump of the old run is delivered after the load.
+  task automatic test_load(input int seed);
+    localparam int Cases = 4;
+    localparam real LoadS = 1.0;
+    localparam real RunS = 2.5;
+    localparam real SettleS = 1.5;
+    bit is_e1[Cases] = '{1'b0, 1'b1, 1'b0, 1'b1};
+    bit stop_first[Cases] = '{1'b0, 1'b0, 1'b1, 1'b1};
+    real worst_code[Cases];
+    real last_code[Cases];
+    longint load_tick[Cases];
+    for (int chan = 0; chan < Cases; chan++) begin
+      setup_channel(chan, is_e1[chan], 1, 45.0, -1650.0, 0.0, 1650.0, is_e1[chan] ? 1500.3 : 4000.3, 0, 0,
+                    LoadS + 0.2, 0.0, seed * 101 + chan);
+      worst_code[chan] = 0.0;
+      last_code[chan] = 0.0;
+    end
+    run_until(start_tick[0] + longint'(LoadS * TickHz));
+    for (int chan = 0; chan < Cases; chan++) begin
+      kg_dump_t leftover;
+      leftover = make_dump(chan);
+      last_dump_tick[chan] = trk_tick(chan);
+      $display("TRK chan=%0d state=%0d ti=%0d before the load", chan, flags[chan].state, flags[chan].ti_step);
+      if (stop_first[chan]) begin
+        stop_channel(chan);
+        repeat (20) @(posedge clk);
+      end
+      start_tick[chan] = trk_tick(chan) + 240_000;
+      load_tick[chan] = start_tick[chan];
+      setup_channel(chan, is_e1[chan], 1, 45.0, -2210.0, 0.0, 3.0, 0.05, 0, 0, RunS, SettleS,
+                    seed * 211 + chan);
+      offer_cycle[chan] = cycle;
+      offer(leftover);
+      @(negedge clk);
+      #1;
+      dump_valid = 1'b0;
+      drain();
+    end
+    for (int step = 1; step <= int'(RunS * 100.0); step++) begin
+      run_until(load_tick[0] + longint'(real'(step) * 0.01 * TickHz));
+      for (int chan = 0; chan < Cases; chan++) begin
+        real code;
+        code = trk_code_err(chan);
+        if (code < 0.0) code = -code;
+        if (real'(step) * 0.01 >= SettleS && code > worst_code[chan]) worst_code[chan] = code;
+        last_code[chan] = trk_code_err(chan);
+      end
+    end
+    run_all();
+    $display("TRK chan band stop_first worst_code_chip last_code_chip old_gen_cmds_after lost reacq result");
+    for (int chan = 0; chan < Cases; chan++) begin
+      bit ok;
+      ok = worst_code[chan] < 0.05 && old_gen_cmds[chan] == 0 && lost[chan] == 0 && reacq_seen[chan] == 0
+          && commands_clean(chan);
+      $display("TRK %4d %4s %10d %15.4f %14.4f %18d %4d %5d %s", chan, is_e1[chan] ? "e1" : "e5a",
+               stop_first[chan], worst_code[chan], last_code[chan], old_gen_cmds[chan], lost[chan],
+               reacq_seen[chan], ok ? "pass" : "FAIL");
+      if (!ok) errors++;
+    end
+    for (int chan = 0; chan < Cases; chan++) report_commands(chan);
+  endtask
+
   // Every channel ends a window in the same tick: each command must be
   // produced within the 2,048 ticks (8,192 cycles) to its apply tick
   task automatic test_latency(input int seed, input real seconds);
@@ -886,6 +953,7 @@ module tb_trk #(
       "fade": test_fade(seed);
       "jitter": test_jitter(seed, seconds);
       "restart": test_restart(seed);
+      "load": test_load(seed);
       "latency": test_latency(seed, seconds);
       "boc_shape": test_boc_shape(seed);
       "side_peak": test_side_peak(seed);

@@ -6,10 +6,11 @@ TRK_RTL := rtl/pkg/kg_pkg.sv rtl/common/kg_ram_sp.sv \
 TRK_SRC := $(TRK_RTL) dv/tb/trk/tb_trk.sv dv/tb/trk/trk_signal.cpp dv/tb/trk/trk_scint.cpp
 
 TESTS += trk_e5a_ti trk_e1_pullin trk_fade trk_jitter trk_restart trk_latency trk_e1_ti trk_acq_start \
-	trk_jitter_e5a
+	trk_jitter_e5a trk_load
 
 .PHONY: trk-build-small trk-build-shipped test-trk_e5a_ti test-trk_e1_pullin test-trk_fade \
-	test-trk_jitter test-trk_restart test-trk_latency test-trk_e1_ti test-trk_acq_start test-trk_jitter_e5a
+	test-trk_jitter test-trk_restart test-trk_latency test-trk_e1_ti test-trk_acq_start test-trk_jitter_e5a \
+	test-trk_load
 
 # Tests run in parallel share one build per size, so the build is locked
 trk-build-small:
@@ -50,6 +51,9 @@ test-trk_jitter_e5a: trk-build-shipped
 
 test-trk_restart: trk-build-small
 	$(call trk_run,small,restart,)
+
+test-trk_load: trk-build-small
+	$(call trk_run,small,load,)
 
 test-trk_latency: trk-build-shipped
 	$(call trk_run,shipped,latency,+seconds=0.5)
