@@ -104,6 +104,7 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Slip detection at 30 dB-Hz, every T_I | half-cycle step and one-cycle ramp over max(20 ms, 2 T_I) flagged at every T_I, no false slip in 2,197 quiet windows | `make test-trk_slip` |
 | Slip detection against the slip's duration, E5a at 30 dB-Hz, 16 events a point | half-cycle steps: every slip detected at every T_I. One-cycle ramps: 50 of 426 slips undetected, 43 of them at 1 to 10 ms (table below) | `make test-trk_slip_detect` (outside CI) |
 | Window that orders the sync slew | not good, a snapshot before the slew applies is invalid | `make test-trk_sync_gap` |
+| Load into a running channel at dump level, E5a and E1 at 45 dB-Hz, to -2,210 Hz and 0.05 chip | worst code error 0.027 and 0.014 chip after the load, against 0.030 and 0.020 chip after a stop and start, no old-generation command | `make test-trk_load` |
 | False-alarm rate on 102,400 noise cells, three thresholds, decimator at the code rate of +5 kHz | 0.94 to 0.99 of exp(-B/2σ²) | `make test-acqv_false_alarm` |
 | Detection against Marcum-Q at 40 and 30 dB-Hz, 2,478 trials each, decimator at the jobs' code rate | 0.761 against 0.764 (-0.003) and 0.468 against 0.447 (+0.021) | `make test-acqv_detect` |
 | Detection at 0 and ±5 kHz against Marcum-Q, 16 rounds of 4 ms, 30 and 40 dB-Hz | 30 dB-Hz: 0.996, 0.997 and 0.997 ±0.003 against 1.000; 40 dB-Hz: 1.000 (354 trials each) | `make test-acqv_doppler` |
@@ -261,7 +262,8 @@ Tracking and integrity:
 * The FLL part of pull-in now ends only on phase-locked steady windows, so an
   FLL bias above about 2.4 Hz at 4 ms would hold the FLL on until the
   pull-in limit (found by reasoning, not seen in the tracking tests). The
-  top-level tests have not been run with this rule.
+  top-level flow (`top_e2e_short`) reaches phase lock and sync on both bands
+  with this rule.
 * `trk_fade` slips a cycle on seed 4 (E5a at 30 dB-Hz and 20 ms). Seeds 1 to
   3 pass. The fade table of kg_lock was derived from the estimator's
   statistics and has not been compared with a simulation of the estimator.
@@ -292,8 +294,15 @@ Top level:
   E5a channel that was active (started rough) when its handover load came
   drifts from 0.150 to 0.180 chip off the truth over its last 72 ms, against
   the checker's 0.15 chip, while the idle channel loaded by the same kind of
-  handover holds within 0.030 chip. Some per-channel tracking state survives
-  a load into an active channel; the cause has not been located. The test
+  handover holds within 0.030 chip. The record at the end is flagged valid
+  while 0.180 chip off, so this is a bad measurement reported as good. The
+  cause has not been located. A load into a running channel at dump level
+  (`make test-trk_load`, one E5a and one E1 channel loaded while tracking
+  noise, against two stopped and started) leaves no old state: the loaded
+  channels hold within 0.027 and 0.014 chip. Two causes remain open: the
+  active E5a channel may ask kg_handover for a load of its own through its
+  partner, and the first dump after a load into an active slot may carry the
+  old code rate. The test
   takes 13.2 CPU-minutes of simulation, above the 10 we aim at for one CI
   test, because the two secondary syncs need 100 ms of signal each.
 * `top_e2e` (48 dB-Hz, in `make test-long`) has not been run on the current
