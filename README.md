@@ -204,7 +204,7 @@ kg_handover to the total of this run.
 |---|---:|---:|---:|---:|---:|---:|---:|---:|
 | kg_acq (256 x kg_acq_lane black-boxed) | 856,561 | 171,404 | 16.392 | 2 | 0.404 | -4.87 | -477.6 | 1,110 |
 | kg_corr (16 x kg_corr_engine black-boxed) | 2,466,197 | 232,907 | 33.788 | 0 | 0.000 | -395.15 | -281853.1 | 17,558 |
-| kg_fe (earlier run) | 7,659 | 1,246 | 0.134 | 0 | 0.000 | 1.99 | 0.0 | 0 |
+| kg_fe (earlier run, before the AGC blanking limit and the decimator's code-rate word) | 7,659 | 1,246 | 0.134 | 0 | 0.000 | 1.99 | 0.0 | 0 |
 | kg_code_mem (earlier run) | 5,033 | 776 | 0.083 | 2 | 0.990 | 0.33 | 0.0 | 0 |
 | kg_coh | 21,038 | 2,516 | 0.327 | 1 | 0.150 | 3.59 | 0.0 | 0 |
 | kg_disc | 96,467 | 5,031 | 1.169 | 0 | 0.000 | -1.56 | -18.8 | 31 |
@@ -221,7 +221,7 @@ kg_handover to the total of this run.
 | kg_acq_lane | `bcast[23]` | `dump_i[19]` | -0.44 | 3 |
 | kg_corr | `u_collector.pick_chan_q[0]$_DFFE_PP_` | `u_collector.read_q[0]$_DFFE_PP_` | -395.15 | 4 |
 | kg_corr_engine | `cfg[134]` | `u_seek.u_seek.ahead[383]$_DFFE_PP_` | -1.83 | 23 |
-| kg_fe (earlier run) | `param[232]` | `u_dc_q.estimate[20]$_DFFE_PN0P_` | 1.99 | 17 |
+| kg_fe (earlier run, before the AGC blanking limit and the decimator's code-rate word) | `param[232]` | `u_dc_q.estimate[20]$_DFFE_PN0P_` | 1.99 | 17 |
 | kg_code_mem (earlier run) | `u_code_ram.g_macro_8192x32.u_macro` | `host_rsp[28]$_SDFF_PN0_` | 0.33 | 3 |
 | kg_coh | `u_state_ram.g_macro_512x64.u_macro` | `old_state[0]$_DFF_P_` | 3.59 | 0 |
 | kg_disc | `u_cordic.vec_q[1][154]$_DFFE_PP_` | `u_cordic.vec_q[1][247]$_DFFE_PP_` | -1.56 | 34 |
@@ -394,6 +394,8 @@ Implementation and flow:
   not with the delays that kg_top gives it. Apart from kg_lock, none of these paths has
   been pipelined. kg_coh (+3.59 ns), kg_loop (+0.07 ns) and kg_handover
   (+0.73 ns, with its probe tick registered) now meet the clock.
+* kg_fe has not been synthesized since the AGC's blanking limit and the
+  decimator's code-rate word were added, so its row is from the earlier RTL.
 * `make pnr` has not produced a layout. The first attempt on this design
   stopped in synthesis at the flow's memory check (an array of 12,288 bits
   kept in flops), which `make pnr` now raises. The second attempt was still
