@@ -2485,22 +2485,16 @@ the gap. The eight-core wall time of ``.ci/run`` was not measured after the
 changes. On a two-core machine the run needs about 78 / 2 = 39 minutes plus
 the serial tail of the shipped build (about 10 minutes), well inside 120.
 
-The last measured ``.ci/run`` took 41 minutes and 157 CPU-minutes, before
-the top-level changes above. The suite took 117.5 of them, of which
-``top_smoke_shipped`` took 36 and ``top_smoke_small`` 30. Measured one test
-at a time since then, from a cold compiler cache on a loaded machine, the
-shipped build takes 13.5 CPU-minutes and its test 1.1, and the small build
-7.4 and ``top_smoke_small`` 1.8. The other small-configuration tests take
-11 to 67 CPU-seconds each (``top_prompt_burst`` 11, ``top_latency_small``
-19, ``top_dme`` 25, ``top_notch`` 25, ``top_acq_refuse`` 39, ``top_rings``
-67). If they took three times as long before, as ``top_smoke_small`` did,
-the suite now comes to about 68 CPU-minutes, and 71 to 73 with an
-end-to-end test of 50 to 100 ms of signal at 2.8 CPU-seconds per
-millisecond. With lint and elab (about 2.8 minutes) that is within 75
-CPU-minutes, and with a mutant stage of 15 about 90 of the 100. This is
-an estimate from single-test times. The whole run has not been repeated, and
-its eight-core wall time is not known. We expect its longest path to be the
-shipped build at four jobs and its test, but that has not been timed.
+``.ci/run`` on a clean clone with an empty HOME and a cold compiler cache,
+on eight cores of an otherwise idle machine, took 21 minutes and 85
+CPU-minutes: lint 38 s, elab 64 s, the suite 1,074 s wall and 74.3
+CPU-minutes (70 tests, 66 passed and the 4 known failures), and the CI rows
+of the mutant table 81 s wall and 8.5 CPU-minutes. The run before the
+top-level changes above took 41 minutes and 157 CPU-minutes. The suite's
+longest path is the small top-level build followed by ``top_e2e_short``
+(826 CPU-seconds for the test and its build), which is why it starts first.
+On two cores the run is estimated from its CPU time at about 45 minutes,
+which has not been measured.
 
 Row 12 (kg_timebase under ``fe_unit``) is the dearest mutant at 227 CPU
 seconds, because the whole front-end test runs on with the broken time base.

@@ -150,7 +150,7 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Testbench register package against `sw/kg_regs.h` | 576 constant and macro values equal in C and SV | `make test-regs_pkg` |
 | Top-level build, small configuration, cold compiler cache, two compile jobs, loaded machine | 7.4 CPU-minutes and 16 minutes wall (21.3 CPU-minutes and 42 minutes before the scenarios were split into their own initial blocks) | `make build/top/small/Vtb_top` |
 | Top-level simulation speed, small configuration, loaded machine | 2.8 CPU-seconds per millisecond of signal (38 ms in 106 CPU-s, 8.8 CPU-s/ms before the AXI4-Lite host model change); `top_dme` 2.9, `top_rings` 2.7 | `make test-top_smoke_small` |
-| `.ci/run` on eight cores, clean clone, before the top-level build and speed changes | lint 0.9, elab 1.9, tests 32 (117.5 CPU-minutes), mutants 5.7 (37 CPU-minutes): about 41 minutes wall and 157 CPU-minutes, see Known issues | `bash .ci/run` (per-stage times on its output) |
+| `.ci/run` on eight cores, clean clone, empty HOME | lint 0.6, elab 1.1, tests 17.9 (70 tests, 66 pass and 4 known failures, 74.3 CPU-minutes, `top_e2e_short` the longest at 13.8), mutants 1.3 (39 rows, all killed, 8.5 CPU-minutes): 21 minutes wall and 85 CPU-minutes in all | `bash .ci/run` (per-stage times on its output) |
 
 Undetected slips in `make test-trk_slip_detect`: slips of the loop out of
 16 events each, then those not flagged nor separated by an invalid 10 ms
@@ -405,15 +405,10 @@ Implementation and flow:
   hold slack at both corners) and `syn/pnr_report.py` (those figures, area,
   utilization, power, DRC and antenna counts) have not yet had reports to
   read.
-* `.ci/run` took about 41 minutes and 157 CPU-minutes on eight cores
-  (against 30 minutes and 100 CPU-minutes) before the top-level build was
-  split, and has not been run since. From single-test times the suite is
-  estimated at about 68 CPU-minutes (71 to 73 with an end-to-end test), so
-  lint, elab and test at about 75 and the whole run at about 90 with a
-  mutant stage of 15 CPU-minutes. `top_smoke_small` and `top_smoke_shipped`
-  with their builds now take about 9 and 15 CPU-minutes from a cold cache,
-  against 30 and 36 before. The eight-core wall time is not known (see
-  `doc/verification.rst`, Suite and CI time).
+* `.ci/run` fits its budget on eight cores (21 minutes and 85 CPU-minutes),
+  but on a two-core machine it is estimated from those CPU-minutes at about
+  45 minutes. The end-to-end test alone takes 13.8 CPU-minutes of one core
+  after the small build, so it sets the wall time on any machine.
 * The top level simulates at about 2.8 CPU-seconds per millisecond of
   signal on a loaded machine (`make test-top_smoke_small`), so a flow of
   hundreds of milliseconds still costs several CPU-minutes or more. In a
