@@ -2492,7 +2492,7 @@ CPU-minutes (70 tests, 66 passed and the 4 known failures), and the CI rows
 of the mutant table 81 s wall and 8.5 CPU-minutes. The run before the
 top-level changes above took 41 minutes and 157 CPU-minutes. The suite's
 longest path is the small top-level build followed by ``top_e2e_short``
-(826 CPU-seconds for the test and its build), which is why it starts first.
+(826 CPU-seconds of one core after the build), which is why it starts first.
 On two cores the run is estimated from its CPU time at about 45 minutes,
 which has not been measured.
 
