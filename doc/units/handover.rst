@@ -161,11 +161,23 @@ before.
 Rates
 -----
 
-The E5a code rate is ten times the E1 code rate (shift and add). The E5a
-carrier rate is the E1 carrier rate times 115/154, the ratio of the carrier
-frequencies, as a product with round(115/154 · 2^32) = 3,207,280,773 taken
-in two 16-bit halves and rounded to the nearest unit. Both rates are sent in
-the command's rate fields and in its NCO state.
+The E5a carrier rate is the E1 carrier rate times 115/154, the ratio of the
+carrier frequencies, as a product with round(115/154 · 2^32) = 3,207,280,773
+taken in two 16-bit halves and rounded to the nearest unit. The E5a code rate
+follows from that carrier rate exactly as kg_loop's aided DLL forms its base:
+N + floor(carr_rate · R / 2^8), with the E5a nominal rate N and aiding ratio R
+of ``kg_loop_coef_pkg``, rounded to the nearest unit (see the filter
+arithmetic of kg_loop). Both rates are sent in the command's rate fields and
+in its NCO state.
+
+The code rate is not taken as ten times the source's code rate, because the
+probed E1 rate holds the E1 DLL's correction of that moment. On a ``first``
+window kg_loop keeps whatever the loaded code rate holds beyond the aided
+rate in its code integrator, and a first-order DLL never changes that word,
+so ten times the correction would stay as a code-rate error. In
+``top_e2e_short`` a source probed just after an E1 update ran 59 units over
+its aided rate, and ten times that (590 units, about 3.3 chip/s) held the E5a
+channel 0.16 to 0.18 chip off the signal.
 
 Load command
 ------------
@@ -209,7 +221,10 @@ kg_lock request together, and a reset while a
 handover waits for its probes (no load or response from it, nothing accepted
 in the first cycle after the release, a correct handover after it). Every
 load is checked for position, period, rates (carrier within one unit of
-115/154 in real arithmetic), generation and apply tick. The probe model
+115/154 and code rate within one unit of the nominal E5a rate plus 1/154 of
+the E1 carrier rate, both in real arithmetic), generation and apply tick. One
+case gives the source a code rate 59 units over its aided rate, as an E1 DLL
+update can. The probe model
 moves a channel probed twice in one handover on by its code rate over the
 ticks between the probes, and every handover is checked to have used a source
 state more than 2,048 ticks of code past its epoch boundary, with a second

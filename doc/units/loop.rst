@@ -81,6 +81,12 @@ integrator absorbs whatever the loaded code rate holds beyond nominal and
 aiding, so the first command keeps the loaded code rate apart from the DLL
 correction.
 
+With a first-order DLL that difference stays in C for the whole run, and
+the DLL settles where D1·code_err cancels it, off the signal. A load or start
+must therefore give a code rate that agrees with its carrier rate. kg_handover
+derives the E5a code rate from the carrier for this reason, and kg_acq forms
+its loaded code rate from the carrier it found as well.
+
 Modes
 -----
 

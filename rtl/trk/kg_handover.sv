@@ -8,6 +8,7 @@
 // source can apply between n0 and n1. Every request gets one response.
 module kg_handover
   import kg_pkg::*;
+  import kg_loop_coef_pkg::*;
 #(
     parameter kg_cfg_t Cfg = KgCfgShipped,
     localparam int unsigned NumChan = Cfg.num_engines * SlotsPerEngine
@@ -358,15 +359,26 @@ module kg_handover
   end
 
   // ---------------------------------------------------------------------------
-  // Rates: code times ten, carrier times 115/154 in two halves
+  // Rates: carrier times 115/154 in two halves, code from the carrier
   // ---------------------------------------------------------------------------
+
+  localparam int unsigned AidHalfW = 17;
+  localparam int unsigned AidPartW = RateW + AidHalfW + 2;
+  localparam int unsigned AidW = RateW + 2 * AidHalfW + 1;
+  localparam logic signed [AidHalfW:0] AidLow = {1'b0, LoopAidE5a[AidHalfW-1:0]};
+  localparam logic signed [AidHalfW:0] AidHigh = {1'b0, LoopAidE5a[2*AidHalfW-1:AidHalfW]};
+  localparam logic signed [63:0] Nominal = LoopNominalE5a;
 
   logic signed [48:0] carr_low_q;
   logic signed [48:0] carr_high_q;
   logic signed [RateW-1:0] carr_rate_q;
-  logic [RateW-1:0] code_rate_e5;
-
-  assign code_rate_e5 = (source_q.nco.code_rate << 3) + (source_q.nco.code_rate << 1);
+  logic signed [AidPartW-1:0] aid_low_q;
+  logic signed [AidPartW-1:0] aid_high_q;
+  logic signed [AidW-1:0] aid_q;
+  logic signed [63:0] aid_rate;
+  logic [RateW:0] code_sum;
+  logic [RateW:0] code_half_q;
+  logic [RateW-1:0] code_rate_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -384,6 +396,34 @@ module kg_handover
     end
   end
 
+  // The E5a code rate is the nominal rate plus the aiding of the E5a carrier
+  // rate, the base that kg_loop computes. Ten times the source's code rate
+  // would also carry ten times its DLL correction of the moment, which a
+  // first-order DLL keeps as a code-rate error for the whole run.
+  assign aid_rate = 64'(aid_q >>> (LoopAidFracW - 32));
+  assign code_sum = (RateW + 1)'((Nominal + aid_rate) >>> 31);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aid_low_q <= '0;
+      aid_high_q <= '0;
+      aid_q <= '0;
+      code_half_q <= '0;
+      code_rate_q <= '0;
+    end else begin
+      unique case (stage_q)
+        StScale: begin
+          aid_low_q  <= AidPartW'(carr_rate_q) * AidPartW'(AidLow);
+          aid_high_q <= AidPartW'(carr_rate_q) * AidPartW'(AidHigh);
+        end
+        StOffset: aid_q <= (AidW'(aid_high_q) <<< AidHalfW) + AidW'(aid_low_q);
+        StNorm4:  code_half_q <= code_sum;
+        StNorm2:  code_rate_q <= code_half_q[RateW:1] + RateW'(code_half_q[0]);
+        default:  ;
+      endcase
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Load command and response
   // ---------------------------------------------------------------------------
@@ -398,7 +438,7 @@ module kg_handover
     cmd.gen = target_gen_q;
     cmd.apply_tick = source_q.tick + TickW'(ApplyDelay);
     cmd.carr_rate = carr_rate_q;
-    cmd.code_rate = code_rate_e5;
+    cmd.code_rate = code_rate_q;
     cmd.nco.carr_cycles = '0;
     cmd.nco.carr_phase = '0;
     cmd.nco.carr_rate = carr_rate_q;
@@ -406,7 +446,7 @@ module kg_handover
     cmd.nco.code_sec = e5_index_q[SecW-1:0];
     cmd.nco.code_chip = e5_pos_q[FracW+:ChipW];
     cmd.nco.code_frac = e5_pos_q[FracW-1:0];
-    cmd.nco.code_rate = code_rate_e5;
+    cmd.nco.code_rate = code_rate_q;
   end
 
   assign cmd_valid = ((stage_q == StCmd) && !host_hit) || (stage_q == StCancel);
@@ -524,6 +564,7 @@ module kg_handover
   assert property (@(posedge clk) disable iff (!rst_n) cmd_valid && cmd.op == CmdStop |-> host_hit_q);
   assert property (@(posedge clk) disable iff (!rst_n)
                    host_cmd_valid |-> 32'(host_cmd.chan) < NumChan);
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid |-> !code_half_q[RateW]);
   assert property (@(posedge clk) disable iff (!rst_n)
                    cmd_valid && cmd.op == CmdLoad |-> e5_index_q >= 0 && e5_index_q < (SecW + 2)'(E5SecLen)
                    && e5_pos_q >= 0 && e5_pos_q < E5Epoch1);

@@ -244,6 +244,7 @@ module tb_handover;
     longint unsigned frac;
     logic [PeriodW-1:0] period;
     real carrier;
+    real code;
     int probe_count;
     nco_of[0] = s;
     probed = '0;
@@ -291,8 +292,12 @@ module tb_handover;
         && int'(c.nco.code_chip) == chip) begin
       sec_boundary_loads++;
     end
-    check(c.nco.code_rate == s.code_rate * 10 && c.code_rate == s.code_rate * 10, {
-          name, ": code rate ten times"});
+    // Nominal E5a rate plus the code Doppler of the E1 carrier (1/154 chip per cycle)
+    code = 10.23e6 / 24.0e6 * 4294967296.0 + real'(s.carr_rate) / 154.0;
+    check(
+        real'(c.nco.code_rate) - code <= 1.0 && code - real'(c.nco.code_rate) <= 1.0
+          && c.code_rate == c.nco.code_rate,
+        $sformatf("%s: code rate %0d for %0.2f", name, c.nco.code_rate, code));
     carrier = real'(s.carr_rate) * 115.0 / 154.0;
     check(
         real'(c.nco.carr_rate) - carrier <= 1.0 && carrier - real'(c.nco.carr_rate) <= 1.0
@@ -368,6 +373,15 @@ module tb_handover;
     s.carr_rate = -32'sd123456;
     handover(s, -10230, "negative offset at index 0");
     handover(s, -17, "small negative offset at index 0");
+
+    // A source whose code rate carries its DLL's correction of the moment:
+    // 59 units over the aided rate of its carrier, as in the end-to-end flow
+    s.code_sec = 7'd0;
+    s.code_chip = 14'd133;
+    s.code_frac = 32'd1036643545;
+    s.code_rate = 32'd183072783;
+    s.carr_rate = -32'sd395570;
+    handover(s, 0, "source code rate with a DLL correction");
 
     // Random positions, rates and offsets
     for (int n = 0; n < 60; n++) begin
