@@ -1833,24 +1833,35 @@ Test                   Result  CPU s   Figures
                                        290 bursts, 11 answered out of order.
 ``top_prompt_burst``   pass    30      All 24 prompts arrive, both drop counters
                                        read 0.
-``top_e2e``            not run —       Not run on the current design.
-``top_e2e_short``      fail    791     Every step passes. Detected and verified
+``top_e2e``            fail    853     Every step passes. Channel 2 gives 16
+                                       valid records within 0.008 chip of the
+                                       truth. The handovers to channels 6 and 7
+                                       are both done. Channel 7 (loaded while
+                                       active) gives 5 valid records within
+                                       0.0093 chip. Channel 6 (loaded idle)
+                                       reaches phase lock only at 310 ms and has
+                                       no valid record when the run ends at
+                                       350 ms, so the checker fails (known
+                                       issue).
+``top_e2e_short``      fail    698     Every step passes. Detected and verified
                                        on the true half chip, Doppler 88 units
                                        (0.5 Hz) from the truth, the load starts
                                        the idle channel 2 at tick 409,131, phase
-                                       lock by 57 ms (C/N0 43.2 dB-Hz), sync by
-                                       161 ms. The handover to the idle channel
-                                       6 is requested 1,264 ticks before the E1
-                                       wrap at tick 4,051,611, the one to the
-                                       active channel 7 after it, both done. E5a
-                                       phase lock by 200 ms (39.4 dB-Hz), sync by
-                                       270 ms, 295 ms in all. Channels 2 and 6
-                                       stay within 0.030 chip of the truth and
-                                       every E5a prompt carries the truth's
-                                       secondary chip. Channel 7 drifts from
-                                       0.150 to 0.180 chip off the truth over its
-                                       last 72 ms and fails the checker (known
-                                       issue).
+                                       lock by 57 ms, sync by 161 ms. The
+                                       handover to the idle channel 6 is
+                                       requested 1,264 ticks before the E1 wrap
+                                       at tick 4,051,611, the one to the active
+                                       channel 7 after it, both done. E5a phase
+                                       lock by 260 ms, both E5a channels synced
+                                       in track by 270 ms, 295 ms in all.
+                                       Records in phase lock stay within 0.030
+                                       chip (channel 2), 0.014 chip (channel 6)
+                                       and 0.019 chip (channel 7) of the truth,
+                                       and every E5a prompt carries the truth's
+                                       secondary chip. The only valid record of
+                                       channel 6 is 3.22 Hz from the truth's
+                                       Doppler against the checker's 3 Hz, so
+                                       the checker fails (known issue).
 ``top_slip_validity``  not run 1,938   The 100 ms case needs 790 ms of samples,
                                        about 65 CPU minutes, and has not been run
                                        to the end. A first run with the slip at
@@ -2026,10 +2037,14 @@ records as every other case.
 Open items
 ~~~~~~~~~~
 
-* ``top_e2e_short``: an E5a channel loaded by a handover while it was
-  active keeps a code error of 0.15 to 0.18 chip that grows, while a channel
-  loaded from idle tracks within 0.03 chip. Some per-channel state survives
-  the load; the cause has not been located.
+* ``top_e2e`` and ``top_e2e_short``: the E5a channel loaded from idle pulls
+  in slowly after its handover (phase lock at 310 ms and 260 ms), so the
+  long run ends with no valid record for it and the short one judges a
+  window good while its carrier is still 3.22 Hz off. The cause has not been
+  located.
+* kg_lock's verdict has no code-tracking condition. Before the E5a code
+  rate of a handover followed the carrier, ``top_e2e_short`` held the
+  active-loaded E5a channel 0.18 chip off the truth with a valid last record.
 * ``top_slip_validity`` needs 790 ms of signal and has not been run to the
   end. Secondary sync takes 25 epochs, T_I then climbs two windows a step up
   to 100 ms (about 440 ms), and the covered records are released only once
