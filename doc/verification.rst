@@ -2040,8 +2040,11 @@ Open items
 * ``top_e2e`` and ``top_e2e_short``: the E5a channel loaded from idle pulls
   in slowly after its handover (phase lock at 310 ms and 260 ms), so the
   long run ends with no valid record for it and the short one judges a
-  window good while its carrier is still 3.22 Hz off. The cause has not been
-  located.
+  window good while its carrier is still 3.22 Hz off. It starts 59 degrees
+  from the nearer lock point of the two-quadrant PLL, and the FLL, on in
+  about 40% of its 1 ms windows, moves its frequency integrator about thirty
+  times as far per window as the PLL's integral path, so the phase stays 42
+  to 76 degrees off for about 100 ms.
 * kg_lock's verdict has no code-tracking condition. Before the E5a code
   rate of a handover followed the carrier, ``top_e2e_short`` held the
   active-loaded E5a channel 0.18 chip off the truth with a valid last record.

@@ -298,10 +298,11 @@ Top level:
   checker's 3 Hz. That channel's carrier ran 3.5 to 5.8 Hz above the truth
   from 230 ms, through the end of pull-in, and was still converging when its
   window was judged good, because the verdict has no test of frequency
-  settling. The same record was 2.43 Hz off before the handover fix below,
-  which changed the channel's noise path. The test takes 11.6 CPU-minutes of
-  simulation, above the 10 we aim at for one CI test, because the two
-  secondary syncs need 100 ms of signal each.
+  settling. The slow pull-in is described under `top_e2e` below. The same
+  record was 2.43 Hz off before the handover fix below, which changed the
+  channel's noise path. The test takes 11.6 CPU-minutes of simulation, above
+  the 10 we aim at for one CI test, because the two secondary syncs need
+  100 ms of signal each.
 * kg_lock's verdict has no code-tracking condition, so a channel whose DLL
   settles off the signal is judged good while its carrier is locked. Before
   kg_handover derived the E5a code rate from the carrier, it loaded ten times
@@ -318,11 +319,15 @@ Top level:
   five valid records within 0.0093 chip of the truth. Its checker fails
   because the idle-loaded E5a channel reaches phase lock only at 310 ms,
   140 ms after its handover, and has no valid record before the run ends at
-  350 ms. In a logged run of `top_e2e_short` both E5a channels pulled in
-  after the handover with a mean phase error of 26 to 55 degrees lasting
-  50 to 100 ms, while kg_lock switched the FLL on and off from one window to
-  the next, and the idle-loaded channel was the slower one in every run. The
-  cause has not been located.
+  350 ms. A handover starts the E5a carrier at phase zero, which in these
+  runs puts the idle-loaded channel 59 degrees from the nearer lock point of
+  the two-quadrant PLL and the active-loaded one 47 degrees. In a logged run
+  of `top_e2e_short` before the handover fix, kg_lock kept the FLL on in 36 of the idle-loaded
+  channel's first 91 windows of 1 ms, and each of those moved its frequency
+  integrator by 216 units (1.2 Hz) on average, against about 7 units from the
+  PLL's integral path. The proportional path then holds the phase 42 to
+  76 degrees off for about 100 ms instead of pulling it in. The FLL's share
+  of pull-in at 1 ms is not changed here.
 * `top_slip_validity` (100 ms windows, in `make test-long`) needs 790 ms of
   signal (about 65 CPU-minutes) and has not run to the end. `meas_unit`
   covers the validity rule at unit level and `trk_sync_gap` at dump level.
