@@ -11,6 +11,7 @@ module tb_formal_sim;
   logic fifo_rst_n = 1'b0;
   logic axil_rst_n = 1'b0;
   logic arb_rst_n = 1'b0;
+  logic nco_rst_n = 1'b0;
 
   // FIFO
   logic [3:0] fifo_in_data;
@@ -54,11 +55,37 @@ module tb_formal_sim;
       .req  (arb_req)
   );
 
+  // NCO of one slot, E1 with a secondary length of 25
+  localparam logic [SecW-1:0] NcoSecLen = SecW'(25);
+
+  logic nco_sample_valid;
+  logic nco_tick_skip;
+  logic nco_cmd_valid;
+  kg_nco_cmd_t nco_cmd;
+  logic nco_prep_done;
+
+  kg_nco_formal u_nco (
+      .clk         (clk),
+      .rst_n       (nco_rst_n),
+      .sample_valid(nco_sample_valid),
+      .tick_skip   (nco_tick_skip),
+      .band        (BandE1),
+      .sec_len     (NcoSecLen),
+      .cmd_valid   (nco_cmd_valid),
+      .cmd         (nco_cmd),
+      .prep_done   (nco_prep_done)
+  );
+
   int cycle = 0;
   int fifo_pops = 0;
   int axil_writes = 0;
   int axil_reads = 0;
   int arb_grants = 0;
+  int nco_rates = 0;
+  int nco_loads = 0;
+  int nco_stops = 0;
+  int nco_stale = 0;
+  int nco_advances = 0;
 
   initial begin
     fifo_in_valid = 1'b0;
@@ -69,6 +96,11 @@ module tb_formal_sim;
     bus_rsp_data = '0;
     bus_rsp_err = 1'b0;
     arb_req = '0;
+    nco_sample_valid = 1'b0;
+    nco_tick_skip = 1'b0;
+    nco_cmd_valid = 1'b0;
+    nco_cmd = '0;
+    nco_prep_done = 1'b0;
   end
 
   always @(posedge clk) begin
@@ -77,6 +109,11 @@ module tb_formal_sim;
     if (axil_rst_n && u_axil.b_take) axil_writes <= axil_writes + 1;
     if (axil_rst_n && u_axil.r_take) axil_reads <= axil_reads + 1;
     if (arb_rst_n && u_arb.grant_valid) arb_grants <= arb_grants + 1;
+    if (nco_rst_n && u_nco.check_advance && u_nco.d_rate) nco_rates <= nco_rates + 1;
+    if (nco_rst_n && u_nco.check && u_nco.d_load) nco_loads <= nco_loads + 1;
+    if (nco_rst_n && u_nco.check && u_nco.d_stop && u_nco.prev_active) nco_stops <= nco_stops + 1;
+    if (nco_rst_n) nco_stale <= nco_stale + int'(u_nco.stale_count);
+    if (nco_rst_n && u_nco.check_advance && u_nco.prev_active) nco_advances <= nco_advances + 1;
   end
 
   // Stimulus between the clock edges, within the harness assumptions
@@ -84,7 +121,8 @@ module tb_formal_sim;
     // Resets: long low at the start, then rarely in mid-traffic
     fifo_rst_n <= (cycle >= 3) && ($urandom_range(4999) != 0);
     axil_rst_n <= (cycle >= 3) && ($urandom_range(4999) != 0);
-    arb_rst_n  <= (cycle >= 3) && ($urandom_range(4999) != 0);
+    arb_rst_n <= (cycle >= 3) && ($urandom_range(4999) != 0);
+    nco_rst_n <= (cycle >= 3) && ($urandom_range(4999) != 0);
 
     fifo_in_valid <= $urandom_range(2) != 0;
     fifo_in_data <= 4'($urandom);
@@ -93,16 +131,16 @@ module tb_formal_sim;
     // The master holds a request until it is taken
     if (!u_axil.aw_wait_q || !axil_rst_n) begin
       axil_req.aw_valid <= $urandom_range(3) == 0;
-      axil_req.aw_addr <= $urandom;
+      axil_req.aw_addr  <= $urandom;
     end
     if (!u_axil.w_wait_q || !axil_rst_n) begin
       axil_req.w_valid <= $urandom_range(3) == 0;
-      axil_req.w_data <= $urandom;
-      axil_req.w_strb <= 4'($urandom);
+      axil_req.w_data  <= $urandom;
+      axil_req.w_strb  <= 4'($urandom);
     end
     if (!u_axil.ar_wait_q || !axil_rst_n) begin
       axil_req.ar_valid <= $urandom_range(3) == 0;
-      axil_req.ar_addr <= $urandom;
+      axil_req.ar_addr  <= $urandom;
     end
     axil_req.b_ready <= $urandom_range(2) != 0;
     axil_req.r_ready <= $urandom_range(2) != 0;
@@ -114,13 +152,55 @@ module tb_formal_sim;
 
     // Requesters hold their request up to the grant
     arb_req <= u_arb.waiting_q | (10'($urandom) & 10'($urandom));
+
+    // Commands near the sample tick, mostly of the slot's own generation
+    nco_sample_valid <= $urandom_range(7) != 0;
+    nco_tick_skip <= $urandom_range(7) == 0;
+    nco_prep_done <= $urandom_range(1) == 0;
+    nco_cmd_valid <= $urandom_range(2) == 0;
+    nco_cmd <= random_nco_cmd(u_nco.sample_tick, u_nco.gen);
   end
+
+  function automatic kg_nco_cmd_t random_nco_cmd(input logic [TickW-1:0] tick,
+                                                 input logic [GenW-1:0] gen);
+    kg_nco_cmd_t cmd;
+    int unsigned pick;
+    cmd  = '0;
+    pick = $urandom_range(99);
+    if (pick < 35) cmd.op = CmdRate;
+    else if (pick < 55) cmd.op = CmdSlew;
+    else if (pick < 70) cmd.op = CmdLoad;
+    else if (pick < 80) cmd.op = CmdStart;
+    else if (pick < 95) cmd.op = CmdStop;
+    else cmd.op = kg_cmd_op_e'(3'd5 + 3'($urandom_range(2)));
+    cmd.gen = ($urandom_range(3) != 0) ? gen : GenW'($urandom);
+    cmd.apply_tick = tick + TickW'($urandom_range(12)) - TickW'(3);
+    cmd.carr_rate = $urandom;
+    cmd.code_rate = {1'b0, 31'($urandom)};
+    cmd.carr_slew = $urandom;
+    cmd.code_slew = PhaseW'(signed'(30'($urandom)));
+    cmd.sec_slew = SecW'($urandom_range(60)) - SecW'(30);
+    cmd.nco.carr_cycles = $urandom;
+    cmd.nco.carr_phase = $urandom;
+    cmd.nco.carr_rate = $urandom;
+    cmd.nco.code_period = 16'($urandom);
+    cmd.nco.code_sec = SecW'($urandom_range(24));
+    cmd.nco.code_chip = ChipW'($urandom_range(E1CodeLen - 1));
+    cmd.nco.code_frac = $urandom;
+    cmd.nco.code_rate = {1'b0, 31'($urandom)};
+    return cmd;
+  endfunction
 
   initial begin
     wait (cycle == Cycles);
     $display("fifo pops %0d, AXI4-Lite writes %0d and reads %0d, arbiter grants %0d", fifo_pops,
              axil_writes, axil_reads, arb_grants);
-    if (fifo_pops < 1000 || axil_writes < 1000 || axil_reads < 1000 || arb_grants < 1000) begin
+    $display(
+        "NCO: %0d advances, %0d applied rates, %0d loads, %0d stops of an active slot, %0d stale drops",
+        nco_advances, nco_rates, nco_loads, nco_stops, nco_stale);
+    if (fifo_pops < 1000 || axil_writes < 1000 || axil_reads < 1000 || arb_grants < 1000
+        || nco_advances < 1000 || nco_rates < 1000 || nco_loads < 1000 || nco_stops < 1000
+        || nco_stale < 1000) begin
       $display("FAIL tb_formal_sim: too little traffic");
       $fatal(1);
     end
