@@ -2184,6 +2184,12 @@ multiplier and has no such stage.
 Row 124, the restart mark of kg_lock_chan on a sync slew, left the table with
 its line, because the mark is now written through a one-hot channel loop.
 
+Row 80, the refill condition of kg_code_arb's candidate register, left the
+table with its line, because the arbiter no longer has that register. Row
+179, the reset branch of the group pointer (``if (!rst_n)`` made
+``if (rst_n)``), takes its place as a control fault of the same unit and is
+killed by ``code_mem``.
+
 Rows 12, 28 and 29 first named a test that does not build the mutated module
 (kg_timebase in ``meas_unit``, kg_handover in ``lock_unit``). Those rows now
 name ``fe_unit`` and ``handover_unit``, which build and exercise it.
@@ -2225,16 +2231,19 @@ Proofs
 ``make formal`` runs the SymbiYosys proofs in ``dv/formal`` through
 ``dv/scripts/formal.sh`` and fails unless every one ends proven. A proof
 that fails, cannot run, times out (30 minutes) or ends undecided counts as
-failed. Each harness binds to the module's ports only, drives every input
-freely apart from the stated assumptions, starts in reset and may reset
-again at any cycle. Yosys does not read SVA implications, so the module is
-read first without its own assertions, at the harness's sizes, and the
-harness's properties are each one expression, written as clocked
-``assert property`` or as immediate assertions. The engine is ABC's PDR,
-which either proves a property for every reachable state, with no depth
-bound, or gives a counterexample, except for the DMA ring, which is checked
-by bounded model checking (``smtbmc`` with Bitwuzla) to a stated
-depth.
+failed, and so does an induction that does not close. Each harness drives
+every input freely apart from the stated assumptions, starts in reset and
+may reset again at any cycle. Yosys does not read SVA implications, so the
+module is read without its own assertions, at the harness's sizes, and the
+harness's properties are each one expression.
+
+Three engines are used. ABC's PDR proves a property for every reachable
+state, with no depth bound, or gives a counterexample. For kg_nco we use
+k-induction (``smtbmc`` with Bitwuzla, depth 8). Its base case checks the
+first 8 cycles from reset, and its induction step shows that any 8 cycles in
+which every property holds are followed by a cycle in which they hold too,
+so the result is unbounded as well. The DMA ring is checked by bounded model
+checking to a stated depth.
 
 .. list-table::
    :header-rows: 1
@@ -2272,35 +2281,70 @@ depth.
        rings of 2 to 5 records, record contents (fixed at zero). PDR did
        not converge in 5 minutes, and BMC past 17 cycles took too long.
    * - kg_code_arb, 10 and 17 requesters (groups of 8)
-     - fails, see below
+     - proven, unbounded (PDR, 18 and 475 s)
      - grants only to requesters, at most one per cycle, ``grant_id`` names
        the grant, no grant in reset, a request raised in cycle t is granted
        by t + 8G (the kg_code bound)
      - other sizes, the RAM and host behind the arbiter
+   * - kg_nco, either band, fixed secondary length
+     - proven, unbounded (k-induction, depth 8, about 60 s)
+     - landing in c2 and c3 (loads in c3 only), ``prep_valid`` in the next
+       cycle with the load's chip and secondary index, ``active`` and
+       ``gen`` as the command rules give, one stale-drop event for each
+       stale or unknown command when it lands or at its tick, one late event
+       for each late apply, the used state complete in c4 (``u_ready``). A
+       stop wins its tick, a load discards a rate or slew of its tick and
+       gives exactly its own state, a command with a stale generation never
+       applies, and the used phases follow the phase rule below
+     - the code and secondary part of a sample at which a slew applies (its
+       carrier part is checked), the code slot moves, ``epoch_end``,
+       ``u_first`` and ``u_noise``, the command router and its sources, loads
+       with a secondary index at or above the secondary length, a
+       configuration that changes during the run
 
-The arbiter proof fails on its wait bound. At 10 requesters (G = 2) the
-counterexample has requesters 0 and 1 of the first group raise their
-requests in the same cycle and requesters 2 to 7 theirs soon after, and
-requester 0 is granted 17 cycles after its request, one more than 8G. The
-same harness with the bound relaxed to 8G + 1 was proven for 10 and 17
-requesters (20 and 320 s), so the worst wait is exactly 8G + 1. The kg_code
-specification's argument leaves out the cycle that a request takes to reach
-its group's candidate register. ``make test-code_mem`` measures 15 cycles at
-this size, because its traffic never lines the group up this way. Either the
-bound in the specification or the arbiter must change.
+The arbiter meets 8G only because the group winners are not registered
+between its two levels (see the kg_code section). With a candidate register
+per group the worst wait was 8G + 1.
 
-Not done: the command rules of a slot (a stop wins its tick, a load
-discards a rate or slew of its tick, a stale generation is dropped) and
-kg_nco's phase accumulation over an update. The kg_nco ports that show the
-used state (``u_state``, ``u_ready``, ``u_restart``) are not specified, so a
-harness on them would be written from the RTL. The engine tests cover both
-against the model.
+The kg_nco harness holds shadow pending registers, written by the landing
+rules of the interface specification (Commands) and the meeting rules of the
+kg_corr section, decides each sample's outcome from them and checks the used
+state in c4 against it. The phase rule is the interface specification's NCO
+update, stated from one processed sample to the next. For a sample *n* that
+is not a load, the used 64-bit carrier phase is the used phase of the
+previous processed sample plus that sample's sign-extended carrier rate (if
+the slot was active for it), plus the carrier slew that applies at *n*. The
+used rates are the previous ones, or those of a rate that applies at *n*.
+The code fraction is the previous fraction plus the previous code rate, and
+its carry moves the chip index, with the epoch end, secondary index and
+period count of the specification. So across a rate written for tick *m*, the
+phase at *m* is the old phase plus the old rate, and from *m* + 1 on it grows
+by the new rate. Between two processed samples the harness lets up to 15
+ticks pass without a sample.
 
-``make test-formal_sim`` (in ``make test``) runs the three harnesses in
-Verilator for 200,000 cycles of random stimulus within their assumptions,
-with resets at random cycles, so every harness property is also checked as a
-Verilator assertion. Its random traffic does not reach the arbiter's
-counterexample, so it passes.
+The induction needs four helper invariants on kg_nco's own registers: the
+stage strobes follow the harness's sample strobe, the pending registers equal
+the shadow ones, the load readiness matches, and the advanced state equals
+the last used state advanced. They are proven like every other property, so
+they add nothing that has to be trusted. To name those registers, the proof
+reads kg_nco and the harness in one read, which leaves out every SVA.
+The harness therefore gives each property as a wire (``p_`` for properties,
+``h_`` for helper invariants, ``q_`` for assumptions), and
+``dv/formal/kg_nco.sby`` adds the wires as assertions, enabled while
+``rst_n`` is high, and as assumptions. A failing property shows in the
+counterexample as the wire that is low. The checks were seen to fail on two
+deliberately broken copies of kg_nco, one in which a load beats a stop of its
+tick (a counterexample in the base case) and one whose advance adds one more
+unit (the induction fails).
+
+``make test-formal_sim`` (in ``make test``) runs the fifo, AXI4-Lite,
+arbiter and kg_nco harnesses in Verilator for 200,000 cycles of random
+stimulus within their assumptions, with resets at random cycles, so every
+property of those harnesses is also checked as a Verilator assertion. The
+kg_nco stimulus gives commands near the sample tick, three in four of them
+with the slot's own generation, and the test fails unless it sees at least
+1,000 each of advances, applied rates, loads, stops of an active slot and
+stale drops. The DMA ring harness is not run there.
 
 Coverage
 --------

@@ -8,7 +8,7 @@ module kg_nco_formal
     input logic                   clk,
     input logic                   rst_n,
     input logic                   sample_valid,
-    input logic                   tick_skip,
+    input logic        [     3:0] tick_gap,
     input kg_band_e               band,
     input logic        [SecW-1:0] sec_len,
     input logic                   cmd_valid,
@@ -82,13 +82,14 @@ module kg_nco_formal
   m_reset_first :
   assume property (@(posedge clk) q_reset_first);
 
-  // Tick phase and sample ticks. Both start anywhere, so the tick can wrap.
+  // Tick phase and sample ticks, up to 15 ticks without a sample between two.
+  // Both start anywhere, so the tick can wrap.
   logic go;
   assign go = sample_valid && (phase == 2'd0);
 
   always_ff @(posedge clk) begin
     phase <= phase + 2'd1;
-    if (go) sample_tick <= sample_tick + TickW'(1) + TickW'(tick_skip);
+    if (go) sample_tick <= sample_tick + TickW'(1) + TickW'(tick_gap);
   end
 
   // Configuration fixed for the run, loads with a secondary index in range

@@ -59,7 +59,7 @@ module tb_formal_sim;
   localparam logic [SecW-1:0] NcoSecLen = SecW'(25);
 
   logic nco_sample_valid;
-  logic nco_tick_skip;
+  logic [3:0] nco_tick_gap;
   logic nco_cmd_valid;
   kg_nco_cmd_t nco_cmd;
   logic nco_prep_done;
@@ -68,7 +68,7 @@ module tb_formal_sim;
       .clk         (clk),
       .rst_n       (nco_rst_n),
       .sample_valid(nco_sample_valid),
-      .tick_skip   (nco_tick_skip),
+      .tick_gap    (nco_tick_gap),
       .band        (BandE1),
       .sec_len     (NcoSecLen),
       .cmd_valid   (nco_cmd_valid),
@@ -97,7 +97,7 @@ module tb_formal_sim;
     bus_rsp_err = 1'b0;
     arb_req = '0;
     nco_sample_valid = 1'b0;
-    nco_tick_skip = 1'b0;
+    nco_tick_gap = '0;
     nco_cmd_valid = 1'b0;
     nco_cmd = '0;
     nco_prep_done = 1'b0;
@@ -155,7 +155,7 @@ module tb_formal_sim;
 
     // Commands near the sample tick, mostly of the slot's own generation
     nco_sample_valid <= $urandom_range(7) != 0;
-    nco_tick_skip <= $urandom_range(7) == 0;
+    nco_tick_gap <= ($urandom_range(7) == 0) ? 4'($urandom) : 4'd0;
     nco_prep_done <= $urandom_range(1) == 0;
     nco_cmd_valid <= $urandom_range(2) == 0;
     nco_cmd <= random_nco_cmd(u_nco.sample_tick, u_nco.gen);
