@@ -106,8 +106,10 @@ Case                              Result
 stop due                          The slot becomes inactive from this sample
                                   on. All four pending registers are cleared,
                                   including commands for later ticks. A stop is
-                                  unconditional and leaves the generation
-                                  unchanged. The partial epoch is not dumped.
+                                  unconditional. A stop of an active slot
+                                  increments the generation, as the interface
+                                  specification requires. The partial epoch is
+                                  not dumped.
 load or start due                 Taken when its preparation is done. The
                                   state becomes the command's NCO state, the
                                   generation increments, the next dump is
