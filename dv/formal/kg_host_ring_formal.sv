@@ -121,15 +121,20 @@ module kg_host_ring_formal
   // Record contents play no part in the pointers
   m_records_zero : assume property (@(posedge clk) in_rec == '0);
 
-  // Master: grants only with room, takes beats only when offered, answers a
-  // data write once its beats have gone
+  // Master: grants only with room, takes offered beats of granted bursts
+  // only, answers a data write once its beats have gone
   logic grant, is_head_grant;
   logic [8:0] beats_issued;
   assign grant = req_valid && req_grant;
   m_grant_room : assume property (@(posedge clk) disable iff (!rst_n) q_count < 3'(Outstanding) || !req_grant);
-  m_pop_offered : assume property (@(posedge clk) disable iff (!rst_n) beat_valid || !beat_pop);
+  m_pop_offered : assume property (@(posedge clk) disable iff (!rst_n) !beat_pop || (beat_valid
+      && beats_issued + ((grant && req_kind == 2'd0) ? 9'(req_beats) : 9'd0) != beats_popped));
+  // Beat counts wrap, so the last beat of the oldest write has gone when the
+  // difference is below half their range
+  logic [8:0] beats_past_need;
+  assign beats_past_need = beats_popped - q_beats_needed[0];
   m_done_ready : assume property (@(posedge clk) disable iff (!rst_n) !done_valid || (q_count != '0
-      && beats_popped >= q_beats_needed[0]));
+      && !beats_past_need[8]));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -12,6 +12,7 @@ module tb_formal_sim;
   logic axil_rst_n = 1'b0;
   logic arb_rst_n = 1'b0;
   logic nco_rst_n = 1'b0;
+  logic ring_rst_n = 1'b0;
 
   // FIFO
   logic [3:0] fifo_in_data;
@@ -76,11 +77,42 @@ module tb_formal_sim;
       .prep_done   (nco_prep_done)
   );
 
+  // DMA ring of five 4-beat records, placed so that bursts cross a 4 KB line
+  logic ring_in_valid;
+  logic [15:0] ring_tail_step;
+  logic ring_req_grant;
+  logic ring_beat_pop;
+  logic ring_done_valid;
+  logic [15:0] ring_coal_count;
+  logic [31:0] ring_coal_time;
+
+  kg_host_ring_formal #(
+      .RecBeats (4),
+      .FifoDepth(8),
+      .BatchMax (4)
+  ) u_ring (
+      .clk       (clk),
+      .rst_n     (ring_rst_n),
+      .in_rec    ('0),
+      .in_valid  (ring_in_valid),
+      .base      (32'h0000_0FC0),
+      .size      (16'd5),
+      .head_addr (32'h0000_2000),
+      .tail_step (ring_tail_step),
+      .req_grant (ring_req_grant),
+      .beat_pop  (ring_beat_pop),
+      .done_valid(ring_done_valid),
+      .coal_count(ring_coal_count),
+      .coal_time (ring_coal_time)
+  );
+
   int cycle = 0;
   int fifo_pops = 0;
   int axil_writes = 0;
   int axil_reads = 0;
   int arb_grants = 0;
+  int ring_data = 0;
+  int ring_heads = 0;
   int nco_rates = 0;
   int nco_loads = 0;
   int nco_stops = 0;
@@ -98,6 +130,13 @@ module tb_formal_sim;
     arb_req = '0;
     nco_sample_valid = 1'b0;
     nco_tick_gap = '0;
+    ring_in_valid = 1'b0;
+    ring_tail_step = '0;
+    ring_req_grant = 1'b0;
+    ring_beat_pop = 1'b0;
+    ring_done_valid = 1'b0;
+    ring_coal_count = '0;
+    ring_coal_time = '0;
     nco_cmd_valid = 1'b0;
     nco_cmd = '0;
     nco_prep_done = 1'b0;
@@ -109,6 +148,8 @@ module tb_formal_sim;
     if (axil_rst_n && u_axil.b_take) axil_writes <= axil_writes + 1;
     if (axil_rst_n && u_axil.r_take) axil_reads <= axil_reads + 1;
     if (arb_rst_n && u_arb.grant_valid) arb_grants <= arb_grants + 1;
+    if (ring_rst_n && u_ring.grant && u_ring.req_kind == 2'd0) ring_data <= ring_data + 1;
+    if (ring_rst_n && u_ring.grant && u_ring.req_kind == 2'd1) ring_heads <= ring_heads + 1;
     if (nco_rst_n && u_nco.check_advance && u_nco.d_rate) nco_rates <= nco_rates + 1;
     if (nco_rst_n && u_nco.check && u_nco.d_load) nco_loads <= nco_loads + 1;
     if (nco_rst_n && u_nco.check && u_nco.d_stop && u_nco.prev_active) nco_stops <= nco_stops + 1;
@@ -123,6 +164,7 @@ module tb_formal_sim;
     axil_rst_n <= (cycle >= 3) && ($urandom_range(4999) != 0);
     arb_rst_n <= (cycle >= 3) && ($urandom_range(4999) != 0);
     nco_rst_n <= (cycle >= 3) && ($urandom_range(4999) != 0);
+    ring_rst_n <= (cycle >= 3) && ($urandom_range(4999) != 0);
 
     fifo_in_valid <= $urandom_range(2) != 0;
     fifo_in_data <= 4'($urandom);
@@ -152,6 +194,19 @@ module tb_formal_sim;
 
     // Requesters hold their request up to the grant
     arb_req <= u_arb.waiting_q | (10'($urandom) & 10'($urandom));
+
+    // The ring's master grants with room, takes offered beats and answers a
+    // write once its beats have gone
+    ring_in_valid <= $urandom_range(1) == 0;
+    ring_tail_step <= 16'($urandom_range(3));
+    ring_req_grant <= u_ring.q_count < 3'd4 && $urandom_range(2) != 0;
+    ring_beat_pop <= u_ring.beat_valid && u_ring.beats_popped != u_ring.beats_issued
+        && $urandom_range(
+        2
+    ) != 0;
+    ring_done_valid <= u_ring.q_count != '0 && !u_ring.beats_past_need[8] && $urandom_range(2) != 0;
+    ring_coal_count <= 16'($urandom_range(3));
+    ring_coal_time <= 32'($urandom_range(20));
 
     // Commands near the sample tick, mostly of the slot's own generation
     nco_sample_valid <= $urandom_range(7) != 0;
@@ -195,12 +250,13 @@ module tb_formal_sim;
     wait (cycle == Cycles);
     $display("fifo pops %0d, AXI4-Lite writes %0d and reads %0d, arbiter grants %0d", fifo_pops,
              axil_writes, axil_reads, arb_grants);
+    $display("DMA ring: %0d data bursts and %0d head writes", ring_data, ring_heads);
     $display(
         "NCO: %0d advances, %0d applied rates, %0d loads, %0d stops of an active slot, %0d stale drops",
         nco_advances, nco_rates, nco_loads, nco_stops, nco_stale);
     if (fifo_pops < 1000 || axil_writes < 1000 || axil_reads < 1000 || arb_grants < 1000
         || nco_advances < 1000 || nco_rates < 1000 || nco_loads < 1000 || nco_stops < 1000
-        || nco_stale < 1000) begin
+        || nco_stale < 1000 || ring_data < 1000 || ring_heads < 1000) begin
       $display("FAIL tb_formal_sim: too little traffic");
       $fatal(1);
     end
