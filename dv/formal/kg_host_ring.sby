@@ -1,13 +1,33 @@
 [options]
-mode bmc
-depth 16
+mode prove
+depth 12
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-read_slang --ignore-assertions --top kg_host_ring -G RecBeats=4 -G FifoDepth=8 -G BatchMax=4 kg_pkg.sv kg_ram_dp.sv kg_fifo.sv kg_host_ring.sv
-read_slang -D FORMAL --top kg_host_ring_formal kg_pkg.sv kg_host_ring_formal.sv
+# One read, so that the harness can name kg_host_ring's registers in its
+# helper invariants. The properties are wires of the harness, added here as
+# assumptions and assertions, because the read leaves out every SVA.
+read_slang --ignore-assertions --top kg_host_ring_formal kg_pkg.sv kg_ram_dp.sv kg_fifo.sv kg_host_ring.sv kg_host_ring_formal.sv
+add -assume q_reset_first kg_host_ring_formal
+add -assume q_setup_fixed kg_host_ring_formal
+add -assume q_setup_legal kg_host_ring_formal
+add -assume q_records_zero kg_host_ring_formal
+add -assume q_grant_room kg_host_ring_formal
+add -assume q_pop_offered kg_host_ring_formal
+add -assume q_done_ready kg_host_ring_formal
+add -assert p_first_head -if rst_n kg_host_ring_formal
+add -assert p_data_in_order -if rst_n kg_host_ring_formal
+add -assert p_no_overwrite -if rst_n kg_host_ring_formal
+add -assert p_head_after_data -if rst_n kg_host_ring_formal
+add -assert p_no_drop_kind -if rst_n kg_host_ring_formal
+add -assert h_idle_start -if rst_n kg_host_ring_formal
+add -assert h_first_head -if rst_n kg_host_ring_formal
+add -assert h_indices -if rst_n kg_host_ring_formal
+add -assert h_queue -if rst_n kg_host_ring_formal
+add -assert h_plan -if rst_n kg_host_ring_formal
+add -assert h_request -if rst_n kg_host_ring_formal
 prep -top kg_host_ring_formal
 
 [files]

@@ -1,26 +1,28 @@
 // Proof harness of kg_host_ring: one enabled run, a write master that grants,
 // takes beats and answers OKAY in issue order, and a host that moves its tail
-// only over published records
+// only over published records. Every property is a named wire, asserted below
+// for simulation and added by the proof script, because the proof reads
+// kg_host_ring without its own assertions.
 module kg_host_ring_formal
   import kg_pkg::*;
 #(
-    parameter int unsigned RecBeats = 4,
+    parameter int unsigned RecBeats  = 4,
     parameter int unsigned FifoDepth = 8,
-    parameter int unsigned BatchMax = 4
+    parameter int unsigned BatchMax  = 4
 ) (
-    input logic                      clk,
-    input logic                      rst_n,
+    input logic                         clk,
+    input logic                         rst_n,
     input logic [RecBeats*AxiDataW-1:0] in_rec,
-    input logic                      in_valid,
-    input logic [31:0]               base,
-    input logic [15:0]               size,
-    input logic [31:0]               head_addr,
-    input logic [15:0]               tail_step,
-    input logic                      req_grant,
-    input logic                      beat_pop,
-    input logic                      done_valid,
-    input logic [15:0]               coal_count,
-    input logic [31:0]               coal_time
+    input logic                         in_valid,
+    input logic [                 31:0] base,
+    input logic [                 15:0] size,
+    input logic [                 31:0] head_addr,
+    input logic [                 15:0] tail_step,
+    input logic                         req_grant,
+    input logic                         beat_pop,
+    input logic                         done_valid,
+    input logic [                 15:0] coal_count,
+    input logic [                 31:0] coal_time
 );
 
   localparam int unsigned RecBytes = RecBeats * AxiDataW / 8;
@@ -46,19 +48,17 @@ module kg_host_ring_formal
   logic [Outstanding-1:0][4:0] q_records;
   logic [Outstanding-1:0][15:0] q_head_value;
   logic [Outstanding-1:0][8:0] q_beats_needed;
+  logic [Outstanding-1:0][15:0] q_start;
+  logic [15:0] next_index, acked_index, memory_head;
   logic [2:0] q_count;
   logic [8:0] beats_popped;
 
-  kg_host_ring
-`ifndef FORMAL
-  #(
+  kg_host_ring #(
       .RecBeats (RecBeats),
       .FifoDepth(FifoDepth),
       .NoStall  (1'b0),
       .BatchMax (BatchMax)
-  )
-`endif
-  dut (
+  ) dut (
       .clk            (clk),
       .rst_n          (rst_n),
       .in_rec         (in_rec),
@@ -103,7 +103,10 @@ module kg_host_ring_formal
 
   logic first = 1'b1;
   always_ff @(posedge clk) first <= 1'b0;
-  always_comb if (first) assume (!rst_n);
+  (* keep *) logic q_reset_first;
+  assign q_reset_first = !first || !rst_n;
+  m_reset_first :
+  assume property (@(posedge clk) q_reset_first);
 
   // Ring set-up: fixed for the run, base aligned to a record, 2 to 5 records
   logic [31:0] base_q, head_addr_q;
@@ -113,28 +116,45 @@ module kg_host_ring_formal
     size_q <= size;
     head_addr_q <= head_addr;
   end
-  m_setup_fixed : assume property (@(posedge clk) first || (base == base_q && size == size_q
-      && head_addr == head_addr_q));
-  m_setup_legal : assume property (@(posedge clk) size >= 16'd2 && size <= 16'd5
-      && base[$clog2(RecBytes)-1:0] == '0 && base <= 32'hFFFF_0000 && head_addr[2:0] == '0);
+  (* keep *)logic q_setup_fixed;
+  (* keep *)logic q_setup_legal;
+  assign q_setup_fixed = first || (base == base_q && size == size_q && head_addr == head_addr_q);
+  assign q_setup_legal = size >= 16'd2 && size <= 16'd5 && base[$clog2(
+      RecBytes
+  )-1:0] == '0 && base <= 32'hFFFF_0000 && head_addr[2:0] == '0;
+  m_setup_fixed :
+  assume property (@(posedge clk) q_setup_fixed);
+  m_setup_legal :
+  assume property (@(posedge clk) q_setup_legal);
 
   // Record contents play no part in the pointers
-  m_records_zero : assume property (@(posedge clk) in_rec == '0);
+  (* keep *) logic q_records_zero;
+  assign q_records_zero = in_rec == '0;
+  m_records_zero :
+  assume property (@(posedge clk) q_records_zero);
 
   // Master: grants only with room, takes offered beats of granted bursts
   // only, answers a data write once its beats have gone
   logic grant, is_head_grant;
   logic [8:0] beats_issued;
   assign grant = req_valid && req_grant;
-  m_grant_room : assume property (@(posedge clk) disable iff (!rst_n) q_count < 3'(Outstanding) || !req_grant);
-  m_pop_offered : assume property (@(posedge clk) disable iff (!rst_n) !beat_pop || (beat_valid
-      && beats_issued + ((grant && req_kind == 2'd0) ? 9'(req_beats) : 9'd0) != beats_popped));
   // Beat counts wrap, so the last beat of the oldest write has gone when the
   // difference is below half their range
   logic [8:0] beats_past_need;
   assign beats_past_need = beats_popped - q_beats_needed[0];
-  m_done_ready : assume property (@(posedge clk) disable iff (!rst_n) !done_valid || (q_count != '0
-      && !beats_past_need[8]));
+  (* keep *)logic q_grant_room;
+  (* keep *)logic q_pop_offered;
+  (* keep *)logic q_done_ready;
+  assign q_grant_room = !rst_n || q_count < 3'(Outstanding) || !req_grant;
+  assign q_pop_offered = !rst_n || !beat_pop || (beat_valid
+      && beats_issued + ((grant && req_kind == 2'd0) ? 9'(req_beats) : 9'd0) != beats_popped);
+  assign q_done_ready = !rst_n || !done_valid || (q_count != '0 && !beats_past_need[8]);
+  m_grant_room :
+  assume property (@(posedge clk) q_grant_room);
+  m_pop_offered :
+  assume property (@(posedge clk) q_pop_offered);
+  m_done_ready :
+  assume property (@(posedge clk) q_done_ready);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -150,6 +170,7 @@ module kg_host_ring_formal
           q_records[i] <= q_records[i+1];
           q_head_value[i] <= q_head_value[i+1];
           q_beats_needed[i] <= q_beats_needed[i+1];
+          q_start[i] <= q_start[i+1];
         end
         count = count - 3'd1;
       end
@@ -157,6 +178,7 @@ module kg_host_ring_formal
         q_head_kind[count] <= (req_kind == 2'd1);
         q_records[count] <= req_records;
         q_head_value[count] <= req_head;
+        q_start[count] <= next_index;
         q_beats_needed[count] <= (req_kind == 2'd0) ? beats_issued + 9'(req_beats) : beats_issued;
         if (req_kind == 2'd0) beats_issued <= beats_issued + 9'(req_beats);
         count = count + 3'd1;
@@ -167,7 +189,6 @@ module kg_host_ring_formal
   end
 
   // Ring bookkeeping: next index written, records answered, head in memory
-  logic [15:0] next_index, acked_index, memory_head;
   logic seen_head;
   logic [4:0] data_outstanding;
   always_ff @(posedge clk or negedge rst_n) begin
@@ -205,21 +226,146 @@ module kg_host_ring_formal
   assign used = (next_index >= tail) ? next_index - tail : next_index + size - tail;
 
   // The first write is a head word of 0
-  a_first_head : assert property (@(posedge clk) disable iff (!rst_n)
-      seen_head || !grant || (req_kind == 2'd1 && req_head == '0));
+  (* keep *) logic p_first_head;
+  assign p_first_head = seen_head || !grant || (req_kind == 2'd1 && req_head == '0);
 
   // Data: in index order, at the record's address, never over a record the
   // host has not read
-  a_data_in_order : assert property (@(posedge clk) disable iff (!rst_n)
-      !(grant && req_kind == 2'd0) || (index_of_req == next_index && req_addr >= base
-      && req_addr[$clog2(RecBytes)-1:0] == '0 && 5'(req_beats) == 5'(req_records * RecBeats)));
-  a_no_overwrite : assert property (@(posedge clk) disable iff (!rst_n)
-      !(grant && req_kind == 2'd0) || (32'(used) + 32'(req_records) <= 32'(size) - 32'd1));
+  (* keep *)logic p_data_in_order;
+  (* keep *)logic p_no_overwrite;
+  assign p_data_in_order = !(grant && req_kind == 2'd0) || (index_of_req == next_index && req_addr >= base
+      && req_addr[$clog2(
+      RecBytes
+  )-1:0] == '0 && 5'(req_beats) == 5'(req_records * RecBeats));
+  assign p_no_overwrite = !(grant && req_kind == 2'd0) || (32'(used) + 32'(req_records) <= 32'(size) - 32'd1);
 
   // Head: after every data write before it has been answered, and covering exactly those
-  a_head_after_data : assert property (@(posedge clk) disable iff (!rst_n)
-      !(grant && req_kind == 2'd1) || (data_outstanding == '0 && req_head == acked_index
-      && req_addr == {head_addr[31:3], 3'b000}));
-  a_no_drop_kind : assert property (@(posedge clk) disable iff (!rst_n) !grant || req_kind != 2'd2);
+  (* keep *)logic p_head_after_data;
+  (* keep *)logic p_no_drop_kind;
+  assign p_head_after_data = !(grant && req_kind == 2'd1) || (data_outstanding == '0 && req_head == acked_index
+      && req_addr == {head_addr[31:3], 3'b000});
+  assign p_no_drop_kind = !grant || req_kind != 2'd2;
+
+  a_first_head :
+  assert property (@(posedge clk) disable iff (!rst_n) p_first_head);
+  a_data_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) p_data_in_order);
+  a_no_overwrite :
+  assert property (@(posedge clk) disable iff (!rst_n) p_no_overwrite);
+  a_head_after_data :
+  assert property (@(posedge clk) disable iff (!rst_n) p_head_after_data);
+  a_no_drop_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) p_no_drop_kind);
+
+  // Helper invariants for the induction, on kg_host_ring's own registers
+  function automatic logic [15:0] ring_distance(input logic [15:0] from, input logic [15:0] to,
+                                                input logic [15:0] limit);
+    ring_distance = (to >= from) ? to - from : to + limit - from;
+  endfunction
+
+  function automatic logic [15:0] ring_add(input logic [15:0] index, input logic [15:0] step,
+                                           input logic [15:0] limit);
+    ring_add = (index + step >= limit) ? index + step - limit : index + step;
+  endfunction
+
+  // The master's queue: data writes follow on from the last answered record,
+  // none crosses the wrap, the head write covers the records answered before
+  // it, and the last data write ends at the next index
+  logic queue_chain;
+  logic [2:0] queue_heads;
+  logic [4:0] queue_data;
+  logic [15:0] queue_records;
+  always_comb begin
+    logic [15:0] index;
+    index = acked_index;
+    queue_chain = 1'b1;
+    queue_heads = '0;
+    queue_data = '0;
+    queue_records = '0;
+    for (int i = 0; i < Outstanding; i++) begin
+      if (3'(i) < q_count) begin
+        if (q_head_kind[i]) begin
+          queue_heads = queue_heads + 3'd1;
+          queue_chain = queue_chain && q_head_value[i] == index;
+        end else begin
+          queue_data = queue_data + 5'd1;
+          queue_records = queue_records + 16'(q_records[i]);
+          queue_chain = queue_chain && q_start[i] == index && q_records[i] != '0
+              && 16'(q_records[i]) <= size - index;
+          index = ring_add(index, 16'(q_records[i]), size);
+        end
+      end
+    end
+    queue_chain = queue_chain && index == next_index &&
+        queue_records == ring_distance(acked_index, next_index, size);
+  end
+
+  logic [15:0] accepted;
+  logic [31:0] ring_span;
+  logic [AxiAddrW-1:0] index_addr;
+  assign accepted = 16'(dut.queued) + 16'(dut.ser_busy);
+  assign ring_span = 32'(ring_distance(
+      tail, memory_head, size
+  )) + 32'(ring_distance(
+      memory_head, acked_index, size
+  )) + 32'(ring_distance(
+      acked_index, next_index, size
+  )) + 32'(accepted);
+  assign index_addr = {base[AxiAddrW-1:$clog2(
+      RecBytes
+  )], $clog2(
+      RecBytes
+  )'(0)} + (AxiAddrW'(next_index) << $clog2(
+      RecBytes
+  ));
+
+  (* keep *)logic h_idle_start;
+  (* keep *)logic h_first_head;
+  (* keep *)logic h_indices;
+  (* keep *)logic h_queue;
+  (* keep *)logic h_plan;
+  (* keep *)logic h_request;
+  assign h_idle_start = (dut.enable_last && !dut.restart_pending) || (dut.plan_state == 2'd0
+      && !req_valid && dut.queued == '0 && !dut.ser_busy && dut.out_data == '0 && !dut.head_busy
+      && !dut.head_zero_due && q_count == '0 && !seen_head && data_outstanding == '0 && next_index == '0
+      && acked_index == '0 && memory_head == '0 && tail == '0 && head == '0 && dut.done_index == '0
+      && dut.wr_index == '0 && dut.accept_next == 16'd1);
+  assign h_first_head = !dut.head_zero_due || (!seen_head && q_count == '0 && dut.out_data == '0
+      && !dut.head_busy && dut.wr_index == '0 && dut.done_index == '0 && head == '0 && next_index == '0
+      && acked_index == '0 && memory_head == '0 && tail == '0 && ((dut.plan_state == 2'd0 && !req_valid
+      && dut.queued == '0 && !dut.ser_busy) || (dut.plan_state == 2'd2 && req_valid && req_kind == 2'd1
+      && req_head == '0)));
+  assign h_indices = !halted && (!dut.enable_last || dut.restart_pending || ((dut.head_zero_due || seen_head)
+      && dut.wr_index == next_index && dut.done_index == acked_index && head == memory_head
+      && next_index < size && acked_index < size && memory_head < size && tail < size
+      && dut.accept_next < size && dut.accept_next == ring_add(
+      next_index, accepted + 16'd1, size
+  ) && ring_span <= 32'(size) - 32'd1 && dut.wr_addr == index_addr));
+  assign h_queue = q_count <= 3'(Outstanding) && queue_chain && queue_heads <= 3'd1
+      && dut.head_busy == (queue_heads == 3'd1) && 5'(dut.out_data) == queue_data
+      && data_outstanding == queue_data && dut.out_data <= 6'(Outstanding);
+  assign h_plan = dut.plan_state != 2'd3 && (req_valid == (dut.plan_state == 2'd2))
+      && (dut.plan_state != 2'd1 || (dut.cap_queued != '0 && 9'(dut.cap_queued) <= dut.queued
+          && dut.cap_queued <= 5'(16 / RecBeats) && dut.cap_4k != '0 && dut.cap_4k <= 5'(16 / RecBeats)
+          && dut.cap_wrap != '0
+          && dut.cap_wrap <= 5'(16 / RecBeats) && 16'(dut.cap_wrap) <= size - next_index));
+  assign h_request = !req_valid || (req_kind == 2'd0 && req_addr == index_addr && req_records != '0
+      && 9'(req_records) <= dut.queued && 16'(req_records) <= size - next_index
+      && req_records <= 5'(16 / RecBeats) && req_beats == 5'(req_records * RecBeats))
+      || (req_kind == 2'd1 && req_head == dut.done_index && req_addr == {head_addr[31:3], 3'b000}
+          && dut.out_data == '0 && !dut.head_busy);
+
+  a_idle_start :
+  assert property (@(posedge clk) disable iff (!rst_n) h_idle_start);
+  a_first_head_due :
+  assert property (@(posedge clk) disable iff (!rst_n) h_first_head);
+  a_indices :
+  assert property (@(posedge clk) disable iff (!rst_n) h_indices);
+  a_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) h_queue);
+  a_plan :
+  assert property (@(posedge clk) disable iff (!rst_n) h_plan);
+  a_request :
+  assert property (@(posedge clk) disable iff (!rst_n) h_request);
 
 endmodule
