@@ -2237,13 +2237,13 @@ may reset again at any cycle. Yosys does not read SVA implications, so the
 module is read without its own assertions, at the harness's sizes, and the
 harness's properties are each one expression.
 
-Three engines are used. ABC's PDR proves a property for every reachable
-state, with no depth bound, or gives a counterexample. For kg_nco we use
-k-induction (``smtbmc`` with Bitwuzla, depth 8). Its base case checks the
-first 8 cycles from reset, and its induction step shows that any 8 cycles in
-which every property holds are followed by a cycle in which they hold too,
-so the result is unbounded as well. The DMA ring is checked by bounded model
-checking to a stated depth.
+Two kinds of engine are used, and every result is unbounded. ABC's PDR
+proves a property for every reachable state or gives a counterexample. For
+kg_nco and the DMA ring we use k-induction (``smtbmc`` with Bitwuzla, depth 8
+and 12). Its base case checks the first k cycles from reset, and its
+induction step shows that any k cycles in which every property holds are
+followed by a cycle in which they hold too. ``formal.sh`` also accepts a
+bounded proof (``mode bmc``) and then reports its depth, but none is left.
 
 .. list-table::
    :header-rows: 1
@@ -2271,15 +2271,15 @@ checking to a stated depth.
      - the register blocks behind the bus, replaced by a responder that
        answers each request once, 1 to 5 cycles later
    * - kg_host_ring (4-beat records, FIFO of 8 beats, batches of 4)
-     - no failure to depth 16, bounded
+     - proven, unbounded (k-induction, depth 12, about 40 s)
      - the first write is a head word of 0, data bursts in index order at
        the record's address with whole records, no burst over a record the
        host has not read (the tail moving only over published records), the
        head written only once every data burst before it is answered, and
        covering exactly those records
      - one run (enable held, no restart), OKAY responses only (no halt),
-       rings of 2 to 5 records, record contents (fixed at zero). PDR did
-       not converge in 5 minutes, and BMC past 17 cycles took too long.
+       rings of 2 to 5 records, record contents (fixed at zero), a master
+       that takes beats of granted bursts only
    * - kg_code_arb, 10 and 17 requesters (groups of 8)
      - proven, unbounded (PDR, 18 and 475 s)
      - grants only to requesters, at most one per cycle, ``grant_id`` names
@@ -2337,14 +2337,31 @@ deliberately broken copies of kg_nco, one in which a load beats a stop of its
 tick (a counterexample in the base case) and one whose advance adds one more
 unit (the induction fails).
 
-``make test-formal_sim`` (in ``make test``) runs the fifo, AXI4-Lite,
-arbiter and kg_nco harnesses in Verilator for 200,000 cycles of random
-stimulus within their assumptions, with resets at random cycles, so every
-property of those harnesses is also checked as a Verilator assertion. The
+The DMA ring proof is built the same way. Its helper invariants say that the
+ring is idle until the restart after reset is applied, that the first head
+write is the next request while it is due, that the write, answer and head
+indices equal the harness's, that the records from the tail to the last
+accepted one never fill the ring, that the master's queue of writes follows
+on from the last answered record without crossing the wrap, and that the
+planner's sizes and the pending request match the queued records. A copy of
+kg_host_ring without the ring-full test fails in the base case, and a copy
+that writes the head with data in flight fails the induction.
+
+``make test-formal_sim`` (in ``make test``) runs all five harnesses in
+Verilator for 200,000 cycles of random stimulus within their assumptions,
+with resets at random cycles, so every property and helper invariant is also
+checked as a Verilator assertion, next to the modules' own assertions. The
 kg_nco stimulus gives commands near the sample tick, three in four of them
-with the slot's own generation, and the test fails unless it sees at least
-1,000 each of advances, applied rates, loads, stops of an active slot and
-stale drops. The DMA ring harness is not run there.
+with the slot's own generation. The ring has five records and starts 64
+bytes below a 4 KB line, so bursts are cut there. The test fails unless it
+sees at least 1,000 each of fifo pops, AXI4-Lite writes and reads, arbiter
+grants, NCO advances, applied rates, loads, stops of an active slot, stale
+drops, ring data bursts and head writes.
+
+The ring's master takes beats of granted bursts only, as the DMA engine
+does. A master that takes beats ahead of the grant leaves the proof's
+properties true, but it breaks kg_host_ring's own ``a_queued_bound``, which
+``formal_sim`` then reports.
 
 Coverage
 --------
