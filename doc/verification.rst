@@ -2289,7 +2289,7 @@ passed all six proofs in 455 s on a loaded machine (214 CPU seconds).
        by t + 8G (the kg_code bound)
      - other sizes, the RAM and host behind the arbiter
    * - kg_nco, either band, fixed secondary length
-     - proven, unbounded (k-induction, depth 8, 14 s)
+     - proven, unbounded (k-induction, depth 8, 25 s)
      - landing in c2 and c3 (loads in c3 only), ``prep_valid`` in the next
        cycle with the load's chip and secondary index, ``active`` and
        ``gen`` as the command rules give, one stale-drop event for each
@@ -2298,11 +2298,10 @@ passed all six proofs in 455 s on a loaded machine (214 CPU seconds).
        stop wins its tick, a load discards a rate or slew of its tick and
        gives exactly its own state, a command with a stale generation never
        applies, and the used phases follow the phase rule below
-     - the code and secondary part of a sample at which a slew applies (its
-       carrier part is checked), the code slot moves, ``epoch_end``,
-       ``u_first`` and ``u_noise``, the command router and its sources, loads
-       with a secondary index at or above the secondary length, a
-       configuration that changes during the run
+     - the code slot moves, ``epoch_end``, ``u_first`` and ``u_noise``, the
+       command router and its sources, loads with a secondary index at or
+       above the secondary length, secondary slews of three secondary
+       lengths or more, a configuration that changes during the run
 
 The arbiter meets 8G only because the group winners are not registered
 between its two levels (see the kg_code section). With a candidate register
@@ -2319,7 +2318,11 @@ the slot was active for it), plus the carrier slew that applies at *n*. The
 used rates are the previous ones, or those of a rate that applies at *n*.
 The code fraction is the previous fraction plus the previous code rate, and
 its carry moves the chip index, with the epoch end, secondary index and
-period count of the specification. So across a rate written for tick *m*, the
+period count of the specification. A code slew that applies at *n* is then
+added to the fraction, and a carry or borrow moves the chip index one step,
+across the epoch boundary with the secondary index and period count, before
+the secondary slew is added modulo the secondary length (the kg_corr
+section, Slews). So across a rate written for tick *m*, the
 phase at *m* is the old phase plus the old rate, and from *m* + 1 on it grows
 by the new rate. Between two processed samples the harness lets up to 15
 ticks pass without a sample.
@@ -2336,8 +2339,8 @@ The harness therefore gives each property as a wire (``p_`` for properties,
 ``rst_n`` is high, and as assumptions. A failing property shows in the
 counterexample as the wire that is low. The checks were seen to fail on two
 deliberately broken copies of kg_nco, one in which a load beats a stop of its
-tick (a counterexample in the base case) and one whose advance adds one more
-unit (the induction fails).
+tick (a counterexample in the base case), one whose advance adds one more
+unit and one whose code slew never borrows (the induction fails).
 
 The DMA ring proof is built the same way. Its helper invariants say that the
 ring is idle until the restart after reset is applied, that the first head

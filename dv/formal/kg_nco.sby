@@ -13,6 +13,7 @@ read_slang --ignore-assertions --top kg_nco_formal kg_pkg.sv kg_nco.sv kg_nco_fo
 add -assume q_reset_first kg_nco_formal
 add -assume q_config_fixed kg_nco_formal
 add -assume q_load_legal kg_nco_formal
+add -assume q_slew_legal kg_nco_formal
 add -assert p_accept_cycle -if rst_n kg_nco_formal
 add -assert p_prep -if rst_n kg_nco_formal
 add -assert p_active -if rst_n kg_nco_formal

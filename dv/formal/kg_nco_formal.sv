@@ -93,6 +93,14 @@ module kg_nco_formal
   end
 
   // Configuration fixed for the run, loads with a secondary index in range
+  // Secondary slews below three secondary lengths, which the specification
+  // reduces exactly
+  function automatic logic sec_slew_legal(input logic signed [SecW-1:0] slew);
+    logic signed [SecW+2:0] magnitude;
+    magnitude = (slew < 0) ? -(SecW + 3)'(slew) : (SecW + 3)'(slew);
+    sec_slew_legal = sec_len == '0 || magnitude < 3 * (SecW + 3)'(sec_len);
+  endfunction
+
   kg_band_e band_q;
   logic [SecW-1:0] sec_len_q;
   always_ff @(posedge clk) begin
@@ -101,13 +109,17 @@ module kg_nco_formal
   end
   (* keep *)logic q_config_fixed;
   (* keep *)logic q_load_legal;
+  (* keep *)logic q_slew_legal;
   assign q_config_fixed = first || (band == band_q && sec_len == sec_len_q);
   assign q_load_legal = !cmd_valid || !(cmd.op == CmdLoad || cmd.op == CmdStart) || sec_len == '0
       || cmd.nco.code_sec < sec_len;
+  assign q_slew_legal = !cmd_valid || cmd.op != CmdSlew || sec_slew_legal(cmd.sec_slew);
   m_config_fixed :
   assume property (@(posedge clk) q_config_fixed);
   m_load_legal :
   assume property (@(posedge clk) q_load_legal);
+  m_slew_legal :
+  assume property (@(posedge clk) q_slew_legal);
 
   logic [ChipW-1:0] code_last;
   assign code_last = (band == BandE1) ? ChipW'(E1CodeLen - 1) : ChipW'(E5CodeLen - 1);
@@ -233,6 +245,8 @@ module kg_nco_formal
   logic signed [RateW-1:0] d_carr_rate;
   logic [RateW-1:0] d_code_rate;
   logic signed [PhaseW-1:0] d_carr_slew;
+  logic signed [PhaseW-1:0] d_code_slew;
+  logic signed [SecW-1:0] d_sec_slew;
   kg_nco_state_t d_load_nco;
   logic [1:0] stale_expected;
   logic [1:0] late_expected;
@@ -266,6 +280,8 @@ module kg_nco_formal
       d_carr_rate <= s_carr_rate;
       d_code_rate <= s_code_rate;
       d_carr_slew <= s_carr_slew;
+      d_code_slew <= s_code_slew;
+      d_sec_slew <= s_sec_slew;
       d_load_nco <= s_load_nco;
       d_tick <= sample_tick;
     end
@@ -311,6 +327,69 @@ module kg_nco_formal
     chip_expected = epoch ? '0 : prev.code_chip + ChipW'(frac_sum[PhaseW]);
     sec_expected = (epoch && sec_wrap) ? '0 : (epoch ? prev.code_sec + 1'b1 : prev.code_sec);
     period_expected = prev.code_period + PeriodW'(epoch && sec_wrap);
+  end
+
+  // The slew of the sample: the code slew moves the chip index at most one
+  // step either way, across the epoch boundary with the secondary index and
+  // period count, then the secondary slew is added modulo the length
+  logic signed [PhaseW+1:0] slew_sum;
+  logic slew_forward, slew_back;
+  logic [ChipW-1:0] chip_slewed;
+  logic [SecW-1:0] sec_moved;
+  logic [SecW-1:0] sec_slewed;
+  logic [PeriodW-1:0] period_slewed;
+  logic signed [SecW+3:0] sec_total;
+
+  always_comb begin
+    slew_sum = $signed({2'b00, frac_sum[PhaseW-1:0]}) + (PhaseW + 2)'(d_code_slew);
+    slew_forward = !slew_sum[PhaseW+1] && slew_sum[PhaseW];
+    slew_back = slew_sum[PhaseW+1];
+    chip_slewed = chip_expected;
+    sec_moved = sec_expected;
+    period_slewed = period_expected;
+    if (slew_forward) begin
+      if (chip_expected >= code_last) begin
+        chip_slewed = '0;
+        if (sec_len == '0 || (sec_expected + 1'b1) >= sec_len) begin
+          sec_moved = '0;
+          period_slewed = period_expected + 1'b1;
+        end else begin
+          sec_moved = sec_expected + 1'b1;
+        end
+      end else begin
+        chip_slewed = chip_expected + 1'b1;
+      end
+    end else if (slew_back) begin
+      if (chip_expected == '0) begin
+        chip_slewed = code_last;
+        if (sec_len == '0) begin
+          sec_moved = '0;
+          period_slewed = period_expected - 1'b1;
+        end else if (sec_expected == '0) begin
+          sec_moved = sec_len - 1'b1;
+          period_slewed = period_expected - 1'b1;
+        end else begin
+          sec_moved = sec_expected - 1'b1;
+        end
+      end else begin
+        chip_slewed = chip_expected - 1'b1;
+      end
+    end
+    sec_total  = $signed({4'b0000, sec_moved}) + (SecW + 4)'(d_sec_slew);
+    sec_slewed = sec_moved;
+    if (sec_len != '0) begin
+      for (int k = -3; k <= 3; k++) begin
+        if (sec_total + k * $signed(
+                {4'b0000, sec_len}
+            ) >= 0 && sec_total + k * $signed(
+                {4'b0000, sec_len}
+            ) < $signed(
+                {4'b0000, sec_len}
+            )) begin
+          sec_slewed = SecW'(sec_total + k * $signed({4'b0000, sec_len}));
+        end
+      end
+    end
   end
 
   logic check;
@@ -364,9 +443,11 @@ module kg_nco_formal
   (* keep *)logic p_code_phase;
   assign p_load_state = !(check && d_load) || u_state == d_load_nco;
   assign p_carrier_phase = !check_advance || carr_used == carr_expected;
-  assign p_code_phase = !check_advance || d_slew || (u_state.code_frac == frac_sum[PhaseW-1:0]
+  assign p_code_phase = !check_advance || (d_slew ? (u_state.code_frac == slew_sum[PhaseW-1:0]
+      && u_state.code_chip == chip_slewed && u_state.code_sec == sec_slewed
+      && u_state.code_period == period_slewed) : (u_state.code_frac == frac_sum[PhaseW-1:0]
       && u_state.code_chip == chip_expected && u_state.code_sec == sec_expected
-      && u_state.code_period == period_expected);
+      && u_state.code_period == period_expected));
 
   a_accept_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) p_accept_cycle);
@@ -421,7 +502,10 @@ module kg_nco_formal
       && (!s_load_valid || (dut.load_q.tick == s_load_tick && dut.load_q.gen == s_load_gen
                             && dut.load_q.start == s_load_start && dut.load_q.nco == s_load_nco))
       && (!s_stop_valid || dut.stop_tick == s_stop_tick)
-      && (!s_load_valid || sec_len == '0 || s_load_nco.code_sec < sec_len);
+      && (!s_load_valid || sec_len == '0 || s_load_nco.code_sec < sec_len)
+      && (!s_slew_valid || sec_slew_legal(
+      s_sec_slew
+  ));
   assign h_load_ready = !s_load_valid || (dut.load_ready == s_load_ready && (land_load_q || s_load_armed));
   assign h_advanced = !prev_known || (dut.adv_state.carr_phase == carr_advanced[PhaseW-1:0]
       && dut.adv_state.carr_cycles == carr_advanced[CarrW-1:PhaseW] && dut.adv_state.carr_rate == prev.carr_rate
