@@ -2297,11 +2297,15 @@ passed all six proofs in 455 s on a loaded machine (214 CPU seconds).
        for each late apply, the used state complete in c4 (``u_ready``). A
        stop wins its tick, a load discards a rate or slew of its tick and
        gives exactly its own state, a command with a stale generation never
-       applies, and the used phases follow the phase rule below
-     - the code slot moves, ``epoch_end``, ``u_first`` and ``u_noise``, the
-       command router and its sources, loads with a secondary index at or
-       above the secondary length, secondary slews of three secondary
-       lengths or more, a configuration that changes during the run
+       applies, and the used phases follow the phase rule below. The code
+       slot gets a load, or the sample's net chip move as one step or one
+       step back, in c3, and ``epoch_end`` follows the advance that wraps
+       the chip index
+     - ``u_first`` and ``u_noise``, the command router and its sources,
+       loads with a secondary index at or above the secondary length,
+       secondary slews of three secondary lengths or more, a net move of
+       two chips in one tick (over the specification's one-chip limit), a
+       configuration that changes during the run
 
 The arbiter meets 8G only because the group winners are not registered
 between its two levels (see the kg_code section). With a candidate register

@@ -31,6 +31,8 @@ add -assert p_used_rates -if rst_n kg_nco_formal
 add -assert p_load_state -if rst_n kg_nco_formal
 add -assert p_carrier_phase -if rst_n kg_nco_formal
 add -assert p_code_phase -if rst_n kg_nco_formal
+add -assert p_code_move -if rst_n kg_nco_formal
+add -assert p_epoch_end -if rst_n kg_nco_formal
 add -assert h_stage -if rst_n kg_nco_formal
 add -assert h_pending -if rst_n kg_nco_formal
 add -assert h_load_ready -if rst_n kg_nco_formal

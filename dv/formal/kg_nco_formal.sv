@@ -449,6 +449,27 @@ module kg_nco_formal
       && u_state.code_chip == chip_expected && u_state.code_sec == sec_expected
       && u_state.code_period == period_expected));
 
+  // Code slot moves in c3: a load, or the net chip move of the sample
+  // (advance carry plus the slew's move) as one step or one step back. A net
+  // move of two steps breaks the specification's one-chip limit and is left
+  // out.
+  logic [1:0] chip_move;
+  logic move_known;
+  assign chip_move = 2'(prev_active && frac_sum[PhaseW]) + 2'(d_slew && slew_forward) - 2'(d_slew && slew_back);
+  assign move_known = go_delay[2] && (d_load || (prev_known && chip_move != 2'd2));
+
+  (* keep *)logic p_code_move;
+  (* keep *)logic p_epoch_end;
+  assign p_code_move = (go_delay[2] || !(code_step || code_step_back || code_load)) && (!move_known
+      || (code_load == d_load && code_step == (!d_load && chip_move == 2'd1)
+          && code_step_back == (!d_load && chip_move == 2'd3)));
+  assign p_epoch_end = !prev_known || epoch_end == (prev_active && epoch);
+
+  a_code_move :
+  assert property (@(posedge clk) disable iff (!rst_n) p_code_move);
+  a_epoch_end :
+  assert property (@(posedge clk) disable iff (!rst_n) p_epoch_end);
+
   a_accept_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) p_accept_cycle);
   a_prep :
@@ -511,7 +532,8 @@ module kg_nco_formal
       && dut.adv_state.carr_cycles == carr_advanced[CarrW-1:PhaseW] && dut.adv_state.carr_rate == prev.carr_rate
       && dut.adv_state.code_frac == frac_sum[PhaseW-1:0] && dut.adv_state.code_chip == chip_expected
       && dut.adv_state.code_sec == sec_expected && dut.adv_state.code_period == period_expected
-      && dut.adv_state.code_rate == prev.code_rate && (sec_len == '0 || prev.code_sec < sec_len));
+      && dut.adv_state.code_rate == prev.code_rate && (sec_len == '0 || prev.code_sec < sec_len)
+      && dut.adv_stepped == (prev_active && frac_sum[PhaseW]));
 
   a_stage :
   assert property (@(posedge clk) disable iff (!rst_n) h_stage);

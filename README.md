@@ -421,8 +421,7 @@ Implementation and flow:
   assertion checks (4%), with no other module above about 6%.
 * The proofs run at small sizes and leave parts out (see the test plan,
   Proofs). The DMA ring proof covers one run without errors or restarts,
-  and the kg_nco proof leaves out the code slot moves and the command
-  router.
+  and the kg_nco proof leaves out the command router.
 * Coverage: the figure covers the unit tests only, and the testbenches have
   covergroups only for the register map (`host_unit`). The other functional
   bins of the test plan (command pairs in one tick, T_I steps, lock states
