@@ -92,7 +92,6 @@ module kg_nco_formal
     if (go) sample_tick <= sample_tick + TickW'(1) + TickW'(tick_gap);
   end
 
-  // Configuration fixed for the run, loads with a secondary index in range
   // Secondary slews below three secondary lengths, which the specification
   // reduces exactly
   function automatic logic sec_slew_legal(input logic signed [SecW-1:0] slew);
@@ -101,6 +100,7 @@ module kg_nco_formal
     sec_slew_legal = sec_len == '0 || magnitude < 3 * (SecW + 3)'(sec_len);
   endfunction
 
+  // Configuration fixed for the run, loads with a secondary index in range
   kg_band_e band_q;
   logic [SecW-1:0] sec_len_q;
   always_ff @(posedge clk) begin
