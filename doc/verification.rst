@@ -2245,7 +2245,7 @@ induction step shows that any k cycles in which every property holds are
 followed by a cycle in which they hold too. ``formal.sh`` also accepts a
 bounded proof (``mode bmc``) and then reports its depth, but none is left.
 The times in the table are wall times of the last ``make formal``, which
-passed all six proofs in 455 s on a loaded machine (214 CPU seconds).
+passed all six proofs in 495 s on a loaded machine (239 CPU seconds).
 
 .. list-table::
    :header-rows: 1
@@ -2273,7 +2273,7 @@ passed all six proofs in 455 s on a loaded machine (214 CPU seconds).
      - the register blocks behind the bus, replaced by a responder that
        answers each request once, 1 to 5 cycles later
    * - kg_host_ring (4-beat records, FIFO of 8 beats, batches of 4)
-     - proven, unbounded (k-induction, depth 12, 44 s)
+     - proven, unbounded (k-induction, depth 12, 30 s)
      - the first write is a head word of 0, data bursts in index order at
        the record's address with whole records, no burst over a record the
        host has not read (the tail moving only over published records), the
@@ -2283,13 +2283,13 @@ passed all six proofs in 455 s on a loaded machine (214 CPU seconds).
        rings of 2 to 5 records, record contents (fixed at zero), a master
        that takes beats of granted bursts only
    * - kg_code_arb, 10 and 17 requesters (groups of 8)
-     - proven, unbounded (PDR, 30 and 355 s)
+     - proven, unbounded (PDR, 33 and 397 s)
      - grants only to requesters, at most one per cycle, ``grant_id`` names
        the grant, no grant in reset, a request raised in cycle t is granted
        by t + 8G (the kg_code bound)
      - other sizes, the RAM and host behind the arbiter
    * - kg_nco, either band, fixed secondary length
-     - proven, unbounded (k-induction, depth 8, 25 s)
+     - proven, unbounded (k-induction, depth 8, 29 s)
      - landing in c2 and c3 (loads in c3 only), ``prep_valid`` in the next
        cycle with the load's chip and secondary index, ``active`` and
        ``gen`` as the command rules give, one stale-drop event for each

@@ -143,7 +143,7 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Channel reacquisition job behind a full queue | held while the queue is full, served after the nine host jobs, no job from the E5a channel (408 CPU-s) | `make test-top_acq_queue` (outside CI) |
 | Mutants, rows 43 to 178 (at least three per module; kg_top and kg_rst_sync have none) | first runs: 115 of 136 killed by their own test; of the 21 survivors, 4 killed by new tests, 5 proven equivalent, 1 waived (row 101), 11 open (see Known issues). Rows 1 to 42 not rerun | `make mutants-all` (outside CI) |
 | Mutants in CI | the 39 rows of `dv/mutants/ci.txt` (every unit): all killed, 8.0 CPU-minutes and 253 s wall with two at a time, warm compiler cache, loaded machine | `make mutants` |
-| Proofs | kg_fifo, the AXI4-Lite slave and the code-RAM arbiter's 8G wait bound (10 and 17 requesters) proven (unbounded, PDR); kg_nco's command rules and phase accumulation, and the DMA ring's order, no-overwrite and head rules proven (unbounded, k-induction at depths 8 and 12); 455 s wall, 214 CPU-s | `make formal` (outside CI) |
+| Proofs | kg_fifo, the AXI4-Lite slave and the code-RAM arbiter's 8G wait bound (10 and 17 requesters) proven (unbounded, PDR); kg_nco's command rules and phase accumulation, and the DMA ring's order, no-overwrite and head rules proven (unbounded, k-induction at depths 8 and 12); 495 s wall, 239 CPU-s | `make formal` (outside CI) |
 | Proof properties in simulation (all five harnesses) | hold over 200,000 random cycles with resets | `make test-formal_sim` |
 | Coverage of the unit tests, per unit (target 90 % of lines) | lines 93.5 % (acq, host) to 100 % (code, common), branches 92.7 to 100 %, port toggles 51 to 97 %; 60 of 150 register bins in `host_unit`. Unit tests only | `make coverage` (outside CI) |
 | Corner cases, each counted and required non-zero | NCO write on an epoch 11, all 8 slots dumping in one tick 6, blanking across a dump 1, Doppler through zero 12 (dump level); secondary boundary at handover 2 (unit level) | `make test-engine_cmd_epoch`, `test-engine_all_dump`, `test-engine_blank`, `test-engine_doppler_zero`, `test-handover_unit` |
