@@ -2341,7 +2341,7 @@ The harness therefore gives each property as a wire (``p_`` for properties,
 ``h_`` for helper invariants, ``q_`` for assumptions), and
 ``dv/formal/kg_nco.sby`` adds the wires as assertions, enabled while
 ``rst_n`` is high, and as assumptions. A failing property shows in the
-counterexample as the wire that is low. The checks were seen to fail on two
+counterexample as the wire that is low. The checks were seen to fail on three
 deliberately broken copies of kg_nco, one in which a load beats a stop of its
 tick (a counterexample in the base case), one whose advance adds one more
 unit and one whose code slew never borrows (the induction fails).
@@ -2368,9 +2368,8 @@ grants, NCO advances, applied rates, loads, stops of an active slot, stale
 drops, ring data bursts and head writes.
 
 The ring's master takes beats of granted bursts only, as the DMA engine
-does. A master that takes beats ahead of the grant leaves the proof's
-properties true, but it breaks kg_host_ring's own ``a_queued_bound``, which
-``formal_sim`` then reports.
+does. A master that takes beats ahead of the grant breaks kg_host_ring's own
+``a_queued_bound`` in ``formal_sim``.
 
 Coverage
 --------
