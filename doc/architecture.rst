@@ -71,7 +71,7 @@ Tracking pipeline
 kg_coh wipes the secondary code off each dump and extends the sums to the
 coherent integration time. Before E1 secondary sync it matches the prompt sign
 history against every rotation of the secondary code and its complement.
-kg_disc runs a pipelined CORDIC of 16 stages, one micro-rotation each, to
+kg_disc runs a pipelined CORDIC of 16 micro-rotations, two stages each, to
 produce the ATAN2 phase error, the FLL frequency error, the tap magnitudes
 and the normalized VEMLE (E1) or EMLE (E5a) code error. kg_lock judges each
 window (C/N0, PLI, slips, side peaks), runs the channel state machine and
@@ -138,9 +138,9 @@ kg_host     3.24       27,902 flops, among them the 64-entry prompt skid
 kg_meas     2.02       13,627 flops, among them the validity rows of every
                        channel's held snapshots, next to 12 macros
                        (1.80 mm2) for the snapshots
-kg_disc     1.17       a 16-stage CORDIC with three adders and 96 bits of
-                       registers per stage, the 52-bit normalizing shifter
-                       and a 33 x 33-bit multiplier
+kg_disc     1.32       a CORDIC of 16 micro-rotations, each with three
+                       adders split over two register stages, the 52-bit
+                       normalizing shifter and a 33 x 33-bit multiplier
 =========== ========== ==================================================
 
 kg_lock (1.04 mm2) and kg_loop (0.96 mm2) follow. The macros add 0.99 mm2 in
@@ -174,9 +174,10 @@ takes 6.4 ns at the slow corner, so the data of every RAM is registered before
 any logic uses it (kg_coh does so since its first synthesis gave -0.86 ns).
 The aiding sum that failed in kg_loop went with the shared multiplier. In
 kg_disc the operands are registered after the seven-way select, which took
-the select and the 52-bit negation off one cycle. Its worst path is now a
-CORDIC stage, in which the sign of y reaches 92 loads before the 37-bit
-addition. The units that miss 96 MHz are listed in the README's known issues.
+the select and the 52-bit negation off one cycle, and each CORDIC
+micro-rotation adds the low halves in one stage and the high halves in the
+next, since the sign of y reached 92 loads before the 37-bit addition when a
+micro-rotation took one stage. The units that miss 96 MHz are listed in the README's known issues.
 
 References
 ----------

@@ -2184,6 +2184,14 @@ multiplier and has no such stage.
 Row 124, the restart mark of kg_lock_chan on a sync slew, left the table with
 its line, because the mark is now written through a one-hot channel loop.
 
+Rows 109 to 111 (kg_cordic) and 117 (kg_disc) left the table with their
+lines when each CORDIC micro-rotation was split over two register stages and
+the multiplier's schedule moved. Rows 179 to 182 replace them with the same
+kinds of fault on the new lines: the rotation's direction, the reset of the
+valid pipeline, the sign of y's high-half step and the FLL dot product. All
+four are killed by ``disc_unit``, and row 179 takes row 109's place in
+``dv/mutants/ci.txt``.
+
 Rows 12, 28 and 29 first named a test that does not build the mutated module
 (kg_timebase in ``meas_unit``, kg_handover in ``lock_unit``). Those rows now
 name ``fe_unit`` and ``handover_unit``, which build and exercise it.

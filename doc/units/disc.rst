@@ -4,22 +4,23 @@ kg_disc: discriminators
 kg_disc turns each coherent window from kg_coh into the carrier phase error,
 the FLL frequency error, the code error, the five tap magnitudes and the
 prompt and noise powers. Every window runs through the same schedule on one
-pipelined CORDIC of 16 stages, one micro-rotation each, and one pipelined
-multiplier. A new window can start every 32 cycles. The last result of a
-window is written 47 cycles after it starts, so two windows overlap, and
-every result register of a window is written late enough that the next
-window cannot overwrite it before the output.
+pipelined CORDIC of 16 micro-rotations, two register stages each, and one
+pipelined multiplier. A new window can start every 32 cycles. The last result
+of a window is written 79 cycles after it starts, so up to three windows
+overlap, and every register that a window writes is read within 32 cycles,
+before the next window can overwrite it.
 
 The unit is built from these modules:
 
 =================== =========================================================
 Module              Contents
 =================== =========================================================
-``kg_disc``         schedule, input normalization, result scaling, two-entry
-                    output buffer
-``kg_cordic``       16-step CORDIC in vectoring and linear mode, one stage
-                    per step with fixed shifts
-``kg_disc_mul``     four-stage signed 33 x 33 multiplier
+``kg_disc``         schedule, input normalization, result scaling,
+                    three-entry output buffer
+``kg_cordic``       16-step CORDIC in vectoring and linear mode with fixed
+                    shifts, two register stages per step (low and high
+                    halves of each addition)
+``kg_disc_mul``     six-stage signed 33 x 33 multiplier
 =================== =========================================================
 
 Ports
@@ -27,8 +28,9 @@ Ports
 
 The port list is the one of ``u_disc`` in ``kg_top``: ``coh_txn`` in and
 ``txn`` out, each with valid/ready. ``coh_txn_ready`` is low during reset, in
-the first cycle after it, for 31 cycles after each accepted window and while
-the output buffer has no room for the results in flight.
+the first cycle after it, for 31 cycles after each accepted window, from the
+38th to the 42nd cycle after it (see Schedule) and while the output buffer has
+no room for the results in flight.
 
 Outputs
 -------
@@ -101,8 +103,8 @@ Schedule
 --------
 
 Each operation passes a four-stage input pipeline (select, half-turn,
-leading-bit search, shift) and then the 16 CORDIC stages, so its result
-is ready 20 cycles after it is selected. The selected operands are registered
+leading-bit search, shift) and then the 32 CORDIC stages, so its result
+is ready 36 cycles after it is selected. The selected operands are registered
 before the half-turn because the 52-bit negation does not fit in the cycle
 of the seven-way select. The CORDIC accepts an operation in
 every cycle, and the five tap operations enter in consecutive cycles. The
@@ -117,31 +119,46 @@ normalization.
 ======= ======================================= ============== ===========
 Cycle   Input stage                             CORDIC start   Multiplier
 ======= ======================================= ============== ===========
-0-12    P (0), VE (1), E (2), L (3), VL (4)     P to VL at 4-8 a_I b_I,
+0-4     P (0), VE (1), E (2), L (3), VL (4)     P to VL at 4-8
+9-17                                                           a_I b_I,
                                                                a_Q b_Q,
-                                                               a_I b_Q (4-6),
-                                                               a_Q b_I (8),
+                                                               a_I b_Q (9-11),
+                                                               a_Q b_I (13),
                                                                P_I^2, P_Q^2,
                                                                N_I^2, N_Q^2
-                                                               (9-12)
-13      FLL                                     FLL at 17
-20-24                                                          gain of P, VE,
+                                                               (14-17)
+20      FLL                                     FLL at 24
+36-40                                                          gain of P, VE,
                                                                E, L, VL
-25-26   sums for D (25), division (26)          division at 30
-47      result written to the output buffer
+41-42   sums for D (41), division (42)          division at 46
+57      fields written to the output buffer
+79      code error written, entry valid
 ======= ======================================= ============== ===========
 
 The numerator and denominator of D are formed from the tap magnitudes with
 16 fraction bits, before the gain correction, which cancels in the ratio.
-The results of P to VL come out of the CORDIC at cycles 20 to 24, the FLL
-angle at 33 and the quotient at 46. The next window starts at cycle 32 at
-the earliest and rewrites each register 32 cycles after this window wrote it,
-which must be after cycle 47. The powers, formed at 14 and 16, would be
-rewritten at 46 and 48, so they are copied at cycle 25 into the registers
-that the output reads. The next window's cycle 0 is the previous
-window's cycle 32 at the earliest, and the output buffer's two entries and a
-credit count make sure that both windows have room, so the schedule never
-stalls once started.
+The results of P to VL come out of the CORDIC at cycles 36 to 40, the FLL
+angle at 56 and the quotient at 78. A product comes out of the multiplier six
+cycles after its operands go in.
+
+The next window starts at cycle 32 at the earliest, so a register written at
+cycle w must be read by cycle w + 32. The powers, formed at 21 and 23, are
+copied at 41, the window's own fields are copied from the input at 28, and
+the zero test of the denominator and the band that scale the quotient are
+copied at 57. The normalization shift and the zero flag of each operation
+travel beside the CORDIC, because the next window's operations enter before
+this window's results come out. The multiplier is used from cycle 9 to 40,
+which is less than one frame, so two windows never meet there.
+
+The division cannot be placed inside one frame, because it waits for the tap
+magnitudes. A window that starts 38 to 42 cycles after the previous one would
+put one of its tap operations on the CORDIC in the cycle of the previous
+division, so ``coh_txn_ready`` stays low then, and such a window is accepted
+43 cycles after the previous one. Back to back, windows are 32 cycles apart.
+An entry of the output buffer takes the window's fields at cycle 57 and its
+code error at 79, when it becomes valid. The buffer's three entries and a
+credit count make sure that every window in flight has room, so the schedule
+never stalls once started.
 
 Measured by ``make test-disc_unit``:
 
@@ -149,7 +166,7 @@ Measured by ``make test-disc_unit``:
 Measurement                                     Result
 =============================================== ==========================
 64 windows back to back, output always ready    32 cycles per channel
-accept to output transfer                       49 cycles
+accept to output transfer                       81 cycles
 =============================================== ==========================
 
 Accuracy
@@ -175,9 +192,20 @@ power_p, power_n exact                        exact
 Timing
 ------
 
-Each CORDIC stage does one 37-bit add-subtract step, its direction taken from
-the sign of the previous stage's y. Before placement (``make synth-kg_disc``)
-this is the unit's longest path, at -1.56 ns against 96 MHz, because the sign
-register drives 92 loads with no buffer (2.2 ns) ahead of the 37-bit
-addition. The select and half-turn were one cycle until the first synthesis
+Each CORDIC micro-rotation takes two register stages. The first adds the low
+19 bits of x and y and the low 11 bits of z, with the direction taken from the
+sign of y, and registers the three carries. A subtraction adds the inverted
+operand with a carry in, so no negation comes before it. The second stage
+adds the high halves with those carries, and takes its direction again from
+the sign of y, which it holds in its own high half. With one micro-rotation in
+one stage, the sign register drove 92 loads with no buffer (2.2 ns before
+placement) ahead of the 37-bit addition (34 levels), at -1.56 ns against
+96 MHz. The select and half-turn were one cycle until the first synthesis
 (-0.84 ns there), and the selected operands are now registered between them.
+After that split the CORDIC met the clock, and the multiplier's 16 x 16
+partial products (-0.49 ns) and its 64-bit negation (-0.46 ns) were the worst
+paths. The multiplier now forms its partial products from eight 16 x 8 ones
+and negates in two halves, low half first. The worst path left is the sums of
+the code error (-0.05 ns, two endpoints, 30 levels), where the early and late
+sums and their difference are two 52-bit additions in one cycle
+(``make synth-kg_disc``, see the README's known issues).

@@ -1,10 +1,10 @@
-// Discriminators of the tracking pipeline. Every window runs a fixed 32-cycle
-// schedule through one pipelined CORDIC (the prompt angle and magnitude, the
-// four side-tap magnitudes, the FLL angle and the code-error division) and
-// one pipelined multiplier (prompt and noise powers, the FLL dot and cross
-// products, the CORDIC gain correction). Each CORDIC input is first shifted so
-// its larger component has its top bit at a fixed position, and magnitudes
-// are shifted back afterwards.
+// Discriminators of the tracking pipeline. Every window runs a fixed 80-cycle
+// schedule, and a new one can start every 32 cycles, through one pipelined
+// CORDIC (the prompt angle and magnitude, the four side-tap magnitudes, the
+// FLL angle and the code-error division) and one pipelined multiplier (prompt
+// and noise powers, the FLL dot and cross products, the CORDIC gain
+// correction). Each CORDIC input is first shifted so its larger component has
+// its top bit at a fixed position, and magnitudes are shifted back afterwards.
 module kg_disc
   import kg_pkg::*;
 (
@@ -21,7 +21,7 @@ module kg_disc
 );
 
   localparam int unsigned FrameLen = 32;
-  localparam int unsigned SchedLen = 48;
+  localparam int unsigned OutDepth = 3;
   localparam int unsigned CordicW = 37;
   localparam int unsigned AngleW = 22;
   localparam int unsigned NormW = 52;
@@ -35,19 +35,24 @@ module kg_disc
   localparam logic signed [32:0] InvGain = 33'sd2608131497;
 
   // Input-stage cycle of each operation, whose result comes ResultDelay later
-  localparam int unsigned CordicStages = 16;
+  localparam int unsigned CordicLatency = 32;
   localparam int unsigned CycP = 0;
   localparam int unsigned CycVe = 1;
   localparam int unsigned CycE = 2;
   localparam int unsigned CycL = 3;
   localparam int unsigned CycVl = 4;
-  localparam int unsigned CycFll = 13;
-  localparam int unsigned CycMeta = 24;
-  localparam int unsigned CycSums = 25;
-  localparam int unsigned CycDiv = 26;
-  localparam int unsigned CycOut = 47;
-  localparam int unsigned ResultDelay = 4 + CordicStages;
-  localparam int unsigned MulDelay = 4;
+  localparam int unsigned MulDelay = 6;
+  localparam int unsigned CycMulDot = 9;
+  localparam int unsigned CycMulCross = 11;
+  localparam int unsigned CycMulPower = 14;
+  localparam int unsigned CycFll = CycMulCross + MulDelay + 3;
+  localparam int unsigned CycMeta = 28;
+  localparam int unsigned CycSums = 41;
+  localparam int unsigned CycDiv = 42;
+  localparam int unsigned ResultDelay = 4 + CordicLatency;
+  localparam int unsigned CycFields = CycFll + ResultDelay + 1;
+  localparam int unsigned CycOut = CycDiv + ResultDelay + 1;
+  localparam int unsigned SchedLen = CycOut + 1;
 
   typedef enum logic [2:0] {
     OpP   = 3'd0,
@@ -69,14 +74,22 @@ module kg_disc
   logic [SchedLen-1:0] sched;
   logic accept;
   logic frame_busy;
+  logic div_clash;
   logic [1:0] inflight;
   logic [1:0] out_count;
+  logic fields_write;
   logic out_write;
   logic out_pop;
 
+  // The division enters the CORDIC 42 cycles after the start, so a window
+  // that starts 38 to 42 cycles after the previous one would put one of its
+  // tap operations in the same cycle. Such a window waits until the gap is 43.
   assign frame_busy = |sched[FrameLen-2:0];
-  assign coh_txn_ready = run && !frame_busy && (3'(inflight) + 3'(out_count) < 3'd2);
+  assign div_clash = |sched[CycDiv-1:CycDiv-1-CycVl];
+  assign coh_txn_ready = run && !frame_busy && !div_clash
+      && (3'(inflight) + 3'(out_count) < 3'(OutDepth));
   assign accept = coh_txn_valid && coh_txn_ready;
+  assign fields_write = sched[CycFields];
   assign out_write = sched[CycOut];
   assign out_pop = txn_valid && txn_ready;
 
@@ -120,35 +133,35 @@ module kg_disc
     mul_a = '0;
     mul_b = '0;
     case (1'b1)
-      sched[9]: begin
+      sched[CycMulPower]: begin
         mul_a = 33'(in_q.taps[CohP].i);
         mul_b = 33'(in_q.taps[CohP].i);
       end
-      sched[10]: begin
+      sched[CycMulPower+1]: begin
         mul_a = 33'(in_q.taps[CohP].q);
         mul_b = 33'(in_q.taps[CohP].q);
       end
-      sched[11]: begin
+      sched[CycMulPower+2]: begin
         mul_a = 33'(in_q.taps[CohN].i);
         mul_b = 33'(in_q.taps[CohN].i);
       end
-      sched[12]: begin
+      sched[CycMulPower+3]: begin
         mul_a = 33'(in_q.taps[CohN].q);
         mul_b = 33'(in_q.taps[CohN].q);
       end
-      sched[4]: begin
+      sched[CycMulDot]: begin
         mul_a = 33'(in_q.half_first.i);
         mul_b = 33'(in_q.half_second.i);
       end
-      sched[5]: begin
+      sched[CycMulDot+1]: begin
         mul_a = 33'(in_q.half_first.q);
         mul_b = 33'(in_q.half_second.q);
       end
-      sched[6]: begin
+      sched[CycMulCross]: begin
         mul_a = 33'(in_q.half_first.i);
         mul_b = 33'(in_q.half_second.q);
       end
-      sched[8]: begin
+      sched[CycMulCross+2]: begin
         mul_a = 33'(in_q.half_first.q);
         mul_b = 33'(in_q.half_second.i);
       end
@@ -178,17 +191,18 @@ module kg_disc
   logic signed [NormW-1:0] cross_q;
 
   always_ff @(posedge clk) begin
-    if (sched[8] || sched[10] || sched[13] || sched[15]) begin
+    if (sched[CycMulDot+MulDelay] || sched[CycMulCross+MulDelay] || sched[CycMulPower+MulDelay]
+        || sched[CycMulPower+2+MulDelay]) begin
       product_even_q <= product;
     end
-    if (sched[14]) power_p_q <= product_even_q + product;
-    if (sched[16]) power_n_q <= product_even_q + product;
+    if (sched[CycMulPower+1+MulDelay]) power_p_q <= product_even_q + product;
+    if (sched[CycMulPower+3+MulDelay]) power_n_q <= product_even_q + product;
     if (sched[CycSums]) begin
       power_p_out_q <= power_p_q;
       power_n_out_q <= power_n_q;
     end
-    if (sched[9]) dot_q <= NormW'(product_even_q + product);
-    if (sched[12]) cross_q <= NormW'(product_even_q - product);
+    if (sched[CycMulDot+1+MulDelay]) dot_q <= NormW'(product_even_q + product);
+    if (sched[CycMulCross+2+MulDelay]) cross_q <= NormW'(product_even_q - product);
   end
 
   // ---------------------------------------------------------------------------
@@ -351,9 +365,8 @@ module kg_disc
   logic signed [CordicW-1:0] prep2_x;
   logic signed [CordicW-1:0] prep2_y;
   logic signed [AngleW-1:0] prep2_z;
-  logic signed [ShiftW-1:0] op_shift[NumMagOps];
+  logic signed [ShiftW-1:0] prep2_shift;
   logic prep2_zero;
-  logic [CordicStages-1:0] zero_pipe;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -375,11 +388,21 @@ module kg_disc
     end
     prep2_linear <= prep1_linear;
     prep2_z <= prep1_z;
+    prep2_shift <= prep1_shift;
     prep2_zero <= prep1_zero;
-    zero_pipe <= {zero_pipe[CordicStages-2:0], prep2_zero};
-    if (prep1_valid && 32'(prep1_op) < NumMagOps) begin
-      op_shift[prep1_op] <= prep1_shift;
+  end
+
+  // The shift and the zero flag travel beside the CORDIC, because the next
+  // window starts before this one's results come out
+  logic signed [ShiftW-1:0] shift_pipe[CordicLatency];
+  logic [CordicLatency-1:0] zero_pipe;
+
+  always_ff @(posedge clk) begin
+    shift_pipe[0] <= prep2_shift;
+    for (int unsigned stage = 1; stage < CordicLatency; stage++) begin
+      shift_pipe[stage] <= shift_pipe[stage-1];
     end
+    zero_pipe <= {zero_pipe[CordicLatency-2:0], prep2_zero};
   end
 
   // ---------------------------------------------------------------------------
@@ -387,12 +410,13 @@ module kg_disc
   // ---------------------------------------------------------------------------
 
   logic cordic_zero;
+  logic signed [ShiftW-1:0] cordic_shift;
   logic cordic_done;
 
   kg_cordic #(
-      .Width (CordicW),
-      .AngleW(AngleW),
-      .Stages(CordicStages)
+      .Width  (CordicW),
+      .AngleW (AngleW),
+      .Latency(CordicLatency)
   ) u_cordic (
       .clk   (clk),
       .rst_n (rst_n),
@@ -411,7 +435,8 @@ module kg_disc
   // Results
   // ---------------------------------------------------------------------------
 
-  assign cordic_zero = zero_pipe[CordicStages-1];
+  assign cordic_zero  = zero_pipe[CordicLatency-1];
+  assign cordic_shift = shift_pipe[CordicLatency-1];
 
   function automatic logic signed [15:0] round_angle(input logic signed [AngleW-1:0] angle);
     return 16'((angle + AngleW'(8)) >>> 4);
@@ -419,6 +444,7 @@ module kg_disc
 
   // Magnitudes with 16 fraction bits and the CORDIC gain, for the code error
   logic signed [NormW-1:0] raw_mag_q[NumMagOps];
+  logic signed [ShiftW-1:0] mag_shift_q[NumMagOps];
   logic [CohW-1:0] mag_q[NumMagOps];
   logic signed [15:0] phase_q;
   logic signed [15:0] freq_q;
@@ -429,15 +455,16 @@ module kg_disc
   always_ff @(posedge clk) begin
     for (int unsigned k = 0; k < NumMagOps; k++) begin
       if (sched[CycP+k+ResultDelay]) begin
-        if (int'(op_shift[k]) >= MagFracBits) begin
-          raw_mag_q[k] <= NormW'(cordic_x) >>> (int'(op_shift[k]) - MagFracBits);
+        if (int'(cordic_shift) >= MagFracBits) begin
+          raw_mag_q[k] <= NormW'(cordic_x) >>> (int'(cordic_shift) - MagFracBits);
         end else begin
-          raw_mag_q[k] <= NormW'(cordic_x) <<< (MagFracBits - int'(op_shift[k]));
+          raw_mag_q[k] <= NormW'(cordic_x) <<< (MagFracBits - int'(cordic_shift));
         end
+        mag_shift_q[k] <= cordic_shift;
       end
       if (sched[CycP+k+ResultDelay+MulDelay]) begin
         logic [63:0] scaled;
-        scaled = 64'(product) >> (MagShiftBase + 32'(op_shift[k]));
+        scaled = 64'(product) >> (MagShiftBase + 32'(mag_shift_q[k]));
         mag_q[k] <= (scaled > 64'(32'hFFFF_FFFF)) ? '1 : scaled[CohW-1:0];
       end
     end
@@ -451,7 +478,7 @@ module kg_disc
     if (sched[CycSums]) begin
       logic signed [NormW-1:0] early;
       logic signed [NormW-1:0] late;
-      if (in_q.band == BandE1) begin
+      if (meta_q.band == BandE1) begin
         early = raw_mag_q[OpVe] + raw_mag_q[OpE];
         late  = raw_mag_q[OpL] + raw_mag_q[OpVl];
       end else begin
@@ -460,8 +487,11 @@ module kg_disc
       end
       num_q <= early - late;
       den_q <= early + late;
-      den_zero_q <= (early + late) == '0;
-      div_band_q <= in_q.band;
+    end
+    // Copied late enough to hold until the quotient comes out
+    if (sched[CycFields]) begin
+      den_zero_q <= (den_q == '0);
+      div_band_q <= meta_q.band;
     end
     if (sched[CycDiv+ResultDelay]) begin
       logic signed [15:0] code;
@@ -486,8 +516,12 @@ module kg_disc
   end
 
   // ---------------------------------------------------------------------------
-  // Output buffer of two windows
+  // Output buffer of three windows
   // ---------------------------------------------------------------------------
+
+  // An entry takes the window's fields at CycFields and its code error at
+  // CycOut, when it becomes valid. The credit count leaves an entry for every
+  // window accepted, so neither write ever lands on an entry still unread.
 
   kg_disc_txn_t result;
   always_comb begin
@@ -505,7 +539,7 @@ module kg_disc
     result.code_rate = meta_q.code_rate;
     result.phase_err = phase_q;
     result.freq_err = freq_q;
-    result.code_err = code_q;
+    result.code_err = '0;
     result.mag_ve = mag_q[OpVe];
     result.mag_e = mag_q[OpE];
     result.mag_p = mag_q[OpP];
@@ -515,25 +549,35 @@ module kg_disc
     result.power_n = power_n_out_q;
   end
 
-  kg_disc_txn_t out_buf[2];
-  logic out_wr_ptr;
-  logic out_rd_ptr;
+  kg_disc_txn_t out_buf[OutDepth];
+  logic [1:0] fields_ptr;
+  logic [1:0] out_wr_ptr;
+  logic [1:0] out_rd_ptr;
+
+  function automatic logic [1:0] next_entry(input logic [1:0] entry);
+    return (entry == 2'(OutDepth - 1)) ? 2'd0 : entry + 2'd1;
+  endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_wr_ptr <= 1'b0;
-      out_rd_ptr <= 1'b0;
+      fields_ptr <= '0;
+      out_wr_ptr <= '0;
+      out_rd_ptr <= '0;
       out_count  <= '0;
     end else begin
-      if (out_write) out_wr_ptr <= !out_wr_ptr;
-      if (out_pop) out_rd_ptr <= !out_rd_ptr;
+      if (fields_write) fields_ptr <= next_entry(fields_ptr);
+      if (out_write) out_wr_ptr <= next_entry(out_wr_ptr);
+      if (out_pop) out_rd_ptr <= next_entry(out_rd_ptr);
       out_count <= out_count + 2'(out_write) - 2'(out_pop);
     end
   end
 
   always_ff @(posedge clk) begin
+    if (fields_write) begin
+      out_buf[fields_ptr] <= result;
+    end
     if (out_write) begin
-      out_buf[out_wr_ptr] <= result;
+      out_buf[out_wr_ptr].code_err <= code_q;
     end
   end
 
@@ -561,10 +605,15 @@ module kg_disc
   ));
 
   a_out_room :
-  assert property (@(posedge clk) disable iff (!rst_n) out_write |-> out_count < 2'd2 || out_pop);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_write |-> out_count < 2'(OutDepth) || out_pop);
 
   a_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) 3'(inflight) + 3'(out_count) <= 3'd2);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      3'(inflight) + 3'(out_count) <= 3'(OutDepth));
+
+  a_fields_first :
+  assert property (@(posedge clk) disable iff (!rst_n) out_write |-> out_wr_ptr != fields_ptr);
 
   a_cordic_result :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -574,7 +623,9 @@ module kg_disc
   a_mul_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {
-        sched[12:4],
+        sched[CycMulPower+3:CycMulPower],
+        sched[CycMulCross+2],
+        sched[CycMulCross:CycMulDot],
         sched[CycP+ResultDelay],
         sched[CycVe+ResultDelay],
         sched[CycE+ResultDelay],

@@ -196,7 +196,8 @@ Last runs of `make synth-MODULE` (each unit alone, kg_acq and kg_corr after
 `make synth-kg_acq_lane` and `make synth-kg_corr_engine`), tabled by
 `python3 syn/report.py`. kg_acq, kg_corr, kg_coh, kg_disc, kg_loop, kg_lock,
 kg_meas and kg_host were run on this design, and kg_handover on the same
-design with its probe tick registered in another branch. The rows marked as
+design with its probe tick registered in another branch. kg_disc was rerun
+after its CORDIC and multiplier were split into more stages. The rows marked as
 an earlier run were not repeated here, and the block total adds them and
 kg_handover to the total of this run.
 
@@ -207,13 +208,13 @@ kg_handover to the total of this run.
 | kg_fe (earlier run, before the AGC blanking limit and the decimator's code-rate word) | 7,659 | 1,246 | 0.134 | 0 | 0.000 | 1.99 | 0.0 | 0 |
 | kg_code_mem (earlier run) | 5,033 | 776 | 0.083 | 2 | 0.990 | 0.33 | 0.0 | 0 |
 | kg_coh | 21,038 | 2,516 | 0.327 | 1 | 0.150 | 3.59 | 0.0 | 0 |
-| kg_disc | 96,467 | 5,031 | 1.169 | 0 | 0.000 | -1.56 | -18.8 | 31 |
+| kg_disc | 101,636 | 7,575 | 1.315 | 0 | 0.000 | -0.05 | -0.1 | 2 |
 | kg_loop | 67,527 | 6,131 | 0.964 | 1 | 0.150 | 0.07 | 0.0 | 0 |
 | kg_lock | 89,589 | 6,791 | 1.116 | 1 | 0.150 | -2.11 | -2075.4 | 1,510 |
 | kg_handover (registered probe tick) | 21,025 | 2,667 | 0.340 | 0 | 0.000 | 0.73 | 0.0 | 0 |
 | kg_meas | 139,549 | 13,627 | 2.020 | 12 | 1.800 | -41.36 | -385198.1 | 9,706 |
 | kg_host | 196,563 | 27,902 | 3.239 | 5 | 0.683 | -102.38 | -16411.4 | 391 |
-| total of the block | 3,967,208 | 470,998 | 59.572 | 24 | 4.327 | -395.15 | | |
+| total of the block | 3,972,377 | 473,542 | 59.718 | 24 | 4.327 | -395.15 | | |
 
 | Module | Worst path start | Worst path end | Slack (ns) | Logic levels |
 |---|---|---|---:|---:|
@@ -224,7 +225,7 @@ kg_handover to the total of this run.
 | kg_fe (earlier run, before the AGC blanking limit and the decimator's code-rate word) | `param[232]` | `u_dc_q.estimate[20]$_DFFE_PN0P_` | 1.99 | 17 |
 | kg_code_mem (earlier run) | `u_code_ram.g_macro_8192x32.u_macro` | `host_rsp[28]$_SDFF_PN0_` | 0.33 | 3 |
 | kg_coh | `u_state_ram.g_macro_512x64.u_macro` | `old_state[0]$_DFF_P_` | 3.59 | 0 |
-| kg_disc | `u_cordic.vec_q[1][154]$_DFFE_PP_` | `u_cordic.vec_q[1][247]$_DFFE_PP_` | -1.56 | 34 |
+| kg_disc | `raw_mag_q[2][0]$_DFFE_PP_` | `num_q[51]$_DFFE_PP_` | -0.05 | 30 |
 | kg_loop | `cycle_q[2]$_DFFE_PN0P_` | `mul_q[33]$_DFFE_PN0P_` | 0.07 | 28 |
 | kg_lock | `u_est.ratio_bits_q[15]$_DFFE_PN0P_` | `u_est.scaled_q[72]$_DFFE_PN0P_` | -2.11 | 33 |
 | kg_handover (registered probe tick) | `source_q[3]$_DFFE_PN0P_` | `cmd[297]` | 0.73 | 23 |
@@ -361,11 +362,13 @@ Implementation and flow:
 
 * Timing at 96 MHz is not met before placement in these units
   (`make synth-MODULE`):
-  kg_disc -1.56 ns (31 endpoints), a CORDIC stage in which the sign of y
-  drives 92 loads with no buffer (2.2 ns) before the 37-bit addition, 34
-  levels. Registering the selected operands removed the first form's worst
-  path (-0.84 ns, the seven-way select and the 52-bit negation); the stage
-  itself has not been split.
+  kg_disc -0.05 ns (2 endpoints), the sums of the code error, where the
+  early and late sums and their difference are two 52-bit additions in one
+  cycle (30 levels into `num_q`). Two attempts were made: each CORDIC
+  micro-rotation now takes two stages (was -1.56 ns, the sign of y driving
+  92 loads before the 37-bit addition), and the multiplier forms 16 x 8
+  partial products and negates in two halves (was -0.49 ns). The sums can
+  take a cycle each, which moves the division one cycle later.
   kg_lock -2.11 ns (1,510 endpoints). Its first run gave -20.13 ns, most
   of it from one flop of the window's channel number selecting the state of
   all 64 channels, and the channel is now held one-hot and the estimates
