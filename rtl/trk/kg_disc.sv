@@ -442,6 +442,15 @@ module kg_disc
     return 16'((angle + AngleW'(8)) >>> 4);
   endfunction
 
+  // Window fields passed through
+  kg_coh_txn_t meta_q;
+
+  always_ff @(posedge clk) begin
+    if (sched[CycMeta]) begin
+      meta_q <= in_q;
+    end
+  end
+
   // Magnitudes with 16 fraction bits and the CORDIC gain, for the code error
   logic signed [NormW-1:0] raw_mag_q[NumMagOps];
   logic signed [ShiftW-1:0] mag_shift_q[NumMagOps];
@@ -503,15 +512,6 @@ module kg_disc
         code = 16'(((AngleW + 2)'(cordic_z) + (AngleW + 2)'(64)) >>> 7);
       end
       code_q <= den_zero_q ? '0 : code;
-    end
-  end
-
-  // Window fields passed through
-  kg_coh_txn_t meta_q;
-
-  always_ff @(posedge clk) begin
-    if (sched[CycMeta]) begin
-      meta_q <= in_q;
     end
   end
 
