@@ -143,7 +143,7 @@ kg_disc     1.32       a CORDIC of 16 micro-rotations, each with three
                        normalizing shifter and a 33 x 33-bit multiplier
 =========== ========== ==================================================
 
-kg_lock (1.04 mm2) and kg_loop (0.96 mm2) follow. The macros add 0.99 mm2 in
+kg_lock (1.16 mm2) and kg_loop (0.96 mm2) follow. The macros add 0.99 mm2 in
 kg_code_mem, 1.80 mm2 in kg_meas, 0.68 mm2 in kg_host, 0.40 mm2 in kg_acq and
 0.15 mm2 in each of kg_coh, kg_loop and kg_lock.
 

@@ -117,9 +117,10 @@ First review
      - One CORDIC micro-rotation per cycle needs up to 9,200 cycles for 64
        channels against 8,192 to the apply tick.
      - high
-     - Four micro-rotations per cycle and powers by multipliers.
+     - A pipelined CORDIC that takes an operation in every cycle, and powers
+       by multipliers.
      - ``disc_unit`` (32 cycles per channel), ``trk_latency`` (64 channels in
-       one tick, worst dump to command 2,124 cycles against 8,192)
+       one tick, worst dump to command 2,158 cycles against 8,192)
    * - 13
      - At one-epoch integration the ATAN2 jitter follows the dot-product
        expression, well above the coherent one.

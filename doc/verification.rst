@@ -1343,7 +1343,7 @@ new run holds lock. kg_lock counted one stale drop per restart.
 0.030 and 0.020 chip on the stopped and started ones.
 
 ``make test-trk_latency`` (64 channels): the worst time from a batch of dumps
-to a command is 2,124 cycles against 8,192, with every apply tick right.
+to a command is 2,158 cycles against 8,192, with every apply tick right.
 
 ``make test-trk_boc_shape``: 245 tap values, the largest difference from the
 BOC(1,1) function 0.0033 of the peak.

@@ -12,10 +12,17 @@ request. The channel flags and the control of kg_coh are live outputs.
 The unit is split into six files. ``kg_lock`` holds the sequencer, the state
 RAM and the output registers. ``kg_lock_est`` forms the power averages and
 C/N0, ``kg_lock_cond`` registers the window conditions (thresholds, PLI, fade
-level, slip phasors and the jump test), ``kg_lock_fsm`` is the combinational
-channel state machine, ``kg_lock_chan`` holds the per-channel flags and the
-control of kg_coh, and ``kg_lock_req`` holds the acquisition job and handover
-request.
+level, slip phasors and the jump test), ``kg_lock_fsm`` is the channel state
+machine, ``kg_lock_chan`` holds the per-channel flags and the control of
+kg_coh, and ``kg_lock_req`` holds the acquisition job and handover request.
+The window's SNR tests (quiet, jump and doubt levels, the phasor averaging
+shift and the FLL's SNR) are registered in the cycle that the fresh C/N0
+arrives, one before the other conditions. The state machine then takes three
+cycles. In the first (early) it registers the sector of the short phasor, the
+cone test of the averaged phasor, the time in state against its limits and
+the decay of the sticky flags, and in the second the turn count and its slip
+test. In the third it decides, and kg_lock registers the decision into the
+state RAM words, the outputs and the per-channel flags.
 
 Ports
 -----
@@ -52,15 +59,25 @@ Timing
 
 One window is processed at a time. ``disc_txn_ready`` is high only when the
 unit is idle, and never in reset or in the first cycle after it. The window is
-offered to kg_loop 20 cycles after the edge that accepts it, and its verdict
-pulses 15 cycles after that edge. A window whose T_I step differs from the
+offered to kg_loop 22 cycles after the edge that accepts it, and its verdict
+pulses 17 cycles after that edge. A window whose T_I step differs from the
 channel's previous window, and which is not fresh, takes 17 cycles more for
 the noise scaling (see C/N0). A slew command, when there is one, is
 offered in the same cycle as the window. The next window is accepted once both
-have been taken, so windows are accepted at least 22 cycles apart, against
+have been taken, so windows are accepted at least 24 cycles apart, against
 kg_disc's 32. A handover request is raised one cycle after the verdict, and an
 acquisition job 35 cycles after it, once its code phase is computed (see
 Reacquisition).
+
+Before placement the unit meets 96 MHz with 0.68 ns to spare (``make
+synth-kg_lock``). Its first pipelined form missed by 2.11 ns. To close that,
+the noise scaling adds the 80-bit product in 40-bit halves, the state
+machine's phasor tests take the two cycles before the decision, the window
+SNR tests are registered as the C/N0 arrives, the PLI squares and the side
+tap limit take two cycles each, the prompt average's difference is formed in
+the start cycle, and the job's remainder and multiply take their divisor and
+bits from shift registers. The window and verdict latencies grew by two
+cycles, and the arithmetic is unchanged.
 
 A window whose generation differs from ``chan_gen`` of its channel, or whose
 channel is inactive, is accepted and dropped with a ``stale_drop`` event and
@@ -108,7 +125,11 @@ noise average is multiplied by the ratio of the two window lengths in epochs
 then averaged as usual. The noise power of a coherent sum grows exactly with
 its length, so the scaled average stays good, while a noise average restarted
 from a single window was off by several dB often enough to start false coasts
-just after a step. The multiply takes 16 shift-and-add cycles.
+just after a step. The multiply takes 16 shift-and-add cycles. Each step adds
+the low 40 bits of the 80-bit product in one cycle and the high 40 bits, with
+the carry, in the next, so the high half runs one step behind the low half.
+The first step needs no addition (it selects the noise average or zero) and is
+taken when the scaling starts, so the scaling still takes 17 cycles.
 
 The noise correlator sees the same noise as the prompt and no signal, so::
 
@@ -614,7 +635,7 @@ jump-test enable, the window SNR level, the hold times of the coast and
 saturation flags, the bit that ends the FLL part of pull-in and the bit that
 ends the fast climb) and the slip word below. Words 0 to 3 are read in the
 accepting cycle and the three after it, word 4 in the cycle after those, and
-all five are written in cycles 15 to 19 after acceptance. Per-channel flags,
+all five are written in cycles 17 to 21 after acceptance. Per-channel flags,
 ``synced``, restart and the request-sent bit, and the last generation seen,
 are flops.
 
@@ -691,7 +712,7 @@ and requests after each step:
 * a reset in the middle of a window: outputs low, nothing accepted in the
   first cycle after the release, and the channel's next window (without
   ``first``) starts fresh and reaches kg_loop as ``first``;
-* the window latency (20 cycles) and the verdict latency (15 cycles) on every
+* the window latency (22 cycles) and the verdict latency (17 cycles) on every
   window, 17 cycles more on a window whose T_I step changed.
 
 On seed 1 the test makes 1,983 checks and all pass. It is a directed test

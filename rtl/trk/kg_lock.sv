@@ -4,8 +4,8 @@
 // (pull-in, secondary sync, track, coast, reacquisition), steps T_I, and then
 // passes the window on with a loop mode and a verdict. Slews for secondary
 // sync and side peaks, aided acquisition jobs and E5a handover requests also
-// leave from here. One window is processed at a time and reaches kg_loop 20
-// cycles after acceptance, or 37 when its T_I step changed.
+// leave from here. One window is processed at a time and reaches kg_loop 22
+// cycles after acceptance, or 39 when its T_I step changed.
 module kg_lock
   import kg_pkg::*;
   import kg_lock_table_pkg::*;
@@ -102,6 +102,8 @@ module kg_lock
     StStart,
     StWait,
     StCond,
+    StEarly,
+    StTurn,
     StDecide,
     StWrite0,
     StWrite1,
@@ -147,7 +149,9 @@ module kg_lock
         StRead3: stage_q <= StStart;
         StStart: stage_q <= StWait;
         StWait: if (est_valid) stage_q <= StCond;
-        StCond: stage_q <= StDecide;
+        StCond: stage_q <= StEarly;
+        StEarly: stage_q <= StTurn;
+        StTurn: stage_q <= StDecide;
         StDecide: stage_q <= StWrite0;
         StWrite0: stage_q <= StWrite1;
         StWrite1: stage_q <= StWrite2;
@@ -441,6 +445,7 @@ module kg_lock
       .rst_n       (rst_n),
       .read        (stage_q == StRead3),
       .start       (stage_q == StStart),
+      .cn0_valid   (stage_q == StWait && est_valid),
       .cond        (stage_q == StCond),
       .prm         (prm_q),
       .window      (t_q),
@@ -513,6 +518,10 @@ module kg_lock
       && synced_q[cfg_partner] && chan_active[cfg_partner];
 
   kg_lock_fsm u_fsm (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .early          (stage_q == StEarly),
+      .turn_stage     (stage_q == StTurn),
       .lock_windows   (prm_q.lock_windows),
       .pullin_limit   (prm_q.pullin_limit),
       .coast_default  (prm_q.coast_default),

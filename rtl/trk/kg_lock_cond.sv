@@ -1,7 +1,8 @@
 // Window conditions of kg_lock. From the window, its fresh C/N0 and the
 // channel's counter words this registers the tests that the state machine
 // reads: lock and fade thresholds, PLI, side taps, stress, T_I step, the slip
-// phasors and the jump test. The PLI averages update in the start stage and
+// phasors and the jump test. The PLI averages update in the start stage, the
+// window SNR and its tests in the cycle the fresh C/N0 arrives (cn0_valid) and
 // everything else in the condition stage.
 module kg_lock_cond
   import kg_pkg::*;
@@ -13,6 +14,7 @@ module kg_lock_cond
 
     input logic read,
     input logic start,
+    input logic cn0_valid,
     input logic cond,
 
     input kg_lock_param_t prm,
@@ -94,7 +96,7 @@ module kg_lock_cond
     end
   end
 
-  // Both shifts are registered as well, first used two cycles after the start
+  // Both shifts are registered as well, first used in the cycle after the start
   logic [2:0] shift_now;
 
   assign shift_now = (fade_entry.shift > prm.avg_max_shift) ? prm.avg_max_shift : fade_entry.shift;
@@ -142,8 +144,18 @@ module kg_lock_cond
       sin_q <= kg_lock_cos(window.phase_err[14:9] - 6'd16);
     end
   end
-  assign pli_diff = 17'(cos_q) - 17'(misc_a.pli);
-  assign pli_sin_diff = 17'(sin_q) - 17'(misc_b.pli_sin);
+
+  // The differences are registered in every cycle too. The counter words are
+  // read before the start and hold, so they are ready by then.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pli_diff <= '0;
+      pli_sin_diff <= '0;
+    end else begin
+      pli_diff <= 17'(cos_q) - 17'(misc_a.pli);
+      pli_sin_diff <= 17'(sin_q) - 17'(misc_b.pli_sin);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -165,9 +177,12 @@ module kg_lock_cond
   // The window's own SNR, C/N0 T_I, must be high enough for its phase noise to
   // stay well below the jump and stress thresholds before either is judged
   logic signed [17:0] window_snr;
+  logic quiet_now;
   logic quiet;
   logic fll_quiet_now;
+  logic fll_quiet_snr;
   logic signed [15:0] jump_phase;
+  logic jump_quiet_now;
   logic jump_quiet;
   logic [31:0] steady_limit;
 
@@ -176,36 +191,61 @@ module kg_lock_cond
   ) - $signed(
       {2'b00, kg_lock_ti_db(window.band, window.ti_step)}
   );
-  assign quiet = window_snr >= $signed({2'b00, prm.quiet_snr});
+  assign quiet_now = window_snr >= $signed({2'b00, prm.quiet_snr});
   assign fll_quiet_now = window_snr >= $signed({2'b00, prm.fll_snr});
   assign steady_limit = 32'({prm.fll_lock, 6'd0}) * 32'({prm.fll_lock, 6'd0});
 
   // Side tap limit, the prompt plus 1/2^side_margin of it, registered in
-  // every cycle from the held window
+  // every cycle from the held window, the shift a cycle before the sum
+  logic [31:0] side_part_q;
   logic [32:0] side_limit_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      side_part_q  <= '0;
       side_limit_q <= '0;
     end else begin
-      side_limit_q <= 33'(window.mag_p) + 33'(window.mag_p >> prm.side_margin);
+      side_part_q  <= window.mag_p >> prm.side_margin;
+      side_limit_q <= 33'(window.mag_p) + 33'(side_part_q);
     end
   end
 
   // Squared length of the PLI vector, registered in every cycle. Both
   // averages change only at the start, long before the condition stage.
+  // Each square is formed from the products by the value's signed high byte
+  // and its low byte, then summed in the next cycle.
+  function automatic logic signed [23:0] times_high(input logic signed [15:0] value);
+    return 24'(value * $signed(value[15:8]));
+  endfunction
+
+  function automatic logic signed [24:0] times_low(input logic signed [15:0] value);
+    return 25'(value * $signed({1'b0, value[7:0]}));
+  endfunction
+
+  logic signed [23:0] cos_high_q;
+  logic signed [24:0] cos_low_q;
+  logic signed [23:0] sin_high_q;
+  logic signed [24:0] sin_low_q;
   logic [31:0] pli_cos_square_q;
   logic [31:0] pli_sin_square_q;
   logic [31:0] pli_power_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      cos_high_q <= '0;
+      cos_low_q <= '0;
+      sin_high_q <= '0;
+      sin_low_q <= '0;
       pli_cos_square_q <= '0;
       pli_sin_square_q <= '0;
       pli_power_q <= '0;
     end else begin
-      pli_cos_square_q <= 32'(pli_new * pli_new);
-      pli_sin_square_q <= 32'(pli_sin_new * pli_sin_new);
+      cos_high_q <= times_high(pli_new);
+      cos_low_q <= times_low(pli_new);
+      sin_high_q <= times_high(pli_sin_new);
+      sin_low_q <= times_low(pli_sin_new);
+      pli_cos_square_q <= {cos_high_q, 8'd0} + 32'(cos_low_q);
+      pli_sin_square_q <= {sin_high_q, 8'd0} + 32'(sin_low_q);
       pli_power_q <= pli_cos_square_q + pli_sin_square_q;
     end
   end
@@ -237,7 +277,7 @@ module kg_lock_cond
       side_late <= (window.band == BandE1) && (window.mag_vl > window.mag_ve)
           && (33'(window.mag_vl) > side_limit_q);
       stress <= quiet && (magnitude(window.phase_err) > prm.stress_phase);
-      fll_quiet <= fll_quiet_now;
+      fll_quiet <= fll_quiet_snr;
       faded <= $signed({2'b00, cn0_new}) < fade_cn0;
       level_target <= level_for(cn0_new, window.band, window.ti_step);
       fade_run <= (fade_entry.run > prm.fade_windows) ? fade_entry.run : prm.fade_windows;
@@ -266,12 +306,13 @@ module kg_lock_cond
   localparam logic [15:0] QuarterTurn = 16'd16384;
   localparam logic [15:0] SixtyDegrees = 16'd10923;
 
+  logic doubt_snr_now;
   logic doubt_snr;
   logic step_doubt;
   logic error_doubt;
   logic fade_doubt;
 
-  assign doubt_snr = window_snr >= DoubtSnr;
+  assign doubt_snr_now = window_snr >= DoubtSnr;
   assign step_doubt = misc_b.prev_valid && (magnitude(
       jump_phase
   ) > (quiet ? prm.jump_phase : QuarterTurn));
@@ -292,6 +333,7 @@ module kg_lock_cond
   // the window SNR falls
   // ---------------------------------------------------------------------------
 
+  logic        [ 2:0] phasor_shift_now;
   logic        [ 2:0] phasor_shift;
   logic        [ 2:0] short_shift;
   logic        [15:0] phase_round;
@@ -302,11 +344,11 @@ module kg_lock_cond
   // The phasor takes the top six bits of the rounded phase, and slip_phase
   // has no use since the phasor test replaced the plain 60-degree test. The
   // structs carry fields for other stages.
-  assign unused_slip  = ^{phase_round[9:0], prm, window, misc_a, misc_b, misc_c};
+  assign unused_slip = ^{phase_round[9:0], prm, window, misc_a, misc_b, misc_c};
 
-  assign jump_phase   = window.phase_err - misc_a.prev_phase;
-  assign phasor_shift = kg_lock_phasor_shift(window_snr);
-  assign phase_round  = window.phase_err + 16'sd512;
+  assign jump_phase = window.phase_err - misc_a.prev_phase;
+  assign phasor_shift_now = kg_lock_phasor_shift(window_snr);
+  assign phase_round = window.phase_err + 16'sd512;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -326,7 +368,26 @@ module kg_lock_cond
   // The jump test compares two windows, so it waits for 3 dB more than
   // quiet_snr. Near 13 dB the difference of two windows' noise alone passes
   // 45 degrees too often.
-  assign jump_quiet = window_snr >= $signed({2'b00, prm.quiet_snr}) + 18'sd768;
+  assign jump_quiet_now = window_snr >= $signed({2'b00, prm.quiet_snr}) + 18'sd768;
+
+  // The SNR tests are registered in the cycle the fresh C/N0 arrives, one
+  // before the condition stage, because the table lookup and the subtraction
+  // leave no room for the tests that depend on them
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiet <= 1'b0;
+      fll_quiet_snr <= 1'b0;
+      jump_quiet <= 1'b0;
+      doubt_snr <= 1'b0;
+      phasor_shift <= '0;
+    end else if (cn0_valid) begin
+      quiet <= quiet_now;
+      fll_quiet_snr <= fll_quiet_now;
+      jump_quiet <= jump_quiet_now;
+      doubt_snr <= doubt_snr_now;
+      phasor_shift <= phasor_shift_now;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

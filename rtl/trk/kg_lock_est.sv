@@ -40,19 +40,31 @@ module kg_lock_est
 
   logic [8:0] valid_q;
 
-  // Noise average times the ratio in 2^-13, saturating
+  // Noise average times the ratio in 2^-13, saturating. Each shift-and-add
+  // step adds the low half in one cycle and the high half, with the low
+  // half's carry and top bit, in the next, so the high half runs a step
+  // behind. The first step needs no adder and is taken on loading.
+  localparam int unsigned ScaledW = PowW + LockRatioW;
+  localparam int unsigned ScaledLowW = ScaledW / 2;
+  localparam int unsigned ScaledHighW = ScaledW - ScaledLowW;
+
   logic scaling_q;
   logic scale_done_q;
   logic [3:0] scale_bit_q;
   logic [LockRatioW-1:0] ratio_bits_q;
   logic [PowW-1:0] noise_in_q;
-  logic [PowW+LockRatioW-1:0] scaled_q;
+  logic [ScaledLowW-1:0] scaled_low_q;
+  logic [ScaledLowW-1:0] low_addend_q;
+  logic [ScaledHighW-1:0] scaled_high_q;
+  logic low_carry_q;
+  logic low_top_q;
+  logic high_bit_q;
   logic [PowW-1:0] noise_scaled;
   logic start;
   logic [PowW-1:0] n_avg_in;
 
-  assign noise_scaled = (scaled_q[PowW+LockRatioW-1:PowW+LockRatioFracW] != '0) ? '1
-      : scaled_q[PowW+LockRatioFracW-1:LockRatioFracW];
+  assign noise_scaled = (scaled_high_q[ScaledHighW-1:PowW+LockRatioFracW-ScaledLowW] != '0) ? '1
+      : {scaled_high_q[PowW+LockRatioFracW-ScaledLowW-1:0], scaled_low_q[ScaledLowW-1:LockRatioFracW]};
   assign start = (in_valid && !rescale) || scale_done_q;
   assign n_avg_in = scale_done_q ? noise_scaled : n_avg;
 
@@ -63,17 +75,38 @@ module kg_lock_est
       scale_bit_q <= '0;
       ratio_bits_q <= '0;
       noise_in_q <= '0;
-      scaled_q <= '0;
+      scaled_low_q <= '0;
+      low_addend_q <= '0;
+      scaled_high_q <= '0;
+      low_carry_q <= 1'b0;
+      low_top_q <= 1'b0;
+      high_bit_q <= 1'b0;
     end else begin
       scale_done_q <= scaling_q && (scale_bit_q == '0);
       if (in_valid && rescale) begin
         scaling_q <= 1'b1;
         scale_bit_q <= 4'(LockRatioW - 1);
-        ratio_bits_q <= ratio;
+        ratio_bits_q <= {ratio[LockRatioW-2:0], 1'b0};
         noise_in_q <= n_avg;
-        scaled_q <= '0;
+        scaled_low_q <= ratio[LockRatioW-1] ? ScaledLowW'(n_avg) : '0;
+        low_addend_q <= ratio[LockRatioW-2] ? ScaledLowW'(n_avg) : '0;
+        scaled_high_q <= '0;
+        low_carry_q <= 1'b0;
+        low_top_q <= 1'b0;
+        high_bit_q <= ratio[LockRatioW-1];
       end else if (scaling_q) begin
-        scaled_q <= {scaled_q[PowW+LockRatioW-2:0], 1'b0} + (ratio_bits_q[LockRatioW-1] ? (PowW + LockRatioW)'(noise_in_q) : '0);
+        // Low half of this step, while the high half finishes the last one.
+        // The low addend is selected a step ahead.
+        if (scale_bit_q != '0) begin
+          {low_carry_q, scaled_low_q} <= (ScaledLowW + 1)'({scaled_low_q[ScaledLowW-2:0], 1'b0})
+              + (ScaledLowW + 1)'(low_addend_q);
+          low_addend_q <= ratio_bits_q[LockRatioW-2] ? noise_in_q[ScaledLowW-1:0] : '0;
+          low_top_q <= scaled_low_q[ScaledLowW-1];
+          high_bit_q <= ratio_bits_q[LockRatioW-1];
+        end
+        scaled_high_q <= {scaled_high_q[ScaledHighW-2:0], low_top_q}
+            + (high_bit_q ? ScaledHighW'(noise_in_q[PowW-1:ScaledLowW]) : '0)
+            + ScaledHighW'(low_carry_q);
         scale_bit_q <= scale_bit_q - 4'd1;
         ratio_bits_q <= {ratio_bits_q[LockRatioW-2:0], 1'b0};
         if (scale_bit_q == '0) scaling_q <= 1'b0;
@@ -108,10 +141,13 @@ module kg_lock_est
 
   // Window averages X + (x - X) / 2^s, the difference in one cycle and the
   // shift and sum in the next. A restart keeps x as the mean with no
-  // difference. The other inputs hold until the window ends.
+  // difference. The other inputs hold until the window ends. The prompt's
+  // inputs are held before the start, so its difference is formed in the
+  // start cycle and shifted in a cycle of its own.
   wide_t             p_mean_q;
   wide_t             n_mean_q;
   wide_t             p_diff_q;
+  wide_t             p_step_q;
   wide_t             n_diff_q;
   logic              p_restart;
   logic              n_restart;
@@ -127,12 +163,18 @@ module kg_lock_est
       p_mean_q <= '0;
       n_mean_q <= '0;
       p_diff_q <= '0;
+      p_step_q <= '0;
       n_diff_q <= '0;
-    end else if (valid_q[0]) begin
-      p_mean_q <= wide_t'({1'b0, p_restart ? power_p : p_avg});
-      n_mean_q <= wide_t'({1'b0, n_restart ? power_n : n_in_q});
-      p_diff_q <= p_restart ? '0 : wide_t'({1'b0, power_p}) - wide_t'({1'b0, p_avg});
-      n_diff_q <= n_restart ? '0 : wide_t'({1'b0, power_n}) - wide_t'({1'b0, n_in_q});
+    end else begin
+      if (start) begin
+        p_diff_q <= p_restart ? '0 : wide_t'({1'b0, power_p}) - wide_t'({1'b0, p_avg});
+      end
+      if (valid_q[0]) begin
+        p_mean_q <= wide_t'({1'b0, p_restart ? power_p : p_avg});
+        n_mean_q <= wide_t'({1'b0, n_restart ? power_n : n_in_q});
+        p_step_q <= p_diff_q >>> shift;
+        n_diff_q <= n_restart ? '0 : wide_t'({1'b0, power_n}) - wide_t'({1'b0, n_in_q});
+      end
     end
   end
 
@@ -141,7 +183,7 @@ module kg_lock_est
       p_avg_q <= '0;
       n_avg_q <= '0;
     end else if (valid_q[1]) begin
-      p_avg_q <= PowW'(p_mean_q + (p_diff_q >>> shift));
+      p_avg_q <= PowW'(p_mean_q + p_step_q);
       n_avg_q <= PowW'(n_mean_q + (n_diff_q >>> shift_n));
     end
   end

@@ -1,11 +1,18 @@
 // Channel state machine of kg_lock, one window at a time. From the window's
 // conditions and the channel's counter words it chooses the next state, the
 // loop mode, the T_I step, slips, slews and requests, and the counter words to
-// write back. Purely combinational, so kg_lock registers the result.
+// write back. The slip phasor tests and the time sums are registered in the
+// two cycles before the decision (early, then turn), and the decision itself
+// is combinational, so kg_lock registers the result.
 module kg_lock_fsm
   import kg_pkg::*;
   import kg_lock_pkg::*;
 (
+    input logic clk,
+    input logic rst_n,
+    input logic early,
+    input logic turn_stage,
+
     input logic [7:0] lock_windows,
     input logic [7:0] pullin_limit,
     input logic [7:0] coast_default,
@@ -95,10 +102,6 @@ module kg_lock_fsm
   logic locked;
   logic [TiStepW-1:0] ti_now;
   logic [TiStepW-1:0] ti_next;
-  logic [LockMsW-1:0] state_ms_sum;
-  logic [7:0] coast_limit;
-  logic [LockMsW-1:0] coast_limit_ms;
-  logic [LockMsW-1:0] pullin_limit_ms;
   logic [LockCountW-1:0] avg_windows;
   logic settled;
   logic signed [LockPhasorW-1:0] phasor_re;
@@ -106,26 +109,91 @@ module kg_lock_fsm
   logic phase_out;
   logic side_suspect;
   logic turn_doubt;
-
-  // Turn of the short phasor
-  logic [3:0] sector;
-  logic [3:0] sector_step;
   logic signed [LockTurnW-1:0] turn;
 
   assign {phasor_re, phasor_im} = phasor;
+
+  // ---------------------------------------------------------------------------
+  // Early terms, registered in the two cycles before the decision. Their
+  // inputs hold from the condition stage to the end of the window.
+  // ---------------------------------------------------------------------------
+
+  logic [3:0] sector;
+  logic [3:0] sector_q;
+  logic [3:0] sector_step;
+  logic signed [LockTurnW-1:0] turn_sum;
+  logic signed [LockTurnW-1:0] turn_wrapped;
+  logic turn_slip;
+  logic [LockMsW-1:0] state_ms_sum;
+  logic [7:0] coast_limit;
+  logic [LockMsW-1:0] coast_limit_ms;
+  logic [LockMsW-1:0] pullin_limit_ms;
+
+  // The short phasor's sector steps are summed, a half turn being taken as
+  // no step, and a sum of 270 degrees is a slip. The sum then drops by a full
+  // turn, so noise must undo half a turn before it can count again.
   assign sector = kg_lock_sector(misc_c.short_re, misc_c.short_im);
-  assign sector_step = sector - misc_c.turn[3:0];
+  assign sector_step = sector_q - misc_c.turn[3:0];
+  assign turn_sum = misc_c.turn + LockTurnW'($signed(sector_step == 4'd8 ? 4'd0 : sector_step));
+  assign turn_slip = turn_sum >= LockTurnSlip || turn_sum <= -LockTurnSlip;
+  assign turn_wrapped = !turn_slip ? turn_sum : turn_sum[LockTurnW-1] ? turn_sum + 6'sd16
+      : turn_sum - 6'sd16;
+
+  assign state_ms_sum = (misc_a.state_ms > LockMsW'(16'hFFFF) - LockMsW'(window_ms)) ? '1
+      : misc_a.state_ms + LockMsW'(window_ms);
+  assign coast_limit = (cfg_coast_limit != '0) ? cfg_coast_limit : coast_default;
+  assign coast_limit_ms = LockMsW'(coast_limit) * LockMsW'(10);
+  assign pullin_limit_ms = LockMsW'(pullin_limit) * LockMsW'(100);
+
+  logic signed [LockTurnW-1:0] turn_q;
+  logic turn_slip_q;
+  logic phase_out_q;
+  logic [LockMsW-1:0] state_ms_sum_q;
+  logic pullin_over_q;
+  logic coast_over_q;
+  logic [LockHoldW-1:0] coast_decay_q;
+  logic [LockHoldW-1:0] sat_hold_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sector_q <= '0;
+      phase_out_q <= 1'b0;
+      state_ms_sum_q <= '0;
+      pullin_over_q <= 1'b0;
+      coast_over_q <= 1'b0;
+      coast_decay_q <= '0;
+      sat_hold_q <= '0;
+    end else if (early) begin
+      sector_q <= sector;
+      phase_out_q <= kg_lock_phasor_out(phasor_re, phasor_im);
+      state_ms_sum_q <= state_ms_sum;
+      pullin_over_q <= state_ms_sum >= pullin_limit_ms;
+      coast_over_q <= state_ms_sum >= coast_limit_ms;
+      coast_decay_q <= hold_after(1'b0, misc_b.coast_hold, window_ms);
+      sat_hold_q <= hold_after(sat, misc_b.sat_hold, window_ms);
+    end
+  end
+
+  // Turn count, from the sector registered in the early cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      turn_q <= '0;
+      turn_slip_q <= 1'b0;
+    end else if (turn_stage) begin
+      turn_q <= turn_wrapped;
+      turn_slip_q <= turn_slip;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Decision
+  // ---------------------------------------------------------------------------
 
   assign state_now = fresh ? ChPullIn : state_old;
   assign synced_now = fresh ? 1'b0 : synced_old;
   assign ti_now = fresh ? '0 : ti_old;
   assign ti_next = (ti_now == 3'd7) ? ti_now : ti_now + 3'd1;
   assign locked = cn0_ok && pli_ok;
-  assign state_ms_sum = (misc_a.state_ms > LockMsW'(16'hFFFF) - LockMsW'(window_ms)) ? '1
-      : misc_a.state_ms + LockMsW'(window_ms);
-  assign coast_limit = (cfg_coast_limit != '0) ? cfg_coast_limit : coast_default;
-  assign coast_limit_ms = LockMsW'(coast_limit) * LockMsW'(10);
-  assign pullin_limit_ms = LockMsW'(pullin_limit) * LockMsW'(100);
 
   // A fade is judged only once the average holds min(2^s, 15) windows
   assign avg_windows = restart_avg ? 4'd1 : bump(misc_b.avg_count);
@@ -147,14 +215,14 @@ module kg_lock_fsm
     misc_b_new.pli_sin = pli_sin_new;
     misc_a_new.prev_phase = phase_err;
     misc_a_new.last_ti = window_ti;
-    misc_a_new.state_ms = state_ms_sum;
+    misc_a_new.state_ms = state_ms_sum_q;
     misc_b_new.prev_valid = 1'b1;
     misc_b_new.reserved = '0;
     misc_c_new.reserved = '0;
     misc_c_new.phasor_re = LockPhasorOne;
     misc_c_new.phasor_im = '0;
     misc_c_new.phase_out = 1'b0;
-    misc_c_new.turn = LockTurnW'($signed(sector));
+    misc_c_new.turn = LockTurnW'($signed(sector_q));
     phase_out = 1'b0;
     turn = '0;
     turn_doubt = 1'b0;
@@ -206,7 +274,7 @@ module kg_lock_fsm
           state_new = synced_new ? ChTrack : ChSecSync;
           misc_a_new.state_ms = '0;
           misc_a_new.lock_count = '0;
-        end else if (state_ms_sum >= pullin_limit_ms) begin
+        end else if (pullin_over_q) begin
           state_new = ChReacq;
           misc_a_new.state_ms = '0;
         end
@@ -219,7 +287,7 @@ module kg_lock_fsm
           misc_a_new.state_ms = '0;
           misc_a_new.lock_count = '0;
           misc_a_new.step_count = '0;
-        end else if (state_ms_sum >= pullin_limit_ms) begin
+        end else if (pullin_over_q) begin
           state_new = ChReacq;
           misc_a_new.state_ms = '0;
         end
@@ -234,22 +302,16 @@ module kg_lock_fsm
         end else begin
           // One slip per excursion of the averaged phase beyond 60 degrees,
           // and no good verdict until it is back
-          phase_out = kg_lock_phasor_out(phasor_re, phasor_im);
+          phase_out = phase_out_q;
           misc_c_new.phasor_re = phasor_re;
           misc_c_new.phasor_im = phasor_im;
           misc_c_new.phase_out = phase_out;
           slip = (phase_out && !misc_c.phase_out) || jump;
 
           // The short phasor follows a slip that the signal completes within
-          // a few windows, which the averaged one smooths away. Its sector
-          // steps are summed, a half turn being taken as no step, and a sum
-          // of 270 degrees is a slip. The sum then drops by a full turn, so
-          // noise must undo half a turn before it can count again.
-          turn = misc_c.turn + LockTurnW'($signed(sector_step == 4'd8 ? 4'd0 : sector_step));
-          if (turn >= LockTurnSlip || turn <= -LockTurnSlip) begin
-            slip = 1'b1;
-            turn = turn[LockTurnW-1] ? turn + 6'sd16 : turn - 6'sd16;
-          end
+          // a few windows, which the averaged one smooths away
+          turn = turn_q;
+          if (turn_slip_q) slip = 1'b1;
           misc_c_new.turn = turn;
 
           // A short phasor a quarter turn or more from its start may be a
@@ -281,7 +343,7 @@ module kg_lock_fsm
           slip = 1'b1;
           misc_a_new.state_ms = '0;
           misc_a_new.step_count = '0;
-        end else if (state_ms_sum >= coast_limit_ms) begin
+        end else if (coast_over_q) begin
           state_new = ChReacq;
           misc_a_new.state_ms = '0;
           misc_b_new.retry_count = '0;
@@ -354,8 +416,8 @@ module kg_lock_fsm
     endcase
 
     // Sticky event flags
-    misc_b_new.coast_hold = hold_after(mode_new == LoopCoast, misc_b.coast_hold, window_ms);
-    misc_b_new.sat_hold = hold_after(sat, misc_b.sat_hold, window_ms);
+    misc_b_new.coast_hold = (mode_new == LoopCoast) ? HoldFull : coast_decay_q;
+    misc_b_new.sat_hold = sat_hold_q;
     coast_flag = misc_b_new.coast_hold >= HoldFlag;
     sat_flag = misc_b_new.sat_hold >= HoldFlag;
   end

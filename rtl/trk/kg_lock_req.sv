@@ -1,7 +1,9 @@
 // Holding registers for kg_lock's aided acquisition job and handover request.
 // Each takes a new request only when empty and keeps it valid until accepted.
 // The job's code phase is referred to the last multiple of 96,000 ticks by a
-// sequential remainder and a shift-and-add multiply, 35 cycles in all.
+// sequential remainder and a shift-and-add multiply, 35 cycles in all. The
+// remainder's divisor and the multiplier's bits come from shift registers, so
+// no step selects by the step count.
 module kg_lock_req
   import kg_pkg::*;
 (
@@ -46,13 +48,15 @@ module kg_lock_req
 
   job_state_e job_state_q;
   logic [TickW-1:0] rem_q;
+  logic [TickW-1:0] divisor_q;
+  logic [RemW-1:0] rem_bits_q;
   logic [4:0] bit_q;
   logic [RateW-1:0] code_rate_q;
   logic [ProductW-1:0] product_q;
 
   // Remainder step: subtract 96,000 x 2^bit when it fits
   logic [TickW:0] trial;
-  assign trial = {1'b0, rem_q} - ((TickW + 1)'(EpochTicks) << bit_q);
+  assign trial = {1'b0, rem_q} - {1'b0, divisor_q};
 
   // The window ends at chip 0, so the phase at the last multiple of 96,000
   // ticks is minus the code travelled since, in half chips and rounded
@@ -78,6 +82,8 @@ module kg_lock_req
       reacq_job <= '0;
       job_state_q <= JobIdle;
       rem_q <= '0;
+      divisor_q <= '0;
+      rem_bits_q <= '0;
       bit_q <= '0;
       code_rate_q <= '0;
       product_q <= '0;
@@ -87,6 +93,7 @@ module kg_lock_req
           if (job_attempt) begin
             job_state_q <= JobMod;
             rem_q <= tick;
+            divisor_q <= TickW'(EpochTicks) << (ModSteps - 1);
             bit_q <= 5'(ModSteps - 1);
             code_rate_q <= code_rate;
             reacq_job <= '0;
@@ -107,9 +114,11 @@ module kg_lock_req
         end
         JobMod: begin
           if (!trial[TickW]) rem_q <= trial[TickW-1:0];
+          divisor_q <= divisor_q >> 1;
           if (bit_q == '0) begin
             job_state_q <= JobMul;
             bit_q <= 5'(RemW - 1);
+            rem_bits_q <= RemW'(trial[TickW] ? rem_q : trial[TickW-1:0]);
             product_q <= '0;
           end else begin
             bit_q <= bit_q - 5'd1;
@@ -117,7 +126,8 @@ module kg_lock_req
         end
         JobMul: begin
           product_q <= {product_q[ProductW-2:0], 1'b0}
-              + (rem_q[bit_q] ? ProductW'(code_rate_q) : '0);
+              + (rem_bits_q[RemW-1] ? ProductW'(code_rate_q) : '0);
+          rem_bits_q <= {rem_bits_q[RemW-2:0], 1'b0};
           if (bit_q == '0) job_state_q <= JobRound;
           else bit_q <= bit_q - 5'd1;
         end

@@ -114,8 +114,8 @@ module tb_lock;
     if (rst_n && events.slip) slip_events++;
   end
 
-  // Latency: the window is offered to kg_loop 20 cycles after its accepting
-  // edge and its verdict pulses 15 cycles after it, both 17 cycles later when
+  // Latency: the window is offered to kg_loop 22 cycles after its accepting
+  // edge and its verdict pulses 17 cycles after it, both 17 cycles later when
   // the noise average is scaled for a change of T_I step
   int   accept_cycle = 0;
   int   scale_cycles = 0;
@@ -124,11 +124,11 @@ module tb_lock;
   always @(negedge clk) begin
     if (rst_n && txn_valid && !offered) begin
       offered <= 1'b1;
-      check(cycles - accept_cycle - 1 == 20 + scale_cycles, $sformatf(
+      check(cycles - accept_cycle - 1 == 22 + scale_cycles, $sformatf(
             "window offered after %0d cycles", cycles - accept_cycle - 1));
     end
     if (rst_n && verdict_valid) begin
-      check(cycles - accept_cycle - 1 == 15 + scale_cycles, $sformatf(
+      check(cycles - accept_cycle - 1 == 17 + scale_cycles, $sformatf(
             "verdict after %0d cycles", cycles - accept_cycle - 1));
     end
   end

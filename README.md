@@ -112,7 +112,7 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | E1 decimator against the model's, 400,000 samples, 61 code-rate words | every sum exact | `make test-acq_decim` |
 | Scintillation, five scenarios from S4 0.2 to 0.9, E1 and E5a at 30 and 40 dB-Hz, 64 channels for 3 s each, misses per 1,000 valid epochs (availability) | weak 0 (0.927), moderate 0 (0.921), mid 0.30 (0.875), strong 0.33 (0.792), severe 0.86 (0.726): 22 misses in 81,220, the worst 93.7 degrees | `make test-trk_scint_full` (outside CI) |
 | Scintillation, severe scenario, eight channels for 3 s | no miss in 1,678 valid epochs (availability 0.699) | `make test-trk_scint` |
-| Dump to command, 64 channels dumping in one tick | 2,124 cycles worst against 8,192 to the apply tick (100 us requirement: 9,600 cycles) | `make test-trk_latency` |
+| Dump to command, 64 channels dumping in one tick | 2,158 cycles worst against 8,192 to the apply tick (100 us requirement: 9,600 cycles) | `make test-trk_latency` |
 | PLL jitter against the coherent expression, both bands at 20 to 100 ms, 25 to 40 dB-Hz every 2.5 dB, ±5 % confidence | 0.99 to 1.15 of it at 30 to 40 dB-Hz on both bands; misses at 25 dB-Hz (E1 at 20 to 80 ms, 1.22 to 1.35; E5a at 20 and 100 ms, 1.18 and 1.16) and at 27.5 dB-Hz on E1 (20, 60 and 80 ms, 1.16 to 1.21), see Known issues | `make test-trk_jitter_full` (outside CI), `make test-trk_jitter`, `make test-trk_jitter_e5a` |
 | Noncoherent map against the model, 256 lanes | 4,096 cells bit-exact | `make test-acqv_map_full` |
 | Discriminator throughput | 32 cycles per channel | `make test-disc_unit` |
@@ -196,8 +196,8 @@ Last runs of `make synth-MODULE` (each unit alone, kg_acq and kg_corr after
 `make synth-kg_acq_lane` and `make synth-kg_corr_engine`), tabled by
 `python3 syn/report.py`. kg_acq, kg_corr, kg_coh, kg_disc, kg_loop, kg_lock,
 kg_meas and kg_host were run on this design, and kg_handover on the same
-design with its probe tick registered in another branch. kg_disc was rerun
-after its CORDIC and multiplier were split into more stages. The rows marked as
+design with its probe tick registered in another branch. kg_disc and kg_lock
+were rerun after their long paths were split into more stages. The rows marked as
 an earlier run were not repeated here, and the block total adds them and
 kg_handover to the total of this run.
 
@@ -210,11 +210,11 @@ kg_handover to the total of this run.
 | kg_coh | 21,038 | 2,516 | 0.327 | 1 | 0.150 | 3.59 | 0.0 | 0 |
 | kg_disc | 101,636 | 7,575 | 1.315 | 0 | 0.000 | -0.05 | -0.1 | 2 |
 | kg_loop | 67,527 | 6,131 | 0.964 | 1 | 0.150 | 0.07 | 0.0 | 0 |
-| kg_lock | 89,589 | 6,791 | 1.116 | 1 | 0.150 | -2.11 | -2075.4 | 1,510 |
+| kg_lock | 90,460 | 7,153 | 1.155 | 1 | 0.150 | 0.68 | 0.0 | 0 |
 | kg_handover (registered probe tick) | 21,025 | 2,667 | 0.340 | 0 | 0.000 | 0.73 | 0.0 | 0 |
 | kg_meas | 139,549 | 13,627 | 2.020 | 12 | 1.800 | -41.36 | -385198.1 | 9,706 |
 | kg_host | 196,563 | 27,902 | 3.239 | 5 | 0.683 | -102.38 | -16411.4 | 391 |
-| total of the block | 3,972,377 | 473,542 | 59.718 | 24 | 4.327 | -395.15 | | |
+| total of the block | 3,973,248 | 473,904 | 59.757 | 24 | 4.327 | -395.15 | | |
 
 | Module | Worst path start | Worst path end | Slack (ns) | Logic levels |
 |---|---|---|---:|---:|
@@ -227,7 +227,7 @@ kg_handover to the total of this run.
 | kg_coh | `u_state_ram.g_macro_512x64.u_macro` | `old_state[0]$_DFF_P_` | 3.59 | 0 |
 | kg_disc | `raw_mag_q[2][0]$_DFFE_PP_` | `num_q[51]$_DFFE_PP_` | -0.05 | 30 |
 | kg_loop | `cycle_q[2]$_DFFE_PN0P_` | `mul_q[33]$_DFFE_PN0P_` | 0.07 | 28 |
-| kg_lock | `u_est.ratio_bits_q[15]$_DFFE_PN0P_` | `u_est.scaled_q[72]$_DFFE_PN0P_` | -2.11 | 33 |
+| kg_lock | `chan_cfg[3299]` | `u_fsm.coast_over_q$_DFFE_PN0P_` | 0.68 | 22 |
 | kg_handover (registered probe tick) | `source_q[3]$_DFFE_PN0P_` | `cmd[297]` | 0.73 | 23 |
 | kg_meas | `order[115]$_DFF_PN0_` | `u_valid.row_good[79]$_DFF_PN0_` | -41.36 | 16 |
 | kg_host | `u_prompt_skid.rd_ptr[0]$_DFFE_PN0P_` | `u_prompt_skid.u_ram.rd_data[0]$_DFFE_PP_` | -102.38 | 4 |
@@ -369,14 +369,6 @@ Implementation and flow:
   92 loads before the 37-bit addition), and the multiplier forms 16 x 8
   partial products and negates in two halves (was -0.49 ns). The sums can
   take a cycle each, which moves the division one cycle later.
-  kg_lock -2.11 ns (1,510 endpoints). Its first run gave -20.13 ns, most
-  of it from one flop of the window's channel number selecting the state of
-  all 64 channels, and the channel is now held one-hot and the estimates
-  take a cycle each. The worst path is now one shift-and-add step of the
-  noise scaling on a T_I change (33 levels into `u_est.scaled_q`), then the
-  state machine's decision into the per-channel flags (-2.00 ns into
-  `misc_b_new_q`). The scaling step can be split over two cycles and the
-  decision needs a cycle of its own.
   kg_meas -41.36 ns (9,706 endpoints) and kg_host -102.38 ns (391
   endpoints), almost all of it one register driving a flop array's read
   multiplexers with no buffer (968 loads, 38.9 ns, and 2,291 loads, 92.6 ns),
@@ -394,9 +386,10 @@ Implementation and flow:
   Because nets are not buffered for fanout before placement, the figures of
   kg_corr, kg_meas and kg_host say little about their logic. Every unit is
   timed with the same budget of 0.4 of the period on each input and output,
-  not with the delays that kg_top gives it. Apart from kg_lock, none of these paths has
-  been pipelined. kg_coh (+3.59 ns), kg_loop (+0.07 ns) and kg_handover
-  (+0.73 ns, with its probe tick registered) now meet the clock.
+  not with the delays that kg_top gives it. Apart from kg_disc, none of these paths has
+  been pipelined. kg_coh (+3.59 ns), kg_loop (+0.07 ns), kg_lock (+0.68 ns)
+  and kg_handover (+0.73 ns, with its probe tick registered) now meet the
+  clock.
 * kg_fe has not been synthesized since the AGC's blanking limit and the
   decimator's code-rate word were added, so its row is from the earlier RTL.
 * `make pnr` has not produced a layout. The first attempt on this design
