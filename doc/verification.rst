@@ -1343,7 +1343,7 @@ new run holds lock. kg_lock counted one stale drop per restart.
 0.030 and 0.020 chip on the stopped and started ones.
 
 ``make test-trk_latency`` (64 channels): the worst time from a batch of dumps
-to a command is 2,124 cycles against 8,192, with every apply tick right.
+to a command is 2,158 cycles against 8,192, with every apply tick right.
 
 ``make test-trk_boc_shape``: 245 tap values, the largest difference from the
 BOC(1,1) function 0.0033 of the peak.
@@ -2207,6 +2207,14 @@ table with its line, because the arbiter no longer has that register. Row
 179, the reset branch of the group pointer (``if (!rst_n)`` made
 ``if (rst_n)``), takes its place as a control fault of the same unit and is
 killed by ``code_mem``.
+
+Rows 109 to 111 (kg_cordic) and 117 (kg_disc) left the table with their
+lines when each CORDIC micro-rotation was split over two register stages and
+the multiplier's schedule moved. Rows 183 and 180 to 182 replace them with the same
+kinds of fault on the new lines: the rotation's direction, the reset of the
+valid pipeline, the sign of y's high-half step and the FLL dot product. All
+four are killed by ``disc_unit``, and row 183 takes row 109's place in
+``dv/mutants/ci.txt``.
 
 Rows 12, 28 and 29 first named a test that does not build the mutated module
 (kg_timebase in ``meas_unit``, kg_handover in ``lock_unit``). Those rows now
