@@ -74,6 +74,21 @@
 #define KG_ACQ_PARAM(n)           (0x0180u + 4u * (n)) /* n = 0..7 */
 #define KG_MEAS_PARAM(n)          (0x01A0u + 4u * (n)) /* n = 0..3 */
 
+/* Tracking parameter words 3, 4 and 6 (a field left at zero takes its default) */
+#define KG_TRK_P3_PULLIN_LIMIT(x)   (((uint32_t)(x) & 0xFFu) << 8)  /* 100 ms units */
+#define KG_TRK_P4_STEPUP_WINDOWS(x) (((uint32_t)(x) & 0xFFu) << 16)
+#define KG_TRK_P6_DWELL(ms)         (((uint32_t)(ms) - 1u) & 0x3u)
+#define KG_TRK_P6_ROUNDS(r)         ((((uint32_t)(r) - 1u) & 0xFu) << 2)
+#define KG_TRK_P6_M(m)              (((uint32_t)(m) & 0xFu) << 6)
+#define KG_TRK_P6_N(n)              (((uint32_t)(n) & 0xFu) << 10)
+#define KG_TRK_P6_THRESHOLD(x)      (((uint32_t)(x) & 0xFFFFu) << 14) /* 8.8 */
+
+/* Acquisition parameter words 0, 2 and 3 (word 1 is the nominal code rate) */
+#define KG_ACQ_P0_SHIFT(k, sh)      (((uint32_t)(sh) & 0x3Fu) << (8u * ((uint32_t)(k) & 0x3u))) /* dwell k + 1 ms */
+#define KG_ACQ_P2_BATCHES(n)        ((uint32_t)(n) & 0xFFFFu) /* 0: whole code */
+#define KG_ACQ_P2_TOLERANCE(n)      (((uint32_t)(n) & 0xFu) << 16)
+#define KG_ACQ_P3_SAMPLE_DELAY(d)   ((uint32_t)(d) & 0xFFu)
+
 #define KG_MEAS_P0_GRID_EN        (1u << 0)
 #define KG_MEAS_P0_PPS_ALIGN      (1u << 1)
 #define KG_MEAS_P1_OFFSET_MASK    0x00FFFFFFu
@@ -120,6 +135,20 @@
 #define KG_CHAN_STATE(c)          (0x2000u + 0x40u * (c) + 0x20u)
 #define KG_CHAN_CN0_SLIPS(c)      (0x2000u + 0x40u * (c) + 0x24u)
 
+/* Channel state word and C/N0 word */
+#define KG_CHAN_STATE_MASK        0x7u /* kg_chan_state_e */
+#define KG_CHAN_STATE_SYNCED      (1u << 3)
+#define KG_CHAN_STATE_PHASE_LOCK  (1u << 4)
+#define KG_CHAN_STATE_COAST_SEEN  (1u << 5)
+#define KG_CHAN_STATE_SAT_SEEN    (1u << 6)
+#define KG_CHAN_STATE_TI_MASK     (0x7u << 8)
+#define KG_CHAN_STATE_TI_STEP(s)  (((s) >> 8) & 0x7u)
+#define KG_CHAN_STATE_ACTIVE      (1u << 15)
+#define KG_CHAN_STATE_GEN_MASK    (0xFFu << 16)
+#define KG_CHAN_STATE_GEN(s)      (((s) >> 16) & 0xFFu)
+#define KG_CHAN_CN0(s)            ((s) & 0xFFFFu) /* 2^-8 dB-Hz */
+#define KG_CHAN_SLIPS(s)          (((s) >> 16) & 0xFFFFu)
+
 /* Configuration word 0 */
 #define KG_CFG0_BAND_E5A          (1u << 0)
 #define KG_CFG0_CODE_SLOT(x)      (((uint32_t)(x) & 0x1Fu) << 8)
@@ -153,6 +182,7 @@
 #define KG_CMD_APPLY_TICK         0x301Cu
 #define KG_CMD_ISSUE              0x3020u
 #define KG_CMD_LAST_TICK          0x3024u
+#define KG_CMD_WORD(k)            (0x3000u + 4u * (k)) /* k = 0..6, CARR_CYCLES to CODE_PERIOD */
 #define KG_CMD_ISSUE_CHAN(c)      ((uint32_t)(c) & 0x3Fu)
 #define KG_CMD_ISSUE_STOP         (1u << 8)
 #define KG_CMD_ISSUE_TIMED        (1u << 9)
@@ -174,6 +204,27 @@
 #define KG_ACQ_STATUS_COUNT(s)    (((s) >> 8) & 0xFu)
 #define KG_ACQ_STATUS_DROPS(s)    (((s) >> 16) & 0xFFFFu)
 
+/* ACQ_JOB0 and ACQ_JOB1 */
+#define KG_ACQ_JOB0_ID(x)         ((uint32_t)(x) & 0xFFu)
+#define KG_ACQ_JOB0_AIDED         (1u << 8)
+#define KG_ACQ_JOB0_LOAD          (1u << 9)
+#define KG_ACQ_JOB0_CHAN(x)       (((uint32_t)(x) & 0x3Fu) << 10)
+#define KG_ACQ_JOB0_GEN(x)        (((uint32_t)(x) & 0xFFu) << 16)
+#define KG_ACQ_JOB0_CODE_SLOT(x)  (((uint32_t)(x) & 0x1Fu) << 24)
+#define KG_ACQ_JOB1_HALF_CHIP(x)  ((uint32_t)(x) & 0x3FFFu)
+#define KG_ACQ_JOB1_DWELL(ms)     ((((uint32_t)(ms) - 1u) & 0x3u) << 16)
+#define KG_ACQ_JOB1_ROUNDS(r)     ((((uint32_t)(r) - 1u) & 0xFu) << 20)
+#define KG_ACQ_JOB1_M(m)          (((uint32_t)(m) & 0xFu) << 24)
+#define KG_ACQ_JOB1_N(n)          (((uint32_t)(n) & 0xFu) << 28)
+/* ACQ_RESULT0, 1 and 3 */
+#define KG_ACQ_RES_DETECTED       (1u << 0)
+#define KG_ACQ_RES_VERIFIED       (1u << 1)
+#define KG_ACQ_RES_CHAN(s)        (((s) >> 8) & 0x3Fu)
+#define KG_ACQ_RES_GEN(s)         (((s) >> 16) & 0xFFu)
+#define KG_ACQ_RES_ID(s)          (((s) >> 24) & 0xFFu)
+#define KG_ACQ_RES_HALF_CHIP(s)   ((s) & 0x3FFFu)
+#define KG_ACQ_RES_PEAK(s)        ((s) & 0xFFFFFFu)
+
 /* Windows onto unit tables and RAMs: byte offset 4 * word address */
 #define KG_WIN_CODE               0x040000u
 #define KG_WIN_LOOP_TABLE         0x080000u
@@ -181,6 +232,24 @@
 #define KG_WIN_FE_E5A             0x100000u
 #define KG_WIN_ACQ_MAP            0x140000u
 #define KG_WIN_WORD(win, a)       ((win) + 4u * (uint32_t)(a))
+
+/* Loop table window: band 0 E1 or 1 E5a, T_I step, slot 0..8 */
+#define KG_LOOP_WORD(band, ti, slot) \
+  ((((uint32_t)(band) & 0x1u) << 7) | (((uint32_t)(ti) & 0x7u) << 4) | ((uint32_t)(slot) & 0xFu))
+#define KG_LOOP_SLOTS_USED        9u
+
+/* Acquisition map window: unit status and the last result, word addresses */
+#define KG_ACQ_WIN_STATUS         0x1004u
+#define KG_ACQ_WIN_DWELL_START    0x1005u
+#define KG_ACQ_WIN_RESULT(n)      (0x1008u + (uint32_t)(n)) /* n = 0..4 */
+#define KG_ACQ_WIN_QUEUE_COUNT(s) (((s) >> 24) & 0xFFu)
+#define KG_ACQ_WIN_JOB_ID(s)      (((s) >> 16) & 0xFFu)
+#define KG_ACQ_WIN_JOB_RUNNING    (1u << 8)
+#define KG_ACQ_WIN_RES_ID(s)      ((s) & 0xFFu)
+#define KG_ACQ_WIN_RES_DETECTED   (1u << 8)
+#define KG_ACQ_WIN_RES_VERIFIED   (1u << 9)
+#define KG_ACQ_WIN_RES_CHAN(s)    (((s) >> 16) & 0x3Fu)
+#define KG_ACQ_WIN_RES_GEN(s)     (((s) >> 24) & 0xFFu)
 
 /* Front-end AGC parameter word 1 */
 #define KG_FE_AGC_WINDOW(w)       ((uint32_t)(w) & 0x1Fu)              /* 2^w ticks, 11..24 */
@@ -190,6 +259,7 @@
 /* Front-end window words and the blanking parameter words 2 and 3 */
 #define KG_FE_BLANK_SAMPLES       0x30u
 #define KG_FE_BLANK_PULSES        0x31u
+#define KG_FE_WIN_GAIN            0x20u
 #define KG_FE_BLANK_ENABLE        (1u << 0)
 #define KG_FE_BLANK_CLEAR         (1u << 1)
 #define KG_FE_BLANK_WINDOW(w)     ((((uint32_t)(w) - 1u) & 0xFu) << 8)  /* w = 1..16 */

@@ -79,6 +79,39 @@ package kg_regs_pkg;
   function automatic logic [31:0] KG_MEAS_PARAM(input logic [63:0] arg_n);
     return 32'((32'h01A0 + 32'd4 * (arg_n)));
   endfunction
+  function automatic logic [31:0] KG_TRK_P3_PULLIN_LIMIT(input logic [63:0] arg_x);
+    return 32'(((32'(arg_x) & 32'hFF) << 8));
+  endfunction
+  function automatic logic [31:0] KG_TRK_P4_STEPUP_WINDOWS(input logic [63:0] arg_x);
+    return 32'(((32'(arg_x) & 32'hFF) << 16));
+  endfunction
+  function automatic logic [31:0] KG_TRK_P6_DWELL(input logic [63:0] arg_ms);
+    return 32'(((32'(arg_ms) - 32'd1) & 32'h3));
+  endfunction
+  function automatic logic [31:0] KG_TRK_P6_ROUNDS(input logic [63:0] arg_r);
+    return 32'((((32'(arg_r) - 32'd1) & 32'hF) << 2));
+  endfunction
+  function automatic logic [31:0] KG_TRK_P6_M(input logic [63:0] arg_m);
+    return 32'(((32'(arg_m) & 32'hF) << 6));
+  endfunction
+  function automatic logic [31:0] KG_TRK_P6_N(input logic [63:0] arg_n);
+    return 32'(((32'(arg_n) & 32'hF) << 10));
+  endfunction
+  function automatic logic [31:0] KG_TRK_P6_THRESHOLD(input logic [63:0] arg_x);
+    return 32'(((32'(arg_x) & 32'hFFFF) << 14));
+  endfunction
+  function automatic logic [31:0] KG_ACQ_P0_SHIFT(input logic [63:0] arg_k, input logic [63:0] arg_sh);
+    return 32'(((32'(arg_sh) & 32'h3F) << (32'd8 * (32'(arg_k) & 32'h3))));
+  endfunction
+  function automatic logic [31:0] KG_ACQ_P2_BATCHES(input logic [63:0] arg_n);
+    return 32'((32'(arg_n) & 32'hFFFF));
+  endfunction
+  function automatic logic [31:0] KG_ACQ_P2_TOLERANCE(input logic [63:0] arg_n);
+    return 32'(((32'(arg_n) & 32'hF) << 16));
+  endfunction
+  function automatic logic [31:0] KG_ACQ_P3_SAMPLE_DELAY(input logic [63:0] arg_d);
+    return 32'((32'(arg_d) & 32'hFF));
+  endfunction
   localparam logic [31:0] KG_MEAS_P0_GRID_EN = 32'((32'd1 << 0));
   localparam logic [31:0] KG_MEAS_P0_PPS_ALIGN = 32'((32'd1 << 1));
   localparam logic [31:0] KG_MEAS_P1_OFFSET_MASK = 32'h00FFFFFF;
@@ -157,6 +190,26 @@ package kg_regs_pkg;
   function automatic logic [31:0] KG_CHAN_CN0_SLIPS(input logic [63:0] arg_c);
     return 32'((32'h2000 + 32'h40 * (arg_c) + 32'h24));
   endfunction
+  localparam logic [31:0] KG_CHAN_STATE_MASK = 32'h7;
+  localparam logic [31:0] KG_CHAN_STATE_SYNCED = 32'((32'd1 << 3));
+  localparam logic [31:0] KG_CHAN_STATE_PHASE_LOCK = 32'((32'd1 << 4));
+  localparam logic [31:0] KG_CHAN_STATE_COAST_SEEN = 32'((32'd1 << 5));
+  localparam logic [31:0] KG_CHAN_STATE_SAT_SEEN = 32'((32'd1 << 6));
+  localparam logic [31:0] KG_CHAN_STATE_TI_MASK = 32'((32'h7 << 8));
+  function automatic logic [31:0] KG_CHAN_STATE_TI_STEP(input logic [63:0] arg_s);
+    return 32'((((arg_s) >> 8) & 32'h7));
+  endfunction
+  localparam logic [31:0] KG_CHAN_STATE_ACTIVE = 32'((32'd1 << 15));
+  localparam logic [31:0] KG_CHAN_STATE_GEN_MASK = 32'((32'hFF << 16));
+  function automatic logic [31:0] KG_CHAN_STATE_GEN(input logic [63:0] arg_s);
+    return 32'((((arg_s) >> 16) & 32'hFF));
+  endfunction
+  function automatic logic [31:0] KG_CHAN_CN0(input logic [63:0] arg_s);
+    return 32'(((arg_s) & 32'hFFFF));
+  endfunction
+  function automatic logic [31:0] KG_CHAN_SLIPS(input logic [63:0] arg_s);
+    return 32'((((arg_s) >> 16) & 32'hFFFF));
+  endfunction
   localparam logic [31:0] KG_CFG0_BAND_E5A = 32'((32'd1 << 0));
   function automatic logic [31:0] KG_CFG0_CODE_SLOT(input logic [63:0] arg_x);
     return 32'(((32'(arg_x) & 32'h1F) << 8));
@@ -203,6 +256,9 @@ package kg_regs_pkg;
   localparam logic [31:0] KG_CMD_APPLY_TICK = 32'h301C;
   localparam logic [31:0] KG_CMD_ISSUE = 32'h3020;
   localparam logic [31:0] KG_CMD_LAST_TICK = 32'h3024;
+  function automatic logic [31:0] KG_CMD_WORD(input logic [63:0] arg_k);
+    return 32'((32'h3000 + 32'd4 * (arg_k)));
+  endfunction
   function automatic logic [31:0] KG_CMD_ISSUE_CHAN(input logic [63:0] arg_c);
     return 32'((32'(arg_c) & 32'h3F));
   endfunction
@@ -237,6 +293,52 @@ package kg_regs_pkg;
   function automatic logic [31:0] KG_ACQ_STATUS_DROPS(input logic [63:0] arg_s);
     return 32'((((arg_s) >> 16) & 32'hFFFF));
   endfunction
+  function automatic logic [31:0] KG_ACQ_JOB0_ID(input logic [63:0] arg_x);
+    return 32'((32'(arg_x) & 32'hFF));
+  endfunction
+  localparam logic [31:0] KG_ACQ_JOB0_AIDED = 32'((32'd1 << 8));
+  localparam logic [31:0] KG_ACQ_JOB0_LOAD = 32'((32'd1 << 9));
+  function automatic logic [31:0] KG_ACQ_JOB0_CHAN(input logic [63:0] arg_x);
+    return 32'(((32'(arg_x) & 32'h3F) << 10));
+  endfunction
+  function automatic logic [31:0] KG_ACQ_JOB0_GEN(input logic [63:0] arg_x);
+    return 32'(((32'(arg_x) & 32'hFF) << 16));
+  endfunction
+  function automatic logic [31:0] KG_ACQ_JOB0_CODE_SLOT(input logic [63:0] arg_x);
+    return 32'(((32'(arg_x) & 32'h1F) << 24));
+  endfunction
+  function automatic logic [31:0] KG_ACQ_JOB1_HALF_CHIP(input logic [63:0] arg_x);
+    return 32'((32'(arg_x) & 32'h3FFF));
+  endfunction
+  function automatic logic [31:0] KG_ACQ_JOB1_DWELL(input logic [63:0] arg_ms);
+    return 32'((((32'(arg_ms) - 32'd1) & 32'h3) << 16));
+  endfunction
+  function automatic logic [31:0] KG_ACQ_JOB1_ROUNDS(input logic [63:0] arg_r);
+    return 32'((((32'(arg_r) - 32'd1) & 32'hF) << 20));
+  endfunction
+  function automatic logic [31:0] KG_ACQ_JOB1_M(input logic [63:0] arg_m);
+    return 32'(((32'(arg_m) & 32'hF) << 24));
+  endfunction
+  function automatic logic [31:0] KG_ACQ_JOB1_N(input logic [63:0] arg_n);
+    return 32'(((32'(arg_n) & 32'hF) << 28));
+  endfunction
+  localparam logic [31:0] KG_ACQ_RES_DETECTED = 32'((32'd1 << 0));
+  localparam logic [31:0] KG_ACQ_RES_VERIFIED = 32'((32'd1 << 1));
+  function automatic logic [31:0] KG_ACQ_RES_CHAN(input logic [63:0] arg_s);
+    return 32'((((arg_s) >> 8) & 32'h3F));
+  endfunction
+  function automatic logic [31:0] KG_ACQ_RES_GEN(input logic [63:0] arg_s);
+    return 32'((((arg_s) >> 16) & 32'hFF));
+  endfunction
+  function automatic logic [31:0] KG_ACQ_RES_ID(input logic [63:0] arg_s);
+    return 32'((((arg_s) >> 24) & 32'hFF));
+  endfunction
+  function automatic logic [31:0] KG_ACQ_RES_HALF_CHIP(input logic [63:0] arg_s);
+    return 32'(((arg_s) & 32'h3FFF));
+  endfunction
+  function automatic logic [31:0] KG_ACQ_RES_PEAK(input logic [63:0] arg_s);
+    return 32'(((arg_s) & 32'hFFFFFF));
+  endfunction
   localparam logic [31:0] KG_WIN_CODE = 32'h040000;
   localparam logic [31:0] KG_WIN_LOOP_TABLE = 32'h080000;
   localparam logic [31:0] KG_WIN_FE_E1 = 32'h0C0000;
@@ -244,6 +346,33 @@ package kg_regs_pkg;
   localparam logic [31:0] KG_WIN_ACQ_MAP = 32'h140000;
   function automatic logic [31:0] KG_WIN_WORD(input logic [63:0] arg_win, input logic [63:0] arg_a);
     return 32'(((arg_win) + 32'd4 * 32'(arg_a)));
+  endfunction
+  function automatic logic [31:0] KG_LOOP_WORD(input logic [63:0] arg_band, input logic [63:0] arg_ti, input logic [63:0] arg_slot);
+    return 32'((((32'(arg_band) & 32'h1) << 7) | ((32'(arg_ti) & 32'h7) << 4) | (32'(arg_slot) & 32'hF)));
+  endfunction
+  localparam logic [31:0] KG_LOOP_SLOTS_USED = 32'(32'd9);
+  localparam logic [31:0] KG_ACQ_WIN_STATUS = 32'h1004;
+  localparam logic [31:0] KG_ACQ_WIN_DWELL_START = 32'h1005;
+  function automatic logic [31:0] KG_ACQ_WIN_RESULT(input logic [63:0] arg_n);
+    return 32'((32'h1008 + 32'(arg_n)));
+  endfunction
+  function automatic logic [31:0] KG_ACQ_WIN_QUEUE_COUNT(input logic [63:0] arg_s);
+    return 32'((((arg_s) >> 24) & 32'hFF));
+  endfunction
+  function automatic logic [31:0] KG_ACQ_WIN_JOB_ID(input logic [63:0] arg_s);
+    return 32'((((arg_s) >> 16) & 32'hFF));
+  endfunction
+  localparam logic [31:0] KG_ACQ_WIN_JOB_RUNNING = 32'((32'd1 << 8));
+  function automatic logic [31:0] KG_ACQ_WIN_RES_ID(input logic [63:0] arg_s);
+    return 32'(((arg_s) & 32'hFF));
+  endfunction
+  localparam logic [31:0] KG_ACQ_WIN_RES_DETECTED = 32'((32'd1 << 8));
+  localparam logic [31:0] KG_ACQ_WIN_RES_VERIFIED = 32'((32'd1 << 9));
+  function automatic logic [31:0] KG_ACQ_WIN_RES_CHAN(input logic [63:0] arg_s);
+    return 32'((((arg_s) >> 16) & 32'h3F));
+  endfunction
+  function automatic logic [31:0] KG_ACQ_WIN_RES_GEN(input logic [63:0] arg_s);
+    return 32'((((arg_s) >> 24) & 32'hFF));
   endfunction
   function automatic logic [31:0] KG_FE_AGC_WINDOW(input logic [63:0] arg_w);
     return 32'((32'(arg_w) & 32'h1F));
@@ -259,6 +388,7 @@ package kg_regs_pkg;
   endfunction
   localparam logic [31:0] KG_FE_BLANK_SAMPLES = 32'h30;
   localparam logic [31:0] KG_FE_BLANK_PULSES = 32'h31;
+  localparam logic [31:0] KG_FE_WIN_GAIN = 32'h20;
   localparam logic [31:0] KG_FE_BLANK_ENABLE = 32'((32'd1 << 0));
   localparam logic [31:0] KG_FE_BLANK_CLEAR = 32'((32'd1 << 1));
   function automatic logic [31:0] KG_FE_BLANK_WINDOW(input logic [63:0] arg_w);
