@@ -115,13 +115,17 @@ module kg_coh_sync
     end
   end
 
+  // The counts change only while a job issues. Stage 2 masks them with the
+  // lane valid flags, so idle cycles need not recount the old maps.
   always_ff @(posedge clk) begin
-    base1_q <= base_q;
-    for (int unsigned k = 0; k < Lanes; k++) begin
-      map_t diff;
-      diff = (sign_q ^ rotate(code_q, band_q, k)) & mask_q;
-      for (int unsigned g = 0; g < Groups; g++) begin
-        group_count_q[k][g] <= count_ones(diff[g*GroupW+:GroupW]);
+    if (issuing) begin
+      base1_q <= base_q;
+      for (int unsigned k = 0; k < Lanes; k++) begin
+        map_t diff;
+        diff = (sign_q ^ rotate(code_q, band_q, k)) & mask_q;
+        for (int unsigned g = 0; g < Groups; g++) begin
+          group_count_q[k][g] <= count_ones(diff[g*GroupW+:GroupW]);
+        end
       end
     end
   end
@@ -138,25 +142,32 @@ module kg_coh_sync
       within_margin_q <= '{default: '0};
       last2_q <= 1'b0;
     end else begin
-      for (int unsigned k = 0; k < Lanes; k++) begin
-        logic [ErrW-1:0] errors;
-        logic [ErrW-1:0] errors_complement;
-        errors = '0;
-        for (int unsigned g = 0; g < Groups; g++) begin
-          errors = errors + ErrW'(group_count_q[k][g]);
+      if (|lane_valid_q) begin
+        for (int unsigned k = 0; k < Lanes; k++) begin
+          logic [ErrW-1:0] errors;
+          logic [ErrW-1:0] errors_complement;
+          errors = '0;
+          for (int unsigned g = 0; g < Groups; g++) begin
+            errors = errors + ErrW'(group_count_q[k][g]);
+          end
+          errors_complement = length_q - errors;
+          within_bound_q[0][k]  <= lane_valid_q[k] && (errors <= bound_q);
+          within_bound_q[1][k]  <= lane_valid_q[k] && (errors_complement <= bound_q);
+          within_margin_q[0][k] <= lane_valid_q[k] && (errors <= margin_bound_q);
+          within_margin_q[1][k] <= lane_valid_q[k] && (errors_complement <= margin_bound_q);
         end
-        errors_complement = length_q - errors;
-        within_bound_q[0][k]  <= lane_valid_q[k] && (errors <= bound_q);
-        within_bound_q[1][k]  <= lane_valid_q[k] && (errors_complement <= bound_q);
-        within_margin_q[0][k] <= lane_valid_q[k] && (errors <= margin_bound_q);
-        within_margin_q[1][k] <= lane_valid_q[k] && (errors_complement <= margin_bound_q);
+      end else begin
+        within_bound_q  <= '{default: '0};
+        within_margin_q <= '{default: '0};
       end
       last2_q <= last1_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    base2_q <= base1_q;
+    if (|lane_valid_q) begin
+      base2_q <= base1_q;
+    end
   end
 
   // Stage 3: count candidates near the bound and keep the matching one
