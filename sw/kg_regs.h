@@ -233,6 +233,10 @@
 #define KG_WIN_ACQ_MAP            0x140000u
 #define KG_WIN_WORD(win, a)       ((win) + 4u * (uint32_t)(a))
 
+/* Code window: code RAM at word 0, secondary RAM and LFSR tap table */
+#define KG_CODE_WIN_SEC           0x2000u
+#define KG_CODE_WIN_LFSR          0x2100u
+
 /* Loop table window: band 0 E1 or 1 E5a, T_I step, slot 0..8 */
 #define KG_LOOP_WORD(band, ti, slot) \
   ((((uint32_t)(band) & 0x1u) << 7) | (((uint32_t)(ti) & 0x7u) << 4) | ((uint32_t)(slot) & 0xFu))
@@ -250,6 +254,12 @@
 #define KG_ACQ_WIN_RES_VERIFIED   (1u << 9)
 #define KG_ACQ_WIN_RES_CHAN(s)    (((s) >> 16) & 0x3Fu)
 #define KG_ACQ_WIN_RES_GEN(s)     (((s) >> 24) & 0xFFu)
+
+/* Front-end parameter words: 0 control, 1 AGC, 2 and 3 blanking, 4 to 7 notches */
+#define KG_FE_WORD_CONTROL        0u
+#define KG_FE_WORD_AGC            1u
+#define KG_FE_WORD_BLANK          2u
+#define KG_FE_WORD_BLANK_HOLD     3u
 
 /* Front-end AGC parameter word 1 */
 #define KG_FE_AGC_WINDOW(w)       ((uint32_t)(w) & 0x1Fu)              /* 2^w ticks, 11..24 */

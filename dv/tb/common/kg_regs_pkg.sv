@@ -347,6 +347,8 @@ package kg_regs_pkg;
   function automatic logic [31:0] KG_WIN_WORD(input logic [63:0] arg_win, input logic [63:0] arg_a);
     return 32'(((arg_win) + 32'd4 * 32'(arg_a)));
   endfunction
+  localparam logic [31:0] KG_CODE_WIN_SEC = 32'h2000;
+  localparam logic [31:0] KG_CODE_WIN_LFSR = 32'h2100;
   function automatic logic [31:0] KG_LOOP_WORD(input logic [63:0] arg_band, input logic [63:0] arg_ti, input logic [63:0] arg_slot);
     return 32'((((32'(arg_band) & 32'h1) << 7) | ((32'(arg_ti) & 32'h7) << 4) | (32'(arg_slot) & 32'hF)));
   endfunction
@@ -374,6 +376,10 @@ package kg_regs_pkg;
   function automatic logic [31:0] KG_ACQ_WIN_RES_GEN(input logic [63:0] arg_s);
     return 32'((((arg_s) >> 24) & 32'hFF));
   endfunction
+  localparam logic [31:0] KG_FE_WORD_CONTROL = 32'(32'd0);
+  localparam logic [31:0] KG_FE_WORD_AGC = 32'(32'd1);
+  localparam logic [31:0] KG_FE_WORD_BLANK = 32'(32'd2);
+  localparam logic [31:0] KG_FE_WORD_BLANK_HOLD = 32'(32'd3);
   function automatic logic [31:0] KG_FE_AGC_WINDOW(input logic [63:0] arg_w);
     return 32'((32'(arg_w) & 32'h1F));
   endfunction
