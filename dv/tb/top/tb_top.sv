@@ -2,6 +2,7 @@
 `timescale 1ns / 1ps
 module tb_top
   import kg_pkg::*;
+  import kg_regs_pkg::*;
 #(
     parameter int Shipped  = 0,
     parameter int AcqLanes = 0

@@ -123,7 +123,7 @@ task automatic rd(input logic [31:0] addr, output logic [31:0] data,
 endtask
 
 task automatic rd_expect(input logic [31:0] addr, input logic [31:0] value,
-                         input logic [31:0] mask = 32'hFFFF_FFFF);
+                         input logic [31:0] mask = '1);
   logic [31:0] data;
   rd(addr, data);
   check((data & mask) == (value & mask), $sformatf(
@@ -132,8 +132,8 @@ endtask
 
 task automatic read_time(output longint unsigned t);
   logic [31:0] lo, hi;
-  rd(32'h018, lo);
-  rd(32'h01C, hi);
+  rd(KG_TIME_LO, lo);
+  rd(KG_TIME_HI, hi);
   t = {hi, lo};
 endtask
 
@@ -198,25 +198,41 @@ task automatic load_code_memory(input logic verify);
   int unsigned count = 0;
   foreach (setup_lines[k]) begin
     if (setup_lines[k].key == "mem") begin
-      wr(32'h040000 + 4 * setup_lines[k].index, setup_lines[k].value[31:0]);
+      wr(KG_WIN_WORD(KG_WIN_CODE, setup_lines[k].index), setup_lines[k].value[31:0]);
       count++;
     end
   end
   if (verify) begin
     foreach (setup_lines[k]) begin
       if (setup_lines[k].key == "mem")
-        rd_expect(32'h040000 + 4 * setup_lines[k].index, setup_lines[k].value[31:0]);
+        rd_expect(KG_WIN_WORD(KG_WIN_CODE, setup_lines[k].index), setup_lines[k].value[31:0]);
     end
   end
   note($sformatf("code memory: %0d words written%s", count, verify ? " and read back" : ""));
 endtask
 
+// ACQ_JOB0 and ACQ_JOB1 words
+function automatic logic [31:0] acq_job0(input logic [7:0] id, input logic aided, input logic load,
+                                         input int unsigned chan, input logic [7:0] gen,
+                                         input int unsigned code_slot);
+  logic [31:0] word = KG_ACQ_JOB0_ID(id) | KG_ACQ_JOB0_CHAN(chan) | KG_ACQ_JOB0_GEN(gen);
+  if (aided) word |= KG_ACQ_JOB0_AIDED;
+  if (load) word |= KG_ACQ_JOB0_LOAD;
+  return word | KG_ACQ_JOB0_CODE_SLOT(code_slot);
+endfunction
+
+function automatic logic [31:0] acq_job1(input int unsigned half, input int unsigned dwell_ms,
+                                         input int unsigned rounds, input int unsigned m,
+                                         input int unsigned n);
+  return KG_ACQ_JOB1_HALF_CHIP(half) | KG_ACQ_JOB1_DWELL(dwell_ms) | KG_ACQ_JOB1_ROUNDS(rounds) |
+      KG_ACQ_JOB1_M(m) | KG_ACQ_JOB1_N(n);
+endfunction
+
 // Channel configuration from "cfg" lines (index = channel * 8 + word)
 task automatic configure_channel(input int unsigned chan);
-  for (int w = 0; w < 6; w++) wr(32'h1000 + 32'h40 * chan + 4 * w, 32'(kv("cfg", chan * 8 + w)));
-  wr(32'h1000 + 32'h40 * chan + 32'h3C, 32'h1);
-  for (int w = 0; w < 6; w++)
-    rd_expect(32'h2000 + 32'h40 * chan + 4 * w, 32'(kv("cfg", chan * 8 + w)));
+  for (int w = 0; w < 6; w++) wr(KG_CHAN_SHADOW(chan, w), 32'(kv("cfg", chan * 8 + w)));
+  wr(KG_CHAN_COMMIT(chan), 32'd1);
+  for (int w = 0; w < 6; w++) rd_expect(KG_CHAN_ACTIVE(chan, w), 32'(kv("cfg", chan * 8 + w)));
 endtask
 
 // ---------------------------------------------------------------------------
@@ -224,6 +240,21 @@ endtask
 // ---------------------------------------------------------------------------
 
 typedef logic [511:0] record_t;
+
+// Record layouts of the register header. A prompt record fills the low half.
+function automatic kg_regs_pkg::kg_meas_rec_t meas_record(input record_t rec);
+  return kg_regs_pkg::kg_meas_rec_t'(rec);
+endfunction
+
+function automatic kg_regs_pkg::kg_prompt_rec_t prompt_record(input record_t rec);
+  return kg_regs_pkg::kg_prompt_rec_t'(rec[$bits(kg_regs_pkg::kg_prompt_rec_t)-1:0]);
+endfunction
+
+// Both kinds carry the sequence number in the same place
+function automatic logic [31:0] record_seq(input record_t rec);
+  kg_regs_pkg::kg_prompt_rec_t head = prompt_record(rec);
+  return head.seq;
+endfunction
 
 logic [31:0] ring_base[2];
 int unsigned ring_size[2];
@@ -236,24 +267,23 @@ int unsigned ring_services[2] = '{default: 0};
 task automatic ring_start(input int unsigned r, input logic [31:0] base, input int unsigned size,
                           input logic [31:0] head_addr, input int unsigned coal_count,
                           input int unsigned coal_time);
-  logic [31:0] reg_base = 32'h400 + 32'h40 * r;
   logic [31:0] status;
-  wr(reg_base + 32'h00, 32'h0);
-  do rd(reg_base + 32'h18, status); while (status[4]);
+  wr(KG_RING_CTRL(r), 32'd0);
+  do rd(KG_RING_STATUS(r), status); while ((status & KG_RING_STATUS_BUSY) != 0);
   ring_base[r] = base;
   ring_size[r] = size;
   ring_head_addr[r] = head_addr;
   ring_tail[r] = 0;
-  wr(reg_base + 32'h04, base);
-  wr(reg_base + 32'h08, size);
-  wr(reg_base + 32'h0C, head_addr);
-  wr(reg_base + 32'h28, coal_count);
-  wr(reg_base + 32'h2C, coal_time);
+  wr(KG_RING_BASE(r), base);
+  wr(KG_RING_SIZE(r), size);
+  wr(KG_RING_HEAD_ADDR(r), head_addr);
+  wr(KG_RING_COAL_COUNT(r), coal_count);
+  wr(KG_RING_COAL_TIME(r), coal_time);
   u_mem.write64(head_addr, 64'h0);
   u_mem.ring_lo[r]   = base;
   u_mem.ring_hi[r]   = base + size * ring_beats[r] * 8;
   u_mem.ring_head[r] = head_addr;
-  wr(reg_base + 32'h00, 32'h1);
+  wr(KG_RING_CTRL(r), KG_RING_CTRL_ENABLE);
 endtask
 
 // Reads every published record and hands the space back
@@ -275,7 +305,7 @@ task automatic ring_service(input int unsigned r);
     moved++;
   end
   if (moved != 0) begin
-    wr(32'h400 + 32'h40 * r + 32'h10, ring_tail[r]);
+    wr(KG_RING_TAIL(r), ring_tail[r]);
     ring_services[r]++;
   end
 endtask

@@ -5,6 +5,14 @@ localparam logic [31:0] MeasHead = 32'h8030_0008;
 localparam logic [31:0] PromptBase = 32'h8010_0F00;
 localparam logic [31:0] PromptHead = 32'h8030_0010;
 
+// Ring and handover bits of STATUS
+localparam logic [31:0] RingEvents = KG_ST_MEAS_RING | KG_ST_PROMPT_RING | KG_ST_MEAS_RING_HALT |
+    KG_ST_PROMPT_RING_HALT | KG_ST_MEAS_RING_DROP | KG_ST_PROMPT_RING_DROP;
+
+// Channel state word in track with secondary sync
+localparam logic [31:0] TrackSyncedMask = KG_CHAN_STATE_MASK | KG_CHAN_STATE_SYNCED;
+localparam logic [31:0] TrackSynced = 32'(ChTrack) | KG_CHAN_STATE_SYNCED;
+
 // ---------------------------------------------------------------------------
 // Monitors
 // ---------------------------------------------------------------------------
@@ -135,9 +143,12 @@ task automatic check_registers();
   longint unsigned t_first, t_last, t;
   int unsigned latency;
   logic [1:0] resp;
-  rd_expect(32'h000, 32'h4B47_4E53);
-  rd_expect(32'h004, {8'd1, 8'd0, 8'(Cfg.num_engines), 8'(NumChan)});
-  u_host.read_timed(32'h000, data, resp, latency);
+  rd_expect(KG_ID, KG_ID_VALUE);
+  rd(KG_VERSION, data);
+  check(KG_VERSION_MAJOR(data) == 1 && KG_VERSION_MINOR(data) == 0 && KG_VERSION_ENGINES(data
+        ) == Cfg.num_engines && KG_VERSION_CHANNELS(data) == NumChan, $sformatf("VERSION %h", data
+        ));
+  u_host.read_timed(KG_ID, data, resp, latency);
   note($sformatf("register read: R taken %0d edges after AR", latency));
 
   t_first = tb_time;
@@ -146,59 +157,63 @@ task automatic check_registers();
   check(t >= t_first && t <= t_last, $sformatf("TIME %0d outside %0d..%0d", t, t_first, t_last));
 
   // Parameter word with byte strobes
-  wr(32'h1AC, 32'h1122_3344);
+  wr(KG_MEAS_PARAM(3), 32'h1122_3344);
   begin
     logic [1:0] r;
-    u_host.write(32'h1AC, 32'hAABB_CCDD, r, 4'b0101);
+    u_host.write(KG_MEAS_PARAM(3), 32'hAABB_CCDD, r, 4'b0101);
     check(r == RespOkay, "strobed write response");
   end
-  rd_expect(32'h1AC, 32'h11BB_33DD);
-  wr(32'h1AC, 32'h0);
+  rd_expect(KG_MEAS_PARAM(3), 32'h11BB_33DD);
+  wr(KG_MEAS_PARAM(3), 32'h0);
 
-  // Unmapped, unaligned, beyond the channels, read-only block
+  // Unmapped global word, unmapped window space and an unaligned address,
+  // which the map has no name for
   rd(32'h0000_0038, data, RespSlvErr);
   rd(32'h0018_0000, data, RespSlvErr);
   rd(32'h0000_0002, data, RespSlvErr);
   wr(32'h0000_0038, 32'h1, RespSlvErr);
+
+  // Beyond the channels, the active block, the state offset of the shadow block
   if (NumChan < MaxChannels) begin
-    rd(32'h1000 + 32'h40 * NumChan, data, RespSlvErr);
-    wr(32'h1000 + 32'h40 * NumChan, 32'h1, RespSlvErr);
-    wr(32'h3020, 32'(NumChan), RespSlvErr);
+    rd(KG_CHAN_SHADOW(NumChan, 0), data, RespSlvErr);
+    wr(KG_CHAN_SHADOW(NumChan, 0), 32'h1, RespSlvErr);
+    wr(KG_CMD_ISSUE, KG_CMD_ISSUE_CHAN(NumChan), RespSlvErr);
   end
-  wr(32'h2000, 32'h1, RespSlvErr);
-  rd(32'h1000 + 32'h20, data, RespSlvErr);
-  rd_expect(32'h00C, 32'h0, 32'hFE00_0000);
+  wr(KG_CHAN_ACTIVE(0, 0), 32'h1, RespSlvErr);
+  rd(KG_CHAN_SHADOW(0, 0) + (KG_CHAN_STATE(0) - KG_CHAN_ACTIVE(0, 0)), data, RespSlvErr);
+  rd_expect(KG_STATUS, 32'h0, RingEvents | KG_ST_HANDOVER_DONE);
 endtask
 
 // Loop coefficients of every E5a entry set to zero, after checking that the
 // reset table is there
 task automatic zero_e5a_loop_gains();
   logic [31:0] data;
-  rd(32'h080000 + 4 * ((1 << 7) | (0 << 4) | 0), data);
+  rd(KG_WIN_WORD(KG_WIN_LOOP_TABLE, KG_LOOP_WORD(BandE5a, 0, 0)), data);
   check(data != 0, "E5a step 0 pll2_k1 reads zero after reset");
-  rd(32'h080000 + 4 * ((1 << 7) | (0 << 4) | 9), data);
+  rd(KG_WIN_WORD(KG_WIN_LOOP_TABLE, KG_LOOP_WORD(BandE5a, 0, KG_LOOP_SLOTS_USED)), data);
   check(data == 0, "reserved loop table slot reads nonzero");
-  for (int ti = 0; ti < 8; ti++)
-    for (int slot = 0; slot < 9; slot++) wr(32'h080000 + 4 * ((1 << 7) | (ti << 4) | slot), 0);
-  for (int slot = 0; slot < 9; slot++)
-    rd_expect(32'h080000 + 4 * ((1 << 7) | (3 << 4) | slot), 32'h0);
+  for (int ti = 0; ti < 2 ** TiStepW; ti++)
+    for (int slot = 0; slot < KG_LOOP_SLOTS_USED; slot++)
+      wr(KG_WIN_WORD(KG_WIN_LOOP_TABLE, KG_LOOP_WORD(BandE5a, ti, slot)), 0);
+  for (int slot = 0; slot < KG_LOOP_SLOTS_USED; slot++)
+    rd_expect(KG_WIN_WORD(KG_WIN_LOOP_TABLE, KG_LOOP_WORD(BandE5a, 3, slot)), 32'h0);
 endtask
 
 // Timed host start of a channel from the "start" lines
 task automatic start_channel(input int unsigned chan);
   logic [31:0] tick = 32'(kv("start_tick", chan));
-  for (int k = 0; k < 7; k++) wr(32'h3000 + 4 * k, 32'(kv("start", chan * 8 + k)));
-  wr(32'h301C, tick);
+  for (int k = 0; k < 7; k++) wr(KG_CMD_WORD(k), 32'(kv("start", chan * 8 + k)));
+  wr(KG_CMD_APPLY_TICK, tick);
   check(tb_time + 64 < longint'(tick), $sformatf(
         "start of channel %0d issued at tick %0d, late for %0d", chan, tb_time, tick));
-  wr(32'h3020, chan | (1 << 9));
-  rd_expect(32'h3024, tick);
+  wr(KG_CMD_ISSUE, KG_CMD_ISSUE_CHAN(chan) | KG_CMD_ISSUE_TIMED);
+  rd_expect(KG_CMD_LAST_TICK, tick);
 endtask
 
 task automatic meas_grid_on(input int unsigned offset);
-  wr(32'h1A4, offset);
-  wr(32'h1A8, 32'd0);
-  wr(32'h1A0, 32'd1);
+  wr(KG_MEAS_PARAM(1), offset & KG_MEAS_P1_OFFSET_MASK);
+  wr(KG_MEAS_PARAM(2), 32'd0);
+  wr(KG_MEAS_PARAM(0), KG_MEAS_P0_GRID_EN);
 endtask
 
 // Sequence numbers of a ring: consecutive from first_seq, kinds as expected
@@ -207,7 +222,7 @@ task automatic check_sequence(input int unsigned r, input logic [31:0] first_seq
   logic [31:0] expect_seq = first_seq;
   int unsigned gaps = 0;
   foreach (ring_records[r][k]) begin
-    logic [31:0] seq = ring_records[r][k][63:32];
+    logic [31:0] seq = record_seq(ring_records[r][k]);
     if (seq != expect_seq) begin
       gaps++;
       if (gaps < 10)
@@ -225,10 +240,11 @@ task automatic check_meas_structure(output int unsigned headers, output int unsi
   headers  = 0;
   channels = 0;
   foreach (ring_records[0][k]) begin
-    logic [ 7:0] kind = ring_records[0][k][31:24];
-    logic [ 7:0] count = ring_records[0][k][23:16];
-    logic [15:0] epoch = ring_records[0][k][5*64+:16];
-    if (kind == 8'd0) begin
+    kg_regs_pkg::kg_meas_rec_t rec = meas_record(ring_records[0][k]);
+    logic [7:0] kind = rec.kind;
+    logic [7:0] count = rec.chan;
+    logic [15:0] epoch = rec.epoch;
+    if (kind == KG_REC_KIND_HEADER) begin
       check(pending == 0, $sformatf("header at %0d while %0d channel records missing", k, pending));
       if (headers != 0)
         check(epoch == last_epoch + 16'd1, $sformatf("epoch %0d after %0d", epoch, last_epoch));
@@ -236,7 +252,7 @@ task automatic check_meas_structure(output int unsigned headers, output int unsi
       pending = count;
       headers++;
     end else begin
-      check(kind == 8'd1 && pending != 0, $sformatf(
+      check(kind == KG_REC_KIND_CHANNEL && pending != 0, $sformatf(
             "record %0d: kind %0d, %0d pending", k, kind, pending));
       if (pending != 0) pending--;
       channels++;
@@ -259,29 +275,31 @@ task automatic smoke_common(input logic shipped);
   ticks = kv("ticks");
 
   // Power-up: an access waiting across reset
-  reset_with_waiting_access(32'h010, 32'h0100_0000, 32'h000, data);
-  check(data == 32'h4B47_4E53, $sformatf("ID read across reset: %h", data));
-  rd_expect(32'h010, 32'h0100_0000);
+  reset_with_waiting_access(KG_IRQ_ENABLE, KG_ST_MEAS_EPOCH, KG_ID, data);
+  check(data == KG_ID_VALUE, $sformatf("ID read across reset: %h", data));
+  rd_expect(KG_IRQ_ENABLE, KG_ST_MEAS_EPOCH);
   check(quiet_errors == 0, "ports active in reset");
 
   start_adc(out_dir);
   check_registers();
   load_code_memory(!shipped);
   configure_channel(chan);
-  rd_expect(32'h2000 + 32'h40 * chan + 32'h20, 32'h0, 32'h0000_8000);
+  rd_expect(KG_CHAN_STATE(chan), 32'h0, KG_CHAN_STATE_ACTIVE);
   if (!shipped) zero_e5a_loop_gains();
 
   // Rings and the epoch grid
   ring_start(0, MeasBase, 6, MeasHead, 1, 0);
   ring_start(1, PromptBase, 24, PromptHead, 1, 0);
-  wr(32'h010, 32'h0600_0000);
-  wr(32'h008, 32'h1);
+  wr(KG_IRQ_ENABLE, KG_ST_MEAS_RING | KG_ST_PROMPT_RING);
+  wr(KG_CONTROL, KG_CONTROL_IRQ_EN);
   meas_grid_on(1000);
 
   start_channel(chan);
   wait_tick(kv("start_tick", chan) + 25);
-  rd_expect(32'h2000 + 32'h40 * chan + 32'h20, 32'h0001_8000, 32'h00FF_8000);
-  rd_expect(32'h030, 32'(1) << chan);
+  rd(KG_CHAN_STATE(chan), data);
+  check((data & KG_CHAN_STATE_ACTIVE) != 0 && KG_CHAN_STATE_GEN(data) == 1, $sformatf(
+        "channel %0d state %h after its start", chan, data));
+  rd_expect(KG_CHAN_ACTIVE_LO, 32'(1) << chan);
 
   if (shipped) begin
     // One dump's prompt record, E5a epochs are 1 ms
@@ -292,9 +310,9 @@ task automatic smoke_common(input logic shipped);
     join_none
     run_ticks(ticks / 2 - tb_time);
     check(pps_expect_valid, "PPS edge not modelled");
-    rd_expect(32'h020, 32'(pps_expect_time));
-    rd_expect(32'h024, 32'(pps_expect_time >> 32));
-    rd_expect(32'h028, 32'(pps_expect_phase));
+    rd_expect(KG_PPS_LO, 32'(pps_expect_time));
+    rd_expect(KG_PPS_HI, 32'(pps_expect_time >> 32));
+    rd_expect(KG_PPS_PHASE, 32'(pps_expect_phase));
     run_ticks(ticks - tb_time - 200);
   end
   ring_service(0);
@@ -317,19 +335,19 @@ task automatic smoke_common(input logic shipped);
   if (!shipped) begin
     check(headers >= 3 && channels >= 2, "too few measurement records");
     check(irq_rises != 0, "no ring interrupt");
-    rd(32'h00C, data);
-    check(data[26] && data[25], $sformatf("ring notifications not in STATUS %h", data));
-    check(data[23], "PPS status bit not set");
-    wr(32'h00C, 32'h0600_0000);
-    rd_expect(32'h00C, 32'h0, 32'h0600_0000);
+    rd(KG_STATUS, data);
+    check((data & KG_ST_PROMPT_RING) != 0 && (data & KG_ST_MEAS_RING) != 0, $sformatf(
+          "ring notifications not in STATUS %h", data));
+    check((data & KG_ST_MEAS_PPS) != 0, "PPS status bit not set");
+    wr(KG_STATUS, KG_ST_MEAS_RING | KG_ST_PROMPT_RING);
+    rd_expect(KG_STATUS, 32'h0, KG_ST_MEAS_RING | KG_ST_PROMPT_RING);
     repeat (3) @(posedge clk);
   end
   if (shipped) begin
     foreach (ring_records[1][k]) begin
-      check(
-          ring_records[1][k][31:24] == 8'd2 && ring_records[1][k][23:16] == 8'(chan) &&
-            ring_records[1][k][15:8] == 8'd1,
-          $sformatf("prompt record %0d header %h", k, ring_records[1][k][63:0]));
+      kg_regs_pkg::kg_prompt_rec_t rec = prompt_record(ring_records[1][k]);
+      check(rec.kind == KG_REC_KIND_PROMPT && rec.chan == 8'(chan) && rec.gen == 8'd1, $sformatf(
+            "prompt record %0d header %h", k, ring_records[1][k][63:0]));
     end
   end
 endtask
@@ -352,14 +370,18 @@ function automatic longint unsigned seq_gap(input int unsigned r, input int unsi
                                             input int unsigned to, input string name);
   longint unsigned gap = 0;
   for (int unsigned k = from + 1; k < to; k++) begin
-    logic [31:0] diff = ring_records[r][k][63:32] - ring_records[r][k-1][63:32];
+    logic [31:0] diff = record_seq(ring_records[r][k]) - record_seq(ring_records[r][k-1]);
     if (diff == 0 || diff[31])
       fail($sformatf(
            "%s: record %0d seq %h after %h",
            name,
            k,
-           ring_records[r][k][63:32],
-           ring_records[r][k-1][63:32]
+           record_seq(
+               ring_records[r][k]
+           ),
+           record_seq(
+               ring_records[r][k-1]
+           )
            ));
     else gap += diff - 1;
   end
@@ -369,10 +391,10 @@ endfunction
 // Reads and clears both drop counters of a ring
 task automatic take_drops(input int unsigned r, output longint unsigned dropped);
   logic [31:0] full, fifo;
-  rd(32'h400 + 32'h40 * r + 32'h20, full);
-  rd(32'h400 + 32'h40 * r + 32'h24, fifo);
-  wr(32'h400 + 32'h40 * r + 32'h20, 32'h0);
-  wr(32'h400 + 32'h40 * r + 32'h24, 32'h0);
+  rd(KG_RING_DROP_FULL(r), full);
+  rd(KG_RING_DROP_FIFO(r), fifo);
+  wr(KG_RING_DROP_FULL(r), 32'h0);
+  wr(KG_RING_DROP_FIFO(r), 32'h0);
   dropped = full + fifo;
 endtask
 
@@ -394,13 +416,13 @@ endtask
 
 task automatic rings_setup(input logic [31:0] prompt_seq);
   foreach (setup_lines[k]) begin
-    if (setup_lines[k].key == "mem" && setup_lines[k].index >= 32'h2100)
-      wr(32'h040000 + 4 * setup_lines[k].index, setup_lines[k].value[31:0]);
+    if (setup_lines[k].key == "mem" && setup_lines[k].index >= KG_CODE_WIN_LFSR)
+      wr(KG_WIN_WORD(KG_WIN_CODE, setup_lines[k].index), setup_lines[k].value[31:0]);
   end
   for (int c = 0; c < NumChan; c++) configure_channel(c);
   zero_e5a_loop_gains();
   ring_start(0, MeasBase, 16, MeasHead, 1, 0);
-  wr(32'h440 + 32'h1C, prompt_seq);
+  wr(KG_RING_SEQ(KG_RING_PROMPT), prompt_seq);
   ring_start(1, PromptBase, 16, PromptHead, 1, 0);
   meas_grid_on(500);
   for (int c = 0; c < NumChan; c++) start_channel(c);
@@ -418,24 +440,28 @@ task automatic test_rings();
   u_mem.w_stall_pct   = 40;
   u_mem.b_stall_pct   = 40;
   u_mem.b_latency_max = 64;
-  reset_with_waiting_access(32'h010, 32'h0, 32'h000, data);
+  reset_with_waiting_access(KG_IRQ_ENABLE, 32'h0, KG_ID, data);
   start_adc(out_dir);
   load_code_memory(1'b0);
   rings_setup(32'hFFFF_FFF0);
   wait_tick(kv("start_tick", 0) + 25);
-  rd_expect(32'h030, 32'hFF);
+  rd_expect(KG_CHAN_ACTIVE_LO, 32'((64'd1 << NumChan) - 1));
 
   // Sequence wrap on a 16-record ring, drained every 0.1 ms
   run_ticks(3 * 24_000);
-  check(ring_records[1].size() > 16 && ring_records[1][0][63:32] == 32'hFFFF_FFF0,
+  check(ring_records[1].size() > 16 && record_seq(ring_records[1][0]) == 32'hFFFF_FFF0,
         "prompt sequence did not start at the written value");
   check(seq_gap(1, 0, ring_records[1].size(), "wrap") == 0, "gap around the wrap");
   note($sformatf(
-       "wrap: %0d prompt records, last seq %0d", ring_records[1].size(), ring_records[1][$][63:32]
+       "wrap: %0d prompt records, last seq %0d",
+       ring_records[1].size(),
+       record_seq(
+           ring_records[1][$]
+       )
        ));
 
   // Ring full: the host stops reading for 3 ms
-  wr(32'h00C, 32'hFFFF_FFFF);
+  wr(KG_STATUS, '1);
   mark = ring_records[1].size();
   begin
     longint unsigned stop_at = tb_time + 72_000;
@@ -447,8 +473,8 @@ task automatic test_rings();
   run_ticks(24_000);
   take_drops(1, dropped);
   counted += dropped;
-  rd(32'h00C, data);
-  check(data[30], "prompt drop status bit not set");
+  rd(KG_STATUS, data);
+  check((data & KG_ST_PROMPT_RING_DROP) != 0, "prompt drop status bit not set");
   gap = seq_gap(1, 0, ring_records[1].size(), "full");
   check(dropped >= 8, $sformatf("only %0d records dropped by a full ring", dropped));
   check(gap == counted, $sformatf("full ring: sequence gap %0d, drop counters %0d", gap, counted));
@@ -466,13 +492,13 @@ task automatic test_rings();
   check(gap == counted, $sformatf("restart: sequence gap %0d, drop counters %0d", gap, counted));
 
   // Count coalescing: a notification per 12 records at least
-  wr(32'h010, 32'h0400_0000);
-  wr(32'h008, 32'h1);
-  wr(32'h00C, 32'hFFFF_FFFF);
+  wr(KG_IRQ_ENABLE, KG_ST_PROMPT_RING);
+  wr(KG_CONTROL, KG_CONTROL_IRQ_EN);
+  wr(KG_STATUS, '1);
   wait_irq(400_000, previous_at);
   ring_service(1);
   served = ring_records[1].size();
-  wr(32'h00C, 32'h0400_0000);
+  wr(KG_STATUS, KG_ST_PROMPT_RING);
   wait_irq(400_000, at);
   ring_service(1);
   check(ring_records[1].size() - served >= 12, $sformatf(
@@ -485,12 +511,12 @@ task automatic test_rings();
 
   // Timeout coalescing: count out of reach, 30,000 cycles from the head
   // write's response to the notification
-  wr(32'h440 + 32'h28, 32'd1000);
-  wr(32'h440 + 32'h2C, 32'd30_000);
-  wr(32'h00C, 32'h0400_0000);
+  wr(KG_RING_COAL_COUNT(KG_RING_PROMPT), 32'd1000);
+  wr(KG_RING_COAL_TIME(KG_RING_PROMPT), 32'd30_000);
+  wr(KG_STATUS, KG_ST_PROMPT_RING);
   wait_irq(400_000, previous_at);
   previous_time = irq_rise_time;
-  wr(32'h00C, 32'h0400_0000);
+  wr(KG_STATUS, KG_ST_PROMPT_RING);
   wait_irq(400_000, at);
   @(posedge clk);
   begin
@@ -509,8 +535,8 @@ task automatic test_rings();
          at - previous_at
          ));
   end
-  wr(32'h440 + 32'h28, 32'd1);
-  wr(32'h440 + 32'h2C, 32'd0);
+  wr(KG_RING_COAL_COUNT(KG_RING_PROMPT), 32'd1);
+  wr(KG_RING_COAL_TIME(KG_RING_PROMPT), 32'd0);
   run_ticks(24_000);
   take_drops(1, dropped);
   counted += dropped;
@@ -519,8 +545,8 @@ task automatic test_rings();
   check(gap == counted, $sformatf("coalescing: sequence gap %0d, drop counters %0d", gap, counted));
 
   // Error response: the next prompt burst answers SLVERR
-  wr(32'h010, 32'h1000_0000);
-  wr(32'h00C, 32'hFFFF_FFFF);
+  wr(KG_IRQ_ENABLE, KG_ST_PROMPT_RING_HALT);
+  wr(KG_STATUS, '1);
   wait_prompt_batch();
   wait_ticks(6000);
   ring_service(1);
@@ -536,10 +562,11 @@ task automatic test_rings();
   check(u_mem.injected == 1, "no prompt burst to fail");
   wait_ticks(100);
   check(irq && irq_rises != rises, "no interrupt on the halt");
-  rd(32'h440 + 32'h18, data);
-  check(data[0] && data[3:2] == 2'b10, $sformatf("RING_STATUS after SLVERR: %h", data));
-  rd(32'h00C, data);
-  check(data[28], "prompt halt status bit not set");
+  rd(KG_RING_STATUS(KG_RING_PROMPT), data);
+  check((data & KG_RING_STATUS_HALTED) != 0 && KG_RING_STATUS_RESP(data) == RespSlvErr, $sformatf(
+        "RING_STATUS after SLVERR: %h", data));
+  rd(KG_STATUS, data);
+  check((data & KG_ST_PROMPT_RING_HALT) != 0, "prompt halt status bit not set");
   run_ticks(2 * 24_000);
   check(int'(u_mem.read64(PromptHead)) == head_before, $sformatf(
         "head moved from %0d to %0d after the failed burst", head_before, u_mem.read64(PromptHead)
@@ -548,8 +575,9 @@ task automatic test_rings();
   check(dropped >= 16, $sformatf("only %0d records dropped while halted", dropped));
   counted = dropped;
   ring_start(1, PromptBase, 64, PromptHead, 1, 0);
-  rd(32'h440 + 32'h18, data);
-  check(data[1] && !data[0], $sformatf("RING_STATUS after restart: %h", data));
+  rd(KG_RING_STATUS(KG_RING_PROMPT), data);
+  check((data & KG_RING_STATUS_RUNNING) != 0 && (data & KG_RING_STATUS_HALTED) == 0, $sformatf(
+        "RING_STATUS after restart: %h", data));
   run_ticks(2 * 24_000);
   take_drops(1, dropped);
   counted += dropped;
@@ -584,10 +612,10 @@ task automatic test_rings();
   dump_records(0, "meas_pre.txt");
   ring_records[0].delete();
   ring_records[1].delete();
-  reset_with_waiting_access(32'h010, 32'h0, 32'h000, data);
-  check(data == 32'h4B47_4E53, "ID after the reset");
-  rd_expect(32'h030, 32'h0);
-  rd_expect(32'h440 + 32'h1C, 32'h0);
+  reset_with_waiting_access(KG_IRQ_ENABLE, 32'h0, KG_ID, data);
+  check(data == KG_ID_VALUE, "ID after the reset");
+  rd_expect(KG_CHAN_ACTIVE_LO, 32'h0);
+  rd_expect(KG_RING_SEQ(KG_RING_PROMPT), 32'h0);
   start_adc(out_dir);
   rings_setup(32'h0);
   run_ticks(5 * 24_000);
@@ -640,7 +668,7 @@ task automatic poll_state(input int unsigned chan, input logic [31:0] mask,
   if (limit > budget) limit = budget;
   do begin
     run_ticks(12_000);
-    rd(32'h2000 + 32'h40 * chan + 32'h20, state);
+    rd(KG_CHAN_STATE(chan), state);
     run = ((state & mask) == value) ? run + 1 : 0;
   end while (run < stable && tb_time < limit);
   if (run < stable)
@@ -657,8 +685,9 @@ endtask
 
 // Untimed host start at a rough state: zero phase and Doppler, nominal code rate
 task automatic start_rough(input int unsigned chan, input logic [31:0] code_rate);
-  for (int k = 0; k < 7; k++) wr(32'h3000 + 4 * k, (k == 4) ? code_rate : 32'h0);
-  wr(32'h3020, chan);
+  for (int k = 0; k < 7; k++)
+    wr(KG_CMD_WORD(k), (KG_CMD_WORD(k) == KG_CMD_CODE_RATE) ? code_rate : 32'h0);
+  wr(KG_CMD_ISSUE, KG_CMD_ISSUE_CHAN(chan));
 endtask
 
 // ---------------------------------------------------------------------------
@@ -673,10 +702,10 @@ task automatic test_slip_validity();
   load_setup({out_dir, "/setup.txt"});
   e1 = int'(kv("e1_chan"));
   slip_tick = kv("slip_tick");
-  reset_with_waiting_access(32'h010, 32'h0, 32'h000, data);
+  reset_with_waiting_access(KG_IRQ_ENABLE, 32'h0, KG_ID, data);
   start_adc(out_dir);
   load_code_memory(1'b0);
-  wr(32'h150, 32'h0001_0000);
+  wr(KG_TRK_PARAM(4), KG_TRK_P4_STEPUP_WINDOWS(1));
   configure_channel(e1);
   ring_start(0, MeasBase, 64, MeasHead, 4, 20_000);
   ring_start(1, PromptBase, 256, PromptHead, 16, 20_000);
@@ -684,10 +713,11 @@ task automatic test_slip_validity();
   start_channel(e1);
 
   step_begin("secondary sync");
-  poll_state(e1, 32'h0F, 32'h0B, 160 * 24_000, state);
+  poll_state(e1, TrackSyncedMask, TrackSynced, 160 * 24_000, state);
   if (!step_failed) begin
     step_begin("T_I 100 ms");
-    poll_state(e1, 32'h700, 32'h700, slip_tick - 24_000 - tb_time, state);
+    poll_state(e1, KG_CHAN_STATE_TI_MASK, KG_CHAN_STATE_TI_MASK, slip_tick - 24_000 - tb_time,
+               state);
   end
   if (!step_failed) begin
     step_begin("slip and release");
@@ -700,12 +730,14 @@ task automatic test_slip_validity();
   check_sequence(1, 0, "prompt ring");
   check_sequence(0, 0, "measurement ring");
   check_meas_structure(headers, channels);
-  rd(32'h2000 + 32'h40 * e1 + 32'h24, data);
+  rd(KG_CHAN_CN0_SLIPS(e1), data);
   note($sformatf(
        "last step %s%s, %0d slips counted, %0d headers, %0d channel records",
        step_name,
        step_failed ? " (failed)" : "",
-       data[31:16],
+       KG_CHAN_SLIPS(
+           data
+       ),
        headers,
        channels
        ));
@@ -724,12 +756,12 @@ task automatic test_prompt_burst();
   u_mem.w_stall_pct   = 0;
   u_mem.b_stall_pct   = 0;
   u_mem.b_latency_max = 0;
-  reset_with_waiting_access(32'h010, 32'h0, 32'h000, data);
+  reset_with_waiting_access(KG_IRQ_ENABLE, 32'h0, KG_ID, data);
   start_adc(out_dir);
   load_code_memory(1'b0);
   foreach (setup_lines[k]) begin
-    if (setup_lines[k].key == "mem" && setup_lines[k].index >= 32'h2100)
-      wr(32'h040000 + 4 * setup_lines[k].index, setup_lines[k].value[31:0]);
+    if (setup_lines[k].key == "mem" && setup_lines[k].index >= KG_CODE_WIN_LFSR)
+      wr(KG_WIN_WORD(KG_WIN_CODE, setup_lines[k].index), setup_lines[k].value[31:0]);
   end
   for (int c = 0; c < NumChan; c++) configure_channel(c);
   ring_start(0, MeasBase, 16, MeasHead, 1, 0);
@@ -738,8 +770,8 @@ task automatic test_prompt_burst();
   run_ticks(kv("ticks") - tb_time - 200);
   ring_service(1);
   dump_records(1, "prompt.txt");
-  rd(32'h440 + 32'h20, full);
-  rd(32'h440 + 32'h24, fifo);
+  rd(KG_RING_DROP_FULL(KG_RING_PROMPT), full);
+  rd(KG_RING_DROP_FIFO(KG_RING_PROMPT), fifo);
   note($sformatf(
        "%0d prompt records, RING_DROP_FULL %0d, RING_DROP_FIFO %0d",
        ring_records[1].size(),

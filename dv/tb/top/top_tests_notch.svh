@@ -1,9 +1,6 @@
 // CW interference scenarios: E5a notches from the set-up file, C/N0 records and
 // the notch window, included in tb_top
 
-localparam logic [31:0] StatusExt = 32'h040;
-localparam logic [31:0] NotchWindowE5a = 32'h10_0000 + 4 * 32'h40;
-localparam logic [31:0] GainWordE5a = 32'h10_0000 + 4 * 32'h20;
 localparam longint unsigned NotchReadTicks = 12_000;
 
 // Both notches of the E5a window (frequency, status, input and output power),
@@ -13,12 +10,12 @@ task automatic read_notches(input int fd);
   $fwrite(fd, "%h", tb_time);
   for (int k = 0; k < 2; k++) begin
     for (int w = 0; w < 4; w++) begin
-      rd(NotchWindowE5a + 4 * (16 * k + w), data);
+      rd(KG_WIN_WORD(KG_WIN_FE_E5A, KG_FE_WIN_NOTCH_FREQ(k) + w), data);
       $fwrite(fd, " %h", data);
     end
   end
   for (int w = 0; w < 2; w++) begin
-    rd(GainWordE5a + 4 * w, data);
+    rd(KG_WIN_WORD(KG_WIN_FE_E5A, KG_FE_WIN_GAIN + w), data);
     $fwrite(fd, " %h", data);
   end
   $fwrite(fd, "\n");
@@ -44,25 +41,26 @@ task automatic test_cw();
   logic agc_loop;
 
   load_setup({out_dir, "/setup.txt"});
-  chan = int'(kv("chan"));
+  chan  = int'(kv("chan"));
   ticks = kv("ticks");
   do_reset(6);
   repeat (4) @(posedge clk);
 
   // Notch words first, so both notches run from the first sample
-  for (int w = 4; w < 8; w++) begin
-    wr(FeParamE5a + 4 * w, 32'(kv("notch", w)));
-    rd_expect(FeParamE5a + 4 * w, 32'(kv("notch", w)));
+  for (int w = KG_FE_NOTCH_CTRL(0); w <= KG_FE_NOTCH_START(1); w++) begin
+    wr(KG_FE_PARAM_E5A(w), 32'(kv("notch", w)));
+    rd_expect(KG_FE_PARAM_E5A(w), 32'(kv("notch", w)));
   end
-  notch_on = kv("notch", 4) & 1;
-  wr(StatusExt, 32'hFF);
+  notch_on = (kv("notch", KG_FE_NOTCH_CTRL(0)) & KG_FE_NOTCH_ENABLE) != 0;
+  // Clear every event bit of STATUS_EXT
+  wr(KG_STATUS_EXT, 32'hFF);
 
   // Control and AGC words of the E5a front end in the AGC runs
   agc_loop = kv_or("agc", 0) != 0;
   if (agc_loop) begin
-    for (int w = 0; w < 2; w++) begin
-      wr(FeParamE5a + 4 * w, 32'(kv("agc", w + 1)));
-      rd_expect(FeParamE5a + 4 * w, 32'(kv("agc", w + 1)));
+    for (int w = KG_FE_WORD_CONTROL; w <= KG_FE_WORD_AGC; w++) begin
+      wr(KG_FE_PARAM_E5A(w), 32'(kv("agc", w + 1)));
+      rd_expect(KG_FE_PARAM_E5A(w), 32'(kv("agc", w + 1)));
     end
     start_adc_agc(out_dir);
   end else begin
@@ -94,8 +92,9 @@ task automatic test_cw();
   check_sequence(0, 0, "measurement ring");
 
   // Notch events reach STATUS_EXT bit 3 (E5a) and never bit 1 (E1, off)
-  rd(StatusExt, data);
+  rd(KG_STATUS_EXT, data);
   note($sformatf("STATUS_EXT %h", data));
-  check(data[3] == notch_on, $sformatf("E5a notch event bit %b, notch on %b", data[3], notch_on));
-  check(!data[1], "E1 notch event with the E1 notches off");
+  check(((data & KG_STX_FE_E5A_NOTCH) != 0) == notch_on, $sformatf(
+        "E5a notch event %b, notch on %b", (data & KG_STX_FE_E5A_NOTCH) != 0, notch_on));
+  check((data & KG_STX_FE_E1_NOTCH) == 0, "E1 notch event with the E1 notches off");
 endtask

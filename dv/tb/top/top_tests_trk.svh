@@ -1,15 +1,8 @@
 // Top-level tracking scenarios, included in tb_top
 
-// Event counters by STATUS bit
-localparam int unsigned EvOverrun = 9;
-localparam int unsigned EvCorrStale = 10;
-localparam int unsigned EvLateCmd = 11;
-localparam int unsigned EvReacq = 14;
-localparam int unsigned EvLockLost = 15;
-localparam int unsigned EvTrkStale = 17;
-
-task automatic read_event(input int unsigned bit_index, output logic [31:0] count);
-  rd(32'h200 + 4 * bit_index, count);
+// Event counter of one STATUS bit
+task automatic read_event(input logic [31:0] status_bit, output logic [31:0] count);
+  rd(KG_EVENT_COUNT($clog2(status_bit)), count);
 endtask
 
 // ---------------------------------------------------------------------------
@@ -28,7 +21,7 @@ task automatic test_loop_latency();
   snap_tick = kv("snap_tick");
   check(kv("channels") == NumChan, $sformatf(
         "set-up for %0d channels, configuration has %0d", kv("channels"), NumChan));
-  reset_with_waiting_access(32'h010, 32'h0, 32'h000, data);
+  reset_with_waiting_access(KG_IRQ_ENABLE, 32'h0, KG_ID, data);
   start_adc(out_dir);
   load_code_memory(1'b0);
   for (int c = 0; c < NumChan; c++) configure_channel(c);
@@ -40,9 +33,9 @@ task automatic test_loop_latency();
   meas_grid_on(int'(snap_tick - tb_time));
   for (int c = 0; c < NumChan; c++) start_channel(c);
   wait_tick(kv("start_tick", 0) + 25);
-  rd(32'h030, data);
+  rd(KG_CHAN_ACTIVE_LO, data);
   active = data;
-  rd(32'h034, data);
+  rd(KG_CHAN_ACTIVE_HI, data);
   active |= longint'(data) << 32;
   check(active == ({64{1'b1}} >> (64 - NumChan)), $sformatf(
         "CHAN_ACTIVE %h after the starts", active));
@@ -51,14 +44,14 @@ task automatic test_loop_latency();
   ring_service(0);
   ring_service(1);
 
-  read_event(EvLateCmd, late);
-  read_event(EvOverrun, overrun);
-  read_event(EvCorrStale, corr_stale);
-  read_event(EvTrkStale, trk_stale);
-  read_event(EvReacq, reacq);
+  read_event(KG_ST_CORR_LATE_CMD, late);
+  read_event(KG_ST_CORR_OVERRUN, overrun);
+  read_event(KG_ST_CORR_STALE_DROP, corr_stale);
+  read_event(KG_ST_TRK_STALE_DROP, trk_stale);
+  read_event(KG_ST_TRK_REACQ, reacq);
   for (int r = 0; r < 2; r++) begin
-    rd(32'h400 + 32'h40 * r + 32'h20, drop_full[r]);
-    rd(32'h400 + 32'h40 * r + 32'h24, drop_fifo[r]);
+    rd(KG_RING_DROP_FULL(r), drop_full[r]);
+    rd(KG_RING_DROP_FIFO(r), drop_fifo[r]);
     check(drop_full[r] == 0 && drop_fifo[r] == 0, $sformatf(
           "ring %0d dropped %0d records (full) and %0d (FIFO)", r, drop_full[r], drop_fifo[r]));
   end
@@ -98,12 +91,12 @@ task automatic test_side_peak();
   logic [31:0] data, state, reacq, lock_lost;
   int unsigned chans[2];
   int unsigned headers, channels;
-  logic [2:0] last_state[2];
+  kg_chan_state_e last_state[2];
 
   load_setup({out_dir, "/setup.txt"});
   chans[0] = int'(kv("side_chan", 0));
   chans[1] = int'(kv("side_chan", 1));
-  reset_with_waiting_access(32'h010, 32'h0, 32'h000, data);
+  reset_with_waiting_access(KG_IRQ_ENABLE, 32'h0, KG_ID, data);
   start_adc(out_dir);
   load_code_memory(1'b0);
   foreach (chans[k]) configure_channel(chans[k]);
@@ -115,27 +108,28 @@ task automatic test_side_peak();
 
   // Poll both channels every 0.5 ms: never in reacquisition, never a new
   // generation, and never idle again once the first window has left idle
-  last_state = '{default: 3'd0};
+  last_state = '{default: ChIdle};
   while (tb_time + 12_200 < kv(
       "ticks"
   )) begin
     run_ticks(12_000);
     foreach (chans[k]) begin
-      rd(32'h2000 + 32'h40 * chans[k] + 32'h20, state);
-      check(
-          state[15] && state[23:16] == 8'd1 && state[2:0] != 3'd5 &&
-                !(state[2:0] == 3'd0 && last_state[k] != 3'd0),
-          $sformatf("channel %0d state %h", chans[k], state));
-      if (state[2:0] != last_state[k])
-        note($sformatf("channel %0d state %0d at tick %0d", chans[k], state[2:0], tb_time));
-      last_state[k] = state[2:0];
+      kg_chan_state_e now_state;
+      rd(KG_CHAN_STATE(chans[k]), state);
+      now_state = kg_chan_state_e'(state & KG_CHAN_STATE_MASK);
+      check((state & KG_CHAN_STATE_ACTIVE) != 0 && KG_CHAN_STATE_GEN(state
+            ) == 1 && now_state != ChReacq && !(now_state == ChIdle && last_state[k] != ChIdle),
+            $sformatf("channel %0d state %h", chans[k], state));
+      if (now_state != last_state[k])
+        note($sformatf("channel %0d state %0d at tick %0d", chans[k], now_state, tb_time));
+      last_state[k] = now_state;
     end
   end
   ring_service(0);
   ring_service(1);
 
-  read_event(EvReacq, reacq);
-  read_event(EvLockLost, lock_lost);
+  read_event(KG_ST_TRK_REACQ, reacq);
+  read_event(KG_ST_TRK_LOCK_LOST, lock_lost);
   check(reacq == 0, $sformatf("%0d reacquisitions", reacq));
   dump_records(0, "meas.txt");
   dump_records(1, "prompt.txt");
