@@ -1807,6 +1807,18 @@ that remains is spread over the correlator engines, kg_coh_sync's stage-1
 counts, Verilator's scheduling and its assertion checks. Reading the sample
 files and the testbench's polling take under 1%.
 
+kg_coh_sync's stage 1 held 11% of that profile, because it counted the ones
+of every lane and group at every clock. Its counts and stage 2's compares now
+change only while a search issues (the lane valid flags already masked them
+otherwise). ``coh_unit``, ``trkpipe_coh`` (1,912 sync results equal to the
+reference model's), ``trk_sync_gap`` and ``trk_e5a_ti`` pass. ``top_smoke_small`` then took 76.7
+CPU-seconds (2.0 per millisecond), ``top_dme`` 2.3 and ``top_rings`` 2.2, on
+the same kind of loaded machine. In a perf profile of ``top_dme`` the largest
+generated function now takes 8% and holds the correlator engines' logic.
+Verilator's assertion-control lookups and the sampling for the concurrent
+assertions take about 9% together, which no testbench or RTL construct of
+ours causes beyond having the assertions at all.
+
 The tracking scenarios need hundreds of milliseconds of signal, so
 ``top_e2e``, ``top_e2e_short``, ``top_slip_validity``, ``top_side_peak``,
 ``top_loop_latency`` and ``top_dme_long`` run in ``make test-long`` and not
@@ -2401,8 +2413,16 @@ the same name, and the two DMA record layouts as packed structs. It is
 written from the header by ``dv/scripts/gen_regs_pkg.py``, and ``make
 test-regs_pkg`` checks that the committed package is the header's
 translation and that every constant, and every macro at six argument
-values, gives the same value compiled as C and simulated as SV (576 values),
+values, gives the same value compiled as C and simulated as SV (847 values),
 with the record fields at the same bit offsets.
+
+The top-level testbench and its models take every register address, field
+and record layout from the package, so a change to the header reaches them
+by the script alone. A few literals are left on purpose: the SLVERR cases
+read and write addresses that the map does not name (word 0x38, window
+space at 0x180000 and an unaligned address), and the head word that the DMA
+writes to host memory keeps its index in bits 15:0, which the header does
+not describe.
 
 Suite and CI time
 -----------------

@@ -147,9 +147,9 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Proof properties in simulation | hold over 200,000 random cycles with resets | `make test-formal_sim` |
 | Coverage of the unit tests, per unit (target 90 % of lines) | lines 93.5 % (acq, host) to 100 % (code, common), branches 92.7 to 100 %, port toggles 51 to 97 %; 60 of 150 register bins in `host_unit`. Unit tests only | `make coverage` (outside CI) |
 | Corner cases, each counted and required non-zero | NCO write on an epoch 11, all 8 slots dumping in one tick 6, blanking across a dump 1, Doppler through zero 12 (dump level); secondary boundary at handover 2 (unit level) | `make test-engine_cmd_epoch`, `test-engine_all_dump`, `test-engine_blank`, `test-engine_doppler_zero`, `test-handover_unit` |
-| Testbench register package against `sw/kg_regs.h` | 576 constant and macro values equal in C and SV | `make test-regs_pkg` |
+| Testbench register package against `sw/kg_regs.h` | 847 constant and macro values equal in C and SV | `make test-regs_pkg` |
 | Top-level build, small configuration, cold compiler cache, two compile jobs, loaded machine | 7.4 CPU-minutes and 16 minutes wall (21.3 CPU-minutes and 42 minutes before the scenarios were split into their own initial blocks) | `make build/top/small/Vtb_top` |
-| Top-level simulation speed, small configuration, loaded machine | 2.8 CPU-seconds per millisecond of signal (38 ms in 106 CPU-s, 8.8 CPU-s/ms before the AXI4-Lite host model change); `top_dme` 2.9, `top_rings` 2.7 | `make test-top_smoke_small` |
+| Top-level simulation speed, small configuration, loaded machine | 2.0 CPU-seconds per millisecond of signal (38 ms in 76.7 CPU-s; 2.8 before kg_coh_sync's matcher was gated to its searches, 8.8 before the AXI4-Lite host model change); `top_dme` 2.3, `top_rings` 2.2 | `make test-top_smoke_small` |
 | `.ci/run` on eight cores, clean clone, empty HOME | lint 0.6, elab 1.1, tests 17.9 (70 tests, 66 pass and 4 known failures, 74.3 CPU-minutes, `top_e2e_short` the longest at 13.8), mutants 1.3 (39 rows, all killed, 8.5 CPU-minutes): 21 minutes wall and 85 CPU-minutes in all | `bash .ci/run` (per-stage times on its output) |
 
 Undetected slips in `make test-trk_slip_detect`: slips of the loop out of
@@ -409,16 +409,18 @@ Implementation and flow:
   but on a two-core machine it is estimated from those CPU-minutes at about
   45 minutes. The end-to-end test alone takes 13.8 CPU-minutes of one core
   after the small build, so it sets the wall time on any machine.
-* The top level simulates at about 2.8 CPU-seconds per millisecond of
+* The top level simulates at about 2.0 CPU-seconds per millisecond of
   signal on a loaded machine (`make test-top_smoke_small`), so a flow of
-  hundreds of milliseconds still costs several CPU-minutes or more. In a
-  perf profile of `top_dme` the largest
-  single block is kg_coh_sync's stage 1 (`rtl/trk/kg_coh_sync.sv` line
-  118), which counts the ones of every lane and group at every clock,
-  whether or not a search is issuing. The generated function that holds it
-  takes 11% of the run. The rest is spread over the correlator engines
-  (kg_nco, kg_code_e1_reader, kg_code_slot), Verilator's scheduling and its
-  assertion checks (4%), with no other module above about 6%.
+  hundreds of milliseconds still costs several CPU-minutes or more.
+  kg_coh_sync's matcher now counts and compares only while a search issues.
+  In a `top_dme` profile built with `--prof-cfuncs` the whole unit takes
+  0.65% of the run, where its stage 1 alone took 11% before. In a perf
+  profile of the normal build no generated function takes more than 8%,
+  and the leading ones hold the correlator engines' logic (kg_nco alone is
+  6% of the `--prof-cfuncs` run, spread over many lines). Verilator's
+  assertion-control lookups and the sampling for the concurrent assertions
+  take about 9% together and the testbench's models about 1%, so no single
+  construct is left whose removal would change the figure much.
 * `make formal` fails: the code-RAM arbiter grants a request at most 8G + 1
   cycles after it is raised (proven at 10 and 17 requesters), one cycle over
   the kg_code specification's bound of 8G. The counterexample lines up one
