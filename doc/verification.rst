@@ -1812,8 +1812,9 @@ of every lane and group at every clock. Its counts and stage 2's compares now
 change only while a search issues (the lane valid flags already masked them
 otherwise). ``coh_unit``, ``trkpipe_coh`` (1,912 sync results equal to the
 reference model's), ``trk_sync_gap`` and ``trk_e5a_ti`` pass. ``top_smoke_small`` then took 76.7
-CPU-seconds (2.0 per millisecond), ``top_dme`` 2.3 and ``top_rings`` 2.2, on
-the same kind of loaded machine. In a perf profile of ``top_dme`` the largest
+CPU-seconds (2.0 per millisecond), ``top_dme`` 2.3, ``top_rings`` 2.2 and
+``top_e2e_short`` 2.0 (599 CPU-seconds for 295 ms), on the same kind of
+loaded machine. In a perf profile of ``top_dme`` the largest
 generated function now takes 8% and holds the correlator engines' logic.
 Verilator's assertion-control lookups and the sampling for the concurrent
 assertions take about 9% together, which no testbench or RTL construct of
@@ -1846,7 +1847,7 @@ Test                   Result  CPU s   Figures
 ``top_prompt_burst``   pass    30      All 24 prompts arrive, both drop counters
                                        read 0.
 ``top_e2e``            not run —       Not run on the current design.
-``top_e2e_short``      fail    791     Every step passes. Detected and verified
+``top_e2e_short``      fail    599     Every step passes. Detected and verified
                                        on the true half chip, Doppler 88 units
                                        (0.5 Hz) from the truth, the load starts
                                        the idle channel 2 at tick 409,131, phase
@@ -2422,7 +2423,9 @@ by the script alone. A few literals are left on purpose: the SLVERR cases
 read and write addresses that the map does not name (word 0x38, window
 space at 0x180000 and an unaligned address), and the head word that the DMA
 writes to host memory keeps its index in bits 15:0, which the header does
-not describe.
+not describe. On the same RTL, the records and logs of ``top_smoke_small``,
+``top_rings``, ``top_prompt_burst``, ``top_dme``, ``top_latency_small`` and
+``top_acq_refuse`` are equal to those of the testbench before the change.
 
 Suite and CI time
 -----------------
