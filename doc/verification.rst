@@ -2096,6 +2096,142 @@ Open items
   the specification does name, that an E5a channel in reacquisition raises
   no acquisition job.
 
+Record audit
+------------
+
+``dv/scripts/record_audit.py`` is a second reading of the rings that a
+top-level run leaves in its folder. We wrote it from the register map (DMA
+records), the kg_meas section and the interface specification alone, without
+the RTL and before reading ``top_check.py``, so that a misreading shared by
+the design and the top-level checker has a chance to show. It rebuilds the
+truth from the scenario name and seed through ``top_gen.py``.
+``make audit-top_NAME`` runs it on ``build/top/top_NAME`` (``AUDIT_DIR``
+names another folder) and fails on any disagreement. It simulates nothing, so
+it is in neither ``make test`` nor ``make test-long``.
+
+Checks
+~~~~~~
+
+====================== =========================================================
+Group                  Check
+====================== =========================================================
+Sequence               both rings count up by one from record to record, with
+                       no gap (no run here drops a record)
+Epoch headers          kind 0, the announced number of channel records follows,
+                       epoch number and receiver time step by one epoch (240,000
+                       ticks) plus the dropped count, zero fields zero, PPS
+                       stamp zero until a PPS is seen and before the snapshot
+Channel records        time, epoch and PPS stamp equal to the header's, channels
+                       ascending, band flag from the configuration, chip below
+                       the code length, secondary index below its length,
+                       unused code-phase bits and ``reserved`` zero, state and
+                       T_I step in range
+Flags of a valid       track, phase lock, secondary sync, and no coast,
+record                 saturation, possible slip or unresolved flag
+Possible slip          set exactly on the first record after one with the coast
+                       flag
+Verdict rules          a slip count that changes between two records leaves at
+                       least one of them invalid. A record followed by a new
+                       generation or by no record is invalid when its T_I is
+                       10 ms or more, because its windows can no longer close.
+                       Every record whose windows can include the generator's
+                       phase step (previous snapshot before the step, snapshot
+                       at most one T_I before it) is invalid
+Slip count             after a phase step of more than 90 degrees, the first
+                       record at least one T_I and one epoch later shows a
+                       higher slip count (the 45-degree jump test of kg_lock).
+                       If no such record was released, the check fails as not
+                       observable
+Valid record accuracy  see the limits below, against the truth at the
+                       snapshot's tick
+Carrier continuity     between two valid records of one run with equal slip
+                       counts, the accumulated carrier phase moves as the
+                       truth's does, within 60 degrees
+Prompt records         kind 2, ``reserved`` zero, the four prompts sign-extended
+                       from 24 bits, consecutive dumps of a run one code period
+                       apart within one chip. Between two valid records of a
+                       run, every dump lies on the truth's epoch end within the
+                       code limit, carries the truth's secondary chip and the
+                       records' generation, and its pilot I has the sign of
+                       that chip
+====================== =========================================================
+
+The limits on a valid record come from the requirements:
+
+========== =============================== =====================================
+Quantity   Limit                           Source
+========== =============================== =====================================
+carrier    60 degrees                      the ATAN2 threshold that requirement
+phase                                      2 applies to valid epochs
+Doppler    60 degrees over one T_I         the same threshold (41.7 Hz at 4 ms,
+                                           1.67 Hz at 100 ms)
+code phase six sigma of the coherent       early-late spacing (0.5 chip E1, 1
+           early-late DLL jitter (the      chip E5a) and code bandwidth (5 Hz,
+           reference thesis, section       3.33 Hz at 60 ms) of requirement 1,
+           3.6.3, unlimited bandwidth,     the generator's C/N0. 0.026 chip for
+           BPSK form for both bands)       E1 and 0.037 chip for E5a at 48 dB-Hz
+C/N0       1 dB                            requirement 4, with the generator's
+                                           C/N0 in place of the clean run
+========== =============================== =====================================
+
+The verdict windows themselves are not in the records, so the three-window
+rule of kg_meas is checked only through the cases in the table. The
+channel-state numbers are taken from the order of the state table in the
+kg_lock section, because the register map names ``kg_chan_state_e`` without
+its values.
+
+Results
+~~~~~~~
+
+The three runs below were made before the handover code-rate fix (the design
+at commit 7dfe7e9) for ``top_e2e`` and ``top_slip_validity``, and they were
+audited from their saved rings. No run was repeated on the fixed design.
+
+===================== ======= ================================================
+Run                   Result  Disagreements
+===================== ======= ================================================
+``top_loop_latency``  pass    none in 4,235 checks. One epoch, no valid record,
+                              so only the format, sequence and flag rules apply
+``top_e2e``           fail    18 in 7,213 checks: E5a channel 7 code phase and
+                              E1 channel 2 C/N0 (cases 1 and 2)
+``top_slip_validity`` fail    2 in 4,408 checks: one C/N0 (case 2) and the slip
+                              count (case 3)
+===================== ======= ================================================
+
+Each disagreement falls into one of three cases:
+
+1. Design. E5a channel 7 of ``top_e2e``, running when its handover load came,
+   has four valid records (epochs 28 to 31) whose code phase is +0.065,
+   +0.061, +0.067 and +0.072 chip from the truth, against the limit of
+   0.037 chip. This is the fault family of the active-load known issue, and
+   the handover code-rate fix addresses a cause of this kind. Whether it
+   removes it needs a new ``top_e2e`` run. ``top_check.py`` passes these
+   records because its code bound is 0.1 chip.
+2. Specification. Fourteen of the 15 valid E1 records of ``top_e2e`` read
+   49.10 to 50.27 dB-Hz and one record of ``top_slip_validity`` reads
+   49.21 dB-Hz, against the generator's 48.00 dB-Hz. The valid E1 records
+   of ``top_e2e`` (T_I 12 ms) average 49.55 dB-Hz and none reads low, while
+   those of ``top_slip_validity`` average 48.30 dB-Hz and the four valid E5a
+   records 47.86 dB-Hz, so the short E1 windows may carry a bias. The
+   specification gives no accuracy for the record's C/N0, and
+   ``top_check.py`` checks none for these scenarios.
+3. Checker and scenario. ``top_check.py`` fails ``top_slip_validity``
+   because the slip count stays at 0 after the phase step, and the audit
+   fails the same count as not observable. The 100 ms window that holds the
+   step (tick 13,795,624) has not closed by the last released record (tick
+   15,361,985), because the carrier rate is the same in every record from
+   epoch 55 to 64. Later records wait for windows that end after the run, so
+   no record can show the count. The scenario would have to run to about
+   860 ms of signal, some 70 ms more, to check it.
+
+Not a disagreement, but listed as a weakness: the E1 channel's valid records
+hold a carrier phase offset that decays slowly, +36.2 degrees at T_I 12 ms
+down to +18.8 degrees at 100 ms in ``top_slip_validity`` and +17.8 to +2.7
+degrees in ``top_e2e``. The pilot prompts show the same offset with their own
+phase, so it is not an artefact of the truth. At 48 dB-Hz the thermal jitter
+is about 2 degrees. The loop followed the 0.35-cycle step without a cycle
+slip, and the nine records that the step covers are all invalid.
+
 Mutants
 -------
 
