@@ -2144,9 +2144,10 @@ Slip count             after a phase step of more than 90 degrees, the first
                        observable
 Valid record accuracy  see the limits below, against the truth at the
                        snapshot's tick
-Carrier continuity     between two valid records of one run with equal slip
+Continuity             between two valid records of one run with equal slip
                        counts, the accumulated carrier phase moves as the
-                       truth's does, within 60 degrees
+                       truth's does, within 60 degrees, and the code position
+                       with its period count within twice the code limit
 Prompt records         kind 2, ``reserved`` zero, the four prompts sign-extended
                        from 24 bits, consecutive dumps of a run one code period
                        apart within one chip. Between two valid records of a
@@ -2192,9 +2193,9 @@ Run                   Result  Disagreements
 ===================== ======= ================================================
 ``top_loop_latency``  pass    none in 4,235 checks. One epoch, no valid record,
                               so only the format, sequence and flag rules apply
-``top_e2e``           fail    18 in 7,213 checks: E5a channel 7 code phase and
+``top_e2e``           fail    18 in 7,229 checks: E5a channel 7 code phase and
                               E1 channel 2 C/N0 (cases 1 and 2)
-``top_slip_validity`` fail    2 in 4,408 checks: one C/N0 (case 2) and the slip
+``top_slip_validity`` fail    2 in 4,442 checks: one C/N0 (case 2) and the slip
                               count (case 3)
 ===================== ======= ================================================
 

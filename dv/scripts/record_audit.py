@@ -396,6 +396,16 @@ class Audit:
                                f"{tag}: accumulated carrier since record {last['index']} expected "
                                f"within 60 degrees of the truth's, observed {advance_error:+.3f} cycles")
                     worst["advance"] = max(worst["advance"], abs(advance_error))
+
+                    # The period count takes part here, so a jump of whole secondary
+                    # periods shows although the phase check above works modulo one
+                    last_g, _, _, _ = self.truth(band, last["time_tick"])
+                    code_advance = wrap(position - last["position"], (1 << 16) * period_chips * TWO32)
+                    code_advance_error = (code_advance - (g - last_g)) / TWO32
+                    self.check(abs(code_advance_error) <= 2 * limit,
+                               f"{tag}: code advance since record {last['index']} expected within "
+                               f"{2 * limit:.4f} chip of the truth's, observed {code_advance_error:+.4f} chip")
+                rec["position"] = position
                 last = rec
                 worst["code"] = max(worst["code"], abs(code_error))
                 worst["carrier"] = max(worst["carrier"], abs(carrier_error))
