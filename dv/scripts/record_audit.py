@@ -350,7 +350,8 @@ class Audit:
                 continue
             sec_len = self.sec_length(chan)
             period_chips = LENGTH[band] * max(sec_len, 1)
-            worst = {"code": 0.0, "carrier": 0.0, "doppler": 0.0, "cn0": 0.0, "advance": 0.0}
+            worst = {"code": 0.0, "carrier": 0.0, "doppler": 0.0, "cn0": 0.0, "advance": 0.0,
+                     "code_rate": 0.0}
             valid = 0
             last = None
             for _, rec in history:
@@ -411,10 +412,17 @@ class Audit:
                 worst["carrier"] = max(worst["carrier"], abs(carrier_error))
                 worst["doppler"] = max(worst["doppler"], abs(doppler_error))
                 worst["cn0"] = max(worst["cn0"], abs(cn0 - cn0_truth))
-            self.say(f"chan {chan} ({'E5a' if band else 'E1'}): {len(history)} records, {valid} valid; "
+
+                # No requirement bounds the code rate, so it is reported only
+                worst["code_rate"] = max(worst["code_rate"], abs(rec["code_rate"] - r) * FS / TWO32)
+            name = f"chan {chan} ({'E5a' if band else 'E1'}): {len(history)} records, {valid} valid"
+            if not valid:
+                self.say(name)
+                continue
+            self.say(f"{name}; "
                      f"worst code {worst['code']:.4f} chip, carrier {worst['carrier'] * 360:.1f} deg, "
                      f"advance {worst['advance']:.3f} cycles, Doppler {worst['doppler']:.3f} Hz, "
-                     f"C/N0 {worst['cn0']:.2f} dB")
+                     f"C/N0 {worst['cn0']:.2f} dB, code rate {worst['code_rate']:.4f} chip/s (not checked)")
 
     def cn0_truth(self):
         return 10 * math.log10(self.sat.amp ** 2 * FS / (2 * 2.0 ** 2))
