@@ -19,8 +19,15 @@ module kg_fifo #(
     output logic [CountW-1:0] count
 );
 
+  // The RAM is cut into slices of up to 32 bits, each read through its own
+  // copy of the read pointer and of the skid select, so that no register
+  // drives the multiplexers of a whole wide word
+  localparam int unsigned SliceW = 32;
+  localparam int unsigned Slices = (Width + SliceW - 1) / SliceW;
+
   logic [AddrW-1:0] wr_ptr;
-  logic [AddrW-1:0] rd_ptr;
+  logic [AddrW-1:0] rd_addr[Slices];
+  logic skid_sel[Slices];
   logic [CountW-1:0] ram_count;
   logic ram_rd;
   logic ram_data_pending;
@@ -40,25 +47,51 @@ module kg_fifo #(
   assign stage_after = 2'(out_valid) + 2'(skid_valid) + 2'(ram_data_pending) - 2'(pop);
   assign ram_rd = (ram_count != '0) && (stage_after <= 2'd1);
 
-  kg_ram_dp #(
-      .Depth(Depth),
-      .Width(Width)
-  ) u_ram (
-      .clk    (clk),
-      .wr_en  (push),
-      .wr_addr(wr_ptr),
-      .wr_data(in_data),
-      .rd_en  (ram_rd),
-      .rd_addr(rd_ptr),
-      .rd_data(ram_rd_data)
-  );
+  for (genvar slice = 0; slice < Slices; slice++) begin : g_slice
+    localparam int unsigned Low = slice * SliceW;
+    localparam int unsigned High = (Low + SliceW < Width) ? Low + SliceW : Width;
+
+    kg_ram_dp #(
+        .Depth(Depth),
+        .Width(High - Low)
+    ) u_ram (
+        .clk    (clk),
+        .wr_en  (push),
+        .wr_addr(wr_ptr),
+        .wr_data(in_data[High-1:Low]),
+        .rd_en  (ram_rd),
+        .rd_addr(rd_addr[slice]),
+        .rd_data(ram_rd_data[High-1:Low])
+    );
+  end
+
+  // Pointer and select copies, kept apart in synthesis
+  (* keep *)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int slice = 0; slice < Slices; slice++) begin
+        rd_addr[slice]  <= '0;
+        skid_sel[slice] <= 1'b0;
+      end
+    end else begin
+      for (int slice = 0; slice < Slices; slice++) begin
+        if (ram_rd) begin
+          rd_addr[slice] <= (rd_addr[slice] == AddrW'(Depth - 1)) ? '0 : rd_addr[slice] + 1'b1;
+        end
+        if (pop || !out_valid) begin
+          skid_sel[slice] <= skid_valid && ram_data_pending;
+        end else if (ram_data_pending) begin
+          skid_sel[slice] <= 1'b1;
+        end
+      end
+    end
+  end
 
   // Pointers and counts
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       accept <= 1'b0;
       wr_ptr <= '0;
-      rd_ptr <= '0;
       ram_count <= '0;
       count <= '0;
       ram_data_pending <= 1'b0;
@@ -66,9 +99,6 @@ module kg_fifo #(
       accept <= 1'b1;
       if (push) begin
         wr_ptr <= (wr_ptr == AddrW'(Depth - 1)) ? '0 : wr_ptr + 1'b1;
-      end
-      if (ram_rd) begin
-        rd_ptr <= (rd_ptr == AddrW'(Depth - 1)) ? '0 : rd_ptr + 1'b1;
       end
       ram_count <= ram_count + CountW'(push) - CountW'(ram_rd);
       count <= count + CountW'(push) - CountW'(pop);
@@ -92,13 +122,15 @@ module kg_fifo #(
   end
 
   always_ff @(posedge clk) begin
-    if (pop || !out_valid) begin
-      out_data <= skid_valid ? skid_data : ram_rd_data;
-      if (skid_valid && ram_data_pending) begin
-        skid_data <= ram_rd_data;
+    for (int index = 0; index < Width; index++) begin
+      if (pop || !out_valid) begin
+        out_data[index] <= skid_sel[index/SliceW] ? skid_data[index] : ram_rd_data[index];
+        if (skid_sel[index/SliceW] && ram_data_pending) begin
+          skid_data[index] <= ram_rd_data[index];
+        end
+      end else if (ram_data_pending) begin
+        skid_data[index] <= ram_rd_data[index];
       end
-    end else if (ram_data_pending) begin
-      skid_data <= ram_rd_data;
     end
   end
 
@@ -114,6 +146,9 @@ module kg_fifo #(
   assert property (@(posedge clk) disable iff (!rst_n) ram_rd |-> ram_count != '0);
   a_count_bound :
   assert property (@(posedge clk) disable iff (!rst_n) count <= CountW'(Depth));
+  a_copies_agree :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rd_addr[Slices-1] == rd_addr[0] && skid_sel[Slices-1] == skid_valid);
   a_count_consistent :
   assert property (@(posedge clk) disable iff (!rst_n)
     count == ram_count + CountW'(ram_data_pending) + CountW'(out_valid) + CountW'(skid_valid));
