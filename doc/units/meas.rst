@@ -143,10 +143,13 @@ open is marked invalid and unresolved (flag 7). At T_I = 100 ms an epoch can
 wait up to about 21 epochs for its windows, which the default ``HOLD`` of 22
 covers when verdicts arrive within an epoch of their window's end.
 
-A release puts the epoch header on ``rec`` in the next cycle. The unit then
-reads the snapshot RAM channel by channel, one read every two cycles at most,
+A release puts the epoch header on ``rec`` two cycles later. The unit then
+reads the snapshot RAM channel by channel, one read every three cycles at most,
 and offers a record for each channel that was active. ``rec`` and ``rec_valid``
-hold until ``rec_ready``. The record formats are given byte by byte in the
+hold until ``rec_ready``. The header of the released slot is read through one
+copy of its slot number per 16 header bits, and the validity bits through one
+copy per eight channels, because a single register selecting the header and
+validity of every held slot would drive about a thousand loads. The record formats are given byte by byte in the
 register map (DMA records). The unit leaves ``seq`` zero for the ring writer.
 
 Snapshot RAM
@@ -155,7 +158,9 @@ Snapshot RAM
 The RAM has ``Cfg.snap_epochs`` × channels entries of 250 bits, 24 × 64 in
 the shipped configuration, addressed by {slot, channel}. It is built from
 ``kg_ram_sp`` banks of at most 512 words by four 64-bit lanes, so the shipped
-RAM is twelve 512 × 64 macros. A
+RAM is twelve 512 × 64 macros (``kg_meas_snap``). A macro's output takes
+6.4 ns of the period at the slow corner, so the word read is registered after
+the bank multiplexer and the record is built from it in the next cycle. A
 free-slot mask and an order list of the held slots keep the epochs in order.
 The unit's RAM port serves snapshot writes first, and a record read waits for
 a cycle without one.

@@ -64,14 +64,24 @@ module kg_meas
   } snap_entry_t;
 
   localparam int unsigned EntryW = $bits(snap_entry_t);
-  localparam int unsigned Lanes = (EntryW + 63) / 64;
-  localparam int unsigned BankDepth = (RamDepth < 512) ? RamDepth : 512;
-  localparam int unsigned BankAddrW = $clog2(BankDepth);
-  localparam int unsigned NumBanks = (RamDepth + BankDepth - 1) / BankDepth;
-  localparam int unsigned BankSelW = (NumBanks > 1) ? $clog2(NumBanks) : 1;
+
+  typedef struct packed {
+    logic [CountW-1:0] count;
+    logic pps_seen;
+    logic [1:0] pps_phase;
+    logic [TimeW-1:0] time_tick;
+    logic [15:0] epoch;
+    logic [TimeW-1:0] pps;
+  } slot_head_t;
+
+  // Each copy of the header select drives one group of header bits
+  localparam int unsigned HeadW = $bits(slot_head_t);
+  localparam int unsigned SelGroupW = 16;
+  localparam int unsigned HeadCopies = (HeadW + SelGroupW - 1) / SelGroupW;
 
   typedef enum logic [1:0] {
     StIdle,
+    StHead,
     StChan,
     StDone
   } stream_state_e;
@@ -432,8 +442,9 @@ module kg_meas
       .verdict      (verdict),
       .verdict_valid(verdict_valid),
       .slot_closed  (slot_closed),
+      .query_load   (header_load),
+      .query_slot   (order[0]),
       .query_chan   (read_chan),
-      .query_slot   (release_slot),
       .query_good   (query_good),
       .query_done   (query_done)
   );
@@ -446,7 +457,6 @@ module kg_meas
   logic ram_en;
   logic ram_we;
   logic [RamAddrW-1:0] ram_addr;
-  snap_entry_t ram_rdata;
   logic read_issue;
 
   assign ram_en = rsp_take || read_issue;
@@ -454,40 +464,31 @@ module kg_meas
   assign ram_addr = rsp_take ? RamAddrW'({cap_slot, rsp_chan}) :
       RamAddrW'({release_slot, issue_chan[ChanAddrW-1:0]});
 
-  // Banks of 512 x 64 so that the RAM maps onto the SRAM macros
-  logic [Lanes*64-1:0] ram_wdata;
-  logic [BankSelW-1:0] ram_bank;
-  logic [BankSelW-1:0] read_bank;
-  logic [Lanes*64-1:0] bank_rdata[NumBanks];
+  logic [EntryW-1:0] snap_word;
+  logic snap_word_valid;
 
-  assign ram_wdata = (Lanes * 64)'(rsp_entry);
-  assign ram_bank  = BankSelW'(ram_addr >> BankAddrW);
+  kg_meas_snap #(
+      .Depth(RamDepth),
+      .Width(EntryW)
+  ) u_snap (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .en         (ram_en),
+      .we         (ram_we),
+      .addr       (ram_addr),
+      .wdata      (EntryW'(rsp_entry)),
+      .rdata_valid(snap_word_valid),
+      .rdata      (snap_word)
+  );
 
-  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
-    for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
-      kg_ram_sp #(
-          .Depth(BankDepth),
-          .Width(64)
-      ) u_snap_ram (
-          .clk  (clk),
-          .en   (ram_en && (ram_bank == BankSelW'(bank))),
-          .we   (ram_we),
-          .addr (ram_addr[BankAddrW-1:0]),
-          .wdata(ram_wdata[64*lane+:64]),
-          .rdata(bank_rdata[bank][64*lane+:64])
-      );
-    end
-  end
+  // The word read for one channel
+  snap_entry_t data_q;
+  logic [ChanAddrW-1:0] data_chan;
+  logic data_pending;
+  logic data_good;
+  logic data_done;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_bank <= '0;
-    end else if (read_issue) begin
-      read_bank <= ram_bank;
-    end
-  end
-
-  assign ram_rdata = snap_entry_t'(bank_rdata[read_bank][EntryW-1:0]);
+  assign data_q = snap_entry_t'(snap_word);
 
   // ---------------------------------------------------------------------------
   // Release and record stream
@@ -498,30 +499,79 @@ module kg_meas
   logic releasable;
   logic out_free;
 
+  // Header of the released epoch
+  logic [HeadCopies*SelGroupW-1:0] slot_head[Depth];
+  logic [HeadCopies*SelGroupW-1:0] head_word;
+  logic [SlotW-1:0] head_sel[HeadCopies];
+  slot_head_t head;
+  logic [7:0] drops_q;
+  logic [TimeW-1:0] release_time;
+  logic [15:0] release_epoch;
+  logic [TimeW-1:0] release_pps;
+
+  always_comb begin
+    for (int k = 0; k < Depth; k++) begin
+      slot_head_t fields;
+      fields.count = slot_count[k];
+      fields.pps_seen = slot_pps_seen[k];
+      fields.pps_phase = slot_pps_phase[k];
+      fields.time_tick = slot_time[k];
+      fields.epoch = slot_epoch[k];
+      fields.pps = slot_pps[k];
+      slot_head[k] = (HeadCopies * SelGroupW)'(fields);
+    end
+  end
+
+  // One copy of the released slot per group of header bits, kept apart in
+  // synthesis, so that no select drives all of the header multiplexers
+  (* keep *)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int g = 0; g < HeadCopies; g++) begin
+        head_sel[g] <= '0;
+      end
+    end else if (header_load) begin
+      for (int g = 0; g < HeadCopies; g++) begin
+        head_sel[g] <= order[0];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int g = 0; g < HeadCopies; g++) begin
+      head_word[SelGroupW*g+:SelGroupW] = slot_head[head_sel[g]][SelGroupW*g+:SelGroupW];
+    end
+  end
+
+  assign head = slot_head_t'(head_word[HeadW-1:0]);
+
+  logic unused_head_pad;
+  assign unused_head_pad = ^head_word;
+
   assign out_free = !rec_valid || rec_ready;
   assign streaming = (state != StIdle);
   assign releasable = (order_count != '0) && !alloc &&
       !(cap_active && (cap_slot == order[0])) &&
       (slot_closed[order[0]] || (slot_age[order[0]] >= hold_limit));
-  assign read_issue = (state == StChan) && !rsp_take && !read_pending && out_free &&
-      (issue_chan < (ChanAddrW + 1)'(NumChan));
+  assign read_issue = (state == StChan) && !rsp_take && !read_pending && !data_pending &&
+      out_free && (issue_chan < (ChanAddrW + 1)'(NumChan));
   assign finish = (state == StDone) && out_free && !alloc;
   assign header_load = (state == StIdle) && releasable;
 
-  function automatic kg_meas_rec_t header_record(input logic [SlotW-1:0] slot);
+  function automatic kg_meas_rec_t header_record(input slot_head_t fields, input logic [7:0] drops);
     header_record = '0;
     header_record.kind = 8'd0;
-    header_record.chan = 8'(slot_count[slot]);
-    header_record.gen = drops_since_header;
-    header_record.flags = {5'd0, slot_pps_seen[slot], slot_pps_phase[slot]};
-    header_record.time_tick = slot_time[slot];
-    header_record.epoch = slot_epoch[slot];
-    header_record.pps_stamp = slot_pps[slot];
+    header_record.chan = 8'(fields.count);
+    header_record.gen = drops;
+    header_record.flags = {5'd0, fields.pps_seen, fields.pps_phase};
+    header_record.time_tick = fields.time_tick;
+    header_record.epoch = fields.epoch;
+    header_record.pps_stamp = fields.pps;
   endfunction
 
-  function automatic kg_meas_rec_t chan_record(
-      input snap_entry_t entry, input logic [ChanAddrW-1:0] chan, input logic [SlotW-1:0] slot,
-      input logic good, input logic done);
+  function automatic kg_meas_rec_t chan_record(input snap_entry_t entry,
+                                               input logic [ChanAddrW-1:0] chan, input logic good,
+                                               input logic done);
     logic own;
     logic coast;
     own = entry.active && (entry.flags.state == ChTrack) && entry.flags.phase_lock && entry.flags.synced &&
@@ -541,7 +591,7 @@ module kg_meas
       entry.flags.phase_lock,
       own && good && done
     };
-    chan_record.time_tick = slot_time[slot];
+    chan_record.time_tick = release_time;
     chan_record.code_phase = {
       entry.nco.code_period,
       1'b0,
@@ -557,8 +607,8 @@ module kg_meas
     chan_record.slip_count = entry.flags.slip_count;
     chan_record.state = 8'(entry.flags.state);
     chan_record.ti_step = 8'(entry.flags.ti_step);
-    chan_record.epoch = slot_epoch[slot];
-    chan_record.pps_stamp = slot_pps[slot];
+    chan_record.epoch = release_epoch;
+    chan_record.pps_stamp = release_pps;
   endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -568,6 +618,14 @@ module kg_meas
       issue_chan <= '0;
       read_chan <= '0;
       read_pending <= 1'b0;
+      data_pending <= 1'b0;
+      data_chan <= '0;
+      data_good <= 1'b0;
+      data_done <= 1'b0;
+      drops_q <= '0;
+      release_time <= '0;
+      release_epoch <= '0;
+      release_pps <= '0;
       rec_valid <= 1'b0;
       rec <= '0;
     end else begin
@@ -579,11 +637,18 @@ module kg_meas
         StIdle: begin
           if (header_load) begin
             release_slot <= order[0];
-            rec <= header_record(order[0]);
-            rec_valid <= 1'b1;
+            drops_q <= drops_since_header;
             issue_chan <= '0;
-            state <= StChan;
+            state <= StHead;
           end
+        end
+        StHead: begin
+          rec <= header_record(head, drops_q);
+          rec_valid <= 1'b1;
+          release_time <= head.time_tick;
+          release_epoch <= head.epoch;
+          release_pps <= head.pps;
+          state <= StChan;
         end
         StChan: begin
           if (read_issue) begin
@@ -591,13 +656,23 @@ module kg_meas
             read_pending <= 1'b1;
             issue_chan <= issue_chan + 1'b1;
           end
+
+          // Validity is looked up in the cycle the RAM word returns
           if (read_pending) begin
             read_pending <= 1'b0;
-            if (ram_rdata.active) begin
-              rec <= chan_record(ram_rdata, read_chan, release_slot, query_good, query_done);
+            data_pending <= 1'b1;
+            data_chan <= read_chan;
+            data_good <= query_good;
+            data_done <= query_done;
+          end
+
+          if (data_pending) begin
+            data_pending <= 1'b0;
+            if (data_q.active) begin
+              rec <= chan_record(data_q, data_chan, data_good, data_done);
               rec_valid <= 1'b1;
             end
-            if (read_chan == ChanAddrW'(NumChan - 1)) begin
+            if (data_chan == ChanAddrW'(NumChan - 1)) begin
               state <= StDone;
             end
           end
@@ -651,6 +726,12 @@ module kg_meas
     snap_nco_valid |-> int'(snap_nco.chan) < NumChan);
   a_no_alloc_overlap :
   assert property (@(posedge clk) disable iff (!rst_n) alloc |-> !cap_active);
+  a_head_free :
+  assert property (@(posedge clk) disable iff (!rst_n) state == StHead |-> !rec_valid);
+  a_one_read_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) !(read_pending && data_pending));
+  a_word_returns :
+  assert property (@(posedge clk) disable iff (!rst_n) data_pending |-> snap_word_valid);
   a_release_not_capturing :
   assert property (@(posedge clk) disable iff (!rst_n)
     streaming |-> !(alloc && !overflow && (new_slot == release_slot)));

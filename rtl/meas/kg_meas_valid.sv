@@ -30,13 +30,19 @@ module kg_meas_valid
     input kg_verdict_t verdict,
     input logic        verdict_valid,
 
-    // Release check and record lookup
+    // Release check and record lookup. The slot is loaded when its release
+    // starts and holds until the next one.
     output logic [   Depth-1:0] slot_closed,
-    input  logic [ChanIdxW-1:0] query_chan,
+    input  logic                query_load,
     input  logic [   SlotW-1:0] query_slot,
+    input  logic [ChanIdxW-1:0] query_chan,
     output logic                query_good,
     output logic                query_done
 );
+
+  // Each copy of the query slot selects the columns of ChanPerCopy channels
+  localparam int unsigned ChanPerCopy = 8;
+  localparam int unsigned QueryCopies = (NumChan + ChanPerCopy - 1) / ChanPerCopy;
 
   logic [TickW-1:0] slot_tick[Depth];
   logic [TickW-1:0] slot_prev[Depth];
@@ -205,8 +211,33 @@ module kg_meas_valid
     end
   end
 
-  assign query_good = row_good[query_chan][query_slot];
-  assign query_done = row_done[query_chan][query_slot];
+  logic [SlotW-1:0] query_sel[QueryCopies];
+  logic [NumChan-1:0] column_good;
+  logic [NumChan-1:0] column_done;
+
+  // The copies are kept apart in synthesis, so that none drives every row
+  (* keep *)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int g = 0; g < QueryCopies; g++) begin
+        query_sel[g] <= '0;
+      end
+    end else if (query_load) begin
+      for (int g = 0; g < QueryCopies; g++) begin
+        query_sel[g] <= query_slot;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NumChan; c++) begin
+      column_good[c] = row_good[c][query_sel[c/ChanPerCopy]];
+      column_done[c] = row_done[c][query_sel[c/ChanPerCopy]];
+    end
+  end
+
+  assign query_good = column_good[query_chan];
+  assign query_done = column_done[query_chan];
 
   // Assertions
   a_alloc_in_range :
@@ -217,6 +248,8 @@ module kg_meas_valid
   a_verdict_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
     verdict_q_valid |-> int'(verdict_q.chan) < NumChan);
+  a_query_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) query_load |-> int'(query_slot) < Depth);
   a_fresh_slot_open :
   assert property (@(posedge clk) disable iff (!rst_n) alloc |=> !slot_closed[$past(alloc_slot)]);
 
