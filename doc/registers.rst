@@ -90,7 +90,9 @@ one clears it. A set and a clear in the same cycle leave the bit set.
 
 Bits 0 to 24 follow the unit event ports bit for bit. Counter *n* at
 ``0x200 + 4n`` counts the cycles in which the event of bit *n* fired and
-wraps at 2^32. Any write to a counter clears it.
+wraps at 2^32. Any write to a counter clears it. The event ports are
+registered on entry, so a bit and its counter change one cycle after the
+unit's pulse.
 
 ===== ================================ =====================================
 Bit   Event                            Source

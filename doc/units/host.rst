@@ -126,7 +126,10 @@ cycles). The prompt ring never stalls the collector. A prompt enters a
 four-record input buffer, and a prompt that finds the buffer full is dropped.
 A prompt at the head of the buffer waits while a record is being split and is
 dropped if the FIFO has no room. Both drops count in ``RING_DROP_FIFO``, and
-both still take a sequence number.
+both still take a sequence number. The prompt skid holds one prompt per
+channel. It sits in a 512-entry two-port RAM (five 512 x 32 macros), the
+smallest macro there is, and its occupancy is limited to the channel count, so
+it drops exactly where a skid of that depth would.
 
 The planner of each ring cuts the waiting records into INCR bursts of whole
 records. A burst ends at 16 beats (two measurement or four prompt records),
@@ -141,7 +144,9 @@ while earlier data bursts of the ring are unanswered.
 the next of 16 tags, and the tag is the AXI ID, so up to 16 writes are
 outstanding and the memory may answer them in any order. Data beats follow
 the address order through a 16-entry queue, which may present a burst's data
-before its address has been accepted. Responses are retired in issue order,
+before its address has been accepted. They leave through a four-beat register
+slice, so W is driven from flops and each beat reaches the port at least two
+cycles after the queue offers it. Responses are retired in issue order,
 and each retirement is reported to its ring.
 
 A data response OKAY moves the ring's written index on. The head write's own

@@ -422,31 +422,48 @@ module kg_host
   // Rings
   // ---------------------------------------------------------------------------
 
-  // Prompt records never wait: a short skid buffer absorbs back-to-back dumps
+  // Prompt records never wait: a skid of one prompt per channel absorbs a
+  // burst of dumps. We keep it in a 512-entry two-port RAM, the smallest
+  // macro, and hold its occupancy to PromptSkid, because a flop array of that
+  // size needs a read select with thousands of loads.
+  localparam int unsigned SkidRamDepth = 512;
+  localparam int unsigned SkidWidth = 32 * (($bits(kg_prompt_t) + 31) / 32);
+  localparam int unsigned SkidCountW = $clog2(SkidRamDepth + 2);
+
   kg_prompt_t prompt_head;
   logic prompt_head_valid;
   logic prompt_skid_ready;
   logic prompt_lost;
   logic prompt_take;
   kg_prompt_rec_t prompt_rec;
-  logic [$clog2(PromptSkid + 2)-1:0] unused_skid_count;
+  logic [SkidWidth-1:0] skid_out;
+  logic [SkidCountW-1:0] skid_count;
+  logic skid_room;
+  logic skid_in_ready;
+
+  assign skid_room = skid_count < SkidCountW'(PromptSkid);
+  assign prompt_skid_ready = skid_in_ready && skid_room;
 
   kg_fifo #(
-      .Depth(PromptSkid),
-      .Width($bits(kg_prompt_t))
+      .Depth(SkidRamDepth),
+      .Width(SkidWidth)
   ) u_prompt_skid (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_data  (prompt),
-      .in_valid (prompt_valid),
-      .in_ready (prompt_skid_ready),
-      .out_data (prompt_head),
+      .in_data  (SkidWidth'(prompt)),
+      .in_valid (prompt_valid && skid_room),
+      .in_ready (skid_in_ready),
+      .out_data (skid_out),
       .out_valid(prompt_head_valid),
       .out_ready(prompt_take),
-      .count    (unused_skid_count)
+      .count    (skid_count)
   );
 
+  assign prompt_head = kg_prompt_t'(skid_out[$bits(kg_prompt_t)-1:0]);
   assign prompt_lost = prompt_valid && !prompt_skid_ready;
+
+  logic unused_skid_pad;
+  assign unused_skid_pad = ^skid_out[SkidWidth-1:$bits(kg_prompt_t)];
 
   always_comb begin
     prompt_rec = '0;
@@ -614,5 +631,7 @@ module kg_host
   a_prompt_never_waits :
   assert property (@(posedge clk) disable iff (!rst_n)
     prompt_valid |-> prompt_skid_ready || prompt_lost);
+  a_skid_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) skid_count <= SkidCountW'(PromptSkid));
 
 endmodule

@@ -143,6 +143,7 @@ module kg_host_dma
   logic w_valid;
   logic [AxiDataW-1:0] w_data;
   logic w_take;
+  logic w_slice_ready;
   logic drop_take;
 
   assign wq_any = (wq_count != '0);
@@ -164,7 +165,7 @@ module kg_host_dma
     end
   end
 
-  assign w_take = w_valid && m_axi_rsp.w_ready;
+  assign w_take = w_valid && w_slice_ready;
   assign drop_take = alive && wq_any && (wq_kind_head == KindDrop) && beat_valid[wq_ring_head];
   assign wq_pop = (w_take || drop_take) && beat_last;
 
@@ -203,6 +204,28 @@ module kg_host_dma
       wq_count <= wq_count + (QueueW + 1)'(grant_any) - (QueueW + 1)'(wq_pop);
     end
   end
+
+  // The write channel leaves through a register slice, because the head of
+  // the queue selects its ring's beat too late for the port's budget
+  logic [AxiDataW-1:0] w_out_data;
+  logic w_out_last;
+  logic w_out_valid;
+  logic [2:0] unused_w_count;
+
+  kg_fifo #(
+      .Depth(4),
+      .Width(AxiDataW + 1)
+  ) u_w_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_data  ({beat_last, w_data}),
+      .in_valid (w_valid),
+      .in_ready (w_slice_ready),
+      .out_data ({w_out_last, w_out_data}),
+      .out_valid(w_out_valid),
+      .out_ready(m_axi_rsp.w_ready),
+      .count    (unused_w_count)
+  );
 
   // ---------------------------------------------------------------------------
   // Responses and in-order retirement
@@ -279,10 +302,10 @@ module kg_host_dma
     m_axi_req.aw_burst = 2'b01;
     m_axi_req.aw_cache = 4'b0010;
     m_axi_req.aw_prot = 3'b000;
-    m_axi_req.w_valid = w_valid;
-    m_axi_req.w_data = w_data;
+    m_axi_req.w_valid = w_out_valid;
+    m_axi_req.w_data = w_out_data;
     m_axi_req.w_strb = '1;
-    m_axi_req.w_last = beat_last;
+    m_axi_req.w_last = w_out_last;
     m_axi_req.b_ready = alive;
     m_axi_req.ar_valid = 1'b0;
     m_axi_req.r_ready = 1'b1;

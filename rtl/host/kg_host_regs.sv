@@ -99,12 +99,27 @@ module kg_host_regs
   assign wr = sel && write;
   assign rd = sel && !write;
 
+  // Events come from other units through logic of their own, so they are
+  // registered before they set status bits and count
+  logic [NumEvents-1:0] event_q;
+  logic [ExtEvents-1:0] ext_event_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_q <= '0;
+      ext_event_q <= '0;
+    end else begin
+      event_q <= event_bits;
+      ext_event_q <= ext_event_bits;
+    end
+  end
+
   // Sticky status sources
   logic [31:0] status_set;
 
   always_comb begin
     status_set = '0;
-    status_set[NumEvents-1:0] = event_bits;
+    status_set[NumEvents-1:0] = event_q;
     status_set[StMeasRing] = ring_notify[0];
     status_set[StPromptRing] = ring_notify[1];
     status_set[StMeasHalt] = ring_halt[0];
@@ -193,7 +208,7 @@ module kg_host_regs
         end
       end
       status <= (status & ~clear) | status_set;
-      status_ext <= (status_ext & ~clear_ext) | ext_event_bits;
+      status_ext <= (status_ext & ~clear_ext) | ext_event_q;
     end
   end
 
@@ -214,14 +229,14 @@ module kg_host_regs
       for (int i = 0; i < NumEvents; i++) begin
         if (wr && (addr == 12'(12'h200 + 4 * i))) begin
           counter[i] <= '0;
-        end else if (event_bits[i]) begin
+        end else if (event_q[i]) begin
           counter[i] <= counter[i] + 32'd1;
         end
       end
       for (int i = 0; i < ExtEvents; i++) begin
         if (wr && (addr == 12'(12'h280 + 4 * i))) begin
           ext_counter[i] <= '0;
-        end else if (ext_event_bits[i]) begin
+        end else if (ext_event_q[i]) begin
           ext_counter[i] <= ext_counter[i] + 32'd1;
         end
       end
