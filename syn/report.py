@@ -1,8 +1,10 @@
 #!/usr/bin/env python3
 """Per-unit synthesis table from the flow's reports (make synth).
 
-A unit given as UNIT:PART was synthesized with PART black-boxed, and PART on
-its own; the unit's row adds every instance of PART.
+With no unit named, every unit instance of kg_top must have its reports and
+the table ends with the block total. A unit given as UNIT:PART was synthesized
+with PART black-boxed, and PART on its own; the unit's row adds every instance
+of PART.
 """
 
 import re
@@ -22,13 +24,32 @@ STAT_UNKNOWN = re.compile(r"^\s*Area for cell type \\?(\S+) is unknown!\s*$")
 STAT_AREA = re.compile(r"^\s*Chip area for module '\\?(\S+)': ([0-9.]+)\s*$")
 STAT_SEQ = re.compile(r"^\s*of which used for sequential elements: ([0-9.]+) \(([0-9.]+)%\)\s*$")
 
-STA_HEADER = re.compile(r"^(design|period|wns|tns|failing_endpoints|flops|latches) (\S+)$")
+STA_HEADER = re.compile(r"^(design|period|budgets|wns|tns|failing_endpoints|flops|latches) (\S+)$")
 PATH_STAGE = re.compile(
     r"^\s*(\d+)?\s+(-?[0-9.]+)\s+(-?[0-9.]+)\s+[v^]\s+(\S+)\s+\((\S+)\)\s*$"
 )
 BUFFER_CELL = re.compile(r"^sg13g2_(buf|inv|dlygate)")
 SEQ_CELL = re.compile(r"^sg13g2_(s?df|dl[hl])")
 MACRO_CELL = re.compile(r"^RM_IHPSG13_")
+
+# Every unit instance of kg_top: flow variant, module, black-boxed part
+BLOCK = [
+    ("kg_rst_sync", "kg_rst_sync", None),
+    ("kg_fe", "kg_fe", None),
+    ("kg_fe_e5a", "kg_fe", None),
+    ("kg_code_mem", "kg_code_mem", None),
+    ("kg_corr", "kg_corr", "kg_corr_engine"),
+    ("kg_coh", "kg_coh", None),
+    ("kg_disc", "kg_disc", None),
+    ("kg_lock", "kg_lock", None),
+    ("kg_loop", "kg_loop", None),
+    ("kg_handover", "kg_handover", None),
+    ("kg_acq", "kg_acq", "kg_acq_lane"),
+    ("kg_meas", "kg_meas", None),
+    ("kg_host", "kg_host", None),
+]
+MODULE_OF = {variant: module for variant, module, _ in BLOCK}
+PARTS = {part for _, _, part in BLOCK if part}
 
 
 class ReportError(Exception):
@@ -89,7 +110,7 @@ def parse_sta(path):
         key, value = STA_HEADER.match(lines[index]).groups()
         header[key] = value
         index += 1
-    for key in ("design", "period", "wns", "tns", "failing_endpoints", "flops", "latches"):
+    for key in ("design", "period", "budgets", "wns", "tns", "failing_endpoints", "flops", "latches"):
         if key not in header:
             raise ReportError(f"{path}: no {key} line")
     rest = lines[index:]
@@ -120,6 +141,7 @@ def parse_sta(path):
     return {
         "design": header["design"],
         "period": float(header["period"]),
+        "budgets": header["budgets"],
         "wns": float(header["wns"]),
         "tns": float(header["tns"]),
         "failing": int(header["failing_endpoints"]),
@@ -149,8 +171,12 @@ def unit_figures(work, unit, part=None):
     """One synthesized module: standard cells, flops, macros, timing."""
     stat = parse_stat(work / REPORT_DIR / unit / "synth_stat.txt")
     sta = parse_sta(work / REPORT_DIR / unit / "sta.rpt")
-    if sta["design"] != unit:
+    module = MODULE_OF.get(unit, unit)
+    if sta["design"] != module:
         raise ReportError(f"{unit}: timing report is for {sta['design']}")
+    expected = "part" if unit in PARTS else "kg_top"
+    if sta["budgets"] != expected:
+        raise ReportError(f"{unit}: timed with {sta['budgets']} port budgets, not {expected}")
     check_abc_period(work / RESULT_DIR / unit / "clock_period.txt", sta["period"])
     part_cell = re.compile(rf"(^|[\\$]){re.escape(part)}($|[\\$=])") if part else None
     macros = {n: c for n, c in stat["cells"].items() if MACRO_CELL.match(n)}
@@ -190,28 +216,39 @@ def add_parts(unit, part, count):
 
 
 def main(argv):
-    if len(argv) < 3:
-        print("usage: report.py WORK_HOME UNIT[:PART]...", file=sys.stderr)
+    if len(argv) < 2:
+        print("usage: report.py WORK_HOME [UNIT[:PART]...]", file=sys.stderr)
         return 2
     work = Path(argv[1])
+    whole = len(argv) == 2
+    if whole:
+        args = [f"{variant}:{part}" if part else variant for variant, _, part in BLOCK]
+    else:
+        args = argv[2:]
     rows = []
     paths = []
-    try:
-        for arg in argv[2:]:
-            unit, _, part = arg.partition(":")
+    errors = []
+    for arg in args:
+        unit, _, part = arg.partition(":")
+        try:
             figures = unit_figures(work, unit, part or None)
-            paths.append((unit, figures["sta"]))
-            if part:
-                part_figures = unit_figures(work, part)
-                paths.append((part, part_figures["sta"]))
-                combined = add_parts(figures, part_figures, figures["parts"])
-                rows.append((f"{unit} ({figures['parts']} x {part} black-boxed)", combined))
-            else:
-                figures.update(wns=figures["sta"]["wns"], tns=figures["sta"]["tns"],
-                               failing=figures["sta"]["failing"])
-                rows.append((unit, figures))
-    except ReportError as error:
-        print(f"report.py: {error}", file=sys.stderr)
+            part_figures = unit_figures(work, part) if part else None
+        except ReportError as error:
+            errors.append(str(error))
+            continue
+        paths.append((unit, figures["sta"]))
+        if part:
+            paths.append((part, part_figures["sta"]))
+            combined = add_parts(figures, part_figures, figures["parts"])
+            rows.append((f"{unit} ({figures['parts']} x {part} black-boxed)", combined))
+        else:
+            figures.update(wns=figures["sta"]["wns"], tns=figures["sta"]["tns"],
+                           failing=figures["sta"]["failing"])
+            rows.append((unit, figures))
+    # Every unit is checked before the run fails, so one run lists all that are missing
+    if errors:
+        for error in errors:
+            print(f"report.py: {error}", file=sys.stderr)
         return 1
 
     print("| Unit | Cells | Flops | Std area (mm2) | Macros | Macro area (mm2) | WNS (ns) | TNS (ns) "
@@ -226,8 +263,9 @@ def main(argv):
         print(f"| {name} | {row['cells']:,} | {row['flops']:,} | {row['std_area'] / 1e6:.3f} "
               f"| {row['macros']} | {row['macro_area'] / 1e6:.3f} | {row['wns']:.2f} "
               f"| {row['tns']:.1f} | {row['failing']:,} |")
-    print(f"| total | {totals[0]:,} | {totals[1]:,} | {totals[2] / 1e6:.3f} | {totals[3]} "
-          f"| {totals[4] / 1e6:.3f} | {worst:.2f} | | |")
+    if whole:
+        print(f"| total of the block | {totals[0]:,} | {totals[1]:,} | {totals[2] / 1e6:.3f} "
+              f"| {totals[3]} | {totals[4] / 1e6:.3f} | {worst:.2f} | | |")
     print()
     print("| Module | Worst path start | Worst path end | Slack (ns) | Logic levels |")
     print("|---|---|---|---:|---:|")

@@ -23,6 +23,10 @@ if {[llength [info commands read_db]]} {
   read_sdc $::env(RESULTS_DIR)/1_2_yosys.sdc
 }
 
+# Port budgets from kg_top replace the SDC's generic input and output delays
+source $::env(REPO_DIR)/syn/budgets.tcl
+set budget_kind [apply_budgets $::env(DESIGN_NAME)]
+
 # Resets are not buffered yet, so recovery and removal stay off and only
 # data pins are timed
 sta::set_recovery_removal_checks_enabled 0
@@ -32,6 +36,7 @@ set tns [sta::total_negative_slack -max]
 set report [open $::env(REPORTS_DIR)/sta.rpt w]
 puts $report "design [current_design]"
 puts $report "period [get_property [get_clocks clk] period]"
+puts $report "budgets $budget_kind"
 puts $report "wns $wns"
 puts $report "tns $tns"
 puts $report "failing_endpoints [sta::endpoint_violation_count max]"
