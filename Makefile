@@ -70,23 +70,24 @@ FLOW_ARGS = -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CU
 # placement; make -j4 synth runs four units at once. The 256 lanes of kg_acq
 # and the 16 engines of kg_corr are too large for one flat run, so one lane
 # and one engine are synthesized on their own and black-boxed in their unit.
-SYN_UNITS := kg_acq kg_corr kg_fe kg_code_mem kg_coh kg_disc kg_loop kg_lock kg_handover kg_meas kg_host
+SYN_UNITS := kg_acq kg_corr kg_fe kg_fe_e5a kg_code_mem kg_coh kg_disc kg_loop kg_lock kg_handover \
+	kg_meas kg_host kg_rst_sync
 SYN_PARTS := kg_acq_lane kg_corr_engine
 SYN_PARAMS_kg_fe := Decimator 1
+# The E5a front end is kg_fe without the decimator
+SYN_TOP_kg_fe_e5a := kg_fe
+SYN_PARAMS_kg_fe_e5a := Band kg_pkg::BandE5a
 SYN_FLOW_ARGS_kg_acq := SYN_BLACKBOXES=kg_acq_lane
 SYN_FLOW_ARGS_kg_corr := SYN_BLACKBOXES=kg_corr_engine
-# kg_host holds a 64 x 143 array (9,152 bits) in flops, above the flow's memory check
-SYN_FLOW_ARGS_kg_host := SYNTH_MEMORY_MAX_BITS=16384
 SYN_ARGS = -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/flow \
-	NUM_CORES=1 FLOW_VARIANT=$* SYN_TOP=$* SYN_PARAMS="$(SYN_PARAMS_$*)" $(SYN_FLOW_ARGS_$*)
+	NUM_CORES=1 FLOW_VARIANT=$* SYN_TOP=$(or $(SYN_TOP_$*),$*) SYN_PARAMS="$(SYN_PARAMS_$*)" $(SYN_FLOW_ARGS_$*)
 # kg_acq and kg_corr stop after Yosys and are timed by OpenSTA alone
 SYN_NETLIST_UNITS := kg_acq kg_corr
 SYN_STEP = $(if $(filter $*,$(SYN_NETLIST_UNITS)),$(CURDIR)/$(BUILD)/flow/results/ihp-sg13g2/kirkcaldy/$*/1_2_yosys.v,synth)
 SYN_STA_EXE = $(if $(filter $*,$(SYN_NETLIST_UNITS)),OPENROAD_EXE=$(shell command -v sta))
 
 synth: $(addprefix synth-,$(SYN_PARTS) $(SYN_UNITS))
-	python3 syn/report.py $(BUILD)/flow kg_acq:kg_acq_lane kg_corr:kg_corr_engine \
-		$(filter-out kg_acq kg_corr,$(SYN_UNITS))
+	python3 syn/report.py $(BUILD)/flow
 
 synth-%:
 	rm -f $(BUILD)/flow/reports/ihp-sg13g2/kirkcaldy/$*/sta.rpt
