@@ -94,6 +94,11 @@ synth-%:
 	$(MAKE) $(SYN_ARGS) $(SYN_STEP)
 	$(MAKE) $(SYN_ARGS) $(SYN_STA_EXE) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=sta
 
+# Timing alone, on the netlist of an earlier make synth-MODULE
+sta-%:
+	rm -f $(BUILD)/flow/reports/ihp-sg13g2/kirkcaldy/$*/sta.rpt
+	$(MAKE) $(SYN_ARGS) $(SYN_STA_EXE) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=sta
+
 pnr:
 	$(MAKE) $(FLOW_ARGS)
 	$(MAKE) $(FLOW_ARGS) run RUN_SCRIPT=$(CURDIR)/syn/pnr_sta.tcl RUN_LOG_NAME_STEM=6_corners
