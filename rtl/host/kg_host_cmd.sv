@@ -89,7 +89,8 @@ module kg_host_cmd
   assign submit = wr && (addr == 12'h090);
   assign pop_write = wr && (addr == 12'h0B8);
 
-  // Job submit is taken only in a cycle where the queue is ready
+  // A submit is offered for one cycle, and kg_acq refuses it when its queue
+  // is not ready
   always_comb begin
     acq_job = '0;
     acq_job.id = job_word[0][7:0];
@@ -108,7 +109,7 @@ module kg_host_cmd
     acq_job.from_channel = 1'b0;
   end
 
-  assign acq_job_valid = submit && acq_job_ready;
+  assign acq_job_valid = submit;
   assign acq_job_refused = submit && !acq_job_ready;
 
   // Result FIFO
@@ -317,8 +318,8 @@ module kg_host_cmd
     ho_req_valid && !ho_req_ready |=> ho_req_valid && $stable(
       ho_req
   ));
-  a_job_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) acq_job_valid |-> acq_job_ready);
+  a_job_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) acq_job_valid |=> !acq_job_valid);
   a_no_issue_while_busy :
   assert property (@(posedge clk) disable iff (!rst_n) sel |-> !pending_rsp);
 

@@ -236,7 +236,7 @@ module tb_host;
       cmds_seen++;
       last_cmd = host_cmd;
     end
-    if (rst_n && acq_job_valid) jobs_seen++;
+    if (rst_n && acq_job_valid && acq_job_ready) jobs_seen++;
   end
 
   // Windows answer reads two cycles after the request with a word made from
