@@ -132,10 +132,11 @@ kg_corr     33.79      16 engines of 1.99 mm2 and 14,153 flops each, for
 kg_acq      16.39      256 lanes of 16 slot accumulators in flops (0.060
                        mm2 and 641 flops each), 15.4 mm2 together, and the
                        replica delay line
-kg_host     3.24       27,902 flops, among them the 64-entry prompt skid
-                       buffer, kept in flops and read through wide
-                       multiplexers
-kg_meas     2.02       13,627 flops, among them the validity rows of every
+kg_host     2.34       19,202 flops, 9,152 of them the active
+                       configuration of the 64 channels, next to 10 macros
+                       for the two ring FIFOs, the channel shadow and the
+                       prompt skid
+kg_meas     1.96       14,127 flops, among them the validity rows of every
                        channel's held snapshots, next to 12 macros
                        (1.80 mm2) for the snapshots
 kg_disc     1.17       a 16-stage CORDIC with three adders and 96 bits of
@@ -144,7 +145,7 @@ kg_disc     1.17       a 16-stage CORDIC with three adders and 96 bits of
 =========== ========== ==================================================
 
 kg_lock (1.04 mm2) and kg_loop (0.96 mm2) follow. The macros add 0.99 mm2 in
-kg_code_mem, 1.80 mm2 in kg_meas, 0.68 mm2 in kg_host, 0.40 mm2 in kg_acq and
+kg_code_mem, 1.80 mm2 in kg_meas, 1.44 mm2 in kg_host, 0.40 mm2 in kg_acq and
 0.15 mm2 in each of kg_coh, kg_loop and kg_lock.
 
 kg_loop used to take 117,196 cells and 1.572 mm2 of standard cells (``make
@@ -176,7 +177,9 @@ The aiding sum that failed in kg_loop went with the shared multiplier. In
 kg_disc the operands are registered after the seven-way select, which took
 the select and the 52-bit negation off one cycle. Its worst path is now a
 CORDIC stage, in which the sign of y reaches 92 loads before the 37-bit
-addition. The units that miss 96 MHz are listed in the README's known issues.
+addition. Each unit is timed with the input and output delays that
+kg_top gives it (``syn/budgets.tcl``, described in the README's Synthesis
+section). The units that miss 96 MHz are listed in the README's known issues.
 
 References
 ----------

@@ -175,7 +175,8 @@ mapping at the 10.416 ns period, and the SRAM macros black-boxed from their
 Liberty views. `syn/sta.tcl` then times each netlist at the slow corner
 (1.08 V, 125 C) before placement, with an ideal clock, no wire load and data
 pins only, and `syn/report.py` prints the tables. `make synth-MODULE` does the
-same for one module. The whole block is not synthesized at once because
+same for one module, and `make sta-MODULE` repeats only the timing on the
+netlist of an earlier run. The whole block is not synthesized at once because
 kg_acq alone holds about 171,000 flops. kg_acq and kg_corr do not go through
 one flat run either, so one lane (`kg_acq_lane`) and one engine
 (`kg_corr_engine`) are synthesized on their own and black-boxed in their
@@ -183,53 +184,81 @@ unit. Those two units stop after Yosys and OpenSTA alone times their
 netlists, because the layout database needs a LEF view of every instance.
 Their rows add every instance of the part and take the worse slack of the
 two runs, and the paths between a unit and its parts are not timed. kg_fe is
-the E1 instance, with its decimator.
+run twice, as the E1 instance with its decimator (`kg_fe`) and as the E5a
+instance without it (`kg_fe_e5a`), and kg_rst_sync has a row of its own, so
+the rows cover every unit instance of kg_top. Only kg_top's own glue, a few
+gates, is left out. `syn/report.py` with no unit named fails if any unit's
+report is missing or was timed without the port budgets below.
+
+Every unit is timed with the input and output delays that kg_top gives it,
+from the table in `syn/budgets.tcl`, which `syn/sta.tcl` applies. An input
+driven straight from a flop of the neighbouring unit gets that flop's clock
+to output, 0.30 ns (0.254 ns for sg13g2_dfrbpq_1 into four loads at this
+corner). An input whose driver passes logic after its last register gets
+half of the period, 5.21 ns, and so does every output towards another unit,
+so two units on one path each get half of it. kg_top's own pins keep 0.4 of
+the period, and the lane and engine runs keep it on every port because their
+ports connect inside their unit. The table lists, for each unit, the inputs
+whose driver passes logic. It was drawn from the driving units' RTL, a port
+counting as logic unless its driver is a register, and no neighbour's delay
+has been measured into it yet. Two things are not covered. An input port
+drives its loads ideally here, while in kg_top a flop of the neighbour drives
+them, and a path through two units' logic (a ready that gates a valid, for
+example) cannot fit the split at all.
 
 The slack is pessimistic in one way and optimistic in another. ABC puts a
 buffer after most gates and no net is buffered for fanout yet, both of which
-placement reworks, while wires add no delay here. The logic-level column
+placement reworks, while wires add no delay here. A flop output is not
+buffered at all, and at this corner each load costs it about 40 ps, so no
+register should drive more than about a hundred loads. The logic-level column
 counts the gates of the worst path without buffers and inverters. A macro
 read alone takes 6.4 ns at this corner (RM_IHPSG13_1P_512x64 clock to
 output), so logic behind a macro output must wait for the next register.
 
-Last runs of `make synth-MODULE` (each unit alone, kg_acq and kg_corr after
-`make synth-kg_acq_lane` and `make synth-kg_corr_engine`), tabled by
-`python3 syn/report.py`. kg_acq, kg_corr, kg_coh, kg_disc, kg_loop, kg_lock,
-kg_meas and kg_host were run on this design, and kg_handover on the same
-design with its probe tick registered in another branch. The rows marked as
-an earlier run were not repeated here, and the block total adds them and
-kg_handover to the total of this run.
+Last runs of `make synth-MODULE` and `make sta-MODULE`, tabled by `python3
+syn/report.py`. kg_meas, kg_host, kg_coh, kg_loop, kg_code_mem and
+kg_rst_sync were synthesized on this design and timed with the budgets from
+kg_top, and kg_handover's netlist of this design was timed again with them
+(`make sta-kg_handover`). The rows marked with the generic budget were timed
+with 0.4 of the period on every port before the budgets existed, and those
+marked as an earlier run come from earlier RTL. The kg_acq and kg_corr rows
+also predate the read-pointer copies in kg_fifo, which add a few flops to
+each FIFO of kg_corr's collector and kg_acq's queue and map. The block total
+adds every row.
 
 | Unit | Cells | Flops | Std area (mm2) | Macros | Macro area (mm2) | WNS (ns) | TNS (ns) | Failing endpoints |
 |---|---:|---:|---:|---:|---:|---:|---:|---:|
-| kg_acq (256 x kg_acq_lane black-boxed) | 856,561 | 171,404 | 16.392 | 2 | 0.404 | -4.87 | -477.6 | 1,110 |
-| kg_corr (16 x kg_corr_engine black-boxed) | 2,466,197 | 232,907 | 33.788 | 0 | 0.000 | -395.15 | -281853.1 | 17,558 |
-| kg_fe (earlier run, before the AGC blanking limit and the decimator's code-rate word) | 7,659 | 1,246 | 0.134 | 0 | 0.000 | 1.99 | 0.0 | 0 |
-| kg_code_mem (earlier run) | 5,033 | 776 | 0.083 | 2 | 0.990 | 0.33 | 0.0 | 0 |
-| kg_coh | 21,038 | 2,516 | 0.327 | 1 | 0.150 | 3.59 | 0.0 | 0 |
-| kg_disc | 96,467 | 5,031 | 1.169 | 0 | 0.000 | -1.56 | -18.8 | 31 |
-| kg_loop | 67,527 | 6,131 | 0.964 | 1 | 0.150 | 0.07 | 0.0 | 0 |
-| kg_lock | 89,589 | 6,791 | 1.116 | 1 | 0.150 | -2.11 | -2075.4 | 1,510 |
-| kg_handover (registered probe tick) | 21,025 | 2,667 | 0.340 | 0 | 0.000 | 0.73 | 0.0 | 0 |
-| kg_meas | 139,549 | 13,627 | 2.020 | 12 | 1.800 | -41.36 | -385198.1 | 9,706 |
-| kg_host | 196,563 | 27,902 | 3.239 | 5 | 0.683 | -102.38 | -16411.4 | 391 |
-| total of the block | 3,967,208 | 470,998 | 59.572 | 24 | 4.327 | -395.15 | | |
+| kg_rst_sync | 3 | 2 | 0.000 | 0 | 0.000 | 4.78 | 0.0 | 0 |
+| kg_fe (earlier run, before the AGC blanking limit and the decimator's code-rate word, generic budget) | 7,659 | 1,246 | 0.134 | 0 | 0.000 | 1.99 | 0.0 | 0 |
+| kg_fe_e5a (stand-in: the E1 figures of the earlier run, see Known issues) | 7,659 | 1,246 | 0.134 | 0 | 0.000 | 1.99 | 0.0 | 0 |
+| kg_code_mem | 5,033 | 776 | 0.083 | 2 | 0.990 | 0.33 | 0.0 | 0 |
+| kg_corr (16 x kg_corr_engine black-boxed, generic budget) | 2,466,197 | 232,907 | 33.788 | 0 | 0.000 | -395.15 | -281853.1 | 17,558 |
+| kg_coh | 21,038 | 2,516 | 0.327 | 1 | 0.150 | 2.75 | 0.0 | 0 |
+| kg_disc (generic budget) | 96,467 | 5,031 | 1.169 | 0 | 0.000 | -1.56 | -18.8 | 31 |
+| kg_lock (generic budget) | 89,589 | 6,791 | 1.116 | 1 | 0.150 | -2.11 | -2075.4 | 1,510 |
+| kg_loop | 67,581 | 6,131 | 0.962 | 1 | 0.150 | -0.41 | -0.8 | 4 |
+| kg_handover | 21,025 | 2,667 | 0.340 | 0 | 0.000 | -0.31 | -1.3 | 8 |
+| kg_acq (256 x kg_acq_lane black-boxed, generic budget) | 856,561 | 171,404 | 16.392 | 2 | 0.404 | -4.87 | -477.6 | 1,110 |
+| kg_meas | 140,388 | 14,127 | 1.955 | 12 | 1.800 | 2.23 | 0.0 | 0 |
+| kg_host | 148,203 | 19,202 | 2.343 | 10 | 1.440 | -0.38 | -10.4 | 33 |
+| total of the block | 3,927,403 | 464,046 | 58.743 | 29 | 5.084 | -395.15 | | |
 
 | Module | Worst path start | Worst path end | Slack (ns) | Logic levels |
 |---|---|---|---:|---:|
-| kg_acq | `u_map.u_ram_low.g_macro_4096x8.u_macro` | `u_map.written[12]$_DFF_P_` | -4.87 | 21 |
-| kg_acq_lane | `bcast[23]` | `dump_i[19]` | -0.44 | 3 |
-| kg_corr | `u_collector.pick_chan_q[0]$_DFFE_PP_` | `u_collector.read_q[0]$_DFFE_PP_` | -395.15 | 4 |
-| kg_corr_engine | `cfg[134]` | `u_seek.u_seek.ahead[383]$_DFFE_PP_` | -1.83 | 23 |
-| kg_fe (earlier run, before the AGC blanking limit and the decimator's code-rate word) | `param[232]` | `u_dc_q.estimate[20]$_DFFE_PN0P_` | 1.99 | 17 |
-| kg_code_mem (earlier run) | `u_code_ram.g_macro_8192x32.u_macro` | `host_rsp[28]$_SDFF_PN0_` | 0.33 | 3 |
-| kg_coh | `u_state_ram.g_macro_512x64.u_macro` | `old_state[0]$_DFF_P_` | 3.59 | 0 |
-| kg_disc | `u_cordic.vec_q[1][154]$_DFFE_PP_` | `u_cordic.vec_q[1][247]$_DFFE_PP_` | -1.56 | 34 |
-| kg_loop | `cycle_q[2]$_DFFE_PN0P_` | `mul_q[33]$_DFFE_PN0P_` | 0.07 | 28 |
-| kg_lock | `u_est.ratio_bits_q[15]$_DFFE_PN0P_` | `u_est.scaled_q[72]$_DFFE_PN0P_` | -2.11 | 33 |
-| kg_handover (registered probe tick) | `source_q[3]$_DFFE_PN0P_` | `cmd[297]` | 0.73 | 23 |
-| kg_meas | `order[115]$_DFF_PN0_` | `u_valid.row_good[79]$_DFF_PN0_` | -41.36 | 16 |
-| kg_host | `u_prompt_skid.rd_ptr[0]$_DFFE_PN0P_` | `u_prompt_skid.u_ram.rd_data[0]$_DFFE_PP_` | -102.38 | 4 |
+| kg_rst_sync | `stages[1]$_DFF_PN0_` | `rst_n` | 4.78 | 0 |
+| kg_fe (earlier run, before the AGC blanking limit and the decimator's code-rate word, generic budget) | `param[232]` | `u_dc_q.estimate[20]$_DFFE_PN0P_` | 1.99 | 17 |
+| kg_code_mem | `u_code_ram.g_macro_8192x32.u_macro` | `host_rsp[28]$_SDFF_PN0_` | 0.33 | 3 |
+| kg_corr (generic budget) | `u_collector.pick_chan_q[0]$_DFFE_PP_` | `u_collector.read_q[0]$_DFFE_PP_` | -395.15 | 4 |
+| kg_corr_engine (generic budget) | `cfg[134]` | `u_seek.u_seek.ahead[383]$_DFFE_PP_` | -1.83 | 23 |
+| kg_coh | `txn_ready` | `txn[0]$_SDFFCE_PP1P_` | 2.75 | 10 |
+| kg_disc (generic budget) | `u_cordic.vec_q[1][154]$_DFFE_PP_` | `u_cordic.vec_q[1][247]$_DFFE_PP_` | -1.56 | 34 |
+| kg_lock (generic budget) | `u_est.ratio_bits_q[15]$_DFFE_PN0P_` | `u_est.scaled_q[72]$_DFFE_PN0P_` | -2.11 | 33 |
+| kg_loop | `cycle_q[2]$_DFFE_PN0P_` | `mul_q[31]$_DFFE_PN0P_` | -0.41 | 30 |
+| kg_handover | `source_q[3]$_DFFE_PN0P_` | `cmd[297]` | -0.31 | 23 |
+| kg_acq (generic budget) | `u_map.u_ram_low.g_macro_4096x8.u_macro` | `u_map.written[12]$_DFF_P_` | -4.87 | 21 |
+| kg_acq_lane (generic budget) | `bcast[23]` | `dump_i[19]` | -0.44 | 3 |
+| kg_meas | `rec_ready` | `order[82]$_DFF_PN0_` | 2.23 | 9 |
+| kg_host | `u_dma.done_head_value[29]$_DFFE_PN0P_` | `u_meas_ring.timer[28]$_DFFE_PN0P_` | -0.38 | 22 |
 
 ## Known issues
 
@@ -360,7 +389,10 @@ Front end:
 Implementation and flow:
 
 * Timing at 96 MHz is not met before placement in these units
-  (`make synth-MODULE`):
+  (`make synth-MODULE`). The figures of kg_disc, kg_lock, kg_acq and kg_corr
+  come from runs with the generic budget of 0.4 of the period on every port
+  and have not been repeated with the budgets from kg_top (`make
+  sta-MODULE` repeats the timing on an existing netlist):
   kg_disc -1.56 ns (31 endpoints), a CORDIC stage in which the sign of y
   drives 92 loads with no buffer (2.2 ns) before the 37-bit addition, 34
   levels. Registering the selected operands removed the first form's worst
@@ -374,10 +406,6 @@ Implementation and flow:
   state machine's decision into the per-channel flags (-2.00 ns into
   `misc_b_new_q`). The scaling step can be split over two cycles and the
   decision needs a cycle of its own.
-  kg_meas -41.36 ns (9,706 endpoints) and kg_host -102.38 ns (391
-  endpoints), almost all of it one register driving a flop array's read
-  multiplexers with no buffer (968 loads, 38.9 ns, and 2,291 loads, 92.6 ns),
-  followed by 16 and 4 levels.
   kg_acq -4.87 ns (1,110 endpoints with its lanes), the noncoherent map's
   4096x8 macro read (8.8 ns clock to output) followed by 21 levels into
   `u_map.written`, so that read needs a register like kg_coh's. One lane
@@ -387,15 +415,45 @@ Implementation and flow:
   `pick_chan_q` driving 8,353 loads with no buffer (337 ns), then 4 levels.
   One engine alone (`make synth-kg_corr_engine`) gives -1.83 ns from the
   `cfg` input, with the generic input delay of 0.4 of the period, into the
-  seek unit, 23 levels.
-  Because nets are not buffered for fanout before placement, the figures of
-  kg_corr, kg_meas and kg_host say little about their logic. Every unit is
-  timed with the same budget of 0.4 of the period on each input and output,
-  not with the delays that kg_top gives it. Apart from kg_lock, none of these paths has
-  been pipelined. kg_coh (+3.59 ns), kg_loop (+0.07 ns) and kg_handover
-  (+0.73 ns, with its probe tick registered) now meet the clock.
+  seek unit, 23 levels. Because flop outputs are not buffered before
+  placement, kg_corr's figure says little about its logic.
+  kg_handover -0.31 ns (8 endpoints) with the budgets from kg_top, against
+  +0.73 ns with the generic ones (`make sta-kg_handover`). Its `cmd` output
+  leaves 23 levels after `source_q` (5.3 ns), more than the half period that
+  the split gives it, and kg_corr's command router passes logic of its own
+  before registering it. One of the two sides must register the command.
+  kg_host -0.38 ns (33 endpoints), after three attempts. The first moved
+  the prompt skid into a RAM and left -6.99 ns, because the kg_fifo
+  instances kept in flops read every bit through one pointer register (319
+  loads). The second gave kg_fifo a pointer copy per 32-bit slice, registered
+  the unit events on entry and put the AXI write channel behind a register
+  slice, and left -0.67 ns on a path from kg_acq's ready back into kg_acq
+  through `acq_job_valid`. The third offers the job without that gate. Two
+  paths are left. The measurement ring's coalescing takes the head delta of a
+  head-write response, adds it to the unreported count, compares that with
+  the limit and resets the timer in one cycle (22 levels from
+  `u_dma.done_head_value` into `u_meas_ring.timer`, 10.4 ns; the second run
+  mapped the same logic within the period). The head delta can be registered
+  first. The submit decode reaches `acq_job_valid` 0.22 ns after the half
+  period that the split leaves the output, so the offer can be registered.
+  kg_loop -0.41 ns (4 endpoints) in a run of the RTL that gave +0.07 ns
+  before, on a path between its own registers (`cycle_q` to `mul_q`, 30
+  levels) that the port budgets do not enter, so ABC's mapping of that path
+  moves by about half a nanosecond from run to run.
+  kg_meas meets the clock since its selects were replicated (+2.23 ns, from
+  -41.36 ns), and so do kg_coh (+2.75 ns) and kg_code_mem (+0.33 ns) with
+  the budgets from kg_top.
+* The port budgets (`syn/budgets.tcl`) count an input as driven through
+  logic whenever its driver in kg_top is more than a register, which was read
+  from the driving units' RTL, and give such a port half the period. No
+  neighbour's delay has been measured into the table. An input port drives
+  its loads ideally in a unit's own run, while in kg_top a flop of the
+  neighbour drives them, so a wide fanout behind an input is not timed.
 * kg_fe has not been synthesized since the AGC's blanking limit and the
   decimator's code-rate word were added, so its row is from the earlier RTL.
+  The E5a instance (`make synth-kg_fe_e5a`) stops at the flow's memory check,
+  at four arrays of 512 x 17 bits (8,704 bits each) in kg_fe, so its row
+  repeats the E1 figures of the earlier run as a stand-in.
 * `make pnr` has not produced a layout. The first attempt on this design
   stopped in synthesis at the flow's memory check (an array of 12,288 bits
   kept in flops), which `make pnr` now raises. The second attempt was still
