@@ -500,6 +500,12 @@ Implementation and flow:
   being merged, so `python3 dv/scripts/mutants.py relocate` must be run
   after every merge that touches them. kg_top and kg_rst_sync have no mutant rows, because
   each would rebuild the top level.
+* Mutant row 54 (kg_host, the measurement ring's `NoStall` tied high)
+  survives `host_unit` (`python3 dv/scripts/mutants.py run 54`), on this
+  design and on the one before the prompt skid moved into a RAM. The likely
+  reason, not yet checked, is that the test never offers a measurement record
+  while the ring cannot take it, so a ring that drops instead of stalling
+  goes unseen.
 * The corner cases run at dump level (engine array) and unit level
   (kg_handover), not at the top level. The blanking case drives the
   engines' blank flags directly, not through kg_fe.
