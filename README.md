@@ -420,8 +420,9 @@ Implementation and flow:
   kg_handover -0.31 ns (8 endpoints) with the budgets from kg_top, against
   +0.73 ns with the generic ones (`make sta-kg_handover`). Its `cmd` output
   leaves 23 levels after `source_q` (5.3 ns), more than the half period that
-  the split gives it, and kg_corr's command router passes logic of its own
-  before registering it. One of the two sides must register the command.
+  the split gives it, because the other half belongs to kg_corr's command
+  router, whose input logic has not been measured. Registering the command
+  in kg_handover, or a measured share for kg_corr, would settle it.
   kg_host -0.38 ns (33 endpoints), after three attempts. The first moved
   the prompt skid into a RAM and left -6.99 ns, because the kg_fifo
   instances kept in flops read every bit through one pointer register (319
