@@ -13,54 +13,61 @@ set flop_delay 0.30
 
 # Per unit: pins (kg_top ports), logic (inputs whose driver passes logic, or
 # port and measured delay pairs). Every other data input comes from a flop.
+# The measured delays are the latest arrivals at the driving output in the
+# driver's own run with these budgets, on the netlists of the README's table
+# (kg_host, kg_coh, kg_loop, kg_handover and kg_code_mem).
 set unit_budgets [dict create]
 
 dict set unit_budgets kg_rst_sync pins {}
 dict set unit_budgets kg_rst_sync logic {}
 
 dict set unit_budgets kg_fe pins {adc_i adc_q adc_valid gain}
-dict set unit_budgets kg_fe logic {rd_req rd_req_valid}
+dict set unit_budgets kg_fe logic {rd_req 0.25 rd_req_valid 0.24}
 
 dict set unit_budgets kg_code_mem pins {}
-dict set unit_budgets kg_code_mem logic {rd_valid rd_addr sec_rd_valid sec_rd_addr host_req host_req_valid}
+dict set unit_budgets kg_code_mem logic {
+  rd_valid rd_addr sec_rd_valid sec_rd_addr host_req 0.25 host_req_valid 0.24
+}
 
 dict set unit_budgets kg_corr pins {}
 dict set unit_budgets kg_corr logic {
-  code_rd_grant sec_rd_grant loop_cmd loop_cmd_valid lock_cmd_valid handover_cmd
-  handover_cmd_valid acq_cmd acq_cmd_valid dump_ready probe_req probe_req_valid
+  code_rd_grant 0.34 sec_rd_grant 0.38 loop_cmd 3.46 loop_cmd_valid 5.29 lock_cmd_valid
+  handover_cmd 5.32 handover_cmd_valid 3.64 acq_cmd acq_cmd_valid dump_ready 0.50
+  probe_req 4.50 probe_req_valid 1.44
 }
 
 dict set unit_budgets kg_coh pins {}
 dict set unit_budgets kg_coh logic {ctrl txn_ready}
 
 dict set unit_budgets kg_disc pins {}
-dict set unit_budgets kg_disc logic {coh_txn_valid txn_ready}
+dict set unit_budgets kg_disc logic {coh_txn_valid 0.25 txn_ready}
 
 dict set unit_budgets kg_lock pins {}
 dict set unit_budgets kg_lock logic {
-  chan_active chan_gen disc_txn disc_txn_valid txn_ready cmd_ready reacq_job_ready
-  ho_req_ready
+  chan_active chan_gen disc_txn disc_txn_valid txn_ready 0.66 cmd_ready reacq_job_ready
+  ho_req_ready 1.98
 }
 
 dict set unit_budgets kg_loop pins {}
-dict set unit_budgets kg_loop logic {txn_valid cmd_ready tbl_req tbl_req_valid}
+dict set unit_budgets kg_loop logic {txn_valid cmd_ready tbl_req 0.25 tbl_req_valid 0.24}
 
 dict set unit_budgets kg_handover pins {}
 dict set unit_budgets kg_handover logic {lock_flags host_cmd_valid probe_req_ready cmd_ready}
 
 dict set unit_budgets kg_acq pins {}
 dict set unit_budgets kg_acq logic {
-  sample sample_valid host_job host_job_valid chan_job_valid code_rd_grant cmd_ready rd_req
-  rd_req_valid
+  sample sample_valid host_job 0.36 host_job_valid 5.23 chan_job_valid code_rd_grant 0.34
+  cmd_ready rd_req 0.25 rd_req_valid 0.24
 }
 
 dict set unit_budgets kg_meas pins {e1_valid}
-dict set unit_budgets kg_meas logic {lock_flags rec_ready}
+dict set unit_budgets kg_meas logic {lock_flags rec_ready 2.28}
 
 dict set unit_budgets kg_host pins {s_axil_req s_axil_rsp m_axi_req m_axi_rsp irq}
 dict set unit_budgets kg_host logic {
-  chan_active chan_gen lock_flags host_cmd_ready ho_req_ready acq_job_ready acq_rd_req_ready
-  acq_rd_rsp code_req_ready fe_e1_events fe_e5a_events ext_events trk_events acq_events
+  chan_active chan_gen lock_flags host_cmd_ready ho_req_ready 1.89 acq_job_ready
+  acq_rd_req_ready acq_rd_rsp code_req_ready 0.37 fe_e1_events fe_e5a_events ext_events
+  trk_events acq_events
 }
 
 # A part's ports connect inside its unit, which no run times, so a part
