@@ -200,11 +200,14 @@ so two units on one path each get half of it. kg_top's own pins keep 0.4 of
 the period, and the lane and engine runs keep it on every port because their
 ports connect inside their unit. The table lists, for each unit, the inputs
 whose driver passes logic. It was drawn from the driving units' RTL, a port
-counting as logic unless its driver is a register, and no neighbour's delay
-has been measured into it yet. Two things are not covered. An input port
-drives its loads ideally here, while in kg_top a flop of the neighbour drives
-them, and a path through two units' logic (a ready that gates a valid, for
-example) cannot fit the split at all.
+counting as logic unless its driver is a register. Where the driver's netlist
+is in the table below (kg_host, kg_coh, kg_loop, kg_handover, kg_code_mem),
+the input gets the latest arrival measured at the driving output instead,
+for example 2.28 ns on kg_meas's `rec_ready` and 0.25 ns on the window
+requests from kg_host. Two things are not covered. An input port drives its
+loads ideally here, while in kg_top a flop of the neighbour drives them, and
+a path through two units' logic (a ready that gates a valid, for example)
+cannot fit the split at all.
 
 The slack is pessimistic in one way and optimistic in another. ABC puts a
 buffer after most gates and no net is buffered for fanout yet, both of which
@@ -239,7 +242,7 @@ adds every row.
 | kg_loop | 67,581 | 6,131 | 0.962 | 1 | 0.150 | -0.41 | -0.8 | 4 |
 | kg_handover | 21,025 | 2,667 | 0.340 | 0 | 0.000 | -0.31 | -1.3 | 8 |
 | kg_acq (256 x kg_acq_lane black-boxed, generic budget) | 856,561 | 171,404 | 16.392 | 2 | 0.404 | -4.87 | -477.6 | 1,110 |
-| kg_meas | 140,388 | 14,127 | 1.955 | 12 | 1.800 | 2.23 | 0.0 | 0 |
+| kg_meas | 140,388 | 14,127 | 1.955 | 12 | 1.800 | 2.25 | 0.0 | 0 |
 | kg_host | 148,203 | 19,202 | 2.343 | 10 | 1.440 | -0.38 | -10.4 | 33 |
 | total of the block | 3,927,403 | 464,046 | 58.743 | 29 | 5.084 | -395.15 | | |
 
@@ -257,7 +260,7 @@ adds every row.
 | kg_handover | `source_q[3]$_DFFE_PN0P_` | `cmd[297]` | -0.31 | 23 |
 | kg_acq (generic budget) | `u_map.u_ram_low.g_macro_4096x8.u_macro` | `u_map.written[12]$_DFF_P_` | -4.87 | 21 |
 | kg_acq_lane (generic budget) | `bcast[23]` | `dump_i[19]` | -0.44 | 3 |
-| kg_meas | `rec_ready` | `order[82]$_DFF_PN0_` | 2.23 | 9 |
+| kg_meas | `order[115]$_DFF_PN0_` | `u_valid.row_good[1124]$_DFF_PN0_` | 2.25 | 14 |
 | kg_host | `u_dma.done_head_value[29]$_DFFE_PN0P_` | `u_meas_ring.timer[28]$_DFFE_PN0P_` | -0.38 | 22 |
 
 ## Known issues
@@ -441,15 +444,17 @@ Implementation and flow:
   before, on a path between its own registers (`cycle_q` to `mul_q`, 30
   levels) that the port budgets do not enter, so ABC's mapping of that path
   moves by about half a nanosecond from run to run.
-  kg_meas meets the clock since its selects were replicated (+2.23 ns, from
+  kg_meas meets the clock since its selects were replicated (+2.25 ns, from
   -41.36 ns), and so do kg_coh (+2.75 ns) and kg_code_mem (+0.33 ns) with
   the budgets from kg_top.
 * The port budgets (`syn/budgets.tcl`) count an input as driven through
   logic whenever its driver in kg_top is more than a register, which was read
-  from the driving units' RTL, and give such a port half the period. No
-  neighbour's delay has been measured into the table. An input port drives
-  its loads ideally in a unit's own run, while in kg_top a flop of the
-  neighbour drives them, so a wide fanout behind an input is not timed.
+  from the driving units' RTL, and give such a port half the period unless
+  the driver's arrival was measured. Only the outputs of kg_host, kg_coh,
+  kg_loop, kg_handover and kg_code_mem are measured, and the measured values
+  go stale when those units change. An input port drives its loads ideally
+  in a unit's own run, while in kg_top a flop of the neighbour drives them,
+  so a wide fanout behind an input is not timed.
 * kg_fe has not been synthesized since the AGC's blanking limit and the
   decimator's code-rate word were added, so its row is from the earlier RTL.
   The E5a instance (`make synth-kg_fe_e5a`) stops at the flow's memory check,
