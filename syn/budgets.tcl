@@ -14,8 +14,9 @@ set flop_delay 0.30
 # Per unit: pins (kg_top ports), logic (inputs whose driver passes logic, or
 # port and measured delay pairs). Every other data input comes from a flop.
 # The measured delays are the latest arrivals at the driving output in the
-# driver's own run with these budgets, on the netlists of the README's table
-# (kg_host, kg_coh, kg_loop, kg_handover and kg_code_mem).
+# driver's own run, with half the period on its own logic-driven inputs, on
+# the netlists of the README's table (kg_host, kg_coh, kg_loop, kg_handover
+# and kg_code_mem).
 set unit_budgets [dict create]
 
 dict set unit_budgets kg_rst_sync pins {}
