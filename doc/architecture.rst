@@ -132,10 +132,11 @@ kg_corr     33.79      16 engines of 1.99 mm2 and 14,153 flops each, for
 kg_acq      16.39      256 lanes of 16 slot accumulators in flops (0.060
                        mm2 and 641 flops each), 15.4 mm2 together, and the
                        replica delay line
-kg_host     3.24       27,902 flops, among them the 64-entry prompt skid
-                       buffer, kept in flops and read through wide
-                       multiplexers
-kg_meas     2.02       13,627 flops, among them the validity rows of every
+kg_host     2.34       19,202 flops, 9,152 of them the active
+                       configuration of the 64 channels, next to 10 macros
+                       for the two ring FIFOs, the channel shadow and the
+                       prompt skid
+kg_meas     1.96       14,127 flops, among them the validity rows of every
                        channel's held snapshots, next to 12 macros
                        (1.80 mm2) for the snapshots
 kg_disc     1.32       a CORDIC of 16 micro-rotations, each with three
@@ -144,7 +145,7 @@ kg_disc     1.32       a CORDIC of 16 micro-rotations, each with three
 =========== ========== ==================================================
 
 kg_lock (1.16 mm2) and kg_loop (0.96 mm2) follow. The macros add 0.99 mm2 in
-kg_code_mem, 1.80 mm2 in kg_meas, 0.68 mm2 in kg_host, 0.40 mm2 in kg_acq and
+kg_code_mem, 1.80 mm2 in kg_meas, 1.44 mm2 in kg_host, 0.40 mm2 in kg_acq and
 0.15 mm2 in each of kg_coh, kg_loop and kg_lock.
 
 kg_loop used to take 117,196 cells and 1.572 mm2 of standard cells (``make
@@ -177,7 +178,10 @@ kg_disc the operands are registered after the seven-way select, which took
 the select and the 52-bit negation off one cycle, and each CORDIC
 micro-rotation adds the low halves in one stage and the high halves in the
 next, since the sign of y reached 92 loads before the 37-bit addition when a
-micro-rotation took one stage. The units that miss 96 MHz are listed in the README's known issues.
+micro-rotation took one stage. Each unit is timed with the input and output
+delays that kg_top gives it (``syn/budgets.tcl``, described in the README's
+Synthesis section). The units that miss 96 MHz are listed in the README's
+known issues.
 
 References
 ----------
