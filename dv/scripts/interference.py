@@ -24,11 +24,18 @@ class DmePairs:
     half amplitude and a random carrier phase. The pulses draw from their own generator, so the
     noise of a run is the same with and without them."""
 
-    def __init__(self, seed, band, ticks):
+    def __init__(self, seed, band, ticks, extra=()):
         rng = np.random.default_rng([seed, 1000 + band])
         count = rng.poisson(PAIR_RATE * ticks / FS)
         self.starts = np.sort(rng.uniform(0.0, ticks / FS, count))
         self.phases = rng.uniform(0.0, 2 * math.pi, (count, 2))
+        # Pairs placed by the scenario (start times in seconds) join at phase zero
+        if len(extra):
+            self.starts = np.concatenate([self.starts, np.asarray(extra, dtype=np.float64)])
+            self.phases = np.concatenate([self.phases, np.zeros((len(extra), 2))])
+            order = np.argsort(self.starts, kind="stable")
+            self.starts = self.starts[order]
+            self.phases = self.phases[order]
         self.offset = OFFSET_HZ[band]
         self.sigma_t = PULSE_WIDTH / (2.0 * math.sqrt(2.0 * math.log(2.0)))
 

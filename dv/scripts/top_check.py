@@ -571,7 +571,7 @@ def main():
         e2e(args, chk)
     elif args.scenario == "side_peak":
         side_peak(args, chk)
-    elif args.scenario in ("latency", "latency_small"):
+    elif args.scenario in ("latency", "latency_small", "corner_small"):
         latency(args, chk)
     elif args.scenario == "slip":
         slip(args, chk)

@@ -256,11 +256,11 @@ def build(scenario, seed, ms=0.0):
                 chan_cfg(setup, extra, 1, 3, lfsr_set=3, seeds=sat.seeds)
                 start_state(setup, extra, sat, 1, start_tick, period_base=0, cycles=0,
                             delta=delta)
-    elif scenario in ("latency", "latency_small"):
+    elif scenario in ("latency", "latency_small", "corner_small"):
         # Every channel of the configuration on one E5a signal with the same
         # start state, so all of them dump in the same tick every millisecond
         masks = maximal_masks(rng, 2)
-        sat = Satellite(rng, slot=3, doppler_hz=1834.0,
+        sat = Satellite(rng, slot=3, doppler_hz=0.0 if scenario == "corner_small" else 1834.0,
                         start_chip_e1=float(rng.uniform(0, 102300)), cn0_db=50.0)
         sat.e5_codes(rng, tuple(masks), lfsr_set=3)
         sats.append(sat)
@@ -278,6 +278,16 @@ def build(scenario, seed, ms=0.0):
         dumps = [-(-((first_end + k) * period - sat.position(1, 0)) // sat.r5) for k in range(4)]
         setup.add("snap_tick", 0, dumps[3] + 2048)
         default_ms = 7.0
+        if scenario == "corner_small":
+            # At zero Doppler the loop noise takes the carrier rate through
+            # zero. Every channel is started again on the truth at the first
+            # sample of an epoch, so the load meets the epoch crossing.
+            period, sec, chip, frac, phase = sat.state(1, dumps[1])
+            fields = (0, phase, sat.f5, frac, sat.r5, chip | (sec << 16), period)
+            for k, value in enumerate(fields):
+                setup.add("restart", k, value)
+            setup.add("restart_tick", 0, dumps[1])
+            default_ms = 20.0
     elif scenario in ("e2e", "e2e_short", "slip", "side_peak"):
         masks = maximal_masks(rng, 2)
         cn0 = {"e2e_short": 45.0, "side_peak": 40.0}.get(scenario, 48.0)
@@ -453,7 +463,14 @@ def main():
         if band == 1 and args.scenario.startswith("cw_"):
             cw_tones.write_band(os.path.join(args.outdir, name), sats, ticks, rng, args.scenario)
             continue
-        pulses = interference.DmePairs(args.seed, band, ticks) if dme else None
+        extra = ()
+        if args.scenario == "dme" and band == 1:
+            # One pair centred on the E5a channel's third dump, so a blanking
+            # burst straddles it
+            period = E5_LEN * TWO32
+            boundary = (sats[0].position(1, 48_000) // period + 3) * period
+            extra = (-(-(boundary - sats[0].position(1, 0)) // sats[0].r5) / FS,)
+        pulses = interference.DmePairs(args.seed, band, ticks, extra) if dme else None
         write_band(os.path.join(args.outdir, name), sats, band, ticks, 2.0, rng,
                    low=-8 if dme else -7, pulses=pulses)
     setup.write(os.path.join(args.outdir, "setup.txt"))

@@ -92,6 +92,8 @@ module tb_top
       .pps(pps)
   );
 
+  top_corner_mon #(.NumEngines(Cfg.num_engines)) u_corner ();
+
   `include "top_infra.svh"
   `include "top_tests.svh"
   `include "top_tests_e2e.svh"
@@ -137,6 +139,12 @@ module tb_top
 
   initial
     if (selected("top_loop_latency") || selected("top_latency_small")) begin
+      test_loop_latency();
+      finish_test(test_name);
+    end
+
+  initial
+    if (selected("top_corner_small")) begin
       test_loop_latency();
       finish_test(test_name);
     end

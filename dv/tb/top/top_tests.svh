@@ -749,4 +749,5 @@ task automatic test_prompt_burst();
   check(full == 0 && fifo == 0, $sformatf("prompts dropped: %0d full, %0d FIFO", full, fifo));
   check_sequence(1, 0, "prompt ring");
   check(ring_records[1].size() >= 16, "too few prompt records");
+  check(u_corner.seen("all_slots_dump"), "no tick with every channel dumping");
 endtask

@@ -93,4 +93,5 @@ task automatic test_dme();
   if (long_test) dme_run("clean", "", 1'b1, 1'b1);
   dme_run("on", "_pulse", 1'b1, !long_test);
   if (long_test) dme_run("off", "_pulse", 1'b0, 1'b0);
+  check(u_corner.seen("blank_straddle"), "no blanking burst across a dump");
 endtask

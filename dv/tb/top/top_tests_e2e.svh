@@ -183,6 +183,7 @@ endtask
 task automatic test_e2e();
   int unsigned headers, channels;
   e2e_flow();
+  check(u_corner.seen("sec_handover"), "no handover load across a secondary period");
   ring_service(0);
   ring_service(1);
   dump_records(0, "meas.txt");

@@ -47,9 +47,19 @@ task automatic test_loop_latency();
   check(active == ({64{1'b1}} >> (64 - NumChan)), $sformatf(
         "CHAN_ACTIVE %h after the starts", active));
 
+  if (setup_kv.exists("restart_tick.0")) begin
+    run_ticks(kv("restart_tick") - 12_000 - tb_time);
+    for (int k = 0; k < 7; k++) wr(32'h3000 + 4 * k, 32'(kv("restart", k)));
+    wr(32'h301C, 32'(kv("restart_tick")));
+    for (int c = 0; c < NumChan; c++) wr(32'h3020, c | (1 << 9));
+    check(tb_time + 64 < kv("restart_tick"), "restart issued late");
+  end
   run_ticks(kv("ticks") - tb_time - 200);
   ring_service(0);
   ring_service(1);
+  check(u_corner.seen("all_slots_dump"), "no tick with every channel dumping");
+  if (setup_kv.exists("restart_tick.0"))
+    check(u_corner.seen("nco_epoch") && u_corner.seen("doppler_zero"), "corner cases missing");
 
   read_event(EvLateCmd, late);
   read_event(EvOverrun, overrun);
@@ -64,7 +74,8 @@ task automatic test_loop_latency();
   end
   check(late == 0, $sformatf("%0d late commands", late));
   check(overrun == 0, $sformatf("%0d holding register overruns", overrun));
-  check(corr_stale == 0 && trk_stale == 0, $sformatf(
+  // A restart makes the one dump of the old generation still in the pipeline stale
+  check(corr_stale + trk_stale <= (setup_kv.exists("restart_tick.0") ? NumChan : 0), $sformatf(
         "stale drops: %0d at the engines, %0d in the pipeline", corr_stale, trk_stale));
   check(reacq == 0, $sformatf("%0d reacquisitions", reacq));
 

@@ -19,7 +19,7 @@ LONG_TESTS += top_acq_cold top_acq_queue
 LONG_TESTS += top_acq_cold_full
 
 TOP_BUILD := $(BUILD)/top
-TOP_TB := dv/tb/top/top_axil_host.sv dv/tb/top/top_axi_mem.sv dv/tb/top/top_adc_src.sv \
+TOP_TB := dv/tb/top/top_axil_host.sv dv/tb/top/top_axi_mem.sv dv/tb/top/top_adc_src.sv dv/tb/top/top_corner_mon.sv \
 	dv/tb/top/top_pps_src.sv dv/tb/top/tb_top.sv
 TOP_DEPS := $(TOP_TB) $(wildcard dv/tb/top/*.svh) $(wildcard rtl/*/*.sv rtl/*/*.f rtl/*.f)
 
