@@ -612,7 +612,52 @@ def case_doppler_zero(seed):
     return b.samples()
 
 
+def case_cmd_meet(seed):
+    """Commands of several kinds due on the same sample of one slot: a load and a slew, a stop
+    and a load, a stop and a slew, a load with a rate and a slew, and all four kinds."""
+    b = Builder("engine_cmd_meet", seed, 60000)
+    rng = b.rng
+    b.sc.backpressure(0, 30)
+    meetings = [("load", "slew"), ("load", "slew"), ("stop", "load"), ("stop", "load"),
+                ("stop", "slew"), ("stop", "slew"), ("load", "rate", "slew"),
+                ("stop", "load", "rate", "slew")]
+    for chan, kinds in enumerate(meetings):
+        band = BAND_E1 if chan % 2 == 0 else BAND_E5A
+        b.channel(chan, band, chan % 4)
+        length = code_length(band)
+        rate = int(rng.uniform(0.3, 0.7) * 2**32)
+        chip = int(rng.integers(0, length))
+        doppler = rng.uniform(-3000, 3000) * HZ
+        b.start(3000 + chan, chan, chip, int(rng.integers(0, 1 << 32)), rate, doppler)
+        b.signal(chan, chip, 0, rate, doppler, 45.0)
+        # Rate and slew carry the generation before the load, so they are issued first
+        tick = 12000 + 700 * chan
+        apply = tick + ApplyDelay
+        new_rate = rate + int(rng.integers(-4000000, 4000000))
+        new_doppler = rng.uniform(-3000, 3000) * HZ
+        if "rate" in kinds:
+            b.rate(tick, chan, apply, new_doppler, new_rate)
+        if "slew" in kinds:
+            b.slew(tick + 3, chan, apply, int(rng.integers(-(1 << 31), 1 << 31)),
+                   int(rng.integers(-(1 << 30), 1 << 30)), int(rng.integers(-30, 31)))
+        if "load" in kinds:
+            nco = dict(carr_cycles=int(rng.integers(-100, 100)),
+                       carr_phase=int(rng.integers(0, 1 << 32)), carr_rate=int(new_doppler),
+                       code_period=int(rng.integers(0, 5)),
+                       code_sec=int(rng.integers(0, b.cfgs[chan]["sec_len_pilot"])),
+                       code_chip=int(rng.integers(0, length)),
+                       code_frac=int(rng.integers(0, 1 << 32)), code_rate=new_rate)
+            b.load(tick + 5, chan, apply, nco)
+        if "stop" in kinds:
+            b.stop(tick + 7, chan, apply_tick=b.sc.stamp(apply))
+    for snap in range(3):
+        tick = 10000 + snap * 15000
+        b.sc.snapshot(tick - 300, b.sc.stamp(tick))
+    return b.samples()
+
+
 CASES = {
+    "engine_cmd_meet": case_cmd_meet,
     "engine_doppler_zero": case_doppler_zero,
     "engine_cmd_mix": case_cmd_mix,
     "engine_fast_code": case_fast_code,

@@ -3,7 +3,7 @@ ENGINE_DIR := $(BUILD)/dvdata
 ENGINE_BIN := $(ENGINE_DIR)/obj/Vengine_tb
 ENGINE_CASES := engine_random engine_cmd_mix engine_taps_wrap engine_cmd_epoch engine_all_dump engine_blank \
 	engine_restart engine_reset engine_host_burst engine_late engine_fast_code \
-	engine_hold_valid engine_resume_midtick engine_doppler_zero
+	engine_hold_valid engine_resume_midtick engine_doppler_zero engine_cmd_meet
 
 TESTS += engine_model $(ENGINE_CASES)
 
