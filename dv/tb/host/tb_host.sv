@@ -878,6 +878,30 @@ module tb_host;
       if (ring_read[0] - read_before != 20) fail("meas ring did not recover after restart");
     end
 
+    // Meas ring full: with the reader stopped, 39 of 45 records fit in the
+    // 40-record ring and 6 are dropped, which shows as a gap of 6
+    begin
+      logic [31:0] drops_before;
+      longint gaps_before;
+      longint read_before;
+      read_reg(RegRing + RingDropFull, drops_before);
+      gaps_before = ring_gaps[0];
+      run_stream(45, 0, 1'b0, 1'b0, 64'd900_000);
+      read_reg(RegRing + RingDropFull, data);
+      if (data - drops_before != 32'd6) fail($sformatf("meas ring full drops %0d, expected 6", data - drops_before));
+      read_before = ring_read[0];
+      reader_poll(0);
+      run_stream(1, 0, 1'b1, 1'b0, 64'd10_000);
+      for (int poll = 0; poll < 50 && ring_read[0] - read_before < 40; poll++) begin
+        repeat (1000) @(posedge clk);
+        reader_poll(0);
+      end
+      if (ring_read[0] - read_before != 40 || ring_gaps[0] - gaps_before != 6)
+        fail($sformatf("meas ring after the full case: %0d read, gap %0d, expected 40 and 6",
+                       ring_read[0] - read_before, ring_gaps[0] - gaps_before));
+      ring_gaps[0] = gaps_before;
+    end
+
     // Restart with writes still unanswered: their late responses are ignored
     u_mem.max_b_delay = 400;
     meas_target += 12;
@@ -989,6 +1013,133 @@ module tb_host;
       if (data != {8'd2, 8'hA5, 16'h0005} || rresp != RespOkay || edges != 6) begin
         fail($sformatf("front-end window read: %h, response %0d, %0d edges", data, rresp, edges));
       end
+    end
+
+    // Register walk: every register of the map read, and written where the
+    // write has no side effect. Read-only words must keep their value, the
+    // drop counters clear, and the active channel block answers SLVERR.
+    begin
+      typedef enum {
+        WalkRw,
+        WalkRo,
+        WalkMoving,
+        WalkActive,
+        WalkClear,
+        WalkZero,
+        WalkReadOnly
+      } walk_e;
+      typedef struct {
+        logic [31:0] addr;
+        walk_e kind;
+      } walk_t;
+      walk_t walk[$];
+      logic [31:0] walk_ro[$] = '{
+          RegId,
+          RegVersion,
+          32'h014,
+          32'h020,
+          32'h024,
+          32'h028,
+          32'h030,
+          32'h034,
+          RegIrqPendingExt,
+          RegCmd + 32'h024,
+          RegCmd + 32'h044,
+          RegCmd + 32'h094,
+          RegCmd + 32'h0A0,
+          RegCmd + 32'h0A4,
+          RegCmd + 32'h0A8,
+          RegCmd + 32'h0AC,
+          RegCmd + 32'h0B0,
+          RegCmd + 32'h0B4
+      };
+      logic [31:0] walk_moving[$] = '{32'h018, 32'h01C};
+      logic [31:0] walk_rw[$] = '{
+          RegControl,
+          RegIrqEnable,
+          RegIrqEnableExt,
+          32'h120,
+          32'h180,
+          RegCmd + 32'h000,
+          RegCmd + 32'h004,
+          RegCmd + 32'h008,
+          RegCmd + 32'h00C,
+          RegCmd + 32'h010,
+          RegCmd + 32'h014,
+          RegCmd + 32'h018,
+          RegCmd + 32'h01C,
+          RegCmd + 32'h080,
+          RegCmd + 32'h084,
+          RegCmd + 32'h088,
+          RegCmd + 32'h08C
+      };
+      logic [31:0] walk_zero[$] = '{RegCmd + 32'h020, RegCmd + 32'h040, RegChan + 32'h03C};
+      logic [31:0] walk_read[$] = '{
+          RegStatus,
+          RegStatusExt,
+          RegFeParamE1,
+          RegTrkParam,
+          RegMeasParam,
+          RegCounter,
+          RegExtCounter,
+          RegCmd + 32'h090,
+          RegCmd + 32'h0B8
+      };
+      logic [31:0] walk_ring_read[$] = '{
+          RingCtrl,
+          RingBase,
+          RingSize,
+          RingHeadAddr,
+          RingTail,
+          RingSeq,
+          RingCoalCount,
+          RingCoalTime
+      };
+      logic [31:0] value, after;
+      logic [1:0] wresp, rresp;
+      int walked = 0;
+
+      foreach (walk_ro[k]) walk.push_back('{walk_ro[k], WalkRo});
+      foreach (walk_moving[k]) walk.push_back('{walk_moving[k], WalkMoving});
+      foreach (walk_rw[k]) walk.push_back('{walk_rw[k], WalkRw});
+      foreach (walk_zero[k]) walk.push_back('{walk_zero[k], WalkZero});
+      foreach (walk_read[k]) walk.push_back('{walk_read[k], WalkReadOnly});
+      for (int w = 0; w < 6; w++) begin
+        walk.push_back('{RegChan + 32'(4 * w), WalkRw});
+        walk.push_back('{RegChanActive + 32'(4 * w), WalkActive});
+      end
+      walk.push_back('{RegChanActive + 32'h20, WalkActive});
+      walk.push_back('{RegChanActive + 32'h24, WalkActive});
+      for (int r = 0; r < 2; r++) begin
+        walk.push_back('{RegRing + 32'(r * 'h40) + RingHead, WalkMoving});
+        walk.push_back('{RegRing + 32'(r * 'h40) + RingStatus, WalkMoving});
+        walk.push_back('{RegRing + 32'(r * 'h40) + RingDropFull, WalkClear});
+        walk.push_back('{RegRing + 32'(r * 'h40) + RingDropFifo, WalkClear});
+        foreach (walk_ring_read[k]) walk.push_back('{RegRing + 32'(r * 'h40) + walk_ring_read[k], WalkReadOnly});
+      end
+
+      foreach (walk[k]) begin
+        u_bfm.read(walk[k].addr, value, rresp);
+        if (rresp != RespOkay) fail($sformatf("walk: read %h answered %0d", walk[k].addr, rresp));
+        if (walk[k].kind == WalkZero && value != '0)
+          fail($sformatf("walk: %h reads %h, not zero", walk[k].addr, value));
+        if (walk[k].kind == WalkZero || walk[k].kind == WalkReadOnly) continue;
+        u_bfm.write(walk[k].addr, walk[k].kind == WalkRw ? value : ~value, 4'hF, wresp);
+        u_bfm.read(walk[k].addr, after, rresp);
+        walked++;
+        unique case (walk[k].kind)
+          WalkRw, WalkRo:
+          if (after != value) fail($sformatf("walk: %h reads %h after the write, was %h", walk[k].addr, after, value));
+          WalkActive:
+          if (wresp != RespSlvErr || after != value)
+            fail($sformatf("walk: active word %h answered %0d and reads %h, was %h", walk[k].addr, wresp,
+                           after, value));
+          WalkClear:
+          if (after != '0) fail($sformatf("walk: counter %h reads %h after a write", walk[k].addr, after));
+          default: ;
+        endcase
+      end
+      $display("register walk: %0d registers read, %0d written", walk.size(), walked);
     end
 
     errors += u_mem.errors;

@@ -544,6 +544,12 @@ module tb_lock;
     window(4, 1'b0, 10.0, 1.0);
     check(flags[4].state == ChCoast, "three faded windows in a row at 41 dB-Hz coast");
 
+    // A channel stopped while coasting returns to idle
+    chan_active[4] = 1'b0;
+    step();
+    step();
+    check(flags[4].state == ChIdle, "channel stopped in coast idle");
+
     // A stopped channel returns to idle
     chan_active[1] = 1'b0;
     step();
@@ -578,6 +584,12 @@ module tb_lock;
     window(0, 1'b0, 40.0, 2.0);
     check(flags[0].state == ChPullIn && last_mode == LoopPullIn, "window after reset pulls in");
     check(last_first, "window after reset reaches the loop as first");
+
+    // A channel stopped in pull-in returns to idle
+    chan_active[0] = 1'b0;
+    step();
+    step();
+    check(flags[0].state == ChIdle, "channel stopped in pull-in idle");
 
     if (checks < 40) begin
       $display("tb_lock: FAIL only %0d checks ran", checks);
