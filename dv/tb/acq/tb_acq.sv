@@ -804,4 +804,36 @@ module tb_acq
 
   int signed offset_list[6] = '{0, -1, 1, -4, 5, -6};
 
+  // Functional coverage: dwells of every job kind, as {from_channel, phase},
+  // and the job queue at its limit
+  covergroup cg_acq_dwell with function sample (logic [2:0] kind);
+    coverpoint kind {
+      bins cold = {3'b000};
+      bins aided = {3'b001};
+      bins verification = {3'b010, 3'b110};
+      bins reacquisition = {3'b100, 3'b101};
+    }
+  endgroup
+
+  covergroup cg_acq_queue with function sample (logic full, logic refused, logic chan_wait);
+    coverpoint full {bins reached = {1'b1};}
+    coverpoint refused {bins host_refused = {1'b1};}
+    coverpoint chan_wait {bins channel_waits = {1'b1};}
+  endgroup
+
+  cg_acq_dwell dwell_cov = new();
+  cg_acq_queue queue_cov = new();
+  logic queue_full;
+  logic chan_wait;
+
+  assign queue_full = dut.queue_count == 8'(Cfg.acq_queue_depth);
+  assign chan_wait  = chan_job_valid && !chan_job_ready && !host_job_valid;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.dwell_start)
+      dwell_cov.sample({dut.u_ctrl.job_reg.from_channel, dut.u_ctrl.phase});
+    if (rst_n && (queue_full || dut.queue_refused || chan_wait))
+      queue_cov.sample(queue_full, dut.queue_refused, chan_wait);
+  end
+
 endmodule

@@ -458,4 +458,40 @@ module engine_tb;
   assert property (@(posedge clk) !rst_n |-> !host_req_ready)
   else violation("host_req_ready in reset");
 
+  // Functional coverage: pending commands of a slot that fall due on the same
+  // sample, as {stop, load, rate, slew}
+  covergroup cg_cmd_meet with function sample (logic [3:0] due);
+    coverpoint due {
+      bins slew_alone = {4'b0001};
+      bins rate_alone = {4'b0010};
+      bins load_alone = {4'b0100};
+      bins stop_alone = {4'b1000};
+      bins rate_slew = {4'b0011, 4'b0111, 4'b1011, 4'b1111};
+      bins load_slew = {4'b0101, 4'b0111, 4'b1101, 4'b1111};
+      bins load_rate = {4'b0110, 4'b0111, 4'b1110, 4'b1111};
+      bins stop_slew = {4'b1001, 4'b1011, 4'b1101, 4'b1111};
+      bins stop_rate = {4'b1010, 4'b1011, 4'b1110, 4'b1111};
+      bins stop_load = {4'b1100, 4'b1101, 4'b1110, 4'b1111};
+    }
+  endgroup
+
+  cg_cmd_meet cmd_meet = new();
+
+  for (genvar e = 0; e < Cfg.num_engines; e++) begin : g_cov_engine
+    for (genvar s = 0; s < SlotsPerEngine; s++) begin : g_cov_slot
+      logic [3:0] due;
+
+      assign due = {
+        u_corr.g_engine[e].u_engine.g_slot[s].u_nco.due_stop,
+        u_corr.g_engine[e].u_engine.g_slot[s].u_nco.due_load,
+        u_corr.g_engine[e].u_engine.g_slot[s].u_nco.due_rate,
+        u_corr.g_engine[e].u_engine.g_slot[s].u_nco.due_slew
+      };
+
+      always @(posedge clk)
+        if (rst_n && u_corr.g_engine[e].u_engine.g_slot[s].u_nco.go && (due != '0))
+          cmd_meet.sample(due);
+    end
+  end
+
 endmodule

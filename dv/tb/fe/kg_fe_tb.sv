@@ -1595,4 +1595,30 @@ module kg_fe_tb;
     end
   end
 
+  // Functional coverage: front-end events of each band
+  covergroup cg_fe_events with function sample (logic band, logic [1:0] kind);
+    band_point: coverpoint band {
+      bins e1 = {1'b0};
+      bins e5a = {1'b1};
+    }
+    kind_point: coverpoint kind {
+      bins blanked_sample = {2'd0};
+      bins blank_pulse = {2'd1};
+      bins notch = {2'd2};
+      bins adc_saturation = {2'd3};
+    }
+    band_kind: cross band_point, kind_point;
+  endgroup
+
+  cg_fe_events fe_cov = new();
+
+  always @(posedge clk) begin
+    for (int b = 0; b < NumBands; b++) begin
+      if (rst_n && events[b].blank) fe_cov.sample(1'(b), 2'd0);
+      if (rst_n && ext_events[b].blank_pulse) fe_cov.sample(1'(b), 2'd1);
+      if (rst_n && ext_events[b].notch) fe_cov.sample(1'(b), 2'd2);
+      if (rst_n && events[b].adc_sat) fe_cov.sample(1'(b), 2'd3);
+    end
+  end
+
 endmodule

@@ -150,4 +150,24 @@ module tb_fe_notch
     if (cycle > Watchdog) $fatal(1, "tb_fe_notch: watchdog at cycle %0d", cycle);
   end
 
+  // Functional coverage: convergence and loss events of both notches
+  covergroup cg_notch with function sample (logic second, logic loss);
+    notch_point: coverpoint second {bins first = {1'b0}; bins second = {1'b1};}
+    event_point: coverpoint loss {bins converged = {1'b0}; bins lost = {1'b1};}
+    notch_event: cross notch_point, event_point;
+  endgroup
+
+  cg_notch notch_cov = new();
+  logic [7:0] converge_seen[2] = '{0, 0};
+  logic [7:0] loss_seen[2] = '{0, 0};
+
+  always @(posedge clk) begin
+    for (int k = 0; k < 2; k++) begin
+      if (rst_n && converge_count[k] != converge_seen[k]) notch_cov.sample(1'(k), 1'b0);
+      if (rst_n && loss_count[k] != loss_seen[k]) notch_cov.sample(1'(k), 1'b1);
+      converge_seen[k] = rst_n ? converge_count[k] : 8'd0;
+      loss_seen[k] = rst_n ? loss_count[k] : 8'd0;
+    end
+  end
+
 endmodule

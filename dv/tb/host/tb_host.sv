@@ -1148,4 +1148,43 @@ module tb_host;
     $finish;
   end
 
+  // Functional coverage: each ring's index wrapping, alone and under
+  // backpressure (earlier records still in the ring's FIFO, or the memory
+  // stalling a write channel), and records meeting a full ring
+  covergroup cg_ring with function sample (logic ring, logic wrap, logic stalled, logic full);
+    ring_point: coverpoint ring {
+      bins meas = {1'b0};
+      bins prompt = {1'b1};
+    }
+    event_point: coverpoint {wrap, stalled, full} {
+      bins wrap = {3'b100, 3'b101};
+      bins wrap_stalled = {3'b110, 3'b111};
+      bins full = {3'b001, 3'b011, 3'b101, 3'b111};
+    }
+    ring_event: cross ring_point, event_point;
+  endgroup
+
+  cg_ring ring_cov = new();
+  logic axi_stall;
+  logic [1:0] ring_wrap;
+  logic [1:0] ring_full;
+  logic [1:0] ring_backed;
+
+  assign axi_stall = (m_axi_req.aw_valid && !m_axi_rsp.aw_ready)
+      || (m_axi_req.w_valid && !m_axi_rsp.w_ready);
+  assign ring_backed[0] = axi_stall || (dut.u_meas_ring.fifo_count != '0);
+  assign ring_backed[1] = axi_stall || (dut.u_prompt_ring.fifo_count != '0);
+  assign ring_wrap[0] = dut.u_meas_ring.take && (dut.u_meas_ring.accept_next == '0);
+  assign ring_wrap[1] = dut.u_prompt_ring.take && (dut.u_prompt_ring.accept_next == '0);
+  assign ring_full[0] = dut.u_meas_ring.in_valid && dut.u_meas_ring.run
+      && !dut.u_meas_ring.ring_room;
+  assign ring_full[1] = dut.u_prompt_ring.in_valid && dut.u_prompt_ring.run
+      && !dut.u_prompt_ring.ring_room;
+
+  always @(posedge clk) begin
+    for (int r = 0; r < 2; r++)
+      if (rst_n && (ring_wrap[r] || ring_full[r]))
+        ring_cov.sample(1'(r), ring_wrap[r], ring_backed[r], ring_full[r]);
+  end
+
 endmodule

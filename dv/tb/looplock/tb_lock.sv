@@ -603,4 +603,19 @@ module tb_lock;
     $finish;
   end
 
+
+  tb_lock_cov #(
+      .NumChan(NumChan)
+  ) u_cov (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .decide   (dut.write_back),
+      .state_now(dut.state_now),
+      .state_new(dut.state_new),
+      .ti_now   (dut.ti_now),
+      .ti_new   (dut.ti_new),
+      .band     (dut.cfg_band),
+      .flags    (flags)
+  );
+
 endmodule

@@ -143,6 +143,20 @@ module tb_trk #(
       .events         (events)
   );
 
+  tb_lock_cov #(
+      .NumChan(NumChan)
+  ) u_lock_cov (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .decide   (u_lock.write_back),
+      .state_now(u_lock.state_now),
+      .state_new(u_lock.state_new),
+      .ti_now   (u_lock.ti_now),
+      .ti_new   (u_lock.ti_new),
+      .band     (u_lock.cfg_band),
+      .flags    (flags)
+  );
+
   kg_loop #(
       .Cfg(Cfg)
   ) u_loop (

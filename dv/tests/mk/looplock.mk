@@ -17,7 +17,7 @@ test-loop_unit:
 
 test-lock_unit:
 	$(VERILATOR) $(VL_SHORT_FLAGS) $(VL_UNGROUPED) --Mdir $(LOOPLOCK_BUILD)/lock_obj --top-module tb_lock \
-		$(LOOPLOCK_RTL) dv/tb/looplock/tb_lock.sv
+		$(LOOPLOCK_RTL) dv/tb/looplock/tb_lock_cov.sv dv/tb/looplock/tb_lock.sv
 	$(LOOPLOCK_BUILD)/lock_obj/Vtb_lock $(VL_RUN_FLAGS) | tee $(LOOPLOCK_BUILD)/lock_unit.log
 	grep -q "tb_lock: PASS" $(LOOPLOCK_BUILD)/lock_unit.log
 

@@ -3,7 +3,7 @@
 TRK_BUILD := $(BUILD)/trk
 TRK_RTL := rtl/pkg/kg_pkg.sv rtl/common/kg_ram_sp.sv \
 	$(shell cat rtl/trk/kg_cohdisc.f rtl/trk/kg_trk.f | awk '!seen[$$0]++')
-TRK_SRC := $(TRK_RTL) dv/tb/trk/tb_trk.sv dv/tb/trk/trk_signal.cpp dv/tb/trk/trk_scint.cpp
+TRK_SRC := $(TRK_RTL) dv/tb/looplock/tb_lock_cov.sv dv/tb/trk/tb_trk.sv dv/tb/trk/trk_signal.cpp dv/tb/trk/trk_scint.cpp
 
 TESTS += trk_e5a_ti trk_e1_pullin trk_fade trk_jitter trk_restart trk_latency trk_e1_ti trk_acq_start \
 	trk_jitter_e5a trk_load
