@@ -249,6 +249,10 @@ Test                        Case
 ``engine_resume_midtick``   ``sample_valid`` held for whole ticks and resumed in
                             the middle of a tick after reset, at the start and
                             after a reset in mid-traffic. Restarts after it.
+``engine_cmd_meet``         Commands of several kinds due on the same sample of
+                            one slot: a load and a slew, a stop and a load, a
+                            stop and a slew (two channels each), a load with a
+                            rate and a slew, and all four kinds.
 =========================== =======================================================
 
 Results
@@ -275,6 +279,7 @@ Test                        Result Figures
 ``engine_fast_code``        pass   83 of 83 dumps
 ``engine_hold_valid``       pass   11 of 11 dumps, 1 snapshot
 ``engine_resume_midtick``   pass   4 of 4 dumps, 1 snapshot
+``engine_cmd_meet``         pass   19 of 19 dumps, 3 snapshots, no stale or late command
 =========================== ====== ==========================================================
 
 Each case simulates 60,000 to 260,000 ticks. With four tests running side by
@@ -2305,92 +2310,218 @@ counterexample, so it passes.
 Coverage
 --------
 
-``make coverage`` rebuilds the unit tests under ``build/cov`` with
+``make coverage`` rebuilds a set of tests under ``build/cov`` with
 Verilator's line, toggle and user coverage (``--coverage-line
 --coverage-toggle --coverage-user``), runs them with their usual seed and
-prints, per RTL unit (folder), the lines and branches hit and the toggles
-of module ports, merged over the tests. A test that fails or leaves no data
-fails the run. The uncovered lines of each unit are written to
-``build/cov/uncovered``. ``make coverage-report`` prints the tables again
+prints, per RTL unit (folder), the lines and branches hit, the toggles of
+module ports and the functional bins hit, merged over the tests. A test that
+fails or leaves no data fails the run. The report fails as well when there is
+no data, when a data line cannot be read, or when a unit has no line points
+or, where its testbenches hold covergroups, no bins. The uncovered lines of
+each unit are written to ``build/cov/uncovered/UNIT.txt`` and its bins not
+hit to ``UNIT.bins.txt``. ``make coverage-report`` prints the tables again
 from the data files.
 
-The figure covers the unit tests only: ``fifo_unit``, ``code_mem``,
-``code_slot``, ``corr_unit``, ``coh_unit``, ``disc_unit``, ``loop_unit``,
-``lock_unit``, ``handover_unit``, ``host_unit``, ``meas_unit``,
-``fe_unit``, ``fe_blank``, ``fe_notch`` and ``acq_unit``. The engine,
-dump-level and top-level tests are not in it, so units that those tests
-exercise (kg_corr against the model, kg_acq statistics, kg_top) read lower
-than their verification is. Toggle coverage counts every bit of a port, so
-wide RAM and struct ports weigh as much as they hold. The only covergroups are
-those of the register map in ``host_unit`` (``tb_host_regcov``). The other
-functional coverage of the test plan (command pairs in one tick, T_I steps,
-lock states and transitions, acquisition job kinds, ring wrap under
-backpressure, front-end events) is not built. The target is 90 % of lines in every unit.
+The set is the unit tests (``fifo_unit``, ``code_mem``, ``code_slot``,
+``corr_unit``, ``coh_unit``, ``disc_unit``, ``loop_unit``, ``lock_unit``,
+``handover_unit``, ``host_unit``, ``meas_unit``, ``fe_unit``, ``fe_blank``,
+``fe_notch``, ``fe_notch_inside`` and ``acq_unit``), three engine tests
+(``engine_cmd_mix``, ``engine_cmd_epoch``, ``engine_cmd_meet``) for the
+command bins and two dump-level tracking tests (``trk_e5a_ti``,
+``trk_e1_ti``) for the T_I bins. The top-level tests are not in it, so kg_top
+has no figure. Toggle coverage counts every bit of a port, so wide RAM and
+struct ports weigh as much as they hold. The target is 90 % of lines in every
+unit.
 
-Last run of ``make coverage`` (15 unit tests, 18 simulations, seed 1):
+Functional bins
+~~~~~~~~~~~~~~~
 
-====== =============== =============== ================== ==========
-Unit   Lines           Branches        Port toggles       Below 90 %
-====== =============== =============== ================== ==========
-acq    386/413 93.5 %  200/210 95.2 %  3681/5666 65.0 %   no
-code   280/280 100 %   155/156 99.4 %  3759/3944 95.3 %   no
-common 12/12 100 %     30/30 100 %     1579/1634 96.6 %   no
-corr   332/336 98.8 %  200/204 98.0 %  3465/5382 64.4 %   no
-fe     195/201 97.0 %  139/140 99.3 %  1607/2080 77.3 %   no
-host   502/537 93.5 %  217/234 92.7 %  6546/12792 51.2 %  no
-meas   160/161 99.4 %  112/114 98.2 %  955/1618 59.0 %    no
-trk    892/913 97.7 %  509/528 96.4 %  4439/5694 78.0 %   no
-====== =============== =============== ================== ==========
+The bins are covergroups in the testbenches. Verilator 5.052 counts each bin
+in the coverage data file but returns 0 from ``get_coverage()``, so the
+report reads the file. Each covergroup samples the design through
+hierarchical names and changes nothing in it.
+
+====== ============================== ==================================================
+Unit   Covergroup (testbench)         Bins
+====== ============================== ==================================================
+corr   ``cg_cmd_meet``                pending commands of one slot due on the same
+       (``engine_tb``)                sample: rate, slew, load and stop alone and the
+                                      six pairs (10)
+trk    ``cg_lock``, ``cg_lock_idle``  the state after every window (5), the 13
+       (``tb_lock_cov``, in           transitions of the state machine, T_I step by
+       ``tb_lock`` and ``tb_trk``)    band (2 + 8 + 16), a step up and a step down,
+                                      and a channel returning to idle from each state
+                                      (5)
+acq    ``cg_acq_dwell``,              dwells of cold, aided, verification and
+       ``cg_acq_queue`` (``tb_acq``)  reacquisition jobs, the queue full, a host submit
+                                      refused and a channel request waiting (7)
+host   ``cg_written``, ``cg_read``    every register word of the map written and read,
+       (``tb_host_regcov``),          channel and counter blocks folded onto their
+       ``cg_ring`` (``tb_host``)      first entry (150), and per ring the index
+                                      wrapping alone and under backpressure (earlier
+                                      records still in the ring's FIFO or a write
+                                      channel stalled) and a record meeting a full
+                                      ring (2 + 3 + 6)
+fe     ``cg_fe_events``               per band a blanked sample, a blanking pulse, a
+       (``kg_fe_tb``), ``cg_notch``   notch event and ADC saturation (2 + 4 + 8), and
+       (``tb_fe_notch``)              per notch a convergence and a loss (2 + 2 + 4)
+====== ============================== ==================================================
+
+Test cases were added for bins that no test reached. ``host_unit`` ends
+with a register walk that reads all 87 listed words (global, rings,
+channel 0, commands, acquisition) and writes back 59 of them: plain
+read-write words keep the value written, read-only words keep their value
+under a write of its complement, the ring drop counters clear, and the
+active channel block answers SLVERR. Trigger registers are only read, and
+those that read as zero must. ``host_unit`` also fills the 40-record
+measurement ring with its reader stopped (39 records taken, 6 dropped and
+counted, a gap of 6 after it). ``lock_unit`` stops a coasting channel and
+one in pull-in. ``engine_cmd_meet`` puts a load and a slew, a stop and a
+load, a stop and a slew, a load, a rate and a slew, and all four kinds on
+one sample of a slot, two channels each for the pairs, and compares every
+dump with the model.
+
+Last run of ``make coverage`` (21 tests, 24 simulations, seed 1).
+``lock_unit``, ``host_unit`` and ``engine_cmd_meet`` were run again on their
+own (``coverage.py run``) after their last change, and the report merged
+their data with that of the other tests. The full run took 28 CPU-minutes,
+most of it compiling, and 55 minutes of wall time on a loaded machine with
+two compile jobs.
+
+====== =============== =============== ================== =======
+Unit   Lines           Branches        Port toggles       Bins
+====== =============== =============== ================== =======
+acq    403/435 92.6 %  201/212 94.8 %  3859/5926 65.1 %   7/7
+code   280/280 100 %   156/156 100 %   3779/3944 95.8 %   none
+common 12/12 100 %     30/30 100 %     1578/1634 96.6 %   none
+corr   334/338 98.8 %  205/206 99.5 %  4326/5382 80.4 %   10/10
+fe     195/201 97.0 %  139/140 99.3 %  1719/2216 77.6 %   21/22
+host   529/537 98.5 %  221/234 94.4 %  6378/12792 49.9 %  161/161
+meas   160/161 99.4 %  112/114 98.2 %  952/1618 58.8 %    none
+trk    965/980 98.5 %  560/572 97.9 %  7010/8420 83.3 %   48/51
+====== =============== =============== ================== =======
 
 Lines are Verilator's line coverage points, each a block of statements, so
-the counts are smaller than the files' line counts. Every unit is over the
-90 % line target on the unit tests alone, and the uncovered blocks are
-listed in ``build/cov/uncovered``. They have not yet been gone through one
-by one, so none is listed here with a reason. Of the 150 register bins of
-``host_unit`` (every register word of the map written and read, channel and
-counter blocks folded onto their first entry), 60 are hit. ``host_unit``
-reads and writes only the registers its checks need, so most read-only
-registers are never written and most write-only ones are never read.
-kg_top is built only by the top-level tests and has no figure.
+the counts are smaller than the files' line counts. Every unit is above the
+90 % line target. Of the 251 bins, 247 are hit.
+
+Four bins are not hit:
+
+* A notch event on E5a in ``kg_fe_tb``. ``fe_notch_inside`` counts none on
+  that band, and the cause has not been looked into. Notch events are hit on
+  E1, and convergence and loss of both notches in ``tb_fe_notch``.
+* The transitions from pull-in and from secondary sync to reacquisition. No
+  test of the set runs a channel to its pull-in limit or its sync error
+  limit. ``trk_fade_seeds`` (in ``make test-long``) met the pull-in limit
+  once, outside the figure.
+* A channel stopped in secondary sync. No test of the set stops one there.
+
+Uncovered lines
+~~~~~~~~~~~~~~~
+
+The 66 uncovered blocks fall into five groups.
+
+* Default branches of ``unique case`` statements over a state register or a
+  word select whose listed values are the only ones it can hold (8 blocks):
+  ``kg_host_chan`` (word select and state), ``kg_host_ring`` (planner),
+  ``kg_host_win``, ``kg_meas``, ``kg_handover``, ``kg_lock`` and
+  ``kg_lock_req``. They are there so that every case is full, and the state
+  machines' defaults return to idle.
+* Saturation and clamp branches that no test in the set drives (22 blocks):
+  the engine's 24-bit accumulator clamps (``engine_blank`` saturates a dump
+  but is not in the set), tap offsets beyond 16 sixteenths of a chip, the
+  positive 32-bit saturation of the coherent sums in ``kg_coh``, the C/N0
+  ceiling of ``kg_lock_est``, the 32-bit limits of the loop's rate rounding,
+  the negative limit of the acquisition wipe-off and the AGC window length
+  clamps.
+* Register reads that the unit tests do not make (18 blocks): the
+  acquisition window's mean, status and last-result words, and the front
+  end's AGC count.
+* Job settings that ``acq_unit`` does not use (14 blocks): 3 and 4 ms
+  dwells (power shift, first cold group, dwell and round length, round
+  alignment), a start that arrives during the pre-roll and a forward step of
+  the replica drift.
+* An unlisted offset in a ring's register block, which answers SLVERR
+  (``kg_host_regs``, 1 block), and a commit to a second active channel while
+  another active channel's commit waits (``kg_host_chan``, 3 blocks). The
+  register map specifies both, and ``host_unit`` makes neither. Both are in
+  the known issues.
 
 Corner cases
 ------------
 
-Each corner case of the requirements has a counter in its test, and the
-test fails when the counter is zero, so a change that stops the case from
-occurring is caught. None is run at the top level yet. The engine tests
-count from the delivered dumps and the commands that the model found
-applied, so every counted event was also compared bit for bit with the
-model.
+Each corner case of the requirements is counted in two places: at dump or
+unit level, where the engine and handover tests check every counted event
+against the model, and at the top level, where ``dv/tb/top/top_corner_mon.sv``
+watches kg_top's own signals. The monitor is instantiated in ``tb_top`` and
+reaches into the engines, the NCOs and kg_handover by hierarchical names, so
+it adds no port to the design. A scenario that produces a case prints its
+count (``corner NAME: N``) and fails when the count is zero, so a change that
+stops the case from occurring is caught. At the end of every top-level run
+the monitor prints all five counts.
 
-================================= ===================== =========================== =======
-Case                              Level                 Test and counter            Count
-================================= ===================== =========================== =======
-NCO write on the cycle of a code  dump (engine array)   ``engine_cmd_epoch``,       11
-epoch                                                   rates, slews and loads
-                                                        applied on the first or
-                                                        last sample of an epoch
-secondary-code boundary at        unit (kg_handover)    ``handover_unit``, correct  2
-handover                                                loads whose target lies in
-                                                        another secondary period
-                                                        than the source
-Doppler through zero              dump (engine array)   ``engine_doppler_zero``,    12
-                                                        carrier rates that change
-                                                        sign or reach zero, with a
-                                                        dump after them
-blanking burst straddling a dump  dump (engine array)   ``engine_blank``, dumps     1
-                                                        whose last and next sample
-                                                        are both blanked
-all slots dumping in one cycle    dump (engine array,   ``engine_all_dump``, ticks  6
-                                  8 channels)           in which all 8 channels
-                                                        dump
-================================= ===================== =========================== =======
+The monitor counts the cases as follows:
+
+* NCO write on the cycle of a code epoch: a rate, slew or load applied to a
+  slot on the first sample of an epoch (its previous sample crossed the
+  epoch) or on the last sample of one (the sample's own advance crosses it).
+* Secondary-code boundary at handover: a handover load taken by the command
+  bus whose target's secondary period differs from the period of the source
+  at its probe, so the extrapolation to n1 crossed a 100 ms boundary.
+* Doppler through zero: a rate command that takes an active slot's carrier
+  rate from a nonzero value to zero or to the other sign, counted when the
+  slot's next dump is written.
+* Blanking burst straddling a dump: a dump whose last sample was blanked,
+  followed by a blanked first sample of the same slot. The blank flags come
+  from kg_fe's blanker, not from the testbench.
+* All slots dumping in one cycle: a tick in which every channel of the
+  configuration writes a dump into its holding register. The slots of an
+  engine share its pipeline and dump in their own cycle of the tick (slot *s*
+  in phase *s*), so the four cycles of one tick are the closest the design
+  comes to one cycle.
+
+No top-level scenario applied a command on an epoch or took a carrier rate
+through zero, so ``top_corner_small`` was added. It is ``top_latency_small``
+(eight E5a channels on one 50 dB-Hz signal, all started from the same state)
+with the satellite at 0 Hz, so the loop's rate commands cross zero on noise,
+and 20 ms of signal. At the first sample of the second epoch after the start
+every channel is started again by a timed host command on the truth's state
+at that sample. The restart is issued 12,000 ticks ahead, because an
+engine's four slots share one LFSR seek unit and a load is late when the
+seeks of all four take longer than its lead (1,200 ticks were too few on two
+channels). The restart retires the generation of the dump that ends at the
+restart tick, so the scenario allows eight stale drops in all (one per
+channel) where ``top_latency_small`` allows none. Its other checks are those of
+``top_latency_small``: every channel dumps in the same ticks with the same
+prompts, and every record of an epoch carries one NCO state.
+``top_e2e_short`` also takes carrier rates through zero (72 times, while the
+E5a channel started at 0 Hz pulls in), but does not require it.
+``top_dme`` places one pulse pair of its E5a pulse file on the third dump of
+the E5a channel, so that a burst straddles a dump on every seed. The long
+run (``top_dme_long``) keeps its random pulses only.
+
+================================= ============================ ==========================
+Case                              Top level (test, count)      Dump or unit level (test,
+                                                               count)
+================================= ============================ ==========================
+NCO write on the cycle of a code  ``top_corner_small``, 8      ``engine_cmd_epoch``, 11
+epoch
+secondary-code boundary at        ``top_e2e_short``, 1         ``handover_unit``, 2
+handover
+Doppler through zero              ``top_corner_small``, 24     ``engine_doppler_zero``, 12
+blanking burst straddling a dump  ``top_dme``, 1               ``engine_blank``, 1
+all slots dumping in one cycle    ``top_latency_small``, 6;    ``engine_all_dump``, 6
+                                  ``top_prompt_burst``, 3;
+                                  ``top_corner_small``, 19
+================================= ============================ ==========================
 
 ``engine_doppler_zero`` steps the carrier rates of eight channels through
-zero by rate commands, from either side, onto exactly zero and across it
-by one rate unit, and compares every dump with the model. The blanking case
-drives the blank flags straight into the engines, not through kg_fe, whose
-blanking is compared with the model in ``fe_blank``.
+zero by rate commands, from either side, onto exactly zero and across it by
+one rate unit, and compares every dump with the model. The engine tests
+count from the delivered dumps and the commands that the model found
+applied, so every event they count was also compared bit for bit with the
+model. The engine blanking case drives the blank flags straight into the
+engines, and ``top_dme`` gives the same case through kg_fe.
 
 Register package
 ----------------
