@@ -641,6 +641,43 @@ module tb_host;
     if (chan_cfg[2].ti_target != 3'd5) fail("active channel's commit applied at its verdict");
     expect_reg(RegChanActive + 32'h080 + 32'h14, 32'h5, "active view after the verdict");
 
+    // A commit to a second active channel (4) while channel 2's commit waits:
+    // its write response is held until channel 2's commit has been applied
+    begin
+      bit answered;
+      logic [1:0] commit_resp;
+      answered = 1'b0;
+      chan_active[4] = 1'b1;
+      write_reg(RegChan + 32'h080 + 32'h14, 32'h0000_0006);
+      write_reg(RegChan + 32'h080 + 32'h3C, 32'd1);
+      write_reg(RegChan + 32'h100 + 32'h14, 32'h0000_0003);
+      fork
+        begin
+          u_bfm.write(RegChan + 32'h100 + 32'h3C, 32'd1, 4'hF, commit_resp);
+          answered = 1'b1;
+        end
+      join_none
+      repeat (40) @(posedge clk);
+      if (answered) fail("second active commit answered while the first waits");
+      @(negedge clk);
+      verdict.chan = 6'd2;
+      verdict_valid = 1'b1;
+      @(negedge clk);
+      verdict_valid = 1'b0;
+      repeat (40) @(posedge clk);
+      if (chan_cfg[2].ti_target != 3'd6) fail("first active commit not applied at its verdict");
+      if (!answered || commit_resp != RespOkay) fail("second active commit not answered after the first");
+      if (chan_cfg[4].ti_target == 3'd3) fail("second active commit applied before its verdict");
+      @(negedge clk);
+      verdict.chan = 6'd4;
+      verdict_valid = 1'b1;
+      @(negedge clk);
+      verdict_valid = 1'b0;
+      repeat (10) @(posedge clk);
+      if (chan_cfg[4].ti_target != 3'd3) fail("second active commit not applied at its verdict");
+      chan_active[4] = 1'b0;
+    end
+
     // Host start at write tick plus 2,048, and a timed stop
     write_reg(RegCmd + 32'h000, 32'hFFFF_FFFE);
     write_reg(RegCmd + 32'h008, 32'h0123_4567);
@@ -1139,6 +1176,10 @@ module tb_host;
           default: ;
         endcase
       end
+      u_bfm.read(RegRing + 32'h30, value, rresp);
+      u_bfm.write(RegRing + 32'h30, value, 4'hF, wresp);
+      if (rresp != RespSlvErr || wresp != RespSlvErr)
+        fail($sformatf("walk: unlisted ring offset 0x30 answered %0d and %0d", rresp, wresp));
       $display("register walk: %0d registers read, %0d written", walk.size(), walked);
     end
 

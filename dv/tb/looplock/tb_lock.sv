@@ -550,6 +550,18 @@ module tb_lock;
     step();
     check(flags[4].state == ChIdle, "channel stopped in coast idle");
 
+    // A channel stopped in secondary sync returns to idle: E1 channel 5 runs
+    // channel 0's pull-in (25 windows) and is stopped before a match
+    chan_cfg[5] = chan_cfg[0];
+    start(5, BandE1, 8'd2);
+    window(5, 1'b1, 40.0, 2.0);
+    for (int w = 2; w <= 25; w++) window(5, 1'b0, 40.0, 2.0);
+    check(flags[5].state == ChSecSync, "channel 5 in secondary sync");
+    chan_active[5] = 1'b0;
+    step();
+    step();
+    check(flags[5].state == ChIdle, "channel stopped in secondary sync idle");
+
     // A stopped channel returns to idle
     chan_active[1] = 1'b0;
     step();
