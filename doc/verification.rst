@@ -2375,8 +2375,11 @@ under a write of its complement, the ring drop counters clear, and the
 active channel block answers SLVERR. Trigger registers are only read, and
 those that read as zero must. ``host_unit`` also fills the 40-record
 measurement ring with its reader stopped (39 records taken, 6 dropped and
-counted, a gap of 6 after it). ``lock_unit`` stops a coasting channel and
-one in pull-in. ``engine_cmd_meet`` puts a load and a slew, a stop and a
+counted, a gap of 6 after it), makes a commit to a second active channel
+while the first one's commit waits (its write response must wait for the
+first to apply), and accesses an unlisted offset of a ring's register block
+(SLVERR). ``lock_unit`` stops a coasting channel, one in pull-in and one in
+secondary sync. ``engine_cmd_meet`` puts a load and a slew, a stop and a
 load, a stop and a slew, a load, a rate and a slew, and all four kinds on
 one sample of a slot, two channels each for the pairs, and compares every
 dump with the model.
@@ -2384,7 +2387,7 @@ dump with the model.
 Last run of ``make coverage`` (21 tests, 24 simulations, seed 1).
 ``lock_unit``, ``host_unit`` and ``engine_cmd_meet`` were run again on their
 own (``coverage.py run``) after their last change, and the report merged
-their data with that of the other tests. The full run took 28 CPU-minutes,
+their data with that of the other tests, which had not changed. The full run took 28 CPU-minutes,
 most of it compiling, and 55 minutes of wall time on a loaded machine with
 two compile jobs.
 
@@ -2396,16 +2399,16 @@ code   280/280 100 %   156/156 100 %   3779/3944 95.8 %   none
 common 12/12 100 %     30/30 100 %     1578/1634 96.6 %   none
 corr   334/338 98.8 %  205/206 99.5 %  4326/5382 80.4 %   10/10
 fe     195/201 97.0 %  139/140 99.3 %  1719/2216 77.6 %   21/22
-host   529/537 98.5 %  221/234 94.4 %  6378/12792 49.9 %  161/161
+host   533/537 99.3 %  223/234 95.3 %  6388/12792 49.9 %  161/161
 meas   160/161 99.4 %  112/114 98.2 %  952/1618 58.8 %    none
-trk    965/980 98.5 %  560/572 97.9 %  7010/8420 83.3 %   48/51
+trk    965/980 98.5 %  560/572 97.9 %  7014/8420 83.3 %   49/51
 ====== =============== =============== ================== =======
 
 Lines are Verilator's line coverage points, each a block of statements, so
 the counts are smaller than the files' line counts. Every unit is above the
-90 % line target. Of the 251 bins, 247 are hit.
+90 % line target. Of the 251 bins, 248 are hit.
 
-Four bins are not hit:
+Three bins are not hit:
 
 * A notch event on E5a in ``kg_fe_tb``. ``fe_notch_inside`` counts none on
   that band, and the cause has not been looked into. Notch events are hit on
@@ -2414,12 +2417,11 @@ Four bins are not hit:
   test of the set runs a channel to its pull-in limit or its sync error
   limit. ``trk_fade_seeds`` (in ``make test-long``) met the pull-in limit
   once, outside the figure.
-* A channel stopped in secondary sync. No test of the set stops one there.
 
 Uncovered lines
 ~~~~~~~~~~~~~~~
 
-The 66 uncovered blocks fall into five groups.
+The 62 uncovered blocks fall into four groups.
 
 * Default branches of ``unique case`` statements over a state register or a
   word select whose listed values are the only ones it can hold (8 blocks):
@@ -2441,11 +2443,6 @@ The 66 uncovered blocks fall into five groups.
   dwells (power shift, first cold group, dwell and round length, round
   alignment), a start that arrives during the pre-roll and a forward step of
   the replica drift.
-* An unlisted offset in a ring's register block, which answers SLVERR
-  (``kg_host_regs``, 1 block), and a commit to a second active channel while
-  another active channel's commit waits (``kg_host_chan``, 3 blocks). The
-  register map specifies both, and ``host_unit`` makes neither. Both are in
-  the known issues.
 
 Corner cases
 ------------
