@@ -603,6 +603,30 @@ module tb_lock;
     step();
     check(flags[0].state == ChIdle, "channel stopped in pull-in idle");
 
+    // A pull-in and a secondary sync that outlast the pull-in limit (set to
+    // 200 ms) end in reacquisition. E1 channel 6 sees no signal and stays in
+    // pull-in, channel 7 reaches secondary sync after 100 ms and finds no match.
+    param[3] = 32'h0000_0200;
+    repeat (4) step();
+    chan_cfg[6] = chan_cfg[5];
+    chan_cfg[7] = chan_cfg[5];
+    start(6, BandE1, 8'd1);
+    window(6, 1'b1, 10.0, 90.0);
+    for (windows = 0; windows < 80 && flags[6].state == ChPullIn; windows++) begin
+      window(6, 1'b0, 10.0, 90.0);
+    end
+    check(flags[6].state == ChReacq, "pull-in past its limit reacquires");
+    chan_active[6] = 1'b0;
+    repeat (40) step();
+    start(7, BandE1, 8'd1);
+    window(7, 1'b1, 40.0, 2.0);
+    for (int w = 2; w <= 25; w++) window(7, 1'b0, 40.0, 2.0);
+    check(flags[7].state == ChSecSync, "channel 7 in secondary sync");
+    for (windows = 0; windows < 80 && flags[7].state == ChSecSync; windows++) begin
+      window(7, 1'b0, 40.0, 2.0);
+    end
+    check(flags[7].state == ChReacq, "secondary sync past the pull-in limit reacquires");
+
     if (checks < 40) begin
       $display("tb_lock: FAIL only %0d checks ran", checks);
       $fatal(1);
