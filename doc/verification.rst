@@ -2379,7 +2379,8 @@ counted, a gap of 6 after it), makes a commit to a second active channel
 while the first one's commit waits (its write response must wait for the
 first to apply), and accesses an unlisted offset of a ring's register block
 (SLVERR). ``lock_unit`` stops a coasting channel, one in pull-in and one in
-secondary sync. ``engine_cmd_meet`` puts a load and a slew, a stop and a
+secondary sync, and with the pull-in limit at 200 ms runs one channel
+without signal and one without a secondary match into reacquisition. ``engine_cmd_meet`` puts a load and a slew, a stop and a
 load, a stop and a slew, a load, a rate and a slew, and all four kinds on
 one sample of a slot, two channels each for the pairs, and compares every
 dump with the model.
@@ -2401,22 +2402,15 @@ corr   334/338 98.8 %  205/206 99.5 %  4326/5382 80.4 %   10/10
 fe     195/201 97.0 %  139/140 99.3 %  1719/2216 77.6 %   21/22
 host   533/537 99.3 %  223/234 95.3 %  6388/12792 49.9 %  161/161
 meas   160/161 99.4 %  112/114 98.2 %  952/1618 58.8 %    none
-trk    965/980 98.5 %  560/572 97.9 %  7014/8420 83.3 %   49/51
+trk    965/980 98.5 %  562/572 98.3 %  7027/8420 83.5 %   51/51
 ====== =============== =============== ================== =======
 
 Lines are Verilator's line coverage points, each a block of statements, so
 the counts are smaller than the files' line counts. Every unit is above the
-90 % line target. Of the 251 bins, 248 are hit.
-
-Three bins are not hit:
-
-* A notch event on E5a in ``kg_fe_tb``. ``fe_notch_inside`` counts none on
-  that band, and the cause has not been looked into. Notch events are hit on
-  E1, and convergence and loss of both notches in ``tb_fe_notch``.
-* The transitions from pull-in and from secondary sync to reacquisition. No
-  test of the set runs a channel to its pull-in limit or its sync error
-  limit. ``trk_fade_seeds`` (in ``make test-long``) met the pull-in limit
-  once, outside the figure.
+90 % line target. Of the 251 bins, 250 are hit. The one not hit is a notch
+event on E5a in ``kg_fe_tb``: ``fe_notch_inside`` counts none on that band,
+and the cause has not been looked into. Notch events are hit on E1, and
+convergence and loss of both notches in ``tb_fe_notch``.
 
 Uncovered lines
 ~~~~~~~~~~~~~~~
