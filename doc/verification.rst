@@ -2408,9 +2408,12 @@ trk    965/980 98.5 %  562/572 98.3 %  7027/8420 83.5 %   51/51
 Lines are Verilator's line coverage points, each a block of statements, so
 the counts are smaller than the files' line counts. Every unit is above the
 90 % line target. Of the 251 bins, 250 are hit. The one not hit is a notch
-event on E5a in ``kg_fe_tb``: ``fe_notch_inside`` counts none on that band,
-and the cause has not been looked into. Notch events are hit on E1, and
-convergence and loss of both notches in ``tb_fe_notch``.
+event on E5a in ``kg_fe_tb``. The E5a notches of ``fe_notch_inside`` run with
+a depth setting of 3 (converged once they remove 9.03 dB) on two tones, and
+never get there: at the end of the run the first removes 3.7 dB of its input
+(6,744 against 2,901 in its power words) and its status word reads 0.
+Notch events are hit on E1, and convergence and loss of both notches in
+``tb_fe_notch``.
 
 Uncovered lines
 ~~~~~~~~~~~~~~~

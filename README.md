@@ -430,7 +430,8 @@ Implementation and flow:
   (the engine tests cover them). The DMA ring proof is bounded to 16 cycles,
   one run without errors or restarts.
 * Coverage (`make coverage`): one functional bin is not hit, a notch event
-  on E5a in `fe_notch_inside` (cause not looked into). The figure leaves
+  on E5a in `fe_notch_inside`, whose E5a notches never reach their
+  convergence depth (9.03 dB) on its two tones. The figure leaves
   out the top-level tests, so kg_top has none. The test plan groups the 62
   uncovered blocks with their reasons.
 * Mutant rows 46, 48, 49 and 51 lie on the SRAM macro hookup, which only
