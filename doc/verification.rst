@@ -1652,6 +1652,9 @@ Test                   What it does and checks
                        counters must read zero.
 ``top_latency_small``  The ``top_loop_latency`` scenario on the eight
                        channels of the small configuration.
+``top_corner_small``   ``top_latency_small`` at 0 Hz for 20 ms, with every
+                       channel restarted on the truth's state at the first
+                       sample of an epoch (see Corner cases).
 ``top_smoke_shipped``  The smoke steps at the shipped size, up to the first
                        prompt record of the started channel in host memory.
 ``top_acq_cold``       A cold E1 search (1 ms, 16 rounds, 2 of 3, threshold
@@ -1885,6 +1888,12 @@ Test                   Result  CPU s   Figures
                                        overruns, stale drops and ring drops 0, so
                                        every update applied 2,048 ticks (85.3 us)
                                        after its dump.
+``top_corner_small``   pass    54      Every prompt of the 18 dump ticks on the
+                                       truth's tick and equal on all channels, one
+                                       NCO state per epoch, late commands 0. NCO
+                                       writes on an epoch 8, carrier rates through
+                                       zero 24, ticks with every channel dumping
+                                       19.
 ``top_loop_latency``   not run         The shipped build did not complete in the
                                        time available on a loaded machine.
 ``top_smoke_shipped``  pass    80      One prompt record of the started channel,
