@@ -460,6 +460,23 @@ module tb_acq
     check_load(res, true_half, true_rate);
     host_read(16'h1006, data);
     check(data == 0, "sample-count offset is zero for this source's alignment");
+
+    // Last-result, status and mean words of the window
+    host_read(16'h1008, data);
+    check(data == {res.gen, 2'b00, res.chan, 6'd0, res.verified, res.detected, res.id},
+          "window: last result flags");
+    host_read(16'h1009, data);
+    check(data == 32'(res.code_half_chip), "window: last result code phase");
+    host_read(16'h100A, data);
+    check(data == res.carr_rate, "window: last result Doppler");
+    host_read(16'h100B, data);
+    check(data == 32'(res.peak), "window: last result peak");
+    host_read(16'h100C, data);
+    check(data == res.tick, "window: last result tick");
+    host_read(16'h1004, data);
+    check(data[7:0] == 8'(Lanes / 16) && data[31:24] == 8'd0, "window: lanes and queue count");
+    host_read(16'h1001, data);
+    check(data != 0 && data < 32'(res.peak), "window: mean of the last dwell below the peak");
     check_map(res, job.threshold_mult, 1'b0, 1'b0, zigzag_lane);
   endtask
 
