@@ -2389,7 +2389,9 @@ while the first one's commit waits (its write response must wait for the
 first to apply), and accesses an unlisted offset of a ring's register block
 (SLVERR). ``lock_unit`` stops a coasting channel, one in pull-in and one in
 secondary sync, and with the pull-in limit at 200 ms runs one channel
-without signal and one without a secondary match into reacquisition. ``engine_cmd_meet`` puts a load and a slew, a stop and a
+without signal and one without a secondary match into reacquisition.
+``acq_unit`` reads the window's last-result, status and mean words after its
+cold search and compares them with the result. ``engine_cmd_meet`` puts a load and a slew, a stop and a
 load, a stop and a slew, a load, a rate and a slew, and all four kinds on
 one sample of a slot, two channels each for the pairs, and compares every
 dump with the model.
@@ -2404,7 +2406,7 @@ two compile jobs.
 ====== =============== =============== ================== =======
 Unit   Lines           Branches        Port toggles       Bins
 ====== =============== =============== ================== =======
-acq    403/435 92.6 %  201/212 94.8 %  3859/5926 65.1 %   7/7
+acq    419/435 96.3 %  201/212 94.8 %  3867/5926 65.3 %   7/7
 code   280/280 100 %   156/156 100 %   3779/3944 95.8 %   none
 common 12/12 100 %     30/30 100 %     1578/1634 96.6 %   none
 corr   334/338 98.8 %  205/206 99.5 %  4326/5382 80.4 %   10/10
@@ -2427,7 +2429,7 @@ Notch events are hit on E1, and convergence and loss of both notches in
 Uncovered lines
 ~~~~~~~~~~~~~~~
 
-The 62 uncovered blocks fall into four groups.
+The 46 uncovered blocks fall into four groups.
 
 * Default branches of ``unique case`` statements over a state register or a
   word select whose listed values are the only ones it can hold (8 blocks):
@@ -2442,8 +2444,7 @@ The 62 uncovered blocks fall into four groups.
   ceiling of ``kg_lock_est``, the 32-bit limits of the loop's rate rounding,
   the negative limit of the acquisition wipe-off and the AGC window length
   clamps.
-* Register reads that the unit tests do not make (18 blocks): the
-  acquisition window's mean, status and last-result words, and the front
+* A register read that the unit tests do not make (2 blocks): the front
   end's AGC count.
 * Job settings that ``acq_unit`` does not use (14 blocks): 3 and 4 ms
   dwells (power shift, first cold group, dwell and round length, round
