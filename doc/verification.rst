@@ -2334,10 +2334,11 @@ from the data files.
 The set is the unit tests (``fifo_unit``, ``code_mem``, ``code_slot``,
 ``corr_unit``, ``coh_unit``, ``disc_unit``, ``loop_unit``, ``lock_unit``,
 ``handover_unit``, ``host_unit``, ``meas_unit``, ``fe_unit``, ``fe_blank``,
-``fe_notch``, ``fe_notch_inside`` and ``acq_unit``), three engine tests
-(``engine_cmd_mix``, ``engine_cmd_epoch``, ``engine_cmd_meet``) for the
-command bins and two dump-level tracking tests (``trk_e5a_ti``,
-``trk_e1_ti``) for the T_I bins. The top-level tests are not in it, so kg_top
+``fe_notch``, ``fe_notch_inside`` and ``acq_unit``), five engine tests
+(``engine_cmd_mix``, ``engine_cmd_epoch`` and ``engine_cmd_meet`` for the
+command bins, ``engine_blank`` and ``engine_taps_wrap`` for the engine's
+clamps and wide tap windows) and two dump-level tracking tests
+(``trk_e5a_ti``, ``trk_e1_ti``) for the T_I bins. The top-level tests are not in it, so kg_top
 has no figure. Toggle coverage counts every bit of a port, so wide RAM and
 struct ports weigh as much as they hold. The target is 90 % of lines in every
 unit.
@@ -2396,20 +2397,21 @@ load, a stop and a slew, a load, a rate and a slew, and all four kinds on
 one sample of a slot, two channels each for the pairs, and compares every
 dump with the model.
 
-Last run of ``make coverage`` (21 tests, 24 simulations, seed 1).
-``lock_unit``, ``host_unit`` and ``engine_cmd_meet`` were run again on their
-own (``coverage.py run``) after their last change, and the report merged
-their data with that of the other tests, which had not changed. The full run took 28 CPU-minutes,
-most of it compiling, and 55 minutes of wall time on a loaded machine with
-two compile jobs.
+Last run of ``make coverage`` (23 tests, 26 simulations, seed 1).
+``lock_unit``, ``host_unit``, ``acq_unit``, ``engine_cmd_meet``,
+``engine_blank`` and ``engine_taps_wrap`` were run on their own
+(``coverage.py run``) after their last change or their addition to the set,
+and the report merged their data with that of the other tests, which had not
+changed. The full run before that took 28 CPU-minutes, most of it compiling,
+and 55 minutes of wall time on a loaded machine with two compile jobs.
 
 ====== =============== =============== ================== =======
 Unit   Lines           Branches        Port toggles       Bins
 ====== =============== =============== ================== =======
 acq    419/435 96.3 %  201/212 94.8 %  3867/5926 65.3 %   7/7
-code   280/280 100 %   156/156 100 %   3779/3944 95.8 %   none
+code   280/280 100 %   156/156 100 %   3781/3944 95.9 %   none
 common 12/12 100 %     30/30 100 %     1578/1634 96.6 %   none
-corr   334/338 98.8 %  205/206 99.5 %  4326/5382 80.4 %   10/10
+corr   336/338 99.4 %  205/206 99.5 %  4335/5382 80.5 %   10/10
 fe     195/201 97.0 %  139/140 99.3 %  1719/2216 77.6 %   21/22
 host   533/537 99.3 %  223/234 95.3 %  6388/12792 49.9 %  161/161
 meas   160/161 99.4 %  112/114 98.2 %  952/1618 58.8 %    none
@@ -2429,7 +2431,7 @@ Notch events are hit on E1, and convergence and loss of both notches in
 Uncovered lines
 ~~~~~~~~~~~~~~~
 
-The 46 uncovered blocks fall into four groups.
+The 44 uncovered blocks fall into four groups.
 
 * Default branches of ``unique case`` statements over a state register or a
   word select whose listed values are the only ones it can hold (8 blocks):
@@ -2437,9 +2439,8 @@ The 46 uncovered blocks fall into four groups.
   ``kg_host_win``, ``kg_meas``, ``kg_handover``, ``kg_lock`` and
   ``kg_lock_req``. They are there so that every case is full, and the state
   machines' defaults return to idle.
-* Saturation and clamp branches that no test in the set drives (22 blocks):
-  the engine's 24-bit accumulator clamps (``engine_blank`` saturates a dump
-  but is not in the set), tap offsets beyond 16 sixteenths of a chip, the
+* Saturation and clamp branches that no test in the set drives (20 blocks):
+  tap offsets beyond 16 sixteenths of a chip, the
   positive 32-bit saturation of the coherent sums in ``kg_coh``, the C/N0
   ceiling of ``kg_lock_est``, the 32-bit limits of the loop's rate rounding,
   the negative limit of the acquisition wipe-off and the AGC window length
