@@ -2397,13 +2397,10 @@ load, a stop and a slew, a load, a rate and a slew, and all four kinds on
 one sample of a slot, two channels each for the pairs, and compares every
 dump with the model.
 
-Last run of ``make coverage`` (23 tests, 26 simulations, seed 1).
-``lock_unit``, ``host_unit``, ``acq_unit``, ``engine_cmd_meet``,
-``engine_blank`` and ``engine_taps_wrap`` were run on their own
-(``coverage.py run``) after their last change or their addition to the set,
-and the report merged their data with that of the other tests, which had not
-changed. The full run before that took 28 CPU-minutes, most of it compiling,
-and 55 minutes of wall time on a loaded machine with two compile jobs.
+Last run of ``make coverage`` (23 tests, 26 simulations, seed 1), with two
+compile jobs on a loaded machine: 8.5 CPU-minutes and 9 minutes of wall
+time with a warm compiler cache. An earlier run with a cold cache and two
+tests fewer took 28 CPU-minutes, most of it compiling.
 
 ====== =============== =============== ================== =======
 Unit   Lines           Branches        Port toggles       Bins

@@ -145,7 +145,7 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Mutants in CI | the 39 rows of `dv/mutants/ci.txt` (every unit): all killed, 8.0 CPU-minutes and 253 s wall with two at a time, warm compiler cache, loaded machine | `make mutants` |
 | Proofs | kg_fifo and the AXI4-Lite slave proven (unbounded, PDR); DMA ring pointers hold to depth 16 (bounded); the code-RAM arbiter's 8G wait bound fails (see Known issues) | `make formal` (outside CI) |
 | Proof properties in simulation | hold over 200,000 random cycles with resets | `make test-formal_sim` |
-| Coverage of the unit tests, five engine tests and two dump-level tracking tests, per unit (target 90 % of lines) | lines 96.3 % (acq) to 100 % (code, common), branches 94.8 to 100 %, port toggles 50 to 97 %; functional bins 250 of 251 (acq 7/7, corr 10/10, fe 21/22, host 161/161, trk 51/51); the last full run took 28 CPU-minutes with two tests fewer | `make coverage` (outside CI) |
+| Coverage of the unit tests, five engine tests and two dump-level tracking tests, per unit (target 90 % of lines) | lines 96.3 % (acq) to 100 % (code, common), branches 94.8 to 100 %, port toggles 50 to 97 %; functional bins 250 of 251 (acq 7/7, corr 10/10, fe 21/22, host 161/161, trk 51/51); 8.5 CPU-minutes with a warm compiler cache | `make coverage` (outside CI) |
 | Corner cases at the top level, counted inside kg_top by a testbench monitor and required non-zero | NCO write on an epoch 8 (`top_corner_small`), secondary boundary at handover 1 (`top_e2e_short`, which fails its record check, see Known issues), Doppler through zero 24 (`top_corner_small`; 72 in `top_e2e_short`, not required there), blanking burst across a dump 1 through kg_fe (`top_dme`), all 8 channels dumping in one tick 6 (`top_latency_small`), 3 (`top_prompt_burst`) and 19 (`top_corner_small`) | `make test-top_corner_small`, `test-top_e2e_short`, `test-top_dme`, `test-top_latency_small`, `test-top_prompt_burst` |
 | Corner cases at dump and unit level, each counted and required non-zero | NCO write on an epoch 11, all 8 slots dumping in one tick 6, blanking across a dump 1, Doppler through zero 12 (dump level); secondary boundary at handover 2 (unit level) | `make test-engine_cmd_epoch`, `test-engine_all_dump`, `test-engine_blank`, `test-engine_doppler_zero`, `test-handover_unit` |
 | Testbench register package against `sw/kg_regs.h` | 576 constant and macro values equal in C and SV | `make test-regs_pkg` |
