@@ -460,6 +460,23 @@ module tb_acq
     check_load(res, true_half, true_rate);
     host_read(16'h1006, data);
     check(data == 0, "sample-count offset is zero for this source's alignment");
+
+    // Last-result, status and mean words of the window
+    host_read(16'h1008, data);
+    check(data == {res.gen, 2'b00, res.chan, 6'd0, res.verified, res.detected, res.id},
+          "window: last result flags");
+    host_read(16'h1009, data);
+    check(data == 32'(res.code_half_chip), "window: last result code phase");
+    host_read(16'h100A, data);
+    check(data == res.carr_rate, "window: last result Doppler");
+    host_read(16'h100B, data);
+    check(data == 32'(res.peak), "window: last result peak");
+    host_read(16'h100C, data);
+    check(data == res.tick, "window: last result tick");
+    host_read(16'h1004, data);
+    check(data[7:0] == 8'(Lanes / 16) && data[31:24] == 8'd0, "window: lanes and queue count");
+    host_read(16'h1001, data);
+    check(data != 0 && data < 32'(res.peak), "window: mean of the last dwell below the peak");
     check_map(res, job.threshold_mult, 1'b0, 1'b0, zigzag_lane);
   endtask
 
@@ -803,5 +820,37 @@ module tb_acq
   end
 
   int signed offset_list[6] = '{0, -1, 1, -4, 5, -6};
+
+  // Functional coverage: dwells of every job kind, as {from_channel, phase},
+  // and the job queue at its limit
+  covergroup cg_acq_dwell with function sample (logic [2:0] kind);
+    coverpoint kind {
+      bins cold = {3'b000};
+      bins aided = {3'b001};
+      bins verification = {3'b010, 3'b110};
+      bins reacquisition = {3'b100, 3'b101};
+    }
+  endgroup
+
+  covergroup cg_acq_queue with function sample (logic full, logic refused, logic chan_wait);
+    coverpoint full {bins reached = {1'b1};}
+    coverpoint refused {bins host_refused = {1'b1};}
+    coverpoint chan_wait {bins channel_waits = {1'b1};}
+  endgroup
+
+  cg_acq_dwell dwell_cov = new();
+  cg_acq_queue queue_cov = new();
+  logic queue_full;
+  logic chan_wait;
+
+  assign queue_full = dut.queue_count == 8'(Cfg.acq_queue_depth);
+  assign chan_wait  = chan_job_valid && !chan_job_ready && !host_job_valid;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.dwell_start)
+      dwell_cov.sample({dut.u_ctrl.job_reg.from_channel, dut.u_ctrl.phase});
+    if (rst_n && (queue_full || dut.queue_refused || chan_wait))
+      queue_cov.sample(queue_full, dut.queue_refused, chan_wait);
+  end
 
 endmodule

@@ -146,8 +146,9 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Mutants in CI | the 39 rows of `dv/mutants/ci.txt` (every unit): all killed, 8.0 CPU-minutes and 253 s wall with two at a time, warm compiler cache, loaded machine | `make mutants` |
 | Proofs | kg_fifo, the AXI4-Lite slave and the code-RAM arbiter's 8G wait bound (10 and 17 requesters) proven (unbounded, PDR); kg_nco's command rules and phase accumulation, and the DMA ring's order, no-overwrite and head rules proven (unbounded, k-induction at depths 8 and 12); 495 s wall, 239 CPU-s | `make formal` (outside CI) |
 | Proof properties in simulation (all five harnesses) | hold over 200,000 random cycles with resets | `make test-formal_sim` |
-| Coverage of the unit tests, per unit (target 90 % of lines) | lines 93.5 % (acq, host) to 100 % (code, common), branches 92.7 to 100 %, port toggles 51 to 97 %; 60 of 150 register bins in `host_unit`. Unit tests only | `make coverage` (outside CI) |
-| Corner cases, each counted and required non-zero | NCO write on an epoch 11, all 8 slots dumping in one tick 6, blanking across a dump 1, Doppler through zero 12 (dump level); secondary boundary at handover 2 (unit level) | `make test-engine_cmd_epoch`, `test-engine_all_dump`, `test-engine_blank`, `test-engine_doppler_zero`, `test-handover_unit` |
+| Coverage of the unit tests, five engine tests and two dump-level tracking tests, per unit (target 90 % of lines) | lines 96.3 % (acq) to 100 % (code, common), branches 94.8 to 100 %, port toggles 50 to 97 %; functional bins 250 of 251 (acq 7/7, corr 10/10, fe 21/22, host 161/161, trk 51/51); 8.5 CPU-minutes with a warm compiler cache | `make coverage` (outside CI) |
+| Corner cases at the top level, counted inside kg_top by a testbench monitor and required non-zero | NCO write on an epoch 8 (`top_corner_small`), secondary boundary at handover 1 (`top_e2e_short`, which fails its record check, see Known issues), Doppler through zero 24 (`top_corner_small`; 72 in `top_e2e_short`, not required there), blanking burst across a dump 1 through kg_fe (`top_dme`), all 8 channels dumping in one tick 6 (`top_latency_small`), 3 (`top_prompt_burst`) and 19 (`top_corner_small`) | `make test-top_corner_small`, `test-top_e2e_short`, `test-top_dme`, `test-top_latency_small`, `test-top_prompt_burst` |
+| Corner cases at dump and unit level, each counted and required non-zero | NCO write on an epoch 11, all 8 slots dumping in one tick 6, blanking across a dump 1, Doppler through zero 12 (dump level); secondary boundary at handover 2 (unit level) | `make test-engine_cmd_epoch`, `test-engine_all_dump`, `test-engine_blank`, `test-engine_doppler_zero`, `test-handover_unit` |
 | Testbench register package against `sw/kg_regs.h` | 847 constant and macro values equal in C and SV | `make test-regs_pkg` |
 | Top-level build, small configuration, cold compiler cache, two compile jobs, loaded machine | 7.4 CPU-minutes and 16 minutes wall (21.3 CPU-minutes and 42 minutes before the scenarios were split into their own initial blocks) | `make build/top/small/Vtb_top` |
 | Top-level simulation speed, small configuration, loaded machine | 2.0 CPU-seconds per millisecond of signal (38 ms in 76.7 CPU-s; 2.8 before kg_coh_sync's matcher was gated to its searches, 8.8 before the AXI4-Lite host model change); `top_dme` 2.3, `top_rings` 2.2 | `make test-top_smoke_small` |
@@ -519,11 +520,11 @@ Implementation and flow:
 * The proofs run at small sizes and leave parts out (see the test plan,
   Proofs). The DMA ring proof covers one run without errors or restarts,
   and the kg_nco proof leaves out the command router.
-* Coverage: the figure covers the unit tests only, and the testbenches have
-  covergroups only for the register map (`host_unit`). The other functional
-  bins of the test plan (command pairs in one tick, T_I steps, lock states
-  and transitions, acquisition job kinds, ring wrap under backpressure,
-  front-end events) are not built.
+* Coverage (`make coverage`): one functional bin is not hit, a notch event
+  on E5a in `fe_notch_inside`, whose E5a notches never reach their
+  convergence depth (9.03 dB) on its two tones. The figure leaves
+  out the top-level tests, so kg_top has none. The test plan groups the 46
+  uncovered blocks with their reasons.
 * Mutant rows 46, 48, 49 and 51 lie on the SRAM macro hookup, which only
   synthesis builds, and survive every unit test. They need a test on the
   PDK's macro models. Rows 137, 138, 140, 143, 147, 149 and 155 (kg_acq:
@@ -539,6 +540,3 @@ Implementation and flow:
   reason, not yet checked, is that the test never offers a measurement record
   while the ring cannot take it, so a ring that drops instead of stalling
   goes unseen.
-* The corner cases run at dump level (engine array) and unit level
-  (kg_handover), not at the top level. The blanking case drives the
-  engines' blank flags directly, not through kg_fe.
