@@ -42,9 +42,9 @@ task automatic test_loop_latency();
 
   if (setup_kv.exists("restart_tick.0")) begin
     run_ticks(kv("restart_tick") - 12_000 - tb_time);
-    for (int k = 0; k < 7; k++) wr(32'h3000 + 4 * k, 32'(kv("restart", k)));
-    wr(32'h301C, 32'(kv("restart_tick")));
-    for (int c = 0; c < NumChan; c++) wr(32'h3020, c | (1 << 9));
+    for (int k = 0; k < 7; k++) wr(KG_CMD_WORD(k), 32'(kv("restart", k)));
+    wr(KG_CMD_APPLY_TICK, 32'(kv("restart_tick")));
+    for (int c = 0; c < NumChan; c++) wr(KG_CMD_ISSUE, KG_CMD_ISSUE_CHAN(c) | KG_CMD_ISSUE_TIMED);
     check(tb_time + 64 < kv("restart_tick"), "restart issued late");
   end
   run_ticks(kv("ticks") - tb_time - 200);
