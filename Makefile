@@ -77,6 +77,8 @@ SYN_FLOW_ARGS_kg_acq := SYN_BLACKBOXES=kg_acq_lane
 SYN_FLOW_ARGS_kg_corr := SYN_BLACKBOXES=kg_corr_engine
 # kg_host holds a 64 x 143 array (9,152 bits) in flops, above the flow's memory check
 SYN_FLOW_ARGS_kg_host := SYNTH_MEMORY_MAX_BITS=16384
+# kg_fe's notch sine tables are case ROMs of 512 x 17 bits (8,704), above the same check
+SYN_FLOW_ARGS_kg_fe := SYNTH_MEMORY_MAX_BITS=16384
 SYN_ARGS = -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/flow \
 	NUM_CORES=1 FLOW_VARIANT=$* SYN_TOP=$* SYN_PARAMS="$(SYN_PARAMS_$*)" $(SYN_FLOW_ARGS_$*)
 # kg_acq and kg_corr stop after Yosys and are timed by OpenSTA alone
