@@ -232,7 +232,11 @@ running registers keep stepping during a seek.
 One seek serves the four slots of an engine. ``kg_code_seek_share`` sets a
 pending flag for a slot whose ``prep_valid`` comes with ``cfg.band`` E5a, and
 whenever the seek is idle it starts the next pending slot in round-robin
-order, with that slot's seeds, tap masks and prepared chip. At the end of the
+order, with that slot's seeds, tap masks and prepared chip. The tap masks are
+registered when the seek starts and held for the whole seek, because the
+eight chained steps leave no time for the slot and tap-set selection in the
+same cycle. A tap table write during a seek therefore reaches only the next
+seek. At the end of the
 seek it copies the target and wrap states into the slot's result and raises
 the slot's done flag, which ``prep_done`` waits for. A new request from a slot
 clears its done flag, and if that slot is being served its seek is abandoned

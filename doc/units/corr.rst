@@ -184,6 +184,16 @@ picked. It reads the register out in the next cycle, pushes it into the FIFO
 and sends the prompt record in the cycle after that. The prompt port has no
 backpressure.
 
+The read-out is an AND-OR tree over the 64 holding registers, selected by
+the registered one-hot pick. A single select flop for each channel would
+drive every bit of the dump, so the select is copied once per 64-bit slice of
+the dump and each copy carries a keep attribute, which stops synthesis from
+merging the copies again. No select flop then drives more than 64 loads.
+The snapshot read-out works the same way, with a one-hot bit that walks from
+channel 0 to the last channel, copied per 64-bit slice of the snapshot.
+Outside a read-out both selects are zero, so ``snap_nco`` reads zero while
+``snap_nco_valid`` is low.
+
 A holding register that is written while still full loses its old dump,
 counts an overrun and fires ``a_no_overrun``. When the write falls in the
 cycle in which the collector picks that register, the newer dump is the one

@@ -40,6 +40,8 @@ module kg_code_seek_share
   logic [LfsrW-1:0] seeds[4];
   logic [LfsrW-1:0] seek_target[4];
   logic [LfsrW-1:0] seek_wrap[4];
+  logic [LfsrW-1:0] seek_taps_a;
+  logic [LfsrW-1:0] seek_taps_b;
 
   // Round-robin pick from rr_next. A slot that asks again in this cycle waits
   // a cycle, so its seek starts from the new chip.
@@ -59,7 +61,15 @@ module kg_code_seek_share
   assign issue  = !busy && pick_valid;
   assign finish = busy && seek_done && !seek_done_q;
 
-  // Seeds at the start, taps for the whole seek
+  // Seeds at the start, taps held for the whole seek. The taps are registered
+  // at the issue because the eight chained steps take most of the cycle.
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      seek_taps_a <= taps_a[pick];
+      seek_taps_b <= taps_b[pick];
+    end
+  end
+
   always_comb begin
     seeds[0] = cfg[pick].seed_pilot_a;
     seeds[1] = cfg[pick].seed_pilot_b;
@@ -72,8 +82,8 @@ module kg_code_seek_share
       .rst_n       (rst_n),
       .start       (issue),
       .target_chip (chip_q[pick]),
-      .taps_a      (taps_a[active]),
-      .taps_b      (taps_b[active]),
+      .taps_a      (seek_taps_a),
+      .taps_b      (seek_taps_b),
       .seeds       (seeds),
       .done        (seek_done),
       .target_state(seek_target),

@@ -194,7 +194,6 @@ module kg_corr
   kg_probe_rsp_t probe_data[NumEngines];
 
   logic snap_take;
-  logic [TickW-1:0] snap_tick_q;
   logic [NumEngines-1:0] snap_pending;
   kg_probe_rsp_t snap_copy[NumChan];
 
@@ -267,7 +266,7 @@ module kg_corr
         .probe_hit     (probe_hit[e]),
         .probe_data    (probe_data[e]),
         .snap_req      (snap_take),
-        .snap_tick     (snap_tick_q),
+        .snap_tick     (snap_tick),
         .snap_pending  (snap_pending[e]),
         .snap          (engine_snap),
         .chan_active   (chan_active[Base+:SlotsPerEngine]),
@@ -351,10 +350,17 @@ module kg_corr
   // Snapshot read-out in channel order, once every slot has its copy
   // ---------------------------------------------------------------------------
 
+  localparam int unsigned SnapW = $bits(kg_probe_rsp_t);
+  localparam int unsigned SnapSliceW = 64;
+  localparam int unsigned NumSnapSlices = (SnapW + SnapSliceW - 1) / SnapSliceW;
+
   logic snap_wait;
   logic snap_out;
+  logic snap_start;
+  logic [SnapW-1:0] snap_bits;
 
-  assign snap_take = snap_req && open_q;
+  assign snap_take  = snap_req && open_q;
+  assign snap_start = !snap_take && snap_wait && (snap_pending == '0);
   logic [ChanIndexW-1:0] snap_chan;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -368,7 +374,7 @@ module kg_corr
       if (snap_take) begin
         snap_wait <= 1'b1;
         snap_out  <= 1'b0;
-      end else if (snap_wait && (snap_pending == '0)) begin
+      end else if (snap_start) begin
         snap_wait <= 1'b0;
         snap_out  <= 1'b1;
         snap_chan <= '0;
@@ -382,13 +388,36 @@ module kg_corr
     end
   end
 
+  // The read-out select is a one-hot bit that walks from channel 0 to the
+  // last channel, copied per 64-bit slice of the copy and kept apart through
+  // synthesis, so that no select flop drives more than SnapSliceW loads. It
+  // runs without a stop because a new snapshot never starts during a
+  // read-out, and outside a read-out the copy selected is zero.
+  for (genvar slice = 0; slice < NumSnapSlices; slice++) begin : g_snap_slice
+    localparam int unsigned Low = slice * SnapSliceW;
+    localparam int unsigned Width = (SnapW - Low < SnapSliceW) ? (SnapW - Low) : SnapSliceW;
+
+    logic [NumChan-1:0] select_q;
+
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        select_q <= '0;
+      end else begin
+        select_q <= {select_q[NumChan-2:0], snap_start};
+      end
+    end
+
+    always_comb begin
+      snap_bits[Low+:Width] = '0;
+      for (int c = 0; c < NumChan; c++) begin
+        snap_bits[Low+:Width] = snap_bits[Low+:Width] | (snap_copy[c][Low+:Width] & {Width{select_q[c]}});
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (snap_take) begin
-      snap_tick_q <= snap_tick;
-    end
-    if (snap_out) begin
-      snap_nco <= snap_copy[snap_chan];
-    end
+    snap_nco <= kg_probe_rsp_t'(snap_bits);
   end
 
   // ---------------------------------------------------------------------------
@@ -450,6 +479,9 @@ module kg_corr
   assert property (@(posedge clk) disable iff (!rst_n) (|probe_hit) |-> probe_busy);
   a_snap_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) snap_take |-> !snap_wait && !snap_out);
+  a_snap_select :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    g_snap_slice[0].select_q == (snap_out ? (NumChan'(1) << snap_chan) : '0));
   a_bus_lands_once :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(engine_accept));
   a_backlog_room :

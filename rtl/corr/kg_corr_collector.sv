@@ -1,7 +1,8 @@
 // Dump collector. A round-robin pick over the full holding registers frees
-// one register per cycle, the next cycle reads it out, and a small FIFO
-// absorbs the backpressure of the dump port. Every dump that enters the FIFO
-// also goes to the prompt port, which has no backpressure.
+// one register per cycle, the next cycle reads it out through a one-hot
+// AND-OR tree, and a small FIFO absorbs the backpressure of the dump port.
+// Every dump that enters the FIFO also goes to the prompt port, which has no
+// backpressure.
 module kg_corr_collector
   import kg_pkg::*;
 #(
@@ -27,6 +28,11 @@ module kg_corr_collector
 
   localparam int unsigned FifoDepth = 6;
   localparam int unsigned FifoCountW = $clog2(FifoDepth + 2);
+  localparam int unsigned ReadW = $bits(kg_dump_t);
+  localparam int unsigned SliceW = 64;
+  localparam int unsigned NumSlices = (ReadW + SliceW - 1) / SliceW;
+  localparam int unsigned QueueSliceW = 32;
+  localparam int unsigned NumQueueSlices = (ReadW + QueueSliceW - 1) / QueueSliceW;
 
   // ---------------------------------------------------------------------------
   // Round-robin pick
@@ -40,8 +46,8 @@ module kg_corr_collector
   logic pick;
   logic [FifoCountW-1:0] fifo_count;
   logic pick_valid_q;
-  logic [ChanIndexW-1:0] pick_chan_q;
   logic read_valid_q;
+  logic [ReadW-1:0] read_bits;
   kg_dump_t read_q;
   logic credit;
 
@@ -81,13 +87,35 @@ module kg_corr_collector
   // Read-out, one cycle after the pick
   // ---------------------------------------------------------------------------
 
+  // Every 64-bit slice of the dump has its own copy of the one-hot select,
+  // kept apart through synthesis, so that no select flop drives more than
+  // SliceW loads. The select is all zero in a cycle without a pick, so the
+  // read-out register loads every cycle and is used only when read_valid_q.
+  for (genvar slice = 0; slice < NumSlices; slice++) begin : g_slice
+    localparam int unsigned Low = slice * SliceW;
+    localparam int unsigned Width = (ReadW - Low < SliceW) ? (ReadW - Low) : SliceW;
+
+    logic [NumChan-1:0] select_q;
+
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        select_q <= '0;
+      end else begin
+        select_q <= hold_drain;
+      end
+    end
+
+    always_comb begin
+      read_bits[Low+:Width] = '0;
+      for (int c = 0; c < NumChan; c++) begin
+        read_bits[Low+:Width] = read_bits[Low+:Width] | (hold[c][Low+:Width] & {Width{select_q[c]}});
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (pick) begin
-      pick_chan_q <= pick_chan;
-    end
-    if (pick_valid_q) begin
-      read_q <= hold[pick_chan_q];
-    end
+    read_q <= kg_dump_t'(read_bits);
   end
 
   // Prompt port
@@ -111,22 +139,39 @@ module kg_corr_collector
   end
 
   // Dump port
+  // The FIFO is built from one narrow FIFO per 32-bit slice of the dump. Their
+  // pointers and output stages step together, and each of them loads only its
+  // own slice, so no pointer or enable drives the whole dump.
   logic fifo_in_ready;
+  logic [NumQueueSlices-1:0] slice_in_ready;
+  logic [NumQueueSlices-1:0] slice_out_valid;
+  logic [FifoCountW-1:0] slice_count[NumQueueSlices];
+  logic [ReadW-1:0] dump_bits;
 
-  kg_fifo #(
-      .Depth(FifoDepth),
-      .Width($bits(kg_dump_t))
-  ) u_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_data  (read_q),
-      .in_valid (read_valid_q),
-      .in_ready (fifo_in_ready),
-      .out_data (dump),
-      .out_valid(dump_valid),
-      .out_ready(dump_ready),
-      .count    (fifo_count)
-  );
+  for (genvar slice = 0; slice < NumQueueSlices; slice++) begin : g_queue
+    localparam int unsigned Low = slice * QueueSliceW;
+    localparam int unsigned Width = (ReadW - Low < QueueSliceW) ? (ReadW - Low) : QueueSliceW;
+
+    kg_fifo #(
+        .Depth(FifoDepth),
+        .Width(Width)
+    ) u_fifo (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_data  (read_q[Low+:Width]),
+        .in_valid (read_valid_q),
+        .in_ready (slice_in_ready[slice]),
+        .out_data (dump_bits[Low+:Width]),
+        .out_valid(slice_out_valid[slice]),
+        .out_ready(dump_ready),
+        .count    (slice_count[slice])
+    );
+  end
+
+  assign dump = kg_dump_t'(dump_bits);
+  assign dump_valid = slice_out_valid[0];
+  assign fifo_in_ready = slice_in_ready[0];
+  assign fifo_count = slice_count[0];
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -175,6 +220,10 @@ module kg_corr_collector
 
   a_conservation :
   assert property (@(posedge clk) disable iff (!rst_n) !balance_error);
+  a_queue_slices_agree :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (slice_out_valid == '0 || slice_out_valid == '1)
+    && (slice_in_ready == '0 || slice_in_ready == '1));
   a_fifo_room :
   assert property (@(posedge clk) disable iff (!rst_n) !room_error);
   a_pick_full :

@@ -518,7 +518,16 @@ module kg_corr_engine
   // ---------------------------------------------------------------------------
 
   logic [SlotsPerEngine-1:0] snap_armed;
+  logic [TickW-1:0] snap_tick_q;
   kg_probe_rsp_t copy[SlotsPerEngine];
+
+  // Each engine keeps its own copy of the snapshot tick, so the tick compare
+  // and the copy enables start from a flop next to them
+  always_ff @(posedge clk) begin
+    if (snap_req) begin
+      snap_tick_q <= snap_tick;
+    end
+  end
 
   always_comb begin
     for (int s = 0; s < SlotsPerEngine; s++) begin
@@ -538,7 +547,7 @@ module kg_corr_engine
     end else begin
       probe_hit <= 1'b0;
       for (int s = 0; s < SlotsPerEngine; s++) begin
-        if (u_ready[s] && snap_armed[s] && kg_tick_reached(u_tick[s], snap_tick)) begin
+        if (u_ready[s] && snap_armed[s] && kg_tick_reached(u_tick[s], snap_tick_q)) begin
           snap_armed[s] <= 1'b0;
         end
         if (u_ready[s] && probe_busy && (probe_chan == copy[s].chan) && kg_tick_reached(
@@ -555,7 +564,7 @@ module kg_corr_engine
 
   always_ff @(posedge clk) begin
     for (int s = 0; s < SlotsPerEngine; s++) begin
-      if (u_ready[s] && snap_armed[s] && kg_tick_reached(u_tick[s], snap_tick)) begin
+      if (u_ready[s] && snap_armed[s] && kg_tick_reached(u_tick[s], snap_tick_q)) begin
         snap[s] <= copy[s];
       end
       if (u_ready[s] && probe_busy && (probe_chan == copy[s].chan)) begin
