@@ -272,7 +272,9 @@ Parameter words
 band. Words 2 and 3 set the blanking stage and words 4 to 7 the notch
 filters (see Notch filters). With every word zero, blanking, the notches, DC
 removal and the AGC are off, the gain word holds its value (32 after reset)
-and the histograms count.
+and the histograms count. Word 1 and the ``dc_shift`` field of word 0 are
+registered where they enter ``kg_fe``, so a change to them takes effect one
+cycle later than a change to the other fields.
 
 Word 0, control:
 
@@ -410,7 +412,8 @@ is low in reset and in the first cycle after it, and high from then on. The
 response is on ``rd_rsp`` with ``rd_rsp_valid`` exactly two cycles after the
 cycle of acceptance, and one request can be accepted in every cycle. Every
 request is served as a read, and the ``write`` flag and data are ignored.
-Addresses are word addresses.
+Addresses are word addresses. The address is decoded into one-hot selects
+in the cycle of acceptance, and the answer is the OR of the selected words.
 
 =============== =============================================================
 Address         Contents

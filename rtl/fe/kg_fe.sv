@@ -105,9 +105,22 @@ module kg_fe
   hold_word_t  hold_cfg;
 
   assign ctrl = ctrl_word_t'(param[0]);
-  assign agc_cfg = agc_word_t'(param[1]);
   assign blank_cfg = blank_word_t'(param[2]);
   assign hold_cfg = hold_word_t'(param[3]);
+
+  // The AGC word and the DC shift are registered on entry, because the window
+  // and shift arithmetic behind them takes most of a cycle
+  logic [3:0] dc_shift;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      agc_cfg  <= '0;
+      dc_shift <= '0;
+    end else begin
+      agc_cfg  <= agc_word_t'(param[1]);
+      dc_shift <= ctrl.dc_shift;
+    end
+  end
 
   logic unused_param;
   assign unused_param = ^{
@@ -209,7 +222,7 @@ module kg_fe
       .clk      (clk),
       .rst_n    (rst_n),
       .enable   (ctrl.dc_enable),
-      .shift    (ctrl.dc_shift),
+      .shift    (dc_shift),
       .in_valid (blank_valid),
       .in_value (blank_i),
       .in_blank (blank_flag),
@@ -226,7 +239,7 @@ module kg_fe
       .clk      (clk),
       .rst_n    (rst_n),
       .enable   (ctrl.dc_enable),
-      .shift    (ctrl.dc_shift),
+      .shift    (dc_shift),
       .in_valid (blank_valid),
       .in_value (blank_q),
       .in_blank (blank_flag),
@@ -375,38 +388,42 @@ module kg_fe
   // ADC histograms
   // ---------------------------------------------------------------------------
 
+  localparam int unsigned NumHistBins = 2 ** AdcW;
+  localparam int unsigned NotchWords = 4;
+
   logic rd_accept;
   logic rd_pending;
-  logic [15:0] rd_addr;
+  logic [NumHistBins-1:0] rd_hist_i;
+  logic [NumHistBins-1:0] rd_hist_q;
   logic [HistW-1:0] hist_count_i;
   logic [HistW-1:0] hist_count_q;
 
   kg_fe_hist #(
       .CountW(HistW)
   ) u_hist_i (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .clear   (ctrl.hist_clear),
-      .hold    (ctrl.hist_hold),
-      .in_new  (raw_new),
-      .in_code (raw_i),
-      .in_blank(raw_blank),
-      .rd_bin  (rd_addr[AdcW-1:0]),
-      .rd_count(hist_count_i)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (ctrl.hist_clear),
+      .hold     (ctrl.hist_hold),
+      .in_new   (raw_new),
+      .in_code  (raw_i),
+      .in_blank (raw_blank),
+      .rd_select(rd_hist_i),
+      .rd_count (hist_count_i)
   );
 
   kg_fe_hist #(
       .CountW(HistW)
   ) u_hist_q (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .clear   (ctrl.hist_clear),
-      .hold    (ctrl.hist_hold),
-      .in_new  (raw_new),
-      .in_code (raw_q),
-      .in_blank(raw_blank),
-      .rd_bin  (rd_addr[AdcW-1:0]),
-      .rd_count(hist_count_q)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (ctrl.hist_clear),
+      .hold     (ctrl.hist_hold),
+      .in_new   (raw_new),
+      .in_code  (raw_q),
+      .in_blank (raw_blank),
+      .rd_select(rd_hist_q),
+      .rd_count (hist_count_q)
   );
 
   // ---------------------------------------------------------------------------
@@ -449,26 +466,79 @@ module kg_fe
   localparam logic [15:0] AddrBlankPulses = 16'h0031;
   localparam logic [15:0] AddrNotch = 16'h0040;
 
-  // Notch window: 16 words per notch
-  logic [31:0] notch_read;
-  logic notch_select;
-  assign notch_select = rd_addr[4];
+  // The address is decoded into one-hot selects when the request is taken,
+  // so the answer is an AND-OR of the selected words and no address flop
+  // drives the whole read multiplexer
+  typedef enum int unsigned {
+    RdGain,
+    RdAgcCount,
+    RdDcI,
+    RdDcQ,
+    RdBlankSamples,
+    RdBlankPulses,
+    RdNotchFirst,
+    RdNotchLast = RdNotchFirst + 2 * NotchWords - 1,
+    RdSources
+  } rd_source_e;
+
+  logic [RdSources-1:0] rd_source;
+  logic [RdSources-1:0] rd_source_next;
+  logic [31:0] rd_word[RdSources];
+  logic [31:0] rd_data;
+  logic rd_take;
+
+  assign rd_take = rd_req_valid && rd_req_ready;
 
   always_comb begin
-    unique case (rd_addr[3:0])
-      4'h0: notch_read = notch_frequency[notch_select];
-      4'h1:
-      notch_read = {
-        8'd0,
-        notch_loss_count[notch_select],
-        notch_converge_count[notch_select],
-        7'd0,
-        notch_converged[notch_select]
+    rd_source_next = '0;
+    rd_source_next[RdGain] = (rd_req.addr == AddrGain);
+    rd_source_next[RdAgcCount] = (rd_req.addr == AddrAgcCount);
+    rd_source_next[RdDcI] = (rd_req.addr == AddrDcI);
+    rd_source_next[RdDcQ] = (rd_req.addr == AddrDcQ);
+    rd_source_next[RdBlankSamples] = (rd_req.addr == AddrBlankSamples);
+    rd_source_next[RdBlankPulses] = (rd_req.addr == AddrBlankPulses);
+    for (int notch = 0; notch < 2; notch++) begin
+      for (int word = 0; word < NotchWords; word++) begin
+        rd_source_next[RdNotchFirst+notch*NotchWords+word] =
+            (rd_req.addr == (AddrNotch | 16'(notch * 16 + word)));
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_source <= '0;
+      rd_hist_i <= '0;
+      rd_hist_q <= '0;
+    end else if (rd_take) begin
+      rd_source <= rd_source_next;
+      for (int bin = 0; bin < NumHistBins; bin++) begin
+        rd_hist_i[bin] <= (rd_req.addr == (AddrHistI | 16'(bin)));
+        rd_hist_q[bin] <= (rd_req.addr == (AddrHistQ | 16'(bin)));
+      end
+    end
+  end
+
+  // Words by source, the notch window 16 words per notch
+  always_comb begin
+    rd_word[RdGain] = 32'(gain);
+    rd_word[RdAgcCount] = 32'(agc_last_count);
+    rd_word[RdDcI] = 32'(dc_estimate_i);
+    rd_word[RdDcQ] = 32'(dc_estimate_q);
+    rd_word[RdBlankSamples] = 32'(blank_samples);
+    rd_word[RdBlankPulses] = 32'(blank_pulses);
+    for (int notch = 0; notch < 2; notch++) begin
+      rd_word[RdNotchFirst+notch*NotchWords] = notch_frequency[notch];
+      rd_word[RdNotchFirst+notch*NotchWords+1] = {
+        8'd0, notch_loss_count[notch], notch_converge_count[notch], 7'd0, notch_converged[notch]
       };
-      4'h2: notch_read = notch_power_in[notch_select];
-      4'h3: notch_read = notch_power_out[notch_select];
-      default: notch_read = '0;
-    endcase
+      rd_word[RdNotchFirst+notch*NotchWords+2] = notch_power_in[notch];
+      rd_word[RdNotchFirst+notch*NotchWords+3] = notch_power_out[notch];
+    end
+    rd_data = 32'(hist_count_i) | 32'(hist_count_q);
+    for (int source = 0; source < RdSources; source++) begin
+      rd_data = rd_data | (rd_word[source] & {32{rd_source[source]}});
+    end
   end
 
   logic unused_rd_req;
@@ -482,41 +552,21 @@ module kg_fe
       rd_rsp.data <= '0;
     end else begin
       rd_accept <= 1'b1;
-      rd_pending <= rd_req_valid && rd_req_ready;
+      rd_pending <= rd_take;
       rd_rsp_valid <= rd_pending;
       if (rd_pending) begin
-        if (rd_addr[15:AdcW] == AddrHistI[15:AdcW]) begin
-          rd_rsp.data <= 32'(hist_count_i);
-        end else if (rd_addr[15:AdcW] == AddrHistQ[15:AdcW]) begin
-          rd_rsp.data <= 32'(hist_count_q);
-        end else if (rd_addr == AddrGain) begin
-          rd_rsp.data <= 32'(gain);
-        end else if (rd_addr == AddrAgcCount) begin
-          rd_rsp.data <= 32'(agc_last_count);
-        end else if (rd_addr == AddrDcI) begin
-          rd_rsp.data <= 32'(dc_estimate_i);
-        end else if (rd_addr == AddrDcQ) begin
-          rd_rsp.data <= 32'(dc_estimate_q);
-        end else if (rd_addr == AddrBlankSamples) begin
-          rd_rsp.data <= 32'(blank_samples);
-        end else if (rd_addr == AddrBlankPulses) begin
-          rd_rsp.data <= 32'(blank_pulses);
-        end else if (rd_addr[15:5] == AddrNotch[15:5]) begin
-          rd_rsp.data <= notch_read;
-        end else begin
-          rd_rsp.data <= '0;
-        end
+        rd_rsp.data <= rd_data;
       end
     end
   end
 
   assign rd_req_ready = rd_accept;
 
-  always_ff @(posedge clk) begin
-    if (rd_req_valid && rd_req_ready) begin
-      rd_addr <= rd_req.addr;
-    end
-  end
+  // Assertions on the read select
+  a_read_one_source :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_pending |-> $onehot0(
+      {rd_source, rd_hist_i, rd_hist_q}
+  ));
 
   // ---------------------------------------------------------------------------
   // Acquisition decimator (E1 only)
