@@ -322,11 +322,17 @@ Noncoherent map
 
 The map holds one 24-bit value per cell, in a 16-bit and an 8-bit single-port
 RAM (4,096 deep at the shipped size, L x 16 at reduced sizes). Round 0 writes
-v. Every later round writes min(2^24 - 1, old + v). Each cell takes two
-cycles, a read and a write, so a lane's sixteen cells take 32 cycles and are
+v. Every later round writes min(2^24 - 1, old + v). The macros take most of
+the clock period from clock to read data, so the read data is registered
+before the addition, and a cell is written two cycles after its read. A read
+is issued in every cycle without a write, so the port settles into two reads
+followed by two writes and still takes two cycles per cell. Two cells in
+flight together always have different addresses, because a lane's sixteen
+cells are in different slots, and an assertion checks it. A lane's sixteen
+cells still take 32 cycles from the first read to the last write and are
 queued in a sixteen-entry FIFO in front of the RAM. Lanes dump two samples
-(46 or 47 cycles) apart, so the queue is always empty when the next lane
-starts to dump, which an assertion checks.
+(46 or 47 cycles) apart, so the queue is empty and the last cell written when
+the next lane starts to dump, which an assertion checks.
 
 In the last round the values written are also fed to the statistics, in write
 order (lane by lane, slots 0 to 15):
@@ -448,8 +454,8 @@ Host reads use ``kg_mem_req_t`` word addresses. Writes are accepted,
 ignored and answered with 0. A map read waits while the read-modify-write port is busy, so
 ``rd_req_ready`` may be low for up to 32 cycles during a dump. Register reads
 are always accepted. The response comes exactly one cycle after the accepting
-cycle. The map can be read at any time, but during a dwell it holds a mix of
-rounds.
+cycle, so a map read answers straight from the RAM output (see Limits). The
+map can be read at any time, but during a dwell it holds a mix of rounds.
 
 =============== ==============================================================
 Address         Contents
@@ -488,6 +494,9 @@ Word             Fields
 ``param[3]``     bits 7:0 sample delay D in ticks. Bits 31:8 reserved.
 ``param[4..7]``  reserved, ignored
 ================ ============================================================
+
+The words are registered where they enter ``kg_acq``, so a change takes
+effect one cycle after it reaches the port.
 
 The testbench uses shifts of 0, 1, 2 and 2. With a decimated noise of
 6 LSB per component, the mean cell is then about 45,000 per 1 ms round, and a
@@ -615,6 +624,11 @@ Limits
   word is exact to about 1.6 x 10^-4 of the code Doppler (681 / 2^20 for
   1 / 1,540), which moves a satellite at the job's centre by about 0.002
   quarter chip per second of job at 5 kHz.
+* A host read of the map answers in the cycle after acceptance straight from
+  the RAM output, which the 4096 x 16 macro drives 8.9 ns after the clock at
+  the slow corner, so the answer reaches ``rd_rsp`` late in the cycle and must
+  be registered by the reader (``kg_host`` does). Registering it here would
+  make every read take two cycles.
 * The testbench runs with D = 0 only, because its source stamps every
   decimated sample with its own tick.
 * The unit tests run one directed case each. The false-alarm rate, the

@@ -189,12 +189,26 @@ module kg_acq
       .refused       (queue_refused)
   );
 
+  // The parameter words are registered on entry, so that the rate and shift
+  // arithmetic behind them starts from a flop
+  kg_word_t param_q[AcqParamWords];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int word = 0; word < AcqParamWords; word++) begin
+        param_q[word] <= '0;
+      end
+    end else begin
+      param_q <= param;
+    end
+  end
+
   kg_acq_ctrl #(
       .NumLanes(NumLanes)
   ) u_ctrl (
       .clk               (clk),
       .rst_n             (rst_n),
-      .param             (param),
+      .param             (param_q),
       .time_now          (time_now),
       .sample_valid      (sample_valid),
       .sample_count      (drift_count),
@@ -385,8 +399,8 @@ module kg_acq
 
   // Parameter words 3 to 7 are reserved
   logic unused_param;
-  assign unused_param = ^{rd_req.data, last_result.threshold, param[2][31:20], param[3][31:8], param[4], param[5], param[6], param[7],
-                          param[0][31:30], param[0][23:22], param[0][15:14], param[0][7:6]};
+  assign unused_param = ^{rd_req.data, last_result.threshold, param_q[2][31:20], param_q[3][31:8], param_q[4], param_q[5], param_q[6], param_q[7],
+                          param_q[0][31:30], param_q[0][23:22], param_q[0][15:14], param_q[0][7:6]};
 
   // Assertions
   a_no_transfer_before_open :

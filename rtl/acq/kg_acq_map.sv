@@ -1,7 +1,9 @@
 // Noncoherent map: read-modify-write of every scaled cell power into the
-// 24-bit map RAM, two cycles per cell on one single-port RAM. In the last
-// round the write side keeps the running sum, the largest cell and the twelve
-// aided-window cells, so the decision never has to search the RAM.
+// 24-bit map RAM on one single-port RAM. The read data is registered before
+// the add, so a cell is written two cycles after its read, and two reads then
+// two writes keep the port at two cycles per cell. In the last round the write
+// side keeps the running sum, the largest cell and the twelve aided-window
+// cells, so the decision never has to search the RAM.
 module kg_acq_map
   import kg_acq_pkg::*;
 #(
@@ -46,7 +48,13 @@ module kg_acq_map
   logic [$clog2(FifoDepth+2)-1:0] queued_count;
   logic queue_in_ready;
 
-  logic write_phase;
+  logic read_cell;
+  logic read_is_cell;
+  cell_power_t read_cell_q;
+  logic data_is_cell;
+  cell_power_t data_cell_q;
+  logic [CellW-1:0] rdata_q;
+  logic write_now;
   logic ram_en;
   logic ram_we;
   logic [CellAddrW-1:0] ram_addr;
@@ -77,28 +85,49 @@ module kg_acq_map
       .count    (queued_count)
   );
 
-  // Read phase then write phase of each cell
+  // Cell pipeline: read, register the read data, write
+  assign write_now = data_is_cell;
+  assign read_cell = queued_valid && !write_now;
+  assign queued_ready = read_cell;
+  assign host_rd_ready = !write_now && !queued_valid;
+  assign host_take = host_rd_valid && host_rd_ready;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      write_phase <= 1'b0;
-    end else if (write_phase) begin
-      write_phase <= 1'b0;
-    end else if (queued_valid) begin
-      write_phase <= 1'b1;
+      read_is_cell <= 1'b0;
+      data_is_cell <= 1'b0;
+    end else begin
+      read_is_cell <= read_cell;
+      data_is_cell <= read_is_cell;
     end
   end
 
-  assign queued_ready = write_phase;
-  assign host_rd_ready = !write_phase && !queued_valid;
-  assign host_take = host_rd_valid && host_rd_ready;
+  always_ff @(posedge clk) begin
+    if (read_cell) begin
+      read_cell_q <= queued;
+    end
+    if (read_is_cell) begin
+      data_cell_q <= read_cell_q;
+    end
+    if (read_is_cell) begin
+      rdata_q <= ram_rdata;
+    end
+  end
 
-  assign added = (CellW + 1)'(ram_rdata) + (CellW + 1)'(queued.power);
-  assign updated = queued.first_round ? queued.power : (added[CellW] ? '1 : added[CellW-1:0]);
+  assign added = (CellW + 1)'(rdata_q) + (CellW + 1)'(data_cell_q.power);
+  assign updated = data_cell_q.first_round ? data_cell_q.power
+                                           : (added[CellW] ? '1 : added[CellW-1:0]);
 
   always_comb begin
-    ram_en = write_phase || queued_valid || host_take;
-    ram_we = write_phase;
-    ram_addr = host_take ? host_rd_addr : {LaneW'(queued.lane), queued.slot};
+    ram_en = write_now || read_cell || host_take;
+    ram_we = write_now;
+    if (write_now) begin
+      ram_addr = {LaneW'(data_cell_q.lane), data_cell_q.slot};
+    end else if (read_cell) begin
+      ram_addr = {LaneW'(queued.lane), queued.slot};
+    end else begin
+      ram_addr = host_rd_addr;
+    end
     ram_wdata = updated;
   end
 
@@ -126,8 +155,10 @@ module kg_acq_map
       .rdata(ram_rdata[LowW-1:0])
   );
 
+  // Host reads take the RAM output directly, one cycle after the read
   assign host_rd_data = ram_rdata;
-  assign idle = !power_valid && (queued_count == '0) && !write_phase && !written_valid;
+  assign idle = !power_valid && (queued_count == '0) && !read_is_cell && !data_is_cell
+      && !written_valid;
 
   // Last-round statistics
   // The statistics run one cycle behind the write, off the RAM read path
@@ -135,15 +166,15 @@ module kg_acq_map
     if (!rst_n) begin
       written_valid <= 1'b0;
     end else begin
-      written_valid <= write_phase && queued.last_round;
+      written_valid <= write_now && data_cell_q.last_round;
     end
   end
 
   always_ff @(posedge clk) begin
     written <= updated;
-    written_lane <= LaneW'(queued.lane);
-    written_slot <= queued.slot;
-    written_offset <= (LaneW + 2)'(CentreLane) - (LaneW + 2)'(queued.lane);
+    written_lane <= LaneW'(data_cell_q.lane);
+    written_slot <= data_cell_q.slot;
+    written_offset <= (LaneW + 2)'(CentreLane) - (LaneW + 2)'(data_cell_q.lane);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -189,10 +220,13 @@ module kg_acq_map
   a_queue_never_overflows :
   assert property (@(posedge clk) disable iff (!rst_n) power_valid |-> queue_in_ready);
   a_write_follows_read :
-  assert property (@(posedge clk) disable iff (!rst_n) write_phase |-> $past(queued_valid));
+  assert property (@(posedge clk) disable iff (!rst_n) write_now |-> $past(read_cell, 2));
   a_rmw_stagger :
   assert property (@(posedge clk) disable iff (!rst_n)
-      power_valid && (power.slot == '0) |-> (queued_count == '0) && !write_phase);
+      power_valid && (power.slot == '0) |-> (queued_count == '0) && !read_is_cell && !write_now);
+  a_no_read_of_pending_cell :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_cell && read_is_cell |-> {queued.lane, queued.slot} != {read_cell_q.lane, read_cell_q.slot});
   a_host_not_on_write :
   assert property (@(posedge clk) disable iff (!rst_n) host_take |-> !ram_we);
 
