@@ -88,9 +88,12 @@ takes the next. Each slot lands rate, slew and stop commands in the two cycles
 of the tick in which it does not read its pending registers (c2 and c3), and
 loads and starts in c3 only, so a ``prep_valid`` never meets a code-slot load.
 
-A command accepted on a source input in cycle *t* is in the bus register in
-cycle *t* + 1 and in its pending register from cycle *t* + 2 to *t* + 4
-(*t* + 5 for a load), when nothing is queued ahead of it.
+The turn is decided among the sources that were already waiting in the
+previous cycle, so ``*_cmd_ready`` never depends on a ``*_cmd_valid`` of the
+same cycle, and a command is accepted in the cycle after its valid is first
+seen at the earliest. A command accepted on a source input in cycle *t* is in
+the bus register in cycle *t* + 1 and in its pending register from cycle
+*t* + 2 to *t* + 4 (*t* + 5 for a load), when nothing is queued ahead of it.
 
 Meeting rules
 ~~~~~~~~~~~~~
@@ -205,8 +208,9 @@ Latencies
 ================================== =========================================
 Path                               Latency
 ================================== =========================================
-source input to pending register   2 to 4 cycles, 2 to 5 for a load, when the
-                                   bus is free
+source input to pending register   3 to 5 cycles from the first cycle of
+                                   valid, 3 to 6 for a load, when the bus
+                                   is free
 last sample of an epoch to         14 cycles from the slot's c0 of that
 ``dump_valid``                     sample, with an empty collector
 last sample of an epoch to         12 cycles

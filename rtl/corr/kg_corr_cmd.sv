@@ -1,6 +1,8 @@
 // Command router: the five command sources take turns, round robin, onto one
 // bus register that every engine watches. The bus holds a command until its
-// slot lands it, so a source waits at most for the commands ahead of it.
+// slot lands it, so a source waits at most for the commands ahead of it. The
+// turn is decided among the sources that were already waiting in the cycle
+// before, so no ready depends on a valid of the same cycle.
 module kg_corr_cmd
   import kg_pkg::*;
 #(
@@ -25,6 +27,7 @@ module kg_corr_cmd
   typedef logic [$clog2(NumSrc)-1:0] src_index_t;
 
   src_index_t next_src;  // first source in turn
+  logic [NumSrc-1:0] waiting_q;
   src_index_t grant_src;
   logic grant_any;
   logic bus_free;
@@ -41,7 +44,7 @@ module kg_corr_cmd
       int unsigned candidate;
       candidate = 32'(next_src) + 32'(k);
       if (candidate >= NumSrc) candidate = candidate - NumSrc;
-      if (src_valid[candidate]) begin
+      if (waiting_q[candidate]) begin
         grant_any = 1'b1;
         grant_src = src_index_t'(candidate);
       end
@@ -52,6 +55,15 @@ module kg_corr_cmd
     src_ready = '0;
     if (bus_free && grant_any) begin
       src_ready[grant_src] = 1'b1;
+    end
+  end
+
+  // A source that was waiting keeps its valid and command until it is taken
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waiting_q <= '0;
+    end else begin
+      waiting_q <= src_valid & ~src_ready;
     end
   end
 
