@@ -194,17 +194,18 @@ output), so logic behind a macro output must wait for the next register.
 
 Last runs of `make synth-MODULE` (each unit alone, kg_acq and kg_corr after
 `make synth-kg_acq_lane` and `make synth-kg_corr_engine`), tabled by
-`python3 syn/report.py`. kg_acq, kg_corr, kg_coh, kg_disc, kg_loop, kg_lock,
-kg_meas and kg_host were run on this design, and kg_handover on the same
-design with its probe tick registered in another branch. The rows marked as
-an earlier run were not repeated here, and the block total adds them and
-kg_handover to the total of this run.
+`python3 syn/report.py`. kg_acq, kg_corr and kg_fe (with kg_acq_lane and
+kg_corr_engine) were rerun after their timing changes, kg_coh, kg_disc,
+kg_loop, kg_lock, kg_meas and kg_host were run on the design before those
+changes, which do not touch them, and kg_handover on the same design with its
+probe tick registered in another branch. The row marked as an earlier run was
+not repeated here, and the block total adds the rows of every run.
 
 | Unit | Cells | Flops | Std area (mm2) | Macros | Macro area (mm2) | WNS (ns) | TNS (ns) | Failing endpoints |
 |---|---:|---:|---:|---:|---:|---:|---:|---:|
-| kg_acq (256 x kg_acq_lane black-boxed) | 856,561 | 171,404 | 16.392 | 2 | 0.404 | -4.87 | -477.6 | 1,110 |
-| kg_corr (16 x kg_corr_engine black-boxed) | 2,466,197 | 232,907 | 33.788 | 0 | 0.000 | -395.15 | -281853.1 | 17,558 |
-| kg_fe (earlier run, before the AGC blanking limit and the decimator's code-rate word) | 7,659 | 1,246 | 0.134 | 0 | 0.000 | 1.99 | 0.0 | 0 |
+| kg_acq (256 x kg_acq_lane black-boxed) | 860,180 | 171,815 | 16.457 | 2 | 0.404 | -3.17 | -262.8 | 1,053 |
+| kg_corr (16 x kg_corr_engine black-boxed) | 2,545,280 | 234,906 | 34.822 | 0 | 0.000 | -0.48 | -40.2 | 224 |
+| kg_fe | 146,887 | 3,155 | 1.393 | 0 | 0.000 | -2.96 | -399.3 | 301 |
 | kg_code_mem (earlier run) | 5,033 | 776 | 0.083 | 2 | 0.990 | 0.33 | 0.0 | 0 |
 | kg_coh | 21,038 | 2,516 | 0.327 | 1 | 0.150 | 3.59 | 0.0 | 0 |
 | kg_disc | 96,467 | 5,031 | 1.169 | 0 | 0.000 | -1.56 | -18.8 | 31 |
@@ -213,15 +214,15 @@ kg_handover to the total of this run.
 | kg_handover (registered probe tick) | 21,025 | 2,667 | 0.340 | 0 | 0.000 | 0.73 | 0.0 | 0 |
 | kg_meas | 139,549 | 13,627 | 2.020 | 12 | 1.800 | -41.36 | -385198.1 | 9,706 |
 | kg_host | 196,563 | 27,902 | 3.239 | 5 | 0.683 | -102.38 | -16411.4 | 391 |
-| total of the block | 3,967,208 | 470,998 | 59.572 | 24 | 4.327 | -395.15 | | |
+| total of the block | 4,189,138 | 475,317 | 61.930 | 24 | 4.327 | -102.38 | | |
 
 | Module | Worst path start | Worst path end | Slack (ns) | Logic levels |
 |---|---|---|---:|---:|
-| kg_acq | `u_map.u_ram_low.g_macro_4096x8.u_macro` | `u_map.written[12]$_DFF_P_` | -4.87 | 21 |
+| kg_acq | `u_map.u_ram_high.g_macro_4096x16.u_macro` | `rd_rsp[23]` | -3.17 | 1 |
 | kg_acq_lane | `bcast[23]` | `dump_i[19]` | -0.44 | 3 |
-| kg_corr | `u_collector.pick_chan_q[0]$_DFFE_PP_` | `u_collector.read_q[0]$_DFFE_PP_` | -395.15 | 4 |
-| kg_corr_engine | `cfg[134]` | `u_seek.u_seek.ahead[383]$_DFFE_PP_` | -1.83 | 23 |
-| kg_fe (earlier run, before the AGC blanking limit and the decimator's code-rate word) | `param[232]` | `u_dc_q.estimate[20]$_DFFE_PN0P_` | 1.99 | 17 |
+| kg_corr | `u_cmd.next_src[2]$_DFFE_PN0P_` | `acq_cmd_ready` | 1.79 | 10 |
+| kg_corr_engine | `sample[18]` | `g_slot[2].u_nco.stale_count[0]$_DFF_PN0_` | -0.48 | 22 |
+| kg_fe | `u_notch_first.out_valid$_DFF_PN0_` | `u_notch_first.step[18]$_DFFE_PN0P_` | -2.96 | 4 |
 | kg_code_mem (earlier run) | `u_code_ram.g_macro_8192x32.u_macro` | `host_rsp[28]$_SDFF_PN0_` | 0.33 | 3 |
 | kg_coh | `u_state_ram.g_macro_512x64.u_macro` | `old_state[0]$_DFF_P_` | 3.59 | 0 |
 | kg_disc | `u_cordic.vec_q[1][154]$_DFFE_PP_` | `u_cordic.vec_q[1][247]$_DFFE_PP_` | -1.56 | 34 |
@@ -378,24 +379,56 @@ Implementation and flow:
   endpoints), almost all of it one register driving a flop array's read
   multiplexers with no buffer (968 loads, 38.9 ns, and 2,291 loads, 92.6 ns),
   followed by 16 and 4 levels.
-  kg_acq -4.87 ns (1,110 endpoints with its lanes), the noncoherent map's
-  4096x8 macro read (8.8 ns clock to output) followed by 21 levels into
-  `u_map.written`, so that read needs a register like kg_coh's. One lane
-  alone (`make synth-kg_acq_lane`) gives -0.44 ns from the `bcast` input to
-  the `dump_i` output, a path through the lane under the generic budgets.
-  kg_corr -395.15 ns (17,558 endpoints with its engines), the collector's
-  `pick_chan_q` driving 8,353 loads with no buffer (337 ns), then 4 levels.
-  One engine alone (`make synth-kg_corr_engine`) gives -1.83 ns from the
-  `cfg` input, with the generic input delay of 0.4 of the period, into the
-  seek unit, 23 levels.
+  kg_acq -3.17 ns (29 endpoints, 1,053 with its lanes), a host read of the
+  noncoherent map, which answers in the cycle after acceptance straight from
+  the 4096x16 macro (8.9 ns clock to output) and so misses the generic output
+  budget. The read-modify-write path (-4.87 ns through 21 levels behind the
+  macro) now registers the read data and meets the clock, and the parameter
+  words, whose arithmetic then led at -1.41 ns, are registered on entry.
+  Registering the host answer too (two cycles per read) removed the -3.17 ns
+  path, but it moved the testbench's job timing so that `acqv_aided` found
+  its satellite on the neighbouring lane at one window offset, so the
+  one-cycle answer was kept. The rest is -0.68 ns from the `time_now` input
+  into the modulo unit. One lane alone (`make synth-kg_acq_lane`) gives
+  -0.44 ns (4 endpoints) from the `bcast` input to the `dump_i` output, a
+  path through the lane under the generic budgets, which has not been
+  changed.
+  kg_corr -0.48 ns (224 endpoints, all in its engines). One engine alone
+  (`make synth-kg_corr_engine`) gives -0.48 ns (14 endpoints) from the
+  `sample` input, with the generic input delay of 0.4 of the period, into
+  the NCOs' late and stale counts, 22 levels. In kg_corr that input is the
+  `held_sample` register. kg_corr without its engines now has +1.79 ns
+  (0 endpoints), from -395.15 ns, when the collector's `pick_chan_q` drove
+  8,353 loads with no buffer. The read-out is now a one-hot AND-OR tree whose
+  select is copied per 64-bit slice of the dump, the FIFO is one narrow FIFO
+  per 32-bit slice and the snapshot read-out a walking one-hot select copied
+  the same way, so that no flop in kg_corr drives more than 99 loads. That
+  left -1.43 ns on the command router's path from a `*_cmd_valid` input to a
+  `*_cmd_ready` output, and the router now grants only sources that were
+  already waiting in the previous cycle. The engine was -1.42 ns (927
+  endpoints) through the seek unit's tap select and the snapshot copy
+  enables, and the seek's tap masks and each engine's snapshot tick are now
+  registered.
   Because nets are not buffered for fanout before placement, the figures of
-  kg_corr, kg_meas and kg_host say little about their logic. Every unit is
+  kg_meas and kg_host say little about their logic. Every unit is
   timed with the same budget of 0.4 of the period on each input and output,
-  not with the delays that kg_top gives it. Apart from kg_lock, none of these paths has
+  not with the delays that kg_top gives it. Apart from kg_lock, kg_acq,
+  kg_corr and kg_fe, none of these paths has
   been pipelined. kg_coh (+3.59 ns), kg_loop (+0.07 ns) and kg_handover
   (+0.73 ns, with its probe tick registered) now meet the clock.
-* kg_fe has not been synthesized since the AGC's blanking limit and the
-  decimator's code-rate word were added, so its row is from the earlier RTL.
+* kg_fe -2.96 ns (301 endpoints, `make synth-kg_fe`). The earlier row
+  (+1.99 ns, 7,659 cells) came from older RTL, and the first run of the
+  current RTL, with its two notch filters, gave -5.26 ns (233 endpoints): the
+  host read address driving 197 loads,
+  the DC shift and the AGC word from the `param` input, and the histogram's
+  sample code driving 244 loads. The host read and the histograms now use
+  one-hot selects, and the AGC word and the DC shift are registered on
+  entry. What fails now is inside the two notch filters and the decimator:
+  `out_valid` of the first notch driving 360 loads into the step and the
+  power sums (-2.96 ns), the squares, products and sine lookups of both
+  notches in one cycle each (-2.48 to -0.61 ns), and the decimator from its
+  `acq_code_rate` input (-1.52 ns). The notch needs its wide products split
+  over the four cycles of a tick, which has not been tried.
 * `make pnr` has not produced a layout. The first attempt on this design
   stopped in synthesis at the flow's memory check (an array of 12,288 bits
   kept in flops), which `make pnr` now raises. The second attempt was still
