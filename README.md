@@ -418,17 +418,20 @@ Implementation and flow:
   (+0.73 ns, with its probe tick registered) now meet the clock.
 * kg_fe -2.96 ns (301 endpoints, `make synth-kg_fe`). The earlier row
   (+1.99 ns, 7,659 cells) came from older RTL, and the first run of the
-  current RTL, with its two notch filters, gave -5.26 ns (233 endpoints): the
-  host read address driving 197 loads,
-  the DC shift and the AGC word from the `param` input, and the histogram's
-  sample code driving 244 loads. The host read and the histograms now use
+  current RTL, with its two notch filters, gave -5.26 ns (233 endpoints) from
+  the host read address driving 197 loads, then -3.84 and -1.45 ns from the
+  DC shift and the AGC word at the `param` input, -0.96 ns from the
+  histogram's sample code driving 244 loads, and the notch and decimator
+  paths below. The host read and the histograms now use
   one-hot selects, and the AGC word and the DC shift are registered on
   entry. What fails now is inside the two notch filters and the decimator:
   `out_valid` of the first notch driving 360 loads into the step and the
   power sums (-2.96 ns), the squares, products and sine lookups of both
-  notches in one cycle each (-2.48 to -0.61 ns), and the decimator from its
-  `acq_code_rate` input (-1.52 ns). The notch needs its wide products split
-  over the four cycles of a tick, which has not been tried.
+  notches, each in one cycle from operand flops that drive 73 to 215 loads
+  (-2.48 to -0.61 ns), and the decimator from its `acq_code_rate` input
+  (-1.52 ns). The notch needs a copy of each operand register per multiplier
+  or its products spread over the four cycles of a tick, and neither has
+  been tried.
 * `make pnr` has not produced a layout. The first attempt on this design
   stopped in synthesis at the flow's memory check (an array of 12,288 bits
   kept in flops), which `make pnr` now raises. The second attempt was still
