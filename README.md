@@ -226,41 +226,42 @@ kg_rst_sync were synthesized on this design and timed with the budgets from
 kg_top, and kg_handover's netlist of this design was timed again with them
 (`make sta-kg_handover`). The rows marked with the generic budget were timed
 with 0.4 of the period on every port before the budgets existed, and those
-marked as an earlier run come from earlier RTL. The kg_acq and kg_corr rows
-also predate the read-pointer copies in kg_fifo, which add a few flops to
-each FIFO of kg_corr's collector and kg_acq's queue and map. kg_disc and kg_lock were rerun after their long paths were split into more
+marked as an earlier run come from earlier RTL. kg_acq, kg_corr and kg_fe (with kg_acq_lane and kg_corr_engine) were rerun
+after their own timing changes, with the generic budget, and predate the
+read-pointer copies in kg_fifo, which add a few flops to each FIFO of
+kg_corr's collector and kg_acq's queue and map. kg_disc and kg_lock were rerun after their long paths were split into more
 stages, with the generic budget. The block total adds every row.
 
 | Unit | Cells | Flops | Std area (mm2) | Macros | Macro area (mm2) | WNS (ns) | TNS (ns) | Failing endpoints |
 |---|---:|---:|---:|---:|---:|---:|---:|---:|
 | kg_rst_sync | 3 | 2 | 0.000 | 0 | 0.000 | 4.78 | 0.0 | 0 |
-| kg_fe (earlier run, before the AGC blanking limit and the decimator's code-rate word, generic budget) | 7,659 | 1,246 | 0.134 | 0 | 0.000 | 1.99 | 0.0 | 0 |
+| kg_fe (generic budget) | 146,887 | 3,155 | 1.393 | 0 | 0.000 | -2.96 | -399.3 | 301 |
 | kg_fe_e5a (stand-in: the E1 figures of the earlier run, see Known issues) | 7,659 | 1,246 | 0.134 | 0 | 0.000 | 1.99 | 0.0 | 0 |
 | kg_code_mem | 5,033 | 776 | 0.083 | 2 | 0.990 | 0.33 | 0.0 | 0 |
-| kg_corr (16 x kg_corr_engine black-boxed, generic budget) | 2,466,197 | 232,907 | 33.788 | 0 | 0.000 | -395.15 | -281853.1 | 17,558 |
+| kg_corr (16 x kg_corr_engine black-boxed) (generic budget) | 2,545,280 | 234,906 | 34.822 | 0 | 0.000 | -0.48 | -40.2 | 224 |
 | kg_coh | 21,038 | 2,516 | 0.327 | 1 | 0.150 | 2.75 | 0.0 | 0 |
 | kg_disc (generic budget) | 101,636 | 7,575 | 1.315 | 0 | 0.000 | -0.05 | -0.1 | 2 |
 | kg_lock (generic budget) | 90,460 | 7,153 | 1.155 | 1 | 0.150 | 0.68 | 0.0 | 0 |
 | kg_loop | 67,581 | 6,131 | 0.962 | 1 | 0.150 | -0.41 | -0.8 | 4 |
 | kg_handover | 21,025 | 2,667 | 0.340 | 0 | 0.000 | -0.31 | -1.3 | 8 |
-| kg_acq (256 x kg_acq_lane black-boxed, generic budget) | 856,561 | 171,404 | 16.392 | 2 | 0.404 | -4.87 | -477.6 | 1,110 |
+| kg_acq (256 x kg_acq_lane black-boxed) (generic budget) | 860,180 | 171,815 | 16.457 | 2 | 0.404 | -3.17 | -262.8 | 1,053 |
 | kg_meas | 140,388 | 14,127 | 1.955 | 12 | 1.800 | 2.25 | 0.0 | 0 |
 | kg_host | 148,203 | 19,202 | 2.343 | 10 | 1.440 | -0.38 | -10.4 | 33 |
-| total of the block | 3,927,403 | 464,046 | 58.743 | 29 | 5.084 | -395.15 | | |
+| total of the block | 4,155,373 | 471,271 | 61.286 | 29 | 5.084 | -3.17 | | |
 
 | Module | Worst path start | Worst path end | Slack (ns) | Logic levels |
 |---|---|---|---:|---:|
 | kg_rst_sync | `stages[1]$_DFF_PN0_` | `rst_n` | 4.78 | 0 |
-| kg_fe (earlier run, before the AGC blanking limit and the decimator's code-rate word, generic budget) | `param[232]` | `u_dc_q.estimate[20]$_DFFE_PN0P_` | 1.99 | 17 |
+| kg_fe (generic budget) | `u_notch_first.out_valid$_DFF_PN0_` | `u_notch_first.step[18]$_DFFE_PN0P_` | -2.96 | 4 |
 | kg_code_mem | `u_code_ram.g_macro_8192x32.u_macro` | `host_rsp[28]$_SDFF_PN0_` | 0.33 | 3 |
-| kg_corr (generic budget) | `u_collector.pick_chan_q[0]$_DFFE_PP_` | `u_collector.read_q[0]$_DFFE_PP_` | -395.15 | 4 |
-| kg_corr_engine (generic budget) | `cfg[134]` | `u_seek.u_seek.ahead[383]$_DFFE_PP_` | -1.83 | 23 |
+| kg_corr (generic budget) | `u_cmd.next_src[2]$_DFFE_PN0P_` | `acq_cmd_ready` | 1.79 | 10 |
+| kg_corr_engine (generic budget) | `sample[18]` | `g_slot[2].u_nco.stale_count[0]$_DFF_PN0_` | -0.48 | 22 |
 | kg_coh | `txn_ready` | `txn[0]$_SDFFCE_PP1P_` | 2.75 | 10 |
 | kg_disc (generic budget) | `raw_mag_q[2][0]$_DFFE_PP_` | `num_q[51]$_DFFE_PP_` | -0.05 | 30 |
 | kg_lock (generic budget) | `chan_cfg[3299]` | `u_fsm.coast_over_q$_DFFE_PN0P_` | 0.68 | 22 |
 | kg_loop | `cycle_q[2]$_DFFE_PN0P_` | `mul_q[31]$_DFFE_PN0P_` | -0.41 | 30 |
 | kg_handover | `source_q[3]$_DFFE_PN0P_` | `cmd[297]` | -0.31 | 23 |
-| kg_acq (generic budget) | `u_map.u_ram_low.g_macro_4096x8.u_macro` | `u_map.written[12]$_DFF_P_` | -4.87 | 21 |
+| kg_acq (generic budget) | `u_map.u_ram_high.g_macro_4096x16.u_macro` | `rd_rsp[23]` | -3.17 | 1 |
 | kg_acq_lane (generic budget) | `bcast[23]` | `dump_i[19]` | -0.44 | 3 |
 | kg_meas | `order[115]$_DFF_PN0_` | `u_valid.row_good[1124]$_DFF_PN0_` | 2.25 | 14 |
 | kg_host | `u_dma.done_head_value[29]$_DFFE_PN0P_` | `u_meas_ring.timer[28]$_DFFE_PN0P_` | -0.38 | 22 |
@@ -440,17 +441,36 @@ Implementation and flow:
   92 loads before the 37-bit addition), and the multiplier forms 16 x 8
   partial products and negates in two halves (was -0.49 ns). The sums can
   take a cycle each, which moves the division one cycle later.
-  kg_acq -4.87 ns (1,110 endpoints with its lanes), the noncoherent map's
-  4096x8 macro read (8.8 ns clock to output) followed by 21 levels into
-  `u_map.written`, so that read needs a register like kg_coh's. One lane
-  alone (`make synth-kg_acq_lane`) gives -0.44 ns from the `bcast` input to
-  the `dump_i` output, a path through the lane under the generic budgets.
-  kg_corr -395.15 ns (17,558 endpoints with its engines), the collector's
-  `pick_chan_q` driving 8,353 loads with no buffer (337 ns), then 4 levels.
-  One engine alone (`make synth-kg_corr_engine`) gives -1.83 ns from the
-  `cfg` input, with the generic input delay of 0.4 of the period, into the
-  seek unit, 23 levels. Because flop outputs are not buffered before
-  placement, kg_corr's figure says little about its logic.
+  kg_acq -3.17 ns (29 endpoints, 1,053 with its lanes), a host read of the
+  noncoherent map, which answers in the cycle after acceptance straight from
+  the 4096x16 macro (8.9 ns clock to output) and so misses the generic output
+  budget. The read-modify-write path (-4.87 ns through 21 levels behind the
+  macro) now registers the read data and meets the clock, and the parameter
+  words, whose arithmetic then led at -1.41 ns, are registered on entry.
+  Registering the host answer too (two cycles per read) removed the -3.17 ns
+  path, but it moved the testbench's job timing so that `acqv_aided` found
+  its satellite on the neighbouring lane at one window offset, so the
+  one-cycle answer was kept. The rest is -0.68 ns from the `time_now` input
+  into the modulo unit. One lane alone (`make synth-kg_acq_lane`) gives
+  -0.44 ns (4 endpoints) from the `bcast` input to the `dump_i` output, a
+  path through the lane under the generic budgets, which has not been
+  changed.
+  kg_corr -0.48 ns (224 endpoints, all in its engines). One engine alone
+  (`make synth-kg_corr_engine`) gives -0.48 ns (14 endpoints) from the
+  `sample` input, with the generic input delay of 0.4 of the period, into
+  the NCOs' late and stale counts, 22 levels. In kg_corr that input is the
+  `held_sample` register. kg_corr without its engines now has +1.79 ns
+  (0 endpoints), from -395.15 ns, when the collector's `pick_chan_q` drove
+  8,353 loads with no buffer. The read-out is now a one-hot AND-OR tree whose
+  select is copied per 64-bit slice of the dump, the FIFO is one narrow FIFO
+  per 32-bit slice and the snapshot read-out a walking one-hot select copied
+  the same way, so that no flop in kg_corr drives more than 99 loads. That
+  left -1.43 ns on the command router's path from a `*_cmd_valid` input to a
+  `*_cmd_ready` output, and the router now grants only sources that were
+  already waiting in the previous cycle. The engine was -1.42 ns (927
+  endpoints) through the seek unit's tap select and the snapshot copy
+  enables, and the seek's tap masks and each engine's snapshot tick are now
+  registered.
   kg_handover -0.31 ns (8 endpoints) with the budgets from kg_top, against
   +0.73 ns with the generic ones (`make sta-kg_handover`). Its `cmd` output
   leaves 23 levels after `source_q` (5.3 ns), more than the half period that
@@ -487,11 +507,25 @@ Implementation and flow:
   go stale when those units change. An input port drives its loads ideally
   in a unit's own run, while in kg_top a flop of the neighbour drives them,
   so a wide fanout behind an input is not timed.
-* kg_fe has not been synthesized since the AGC's blanking limit and the
-  decimator's code-rate word were added, so its row is from the earlier RTL.
-  The E5a instance (`make synth-kg_fe_e5a`) stops at the flow's memory check,
-  at four arrays of 512 x 17 bits (8,704 bits each) in kg_fe, so its row
-  repeats the E1 figures of the earlier run as a stand-in.
+* kg_fe -2.96 ns (301 endpoints, `make synth-kg_fe`). The earlier row
+  (+1.99 ns, 7,659 cells) came from older RTL, and the first run of the
+  current RTL, with its two notch filters, gave -5.26 ns (233 endpoints) from
+  the host read address driving 197 loads, then -3.84 and -1.45 ns from the
+  DC shift and the AGC word at the `param` input, -0.96 ns from the
+  histogram's sample code driving 244 loads, and the notch and decimator
+  paths below. The host read and the histograms now use
+  one-hot selects, and the AGC word and the DC shift are registered on
+  entry. What fails now is inside the two notch filters and the decimator:
+  `out_valid` of the first notch driving 360 loads into the step and the
+  power sums (-2.96 ns), the squares, products and sine lookups of both
+  notches, each in one cycle from operand flops that drive 73 to 215 loads
+  (-2.48 to -0.61 ns), and the decimator from its `acq_code_rate` input
+  (-1.52 ns). The notch needs a copy of each operand register per multiplier
+  or its products spread over the four cycles of a tick, and neither has
+  been tried.
+* The E5a front end (`make synth-kg_fe_e5a`) stopped at the flow's memory
+  check, at four arrays of 512 x 17 bits (8,704 bits each) in kg_fe, so its
+  row repeats the E1 figures of an earlier run as a stand-in.
 * `make pnr` has not produced a layout. The first attempt on this design
   stopped in synthesis at the flow's memory check (an array of 12,288 bits
   kept in flops), which `make pnr` now raises. The second attempt was still
