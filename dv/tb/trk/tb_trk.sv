@@ -169,6 +169,7 @@ module tb_trk #(
   int errors = 0;
   longint cycle = 0;
   int trace_ms = 0;
+  int bias_trace = 0;
 
   bit running[NumChan];
   bit first_pending[NumChan];
@@ -489,6 +490,7 @@ module tb_trk #(
         jit_count[chan]++;
         jitter_window(chan, mean);
       end
+      if (bias_trace != 0) bias_window(chan, mean, int'(flags[chan].ti_step), state == ChTrack);
       win_sum[chan] = 0.0;
       win_len[chan] = 0;
       win_rates[chan] = rate_count[chan];
@@ -966,6 +968,7 @@ module tb_trk #(
       "acq_start": test_acq_start(seed, runs);
       "e1_ti": test_e1_ti(seed, seconds, runs);
       "jitter_sweep": test_jitter_sweep(seed);
+      "bias": test_bias(seed, seconds);
       default: begin
         $display("ERROR unknown test %s", test);
         errors++;

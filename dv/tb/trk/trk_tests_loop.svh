@@ -293,3 +293,123 @@
     end
     if (misses != 0 || wide != 0) errors++;
   endtask
+
+  // Carrier phase bias in track. Each channel's window means of the true
+  // phase error and its reported C/N0 are summed per T_I step, once for the
+  // windows before settle_tick (pull-in and the climb, printed only) and once
+  // for those after it. The settled mean must stay within BiasLimitDeg at high
+  // C/N0, where the thermal jitter of a window is a degree or two.
+  localparam real BiasLimitDeg = 3.0;
+  localparam int NumSteps = 8;
+
+  typedef struct {
+    real truth_sum;
+    real truth_sq;
+    real disc_sum;
+    real cn0_sum;
+    int count;
+  } bias_sum_t;
+
+  bias_sum_t bias_climb[NumChan][NumSteps];
+  bias_sum_t bias_settled[NumChan][NumSteps];
+
+  function automatic void bias_add(ref bias_sum_t sum, input real mean, input real disc, input real cn0);
+    sum.truth_sum += mean;
+    sum.truth_sq += mean * mean;
+    sum.disc_sum += disc;
+    sum.cn0_sum += cn0;
+    sum.count++;
+  endfunction
+
+  function automatic void bias_window(input int chan, input real mean, input int step, input bit in_track);
+    real cn0;
+    cn0 = real'(flags[chan].cn0) / 256.0;
+    if (window_trace != 0) begin
+      $display("WIN %0d %.4f %0d %0d %0d %.3f %.3f %.3f %.2f", chan,
+               real'(trk_tick(chan) - start_tick[chan]) / TickHz, in_track, step, last_loop_mode[chan],
+               mean * 360.0, last_disc_phase[chan] * 360.0, trk_freq_err(chan), cn0);
+    end
+    if (!in_track) return;
+    if (trk_tick(chan) < settle_tick[chan]) bias_add(bias_climb[chan][step], mean, last_disc_phase[chan], cn0);
+    else bias_add(bias_settled[chan][step], mean, last_disc_phase[chan], cn0);
+  endfunction
+
+  // One line per T_I step, pooled over the channels. The C/N0 error is taken
+  // against the model's C/N0 after its correlation loss.
+  task automatic bias_report(input string phase, input string band, input real cn0_truth, ref bias_sum_t
+                             sums[NumChan][NumSteps], input int check_step, output int misses);
+    misses = 0;
+    for (int step = 0; step < NumSteps; step++) begin
+      bias_sum_t pool;
+      real n;
+      real mean;
+      real worst;
+      pool = '{0.0, 0.0, 0.0, 0.0, 0};
+      worst = 0.0;
+      for (int chan = 0; chan < NumChan; chan++) begin
+        if (sums[chan][step].count == 0) continue;
+        pool.truth_sum += sums[chan][step].truth_sum;
+        pool.truth_sq += sums[chan][step].truth_sq;
+        pool.disc_sum += sums[chan][step].disc_sum;
+        pool.cn0_sum += sums[chan][step].cn0_sum;
+        pool.count += sums[chan][step].count;
+        mean = sums[chan][step].truth_sum / real'(sums[chan][step].count) * 360.0;
+        if ((mean < 0.0 ? -mean : mean) > (worst < 0.0 ? -worst : worst)) worst = mean;
+      end
+      if (pool.count == 0) continue;
+      n = real'(pool.count);
+      mean = pool.truth_sum / n * 360.0;
+      $display("TRK %7s %4s %5.1f %7d %7d %14.2f %13.2f %15.2f %13.2f %8.2f %10.2f %s", phase, band, cn0_truth,
+               step, pool.count, mean, $sqrt(pool.truth_sq / n - pool.truth_sum * pool.truth_sum / (n * n)) * 360.0,
+               worst, pool.disc_sum / n * 360.0, pool.cn0_sum / n, pool.cn0_sum / n - cn0_truth,
+               step != check_step ? "info" : ((mean < 0.0 ? -mean : mean) <= BiasLimitDeg ? "pass" : "MISS"));
+      if (step == check_step && (mean < 0.0 ? -mean : mean) > BiasLimitDeg) misses++;
+    end
+  endtask
+
+  // Every channel starts 3 Hz off at a constant Doppler and climbs to its
+  // target step. +band=e1|e5a, +cn0=dB-Hz, +ti_step=target, +settle=seconds,
+  // +freq_err=Hz (start error), +window_trace=1 prints every window.
+  task automatic test_bias(input int seed, input real seconds);
+    string band;
+    real cn0;
+    real settle;
+    real freq_err;
+    real loss;
+    int ti_target;
+    int misses;
+    int unused;
+    int clean;
+    bit is_e1;
+    if (!$value$plusargs("band=%s", band)) band = "e1";
+    if (!$value$plusargs("cn0=%f", cn0)) cn0 = 48.0;
+    if (!$value$plusargs("ti_step=%d", ti_target)) ti_target = 7;
+    if (!$value$plusargs("settle=%f", settle)) settle = 2.0;
+    if (!$value$plusargs("freq_err=%f", freq_err)) freq_err = 3.0;
+    if (!$value$plusargs("window_trace=%d", window_trace)) window_trace = 0;
+    is_e1 = band == "e1";
+    loss = is_e1 ? 0.5 : 1.0;
+    for (int chan = 0; chan < NumChan; chan++) begin
+      setup_channel(chan, is_e1, ti_target, cn0, -2210.0, 0.0, freq_err, 0.05, 0, 0, seconds, settle,
+                    seed * 101 + chan);
+      for (int step = 0; step < NumSteps; step++) begin
+        bias_climb[chan][step] = '{0.0, 0.0, 0.0, 0.0, 0};
+        bias_settled[chan][step] = '{0.0, 0.0, 0.0, 0.0, 0};
+      end
+    end
+    bias_trace = 1;
+    run_all();
+    bias_trace = 0;
+    $display("TRK phase band cn0 ti_step windows truth_mean_deg truth_std_deg worst_chan_deg disc_mean_deg cn0_mean cn0_err_db result");
+    bias_report("climb", band, cn0 - loss, bias_climb, -1, unused);
+    bias_report("settled", band, cn0 - loss, bias_settled, ti_target, misses);
+    clean = 0;
+    for (int chan = 0; chan < NumChan; chan++) begin
+      if (reacq_seen[chan] == 0 && worst_dev[chan] < 0.25 && commands_clean(chan)
+          && bias_settled[chan][ti_target].count > 0) begin
+        clean++;
+      end
+    end
+    $display("TRK bias limit_deg=%.1f misses=%0d clean_channels=%0d of %0d", BiasLimitDeg, misses, clean, NumChan);
+    if (misses != 0 || clean != NumChan) errors++;
+  endtask

@@ -58,6 +58,26 @@ test-trk_load: trk-build-small
 test-trk_latency: trk-build-shipped
 	$(call trk_run,shipped,latency,+seconds=0.5)
 
+# Mean carrier phase error of settled track windows, E1 at 48 dB-Hz climbing
+# to 100 ms; the sweep runs both bands at three C/N0 and two targets
+TESTS += trk_bias
+LONG_TESTS += trk_bias_sweep
+.PHONY: test-trk_bias test-trk_bias_sweep
+
+test-trk_bias: trk-build-small
+	$(call trk_run,small,bias,+seconds=6)
+
+BIAS_POINTS := e1:48:2 e1:48:7 e1:40:2 e1:40:7 e1:35:7 e5a:48:2 e5a:48:7 e5a:35:7
+
+test-trk_bias_sweep: trk-build-small
+	failed=0; for point in $(BIAS_POINTS); do \
+		set -- $$(echo $$point | tr ':' ' '); \
+		$(TRK_BUILD)/small/tb_trk $(VL_RUN_FLAGS) +test=bias +seed=$(SEED) +seconds=12 +band=$$1 +cn0=$$2 \
+			+ti_step=$$3 > $(TRK_BUILD)/bias_$$1_$$2_$$3.log 2>&1; \
+		grep -h '^TRK' $(TRK_BUILD)/bias_$$1_$$2_$$3.log | grep -v 'climb\|test='; \
+		grep -q '^TEST PASSED' $(TRK_BUILD)/bias_$$1_$$2_$$3.log || failed=1; \
+	done; test $$failed = 0
+
 # Integrity: model correlation shape, side peak start, slips, sync verdict and
 # scintillation (short runs here, the full sets in test-long)
 TESTS += trk_boc_shape trk_side_peak trk_slip trk_sync_gap trk_scint
