@@ -307,9 +307,11 @@
     real truth_sq;
     real disc_sum;
     real cn0_sum;
+    real cn0_sq;
     int count;
   } bias_sum_t;
 
+  real bias_cn0_truth;
   bias_sum_t bias_climb[NumChan][NumSteps];
   bias_sum_t bias_settled[NumChan][NumSteps];
 
@@ -318,12 +320,35 @@
     sum.truth_sq += mean * mean;
     sum.disc_sum += disc;
     sum.cn0_sum += cn0;
+    sum.cn0_sq += cn0 * cn0;
     sum.count++;
   endfunction
+
+  // The reported C/N0 is averaged over runs of BlockWindows settled windows
+  // at the target step (about 150 ms at 12 ms), the span of a few records
+  localparam int BlockWindows = 12;
+  real block_sum[NumChan];
+  int block_len[NumChan];
+  real block_worst;
+  int blocks;
+  int blocks_high;
 
   function automatic void bias_window(input int chan, input real mean, input int step, input bit in_track);
     real cn0;
     cn0 = real'(flags[chan].cn0) / 256.0;
+    if (in_track && trk_tick(chan) >= settle_tick[chan] && step == target[chan]) begin
+      block_sum[chan] += cn0 - bias_cn0_truth;
+      block_len[chan]++;
+      if (block_len[chan] == BlockWindows) begin
+        real block_mean;
+        block_mean = block_sum[chan] / real'(BlockWindows);
+        blocks++;
+        if (block_mean >= 1.0) blocks_high++;
+        if (block_mean > block_worst) block_worst = block_mean;
+        block_sum[chan] = 0.0;
+        block_len[chan] = 0;
+      end
+    end
     if (window_trace != 0) begin
       $display("WIN %0d %.4f %0d %0d %0d %.3f %.3f %.3f %.2f", chan,
                real'(trk_tick(chan) - start_tick[chan]) / TickHz, in_track, step, last_loop_mode[chan],
@@ -344,7 +369,7 @@
       real n;
       real mean;
       real worst;
-      pool = '{0.0, 0.0, 0.0, 0.0, 0};
+      pool = '{0.0, 0.0, 0.0, 0.0, 0.0, 0};
       worst = 0.0;
       for (int chan = 0; chan < NumChan; chan++) begin
         if (sums[chan][step].count == 0) continue;
@@ -352,6 +377,7 @@
         pool.truth_sq += sums[chan][step].truth_sq;
         pool.disc_sum += sums[chan][step].disc_sum;
         pool.cn0_sum += sums[chan][step].cn0_sum;
+        pool.cn0_sq += sums[chan][step].cn0_sq;
         pool.count += sums[chan][step].count;
         mean = sums[chan][step].truth_sum / real'(sums[chan][step].count) * 360.0;
         if ((mean < 0.0 ? -mean : mean) > (worst < 0.0 ? -worst : worst)) worst = mean;
@@ -359,9 +385,11 @@
       if (pool.count == 0) continue;
       n = real'(pool.count);
       mean = pool.truth_sum / n * 360.0;
-      $display("TRK %7s %4s %5.1f %7d %7d %14.2f %13.2f %15.2f %13.2f %8.2f %10.2f %s", phase, band, cn0_truth,
-               step, pool.count, mean, $sqrt(pool.truth_sq / n - pool.truth_sum * pool.truth_sum / (n * n)) * 360.0,
-               worst, pool.disc_sum / n * 360.0, pool.cn0_sum / n, pool.cn0_sum / n - cn0_truth,
+      $display("TRK %7s %4s %5.1f %7d %7d %14.2f %13.2f %15.2f %13.2f %8.2f %10.2f %9.2f %s", phase, band,
+               cn0_truth, step, pool.count, mean,
+               $sqrt(pool.truth_sq / n - pool.truth_sum * pool.truth_sum / (n * n)) * 360.0, worst,
+               pool.disc_sum / n * 360.0, pool.cn0_sum / n, pool.cn0_sum / n - cn0_truth,
+               $sqrt(pool.cn0_sq / n - pool.cn0_sum * pool.cn0_sum / (n * n)),
                step != check_step ? "info" : ((mean < 0.0 ? -mean : mean) <= BiasLimitDeg ? "pass" : "MISS"));
       if (step == check_step && (mean < 0.0 ? -mean : mean) > BiasLimitDeg) misses++;
     end
@@ -389,18 +417,24 @@
     if (!$value$plusargs("window_trace=%d", window_trace)) window_trace = 0;
     is_e1 = band == "e1";
     loss = is_e1 ? 0.5 : 1.0;
+    bias_cn0_truth = cn0 - loss;
+    block_worst = -99.0;
+    blocks = 0;
+    blocks_high = 0;
     for (int chan = 0; chan < NumChan; chan++) begin
       setup_channel(chan, is_e1, ti_target, cn0, -2210.0, 0.0, freq_err, 0.05, 0, 0, seconds, settle,
                     seed * 101 + chan);
       for (int step = 0; step < NumSteps; step++) begin
-        bias_climb[chan][step] = '{0.0, 0.0, 0.0, 0.0, 0};
-        bias_settled[chan][step] = '{0.0, 0.0, 0.0, 0.0, 0};
+        bias_climb[chan][step] = '{0.0, 0.0, 0.0, 0.0, 0.0, 0};
+        bias_settled[chan][step] = '{0.0, 0.0, 0.0, 0.0, 0.0, 0};
       end
+      block_sum[chan] = 0.0;
+      block_len[chan] = 0;
     end
     bias_trace = 1;
     run_all();
     bias_trace = 0;
-    $display("TRK phase band cn0 ti_step windows truth_mean_deg truth_std_deg worst_chan_deg disc_mean_deg cn0_mean cn0_err_db result");
+    $display("TRK phase band cn0 ti_step windows truth_mean_deg truth_std_deg worst_chan_deg disc_mean_deg cn0_mean cn0_err_db cn0_sd_db result");
     bias_report("climb", band, cn0 - loss, bias_climb, -1, unused);
     bias_report("settled", band, cn0 - loss, bias_settled, ti_target, misses);
     clean = 0;
@@ -410,6 +444,8 @@
         clean++;
       end
     end
+    $display("TRK cn0 blocks_of_%0d_windows=%0d at_least_1db_high=%0d worst_block_db=%.2f", BlockWindows, blocks,
+             blocks_high, block_worst);
     $display("TRK bias limit_deg=%.1f misses=%0d clean_channels=%0d of %0d", BiasLimitDeg, misses, clean, NumChan);
     if (misses != 0 || clean != NumChan) errors++;
   endtask
