@@ -1036,6 +1036,20 @@ Test                      Case and pass condition
                           secondary sync (slews included). Every command must
                           be produced within 8,192 cycles of its batch start
                           and carry its apply tick. The worst time is printed.
+``trk_bias``              Eight E1 channels at 48 dB-Hz on a constant -2,210
+                          Hz, started 3 Hz off, climb to 100 ms. The mean
+                          true phase error of the track windows at the target
+                          step after 2 s, pooled over the channels, must lie
+                          within 3 degrees, with no reacquisition and no
+                          quarter-cycle excursion. The means per T_I step
+                          before 2 s, the mean and scatter of the reported
+                          C/N0 against the model's C/N0 after its correlation
+                          loss, and the means of the C/N0 error over runs of
+                          12 settled windows are printed for information.
+                          ``trk_bias_sweep`` (outside CI) runs the same case
+                          on both bands at 48, 40 (E1) and 35 dB-Hz with
+                          targets of 12 ms (10 ms on E5a) and 100 ms, 12 s
+                          each.
 ``trk_boc_shape``         The signal model alone: E1 epochs at 75 dB-Hz with
                           the code 1.5 chip early to 1.5 chip late in steps of
                           1/16 chip. Every tap (VE, E, P, L, VL at +8, +4, 0,
@@ -1177,6 +1191,34 @@ reacquisition. The slowest is the 40 dB-Hz channel started 0.25 chip and
 end on a steady phase near 90 degrees, the unstable point of the two-quadrant
 PLL. The PLL then slipped 2.5 cycles before it locked. The FLL part now ends
 only on windows that are also phase locked.
+
+``make test-trk_bias`` (seed 1, 1 CPU-second): the settled mean phase error is
+-0.05 degree over 320 windows at 100 ms (jitter 0.46 degree). Before 2 s the
+channels still carry the pull-in transient, -14.4 degrees on average at 4 ms
+and -0.6 at 100 ms (table in the kg_loop section). ``make
+test-trk_bias_sweep`` (seed 1, 45 CPU-seconds) gives, after settling:
+
+==== ===== ==== ======= ========== ====== ====== =========== =========
+Band C/N0  T_I  Windows Mean phase C/N0   C/N0   12-window   Worst
+     dB-Hz (ms)         (deg)      error  sd     means 1 dB  12-window
+                                   (dB)   (dB)   high        mean (dB)
+==== ===== ==== ======= ========== ====== ====== =========== =========
+E1   48    12   6,672   0.01       +0.11  1.20   108 of 552  +3.24
+E1   48    100  800     0.01       +0.06  1.10   12 of 64    +1.70
+E1   40    12   6,672   0.03       -0.03  1.34   83 of 552   +3.01
+E1   40    100  800     0.03       +0.04  1.14   13 of 64    +1.73
+E1   35    100  800     0.07       -0.14  1.28   10 of 64    +2.53
+E5a  48    10   8,007   0.01       +0.12  1.16   113 of 664  +3.03
+E5a  48    100  800     0.02       +0.39  1.10   15 of 64    +2.14
+E5a  35    100  800     0.08       +0.12  1.17   9 of 64     +1.94
+==== ===== ==== ======= ========== ====== ====== =========== =========
+
+The C/N0 error is taken against the model's C/N0 less its correlation loss
+(0.5 dB on E1, 1 dB on E5a). The estimator has no bias worth the name, but a
+single window's value scatters by about 1.2 dB and the scatter is slow: the
+noise average of kg_lock uses three halvings at high C/N0, so an error lasts
+about eight windows, and one run of 12 windows in five reads 1 dB high or
+more. The specification states no accuracy for the C/N0 of a record.
 
 ``make test-trk_jitter`` and ``make test-trk_jitter_e5a`` (seed 1, 1.0 and
 0.5 CPU-minutes). Slips and coasts are totals over the point's eight channels

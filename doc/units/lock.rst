@@ -143,6 +143,16 @@ from a table by band and step. The result is in 2^-8 dB-Hz, zero when P does
 not exceed N, and at most 65,535. No divider is used. The tables keep the
 error below 0.07 dB.
 
+In closed loop the estimate is unbiased to within 0.4 dB on both bands from
+35 to 48 dB-Hz at 10 to 100 ms (``make test-trk_bias_sweep``). Its scatter is
+about 1.2 dB a window and slow, because the noise average at high C/N0 has
+only three halvings, so runs of 12 windows still read 1 dB high or more about
+one time in five, and up to 3.2 dB high. For example, the 15 valid E1
+records of the saved ``top_e2e`` run, which span about 12 windows at 12 ms,
+read 1.5 dB high on average. That fits one such run of windows rather than
+a bias, but the run has not been repeated. A longer noise average would cut
+the scatter but takes longer to settle after a fresh window.
+
 PLI
 ~~~
 

@@ -248,6 +248,45 @@ rule, not a fault of the filter arithmetic. A third-order PLL
 loop, the bias adds to the thermal jitter against the 30-degree stress
 threshold of kg_lock.
 
+Phase error after pull-in
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+On a constant Doppler the second-order PLL has no steady phase error, and in
+settled track the mean of the window errors stays within a tenth of a degree
+(``make test-trk_bias_sweep``, both bands at 35 to 48 dB-Hz, T_I of 12 and
+100 ms). A channel does enter track with an error of its own, though. The
+FLL-assisted pull-in removes most of the starting frequency error, and the
+rest leaves the loop's usual transient, tens of degrees on a 3 Hz start
+error. The FLL's own noise on the half windows adds a random part of either
+sign. A strong channel then climbs the T_I schedule at two windows a step
+(see kg_lock), so the transient is carried into the long steps, where B_N is
+5 to 8 Hz and a window lasts up to 100 ms, and it takes about a second to die
+away. Records that are valid in
+this time hold the offset. For example, ``make test-trk_bias`` (E1 at 48
+dB-Hz, 3 Hz start error, climbing to 100 ms, eight channels) gives:
+
+======= ============= =================== ======================
+T_I     Mean (deg)    Spread of channels  Largest channel mean
+                      (deg, rms)          (deg)
+======= ============= =================== ======================
+4 ms    -14.4         11.9                -27.8
+12 ms   -11.5         11.1                -24.3
+40 ms   -5.7          8.1                 -15.1
+80 ms   -2.3          5.2                 -9.8
+100 ms  -0.6          2.3                 -2.4
+settled -0.05         0.46 (jitter)       -0.21
+======= ============= =================== ======================
+
+The first five rows cover the windows in track before 2 s and the last row
+those after. The noiseless discrete model of ``dv/scripts/gen_loop_coef.py``,
+started from a channel's loop state at its entry to track, follows the same
+decay, and kg_disc's phase agrees with the true window mean to 0.1 degree on
+average. So the offset is the designed response and not an error in the
+filter or the discriminator. It stays inside the 60-degree limit. The valid
+E1 records of the saved top-level runs, and the prompts of the same runs,
+show the same kind of decay. Holding the climb until the phase error has
+settled would shorten it, at the cost of a later 100 ms step.
+
 Thermal jitter at low C/N0
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 

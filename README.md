@@ -113,6 +113,8 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Scintillation, five scenarios from S4 0.2 to 0.9, E1 and E5a at 30 and 40 dB-Hz, 64 channels for 3 s each, misses per 1,000 valid epochs (availability) | weak 0 (0.927), moderate 0 (0.921), mid 0.30 (0.875), strong 0.33 (0.792), severe 0.86 (0.726): 22 misses in 81,220, the worst 93.7 degrees | `make test-trk_scint_full` (outside CI) |
 | Scintillation, severe scenario, eight channels for 3 s | no miss in 1,678 valid epochs (availability 0.699) | `make test-trk_scint` |
 | Dump to command, 64 channels dumping in one tick | 2,158 cycles worst against 8,192 to the apply tick (100 us requirement: 9,600 cycles) | `make test-trk_latency` |
+| Mean carrier phase error of settled track windows, E1 at 48 dB-Hz climbing to 100 ms, eight channels | -0.05 degrees (limit 3); before 2 s the pull-in transient, -14.4 degrees on average at 4 ms and -0.6 at 100 ms, up to -27.8 on one channel (see Known issues) | `make test-trk_bias` |
+| The same on both bands at 35 to 48 dB-Hz, targets 10 or 12 ms and 100 ms | mean phase error within 0.08 degrees; C/N0 -0.14 to +0.39 dB from the model's, scatter 1.1 to 1.34 dB a window, one 12-window run in five 1 dB high or more (see Known issues) | `make test-trk_bias_sweep` (outside CI) |
 | PLL jitter against the coherent expression, both bands at 20 to 100 ms, 25 to 40 dB-Hz every 2.5 dB, ±5 % confidence | 0.99 to 1.15 of it at 30 to 40 dB-Hz on both bands; misses at 25 dB-Hz (E1 at 20 to 80 ms, 1.22 to 1.35; E5a at 20 and 100 ms, 1.18 and 1.16) and at 27.5 dB-Hz on E1 (20, 60 and 80 ms, 1.16 to 1.21), see Known issues | `make test-trk_jitter_full` (outside CI), `make test-trk_jitter`, `make test-trk_jitter_e5a` |
 | Noncoherent map against the model, 256 lanes | 4,096 cells bit-exact | `make test-acqv_map_full` |
 | Discriminator throughput | 32 cycles per channel | `make test-disc_unit` |
@@ -241,6 +243,20 @@ open design or verification work.
 
 Tracking and integrity:
 
+* A channel enters track with the transient that pull-in leaves, and a
+  strong channel climbs to 100 ms at two windows a step, so its track
+  windows hold a phase offset of tens of degrees that takes about a second
+  to decay (up to 27.8 degrees on one E1 channel at 48 dB-Hz from a 3 Hz
+  start error, `make test-trk_bias`). It is the designed loop response,
+  within the 60-degree limit, and settled track has no phase bias (`make
+  test-trk_bias_sweep`). The valid E1 records of the record audit's runs show
+  an offset of the same shape.
+* The C/N0 estimate scatters by about 1.2 dB a window, and slowly, because
+  the noise average uses only three halvings at high C/N0: one run of 12
+  windows in five reads 1 dB high or more, up to 3.2 dB (`make
+  test-trk_bias_sweep`). Its mean is within 0.4 dB. The 1.5 dB excess of the
+  E1 records in the record audit's `top_e2e` run fits such a run of windows,
+  but that run has not been repeated.
 * `trk_jitter`, `trk_jitter_e5a`, `trk_jitter_full`: the PLL jitter misses
   the 15% limit at 25 dB-Hz (E1 at 20 to 80 ms 1.22 to 1.35, E5a at 20 and
   100 ms 1.18 and 1.16) and on E1 at 27.5 dB-Hz (20, 60 and 80 ms, 1.16 to
