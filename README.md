@@ -33,7 +33,8 @@ seconds at dump level, are in `make test-long`, outside CI: `top_e2e`,
 `top_slip_validity`, `top_side_peak`, `top_loop_latency`,
 `top_acq_cold`, `top_acq_cold_full`, `top_acq_queue`, `top_dme_long`,
 `top_cw_sweep`, `top_cw_agc`, `top_cw_agc_sweep`, `trk_slip_rate`,
-`trk_slip_detect`, `trk_fade_seeds`, `trk_scint_full` and `trk_jitter_full`.
+`trk_slip_detect`, `trk_fade_seeds`, `trk_scint_full`, `trk_jitter_full` and
+`trk_bias_sweep`.
 
 ## Layout
 
