@@ -256,8 +256,9 @@ Tracking and integrity:
   the noise average uses only three halvings at high C/N0: one run of 12
   windows in five reads 1 dB high or more, up to 3.2 dB (`make
   test-trk_bias_sweep`). Its mean is within 0.4 dB. The 1.5 dB excess of the
-  E1 records in the record audit's `top_e2e` run fits such a run of windows,
-  but that run has not been repeated.
+  16 valid E1 records of `top_e2e` (the same on the current design, `make
+  test-top_e2e` then `make audit-top_e2e`) fits such a run of windows, but
+  only seed 1 has been run.
 * `trk_jitter`, `trk_jitter_e5a`, `trk_jitter_full`: the PLL jitter misses
   the 15% limit at 25 dB-Hz (E1 at 20 to 80 ms 1.22 to 1.35, E5a at 20 and
   100 ms 1.18 and 1.16) and on E1 at 27.5 dB-Hz (20, 60 and 80 ms, 1.16 to
