@@ -147,12 +147,11 @@ In closed loop the estimate is unbiased to within 0.4 dB on both bands from
 35 to 48 dB-Hz at 10 to 100 ms (``make test-trk_bias_sweep``). Its scatter is
 about 1.2 dB a window and slow, because the noise average at high C/N0 has
 only three halvings, so runs of 12 windows still read 1 dB high or more about
-one time in five, and up to 3.2 dB high. For example, the 15 valid E1
-records of the saved ``top_e2e`` run, which span about 12 windows at 12 ms,
-read 1.5 dB high on average (``make audit-top_e2e``, the same on a rerun of
-``make test-top_e2e`` with the current design, which is deterministic on its
-seed). That fits one such run of windows rather than a bias, but only one
-seed has been run. A longer noise average would cut the scatter but takes
+one time in five, and up to 3.2 dB high. For example, the valid E1 records
+of ``top_e2e``, which span about 12 windows at 12 ms, read 1.5 dB high on
+average (``make test-top_e2e`` with the current design, then ``make
+audit-top_e2e``). That fits one such run of windows rather than a bias, but
+only seed 1 has been run. A longer noise average would cut the scatter but takes
 longer to settle after a fresh window.
 
 PLI
