@@ -110,6 +110,7 @@ module kg_lock_fsm
   logic side_suspect;
   logic turn_doubt;
   logic signed [LockTurnW-1:0] turn;
+  logic fll_used;
 
   assign {phasor_re, phasor_im} = phasor;
 
@@ -195,6 +196,12 @@ module kg_lock_fsm
   assign ti_next = (ti_now == 3'd7) ? ti_now : ti_now + 3'd1;
   assign locked = cn0_ok && pli_ok;
 
+  // E5a pull-in runs without the FLL. E5a channels are started by a handover,
+  // whose carrier comes from a phase-locked E1 channel and is well within the
+  // PLL's reach, while at 1 ms the FLL's noise walks the frequency integrator
+  // by several hertz.
+  assign fll_used = fll_quiet && (cfg_band == BandE1);
+
   // A fade is judged only once the average holds min(2^s, 15) windows
   assign avg_windows = restart_avg ? 4'd1 : bump(misc_b.avg_count);
   assign settled = (avg_windows == '1) || (5'(avg_windows) >= (5'd1 << avg_shift));
@@ -249,7 +256,7 @@ module kg_lock_fsm
         // or 180 degrees (the PLI passes its threshold), so the FLL stays on
         // while the two-quadrant PLL hangs near 90 degrees. The FLL is then
         // switched off and the counter starts again on phase lock.
-        if (fll_quiet && !misc_b.fll_done) begin
+        if (fll_used && !misc_b.fll_done) begin
           misc_a_new.lock_count = (cn0_ok && steady && pli_ok) ? bump(misc_a.lock_count) : '0;
           if (8'(misc_a_new.lock_count) >= lock_windows
               || (misc_a_new.lock_count == '1 && lock_windows > 8'd15)) begin
@@ -264,11 +271,11 @@ module kg_lock_fsm
         // can only be the previous run's synced flag seen by kg_coh. Before
         // phase lock the signs may be those of a rotating phase, so a match
         // then is not trusted either.
-        if (sync_found && !synced_now && !first && locked && (misc_b.fll_done || !fll_quiet)) begin
+        if (sync_found && !synced_now && !first && locked && (misc_b.fll_done || !fll_used)) begin
           slew_sync  = 1'b1;
           synced_new = 1'b1;
         end
-        if ((misc_b.fll_done || !fll_quiet)
+        if ((misc_b.fll_done || !fll_used)
             && (8'(misc_a_new.lock_count) >= lock_windows
                 || (misc_a_new.lock_count == '1 && lock_windows > 8'd15))) begin
           state_new = synced_new ? ChTrack : ChSecSync;
@@ -409,7 +416,7 @@ module kg_lock_fsm
         && !slew_sync && !side_suspect && !doubt && !turn_doubt;
 
     unique case (state_new)
-      ChPullIn: mode_new = (fll_quiet && !misc_b_new.fll_done) ? LoopPullIn : LoopTrack;
+      ChPullIn: mode_new = (fll_used && !misc_b_new.fll_done) ? LoopPullIn : LoopTrack;
       ChSecSync, ChTrack: mode_new = LoopTrack;
       ChCoast: mode_new = LoopCoast;
       default: mode_new = LoopHold;

@@ -479,6 +479,15 @@ module tb_lock;
     window(3, 1'b1, 45.0, 2.0);
     check(flags[3].state == ChPullIn && last_mode == LoopPullIn, "FLL at 4 ms and 45 dB-Hz");
 
+    // E5a pull-in never runs the FLL, whatever its window SNR
+    start(5, BandE5a, 8'd2);
+    window(5, 1'b1, 50.0, 50.0);
+    check(flags[5].state == ChPullIn && last_mode == LoopTrack,
+          "no FLL on E5a at 1 ms and 50 dB-Hz");
+    window(5, 1'b0, 50.0, 50.0);
+    check(flags[5].state == ChPullIn && last_mode == LoopTrack,
+          "no FLL on the next E5a window either");
+
     // A new run on an active channel (a start or load without a stop): kg_coh
     // must see synced and restart low before the run's first dump, and a
     // first window that still reports a match must not sync the run
