@@ -964,6 +964,7 @@ module tb_trk #(
       "sync_gap": test_sync_gap(seed);
       "scint": test_scint(seed, seconds, scenario);
       "acq_start": test_acq_start(seed, runs);
+      "e5a_handover": test_e5a_handover(seed, runs);
       "e1_ti": test_e1_ti(seed, seconds, runs);
       "jitter_sweep": test_jitter_sweep(seed);
       default: begin

@@ -57,6 +57,78 @@
     if (failures != 0) errors++;
   endtask
 
+  // E5a starts as a handover leaves them: the carrier from a phase-locked E1
+  // channel, so within 1 Hz, at 45 and 48 dB-Hz, with the carrier phase 47 to
+  // 60 degrees from the nearer lock point of the two-quadrant PLL. Every
+  // channel must hold phase lock within HandoverLockLimit and then stay in
+  // track with its secondary sync. Each run adds eight channels on their own
+  // noise.
+  localparam real HandoverLockLimit = 0.05;
+  localparam real HandoverRunS = 0.6;
+  localparam real HandoverSettleS = 0.3;
+
+  int fll_windows[NumChan] = '{default: 0};
+
+  always @(posedge clk) begin
+    if (rst_n && lock_txn_valid && lock_txn_ready && lock_txn.mode == LoopPullIn) begin
+      fll_windows[int'(lock_txn.disc.chan)] <= fll_windows[int'(lock_txn.disc.chan)] + 1;
+    end
+  end
+
+  task automatic test_e5a_handover(input int seed, input int runs);
+    localparam int Cases = 8;
+    real cn0[Cases] = '{45.0, 45.0, 45.0, 45.0, 48.0, 48.0, 48.0, 48.0};
+    real freq_err[Cases] = '{0.8, -0.8, 0.4, -0.4, 0.8, -0.8, 0.4, -0.4};
+    int phase_deg[Cases] = '{60, -60, 121, -133, 59, -47, 120, -120};
+    longint lock_tick[NumChan];
+    longint track_tick[NumChan];
+    int fll_base[NumChan];
+    int failures;
+    int chan;
+    failures = 0;
+    for (int run = 0; run < runs; run++) begin
+      for (int k = 0; k < Cases; k++) begin
+        chan = run * Cases + k;
+        setup_channel(chan, 1'b0, 3, cn0[k], -1650.0, 0.0, freq_err[k], 0.02, phase_deg[k], 0, HandoverRunS,
+                      HandoverSettleS, (seed + run * 7) * 101 + k);
+        lock_tick[chan] = -1;
+        track_tick[chan] = -1;
+        fll_base[chan] = fll_windows[chan];
+      end
+    end
+    forever begin
+      bit done;
+      run_batch(done);
+      if (done) break;
+      for (chan = 0; chan < runs * Cases; chan++) begin
+        if (running[chan] && flags[chan].phase_lock && lock_tick[chan] < 0) lock_tick[chan] = trk_tick(chan);
+        if (running[chan] && flags[chan].state == ChTrack && track_tick[chan] < 0) track_tick[chan] = trk_tick(chan);
+      end
+    end
+    $display("TRK chan cn0 freq_err_hz phase_deg fll_windows lock_s track_s sync_s worst_deg rms_deg lost reacq result");
+    for (int run = 0; run < runs; run++) begin
+      for (int k = 0; k < Cases; k++) begin
+        real lock_s;
+        bit ok;
+        chan = run * Cases + k;
+        lock_s = lock_tick[chan] < 0 ? -1.0 : real'(lock_tick[chan] - start_tick[chan]) / TickHz;
+        ok = lock_s >= 0.0 && lock_s <= HandoverLockLimit && track_tick[chan] >= 0 && flags[chan].synced
+            && worst_dev[chan] < 0.25 && lost[chan] == 0 && reacq_seen[chan] == 0 && commands_clean(chan)
+            && old_gen_cmds[chan] == 0 && count[chan] > 0;
+        $display("TRK %4d %4.0f %11.1f %9d %11d %6.3f %7.3f %6.3f %9.2f %7.2f %4d %5d %s", chan, cn0[k], freq_err[k],
+                 phase_deg[k], fll_windows[chan] - fll_base[chan], lock_s,
+                 track_tick[chan] < 0 ? -1.0 : real'(track_tick[chan] - start_tick[chan]) / TickHz,
+                 sync_tick[chan] < 0 ? -1.0 : real'(sync_tick[chan] - start_tick[chan]) / TickHz,
+                 cycles_to_deg(worst_dev[chan]),
+                 cycles_to_deg($sqrt(sum_sq[chan] / real'(count[chan] > 0 ? count[chan] : 1))), lost[chan],
+                 reacq_seen[chan], ok ? "pass" : "FAIL");
+        if (!ok) failures++;
+      end
+    end
+    for (chan = 0; chan < runs * Cases; chan++) report_commands(chan);
+    if (failures != 0) errors++;
+  endtask
+
   localparam int E1TiMs[8] = '{4, 4, 12, 20, 40, 60, 80, 100};
 
   // Use case 1 acceptance on E1-C with the VEMLE DLL: one channel per T_I step

@@ -124,3 +124,11 @@ trk-jitter-budget:
 	python3 dv/scripts/jitter_budget.py --dll
 	for log in $(TRK_BUILD)/jitter_full_e1.log $(TRK_BUILD)/jitter_full_e5a.log; do \
 		test -f $$log && python3 dv/scripts/jitter_budget.py $$log; done; true
+
+# E5a pull-in as after a handover: carrier within 1 Hz, phase 47 to 60 degrees
+# from the nearer lock point, 45 and 48 dB-Hz, eight noise seeds
+TESTS += trk_e5a_handover
+.PHONY: test-trk_e5a_handover
+
+test-trk_e5a_handover: trk-build-shipped
+	$(call trk_run,shipped,e5a_handover,+runs=8)
