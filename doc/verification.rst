@@ -868,8 +868,7 @@ lock (standard deviation 3), while any wrong rotation sits near 50 errors. At
 
 The specification gives a handed-over E5a channel no start of its own. Its
 first dump is fresh, so it starts like any channel: pull-in at one epoch
-(1 ms), with the FLL only in windows whose SNR (C/N0 times T_I) is at least
-``fll_snr`` (15 dB), so at 30 dB-Hz the pull-in runs on the PLL alone. Eight
+(1 ms), on the PLL alone, because kg_lock runs no FLL part on E5a. Eight
 windows in lock end it, kg_coh checks the secondary phase over 100 dumps, and
 track steps T_I toward the target. The testbench starts the channel as a
 handover leaves it: secondary phase right, carrier phase zero, NCO 3 Hz off
@@ -963,6 +962,17 @@ Test                      Case and pass condition
                           otherwise), and whose ``code_slew`` is zero. From
                           1.5 s to 2 s the true phase error must stay within
                           a quarter cycle and its rms under 18 degrees.
+``trk_e5a_handover``      E5a channels started as a handover leaves them:
+                          carrier 0.4 or 0.8 Hz off, phase 47 to 60 degrees
+                          from the nearer lock point of the two-quadrant PLL,
+                          code 0.02 chip off, secondary phase right, at 45 and
+                          48 dB-Hz with a T_I target of 20 ms, eight channels
+                          on each of eight noise seeds, 0.6 s. Each must hold
+                          phase lock within 50 ms of its start, reach track
+                          synced, and from 0.3 s stay within a quarter cycle
+                          of its start with no epoch out of track. The 50 ms
+                          is the test's own bound, a little under twice the
+                          slowest lock seen without the FLL.
 ``trk_fade``              E5a and E1 at 30 dB-Hz and T_I 20 ms, E5a at 40 dB-Hz
                           and 60 ms, E1 at 40 dB-Hz and 4 ms, each case on two
                           channels with their own noise. Channels start at 40
@@ -1334,11 +1344,18 @@ start (the 90-degree channel last) with one slew whose secondary and
 half-cycle fields match the truth, and ends with an rms phase error under
 3.2 degrees.
 
+``make test-trk_e5a_handover``: all 64 channels hold phase lock 0.008 to
+0.027 s after their start and reach track synced at 0.100 s (the 100-dump
+secondary check), with no FLL window. The same test on the previous rule,
+which ran the FLL part on E5a while the window SNR was at least 15 dB, failed
+7 of 64: up to 120 FLL windows, phase lock after 0.060 to 0.281 s, and one
+channel slipped a cycle.
+
 ``make test-trk_restart``: no command of the old generation after any restart,
 the first rate of every new run within 1.7 Hz of its loaded rate, and every
 new run holds lock. kg_lock counted one stale drop per restart.
 
-``make test-trk_load``: the worst code error after settling is 0.027 chip
+``make test-trk_load``: the worst code error after settling is 0.029 chip
 (E5a) and 0.014 chip (E1) on the channels loaded while running, against
 0.030 and 0.020 chip on the stopped and started ones.
 

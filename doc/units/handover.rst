@@ -195,7 +195,9 @@ nco.carr_phase zero, with zero cycle count
 ============== ===============================================================
 
 The carrier phase of the target starts at zero, because the two carriers have
-no defined phase relation. The PLL pulls it in.
+no defined phase relation. The PLL pulls it in, on its own, because kg_lock
+runs no FLL part on E5a: the loaded carrier is already within a hertz of the
+signal.
 
 Verification
 ------------

@@ -206,6 +206,19 @@ row end pull-in. Below ``fll_snr`` the FLL part is skipped, because the FLL
 measures frequency over half an epoch and its noise would then drive the
 frequency integrator further than the error it is there to remove.
 
+E5a channels skip the FLL part at every SNR. They are started by a handover,
+whose carrier comes from a phase-locked E1 channel and is within a hertz of
+the signal, so the PLL alone pulls them in. The FLL would only add noise
+there, because at 1 ms it measures over half a millisecond. At 45 dB-Hz each
+half has an SNR near 12 dB, so the estimate's standard deviation is about
+90 Hz, and with the gain of 0.016 each FLL window moves the frequency
+integrator by about 1.4 Hz rms. The PLL's integral path moves it by a few
+hundredths of a hertz per window. With the FLL part, E5a channels started 47
+to 60 degrees from a lock point (as a handover leaves them, carrier phase
+zero) kept the FLL on for up to 120 windows, 7 of 64 took 60 to 281 ms to
+reach phase lock, and one slipped a cycle. On the PLL alone all 64 hold phase
+lock within 27 ms (``make test-trk_e5a_handover``).
+
 The FLL has to go before the lock test. An FLL and a PLL that feed the same
 frequency integrator settle where their two terms cancel, so any bias of the
 FLL's estimate holds the phase away from zero: 1 Hz of FLL bias gives about

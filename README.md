@@ -69,8 +69,8 @@ seconds at dump level, are in `make test-long`, outside CI: `top_e2e`,
   discriminators (ATAN2, FLL, VEMLE, EMLE), window verdicts before the loop,
   second- and third-order PLL and first- and second-order DLL with a
   generated coefficient table, a fade test by window SNR level from the
-  estimator's statistics, two-part pull-in (FLL, then PLL alone until
-  locked), coasting, slip detection on an averaged phasor and its turn,
+  estimator's statistics, two-part pull-in on E1 (FLL, then PLL alone
+  until locked) and PLL-only pull-in on E5a, coasting, slip detection on an averaged phasor and its turn,
   windows that leave the phase in doubt judged not good,
   side-peak detection, T_I stepping, E1 reacquisition jobs and E5a handover
   requests guarded against host commands to the source.
@@ -99,12 +99,13 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Phase lock after a 200 ms fade 25 dB deep | regained within 0.092 s, no reacquisition, no slip (seed 1) | `make test-trk_fade` |
 | Fades of 200 ms and 25 dB on 192 noise seeds, 30 dB-Hz, every T_I of both bands | 11 slips, all flagged with the records across them invalid; phase lock back within 0.24 s. One E5a channel at 60 ms never reached track before its fades (see Known issues) | `make test-trk_fade_seeds` (outside CI) |
 | E1 pull-in 0 and 180 degrees off, wrong secondary index | synced within 0.244 s, slew equal to the truth | `make test-trk_e1_pullin` |
+| E5a pull-in as a handover leaves it, 45 and 48 dB-Hz, carrier 0.4 to 0.8 Hz and 47 to 60 degrees from a lock point, 64 channels | phase lock within 0.027 s (bound 0.05 s), all synced in track at 0.100 s, no FLL window | `make test-trk_e5a_handover` |
 | E1 started on a BOC side peak, ±0.5 chip, 30 and 40 dB-Hz, two seeds | main peak within 0.22 s, at most one half-chip slew, no reacquisition, no good verdict before | `make test-trk_side_peak` |
 | False slips at 30 dB-Hz, 64 channels for 25 s, per T_I (both bands) | at most 0.17 in 1,000 windows (40 ms: 1 in 5,750), no coast | `make test-trk_slip_rate` (outside CI) |
 | Slip detection at 30 dB-Hz, every T_I | half-cycle step and one-cycle ramp over max(20 ms, 2 T_I) flagged at every T_I, no false slip in 2,197 quiet windows | `make test-trk_slip` |
 | Slip detection against the slip's duration, E5a at 30 dB-Hz, 16 events a point | half-cycle steps: every slip detected at every T_I. One-cycle ramps: 50 of 426 slips undetected, 43 of them at 1 to 10 ms (table below) | `make test-trk_slip_detect` (outside CI) |
 | Window that orders the sync slew | not good, a snapshot before the slew applies is invalid | `make test-trk_sync_gap` |
-| Load into a running channel at dump level, E5a and E1 at 45 dB-Hz, to -2,210 Hz and 0.05 chip | worst code error 0.027 and 0.014 chip after the load, against 0.030 and 0.020 chip after a stop and start, no old-generation command | `make test-trk_load` |
+| Load into a running channel at dump level, E5a and E1 at 45 dB-Hz, to -2,210 Hz and 0.05 chip | worst code error 0.029 and 0.014 chip after the load, against 0.030 and 0.020 chip after a stop and start, no old-generation command | `make test-trk_load` |
 | False-alarm rate on 102,400 noise cells, three thresholds, decimator at the code rate of +5 kHz | 0.94 to 0.99 of exp(-B/2σ²) | `make test-acqv_false_alarm` |
 | Detection against Marcum-Q at 40 and 30 dB-Hz, 2,478 trials each, decimator at the jobs' code rate | 0.761 against 0.764 (-0.003) and 0.468 against 0.447 (+0.021) | `make test-acqv_detect` |
 | Detection at 0 and ±5 kHz against Marcum-Q, 16 rounds of 4 ms, 30 and 40 dB-Hz | 30 dB-Hz: 0.996, 0.997 and 0.997 ±0.003 against 1.000; 40 dB-Hz: 1.000 (354 trials each) | `make test-acqv_doppler` |
