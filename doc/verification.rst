@@ -1860,7 +1860,7 @@ Test                   Result  CPU s   Figures
                                        no valid record when the run ends at
                                        350 ms, so the checker fails (known
                                        issue).
-``top_e2e_short``      fail    698     Every step passes. Detected and verified
+``top_e2e_short``      pass    653     Every step passes. Detected and verified
                                        on the true half chip, Doppler 88 units
                                        (0.5 Hz) from the truth, the load starts
                                        the idle channel 2 at tick 409,131, phase
@@ -1869,16 +1869,16 @@ Test                   Result  CPU s   Figures
                                        requested 1,264 ticks before the E1 wrap
                                        at tick 4,051,611, the one to the active
                                        channel 7 after it, both done. E5a phase
-                                       lock by 260 ms, both E5a channels synced
-                                       in track by 270 ms, 295 ms in all.
-                                       Records in phase lock stay within 0.030
-                                       chip (channel 2), 0.014 chip (channel 6)
-                                       and 0.019 chip (channel 7) of the truth,
-                                       and every E5a prompt carries the truth's
-                                       secondary chip. The only valid record of
-                                       channel 6 is 3.22 Hz from the truth's
-                                       Doppler against the checker's 3 Hz, so
-                                       the checker fails (known issue).
+                                       lock by 199 ms, 30 ms after the
+                                       handover, both E5a channels synced in
+                                       track by 270 ms, 295 ms in all. Records
+                                       in phase lock stay within 0.030 chip
+                                       (channel 2), 0.018 chip (channel 6) and
+                                       0.025 chip (channel 7) of the truth, and
+                                       every E5a prompt carries the truth's
+                                       secondary chip. Each E5a channel gives
+                                       one valid record, 0.25 and 0.12 Hz from
+                                       the truth's Doppler.
 ``top_slip_validity``  not run 1,938   The 100 ms case needs 790 ms of samples,
                                        about 65 CPU minutes, and has not been run
                                        to the end. A first run with the slip at

@@ -139,7 +139,7 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | E1 channel started on a side peak, 40 dB-Hz, top level | started 0.5 chip ahead and 0.5 chip behind the signal: one slew each within 38 ms, 0.028 and 0.030 chip from the truth at 120 ms (305 CPU-s) | `make test-top_side_peak` (outside CI) |
 | Cold search of the whole E1 code at the top level, 256 lanes, ±5.3 kHz, 1 ms by 8 rounds, 40 dB-Hz at +4 kHz with its cell in the last of 32 batches | detected on the placed cell and verified 2 of 2: 34 dwells, 278.1 ms from submission to verified result, Doppler within 1 Hz, channel loaded with the next generation (21 CPU-minutes of simulation, 7 to build) | `make test-top_acq_cold_full` (outside CI) |
 | Cold E1 search at the top level, 40 dB-Hz at +4.1 kHz, four batches of 32 lanes | detected and verified 0.34 half chip and 66.7 Hz from the truth, active channel loaded with the next generation (358 CPU-s) | `make test-top_acq_cold` (outside CI) |
-| End-to-end flow, 45 dB-Hz, T_I 4 ms, 295 ms of signal | aided search 0 half chips and 88 units (0.5 Hz) from the truth, load starts the idle E1 channel, phase lock by 57 ms, sync by 161 ms, handovers across the E1 secondary wrap to an idle and an active E5a channel, E5a phase lock by 260 ms, both E5a channels synced in track by 270 ms; records in phase lock within 0.030 chip (E1), 0.014 chip (idle-loaded E5a) and 0.019 chip (active-loaded E5a) of the truth, every E5a prompt on the truth's secondary chip. The checker fails on the idle-loaded E5a channel's one valid record, 3.22 Hz from the truth's Doppler against 3 Hz, see Known issues (698 CPU-s of simulation) | `make test-top_e2e_short` |
+| End-to-end flow, 45 dB-Hz, T_I 4 ms, 295 ms of signal | aided search 0 half chips and 88 units (0.5 Hz) from the truth, load starts the idle E1 channel, phase lock by 57 ms, sync by 161 ms, handovers across the E1 secondary wrap to an idle and an active E5a channel, E5a phase lock by 199 ms (30 ms after the handover), both E5a channels synced in track by 270 ms; records in phase lock within 0.030 chip (E1), 0.018 chip (idle-loaded E5a) and 0.025 chip (active-loaded E5a) of the truth, every E5a prompt on the truth's secondary chip, one valid record per E5a channel 0.25 and 0.12 Hz from the truth's Doppler (653 CPU-s of simulation) | `make test-top_e2e_short` |
 | Host submit to a full acquisition queue | refused in `ACQ_STATUS` with the queue-full event (`STATUS` bit 19), nine results in order | `make test-top_acq_refuse` |
 | Channel reacquisition job behind a full queue | held while the queue is full, served after the nine host jobs, no job from the E5a channel (408 CPU-s) | `make test-top_acq_queue` (outside CI) |
 | Mutants, rows 43 to 178 (at least three per module; kg_top and kg_rst_sync have none) | first runs: 115 of 136 killed by their own test; of the 21 survivors, 4 killed by new tests, 5 proven equivalent, 1 waived (row 101), 11 open (see Known issues). Rows 1 to 42 not rerun | `make mutants-all` (outside CI) |
@@ -292,19 +292,12 @@ Tracking and integrity:
 
 Top level:
 
-* `top_e2e_short` (in `make test`) passes every step of the flow, and both
-  E5a channels, the one loaded from idle and the one loaded while active,
-  stay within 0.019 chip of the truth in phase lock. Its checker fails on one
-  record: the idle-loaded E5a channel's only valid record, 10 ms after it
-  entered track, carries a Doppler 3.22 Hz from the truth against the
-  checker's 3 Hz. That channel's carrier ran 3.5 to 5.8 Hz above the truth
-  from 230 ms, through the end of pull-in, and was still converging when its
-  window was judged good, because the verdict has no test of frequency
-  settling. The slow pull-in is described under `top_e2e` below. The same
-  record was 2.43 Hz off before the handover fix below, which changed the
-  channel's noise path. The test takes 11.6 CPU-minutes of simulation, above
-  the 10 we aim at for one CI test, because the two secondary syncs need
-  100 ms of signal each.
+* `top_e2e_short` takes 10.9 CPU-minutes of simulation, above the 10 we aim
+  at for one CI test, because the two secondary syncs need 100 ms of signal
+  each. kg_lock's verdict has no test of frequency settling. While E5a
+  pull-in still ran the FLL part, the idle-loaded E5a channel of this test
+  pulled in slowly, and its only valid record, judged good 10 ms after it
+  entered track, was 3.22 Hz from the truth's Doppler.
 * kg_lock's verdict has no code-tracking condition, so a channel whose DLL
   settles off the signal is judged good while its carrier is locked. Before
   kg_handover derived the E5a code rate from the carrier, it loaded ten times
