@@ -69,7 +69,7 @@ kg_disc's 32. A handover request is raised one cycle after the verdict, and an
 acquisition job 35 cycles after it, once its code phase is computed (see
 Reacquisition).
 
-Before placement the unit meets 96 MHz with 0.68 ns to spare (``make
+Before placement the unit meets 96 MHz with 0.46 ns to spare (``make
 synth-kg_lock``). Its first pipelined form missed by 2.11 ns. To close that,
 the noise scaling adds the 80-bit product in 40-bit halves, the state
 machine's phasor tests take the two cycles before the decision, the window

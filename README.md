@@ -198,7 +198,8 @@ Last runs of `make synth-MODULE` (each unit alone, kg_acq and kg_corr after
 `python3 syn/report.py`. kg_acq, kg_corr, kg_coh, kg_disc, kg_loop, kg_lock,
 kg_meas and kg_host were run on this design, and kg_handover on the same
 design with its probe tick registered in another branch. kg_disc and kg_lock
-were rerun after their long paths were split into more stages. The rows marked as
+were rerun after their long paths were split into more stages, and kg_lock
+again after E5a pull-in dropped the FLL part. The rows marked as
 an earlier run were not repeated here, and the block total adds them and
 kg_handover to the total of this run.
 
@@ -211,11 +212,11 @@ kg_handover to the total of this run.
 | kg_coh | 21,038 | 2,516 | 0.327 | 1 | 0.150 | 3.59 | 0.0 | 0 |
 | kg_disc | 101,636 | 7,575 | 1.315 | 0 | 0.000 | -0.05 | -0.1 | 2 |
 | kg_loop | 67,527 | 6,131 | 0.964 | 1 | 0.150 | 0.07 | 0.0 | 0 |
-| kg_lock | 90,460 | 7,153 | 1.155 | 1 | 0.150 | 0.68 | 0.0 | 0 |
+| kg_lock | 91,040 | 7,153 | 1.139 | 1 | 0.150 | 0.46 | 0.0 | 0 |
 | kg_handover (registered probe tick) | 21,025 | 2,667 | 0.340 | 0 | 0.000 | 0.73 | 0.0 | 0 |
 | kg_meas | 139,549 | 13,627 | 2.020 | 12 | 1.800 | -41.36 | -385198.1 | 9,706 |
 | kg_host | 196,563 | 27,902 | 3.239 | 5 | 0.683 | -102.38 | -16411.4 | 391 |
-| total of the block | 3,973,248 | 473,904 | 59.757 | 24 | 4.327 | -395.15 | | |
+| total of the block | 3,973,828 | 473,904 | 59.741 | 24 | 4.327 | -395.15 | | |
 
 | Module | Worst path start | Worst path end | Slack (ns) | Logic levels |
 |---|---|---|---:|---:|
@@ -228,7 +229,7 @@ kg_handover to the total of this run.
 | kg_coh | `u_state_ram.g_macro_512x64.u_macro` | `old_state[0]$_DFF_P_` | 3.59 | 0 |
 | kg_disc | `raw_mag_q[2][0]$_DFFE_PP_` | `num_q[51]$_DFFE_PP_` | -0.05 | 30 |
 | kg_loop | `cycle_q[2]$_DFFE_PN0P_` | `mul_q[33]$_DFFE_PN0P_` | 0.07 | 28 |
-| kg_lock | `chan_cfg[3299]` | `u_fsm.coast_over_q$_DFFE_PN0P_` | 0.68 | 22 |
+| kg_lock | `u_cond.pli_sin_new[2]$_DFFE_PN0P_` | `u_cond.sin_high_q[21]$_DFF_PN0_` | 0.46 | 29 |
 | kg_handover (registered probe tick) | `source_q[3]$_DFFE_PN0P_` | `cmd[297]` | 0.73 | 23 |
 | kg_meas | `order[115]$_DFF_PN0_` | `u_valid.row_good[79]$_DFF_PN0_` | -41.36 | 16 |
 | kg_host | `u_prompt_skid.rd_ptr[0]$_DFFE_PN0P_` | `u_prompt_skid.u_ram.rd_data[0]$_DFFE_PP_` | -102.38 | 4 |
@@ -402,7 +403,7 @@ Implementation and flow:
   kg_corr, kg_meas and kg_host say little about their logic. Every unit is
   timed with the same budget of 0.4 of the period on each input and output,
   not with the delays that kg_top gives it. Apart from kg_disc, none of these paths has
-  been pipelined. kg_coh (+3.59 ns), kg_loop (+0.07 ns), kg_lock (+0.68 ns)
+  been pipelined. kg_coh (+3.59 ns), kg_loop (+0.07 ns), kg_lock (+0.46 ns)
   and kg_handover (+0.73 ns, with its probe tick registered) now meet the
   clock.
 * kg_fe has not been synthesized since the AGC's blanking limit and the
