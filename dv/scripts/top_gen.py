@@ -302,6 +302,11 @@ def build(scenario, seed, ms=0.0):
             for chan in (6, 7):
                 chan_cfg(setup, chan, 1, 10, lfsr_set=2, seeds=sat.seeds, partner=2,
                          ti_target=target)
+        if scenario == "e2e":
+            # Both E5a channels reach track about 100 ms after their handovers.
+            # At the 10 ms target a record waits for the window that covers
+            # it and the one after, so 25 ms after that release none valid.
+            setup.add("records_ticks", 0, 60 * 24_000)
         # Channel 6 is idle until its handover, channel 7 is started first
         setup.add("e1_chan", 0, 2)
         setup.add("e5_chan", 0, 6)

@@ -177,7 +177,7 @@ task automatic e2e_flow();
   poll_state(e5_active, 32'h0F, 32'h0B, 50 * 24_000, state);
   if (step_failed) return;
   step_begin("records");
-  run_ticks(25 * 24_000);
+  run_ticks(kv_or("records_ticks", 25 * 24_000));
 endtask
 
 task automatic test_e2e();
