@@ -1622,9 +1622,10 @@ Test                   What it does and checks
                        index 24 to 0, so that its extrapolation crosses the
                        wrap, and to E5a channel 7, which was started rough
                        and is active. Both E5a channels reach phase lock,
-                       sync and track, then records. The checker compares
-                       code phase, carrier advance and prompt ticks with the
-                       truth, every valid record with the bounds below, and
+                       sync and track, then records run for 60 ms (25 ms in
+                       the short flow). The checker compares code phase,
+                       carrier advance and prompt ticks with the truth, every
+                       valid record with the bounds below, and
                        the secondary chip of every E5a prompt from the first
                        dump after the handover with the truth. 48 dB-Hz, T_I
                        target 12 ms (E1) and 10 ms (E5a), default limits,
@@ -1850,16 +1851,16 @@ Test                   Result  CPU s   Figures
                                        290 bursts, 11 answered out of order.
 ``top_prompt_burst``   pass    30      All 24 prompts arrive, both drop counters
                                        read 0.
-``top_e2e``            fail    853     Every step passes. Channel 2 gives 16
+``top_e2e``            pass    909     Every step passes. Channel 2 gives 15
                                        valid records within 0.008 chip of the
                                        truth. The handovers to channels 6 and 7
-                                       are both done. Channel 7 (loaded while
-                                       active) gives 5 valid records within
-                                       0.0093 chip. Channel 6 (loaded idle)
-                                       reaches phase lock only at 310 ms and has
-                                       no valid record when the run ends at
-                                       350 ms, so the checker fails (known
-                                       issue).
+                                       are both done, E5a phase lock by 197 ms
+                                       (28 ms after the handover), both E5a
+                                       channels synced in track by 270 ms, and
+                                       each gives 4 valid records, within 0.007
+                                       chip and 0.59 Hz (channel 6) and 0.011
+                                       chip and 0.19 Hz (channel 7) of the
+                                       truth. 330 ms in all.
 ``top_e2e_short``      pass    653     Every step passes. Detected and verified
                                        on the true half chip, Doppler 88 units
                                        (0.5 Hz) from the truth, the load starts
@@ -2054,14 +2055,6 @@ records as every other case.
 Open items
 ~~~~~~~~~~
 
-* ``top_e2e`` and ``top_e2e_short``: the E5a channel loaded from idle pulls
-  in slowly after its handover (phase lock at 310 ms and 260 ms), so the
-  long run ends with no valid record for it and the short one judges a
-  window good while its carrier is still 3.22 Hz off. It starts 59 degrees
-  from the nearer lock point of the two-quadrant PLL, and the FLL, on in
-  about 40% of its 1 ms windows, moves its frequency integrator about thirty
-  times as far per window as the PLL's integral path, so the phase stays 42
-  to 76 degrees off for about 100 ms.
 * kg_lock's verdict has no code-tracking condition. Before the E5a code
   rate of a handover followed the carrier, ``top_e2e_short`` held the
   active-loaded E5a channel 0.18 chip off the truth with a valid last record.

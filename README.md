@@ -140,6 +140,7 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Cold search of the whole E1 code at the top level, 256 lanes, ±5.3 kHz, 1 ms by 8 rounds, 40 dB-Hz at +4 kHz with its cell in the last of 32 batches | detected on the placed cell and verified 2 of 2: 34 dwells, 278.1 ms from submission to verified result, Doppler within 1 Hz, channel loaded with the next generation (21 CPU-minutes of simulation, 7 to build) | `make test-top_acq_cold_full` (outside CI) |
 | Cold E1 search at the top level, 40 dB-Hz at +4.1 kHz, four batches of 32 lanes | detected and verified 0.34 half chip and 66.7 Hz from the truth, active channel loaded with the next generation (358 CPU-s) | `make test-top_acq_cold` (outside CI) |
 | End-to-end flow, 45 dB-Hz, T_I 4 ms, 295 ms of signal | aided search 0 half chips and 88 units (0.5 Hz) from the truth, load starts the idle E1 channel, phase lock by 57 ms, sync by 161 ms, handovers across the E1 secondary wrap to an idle and an active E5a channel, E5a phase lock by 199 ms (30 ms after the handover), both E5a channels synced in track by 270 ms; records in phase lock within 0.030 chip (E1), 0.018 chip (idle-loaded E5a) and 0.025 chip (active-loaded E5a) of the truth, every E5a prompt on the truth's secondary chip, one valid record per E5a channel 0.25 and 0.12 Hz from the truth's Doppler (653 CPU-s of simulation) | `make test-top_e2e_short` |
+| End-to-end flow, 48 dB-Hz, T_I 12 ms (E1) and 10 ms (E5a), 330 ms of signal | every step passes, E5a phase lock by 197 ms (28 ms after the handover), both E5a channels synced in track by 270 ms; valid records: 15 on E1 within 0.008 chip, 4 on each E5a channel within 0.007 and 0.011 chip and 0.59 and 0.19 Hz of the truth (909 CPU-s of simulation) | `make test-top_e2e` (outside CI) |
 | Host submit to a full acquisition queue | refused in `ACQ_STATUS` with the queue-full event (`STATUS` bit 19), nine results in order | `make test-top_acq_refuse` |
 | Channel reacquisition job behind a full queue | held while the queue is full, served after the nine host jobs, no job from the E5a channel (408 CPU-s) | `make test-top_acq_queue` (outside CI) |
 | Mutants, rows 43 to 178 (at least three per module; kg_top and kg_rst_sync have none) | first runs: 115 of 136 killed by their own test; of the 21 survivors, 4 killed by new tests, 5 proven equivalent, 1 waived (row 101), 11 open (see Known issues). Rows 1 to 42 not rerun | `make mutants-all` (outside CI) |
@@ -267,6 +268,10 @@ Tracking and integrity:
   pull-in limit (found by reasoning, not seen in the tracking tests). The
   top-level flow (`top_e2e_short`) reaches phase lock and sync on both bands
   with this rule.
+* E5a pull-in runs the PLL alone, which suits a handover (carrier within a
+  hertz). An E5a channel that the host starts or loads tens of hertz off its
+  signal gets no FLL help and may not pull in. Only starts up to 3 Hz off are
+  tested (`trk_e5a_ti`, `trk_restart`).
 * `trk_fade` slips a cycle on seed 4 (E5a at 30 dB-Hz and 20 ms). Seeds 1 to
   3 pass. The fade table of kg_lock was derived from the estimator's
   statistics and has not been compared with a simulation of the estimator.
@@ -310,20 +315,6 @@ Top level:
   start or load whose code rate disagrees with its carrier rate still leaves
   such a bias (see the kg_loop section of the units documentation), and no
   verdict catches it. A code-lock test is not built.
-* `top_e2e` (48 dB-Hz, in `make test-long`, 14.2 CPU-minutes of simulation)
-  passes every step of the flow, and the active-loaded E5a channel gives
-  five valid records within 0.0093 chip of the truth. Its checker fails
-  because the idle-loaded E5a channel reaches phase lock only at 310 ms,
-  140 ms after its handover, and has no valid record before the run ends at
-  350 ms. A handover starts the E5a carrier at phase zero, which in these
-  runs puts the idle-loaded channel 59 degrees from the nearer lock point of
-  the two-quadrant PLL and the active-loaded one 47 degrees. In a logged run
-  of `top_e2e_short` before the handover fix, kg_lock kept the FLL on in 36 of the idle-loaded
-  channel's first 91 windows of 1 ms, and each of those moved its frequency
-  integrator by 216 units (1.2 Hz) on average, against about 7 units from the
-  PLL's integral path. The proportional path then holds the phase 42 to
-  76 degrees off for about 100 ms instead of pulling it in. The FLL's share
-  of pull-in at 1 ms is not changed here.
 * `top_slip_validity` (100 ms windows, in `make test-long`) needs 790 ms of
   signal (about 65 CPU-minutes) and has not run to the end. `meas_unit`
   covers the validity rule at unit level and `trk_sync_gap` at dump level.
