@@ -873,8 +873,7 @@ lock (standard deviation 3), while any wrong rotation sits near 50 errors. At
 
 The specification gives a handed-over E5a channel no start of its own. Its
 first dump is fresh, so it starts like any channel: pull-in at one epoch
-(1 ms), with the FLL only in windows whose SNR (C/N0 times T_I) is at least
-``fll_snr`` (15 dB), so at 30 dB-Hz the pull-in runs on the PLL alone. Eight
+(1 ms), on the PLL alone, because kg_lock runs no FLL part on E5a. Eight
 windows in lock end it, kg_coh checks the secondary phase over 100 dumps, and
 track steps T_I toward the target. The testbench starts the channel as a
 handover leaves it: secondary phase right, carrier phase zero, NCO 3 Hz off
@@ -968,6 +967,17 @@ Test                      Case and pass condition
                           otherwise), and whose ``code_slew`` is zero. From
                           1.5 s to 2 s the true phase error must stay within
                           a quarter cycle and its rms under 18 degrees.
+``trk_e5a_handover``      E5a channels started as a handover leaves them:
+                          carrier 0.4 or 0.8 Hz off, phase 47 to 60 degrees
+                          from the nearer lock point of the two-quadrant PLL,
+                          code 0.02 chip off, secondary phase right, at 45 and
+                          48 dB-Hz with a T_I target of 20 ms, eight channels
+                          on each of eight noise seeds, 0.6 s. Each must hold
+                          phase lock within 50 ms of its start, reach track
+                          synced, and from 0.3 s stay within a quarter cycle
+                          of its start with no epoch out of track. The 50 ms
+                          is the test's own bound, a little under twice the
+                          slowest lock seen without the FLL.
 ``trk_fade``              E5a and E1 at 30 dB-Hz and T_I 20 ms, E5a at 40 dB-Hz
                           and 60 ms, E1 at 40 dB-Hz and 4 ms, each case on two
                           channels with their own noise. Channels start at 40
@@ -1381,11 +1391,18 @@ start (the 90-degree channel last) with one slew whose secondary and
 half-cycle fields match the truth, and ends with an rms phase error under
 3.2 degrees.
 
+``make test-trk_e5a_handover``: all 64 channels hold phase lock 0.008 to
+0.027 s after their start and reach track synced at 0.100 s (the 100-dump
+secondary check), with no FLL window. The same test on the previous rule,
+which ran the FLL part on E5a while the window SNR was at least 15 dB, failed
+7 of 64: up to 120 FLL windows, phase lock after 0.060 to 0.281 s, and one
+channel slipped a cycle.
+
 ``make test-trk_restart``: no command of the old generation after any restart,
 the first rate of every new run within 1.7 Hz of its loaded rate, and every
 new run holds lock. kg_lock counted one stale drop per restart.
 
-``make test-trk_load``: the worst code error after settling is 0.027 chip
+``make test-trk_load``: the worst code error after settling is 0.029 chip
 (E5a) and 0.014 chip (E1) on the channels loaded while running, against
 0.030 and 0.020 chip on the stopped and started ones.
 
@@ -1652,9 +1669,10 @@ Test                   What it does and checks
                        index 24 to 0, so that its extrapolation crosses the
                        wrap, and to E5a channel 7, which was started rough
                        and is active. Both E5a channels reach phase lock,
-                       sync and track, then records. The checker compares
-                       code phase, carrier advance and prompt ticks with the
-                       truth, every valid record with the bounds below, and
+                       sync and track, then records run for 60 ms (25 ms in
+                       the short flow). The checker compares code phase,
+                       carrier advance and prompt ticks with the truth, every
+                       valid record with the bounds below, and
                        the secondary chip of every E5a prompt from the first
                        dump after the handover with the truth. 48 dB-Hz, T_I
                        target 12 ms (E1) and 10 ms (E5a), default limits,
@@ -1896,17 +1914,17 @@ Test                   Result  CPU s   Figures
                                        290 bursts, 11 answered out of order.
 ``top_prompt_burst``   pass    30      All 24 prompts arrive, both drop counters
                                        read 0.
-``top_e2e``            fail    853     Every step passes. Channel 2 gives 16
+``top_e2e``            pass    909     Every step passes. Channel 2 gives 15
                                        valid records within 0.008 chip of the
                                        truth. The handovers to channels 6 and 7
-                                       are both done. Channel 7 (loaded while
-                                       active) gives 5 valid records within
-                                       0.0093 chip. Channel 6 (loaded idle)
-                                       reaches phase lock only at 310 ms and has
-                                       no valid record when the run ends at
-                                       350 ms, so the checker fails (known
-                                       issue).
-``top_e2e_short``      fail    698     Every step passes. Detected and verified
+                                       are both done, E5a phase lock by 197 ms
+                                       (28 ms after the handover), both E5a
+                                       channels synced in track by 270 ms, and
+                                       each gives 4 valid records, within 0.007
+                                       chip and 0.59 Hz (channel 6) and 0.011
+                                       chip and 0.19 Hz (channel 7) of the
+                                       truth. 330 ms in all.
+``top_e2e_short``      pass    653     Every step passes. Detected and verified
                                        on the true half chip, Doppler 88 units
                                        (0.5 Hz) from the truth, the load starts
                                        the idle channel 2 at tick 409,131, phase
@@ -1915,16 +1933,16 @@ Test                   Result  CPU s   Figures
                                        requested 1,264 ticks before the E1 wrap
                                        at tick 4,051,611, the one to the active
                                        channel 7 after it, both done. E5a phase
-                                       lock by 260 ms, both E5a channels synced
-                                       in track by 270 ms, 295 ms in all.
-                                       Records in phase lock stay within 0.030
-                                       chip (channel 2), 0.014 chip (channel 6)
-                                       and 0.019 chip (channel 7) of the truth,
-                                       and every E5a prompt carries the truth's
-                                       secondary chip. The only valid record of
-                                       channel 6 is 3.22 Hz from the truth's
-                                       Doppler against the checker's 3 Hz, so
-                                       the checker fails (known issue).
+                                       lock by 199 ms, 30 ms after the
+                                       handover, both E5a channels synced in
+                                       track by 270 ms, 295 ms in all. Records
+                                       in phase lock stay within 0.030 chip
+                                       (channel 2), 0.018 chip (channel 6) and
+                                       0.025 chip (channel 7) of the truth, and
+                                       every E5a prompt carries the truth's
+                                       secondary chip. Each E5a channel gives
+                                       one valid record, 0.25 and 0.12 Hz from
+                                       the truth's Doppler.
 ``top_slip_validity``  not run 1,938   The 100 ms case needs 790 ms of samples,
                                        about 65 CPU minutes, and has not been run
                                        to the end. A first run with the slip at
@@ -2106,14 +2124,6 @@ records as every other case.
 Open items
 ~~~~~~~~~~
 
-* ``top_e2e`` and ``top_e2e_short``: the E5a channel loaded from idle pulls
-  in slowly after its handover (phase lock at 310 ms and 260 ms), so the
-  long run ends with no valid record for it and the short one judges a
-  window good while its carrier is still 3.22 Hz off. It starts 59 degrees
-  from the nearer lock point of the two-quadrant PLL, and the FLL, on in
-  about 40% of its 1 ms windows, moves its frequency integrator about thirty
-  times as far per window as the PLL's integral path, so the phase stays 42
-  to 76 degrees off for about 100 ms.
 * kg_lock's verdict has no code-tracking condition. Before the E5a code
   rate of a handover followed the carrier, ``top_e2e_short`` held the
   active-loaded E5a channel 0.18 chip off the truth with a valid last record.
