@@ -1621,10 +1621,14 @@ Test                   What it does and checks
 ``top_slip_validity``  Channel 2 is started on the truth of an E1 signal,
                        synchronizes and steps up to T_I = 100 ms. The carrier
                        then steps by 0.35 cycle in the middle of an epoch
-                       near 400 ms. Every record of the 100 ms before the
-                       step and the first one after it must be invalid, the
-                       slip count must rise, and records up to 200 ms before
-                       the step must have been valid.
+                       near 575 ms, and the run goes on for 330 ms. Every
+                       record of the 100 ms before the step and the first
+                       one after it must be invalid, and records up to 200 ms
+                       before the step must have been valid. A record carries
+                       the slip count of its snapshot, and the slip is
+                       counted when its window closes, so every record more
+                       than 100 ms after the step must show a higher count
+                       than the records before it.
 ``top_side_peak``      Channels 2 and 3 start on the truth of a 40 dB-Hz E1
                        signal, but with the code half a chip ahead and
                        behind, so each prompt sits on a BOC(1,1) side peak,
@@ -2048,11 +2052,14 @@ Open items
 * kg_lock's verdict has no code-tracking condition. Before the E5a code
   rate of a handover followed the carrier, ``top_e2e_short`` held the
   active-loaded E5a channel 0.18 chip off the truth with a valid last record.
-* ``top_slip_validity`` needs 790 ms of signal and has not been run to the
-  end. Secondary sync takes 25 epochs, T_I then climbs two windows a step up
-  to 100 ms (about 440 ms), and the covered records are released only once
-  the slipped window and the one after it have closed (up to 200 ms), so no
-  shorter scenario meets its statement.
+* ``top_slip_validity`` needs 905 ms of signal. A run of the 790 ms version
+  (1,756 CPU-s of simulation) passed its testbench with one slip counted in
+  the channel register and all 11 covered records invalid, but its checker
+  looked for a raised slip count in the records of the 215 ms after the
+  step. Those records come from snapshots taken before the slipped window
+  closed, and the first snapshot after it is released only two windows
+  later, so the run now ends 330 ms after the step and the checker expects
+  the new count from 100 ms after it. The longer run has not been made.
 * ``top_loop_latency`` has not been run, so the 64-channel case is covered at
   the top level only by its eight-channel version, and at dump level by
   ``trk_latency``.

@@ -359,10 +359,20 @@ def slip(args, chk):
     for m in covered:
         chk.check(not m["flags"] & 1, f"t={m['time']}: valid record {m['time'] - slip_tick} ticks "
                                       f"from the slip")
+    # A record carries the slip count of its snapshot, and the slip is
+    # counted when its window closes, at most one window after the step. So
+    # the records of the snapshots in between still show the old count, and
+    # every record from a window after the step on must show the new one.
     slips_before = max([m["slips"] for m in recs if m["time"] < slip_tick] + [0])
     after = [m for m in recs if m["time"] > slip_tick]
-    chk.check(any(m["slips"] > slips_before for m in after),
-              f"slip count stays at {slips_before} after the step")
+    counted = [m for m in recs if m["time"] > slip_tick + window]
+    chk.check(len(counted) > 0, f"no record more than {window} ticks after the step")
+    for m in counted:
+        chk.check(m["slips"] > slips_before, f"t={m['time']}: slip count {m['slips']} "
+                                             f"{m['time'] - slip_tick} ticks after the step")
+    for m in after:
+        chk.check(m["slips"] >= slips_before, f"t={m['time']}: slip count {m['slips']} "
+                                              f"falls below {slips_before}")
     print(f"slip at tick {slip_tick}: {len(covered)} covered records, all checked invalid, "
           f"slip count {slips_before} before, {max([m['slips'] for m in after] + [0])} at the end")
 

@@ -322,14 +322,17 @@ def build(scenario, seed, ms=0.0):
             # 40, 60 and 80 ms), so the 100 ms windows start near 550 ms. The
             # carrier steps by 0.35 cycle in the middle of an epoch near
             # 575 ms, and the records it covers are released once the
-            # window after the slipped one has closed, within 200 ms.
+            # window after the slipped one has closed, within 200 ms. The
+            # slip is counted when its window closes, and the first snapshot
+            # after that is released two windows later, so the run goes on
+            # for 330 ms after the step.
             start_state(setup, 2, sat, 0, 48_000, period_base=0, cycles=0)
             near = 575 * 24_000
             since_epoch = (sat.position(0, near) % (E1_LEN * TWO32)) // sat.r1
             slip_tick = near - since_epoch + 48_000
             sat.slip = (0, slip_tick, 0.35)
             setup.add("slip_tick", 0, slip_tick)
-            default_ms = slip_tick / 24_000 + 215.0
+            default_ms = slip_tick / 24_000 + 330.0
         if scenario == "side_peak":
             # Channels 2 and 3 start on the truth but with the code half a
             # chip ahead and behind, so their prompts sit on the two side

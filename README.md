@@ -329,9 +329,12 @@ Top level:
   PLL's integral path. The proportional path then holds the phase 42 to
   76 degrees off for about 100 ms instead of pulling it in. The FLL's share
   of pull-in at 1 ms is not changed here.
-* `top_slip_validity` (100 ms windows, in `make test-long`) needs 790 ms of
-  signal (about 65 CPU-minutes) and has not run to the end. `meas_unit`
-  covers the validity rule at unit level and `trk_sync_gap` at dump level.
+* `top_slip_validity` (100 ms windows, in `make test-long`) needs 905 ms of
+  signal (about 33 CPU-minutes) and has not run to the end in that form. The
+  790 ms version passed its testbench with all 11 covered records invalid,
+  but its checker wanted the new slip count in records that were taken
+  before the slipped window closed. The run now goes on until records
+  taken after the slip was counted are released.
 * `top_loop_latency` (64 channels at the shipped size, in `make test-long`)
   has not been run. Its eight-channel version passes in `make test`.
 
