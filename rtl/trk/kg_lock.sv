@@ -683,10 +683,23 @@ module kg_lock
 
   // Channel configuration
   assign ti_next = (ti_now == 3'd7) ? ti_now : ti_now + 3'd1;
-  assign cfg_band = chan_cfg_now.band;
-  assign cfg_partner = chan_cfg_now.partner;
-  assign cfg_ti_target = chan_cfg_now.ti_target;
-  assign cfg_coast_limit = chan_cfg_now.coast_limit;
+  // The fields are registered, because the host's configuration inputs
+  // arrive late and the selection over all channels takes most of a cycle.
+  // They are first used in the early stage, long after the window's channel
+  // is known.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_band <= BandE1;
+      cfg_partner <= '0;
+      cfg_ti_target <= '0;
+      cfg_coast_limit <= '0;
+    end else begin
+      cfg_band <= chan_cfg_now.band;
+      cfg_partner <= chan_cfg_now.partner;
+      cfg_ti_target <= chan_cfg_now.ti_target;
+      cfg_coast_limit <= chan_cfg_now.coast_limit;
+    end
+  end
 
   // The channel of the last decided window, one-hot, for the same reason
   logic [NumChan-1:0] out_sel_q;
