@@ -12,7 +12,8 @@ request. The channel flags and the control of kg_coh are live outputs.
 The unit is split into six files. ``kg_lock`` holds the sequencer, the state
 RAM and the output registers. ``kg_lock_est`` forms the power averages and
 C/N0, ``kg_lock_cond`` registers the window conditions (thresholds, PLI, fade
-level, slip phasors and the jump test), ``kg_lock_fsm`` is the channel state
+level, slip phasors, the jump test and the code and carrier averages of the
+verdict), ``kg_lock_fsm`` is the channel state
 machine, ``kg_lock_chan`` holds the per-channel flags and the control of
 kg_coh, and ``kg_lock_req`` holds the acquisition job and handover request.
 The window's SNR tests (quiet, jump and doubt levels, the phasor averaging
@@ -69,7 +70,7 @@ kg_disc's 32. A handover request is raised one cycle after the verdict, and an
 acquisition job 35 cycles after it, once its code phase is computed (see
 Reacquisition).
 
-Before placement the unit meets 96 MHz with 0.68 ns to spare (``make
+Before placement the unit meets 96 MHz with 1.04 ns to spare (``make
 synth-kg_lock``). Its first pipelined form missed by 2.11 ns. To close that,
 the noise scaling adds the 80-bit product in 40-bit halves, the state
 machine's phasor tests take the two cycles before the decision, the window
@@ -77,7 +78,15 @@ SNR tests are registered as the C/N0 arrives, the PLI squares and the side
 tap limit take two cycles each, the prompt average's difference is formed in
 the start cycle, and the job's remainder and multiply take their divisor and
 bits from shift registers. The window and verdict latencies grew by two
-cycles, and the arithmetic is unchanged.
+cycles, and the arithmetic is unchanged. With the code and carrier averages
+of the verdict added, the unit first missed by 0.40 ns on the path from
+``chan_cfg`` into the coast limit and then by 0.07 ns on the PLI update,
+paths that the averages do not touch but that the synthesis maps
+differently with them. The fields of ``chan_cfg`` that the state machine
+reads are therefore registered after their selection by channel, so a
+change of the configuration reaches it one cycle later, and the PLI update
+drops its select on a fresh window, which reads its counter words as zero
+anyway.
 
 A window whose generation differs from ``chan_gen`` of its channel, or whose
 channel is inactive, is accepted and dropped with a ``stale_drop`` event and
@@ -522,7 +531,9 @@ Every judged window gives one verdict: channel, generation, window end tick,
 * no slip, and the averaged phase is within 60 degrees (see Slips),
 * no saturation,
 * the window orders no slew, and its side-tap count is below two,
-* the window leaves no doubt about its phase (see below).
+* the window leaves no doubt about its phase (see below),
+* the code average has been judged and is within its limit, and the phase
+  average is within 30 degrees (see Code and carrier settling).
 
 A window that coasts, pulls in or waits for sync is never good. A slew
 applies 2,048 ticks after the window that orders it, so a 10 ms snapshot in
@@ -561,6 +572,94 @@ At 6 dB the difference of two windows' phase noise is about 29 degrees
 rms, so 90 degrees is about three standard deviations, and at 13 dB 45
 degrees is 3.2. A 3 dB power loss at 16 dB lies 2.6 standard deviations of
 the prompt amplitude below its mean.
+
+Code and carrier settling
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The slip and doubt tests look at the carrier only. A channel whose code rate
+disagrees with its carrier (a host start or a load with a wrong code rate)
+settles with its carrier locked but its code off the correlation peak,
+because the first-order DLL needs a steady error to make up the rate. At 5 Hz
+(loop gain 4 B_N = 20 per second) a rate error of 3 chip/s holds the code
+0.15 chip off. A carrier that is still pulling in from a frequency error
+keeps its phase error on one side while the loop's integrators catch up. So
+kg_lock keeps two averages per channel in word 5 of the state RAM and makes
+a window not good when either is off:
+
+* the code discriminator (``code_err``), with a limit of 0.0625 chip,
+* the phase error (``phase_err``), with a limit of 30 degrees.
+
+Both averages restart at a fresh window and on every window that is judged
+in pull-in, and hold still through coast and reacquisition, so they cover
+the windows since pull-in ended. The span counts those windows up to 255.
+Each average is X + (x - X) / 2^s, where s is the whole part of log2 of the
+span until it reaches the step's longest shift S. The average is then the
+plain mean of the windows so far, and after that an exponential average with
+a time constant of 2^S windows:
+
+========== ===== ===== ===== ===== ===== ===== ===== =====
+Step       0     1     2     3     4     5     6     7
+========== ===== ===== ===== ===== ===== ===== ===== =====
+Code, E1   7     7     6     5     4     4     4     3
+Code, E5a  8     7     6     5     4     4     4     3
+Phase, E1  3     3     1     1     0     0     0     0
+Phase, E5a 5     3     2     1     0     0     0     0
+========== ===== ===== ===== ===== ===== ===== ===== =====
+
+The code average spans 256 ms to 1.3 s and the phase average about 32 ms.
+The code is judged only once the span reaches 2^(S-2) windows, and until
+then the window is not good. The limit stays at 0.0625 chip while the span
+grows. A wider limit for the short mean would cut the false rate below, but
+an offset that is still building up after pull-in shows in the mean only
+slowly, and with limits of 0.094 and 0.078 chip below 2^(S-1) and 2^S
+windows ``make test-trk_verdict`` let eight snapshots of an E1 channel at 30
+dB-Hz through while its code was 0.10 to 0.12 chip off. For example, an
+E1 channel at 4 ms gives its first good verdict 32 windows (128 ms) after
+pull-in ends, or sooner when T_I steps up meanwhile.
+
+The limit follows from the window SNR. The normalized early-minus-late
+discriminator has a standard deviation per window of about
+sqrt(d / (4 rho) (1 + 2 / ((2 - d) rho))) chip at spacing d and window SNR
+rho = C/N0 T_I, which is 0.87 chip at 0 dB and 0.09 chip at 15 dB for E5a
+(d = 1). The DLL feeds the error back, so the average of its discriminator
+over many windows falls much faster than for independent windows, and a
+steady offset is all that remains. The table gives the standard deviation of
+the full-span code average and the chance that it passes 0.0625 chip, from a
+first-order loop with that discriminator noise (E5a, B_N 5 Hz, 3.33 Hz from
+60 ms):
+
+========= ================ ================ ================ ================
+T_I       25 dB-Hz         30 dB-Hz         35 dB-Hz         45 dB-Hz
+========= ================ ================ ================ ================
+1 ms      0.018 (6e-4)     0.015 (5e-5)     0.0064 (<1e-9)   0.0016 (<1e-9)
+4 ms      0.014 (4e-6)     0.0059 (<1e-9)   0.0029 (<1e-9)   0.0009 (<1e-9)
+10 ms     0.0091 (<1e-9)   0.0044 (<1e-9)   0.0023 (<1e-9)   0.0007 (<1e-9)
+20 ms     0.0088 (<1e-9)   0.0045 (<1e-9)   0.0024 (<1e-9)   0.0008 (<1e-9)
+40 ms     0.0097 (<1e-9)   0.0052 (<1e-9)   0.0029 (<1e-9)   0.0009 (<1e-9)
+60 ms     0.0078 (<1e-9)   0.0042 (<1e-9)   0.0023 (<1e-9)   0.0007 (<1e-9)
+80 ms     0.0066 (<1e-9)   0.0036 (<1e-9)   0.0020 (<1e-9)   0.0006 (<1e-9)
+100 ms    0.013 (1e-6)     0.0070 (<1e-9)   0.0039 (<1e-9)   0.0012 (<1e-9)
+========= ================ ================ ================ ================
+
+The false-invalid rate per window from the full-span average is therefore
+6e-4 at 25 dB-Hz and 1 ms, 5e-5 at 30 dB-Hz and 1 ms, and below 1e-5
+everywhere else from 25 to 45 dB-Hz. While the span grows, the mean of few
+windows still carries the discriminator's own noise. Over the first 2^(S+1)
+windows after pull-in the same model gives false-invalid rates of 11% (25
+dB-Hz) and 9% (30 dB-Hz) at 1 ms, 7% and 0.5% at 4 ms, 2 to 4% and 0.1 to
+0.2% from 10 to 40 ms, 7% and 1.2% at 100 ms, and at most 0.6% at 35 dB-Hz.
+A normalized discriminator loses gain at low SNR, so a channel
+whose average shows 0.0625 chip may sit further off than that. In ``make
+test-trk_verdict`` the averages held 0.135 to 0.173 chip on channels sitting
+0.14 to 0.23 chip off, and at most 0.025 chip on channels tracking normally
+at 30 dB-Hz and 0.004 chip at 40 dB-Hz.
+
+The phase limit is 30 degrees against the average over about 32 ms. The
+ATAN2 phase error of a 0 dB window has a standard deviation of about 50
+degrees, so the 32-window average at E5a 1 ms has about 6.3 degrees, and at
+15 dB and above a single window has 7 degrees or less. A carrier 3 Hz off
+turns 10.8 degrees a millisecond, so a loop that has not yet caught up holds
+its average beyond 30 degrees within a few windows.
 
 The flags of a channel change at the decision of each of its windows:
 ``state``, ``synced``, ``phase_lock``, ``coast_seen``, ``sat_seen``,
@@ -627,15 +726,17 @@ Words 8 to 15 and the bits not listed are reserved.
 State RAM
 ---------
 
-Channel *c* uses words 8c to 8c+4 of the ``kg_ram_sp`` of ``trk_ram_depth`` x
+Channel *c* uses words 8c to 8c+5 of the ``kg_ram_sp`` of ``trk_ram_depth`` x
 64: the prompt power average, the noise power average, two counter words
 (PLI and its sine average, previous phase error, time in state, lock, side
 and step counts, the previous T_I step, the stress and retry counts, the
 jump-test enable, the window SNR level, the hold times of the coast and
 saturation flags, the bit that ends the FLL part of pull-in and the bit that
-ends the fast climb) and the slip word below. Words 0 to 3 are read in the
-accepting cycle and the three after it, word 4 in the cycle after those, and
-all five are written in cycles 17 to 21 after acceptance. Per-channel flags,
+ends the fast climb), the slip word and the settle word below. Words 0 to 3
+are read in the accepting cycle and the three after it, word 4 in the cycle
+after those and word 5 in the cycle after that. Word 5 is written in the
+cycle after the condition stage, once its averages are ready, and words 0 to
+4 in cycles 17 to 21 after acceptance. Per-channel flags,
 ``synced``, restart and the request-sent bit, and the last generation seen,
 are flops.
 
@@ -651,6 +752,17 @@ Bits  Field      Meaning
 63:61 reserved   written as zero
 ===== ========== ====================================================
 
+Settle word (word 5), see Code and carrier settling:
+
+===== ========== ====================================================
+Bits  Field      Meaning
+===== ========== ====================================================
+23:0  phase_avg  phase error average, signed, 2^-24 cycle
+47:24 code_avg   code discriminator average, signed, 2^-20 chip
+55:48 span       windows since pull-in, saturating at 255
+63:56 reserved   written as zero
+===== ========== ====================================================
+
 The lock state outgrew the two counter words when the fade test, the
 two-part pull-in and the slip tests were added, since together they need
 more than 64 bits of the second word. We keep the word width at 64 and use a
@@ -659,7 +771,9 @@ still maps to the single-port SRAM macro of that size, where a wider word has
 no macro and would be built from flops, and narrowing the phasor or the PLI
 sine average would cost resolution that their averaging shifts need. The
 price is one write cycle per window. The read of word 4 falls in a cycle where
-the RAM is otherwise idle, and its data holds until the writes begin.
+the RAM is otherwise idle. Word 5 is read and written while the C/N0 is
+formed and the state machine decides, when the RAM is idle too, so it adds
+no cycle to the window.
 
 Verification
 ------------
@@ -673,8 +787,12 @@ and requests after each step:
 * E1 pull-in in two parts (the FLL off after window 17 at a still phase,
   pull-in still on after seven locked windows and over after the eighth),
   secondary sync on a complement at rotation 17 (slew fields, apply tick,
-  restart for one window, the sync window not good), track with good
-  verdicts;
+  restart for one window, the sync window not good), track with the first
+  good verdict exactly at the window where the code average is first judged;
+* at 40 ms, one window with a code discriminator of 0.1 chip still good,
+  twenty such windows not good with track and phase lock kept, good again
+  forty windows later, and one window 35 degrees off not good while the
+  next, at 2 degrees, is good;
 * a new run on an active channel that is synced, with a restart pending and a
   saturation seen: two cycles after ``chan_gen`` changes, ``coh_ctrl`` and
   every flag are fresh, and the run's first window, reported matched as kg_coh
@@ -715,15 +833,16 @@ and requests after each step:
 * the window latency (22 cycles) and the verdict latency (17 cycles) on every
   window, 17 cycles more on a window whose T_I step changed.
 
-On seed 1 the test makes 1,983 checks and all pass. It is a directed test
+On seed 1 the test makes 2,302 checks and all pass. It is a directed test
 written from this section, not a comparison with an independent model of the
 whole state machine.
 
 The slip test, the side-peak path and the verdict rule also run in closed
 loop at dump level (see the test plan): ``make test-trk_slip`` (false slips
 and injected phase steps and ramps at every T_I), ``make test-trk_side_peak``,
-``make test-trk_sync_gap``, ``make test-trk_scint`` and, in ``make
-test-long``, ``trk_slip_rate`` and ``trk_scint_full``.
+``make test-trk_sync_gap``, ``make test-trk_scint``, ``make
+test-trk_verdict`` (code rate errors and pull-in from a frequency error)
+and, in ``make test-long``, ``trk_slip_rate`` and ``trk_scint_full``.
 
 Known limitations
 -----------------
@@ -756,6 +875,17 @@ Known limitations
   one-cycle ramp over max(20 ms, 2 T_I) is flagged at every T_I, but that is
   one ramp per T_I, not a rate.
 * The stress rule is tested with directed windows only, not in closed loop.
+* The code test lags an offset that is still building up after pull-in. In
+  ``make test-trk_verdict`` (seed 1) the E1 channel at 30 dB-Hz with a code
+  rate 1 chip/s off gives four valid snapshots from 0.15 to 0.18 s with its
+  code 0.115 chip off over 200 ms, just after its average was first judged.
+* The code limit is derived from a model of the E5a EMLE discriminator. The
+  E1 VEMLE discriminator was only checked in closed loop, where normal
+  channels at 30 dB-Hz held averages up to 0.025 chip.
+* The phase limit of 30 degrees is set from the ATAN2 noise, not from the
+  loop's response to a frequency error, and has not been run on the
+  ``top_e2e_short`` case that prompted it. It costs availability under
+  scintillation: 0.686 against 0.699 in ``make test-trk_scint``.
 * At 30 dB-Hz the VEMLE DLL leaves an E1 side peak on its own within about
   0.2 s, before eight side-tap windows in a row are seen, so the half-chip
   slew fires only at 40 dB-Hz in ``make test-trk_side_peak``.

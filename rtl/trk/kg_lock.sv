@@ -224,7 +224,8 @@ module kg_lock
 
   // ---------------------------------------------------------------------------
   // State RAM: word 0 prompt power average, word 1 noise power average,
-  // words 2 and 3 counters, word 4 slip test (see the field layouts)
+  // words 2 and 3 counters, word 4 slip test, word 5 code and phase
+  // averages (see the field layouts)
   // ---------------------------------------------------------------------------
 
   logic ram_en;
@@ -241,6 +242,10 @@ module kg_lock
   kg_lock_misc_b_t misc_b_new_q;
   kg_lock_misc_c_t misc_c_q;
   kg_lock_misc_c_t misc_c_new_q;
+  kg_lock_misc_d_t settle_new;
+  logic wait_first_q;
+  logic wait_second_q;
+  logic settle_load;
   logic [63:0] p_avg_q;
   logic [63:0] n_avg_new;
   logic [63:0] p_avg_new;
@@ -300,6 +305,16 @@ module kg_lock
         ram_word = 3'd4;
         ram_wdata = misc_c_new_q;
       end
+      StWait: begin
+        ram_en   = wait_first_q;
+        ram_word = 3'd5;
+      end
+      StEarly: begin
+        ram_en = 1'b1;
+        ram_we = 1'b1;
+        ram_word = 3'd5;
+        ram_wdata = settle_new;
+      end
       default: ;
     endcase
     ram_addr = StateAddrW'({ram_chan, ram_word});
@@ -334,12 +349,25 @@ module kg_lock
     end
   end
 
-  // Word 4 is read in StStart and its data holds through StWait, since
-  // nothing else reads the RAM before the writes
+  // Word 4 is read in StStart and word 5 in the first cycle of StWait, so
+  // each is taken in the cycle after its read. Word 5 is written back in
+  // StEarly, when its averages are ready and the RAM is free.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_first_q  <= 1'b0;
+      wait_second_q <= 1'b0;
+    end else begin
+      wait_first_q  <= stage_q == StStart;
+      wait_second_q <= wait_first_q;
+    end
+  end
+
+  assign settle_load = (stage_q == StWait) && wait_second_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       misc_c_q <= '0;
-    end else if (stage_q == StWait) begin
+    end else if (stage_q == StWait && wait_first_q) begin
       misc_c_q <= fresh_q ? '0 : ram_rdata;
     end
   end
@@ -430,6 +458,8 @@ module kg_lock
   logic signed [LockPhasorW-1:0] phasor_im_q;
   logic signed [LockShortW-1:0] short_re_q;
   logic signed [LockShortW-1:0] short_im_q;
+  logic code_off_q;
+  logic unsettled_q;
   kg_lock_misc_c_t slip_word;
   kg_band_e cfg_band;
   logic [ChanW-1:0] cfg_partner;
@@ -441,47 +471,53 @@ module kg_lock
   assign ti_now = chan_ti;
 
   kg_lock_cond u_cond (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .read        (stage_q == StRead3),
-      .start       (stage_q == StStart),
-      .cn0_valid   (stage_q == StWait && est_valid),
-      .cond        (stage_q == StCond),
-      .prm         (prm_q),
-      .window      (t_q),
-      .fresh       (fresh_q),
-      .restart_avg (restart_avg),
-      .cn0_new     (cn0_new),
-      .cn0_held    (chan_cn0),
-      .p_avg       (p_avg_q),
-      .ti_next     (ti_next),
-      .misc_a      (misc_a_q),
-      .misc_b      (misc_b_q),
-      .misc_c      (misc_c_q),
-      .avg_shift   (avg_shift),
-      .noise_shift (noise_shift),
-      .pli_new     (pli_new_q),
-      .pli_sin_new (pli_sin_new_q),
-      .cn0_now     (cn0_now_q),
-      .cn0_ok      (cn0_ok_q),
-      .cn0_back    (cn0_back_q),
-      .pli_ok      (pli_ok_q),
-      .steady      (steady_q),
-      .side_early  (side_early_q),
-      .side_late   (side_late_q),
-      .stress      (stress_q),
-      .fll_quiet   (fll_quiet_q),
-      .faded       (faded_q),
-      .level_target(level_target_q),
-      .fade_run    (fade_run_q),
-      .step_cn0_ok (step_cn0_ok_q),
-      .step_fast_ok(step_fast_ok_q),
-      .jump        (jump_q),
-      .doubt       (doubt_q),
-      .phasor_re   (phasor_re_q),
-      .phasor_im   (phasor_im_q),
-      .short_re    (short_re_q),
-      .short_im    (short_im_q)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .read          (stage_q == StRead3),
+      .start         (stage_q == StStart),
+      .cn0_valid     (stage_q == StWait && est_valid),
+      .cond          (stage_q == StCond),
+      .prm           (prm_q),
+      .window        (t_q),
+      .restart_avg   (restart_avg),
+      .cn0_new       (cn0_new),
+      .cn0_held      (chan_cn0),
+      .p_avg         (p_avg_q),
+      .ti_next       (ti_next),
+      .misc_a        (misc_a_q),
+      .misc_b        (misc_b_q),
+      .misc_c        (misc_c_q),
+      .settle_load   (settle_load),
+      .settle_restart(fresh_q || chan_state == ChPullIn),
+      .settle_hold   (!fresh_q && (chan_state == ChCoast || chan_state == ChReacq)),
+      .settle_word   (kg_lock_misc_d_t'(ram_rdata)),
+      .avg_shift     (avg_shift),
+      .noise_shift   (noise_shift),
+      .pli_new       (pli_new_q),
+      .pli_sin_new   (pli_sin_new_q),
+      .cn0_now       (cn0_now_q),
+      .cn0_ok        (cn0_ok_q),
+      .cn0_back      (cn0_back_q),
+      .pli_ok        (pli_ok_q),
+      .steady        (steady_q),
+      .side_early    (side_early_q),
+      .side_late     (side_late_q),
+      .stress        (stress_q),
+      .fll_quiet     (fll_quiet_q),
+      .faded         (faded_q),
+      .level_target  (level_target_q),
+      .fade_run      (fade_run_q),
+      .step_cn0_ok   (step_cn0_ok_q),
+      .step_fast_ok  (step_fast_ok_q),
+      .jump          (jump_q),
+      .doubt         (doubt_q),
+      .phasor_re     (phasor_re_q),
+      .phasor_im     (phasor_im_q),
+      .short_re      (short_re_q),
+      .short_im      (short_im_q),
+      .settle_new    (settle_new),
+      .code_off      (code_off_q),
+      .unsettled     (unsettled_q)
   );
 
   // The state machine sees the short phasor after this window's update
@@ -645,7 +681,7 @@ module kg_lock
         verdict.gen <= t_q.gen;
         verdict.tick <= t_q.tick;
         verdict.slip <= slip;
-        verdict.good <= good && !t_q.sat;
+        verdict.good <= good && !t_q.sat && !code_off_q && !unsettled_q;
         cmd_q <= '0;
         cmd_q.op <= CmdSlew;
         cmd_q.src <= SrcLock;
@@ -826,5 +862,17 @@ module kg_lock
   assert property (@(posedge clk) disable iff (!rst_n) accept && !stale |=> !disc_txn_ready);
   assert property (@(posedge clk) disable iff (!rst_n)
                    decide |-> misc_c_new.turn < LockTurnSlip && misc_c_new.turn > -LockTurnSlip);
+  // The settle averages take five cycles after word 5 arrives
+  assert property (@(posedge clk) disable iff (!rst_n) stage_q == StCond |-> !$past(
+      settle_load, 1
+  ) && !$past(
+      settle_load, 2
+  ) && !$past(
+      settle_load, 3
+  ) && !$past(
+      settle_load, 4
+  ) && !$past(
+      settle_load, 5
+  ));
 
 endmodule

@@ -1,9 +1,10 @@
 // Window conditions of kg_lock. From the window, its fresh C/N0 and the
 // channel's counter words this registers the tests that the state machine
 // reads: lock and fade thresholds, PLI, side taps, stress, T_I step, the slip
-// phasors and the jump test. The PLI averages update in the start stage, the
-// window SNR and its tests in the cycle the fresh C/N0 arrives (cn0_valid) and
-// everything else in the condition stage.
+// phasors and the jump test, and the code and carrier tests of the verdict.
+// The PLI averages update in the start stage, the code and phase averages
+// while the C/N0 is formed, the window SNR and its tests in the cycle the
+// fresh C/N0 arrives (cn0_valid) and everything else in the condition stage.
 module kg_lock_cond
   import kg_pkg::*;
   import kg_lock_table_pkg::*;
@@ -19,7 +20,6 @@ module kg_lock_cond
 
     input kg_lock_param_t prm,
     input kg_disc_txn_t window,
-    input logic fresh,
     input logic restart_avg,
     input logic [15:0] cn0_new,
     input logic [15:0] cn0_held,
@@ -28,6 +28,10 @@ module kg_lock_cond
     input kg_lock_misc_a_t misc_a,
     input kg_lock_misc_b_t misc_b,
     input kg_lock_misc_c_t misc_c,
+    input logic settle_load,
+    input logic settle_restart,
+    input logic settle_hold,
+    input kg_lock_misc_d_t settle_word,
 
     output logic [2:0] avg_shift,
     output logic [2:0] noise_shift,
@@ -53,7 +57,10 @@ module kg_lock_cond
     output logic signed [LockPhasorW-1:0] phasor_re,
     output logic signed [LockPhasorW-1:0] phasor_im,
     output logic signed [LockShortW-1:0] short_re,
-    output logic signed [LockShortW-1:0] short_im
+    output logic signed [LockShortW-1:0] short_im,
+    output kg_lock_misc_d_t settle_new,
+    output logic code_off,
+    output logic unsettled
 );
 
   function automatic logic [15:0] magnitude(input logic signed [15:0] value);
@@ -162,11 +169,11 @@ module kg_lock_cond
       pli_new <= '0;
       pli_sin_new <= '0;
     end else if (start) begin
-      // Both averages start from zero, so one lucky window cannot show lock
-      pli_new <= 16'((fresh ? 17'sd0 : 17'(misc_a.pli))
-                     + ((fresh ? 17'(cos_q) : pli_diff) >>> prm.pli_shift));
-      pli_sin_new <= 16'((fresh ? 17'sd0 : 17'(misc_b.pli_sin))
-                         + ((fresh ? 17'(sin_q) : pli_sin_diff) >>> prm.pli_shift));
+      // Both averages start from zero, so one lucky window cannot show lock.
+      // A fresh window reads its counter words as zero, so no select on
+      // fresh is needed here.
+      pli_new <= 16'(17'(misc_a.pli) + (pli_diff >>> prm.pli_shift));
+      pli_sin_new <= 16'(17'(misc_b.pli_sin) + (pli_sin_diff >>> prm.pli_shift));
     end
   end
 
@@ -402,6 +409,120 @@ module kg_lock_cond
       phasor_im <= kg_lock_phasor_step(misc_c.phasor_im, round_sin_q, phasor_shift);
       short_re <= kg_lock_short_step(misc_c.short_re, round_cos_q, short_shift);
       short_im <= kg_lock_short_step(misc_c.short_im, round_sin_q, short_shift);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Code and carrier settling. The code discriminator and the phase error are
+  // averaged over the windows since pull-in, as a plain mean at first and then
+  // with the step's own longest shift. A channel whose code rate disagrees
+  // with its carrier settles off the correlation peak with its carrier
+  // locked, and its code average shows the offset. A carrier still pulling
+  // in from a frequency error keeps its phase error on one side.
+  // ---------------------------------------------------------------------------
+
+  localparam logic signed [LockAvgW-1:0] CodeLimit = 24'sd65536;
+  localparam logic signed [LockAvgW-1:0] PhaseLimit = 24'sd1398101;
+
+  function automatic logic [3:0] span_log(input logic [LockSpanW-1:0] span);
+    span_log = '0;
+    for (int bit_index = 1; bit_index < LockSpanW; bit_index++) begin
+      if (span[bit_index]) span_log = 4'(bit_index);
+    end
+  endfunction
+
+  kg_lock_misc_d_t settle_q;
+  logic [LockSpanW-1:0] span_next_q;
+  logic signed [LockAvgW:0] code_diff_q;
+  logic signed [LockAvgW:0] phase_diff_q;
+  logic [3:0] code_max_q;
+  logic [3:0] phase_max_q;
+  logic [3:0] span_log_q;
+  logic [3:0] code_shift_q;
+  logic [3:0] phase_shift_q;
+  logic code_judged_q;
+  logic signed [LockAvgW:0] code_step_q;
+  logic signed [LockAvgW:0] phase_step_q;
+  logic signed [LockAvgW-1:0] code_avg_q;
+  logic signed [LockAvgW-1:0] phase_avg_q;
+  logic hold_q;
+  logic unused_settle;
+
+  assign unused_settle = ^settle_q.reserved;
+
+  // The stored word arrives once, and every later step is registered in each
+  // cycle from the held values, so the averages are ready five cycles later
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_q <= '0;
+      hold_q   <= 1'b0;
+    end else if (settle_load) begin
+      settle_q <= settle_restart ? '0 : settle_word;
+      hold_q   <= settle_hold;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      span_next_q <= '0;
+      code_diff_q <= '0;
+      phase_diff_q <= '0;
+      code_max_q <= '0;
+      phase_max_q <= '0;
+      span_log_q <= '0;
+      code_shift_q <= '0;
+      phase_shift_q <= '0;
+      code_judged_q <= 1'b0;
+      code_step_q <= '0;
+      phase_step_q <= '0;
+      code_avg_q <= '0;
+      phase_avg_q <= '0;
+    end else begin
+      // Differences and the span with this window
+      span_next_q <= (settle_q.span == '1) ? settle_q.span : settle_q.span + 1'b1;
+      code_diff_q <= (LockAvgW + 1)'($signed(
+          {window.code_err, 6'd0}
+      )) - (LockAvgW + 1)'(settle_q.code_avg);
+      phase_diff_q <= (LockAvgW + 1)'($signed(
+          {window.phase_err, 8'd0}
+      )) - (LockAvgW + 1)'(settle_q.phase_avg);
+      code_max_q <= kg_lock_code_shift(window.band, window.ti_step);
+      phase_max_q <= kg_lock_phase_shift(window.band, window.ti_step);
+
+      // Shifts: the whole span until it reaches the step's longest
+      span_log_q <= span_log(span_next_q);
+      code_shift_q <= (span_log_q < code_max_q) ? span_log_q : code_max_q;
+      phase_shift_q <= (span_log_q < phase_max_q) ? span_log_q : phase_max_q;
+      code_judged_q <= 5'(span_log_q) + 5'd2 >= 5'(code_max_q);
+
+      code_step_q <= code_diff_q >>> code_shift_q;
+      phase_step_q <= phase_diff_q >>> phase_shift_q;
+      code_avg_q <= LockAvgW'((LockAvgW + 1)'(settle_q.code_avg) + code_step_q);
+      phase_avg_q <= LockAvgW'((LockAvgW + 1)'(settle_q.phase_avg) + phase_step_q);
+    end
+  end
+
+  // A coast or reacquisition window leaves the word as it was
+  always_comb begin
+    settle_new = settle_q;
+    if (!hold_q) begin
+      settle_new.reserved = '0;
+      settle_new.span = span_next_q;
+      settle_new.code_avg = code_avg_q;
+      settle_new.phase_avg = phase_avg_q;
+    end
+  end
+
+  // The code is judged from a quarter of the step's longest span on. The
+  // limit does not widen before the span is full, because an offset that is
+  // still building up shows in the mean only slowly.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      code_off  <= 1'b0;
+      unsettled <= 1'b0;
+    end else if (cond) begin
+      code_off  <= !code_judged_q || (code_avg_q > CodeLimit) || (code_avg_q < -CodeLimit);
+      unsettled <= (phase_avg_q > PhaseLimit) || (phase_avg_q < -PhaseLimit);
     end
   end
 

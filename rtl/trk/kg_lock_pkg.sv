@@ -86,6 +86,39 @@ package kg_lock_pkg;
     logic signed [LockPhasorW-1:0] phasor_im;
   } kg_lock_misc_c_t;
 
+  // Settle word of the state RAM, word 5 of a channel: averages of the code
+  // discriminator in 2^-20 chip and of the phase error in 2^-24 cycle over
+  // the windows since pull-in, and the number of those windows
+  localparam int unsigned LockAvgW = 24;
+  localparam int unsigned LockSpanW = 8;
+
+  typedef struct packed {
+    logic [7:0] reserved;
+    logic [LockSpanW-1:0] span;
+    logic signed [LockAvgW-1:0] code_avg;
+    logic signed [LockAvgW-1:0] phase_avg;
+  } kg_lock_misc_d_t;
+
+  // Longest averaging shifts of one T_I step, 256 ms to 1 s for the code
+  // and near 32 ms for the phase
+  function automatic logic [3:0] kg_lock_code_shift(input kg_band_e band,
+                                                    input logic [TiStepW-1:0] step);
+    logic [3:0] e1_shift [8];
+    logic [3:0] e5a_shift[8];
+    e1_shift = '{4'd7, 4'd7, 4'd6, 4'd5, 4'd4, 4'd4, 4'd4, 4'd3};
+    e5a_shift = '{4'd8, 4'd7, 4'd6, 4'd5, 4'd4, 4'd4, 4'd4, 4'd3};
+    kg_lock_code_shift = (band == BandE1) ? e1_shift[step] : e5a_shift[step];
+  endfunction
+
+  function automatic logic [3:0] kg_lock_phase_shift(input kg_band_e band,
+                                                     input logic [TiStepW-1:0] step);
+    logic [3:0] e1_shift [8];
+    logic [3:0] e5a_shift[8];
+    e1_shift = '{4'd3, 4'd3, 4'd1, 4'd1, 4'd0, 4'd0, 4'd0, 4'd0};
+    e5a_shift = '{4'd5, 4'd3, 4'd2, 4'd1, 4'd0, 4'd0, 4'd0, 4'd0};
+    kg_lock_phase_shift = (band == BandE1) ? e1_shift[step] : e5a_shift[step];
+  endfunction
+
   // Noise power ratio of adjacent T_I steps, epochs(new) / epochs(old) in
   // 2^-13, with bit 16 set when the pair is adjacent or equal
   localparam int unsigned LockRatioW = 16;
