@@ -1071,6 +1071,18 @@ Test                      Case and pass condition
                           epoch and the next step) for 3 s after 1.5 s of
                           settling. Fewer than 1 in 1,000 valid 10 ms
                           snapshots may be a miss.
+``trk_verdict``           Four channels (E1 and E5a at 30 and 40 dB-Hz, T_I
+                          target 20 ms) start with a code rate 1 to 2.5 chip/s
+                          off the carrier's, so the first-order DLL settles
+                          0.1 to 0.25 chip off, and four like them start
+                          normally, for 4 s. Then eight channels pull in from
+                          6 and 12 Hz off with the phase 59 degrees from the
+                          nearer lock point. No valid snapshot may have the
+                          code more than 0.1 chip off (mean of the 20
+                          snapshots around it) or the carrier more than 3 Hz
+                          off. After 1.5 s the offset channels must have no
+                          valid snapshot and the normal ones an availability
+                          of at least 0.9.
 ``trk_slip_rate``         ``make test-long`` only. The shipped size: 64
                           channels at 30 dB-Hz, on both bands, more channels
                           at the longer steps (1, 1, 2, 3, 5, 6, 7, 7 per
@@ -1363,9 +1375,26 @@ one-cycle ramp makes the loop lose a cycle at every T_I (0.95 to 1.03 cycle
 against the truth) and is flagged at every T_I, at 1, 4 and 10 ms by the turn
 test of the short phasor.
 
-``make test-trk_scint``: 1,678 valid snapshots out of 2,400 (availability
-0.699) and no miss. Before the doubt rule of kg_lock it had 1,729 and one
-miss (E1 at 30 dB-Hz).
+``make test-trk_scint``: 1,647 valid snapshots out of 2,400 (availability
+0.686) and no miss. Before the code and carrier tests of the verdict it had
+1,678 (0.699), and before the doubt rule of kg_lock 1,729 and one miss (E1 at
+30 dB-Hz).
+
+``make test-trk_verdict`` (seed 1, 4 s a part): the offset channels sit
+0.136 (E5a, 30 dB-Hz), 0.161 (E1, 30 dB-Hz), 0.159 (E5a, 40 dB-Hz) and 0.227
+chip (E1, 40 dB-Hz) off the truth and have no valid snapshot after 1.5 s.
+The code averages that kg_lock held reached 0.135 to 0.173 chip on them and
+at most 0.025 chip on the normal channels. The normal channels keep an
+availability of 0.980 (30 dB-Hz) and 1.000 (40 dB-Hz), the same as without
+the tests. The test fails: the E1 channel at 30 dB-Hz gives four valid
+snapshots from 0.15 to 0.18 s with its code 0.115 chip off over 200 ms,
+while its offset is still building up and its code average has only just
+been judged. With the kg_lock of before these tests the offset channels were
+valid in 229, 189, 247 and 248 of about 248 snapshots (E1 at 40 dB-Hz with a
+smaller rate error, 0.057 chip off), and one E1 pull-in channel at 30 dB-Hz
+had a valid snapshot 3.66 Hz off the truth. The pull-in channels have no
+snapshot beyond 3 Hz (the worst valid one is 2.30 Hz off) and keep 270 to
+377 valid snapshots of about 396, against 270 to 382 before.
 
 ``make test-trk_slip_detect`` (outside CI, 16 events a point, 236 CPU
 seconds): each cell gives the events in which the loop lost or gained a

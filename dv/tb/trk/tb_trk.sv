@@ -590,6 +590,7 @@ module tb_trk #(
   localparam int TiMs[8] = '{1, 4, 10, 20, 40, 60, 80, 100};
 
   `include "trk_tests_integrity.svh"
+  `include "trk_tests_verdict.svh"
 
   // Use case 1 acceptance on E5a-Q: one channel per T_I step
   task automatic test_e5a_ti(input int seed, input real seconds);
@@ -962,6 +963,7 @@ module tb_trk #(
       "slip_detect": test_slip_detect(seed, runs);
       "fade_seeds": test_fade_seeds(seed);
       "sync_gap": test_sync_gap(seed);
+      "verdict": test_verdict(seed, seconds);
       "scint": test_scint(seed, seconds, scenario);
       "acq_start": test_acq_start(seed, runs);
       "e1_ti": test_e1_ti(seed, seconds, runs);

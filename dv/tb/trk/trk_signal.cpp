@@ -215,6 +215,14 @@ void trk_level(int chan, double at_s, double rel_db) {
 // carrier sees no prompt loss from the DLL
 void trk_ideal_code(int chan, int on) { channels[chan].ideal_code = on != 0; }
 
+// Moves the code rate of a channel just started by chips_per_s away from the
+// carrier's, as a host start or load with a wrong code rate would
+void trk_code_rate_error(int chan, double chips_per_s) {
+  Channel &ch = channels[chan];
+  ch.code_rate = static_cast<uint32_t>(static_cast<int64_t>(ch.code_rate) +
+                                       std::llround(chips_per_s / kTickHz * kTwoPow32));
+}
+
 void trk_rate(int chan, long long apply_tick, int gen, int carr_rate, int code_rate) {
   Command cmd{apply_tick, 0, gen, carr_rate, static_cast<uint32_t>(code_rate), 0, 0, 0};
   enqueue(channels[chan], cmd);

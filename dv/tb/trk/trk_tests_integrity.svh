@@ -24,6 +24,8 @@ longint snap_tick[NumChan][$];
 bit snap_flags_ok[NumChan][$];
 kg_lock_flags_t snap_flags[NumChan][$];
 real snap_err[NumChan][$];
+real snap_code[NumChan][$];
+real snap_freq[NumChan][$];
 
 always @(posedge clk) begin
   if (rst_n && verdict_valid) begin
@@ -55,6 +57,8 @@ task automatic integrity_clear(input int chan);
   snap_flags_ok[chan].delete();
   snap_flags[chan].delete();
   snap_err[chan].delete();
+  snap_code[chan].delete();
+  snap_freq[chan].delete();
   side_slews[chan] = 0;
   side_slew_tick[chan] = -1;
   side_slew_value[chan] = '0;
@@ -98,6 +102,8 @@ task automatic integrity_run();
         snap_flags_ok[chan].push_back(f.state == ChTrack && f.phase_lock && f.synced && !f.coast_seen
                                       && !f.sat_seen && !coast_before[chan]);
         snap_err[chan].push_back(err);
+        snap_code[chan].push_back(trk_code_err(chan));
+        snap_freq[chan].push_back(trk_freq_err(chan));
         coast_before[chan] = f.coast_seen || f.state == ChCoast;
         snap += SnapTicks;
       end

@@ -60,10 +60,10 @@ test-trk_latency: trk-build-shipped
 
 # Integrity: model correlation shape, side peak start, slips, sync verdict and
 # scintillation (short runs here, the full sets in test-long)
-TESTS += trk_boc_shape trk_side_peak trk_slip trk_sync_gap trk_scint
+TESTS += trk_boc_shape trk_side_peak trk_slip trk_sync_gap trk_scint trk_verdict
 LONG_TESTS += trk_slip_rate trk_scint_full trk_slip_detect trk_fade_seeds
 
-.PHONY: test-trk_boc_shape test-trk_side_peak test-trk_slip test-trk_sync_gap test-trk_scint \
+.PHONY: test-trk_boc_shape test-trk_side_peak test-trk_slip test-trk_sync_gap test-trk_scint test-trk_verdict \
 	test-trk_slip_rate test-trk_scint_full test-trk_slip_detect test-trk_fade_seeds
 
 test-trk_boc_shape: trk-build-small
@@ -80,6 +80,9 @@ test-trk_sync_gap: trk-build-small
 
 test-trk_scint: trk-build-small
 	$(call trk_run,small,scint,+seconds=3 +scenario=severe)
+
+test-trk_verdict: trk-build-small
+	$(call trk_run,small,verdict,+seconds=4)
 
 test-trk_slip_rate: trk-build-shipped
 	$(call trk_run,shipped,slip_rate,+seconds=25)

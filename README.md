@@ -111,7 +111,8 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Detection at +5 kHz and 30 dB-Hz with the satellite a quarter chip and half a Doppler step off a cell, for information | 0.000 of 472 trials in any of the four cells around it | `make test-acqv_doppler` |
 | E1 decimator against the model's, 400,000 samples, 61 code-rate words | every sum exact | `make test-acq_decim` |
 | Scintillation, five scenarios from S4 0.2 to 0.9, E1 and E5a at 30 and 40 dB-Hz, 64 channels for 3 s each, misses per 1,000 valid epochs (availability) | weak 0 (0.927), moderate 0 (0.921), mid 0.30 (0.875), strong 0.33 (0.792), severe 0.86 (0.726): 22 misses in 81,220, the worst 93.7 degrees | `make test-trk_scint_full` (outside CI) |
-| Scintillation, severe scenario, eight channels for 3 s | no miss in 1,678 valid epochs (availability 0.699) | `make test-trk_scint` |
+| Scintillation, severe scenario, eight channels for 3 s | no miss in 1,647 valid epochs (availability 0.686) | `make test-trk_scint` |
+| Code rate 1 to 2.5 chip/s off the carrier's (0.14 to 0.23 chip off), E1 and E5a at 30 and 40 dB-Hz, and pull-in from 6 and 12 Hz | no valid snapshot of the offset channels after 1.5 s; normal channels keep availability 0.98 and 1.00; no valid pull-in snapshot beyond 3 Hz. Fails on four early snapshots of the E1 channel at 30 dB-Hz, see Known issues | `make test-trk_verdict` |
 | Dump to command, 64 channels dumping in one tick | 2,158 cycles worst against 8,192 to the apply tick (100 us requirement: 9,600 cycles) | `make test-trk_latency` |
 | PLL jitter against the coherent expression, both bands at 20 to 100 ms, 25 to 40 dB-Hz every 2.5 dB, ±5 % confidence | 0.99 to 1.15 of it at 30 to 40 dB-Hz on both bands; misses at 25 dB-Hz (E1 at 20 to 80 ms, 1.22 to 1.35; E5a at 20 and 100 ms, 1.18 and 1.16) and at 27.5 dB-Hz on E1 (20, 60 and 80 ms, 1.16 to 1.21), see Known issues | `make test-trk_jitter_full` (outside CI), `make test-trk_jitter`, `make test-trk_jitter_e5a` |
 | Noncoherent map against the model, 256 lanes | 4,096 cells bit-exact | `make test-acqv_map_full` |
@@ -210,7 +211,7 @@ kg_handover to the total of this run.
 | kg_coh | 21,038 | 2,516 | 0.327 | 1 | 0.150 | 3.59 | 0.0 | 0 |
 | kg_disc | 101,636 | 7,575 | 1.315 | 0 | 0.000 | -0.05 | -0.1 | 2 |
 | kg_loop | 67,527 | 6,131 | 0.964 | 1 | 0.150 | 0.07 | 0.0 | 0 |
-| kg_lock | 90,460 | 7,153 | 1.155 | 1 | 0.150 | 0.68 | 0.0 | 0 |
+| kg_lock | 94,022 | 7,411 | 1.203 | 1 | 0.150 | 1.04 | 0.0 | 0 |
 | kg_handover (registered probe tick) | 21,025 | 2,667 | 0.340 | 0 | 0.000 | 0.73 | 0.0 | 0 |
 | kg_meas | 139,549 | 13,627 | 2.020 | 12 | 1.800 | -41.36 | -385198.1 | 9,706 |
 | kg_host | 196,563 | 27,902 | 3.239 | 5 | 0.683 | -102.38 | -16411.4 | 391 |
@@ -227,7 +228,7 @@ kg_handover to the total of this run.
 | kg_coh | `u_state_ram.g_macro_512x64.u_macro` | `old_state[0]$_DFF_P_` | 3.59 | 0 |
 | kg_disc | `raw_mag_q[2][0]$_DFFE_PP_` | `num_q[51]$_DFFE_PP_` | -0.05 | 30 |
 | kg_loop | `cycle_q[2]$_DFFE_PN0P_` | `mul_q[33]$_DFFE_PN0P_` | 0.07 | 28 |
-| kg_lock | `chan_cfg[3299]` | `u_fsm.coast_over_q$_DFFE_PN0P_` | 0.68 | 22 |
+| kg_lock | `t_q[469]$_DFFE_PN0P_` | `u_cond.faded$_DFFE_PN0P_` | 1.04 | 24 |
 | kg_handover (registered probe tick) | `source_q[3]$_DFFE_PN0P_` | `cmd[297]` | 0.73 | 23 |
 | kg_meas | `order[115]$_DFF_PN0_` | `u_valid.row_good[79]$_DFF_PN0_` | -41.36 | 16 |
 | kg_host | `u_prompt_skid.rd_ptr[0]$_DFFE_PN0P_` | `u_prompt_skid.u_ram.rd_data[0]$_DFFE_PP_` | -102.38 | 4 |
@@ -298,23 +299,27 @@ Top level:
   entered track, carries a Doppler 3.22 Hz from the truth against the
   checker's 3 Hz. That channel's carrier ran 3.5 to 5.8 Hz above the truth
   from 230 ms, through the end of pull-in, and was still converging when its
-  window was judged good, because the verdict has no test of frequency
-  settling. The slow pull-in is described under `top_e2e` below. The same
+  window was judged good, because the verdict then had no test of frequency
+  settling. The verdict now also needs the phase error, averaged over about
+  32 ms, within 30 degrees (kg_lock section), but this run has not been
+  repeated with it. The slow pull-in is described under `top_e2e` below. The same
   record was 2.43 Hz off before the handover fix below, which changed the
   channel's noise path. The test takes 11.6 CPU-minutes of simulation, above
   the 10 we aim at for one CI test, because the two secondary syncs need
   100 ms of signal each.
-* kg_lock's verdict has no code-tracking condition, so a channel whose DLL
-  settles off the signal is judged good while its carrier is locked. Before
-  kg_handover derived the E5a code rate from the carrier, it loaded ten times
-  the E1 source's code rate, and with it ten times the E1 DLL's correction of
-  the moment. In `top_e2e_short` that was 590 units (3.3 chip/s) too high.
-  The first-order DLL keeps such an offset for the whole run, so the channel
-  settled 0.18 chip off the truth with its discriminator reading about
-  0.13 chip in every window, and its last record was flagged valid. A host
-  start or load whose code rate disagrees with its carrier rate still leaves
-  such a bias (see the kg_loop section of the units documentation), and no
-  verdict catches it. A code-lock test is not built.
+* A channel whose code rate disagrees with its carrier (a host start or
+  load with a wrong code rate) settles off the correlation peak with its
+  carrier locked. kg_lock's verdict now fails once the code discriminator,
+  averaged over the windows since pull-in, passes 0.0625 chip, and judges
+  the code only from 2^(S-2) windows after pull-in. While the offset is
+  still building up it can pass: in `make test-trk_verdict` the E1 channel
+  at 30 dB-Hz gives four valid snapshots from 0.15 to 0.18 s with its code
+  0.115 chip off over 200 ms (it sits 0.161 chip off later, with no valid
+  snapshot). The average also costs valid verdicts in the first windows
+  after pull-in, about 10% at 1 ms and 25 to 30 dB-Hz in the design model,
+  and the code is not judged, so no verdict is good, for 2^(S-2) windows
+  (128 ms for E1 at 4 ms). `top_e2e_short` and `top_e2e` have not been run
+  with it.
 * `top_e2e` (48 dB-Hz, in `make test-long`, 14.2 CPU-minutes of simulation)
   passes every step of the flow, and the active-loaded E5a channel gives
   five valid records within 0.0093 chip of the truth. Its checker fails
@@ -411,7 +416,7 @@ Implementation and flow:
   kg_corr, kg_meas and kg_host say little about their logic. Every unit is
   timed with the same budget of 0.4 of the period on each input and output,
   not with the delays that kg_top gives it. Apart from kg_disc, none of these paths has
-  been pipelined. kg_coh (+3.59 ns), kg_loop (+0.07 ns), kg_lock (+0.68 ns)
+  been pipelined. kg_coh (+3.59 ns), kg_loop (+0.07 ns), kg_lock (+1.04 ns)
   and kg_handover (+0.73 ns, with its probe tick registered) now meet the
   clock.
 * kg_fe has not been synthesized since the AGC's blanking limit and the
