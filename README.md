@@ -113,7 +113,8 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Detection at +5 kHz and 30 dB-Hz with the satellite a quarter chip and half a Doppler step off a cell, for information | 0.000 of 472 trials in any of the four cells around it | `make test-acqv_doppler` |
 | E1 decimator against the model's, 400,000 samples, 61 code-rate words | every sum exact | `make test-acq_decim` |
 | Scintillation, five scenarios from S4 0.2 to 0.9, E1 and E5a at 30 and 40 dB-Hz, 64 channels for 3 s each, misses per 1,000 valid epochs (availability) | weak 0 (0.927), moderate 0 (0.921), mid 0.30 (0.875), strong 0.33 (0.792), severe 0.86 (0.726): 22 misses in 81,220, the worst 93.7 degrees | `make test-trk_scint_full` (outside CI) |
-| Scintillation, severe scenario, eight channels for 3 s | no miss in 1,678 valid epochs (availability 0.699) | `make test-trk_scint` |
+| Scintillation, severe scenario, eight channels for 3 s | no miss in 1,647 valid epochs (availability 0.686) | `make test-trk_scint` |
+| Code rate 1 to 2.5 chip/s off the carrier's (0.14 to 0.23 chip off), E1 and E5a at 30 and 40 dB-Hz, and pull-in from 6 and 12 Hz | no valid snapshot of the offset channels after 1.5 s; normal channels keep availability 0.98 and 1.00; no valid pull-in snapshot beyond 3 Hz. Fails on four early snapshots of the E1 channel at 30 dB-Hz, see Known issues | `make test-trk_verdict` |
 | Dump to command, 64 channels dumping in one tick | 2,158 cycles worst against 8,192 to the apply tick (100 us requirement: 9,600 cycles) | `make test-trk_latency` |
 | Mean carrier phase error of settled track windows, E1 at 48 dB-Hz climbing to 100 ms, eight channels | -0.05 degrees (limit 3); before 2 s the pull-in transient, -14.4 degrees on average at 4 ms and -0.6 at 100 ms, up to -27.8 on one channel (see Known issues) | `make test-trk_bias` |
 | The same on both bands at 35 to 48 dB-Hz, targets 10 or 12 ms and 100 ms | mean phase error within 0.08 degrees; C/N0 -0.14 to +0.39 dB from the model's, scatter 1.1 to 1.34 dB a window, one 12-window run in five 1 dB high or more (see Known issues) | `make test-trk_bias_sweep` (outside CI) |
@@ -350,26 +351,27 @@ Tracking and integrity:
 
 Top level:
 
-* `top_e2e_short` takes 10.9 CPU-minutes of simulation, above the 10 we aim
-  at for one CI test, because the two secondary syncs need 100 ms of signal
-  each. kg_lock's verdict has no test of frequency settling. While E5a
-  pull-in still ran the FLL part, the idle-loaded E5a channel of this test
-  pulled in slowly, and its only valid record, judged good 10 ms after it
-  entered track, was 3.22 Hz from the truth's Doppler.
-* kg_lock's verdict has no code-tracking condition, so a channel whose DLL
-  settles off the signal is judged good while its carrier is locked. Before
-  kg_handover derived the E5a code rate from the carrier, it loaded ten times
-  the E1 source's code rate, and with it ten times the E1 DLL's correction of
-  the moment. In `top_e2e_short` that was 590 units (3.3 chip/s) too high.
-  The first-order DLL keeps such an offset for the whole run, so the channel
-  settled 0.18 chip off the truth with its discriminator reading about
-  0.13 chip in every window, and its last record was flagged valid. A host
-  start or load whose code rate disagrees with its carrier rate still leaves
-  such a bias (see the kg_loop section of the units documentation), and no
-  verdict catches it. A code-lock test is not built.
-* `top_slip_validity` (100 ms windows, in `make test-long`) needs 790 ms of
-  signal (about 65 CPU-minutes) and has not run to the end. `meas_unit`
-  covers the validity rule at unit level and `trk_sync_gap` at dump level.
+* `top_e2e_short` and `top_e2e` pass on the design before the verdict's
+  code and phase-average conditions, and have not yet been run with them.
+* A channel whose code rate disagrees with its carrier (a host start or
+  load with a wrong code rate) settles off the correlation peak with its
+  carrier locked. kg_lock's verdict now fails once the code discriminator,
+  averaged over the windows since pull-in, passes 0.0625 chip, and judges
+  the code only from 2^(S-2) windows after pull-in. While the offset is
+  still building up it can pass: in `make test-trk_verdict` the E1 channel
+  at 30 dB-Hz gives four valid snapshots from 0.15 to 0.18 s with its code
+  0.115 chip off over 200 ms (it sits 0.161 chip off later, with no valid
+  snapshot). The average also costs valid verdicts in the first windows
+  after pull-in, about 10% at 1 ms and 25 to 30 dB-Hz in the design model,
+  and the code is not judged, so no verdict is good, for 2^(S-2) windows
+  (128 ms for E1 at 4 ms). `top_e2e_short` and `top_e2e` have not been run
+  with it.
+* `top_slip_validity` (100 ms windows, in `make test-long`) needs 905 ms of
+  signal (about 33 CPU-minutes) and has not run to the end in that form. The
+  790 ms version passed its testbench with all 11 covered records invalid,
+  but its checker wanted the new slip count in records that were taken
+  before the slipped window closed. The run now goes on until records
+  taken after the slip was counted are released.
 * `top_loop_latency` (64 channels at the shipped size, in `make test-long`)
   has not been run. Its eight-channel version passes in `make test`.
 
