@@ -159,6 +159,7 @@ def job_records(log):
         pending = [job for job in jobs if job["result"] is None]
         if kind == "ACC":
             jobs.append({"id": int(line[5]), "source": line[1], "accept_cycle": int(line[2]),
+                         "accept_tick": int(line[3]),
                          "accept": int(line[4]), "s0": [], "result": None, "cmd": None, "map": None,
                          "regs": {}})
         elif kind == "REFUSED":
@@ -596,6 +597,16 @@ def case_doppler(lanes):
 AIDED_SPANS = {"window": 0, "cold": 340_000, "verify_fail": 560_000, "queue": 620_000, "generation": 960_000}
 
 
+# A window job and its map read-back take about 25,100 ticks
+WINDOW_FIRST_TICK = 1000
+WINDOW_GAP_TICKS = 26_000
+WINDOW_ACCEPT_TICKS = 4
+
+
+def window_tick(number):
+    return AIDED_SPANS["window"] + WINDOW_FIRST_TICK + number * WINDOW_GAP_TICKS
+
+
 def case_aided(lanes):
     case = Case("aided", lanes, 41)
     spans = AIDED_SPANS
@@ -605,7 +616,10 @@ def case_aided(lanes):
     window_hz = hz(1500.0)
     case.signals.append({"half_chip": 1000, "doppler": window_hz, "cn0": 45.0, "phase": 0.2,
                          "first": 0, "last": spans["cold"] - 10_000, "name": "window"})
-    for offset in am.zigzag():
+    # Each window job is offered on its own tick, so its dwell sees the same samples however long
+    # the map read-back of the job before it takes
+    for number, offset in enumerate(am.zigzag()):
+        case.script.append(f"until {window_tick(number)}")
         case.job(mode=am.AIDED, id=next(ident), code_half_chip=1000 - offset, carr_rate=am.s32(window_hz),
                  dwell_ms_m1=0, rounds_m1=0, verify_m=0, verify_n=0, threshold_mult=16 * 256)
 
@@ -1028,6 +1042,10 @@ def check_aided(name, folder):
     # Window positions
     for number, offset in enumerate(am.zigzag()):
         job, record, outcome = by_id[number]
+        late = (record["accept_tick"] - window_tick(number)) % (1 << 32)
+        if late > WINDOW_ACCEPT_TICKS:
+            checker.fail(f"window offset {offset:+d}: accepted at tick {record['accept_tick']}, "
+                         f"{window_tick(number)} scheduled")
         result = record["result"]
         if not (result["detected"] and result["code_half_chip"] == signals["window"]["half_chip"]):
             checker.fail(f"window offset {offset:+d}: detected {result['detected']} at {result['code_half_chip']}")

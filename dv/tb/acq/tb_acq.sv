@@ -290,6 +290,10 @@ module tb_acq
     end
   endtask
 
+  // Reads are pipelined in the design, so the testbench takes the answer
+  // whenever it comes rather than on a fixed cycle
+  localparam int unsigned ReadWaitCycles = 8;
+
   task automatic host_read(input logic [15:0] addr, output logic [31:0] data);
     @(negedge clk);
     rd_req.write = 1'b0;
@@ -299,7 +303,9 @@ module tb_acq
     do @(posedge clk); while (!rd_req_ready);
     @(negedge clk);
     rd_req_valid = 1'b0;
-    check(rd_rsp_valid, "read response one cycle after acceptance");
+    for (int wait_cycles = 1; wait_cycles < ReadWaitCycles && !rd_rsp_valid; wait_cycles++)
+      @(negedge clk);
+    check(rd_rsp_valid, $sformatf("read response within %0d cycles of acceptance", ReadWaitCycles));
     data = rd_rsp.data;
   endtask
 

@@ -320,6 +320,7 @@ module tb_acqv;
   // Script tasks drive and sample at the falling edge, so a value seen there is
   // the one the design samples at the next rising edge
   bit read_busy = 1'b0;
+  localparam int unsigned ReadWaitCycles = 8;
 
   task automatic host_read(input logic [15:0] addr, output logic [31:0] data);
     bit accepted;
@@ -336,8 +337,13 @@ module tb_acqv;
     end while (!accepted);
     rd_req_valid = 1'b0;
     #1;
+    for (int wait_cycles = 1; wait_cycles < ReadWaitCycles && !rd_rsp_valid; wait_cycles++) begin
+      @(negedge clk);
+      #1;
+    end
     if (!rd_rsp_valid)
-      log_error($sformatf("no read response one cycle after acceptance (0x%h)", addr));
+      log_error($sformatf(
+                "no read response within %0d cycles of acceptance (0x%h)", ReadWaitCycles, addr));
     data = rd_rsp.data;
     read_busy = 1'b0;
   endtask
