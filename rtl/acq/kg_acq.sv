@@ -136,6 +136,8 @@ module kg_acq
   logic rsp_in_map;
   logic rsp_write;
   logic [31:0] rsp_reg_data;
+  logic rsp_valid;
+  logic [31:0] rsp_data;
   logic load_dropped;
 
   // Ports open one cycle after reset ends
@@ -343,13 +345,13 @@ module kg_acq
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_rsp_valid <= 1'b0;
+      rsp_valid    <= 1'b0;
       rsp_from_map <= 1'b0;
       rsp_in_map   <= 1'b0;
       rsp_write    <= 1'b0;
       rsp_reg_data <= '0;
     end else begin
-      rd_rsp_valid <= rd_req_valid && rd_req_ready;
+      rsp_valid    <= rd_req_valid && rd_req_ready;
       rsp_from_map <= is_map;
       rsp_in_map   <= in_map;
       rsp_write    <= rd_req.write;
@@ -384,11 +386,23 @@ module kg_acq
 
   always_comb begin
     if (rsp_write) begin
-      rd_rsp.data = '0;
+      rsp_data = '0;
     end else if (rsp_from_map) begin
-      rd_rsp.data = rsp_in_map ? 32'(map_rd_data) : '0;
+      rsp_data = rsp_in_map ? 32'(map_rd_data) : '0;
     end else begin
-      rd_rsp.data = rsp_reg_data;
+      rsp_data = rsp_reg_data;
+    end
+  end
+
+  // The answer is registered once more, because the map macro's clock to
+  // output leaves no room for the host's input budget
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_rsp_valid <= 1'b0;
+      rd_rsp       <= '0;
+    end else begin
+      rd_rsp_valid <= rsp_valid;
+      rd_rsp.data  <= rsp_data;
     end
   end
 
@@ -408,7 +422,7 @@ module kg_acq
       !open |-> !rd_req_ready && !host_job_ready && !chan_job_ready);
   a_response_follows_request :
   assert property (@(posedge clk) disable iff (!rst_n) rd_rsp_valid |-> $past(
-      rd_req_valid && rd_req_ready
+      rd_req_valid && rd_req_ready, 2
   ));
 
 endmodule
