@@ -102,6 +102,7 @@ module kg_acq_ctrl
   logic unused_job_fields;
 
   // Time-base link
+  logic [TickW-1:0] time_now_q;
   logic [TickW-1:0] sample_tick;
   logic [QuarterW-1:0] snap_count;
   logic mod_start;
@@ -168,9 +169,20 @@ module kg_acq_ctrl
   logic [13:0] load_chip;
   logic [31:0] load_frac;
 
+  // Receiver time is registered on entry. The strobes that start the modulo
+  // and the load multiplier are delayed by the same cycle, so both still take
+  // the tick of the sample strobe.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      time_now_q <= '0;
+    end else begin
+      time_now_q <= time_now;
+    end
+  end
+
   // A decimated sample belongs to the middle of its sum, some ticks before
   // its strobe
-  assign sample_tick = time_now - TickW'(param[3][7:0]);
+  assign sample_tick = time_now_q - TickW'(param[3][7:0]);
 
   assign busy = (state != StIdle);
   assign job_id = job_reg.id;
@@ -550,10 +562,18 @@ module kg_acq_ctrl
   end
 
   assign job_ready = (state == StIdle);
-  assign mod_start = (state == StSnap) && sample_valid;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mod_start <= 1'b0;
+      load_mult_start <= 1'b0;
+    end else begin
+      mod_start <= (state == StSnap) && sample_valid;
+      load_mult_start <= (state == StLoadSnap) && sample_valid;
+    end
+  end
+
   assign scale_start = (state == StTickMod) && mod_done;
   assign thr_start = (state == StDwell) && dwell_done;
-  assign load_mult_start = (state == StLoadSnap) && sample_valid;
 
   // Dwell request
   assign dwell_start = (state == StStart);
