@@ -518,8 +518,8 @@ and foreign responses. The code RAM is written through the memory's host
 port. ``cmd_ready`` is high in 40 % of cycles, and the testbench checks that
 a waiting load command holds still. It also checks that no port is ready and
 no output valid in reset or in the first cycle after it, that every read is
-answered exactly one cycle after acceptance and that ``job_done`` pulses with
-every result.
+answered within eight cycles of acceptance (an assertion in kg_acq holds the
+answer to exactly two) and that ``job_done`` pulses with every result.
 
 ``dv/scripts/acq_run.py gen`` writes the case into the build folder: the
 decimated samples with their strobe ticks, the code and the script of jobs.
@@ -660,7 +660,9 @@ Test                  Case
                       nominal rate.
 ``acqv_aided``        The satellite at all twelve window offsets in zig-zag
                       order, each found on its own cell and confirmed from the
-                      read-back window. A cold search of four batches that finds
+                      read-back window. Each window job is offered on its own
+                      tick, 26,000 ticks apart, so its dwell takes the same
+                      samples whatever the host read latency. A cold search of four batches that finds
                       the satellite in the last and verifies it. A satellite that
                       stops between the search dwell and the first verification
                       dwell (detected, not verified, ``load_dropped``, no load).
@@ -692,7 +694,10 @@ Result (seed 1)                               Value
                                               within a quarter chip of the satellite
 ``acqv_map_full``                             1 job, 2 dwells, 4,096 cells
 ``acqv_aided``                                27 jobs bit-exact, all 12 window offsets
-                                              found on their cell
+                                              found on their cell. The cell next to
+                                              the satellite that comes first in
+                                              zig-zag order reaches at most 0.88 of
+                                              the threshold (offset -3)
 ============================================= ========================================
 
 False-alarm rate in ``make test-acqv_false_alarm``, 102,400 noise-only cells

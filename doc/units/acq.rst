@@ -53,7 +53,7 @@ Port                Dir   Use
 ``cmd``             out   channel load, valid/ready
 ``result``          out   one ``kg_acq_result_t`` per job, one-cycle valid
 ``rd_req``          in    host read, valid/ready, see Host address map
-``rd_rsp``          out   read data, valid exactly one cycle after acceptance
+``rd_rsp``          out   read data, valid exactly two cycles after acceptance
 ``events``          out   one-cycle pulses, see Events
 =================== ===== ==========================================================
 
@@ -68,7 +68,7 @@ Host and channel jobs share one queue of ``Cfg.acq_queue_depth`` entries
 (eight). The job being run has left the queue, so eight more can wait. When
 the queue is full, ``host_job_ready`` is low. A host job offered then is
 refused, which the host sees as a pulse of ``events.queue_full`` in the
-cycle of the offer. A channel's request is not refused: ``chan_job_ready``
+cycle after the offer. A channel's request is not refused: ``chan_job_ready``
 stays low and the channel holds its request until there is space. In a
 cycle where both are offered the host job is taken and the channel waits.
 Jobs run in queue order, one at a time.
@@ -152,7 +152,9 @@ aided job at +5 kHz runs the decimator at 183,073,562, and its satellite stays
 on its quarter chip with K at 0.
 
 The tick of a decimated sample is ``time_now`` in the cycle of its strobe
-less the sample delay D of parameter word 3. The E1 decimator strobes a sum
+less the sample delay D of parameter word 3. ``time_now`` is registered on
+entry, and the modulo unit and the load multiplier start one cycle after the
+strobe, so they still take the tick of the strobe cycle. The E1 decimator strobes a sum
 about 22.5 ticks after the middle of the samples it holds (see the kg_fe
 section), so D of 23 places the sample at its own time. With D of 22 the
 rounding of the time link falls on a quarter-chip boundary, and O then
@@ -453,9 +455,11 @@ Host address map
 Host reads use ``kg_mem_req_t`` word addresses. Writes are accepted,
 ignored and answered with 0. A map read waits while the read-modify-write port is busy, so
 ``rd_req_ready`` may be low for up to 32 cycles during a dump. Register reads
-are always accepted. The response comes exactly one cycle after the accepting
-cycle, so a map read answers straight from the RAM output (see Limits). The
-map can be read at any time, but during a dwell it holds a mix of rounds.
+are always accepted. The response comes exactly two cycles after the
+accepting cycle. Reads are pipelined, so one can be accepted in every cycle.
+The answer is registered in kg_acq because the map macro drives its read data
+8.9 ns after the clock at the slow corner, which leaves no room for the
+reader. The map can be read at any time, but during a dwell it holds a mix of rounds.
 
 =============== ==============================================================
 Address         Contents
@@ -509,7 +513,8 @@ Events
 Event                    Pulse
 ======================== ====================================================
 ``events.job_done``      with ``result_valid``
-``events.queue_full``    a host job offered to a full queue is refused
+``events.queue_full``    the cycle after a host job offered to a full queue
+                         is refused
 ``events.load_dropped``  a job asked for a load and was not verified
 ======================== ====================================================
 
@@ -624,11 +629,11 @@ Limits
   word is exact to about 1.6 x 10^-4 of the code Doppler (681 / 2^20 for
   1 / 1,540), which moves a satellite at the job's centre by about 0.002
   quarter chip per second of job at 5 kHz.
-* A host read of the map answers in the cycle after acceptance straight from
-  the RAM output, which the 4096 x 16 macro drives 8.9 ns after the clock at
-  the slow corner, so the answer reaches ``rd_rsp`` late in the cycle and must
-  be registered by the reader (``kg_host`` does). Registering it here would
-  make every read take two cycles.
+* ``chan_job_ready`` is low in a cycle where a host job is offered, so the
+  host's ``host_job_valid`` reaches that output within the cycle. In kg_top
+  that input comes from the host's submit decode 5.23 ns after the clock,
+  which leaves the path 0.99 ns short of the half-period split at the slow
+  corner (``make synth-kg_acq``).
 * The testbench runs with D = 0 only, because its source stamps every
   decimated sample with its own tick.
 * The unit tests run one directed case each. The false-alarm rate, the

@@ -226,10 +226,11 @@ kg_rst_sync were synthesized on this design and timed with the budgets from
 kg_top, and kg_handover's netlist of this design was timed again with them
 (`make sta-kg_handover`). The rows marked with the generic budget were timed
 with 0.4 of the period on every port before the budgets existed, and those
-marked as an earlier run come from earlier RTL. kg_acq, kg_corr and kg_fe (with kg_acq_lane and kg_corr_engine) were rerun
+marked as an earlier run come from earlier RTL. kg_corr and kg_fe (with kg_corr_engine) were rerun
 after their own timing changes, with the generic budget, and predate the
 read-pointer copies in kg_fifo, which add a few flops to each FIFO of
-kg_corr's collector and kg_acq's queue and map. kg_disc and kg_lock were rerun after their long paths were split into more
+kg_corr's collector. kg_acq and kg_acq_lane were rerun on the current RTL
+with the budgets from kg_top. kg_disc and kg_lock were rerun after their long paths were split into more
 stages, with the generic budget. The block total adds every row.
 
 | Unit | Cells | Flops | Std area (mm2) | Macros | Macro area (mm2) | WNS (ns) | TNS (ns) | Failing endpoints |
@@ -244,10 +245,10 @@ stages, with the generic budget. The block total adds every row.
 | kg_lock (generic budget) | 90,460 | 7,153 | 1.155 | 1 | 0.150 | 0.68 | 0.0 | 0 |
 | kg_loop | 67,581 | 6,131 | 0.962 | 1 | 0.150 | -0.41 | -0.8 | 4 |
 | kg_handover | 21,025 | 2,667 | 0.340 | 0 | 0.000 | -0.31 | -1.3 | 8 |
-| kg_acq (256 x kg_acq_lane black-boxed) (generic budget) | 860,180 | 171,815 | 16.457 | 2 | 0.404 | -3.17 | -262.8 | 1,053 |
+| kg_acq (256 x kg_acq_lane black-boxed) | 859,517 | 171,900 | 16.422 | 2 | 0.404 | -0.99 | -186.6 | 1,025 |
 | kg_meas | 140,388 | 14,127 | 1.955 | 12 | 1.800 | 2.25 | 0.0 | 0 |
 | kg_host | 148,203 | 19,202 | 2.343 | 10 | 1.440 | -0.38 | -10.4 | 33 |
-| total of the block | 4,155,373 | 471,271 | 61.286 | 29 | 5.084 | -3.17 | | |
+| total of the block | 4,154,710 | 471,356 | 61.251 | 29 | 5.084 | -2.96 | | |
 
 | Module | Worst path start | Worst path end | Slack (ns) | Logic levels |
 |---|---|---|---:|---:|
@@ -261,7 +262,7 @@ stages, with the generic budget. The block total adds every row.
 | kg_lock (generic budget) | `chan_cfg[3299]` | `u_fsm.coast_over_q$_DFFE_PN0P_` | 0.68 | 22 |
 | kg_loop | `cycle_q[2]$_DFFE_PN0P_` | `mul_q[31]$_DFFE_PN0P_` | -0.41 | 30 |
 | kg_handover | `source_q[3]$_DFFE_PN0P_` | `cmd[297]` | -0.31 | 23 |
-| kg_acq (generic budget) | `u_map.u_ram_high.g_macro_4096x16.u_macro` | `rd_rsp[23]` | -3.17 | 1 |
+| kg_acq | `host_job_valid` | `chan_job_ready` | -0.99 | 1 |
 | kg_acq_lane (generic budget) | `bcast[23]` | `dump_i[19]` | -0.44 | 3 |
 | kg_meas | `order[115]$_DFF_PN0_` | `u_valid.row_good[1124]$_DFF_PN0_` | 2.25 | 14 |
 | kg_host | `u_dma.done_head_value[29]$_DFFE_PN0P_` | `u_meas_ring.timer[28]$_DFFE_PN0P_` | -0.38 | 22 |
@@ -430,7 +431,7 @@ Front end:
 Implementation and flow:
 
 * Timing at 96 MHz is not met before placement in these units
-  (`make synth-MODULE`). The figures of kg_disc, kg_acq and kg_corr
+  (`make synth-MODULE`). The figures of kg_disc and kg_corr
   come from runs with the generic budget of 0.4 of the period on every port
   and have not been repeated with the budgets from kg_top (`make
   sta-MODULE` repeats the timing on an existing netlist):
@@ -441,20 +442,27 @@ Implementation and flow:
   92 loads before the 37-bit addition), and the multiplier forms 16 x 8
   partial products and negates in two halves (was -0.49 ns). The sums can
   take a cycle each, which moves the division one cycle later.
-  kg_acq -3.17 ns (29 endpoints, 1,053 with its lanes), a host read of the
-  noncoherent map, which answers in the cycle after acceptance straight from
-  the 4096x16 macro (8.9 ns clock to output) and so misses the generic output
-  budget. The read-modify-write path (-4.87 ns through 21 levels behind the
-  macro) now registers the read data and meets the clock, and the parameter
-  words, whose arithmetic then led at -1.41 ns, are registered on entry.
-  Registering the host answer too (two cycles per read) removed the -3.17 ns
-  path, but it moved the testbench's job timing so that `acqv_aided` found
-  its satellite on the neighbouring lane at one window offset, so the
-  one-cycle answer was kept. The rest is -0.68 ns from the `time_now` input
-  into the modulo unit. One lane alone (`make synth-kg_acq_lane`) gives
-  -0.44 ns (4 endpoints) from the `bcast` input to the `dump_i` output, a
-  path through the lane under the generic budgets, which has not been
-  changed.
+  kg_acq -0.99 ns (1 endpoint, 1,025 with its lanes), timed with the
+  budgets from kg_top. The `host_job_valid` input, which arrives 5.23 ns
+  into the cycle from kg_host's submit decode, gates `chan_job_ready` so that
+  a host job offered in the same cycle as a channel's goes first. That input
+  already arrives after the half period left to the output, so no logic in
+  kg_acq can meet it, and taking both jobs in one cycle would need a queue
+  that writes two entries per cycle. The host read answer is now registered
+  (two cycles from acceptance, was -3.17 ns behind the 4096x16 macro's
+  8.9 ns clock to output), `time_now` is registered on entry (was -0.68 ns
+  into the modulo unit) and the `queue_full` event leaves from a register
+  (was -1.33 ns from `host_job_valid`). With two-cycle reads `acqv_aided`
+  had found one window satellite a half chip off. Its window jobs were
+  offered right after the read-back of the job before, so the slower read
+  started that dwell 118 samples later, and the neighbouring cell that comes
+  first in zig-zag order went from 0.99 to 1.09 of the threshold, bit-exact
+  with the model in both runs. The window jobs are now offered on fixed
+  ticks. One lane alone (`make synth-kg_acq_lane`) still gives -0.44 ns
+  (4 endpoints) from the `bcast` input to the `dump_i` output, because a
+  part keeps the generic budget of 0.4 of the period on both sides. In
+  kg_acq that path runs from the group's `bcast` register through an OR of
+  the group's lanes into a register, and neither run times it.
   kg_corr -0.48 ns (224 endpoints, all in its engines). One engine alone
   (`make synth-kg_corr_engine`) gives -0.48 ns (14 endpoints) from the
   `sample` input, with the generic input delay of 0.4 of the period, into
