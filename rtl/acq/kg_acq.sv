@@ -139,7 +139,6 @@ module kg_acq
   logic rsp_valid;
   logic [31:0] rsp_data;
   logic load_dropped;
-  logic queue_full_q;
 
   // Ports open one cycle after reset ends
   always_ff @(posedge clk or negedge rst_n) begin
@@ -407,18 +406,9 @@ module kg_acq
     end
   end
 
-  // Events. The refusal is registered on its way out, because host_job_valid
-  // arrives late in the cycle from the host's submit decode.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      queue_full_q <= 1'b0;
-    end else begin
-      queue_full_q <= queue_refused;
-    end
-  end
-
+  // Events
   assign events.job_done = result_valid;
-  assign events.queue_full = queue_full_q;
+  assign events.queue_full = queue_refused;
   assign events.load_dropped = load_dropped;
 
   // Parameter words 3 to 7 are reserved
