@@ -245,10 +245,10 @@ stages, with the generic budget. The block total adds every row.
 | kg_lock (generic budget) | 90,460 | 7,153 | 1.155 | 1 | 0.150 | 0.68 | 0.0 | 0 |
 | kg_loop | 67,581 | 6,131 | 0.962 | 1 | 0.150 | -0.41 | -0.8 | 4 |
 | kg_handover | 21,025 | 2,667 | 0.340 | 0 | 0.000 | -0.31 | -1.3 | 8 |
-| kg_acq (256 x kg_acq_lane black-boxed) | 859,517 | 171,900 | 16.422 | 2 | 0.404 | -0.99 | -186.6 | 1,025 |
+| kg_acq (256 x kg_acq_lane black-boxed) | 859,970 | 171,899 | 16.433 | 2 | 0.404 | -1.33 | -187.9 | 1,026 |
 | kg_meas | 140,388 | 14,127 | 1.955 | 12 | 1.800 | 2.25 | 0.0 | 0 |
 | kg_host | 148,203 | 19,202 | 2.343 | 10 | 1.440 | -0.38 | -10.4 | 33 |
-| total of the block | 4,154,710 | 471,356 | 61.251 | 29 | 5.084 | -2.96 | | |
+| total of the block | 4,155,163 | 471,355 | 61.262 | 29 | 5.084 | -2.96 | | |
 
 | Module | Worst path start | Worst path end | Slack (ns) | Logic levels |
 |---|---|---|---:|---:|
@@ -262,7 +262,7 @@ stages, with the generic budget. The block total adds every row.
 | kg_lock (generic budget) | `chan_cfg[3299]` | `u_fsm.coast_over_q$_DFFE_PN0P_` | 0.68 | 22 |
 | kg_loop | `cycle_q[2]$_DFFE_PN0P_` | `mul_q[31]$_DFFE_PN0P_` | -0.41 | 30 |
 | kg_handover | `source_q[3]$_DFFE_PN0P_` | `cmd[297]` | -0.31 | 23 |
-| kg_acq | `host_job_valid` | `chan_job_ready` | -0.99 | 1 |
+| kg_acq | `host_job_valid` | `events[1]` | -1.33 | 1 |
 | kg_acq_lane (generic budget) | `bcast[23]` | `dump_i[19]` | -0.44 | 3 |
 | kg_meas | `order[115]$_DFF_PN0_` | `u_valid.row_good[1124]$_DFF_PN0_` | 2.25 | 14 |
 | kg_host | `u_dma.done_head_value[29]$_DFFE_PN0P_` | `u_meas_ring.timer[28]$_DFFE_PN0P_` | -0.38 | 22 |
@@ -442,21 +442,22 @@ Implementation and flow:
   92 loads before the 37-bit addition), and the multiplier forms 16 x 8
   partial products and negates in two halves (was -0.49 ns). The sums can
   take a cycle each, which moves the division one cycle later.
-  kg_acq -0.99 ns (1 endpoint, 1,025 with its lanes), timed with the
-  budgets from kg_top. The `host_job_valid` input, which arrives 5.23 ns
-  into the cycle from kg_host's submit decode, gates `chan_job_ready` so that
-  a host job offered in the same cycle as a channel's goes first. That input
-  already arrives after the half period left to the output, so no logic in
-  kg_acq can meet it, and taking both jobs in one cycle would need a queue
-  that writes two entries per cycle. The host read answer is now registered
-  (two cycles from acceptance, was -3.17 ns behind the 4096x16 macro's
-  8.9 ns clock to output), `time_now` is registered on entry (was -0.68 ns
-  into the modulo unit) and the `queue_full` event leaves from a register
-  (was -1.33 ns from `host_job_valid`). With two-cycle reads `acqv_aided`
-  had found one window satellite a half chip off. Its window jobs were
-  offered right after the read-back of the job before, so the slower read
-  started that dwell 118 samples later, and the neighbouring cell that comes
-  first in zig-zag order went from 0.99 to 1.09 of the threshold, bit-exact
+  kg_acq -1.33 ns (2 endpoints, 1,026 with its lanes), timed with the
+  budgets from kg_top. Both paths start at the `host_job_valid` input, which
+  arrives 5.23 ns into the cycle from kg_host's submit decode and so already
+  after the half period left to an output. It raises `events.queue_full`
+  (-1.33 ns) and lowers `chan_job_ready` (-0.99 ns) in the cycle of the
+  offer, so that a host job offered with a channel's goes first. A registered
+  `queue_full` met the clock but broke `top_acq_refuse` (the event counted
+  twice), because kg_host merges the event with its own refusal of the same
+  submit, so it was reverted. The host read answer is now registered (two
+  cycles from acceptance, was -3.17 ns behind the 4096x16 macro's 8.9 ns
+  clock to output), and `time_now` is registered on entry (was -0.68 ns
+  into the modulo unit). With two-cycle reads `acqv_aided` had found one
+  window satellite a half chip off. Its window jobs were offered right after
+  the read-back of the job before, so the slower read started that dwell 118
+  samples later, and the neighbouring cell that comes first in zig-zag order
+  went from 0.99 to 1.09 of the threshold, bit-exact
   with the model in both runs. The window jobs are now offered on fixed
   ticks. One lane alone (`make synth-kg_acq_lane`) still gives -0.44 ns
   (4 endpoints) from the `bcast` input to the `dump_i` output, because a
