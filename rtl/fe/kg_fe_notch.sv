@@ -106,27 +106,46 @@ module kg_fe_notch
   logic valid_1;
   logic valid_2;
   logic valid_3;
+  logic valid_state;
+  logic valid_power;
   logic window_end;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_1 <= 1'b0;
       valid_2 <= 1'b0;
-      valid_3 <= 1'b0;
     end else begin
       valid_1 <= in_valid;
       valid_2 <= valid_1;
+    end
+  end
+
+  // The last stage valid is kept in three copies (output, filter state and
+  // power sums), so that no copy drives more than about a hundred enables
+  (* keep *)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_3 <= 1'b0;
+      valid_state <= 1'b0;
+      valid_power <= 1'b0;
+    end else begin
       valid_3 <= valid_2;
+      valid_state <= valid_2;
+      valid_power <= valid_2;
     end
   end
 
   assign out_valid = valid_3;
 
-  // Filter state
-  logic signed [ZW-1:0] z_re;
-  logic signed [ZW-1:0] z_im;
+  // Filter state, one copy of z and u per multiplier
+  localparam int unsigned Copies = 2;
+
+  logic signed [ZW-1:0] z_re[Copies];
+  logic signed [ZW-1:0] z_im[Copies];
   logic signed [StateW-1:0] u_re;
   logic signed [StateW-1:0] u_im;
+  logic signed [StateW-1:0] u_re_copy[Copies];
+  logic signed [StateW-1:0] u_im_copy[Copies];
   logic [PhaseW-1:0] step;
 
   // ---------------------------------------------------------------------------
@@ -155,11 +174,17 @@ module kg_fe_notch
     if (in_valid) begin
       x_i <= in_i;
       x_q <= in_q;
-      prod_rr <= z_re * u_re;
-      prod_ii <= z_im * u_im;
-      prod_ri <= z_re * u_im;
-      prod_ir <= z_im * u_re;
     end
+  end
+
+  // The products run every cycle. z and u hold from the last stage of one
+  // sample to the input of the next, so the cycle after in_valid sees the
+  // products of that sample.
+  always_ff @(posedge clk) begin
+    prod_rr <= z_re[0] * u_re_copy[0];
+    prod_ii <= z_im[0] * u_im_copy[0];
+    prod_ri <= z_re[1] * u_im_copy[1];
+    prod_ir <= z_im[1] * u_re_copy[1];
   end
 
   // The first enabled sample after reset or a disabled one starts from the
@@ -192,11 +217,40 @@ module kg_fe_notch
   assign sum_re = SumW'((prod_rr - prod_ii) >>> ZFracW);
   assign sum_im = SumW'((prod_ri + prod_ir) >>> ZFracW);
 
+  logic signed [DataW-1:0] y_grad_i;
+  logic signed [DataW-1:0] y_grad_q;
+  logic signed [DataW-1:0] y_square_i;
+  logic signed [DataW-1:0] y_square_q;
+  logic signed [DataW-1:0] y_next_i;
+  logic signed [DataW-1:0] y_next_q;
+
+  assign y_next_i = saturate((SumW + 8)'(x_i) + (SumW + 8)'(sum_re));
+  assign y_next_q = saturate((SumW + 8)'(x_q) + (SumW + 8)'(sum_im));
+
+  // y is only read in the cycle after valid_1, so it runs free. The gradient
+  // and the squares take their own copies.
+  (* keep *)
   always_ff @(posedge clk) begin
-    if (valid_1) begin
-      y_i <= saturate((SumW + 8)'(x_i) + (SumW + 8)'(sum_re));
-      y_q <= saturate((SumW + 8)'(x_q) + (SumW + 8)'(sum_im));
-    end
+    y_i <= y_next_i;
+    y_q <= y_next_q;
+    y_grad_i <= y_next_i;
+    y_grad_q <= y_next_q;
+    y_square_i <= y_next_i;
+    y_square_q <= y_next_q;
+  end
+
+  // x copies for the gradient and the squares, valid from the cycle after valid_1
+  logic signed [DataW-1:0] x_grad_i;
+  logic signed [DataW-1:0] x_grad_q;
+  logic signed [DataW-1:0] x_square_i;
+  logic signed [DataW-1:0] x_square_q;
+
+  (* keep *)
+  always_ff @(posedge clk) begin
+    x_grad_i   <= x_i;
+    x_grad_q   <= x_q;
+    x_square_i <= x_i;
+    x_square_q <= x_q;
   end
 
   logic [1:0] quadrant;
@@ -209,7 +263,13 @@ module kg_fe_notch
   logic [ResidueW+14:0] phi_wide;
   logic signed [ZW-1:0] table_cos;
   logic signed [ZW-1:0] table_sin;
-  logic signed [PhiW-1:0] phi;
+  logic signed [ZW-1:0] table_cos_next;
+  logic signed [ZW-1:0] table_sin_next;
+  logic signed [ZW-1:0] corr_table_cos;
+  logic signed [ZW-1:0] corr_table_sin;
+  logic signed [PhiW-1:0] phi_next;
+  logic signed [PhiW-1:0] phi_cos;
+  logic signed [PhiW-1:0] phi_sin;
 
   assign quadrant = frequency[PhaseW-1-:2];
   assign octant_index = frequency[PhaseW-3-:IndexW-2];
@@ -223,28 +283,40 @@ module kg_fe_notch
   logic unused_frequency;
   assign unused_frequency = ^{frequency[PhaseW-1-IndexW-ResidueW:0], phi_wide[PhiShift-1:0]};
 
+  always_comb begin
+    unique case (quadrant)
+      2'd0: begin
+        table_cos_next = sine_down;
+        table_sin_next = sine_up;
+      end
+      2'd1: begin
+        table_cos_next = -sine_up;
+        table_sin_next = sine_down;
+      end
+      2'd2: begin
+        table_cos_next = -sine_down;
+        table_sin_next = -sine_up;
+      end
+      default: begin
+        table_cos_next = sine_up;
+        table_sin_next = -sine_down;
+      end
+    endcase
+  end
+
+  assign phi_next = PhiW'(phi_wide >> PhiShift);
+
+  // The look-up runs free. The phase word only moves with in_valid, so the
+  // table holds one value from the cycle after valid_1 to the last stage.
+  // The correction products take their own copies.
+  (* keep *)
   always_ff @(posedge clk) begin
-    if (valid_1) begin
-      unique case (quadrant)
-        2'd0: begin
-          table_cos <= sine_down;
-          table_sin <= sine_up;
-        end
-        2'd1: begin
-          table_cos <= -sine_up;
-          table_sin <= sine_down;
-        end
-        2'd2: begin
-          table_cos <= -sine_down;
-          table_sin <= -sine_up;
-        end
-        default: begin
-          table_cos <= sine_up;
-          table_sin <= -sine_down;
-        end
-      endcase
-      phi <= PhiW'(phi_wide >> PhiShift);
-    end
+    table_cos <= table_cos_next;
+    table_sin <= table_sin_next;
+    corr_table_cos <= table_cos_next;
+    corr_table_sin <= table_sin_next;
+    phi_cos <= phi_next;
+    phi_sin <= phi_next;
   end
 
   // ---------------------------------------------------------------------------
@@ -265,10 +337,10 @@ module kg_fe_notch
   logic signed [SquareW-1:0] wide_y_i;
   logic signed [SquareW-1:0] wide_y_q;
 
-  assign wide_x_i = SquareW'(x_i);
-  assign wide_x_q = SquareW'(x_q);
-  assign wide_y_i = SquareW'(y_i);
-  assign wide_y_q = SquareW'(y_q);
+  assign wide_x_i = SquareW'(x_square_i);
+  assign wide_x_q = SquareW'(x_square_q);
+  assign wide_y_i = SquareW'(y_square_i);
+  assign wide_y_q = SquareW'(y_square_q);
   assign gained_i = (DataW + 8)'(y_i) <<< ctrl.out_shift;
   assign gained_q = (DataW + 8)'(y_q) <<< ctrl.out_shift;
 
@@ -287,6 +359,22 @@ module kg_fe_notch
     end
   end
 
+  // u copies for the products, loaded the cycle after u
+  (* keep *)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < Copies; c++) begin
+        u_re_copy[c] <= '0;
+        u_im_copy[c] <= '0;
+      end
+    end else begin
+      for (int c = 0; c < Copies; c++) begin
+        u_re_copy[c] <= u_re;
+        u_im_copy[c] <= u_im;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (valid_2) begin
       out_blank <= blank;
@@ -300,13 +388,17 @@ module kg_fe_notch
         out_i <= saturate((SumW + 8)'(gained_i));
         out_q <= saturate((SumW + 8)'(gained_q));
       end
-      grad_qi  <= y_q * x_i;
-      grad_iq  <= y_i * x_q;
-      square_x <= SquareW'(wide_x_i * wide_x_i) + SquareW'(wide_x_q * wide_x_q);
-      square_y <= SquareW'(wide_y_i * wide_y_i) + SquareW'(wide_y_q * wide_y_q);
-      corr_cos <= table_cos * phi;
-      corr_sin <= table_sin * phi;
     end
+  end
+
+  // Gradient, squares and corrections run free and are read in the last stage
+  always_ff @(posedge clk) begin
+    grad_qi  <= y_grad_q * x_grad_i;
+    grad_iq  <= y_grad_i * x_grad_q;
+    square_x <= SquareW'(wide_x_i * wide_x_i) + SquareW'(wide_x_q * wide_x_q);
+    square_y <= SquareW'(wide_y_i * wide_y_i) + SquareW'(wide_y_q * wide_y_q);
+    corr_cos <= corr_table_cos * phi_cos;
+    corr_sin <= corr_table_sin * phi_sin;
   end
 
   // ---------------------------------------------------------------------------
@@ -319,19 +411,36 @@ module kg_fe_notch
   logic unused_square;
   assign unused_square = ^{square_x[PowerDrop-1:0], square_y[PowerDrop-1:0]};
 
+  logic signed [ZW-1:0] z_next_re;
+  logic signed [ZW-1:0] z_next_im;
+
+  assign z_next_re = table_cos - ZW'(corr_sin >>> CorrShift);
+  assign z_next_im = table_sin + ZW'(corr_cos >>> CorrShift);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       step <= '0;
-      z_re <= ZOne;
-      z_im <= '0;
-    end else if (valid_3) begin
+    end else if (valid_state) begin
       if (!ctrl.enable) begin
         step <= '0;
       end else if (!blank) begin
         step <= PhaseW'(gradient >>> ctrl.step_shift);
       end
-      z_re <= table_cos - ZW'(corr_sin >>> CorrShift);
-      z_im <= table_sin + ZW'(corr_cos >>> CorrShift);
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < Copies; c++) begin
+        z_re[c] <= ZOne;
+        z_im[c] <= '0;
+      end
+    end else if (valid_state) begin
+      for (int c = 0; c < Copies; c++) begin
+        z_re[c] <= z_next_re;
+        z_im[c] <= z_next_im;
+      end
     end
   end
 
@@ -354,12 +463,12 @@ module kg_fe_notch
       acc_out <= '0;
       window_count <= '0;
       window_end <= 1'b0;
-    end else if (valid_3 && !ctrl.enable) begin
+    end else if (valid_power && !ctrl.enable) begin
       acc_in <= '0;
       acc_out <= '0;
       window_count <= '0;
       window_end <= 1'b0;
-    end else if (valid_3 && !blank) begin
+    end else if (valid_power && !blank) begin
       acc_in <= acc_in + AccW'(square_x >> PowerDrop);
       acc_out <= acc_out + AccW'(square_y >> PowerDrop);
       window_end <= AccW'(window_count) + AccW'(1) >= window_length;
@@ -385,7 +494,7 @@ module kg_fe_notch
       power_out <= '0;
     end else begin
       notch_event <= 1'b0;
-      if (valid_3 && !ctrl.enable) begin
+      if (valid_power && !ctrl.enable) begin
         converged <= 1'b0;
       end else if (window_end) begin
         converged   <= good;
@@ -417,8 +526,12 @@ module kg_fe_notch
   )));
   a_zero_near_unit :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (z_re <= ZOne + ZW'(2)) && (z_re >= -ZOne - ZW'(2)) && (z_im <= ZOne + ZW'(2)) &&
-      (z_im >= -ZOne - ZW'(2)));
+    (z_re[0] <= ZOne + ZW'(2)) && (z_re[0] >= -ZOne - ZW'(2)) && (z_im[0] <= ZOne + ZW'(2)) &&
+      (z_im[0] >= -ZOne - ZW'(2)));
+  a_copies_equal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (z_re[1] == z_re[0]) && (z_im[1] == z_im[0]) && (valid_state == valid_3) &&
+      (valid_power == valid_3));
   a_window_end_once :
   assert property (@(posedge clk) disable iff (!rst_n) window_end |=> !window_end);
 
