@@ -3,7 +3,9 @@
 // sample, so each output is a quarter of a received chip at the job's centre
 // Doppler. The samples up to and including the one whose step carries out of
 // the accumulator are summed into one output. Five or six samples of at most 7
-// fit the eight-bit sums, which holds for any step above 2^32 / 6.
+// fit the eight-bit sums, which holds for any step above 2^32 / 6. The
+// code-rate word is registered on entry and applies from the cycle after it
+// is presented.
 module kg_fe_decim
   import kg_pkg::*;
 (
@@ -22,6 +24,7 @@ module kg_fe_decim
   // Five samples at most wait in the sums before the sixth is dumped
   localparam logic signed [AcqSampleW-1:0] SumMax = AcqSampleW'(5 * SampleMax);
 
+  logic [AccW-1:0] code_rate_q;
   logic [AccW-1:0] step;
   logic [AccW-1:0] phase;
   logic [AccW:0] phase_next;
@@ -32,10 +35,18 @@ module kg_fe_decim
 
   // Blanked samples are already zero, and the code rate stays below 2^30
   logic unused_bits;
-  assign unused_bits = ^{in_sample.blank, code_rate[AccW-1:AccW-2]};
+  assign unused_bits = ^{in_sample.blank, code_rate_q[AccW-1:AccW-2]};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      code_rate_q <= '0;
+    end else begin
+      code_rate_q <= code_rate;
+    end
+  end
 
   // Quarter chips per tick
-  assign step = {code_rate[AccW-3:0], 2'b00};
+  assign step = {code_rate_q[AccW-3:0], 2'b00};
   assign phase_next = {1'b0, phase} + {1'b0, step};
   assign total_i = sum_i + AcqSampleW'(in_sample.i);
   assign total_q = sum_q + AcqSampleW'(in_sample.q);

@@ -48,8 +48,9 @@ module tb_acq_decim
     end
   end
 
-  // Samples at one per four cycles, as a tick, with random extra gaps. The
-  // code-rate word changes with the sample it first applies to.
+  // Samples at one per four cycles or more, with random extra gaps. The
+  // code-rate word is presented one cycle ahead of the sample it first
+  // applies to, because the decimator registers it on entry.
   initial begin
     cycle = 0;
     sent = 0;
@@ -67,11 +68,12 @@ module tb_acq_decim
     while ($fscanf(
         in_fd, "%h %h\n", word_sample, word_rate
     ) == 2) begin
+      code_rate <= word_rate;
+      @(posedge clk);
       in_valid <= 1'b1;
       in_sample.i <= word_sample[7:4];
       in_sample.q <= word_sample[3:0];
       in_sample.blank <= word_sample[8];
-      code_rate <= word_rate;
       sent <= sent + 1;
       @(posedge clk);
       in_valid <= 1'b0;
