@@ -192,6 +192,16 @@ matter at the step sizes that are useful.
 A blanked sample is skipped altogether, so the filter state and the
 frequency carry over a blanking burst unchanged.
 
+In hardware the steps are spread over the four cycles of a tick. The
+complex product is formed in the cycle of the input, the output sum and
+the table look-up in the next, the gradient, the squares and the correction
+products in the third, and the new step, zero and power sums in the last.
+The products, the look-up and the squares run every cycle rather than with
+the sample, because their operands hold from the stage that writes them
+until the next sample. Each multiplier reads its own copy of its operand
+registers (two copies of z and u, three of x and y), and the last stage's
+valid is kept in three copies, to keep the fanout of each register small.
+
 Convergence
 ^^^^^^^^^^^
 
@@ -447,7 +457,8 @@ word comes from ``kg_acq``, which sets it per job to the code rate of the
 search's centre Doppler, so each output is one quarter of a received chip at
 that Doppler. Out of reset it is the nominal 183,072,981, a step of
 732,291,924, which is 4,092,000.0002 samples per second. A new word applies
-from the next released sample. The released samples (after requantization,
+from the first sample released at least one cycle after it, because the
+decimator registers the word on entry. The released samples (after requantization,
 blanked ones as zero) are summed, and the sample whose addition carries out
 of the accumulator is the last of its sum. The sum is then output and the
 next sum starts from zero. Any step above 2^32 / 6 gives five or six samples
