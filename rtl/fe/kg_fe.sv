@@ -109,16 +109,27 @@ module kg_fe
   assign hold_cfg = hold_word_t'(param[3]);
 
   // The AGC word and the DC shift are registered on entry, because the window
-  // and shift arithmetic behind them takes most of a cycle
-  logic [3:0] dc_shift;
+  // and shift arithmetic behind them takes most of a cycle. I and Q have
+  // their own copy of the shift.
+  logic [3:0] dc_shift_i;
+  logic [3:0] dc_shift_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      agc_cfg  <= '0;
-      dc_shift <= '0;
+      agc_cfg <= '0;
     end else begin
-      agc_cfg  <= agc_word_t'(param[1]);
-      dc_shift <= ctrl.dc_shift;
+      agc_cfg <= agc_word_t'(param[1]);
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dc_shift_i <= '0;
+      dc_shift_q <= '0;
+    end else begin
+      dc_shift_i <= ctrl.dc_shift;
+      dc_shift_q <= ctrl.dc_shift;
     end
   end
 
@@ -222,7 +233,7 @@ module kg_fe
       .clk      (clk),
       .rst_n    (rst_n),
       .enable   (ctrl.dc_enable),
-      .shift    (dc_shift),
+      .shift    (dc_shift_i),
       .in_valid (blank_valid),
       .in_value (blank_i),
       .in_blank (blank_flag),
@@ -239,7 +250,7 @@ module kg_fe
       .clk      (clk),
       .rst_n    (rst_n),
       .enable   (ctrl.dc_enable),
-      .shift    (dc_shift),
+      .shift    (dc_shift_q),
       .in_valid (blank_valid),
       .in_value (blank_q),
       .in_blank (blank_flag),

@@ -327,8 +327,10 @@ module kg_fe_notch
   logic signed [DataW+7:0] gained_q;
   logic signed [GradW-2:0] grad_qi;
   logic signed [GradW-2:0] grad_iq;
-  logic [SquareW-1:0] square_x;
-  logic [SquareW-1:0] square_y;
+  logic [SquareW-1:0] square_x_i;
+  logic [SquareW-1:0] square_x_q;
+  logic [SquareW-1:0] square_y_i;
+  logic [SquareW-1:0] square_y_q;
   logic signed [ZW+PhiW-1:0] corr_cos;
   logic signed [ZW+PhiW-1:0] corr_sin;
 
@@ -393,10 +395,12 @@ module kg_fe_notch
 
   // Gradient, squares and corrections run free and are read in the last stage
   always_ff @(posedge clk) begin
-    grad_qi  <= y_grad_q * x_grad_i;
-    grad_iq  <= y_grad_i * x_grad_q;
-    square_x <= SquareW'(wide_x_i * wide_x_i) + SquareW'(wide_x_q * wide_x_q);
-    square_y <= SquareW'(wide_y_i * wide_y_i) + SquareW'(wide_y_q * wide_y_q);
+    grad_qi <= y_grad_q * x_grad_i;
+    grad_iq <= y_grad_i * x_grad_q;
+    square_x_i <= SquareW'(wide_x_i * wide_x_i);
+    square_x_q <= SquareW'(wide_x_q * wide_x_q);
+    square_y_i <= SquareW'(wide_y_i * wide_y_i);
+    square_y_q <= SquareW'(wide_y_q * wide_y_q);
     corr_cos <= corr_table_cos * phi_cos;
     corr_sin <= corr_table_sin * phi_sin;
   end
@@ -407,6 +411,13 @@ module kg_fe_notch
 
   logic signed [GradW-1:0] gradient;
   assign gradient = GradW'(grad_qi) - GradW'(grad_iq);
+
+  // The two squares of each power are added in the last stage
+  logic [SquareW-1:0] square_x;
+  logic [SquareW-1:0] square_y;
+
+  assign square_x = square_x_i + square_x_q;
+  assign square_y = square_y_i + square_y_q;
 
   logic unused_square;
   assign unused_square = ^{square_x[PowerDrop-1:0], square_y[PowerDrop-1:0]};
