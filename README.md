@@ -226,17 +226,19 @@ kg_rst_sync were synthesized on this design and timed with the budgets from
 kg_top, and kg_handover's netlist of this design was timed again with them
 (`make sta-kg_handover`). The rows marked with the generic budget were timed
 with 0.4 of the period on every port before the budgets existed, and those
-marked as an earlier run come from earlier RTL. kg_acq, kg_corr and kg_fe (with kg_acq_lane and kg_corr_engine) were rerun
+marked as an earlier run come from earlier RTL. kg_acq and kg_corr (with kg_acq_lane and kg_corr_engine) were rerun
 after their own timing changes, with the generic budget, and predate the
 read-pointer copies in kg_fifo, which add a few flops to each FIFO of
 kg_corr's collector and kg_acq's queue and map. kg_disc and kg_lock were rerun after their long paths were split into more
-stages, with the generic budget. The block total adds every row.
+stages, with the generic budget. kg_fe and kg_fe_e5a were rerun after the
+notch, DC and decimator changes, with the budgets from kg_top. The block
+total adds every row.
 
 | Unit | Cells | Flops | Std area (mm2) | Macros | Macro area (mm2) | WNS (ns) | TNS (ns) | Failing endpoints |
 |---|---:|---:|---:|---:|---:|---:|---:|---:|
 | kg_rst_sync | 3 | 2 | 0.000 | 0 | 0.000 | 4.78 | 0.0 | 0 |
-| kg_fe (generic budget) | 146,887 | 3,155 | 1.393 | 0 | 0.000 | -2.96 | -399.3 | 301 |
-| kg_fe_e5a (stand-in: the E1 figures of the earlier run, see Known issues) | 7,659 | 1,246 | 0.134 | 0 | 0.000 | 1.99 | 0.0 | 0 |
+| kg_fe | 145,789 | 3,855 | 1.408 | 0 | 0.000 | -0.09 | -0.1 | 1 |
+| kg_fe_e5a | 145,833 | 3,761 | 1.405 | 0 | 0.000 | -0.33 | -0.6 | 3 |
 | kg_code_mem | 5,033 | 776 | 0.083 | 2 | 0.990 | 0.33 | 0.0 | 0 |
 | kg_corr (16 x kg_corr_engine black-boxed) (generic budget) | 2,545,280 | 234,906 | 34.822 | 0 | 0.000 | -0.48 | -40.2 | 224 |
 | kg_coh | 21,038 | 2,516 | 0.327 | 1 | 0.150 | 2.75 | 0.0 | 0 |
@@ -247,12 +249,13 @@ stages, with the generic budget. The block total adds every row.
 | kg_acq (256 x kg_acq_lane black-boxed) (generic budget) | 860,180 | 171,815 | 16.457 | 2 | 0.404 | -3.17 | -262.8 | 1,053 |
 | kg_meas | 140,388 | 14,127 | 1.955 | 12 | 1.800 | 2.25 | 0.0 | 0 |
 | kg_host | 148,203 | 19,202 | 2.343 | 10 | 1.440 | -0.38 | -10.4 | 33 |
-| total of the block | 4,155,373 | 471,271 | 61.286 | 29 | 5.084 | -3.17 | | |
+| total of the block | 4,292,449 | 474,486 | 62.572 | 29 | 5.084 | -3.17 | | |
 
 | Module | Worst path start | Worst path end | Slack (ns) | Logic levels |
 |---|---|---|---:|---:|
 | kg_rst_sync | `stages[1]$_DFF_PN0_` | `rst_n` | 4.78 | 0 |
-| kg_fe (generic budget) | `u_notch_first.out_valid$_DFF_PN0_` | `u_notch_first.step[18]$_DFFE_PN0P_` | -2.96 | 4 |
+| kg_fe | `u_notch_second.z_im[2]$_DFFE_PN0P_` | `u_notch_second.prod_ir[33]$_DFF_P_` | -0.09 | 33 |
+| kg_fe_e5a | `u_notch_first.z_re[20]$_DFFE_PN0P_` | `u_notch_first.prod_rr[34]$_DFF_P_` | -0.33 | 33 |
 | kg_code_mem | `u_code_ram.g_macro_8192x32.u_macro` | `host_rsp[28]$_SDFF_PN0_` | 0.33 | 3 |
 | kg_corr (generic budget) | `u_cmd.next_src[2]$_DFFE_PN0P_` | `acq_cmd_ready` | 1.79 | 10 |
 | kg_corr_engine (generic budget) | `sample[18]` | `g_slot[2].u_nco.stale_count[0]$_DFF_PN0_` | -0.48 | 22 |
@@ -507,25 +510,28 @@ Implementation and flow:
   go stale when those units change. An input port drives its loads ideally
   in a unit's own run, while in kg_top a flop of the neighbour drives them,
   so a wide fanout behind an input is not timed.
-* kg_fe -2.96 ns (301 endpoints, `make synth-kg_fe`). The earlier row
-  (+1.99 ns, 7,659 cells) came from older RTL, and the first run of the
-  current RTL, with its two notch filters, gave -5.26 ns (233 endpoints) from
-  the host read address driving 197 loads, then -3.84 and -1.45 ns from the
-  DC shift and the AGC word at the `param` input, -0.96 ns from the
-  histogram's sample code driving 244 loads, and the notch and decimator
-  paths below. The host read and the histograms now use
-  one-hot selects, and the AGC word and the DC shift are registered on
-  entry. What fails now is inside the two notch filters and the decimator:
-  `out_valid` of the first notch driving 360 loads into the step and the
-  power sums (-2.96 ns), the squares, products and sine lookups of both
-  notches, each in one cycle from operand flops that drive 73 to 215 loads
-  (-2.48 to -0.61 ns), and the decimator from its `acq_code_rate` input
-  (-1.52 ns). The notch needs a copy of each operand register per multiplier
-  or its products spread over the four cycles of a tick, and neither has
-  been tried.
-* The E5a front end (`make synth-kg_fe_e5a`) stopped at the flow's memory
-  check, at four arrays of 512 x 17 bits (8,704 bits each) in kg_fe, so its
-  row repeats the E1 figures of an earlier run as a stand-in.
+* kg_fe -0.09 ns (1 endpoint, `make synth-kg_fe`, 7.3 CPU-minutes). The
+  miss is one product of the second notch, z_im times u_re, formed in one
+  cycle from a copy of z_im that drives 43 loads. Earlier runs gave
+  -5.26 ns (host read address), then -2.96 ns (301 endpoints,
+  the first notch's last-stage valid driving 360 loads, the notch squares,
+  products and look-ups, and the decimator's `acq_code_rate` input). Each
+  notch now forms its products, look-up, gradient and squares every cycle
+  from its own copies of the operand registers, keeps its last-stage valid in
+  three copies and adds the two squares of each power with the power sums.
+  The decimator registers its code-rate word, and the DC filters of I and Q
+  each have their own copy of the shift. An intermediate run, before the
+  squares were split and the shift copied, gave -1.88 ns (50 endpoints,
+  the squares and the DC estimate first). The products still take
+  one cycle each, so a third copy of z or a two-cycle product would be the
+  next step.
+* kg_fe_e5a -0.33 ns (3 endpoints, `make synth-kg_fe_e5a`, 7.2
+  CPU-minutes), with the same RTL as kg_fe less the decimator. Its worst
+  path is the product z_re times u_re of the first notch, from a copy of
+  z_re that drives 46 loads, so the same fix applies. The flow's memory check
+  is raised for both runs, because the notch sine tables are case ROMs of
+  512 x 17 bits (8,704 bits each).
+
 * `make pnr` has not produced a layout. The first attempt on this design
   stopped in synthesis at the flow's memory check (an array of 12,288 bits
   kept in flops), which `make pnr` now raises. The second attempt was still
