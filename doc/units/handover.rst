@@ -83,7 +83,9 @@ stopped since then drops the load as stale. The target may be active or
 idle. An idle, configured E5a channel is started by the load as by a host
 start, so the host does not start it first (kg_lock asks only for its own
 active channels). After the target's answer the
-position and rates take nine cycles. The command is then held until
+position and rates take nine cycles, and the last of them loads the command
+into the output registers, so no logic lies between the unit's flops and
+``cmd``. The command is then held until
 ``time_now`` reaches n1 - 512 and offered. The 512 ticks (2,048 cycles) cover
 the command bus and the target's LFSR seek of at most 1,279 cycles, so the
 load still lands before n1. The unit then watches the source's host commands

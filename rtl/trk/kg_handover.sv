@@ -428,27 +428,39 @@ module kg_handover
   // Load command and response
   // ---------------------------------------------------------------------------
 
-  // A load withdrawn by a late host command is followed by a stop of the
-  // target for n1, which the engine takes before a load due at the same tick
-  always_comb begin
-    cmd = '0;
-    cmd.op = (stage_q == StCancel) ? CmdStop : CmdLoad;
-    cmd.src = SrcLoad;
-    cmd.chan = req_q.target;
-    cmd.gen = target_gen_q;
-    cmd.apply_tick = source_q.tick + TickW'(ApplyDelay);
-    cmd.carr_rate = carr_rate_q;
-    cmd.code_rate = code_rate_q;
-    cmd.nco.carr_cycles = '0;
-    cmd.nco.carr_phase = '0;
-    cmd.nco.carr_rate = carr_rate_q;
-    cmd.nco.code_period = period_q;
-    cmd.nco.code_sec = e5_index_q[SecW-1:0];
-    cmd.nco.code_chip = e5_pos_q[FracW+:ChipW];
-    cmd.nco.code_frac = e5_pos_q[FracW-1:0];
-    cmd.nco.code_rate = code_rate_q;
+  // The command is built in StCarrier, when every field is final, and leaves
+  // from flops, because kg_corr's command router takes the other half of the
+  // cycle. A load withdrawn by a late host command is followed by a stop of the
+  // target for n1, which the engine takes before a load due at the same tick.
+  kg_nco_cmd_t cmd_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_q <= '0;
+    end else begin
+      if (stage_q == StCarrier) begin
+        cmd_q <= '0;
+        cmd_q.op <= CmdLoad;
+        cmd_q.src <= SrcLoad;
+        cmd_q.chan <= req_q.target;
+        cmd_q.gen <= target_gen_q;
+        cmd_q.apply_tick <= source_q.tick + TickW'(ApplyDelay);
+        cmd_q.carr_rate <= carr_rate_q;
+        cmd_q.code_rate <= code_rate_q;
+        cmd_q.nco.carr_rate <= carr_rate_q;
+        cmd_q.nco.code_period <= period_q;
+        cmd_q.nco.code_sec <= e5_index_q[SecW-1:0];
+        cmd_q.nco.code_chip <= e5_pos_q[FracW+:ChipW];
+        cmd_q.nco.code_frac <= e5_pos_q[FracW-1:0];
+        cmd_q.nco.code_rate <= code_rate_q;
+      end
+      if (late_hit) begin
+        cmd_q.op <= CmdStop;
+      end
+    end
   end
 
+  assign cmd = cmd_q;
   assign cmd_valid = ((stage_q == StCmd) && !host_hit) || (stage_q == StCancel);
 
   always_ff @(posedge clk or negedge rst_n) begin
