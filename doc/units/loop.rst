@@ -124,7 +124,9 @@ window costs at least 26 cycles (kg_disc needs 32 per channel). A hold window
 returns to idle 24 cycles after acceptance. Every product goes through one
 multiplier of a signed and an unsigned 17-bit operand, one operation per cycle
 in cycles 1 to 16: the low and then the high half of each gain, and four
-partial products of the carrier command and the aiding ratio. Each result is
+partial products of the carrier command and the aiding ratio. The operands
+are selected and registered in the cycle before their product (the first pair
+while the unit is idle, from the window on the port), and each result is
 registered before it is summed, and no stage adds more than three 64-bit
 operands.
 

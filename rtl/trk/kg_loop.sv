@@ -170,12 +170,15 @@ module kg_loop
   logic [EntryW-1:0] accept_entry;
   logic accept_third;
   logic accept_dll2;
+  logic [CoefW-1:0] accept_carr_integ;
 
   assign txn_ready = !busy_q && live_q;
   assign accept = txn_valid && txn_ready;
   assign accept_entry = {txn.disc.band, txn.disc.ti_step};
   assign accept_third = chan_cfg[txn.disc.chan].pll_third_order;
   assign accept_dll2 = chan_cfg[txn.disc.chan].dll_second_order;
+  assign accept_carr_integ = accept_third ? table_q[accept_entry][SlotPll3K2] :
+      table_q[accept_entry][SlotPll2K2];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -185,13 +188,12 @@ module kg_loop
       end
     end else if (accept) begin
       txn_q <= txn;
+      gain_q[GainCarrInteg] <= accept_carr_integ;
       if (accept_third) begin
         gain_q[GainCarrProp]  <= table_q[accept_entry][SlotPll3K1];
-        gain_q[GainCarrInteg] <= table_q[accept_entry][SlotPll3K2];
         gain_q[GainCarrAccel] <= table_q[accept_entry][SlotPll3K3];
       end else begin
         gain_q[GainCarrProp]  <= table_q[accept_entry][SlotPll2K1];
-        gain_q[GainCarrInteg] <= table_q[accept_entry][SlotPll2K2];
         gain_q[GainCarrAccel] <= '0;
       end
       gain_q[GainFll] <= table_q[accept_entry][SlotFllKf];
@@ -344,27 +346,48 @@ module kg_loop
 
   assign aid_ratio = (txn_q.disc.band == BandE1) ? LoopAidE1 : LoopAidE5a;
 
+  // The operands are selected a cycle ahead of their product, so the decode of
+  // the cycle count stays off the multiplier path. The first pair is taken
+  // while idle from the transaction on the port, because txn_q and gain_q are
+  // only loaded with it.
   logic [CycleW-1:0] mul_op;
+  logic [CycleW-1:0] next_op;
   logic signed [MulInW-1:0] mul_a;
   logic [MulInW-1:0] mul_b;
+  logic signed [MulInW-1:0] mul_a_q;
+  logic [MulInW-1:0] mul_b_q;
   mul_t mul_q;
 
-  assign mul_op = cycle_q - CycMulFirst;
+  assign mul_op  = cycle_q - CycMulFirst;
+  assign next_op = cycle_q - CycMulFirst + 1'b1;
 
   always_comb begin
     gain_e gain;
     gain  = GainOrder[0];
     mul_a = '0;
     mul_b = '0;
-    if (32'(mul_op) < NumGainOps) begin
-      gain  = GainOrder[mul_op[3:1]];
+    if (32'(next_op) < NumGainOps) begin
+      gain  = GainOrder[next_op[3:1]];
       mul_a = MulInW'(gain_err[gain]);
-      mul_b = MulInW'(mul_op[0] ? gain_q[gain][CoefW-1:HalfW] : gain_q[gain][HalfW-1:0]);
+      mul_b = MulInW'(next_op[0] ? gain_q[gain][CoefW-1:HalfW] : gain_q[gain][HalfW-1:0]);
     end else begin
       // Carrier command in signed high and unsigned low halves
-      mul_a = mul_op[1] ? MulInW'($signed(carr_cmd_q[RateW-1:HalfW])) :
+      mul_a = next_op[1] ? MulInW'($signed(carr_cmd_q[RateW-1:HalfW])) :
           $signed({1'b0, carr_cmd_q[HalfW-1:0]});
-      mul_b = mul_op[0] ? aid_ratio[AidW-1:AidHalfW] : aid_ratio[AidHalfW-1:0];
+      mul_b = next_op[0] ? aid_ratio[AidW-1:AidHalfW] : aid_ratio[AidHalfW-1:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mul_a_q <= '0;
+      mul_b_q <= '0;
+    end else if (busy_q) begin
+      mul_a_q <= mul_a;
+      mul_b_q <= mul_b;
+    end else begin
+      mul_a_q <= MulInW'(txn.disc.phase_err);
+      mul_b_q <= MulInW'(accept_carr_integ[HalfW-1:0]);
     end
   end
 
@@ -372,7 +395,7 @@ module kg_loop
     if (!rst_n) begin
       mul_q <= '0;
     end else if (busy_q && 32'(mul_op) < NumMulOps) begin
-      mul_q <= MulW'(mul_a) * $signed(MulW'(mul_b));
+      mul_q <= MulW'(mul_a_q) * $signed(MulW'(mul_b_q));
     end
   end
 
