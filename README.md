@@ -220,10 +220,9 @@ read alone takes 6.4 ns at this corner (RM_IHPSG13_1P_512x64 clock to
 output), so logic behind a macro output must wait for the next register.
 
 Last runs of `make synth-MODULE` and `make sta-MODULE`, tabled by `python3
-syn/report.py`. kg_meas, kg_host, kg_coh, kg_loop, kg_code_mem and
-kg_rst_sync were synthesized on this design and timed with the budgets from
-kg_top, and kg_handover's netlist of this design was timed again with them
-(`make sta-kg_handover`). The rows marked with the generic budget were timed
+syn/report.py`. kg_meas, kg_host, kg_coh, kg_loop, kg_handover, kg_code_mem
+and kg_rst_sync were synthesized on this design and timed with the budgets
+from kg_top. The rows marked with the generic budget were timed
 with 0.4 of the period on every port before the budgets existed, and those
 marked as an earlier run come from earlier RTL. The kg_acq and kg_corr rows
 also predate the read-pointer copies in kg_fifo, which add a few flops to
@@ -240,12 +239,12 @@ stages, with the generic budget. The block total adds every row.
 | kg_coh | 21,038 | 2,516 | 0.327 | 1 | 0.150 | 2.75 | 0.0 | 0 |
 | kg_disc (generic budget) | 101,636 | 7,575 | 1.315 | 0 | 0.000 | -0.05 | -0.1 | 2 |
 | kg_lock (generic budget) | 90,460 | 7,153 | 1.155 | 1 | 0.150 | 0.68 | 0.0 | 0 |
-| kg_loop | 67,581 | 6,131 | 0.962 | 1 | 0.150 | -0.41 | -0.8 | 4 |
-| kg_handover | 21,025 | 2,667 | 0.340 | 0 | 0.000 | -0.31 | -1.3 | 8 |
+| kg_loop | 68,956 | 6,165 | 0.982 | 1 | 0.150 | 1.14 | 0.0 | 0 |
+| kg_handover | 31,220 | 3,032 | 0.467 | 0 | 0.000 | 0.30 | 0.0 | 0 |
 | kg_acq (256 x kg_acq_lane black-boxed, generic budget) | 856,561 | 171,404 | 16.392 | 2 | 0.404 | -4.87 | -477.6 | 1,110 |
 | kg_meas | 140,388 | 14,127 | 1.955 | 12 | 1.800 | 2.25 | 0.0 | 0 |
 | kg_host | 148,203 | 19,202 | 2.343 | 10 | 1.440 | -0.38 | -10.4 | 33 |
-| total of the block | 3,927,403 | 464,046 | 58.743 | 29 | 5.084 | -395.15 | | |
+| total of the block | 3,938,973 | 464,445 | 58.890 | 29 | 5.084 | -395.15 | | |
 
 | Module | Worst path start | Worst path end | Slack (ns) | Logic levels |
 |---|---|---|---:|---:|
@@ -257,8 +256,8 @@ stages, with the generic budget. The block total adds every row.
 | kg_coh | `txn_ready` | `txn[0]$_SDFFCE_PP1P_` | 2.75 | 10 |
 | kg_disc (generic budget) | `raw_mag_q[2][0]$_DFFE_PP_` | `num_q[51]$_DFFE_PP_` | -0.05 | 30 |
 | kg_lock (generic budget) | `chan_cfg[3299]` | `u_fsm.coast_over_q$_DFFE_PN0P_` | 0.68 | 22 |
-| kg_loop | `cycle_q[2]$_DFFE_PN0P_` | `mul_q[31]$_DFFE_PN0P_` | -0.41 | 30 |
-| kg_handover | `source_q[3]$_DFFE_PN0P_` | `cmd[297]` | -0.31 | 23 |
+| kg_loop | `txn_q[452]$_DFFE_PN0P_` | `cmd[363]` | 1.14 | 13 |
+| kg_handover | `req_q[6]$_DFFE_PN0P_` | `probe_req[32]` | 0.30 | 1 |
 | kg_acq (generic budget) | `u_map.u_ram_low.g_macro_4096x8.u_macro` | `u_map.written[12]$_DFF_P_` | -4.87 | 21 |
 | kg_acq_lane (generic budget) | `bcast[23]` | `dump_i[19]` | -0.44 | 3 |
 | kg_meas | `order[115]$_DFF_PN0_` | `u_valid.row_good[1124]$_DFF_PN0_` | 2.25 | 14 |
@@ -450,12 +449,6 @@ Implementation and flow:
   `cfg` input, with the generic input delay of 0.4 of the period, into the
   seek unit, 23 levels. Because flop outputs are not buffered before
   placement, kg_corr's figure says little about its logic.
-  kg_handover -0.31 ns (8 endpoints) with the budgets from kg_top, against
-  +0.73 ns with the generic ones (`make sta-kg_handover`). Its `cmd` output
-  leaves 23 levels after `source_q` (5.3 ns), more than the half period that
-  the split gives it, because the other half belongs to kg_corr's command
-  router, whose input logic has not been measured. Registering the command
-  in kg_handover, or a measured share for kg_corr, would settle it.
   kg_host -0.38 ns (33 endpoints), after three attempts. The first moved
   the prompt skid into a RAM and left -6.99 ns, because the kg_fifo
   instances kept in flops read every bit through one pointer register (319
@@ -470,14 +463,13 @@ Implementation and flow:
   mapped the same logic within the period). The head delta can be registered
   first. The submit decode reaches `acq_job_valid` 0.22 ns after the half
   period that the split leaves the output, so the offer can be registered.
-  kg_loop -0.41 ns (4 endpoints) in a run of the RTL that gave +0.07 ns
-  before, on a path between its own registers (`cycle_q` to `mul_q`, 30
-  levels) that the port budgets do not enter, so ABC's mapping of that path
-  moves by about half a nanosecond from run to run.
   kg_meas meets the clock since its selects were replicated (+2.25 ns, from
   -41.36 ns), kg_lock (+0.68 ns, generic budget) since its long paths were
   split, and so do kg_coh (+2.75 ns) and kg_code_mem (+0.33 ns) with
-  the budgets from kg_top.
+  the budgets from kg_top. kg_loop meets it (+1.14 ns, from -0.41 ns) since
+  the shared multiplier's operands are selected and registered a cycle ahead
+  of the product, and kg_handover (+0.30 ns, from -0.31 ns) since its load
+  command leaves from registers filled in the cycle before it is offered.
 * The port budgets (`syn/budgets.tcl`) count an input as driven through
   logic whenever its driver in kg_top is more than a register, which was read
   from the driving units' RTL, and give such a port half the period unless
