@@ -79,6 +79,9 @@ SYN_TOP_kg_fe_e5a := kg_fe
 SYN_PARAMS_kg_fe_e5a := Band kg_pkg::BandE5a
 SYN_FLOW_ARGS_kg_acq := SYN_BLACKBOXES=kg_acq_lane
 SYN_FLOW_ARGS_kg_corr := SYN_BLACKBOXES=kg_corr_engine
+# kg_fe's notch sine tables are case ROMs of 512 x 17 bits (8,704), above the flow's memory check
+SYN_FLOW_ARGS_kg_fe := SYNTH_MEMORY_MAX_BITS=16384
+SYN_FLOW_ARGS_kg_fe_e5a := SYNTH_MEMORY_MAX_BITS=16384
 SYN_ARGS = -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/flow \
 	NUM_CORES=1 FLOW_VARIANT=$* SYN_TOP=$(or $(SYN_TOP_$*),$*) SYN_PARAMS="$(SYN_PARAMS_$*)" $(SYN_FLOW_ARGS_$*)
 # kg_acq and kg_corr stop after Yosys and are timed by OpenSTA alone

@@ -88,9 +88,12 @@ takes the next. Each slot lands rate, slew and stop commands in the two cycles
 of the tick in which it does not read its pending registers (c2 and c3), and
 loads and starts in c3 only, so a ``prep_valid`` never meets a code-slot load.
 
-A command accepted on a source input in cycle *t* is in the bus register in
-cycle *t* + 1 and in its pending register from cycle *t* + 2 to *t* + 4
-(*t* + 5 for a load), when nothing is queued ahead of it.
+The turn is decided among the sources that were already waiting in the
+previous cycle, so ``*_cmd_ready`` never depends on a ``*_cmd_valid`` of the
+same cycle, and a command is accepted in the cycle after its valid is first
+seen at the earliest. A command accepted on a source input in cycle *t* is in
+the bus register in cycle *t* + 1 and in its pending register from cycle
+*t* + 2 to *t* + 4 (*t* + 5 for a load), when nothing is queued ahead of it.
 
 Meeting rules
 ~~~~~~~~~~~~~
@@ -186,6 +189,16 @@ picked. It reads the register out in the next cycle, pushes it into the FIFO
 and sends the prompt record in the cycle after that. The prompt port has no
 backpressure.
 
+The read-out is an AND-OR tree over the 64 holding registers, selected by
+the registered one-hot pick. A single select flop for each channel would
+drive every bit of the dump, so the select is copied once per 64-bit slice of
+the dump and each copy carries a keep attribute, which stops synthesis from
+merging the copies again. No select flop then drives more than 64 loads.
+The snapshot read-out works the same way, with a one-hot bit that walks from
+channel 0 to the last channel, copied per 64-bit slice of the snapshot.
+Outside a read-out both selects are zero, so ``snap_nco`` reads zero while
+``snap_nco_valid`` is low.
+
 A holding register that is written while still full loses its old dump,
 counts an overrun and fires ``a_no_overrun``. When the write falls in the
 cycle in which the collector picks that register, the newer dump is the one
@@ -197,8 +210,9 @@ Latencies
 ================================== =========================================
 Path                               Latency
 ================================== =========================================
-source input to pending register   2 to 4 cycles, 2 to 5 for a load, when the
-                                   bus is free
+source input to pending register   3 to 5 cycles from the first cycle of
+                                   valid, 3 to 6 for a load, when the bus
+                                   is free
 last sample of an epoch to         14 cycles from the slot's c0 of that
 ``dump_valid``                     sample, with an empty collector
 last sample of an epoch to         12 cycles

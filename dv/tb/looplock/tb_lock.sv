@@ -544,6 +544,24 @@ module tb_lock;
     window(4, 1'b0, 10.0, 1.0);
     check(flags[4].state == ChCoast, "three faded windows in a row at 41 dB-Hz coast");
 
+    // A channel stopped while coasting returns to idle
+    chan_active[4] = 1'b0;
+    step();
+    step();
+    check(flags[4].state == ChIdle, "channel stopped in coast idle");
+
+    // A channel stopped in secondary sync returns to idle: E1 channel 5 runs
+    // channel 0's pull-in (25 windows) and is stopped before a match
+    chan_cfg[5] = chan_cfg[0];
+    start(5, BandE1, 8'd2);
+    window(5, 1'b1, 40.0, 2.0);
+    for (int w = 2; w <= 25; w++) window(5, 1'b0, 40.0, 2.0);
+    check(flags[5].state == ChSecSync, "channel 5 in secondary sync");
+    chan_active[5] = 1'b0;
+    step();
+    step();
+    check(flags[5].state == ChIdle, "channel stopped in secondary sync idle");
+
     // A stopped channel returns to idle
     chan_active[1] = 1'b0;
     step();
@@ -579,6 +597,36 @@ module tb_lock;
     check(flags[0].state == ChPullIn && last_mode == LoopPullIn, "window after reset pulls in");
     check(last_first, "window after reset reaches the loop as first");
 
+    // A channel stopped in pull-in returns to idle
+    chan_active[0] = 1'b0;
+    step();
+    step();
+    check(flags[0].state == ChIdle, "channel stopped in pull-in idle");
+
+    // A pull-in and a secondary sync that outlast the pull-in limit (set to
+    // 200 ms) end in reacquisition. E1 channel 6 sees no signal and stays in
+    // pull-in, channel 7 reaches secondary sync after 100 ms and finds no match.
+    param[3] = 32'h0000_0200;
+    repeat (4) step();
+    chan_cfg[6] = chan_cfg[5];
+    chan_cfg[7] = chan_cfg[5];
+    start(6, BandE1, 8'd1);
+    window(6, 1'b1, 10.0, 90.0);
+    for (windows = 0; windows < 80 && flags[6].state == ChPullIn; windows++) begin
+      window(6, 1'b0, 10.0, 90.0);
+    end
+    check(flags[6].state == ChReacq, "pull-in past its limit reacquires");
+    chan_active[6] = 1'b0;
+    repeat (40) step();
+    start(7, BandE1, 8'd1);
+    window(7, 1'b1, 40.0, 2.0);
+    for (int w = 2; w <= 25; w++) window(7, 1'b0, 40.0, 2.0);
+    check(flags[7].state == ChSecSync, "channel 7 in secondary sync");
+    for (windows = 0; windows < 80 && flags[7].state == ChSecSync; windows++) begin
+      window(7, 1'b0, 40.0, 2.0);
+    end
+    check(flags[7].state == ChReacq, "secondary sync past the pull-in limit reacquires");
+
     if (checks < 40) begin
       $display("tb_lock: FAIL only %0d checks ran", checks);
       $fatal(1);
@@ -590,5 +638,20 @@ module tb_lock;
     $display("tb_lock: PASS %0d checks", checks);
     $finish;
   end
+
+
+  tb_lock_cov #(
+      .NumChan(NumChan)
+  ) u_cov (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .decide   (dut.write_back),
+      .state_now(dut.state_now),
+      .state_new(dut.state_new),
+      .ti_now   (dut.ti_now),
+      .ti_new   (dut.ti_new),
+      .band     (dut.cfg_band),
+      .flags    (flags)
+  );
 
 endmodule

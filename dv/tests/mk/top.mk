@@ -20,7 +20,7 @@ LONG_TESTS += top_acq_cold_full
 
 TOP_BUILD := $(BUILD)/top
 TOP_TB := dv/tb/common/kg_regs_pkg.sv dv/tb/top/top_axil_host.sv dv/tb/top/top_axi_mem.sv dv/tb/top/top_adc_src.sv \
-	dv/tb/top/top_pps_src.sv dv/tb/top/tb_top.sv
+	dv/tb/top/top_corner_mon.sv dv/tb/top/top_pps_src.sv dv/tb/top/tb_top.sv
 TOP_DEPS := $(TOP_TB) $(wildcard dv/tb/top/*.svh) $(wildcard rtl/*/*.sv rtl/*/*.f rtl/*.f)
 
 .PHONY: test-top_smoke_small test-top_rings test-top_prompt_burst test-top_e2e \

@@ -146,8 +146,9 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Mutants in CI | the 39 rows of `dv/mutants/ci.txt` (every unit): all killed, 8.0 CPU-minutes and 253 s wall with two at a time, warm compiler cache, loaded machine | `make mutants` |
 | Proofs | kg_fifo, the AXI4-Lite slave and the code-RAM arbiter's 8G wait bound (10 and 17 requesters) proven (unbounded, PDR); kg_nco's command rules and phase accumulation, and the DMA ring's order, no-overwrite and head rules proven (unbounded, k-induction at depths 8 and 12); 495 s wall, 239 CPU-s | `make formal` (outside CI) |
 | Proof properties in simulation (all five harnesses) | hold over 200,000 random cycles with resets | `make test-formal_sim` |
-| Coverage of the unit tests, per unit (target 90 % of lines) | lines 93.5 % (acq, host) to 100 % (code, common), branches 92.7 to 100 %, port toggles 51 to 97 %; 60 of 150 register bins in `host_unit`. Unit tests only | `make coverage` (outside CI) |
-| Corner cases, each counted and required non-zero | NCO write on an epoch 11, all 8 slots dumping in one tick 6, blanking across a dump 1, Doppler through zero 12 (dump level); secondary boundary at handover 2 (unit level) | `make test-engine_cmd_epoch`, `test-engine_all_dump`, `test-engine_blank`, `test-engine_doppler_zero`, `test-handover_unit` |
+| Coverage of the unit tests, five engine tests and two dump-level tracking tests, per unit (target 90 % of lines) | lines 96.3 % (acq) to 100 % (code, common), branches 94.8 to 100 %, port toggles 50 to 97 %; functional bins 250 of 251 (acq 7/7, corr 10/10, fe 21/22, host 161/161, trk 51/51); 8.5 CPU-minutes with a warm compiler cache | `make coverage` (outside CI) |
+| Corner cases at the top level, counted inside kg_top by a testbench monitor and required non-zero | NCO write on an epoch 8 (`top_corner_small`), secondary boundary at handover 1 (`top_e2e_short`, which fails its record check, see Known issues), Doppler through zero 24 (`top_corner_small`; 72 in `top_e2e_short`, not required there), blanking burst across a dump 1 through kg_fe (`top_dme`), all 8 channels dumping in one tick 6 (`top_latency_small`), 3 (`top_prompt_burst`) and 19 (`top_corner_small`) | `make test-top_corner_small`, `test-top_e2e_short`, `test-top_dme`, `test-top_latency_small`, `test-top_prompt_burst` |
+| Corner cases at dump and unit level, each counted and required non-zero | NCO write on an epoch 11, all 8 slots dumping in one tick 6, blanking across a dump 1, Doppler through zero 12 (dump level); secondary boundary at handover 2 (unit level) | `make test-engine_cmd_epoch`, `test-engine_all_dump`, `test-engine_blank`, `test-engine_doppler_zero`, `test-handover_unit` |
 | Testbench register package against `sw/kg_regs.h` | 847 constant and macro values equal in C and SV | `make test-regs_pkg` |
 | Top-level build, small configuration, cold compiler cache, two compile jobs, loaded machine | 7.4 CPU-minutes and 16 minutes wall (21.3 CPU-minutes and 42 minutes before the scenarios were split into their own initial blocks) | `make build/top/small/Vtb_top` |
 | Top-level simulation speed, small configuration, loaded machine | 2.0 CPU-seconds per millisecond of signal (38 ms in 76.7 CPU-s; 2.8 before kg_coh_sync's matcher was gated to its searches, 8.8 before the AXI4-Lite host model change); `top_dme` 2.3, `top_rings` 2.2 | `make test-top_smoke_small` |
@@ -224,41 +225,42 @@ syn/report.py`. kg_meas, kg_host, kg_coh, kg_loop, kg_handover, kg_code_mem
 and kg_rst_sync were synthesized on this design and timed with the budgets
 from kg_top. The rows marked with the generic budget were timed
 with 0.4 of the period on every port before the budgets existed, and those
-marked as an earlier run come from earlier RTL. The kg_acq and kg_corr rows
-also predate the read-pointer copies in kg_fifo, which add a few flops to
-each FIFO of kg_corr's collector and kg_acq's queue and map. kg_disc and kg_lock were rerun after their long paths were split into more
+marked as an earlier run come from earlier RTL. kg_acq, kg_corr and kg_fe (with kg_acq_lane and kg_corr_engine) were rerun
+after their own timing changes, with the generic budget, and predate the
+read-pointer copies in kg_fifo, which add a few flops to each FIFO of
+kg_corr's collector and kg_acq's queue and map. kg_disc and kg_lock were rerun after their long paths were split into more
 stages, with the generic budget. The block total adds every row.
 
 | Unit | Cells | Flops | Std area (mm2) | Macros | Macro area (mm2) | WNS (ns) | TNS (ns) | Failing endpoints |
 |---|---:|---:|---:|---:|---:|---:|---:|---:|
 | kg_rst_sync | 3 | 2 | 0.000 | 0 | 0.000 | 4.78 | 0.0 | 0 |
-| kg_fe (earlier run, before the AGC blanking limit and the decimator's code-rate word, generic budget) | 7,659 | 1,246 | 0.134 | 0 | 0.000 | 1.99 | 0.0 | 0 |
+| kg_fe (generic budget) | 146,887 | 3,155 | 1.393 | 0 | 0.000 | -2.96 | -399.3 | 301 |
 | kg_fe_e5a (stand-in: the E1 figures of the earlier run, see Known issues) | 7,659 | 1,246 | 0.134 | 0 | 0.000 | 1.99 | 0.0 | 0 |
 | kg_code_mem | 5,033 | 776 | 0.083 | 2 | 0.990 | 0.33 | 0.0 | 0 |
-| kg_corr (16 x kg_corr_engine black-boxed, generic budget) | 2,466,197 | 232,907 | 33.788 | 0 | 0.000 | -395.15 | -281853.1 | 17,558 |
+| kg_corr (16 x kg_corr_engine black-boxed) (generic budget) | 2,545,280 | 234,906 | 34.822 | 0 | 0.000 | -0.48 | -40.2 | 224 |
 | kg_coh | 21,038 | 2,516 | 0.327 | 1 | 0.150 | 2.75 | 0.0 | 0 |
 | kg_disc (generic budget) | 101,636 | 7,575 | 1.315 | 0 | 0.000 | -0.05 | -0.1 | 2 |
 | kg_lock (generic budget) | 90,460 | 7,153 | 1.155 | 1 | 0.150 | 0.68 | 0.0 | 0 |
 | kg_loop | 68,956 | 6,165 | 0.982 | 1 | 0.150 | 1.14 | 0.0 | 0 |
 | kg_handover | 31,220 | 3,032 | 0.467 | 0 | 0.000 | 0.30 | 0.0 | 0 |
-| kg_acq (256 x kg_acq_lane black-boxed, generic budget) | 856,561 | 171,404 | 16.392 | 2 | 0.404 | -4.87 | -477.6 | 1,110 |
+| kg_acq (256 x kg_acq_lane black-boxed) (generic budget) | 860,180 | 171,815 | 16.457 | 2 | 0.404 | -3.17 | -262.8 | 1,053 |
 | kg_meas | 140,388 | 14,127 | 1.955 | 12 | 1.800 | 2.25 | 0.0 | 0 |
 | kg_host | 148,203 | 19,202 | 2.343 | 10 | 1.440 | -0.38 | -10.4 | 33 |
-| total of the block | 3,938,973 | 464,445 | 58.890 | 29 | 5.084 | -395.15 | | |
+| total of the block | 4,166,943 | 471,670 | 61.433 | 29 | 5.084 | -3.17 | | |
 
 | Module | Worst path start | Worst path end | Slack (ns) | Logic levels |
 |---|---|---|---:|---:|
 | kg_rst_sync | `stages[1]$_DFF_PN0_` | `rst_n` | 4.78 | 0 |
-| kg_fe (earlier run, before the AGC blanking limit and the decimator's code-rate word, generic budget) | `param[232]` | `u_dc_q.estimate[20]$_DFFE_PN0P_` | 1.99 | 17 |
+| kg_fe (generic budget) | `u_notch_first.out_valid$_DFF_PN0_` | `u_notch_first.step[18]$_DFFE_PN0P_` | -2.96 | 4 |
 | kg_code_mem | `u_code_ram.g_macro_8192x32.u_macro` | `host_rsp[28]$_SDFF_PN0_` | 0.33 | 3 |
-| kg_corr (generic budget) | `u_collector.pick_chan_q[0]$_DFFE_PP_` | `u_collector.read_q[0]$_DFFE_PP_` | -395.15 | 4 |
-| kg_corr_engine (generic budget) | `cfg[134]` | `u_seek.u_seek.ahead[383]$_DFFE_PP_` | -1.83 | 23 |
+| kg_corr (generic budget) | `u_cmd.next_src[2]$_DFFE_PN0P_` | `acq_cmd_ready` | 1.79 | 10 |
+| kg_corr_engine (generic budget) | `sample[18]` | `g_slot[2].u_nco.stale_count[0]$_DFF_PN0_` | -0.48 | 22 |
 | kg_coh | `txn_ready` | `txn[0]$_SDFFCE_PP1P_` | 2.75 | 10 |
 | kg_disc (generic budget) | `raw_mag_q[2][0]$_DFFE_PP_` | `num_q[51]$_DFFE_PP_` | -0.05 | 30 |
 | kg_lock (generic budget) | `chan_cfg[3299]` | `u_fsm.coast_over_q$_DFFE_PN0P_` | 0.68 | 22 |
 | kg_loop | `txn_q[452]$_DFFE_PN0P_` | `cmd[363]` | 1.14 | 13 |
 | kg_handover | `req_q[6]$_DFFE_PN0P_` | `probe_req[32]` | 0.30 | 1 |
-| kg_acq (generic budget) | `u_map.u_ram_low.g_macro_4096x8.u_macro` | `u_map.written[12]$_DFF_P_` | -4.87 | 21 |
+| kg_acq (generic budget) | `u_map.u_ram_high.g_macro_4096x16.u_macro` | `rd_rsp[23]` | -3.17 | 1 |
 | kg_acq_lane (generic budget) | `bcast[23]` | `dump_i[19]` | -0.44 | 3 |
 | kg_meas | `order[115]$_DFF_PN0_` | `u_valid.row_good[1124]$_DFF_PN0_` | 2.25 | 14 |
 | kg_host | `u_dma.done_head_value[29]$_DFFE_PN0P_` | `u_meas_ring.timer[28]$_DFFE_PN0P_` | -0.38 | 22 |
@@ -438,17 +440,36 @@ Implementation and flow:
   92 loads before the 37-bit addition), and the multiplier forms 16 x 8
   partial products and negates in two halves (was -0.49 ns). The sums can
   take a cycle each, which moves the division one cycle later.
-  kg_acq -4.87 ns (1,110 endpoints with its lanes), the noncoherent map's
-  4096x8 macro read (8.8 ns clock to output) followed by 21 levels into
-  `u_map.written`, so that read needs a register like kg_coh's. One lane
-  alone (`make synth-kg_acq_lane`) gives -0.44 ns from the `bcast` input to
-  the `dump_i` output, a path through the lane under the generic budgets.
-  kg_corr -395.15 ns (17,558 endpoints with its engines), the collector's
-  `pick_chan_q` driving 8,353 loads with no buffer (337 ns), then 4 levels.
-  One engine alone (`make synth-kg_corr_engine`) gives -1.83 ns from the
-  `cfg` input, with the generic input delay of 0.4 of the period, into the
-  seek unit, 23 levels. Because flop outputs are not buffered before
-  placement, kg_corr's figure says little about its logic.
+  kg_acq -3.17 ns (29 endpoints, 1,053 with its lanes), a host read of the
+  noncoherent map, which answers in the cycle after acceptance straight from
+  the 4096x16 macro (8.9 ns clock to output) and so misses the generic output
+  budget. The read-modify-write path (-4.87 ns through 21 levels behind the
+  macro) now registers the read data and meets the clock, and the parameter
+  words, whose arithmetic then led at -1.41 ns, are registered on entry.
+  Registering the host answer too (two cycles per read) removed the -3.17 ns
+  path, but it moved the testbench's job timing so that `acqv_aided` found
+  its satellite on the neighbouring lane at one window offset, so the
+  one-cycle answer was kept. The rest is -0.68 ns from the `time_now` input
+  into the modulo unit. One lane alone (`make synth-kg_acq_lane`) gives
+  -0.44 ns (4 endpoints) from the `bcast` input to the `dump_i` output, a
+  path through the lane under the generic budgets, which has not been
+  changed.
+  kg_corr -0.48 ns (224 endpoints, all in its engines). One engine alone
+  (`make synth-kg_corr_engine`) gives -0.48 ns (14 endpoints) from the
+  `sample` input, with the generic input delay of 0.4 of the period, into
+  the NCOs' late and stale counts, 22 levels. In kg_corr that input is the
+  `held_sample` register. kg_corr without its engines now has +1.79 ns
+  (0 endpoints), from -395.15 ns, when the collector's `pick_chan_q` drove
+  8,353 loads with no buffer. The read-out is now a one-hot AND-OR tree whose
+  select is copied per 64-bit slice of the dump, the FIFO is one narrow FIFO
+  per 32-bit slice and the snapshot read-out a walking one-hot select copied
+  the same way, so that no flop in kg_corr drives more than 99 loads. That
+  left -1.43 ns on the command router's path from a `*_cmd_valid` input to a
+  `*_cmd_ready` output, and the router now grants only sources that were
+  already waiting in the previous cycle. The engine was -1.42 ns (927
+  endpoints) through the seek unit's tap select and the snapshot copy
+  enables, and the seek's tap masks and each engine's snapshot tick are now
+  registered.
   kg_host -0.38 ns (33 endpoints), after three attempts. The first moved
   the prompt skid into a RAM and left -6.99 ns, because the kg_fifo
   instances kept in flops read every bit through one pointer register (319
@@ -478,11 +499,25 @@ Implementation and flow:
   go stale when those units change. An input port drives its loads ideally
   in a unit's own run, while in kg_top a flop of the neighbour drives them,
   so a wide fanout behind an input is not timed.
-* kg_fe has not been synthesized since the AGC's blanking limit and the
-  decimator's code-rate word were added, so its row is from the earlier RTL.
-  The E5a instance (`make synth-kg_fe_e5a`) stops at the flow's memory check,
-  at four arrays of 512 x 17 bits (8,704 bits each) in kg_fe, so its row
-  repeats the E1 figures of the earlier run as a stand-in.
+* kg_fe -2.96 ns (301 endpoints, `make synth-kg_fe`). The earlier row
+  (+1.99 ns, 7,659 cells) came from older RTL, and the first run of the
+  current RTL, with its two notch filters, gave -5.26 ns (233 endpoints) from
+  the host read address driving 197 loads, then -3.84 and -1.45 ns from the
+  DC shift and the AGC word at the `param` input, -0.96 ns from the
+  histogram's sample code driving 244 loads, and the notch and decimator
+  paths below. The host read and the histograms now use
+  one-hot selects, and the AGC word and the DC shift are registered on
+  entry. What fails now is inside the two notch filters and the decimator:
+  `out_valid` of the first notch driving 360 loads into the step and the
+  power sums (-2.96 ns), the squares, products and sine lookups of both
+  notches, each in one cycle from operand flops that drive 73 to 215 loads
+  (-2.48 to -0.61 ns), and the decimator from its `acq_code_rate` input
+  (-1.52 ns). The notch needs a copy of each operand register per multiplier
+  or its products spread over the four cycles of a tick, and neither has
+  been tried.
+* The E5a front end (`make synth-kg_fe_e5a`) stopped at the flow's memory
+  check, at four arrays of 512 x 17 bits (8,704 bits each) in kg_fe, so its
+  row repeats the E1 figures of an earlier run as a stand-in.
 * `make pnr` has not produced a layout. The first attempt on this design
   stopped in synthesis at the flow's memory check (an array of 12,288 bits
   kept in flops), which `make pnr` now raises. The second attempt was still
@@ -511,11 +546,11 @@ Implementation and flow:
 * The proofs run at small sizes and leave parts out (see the test plan,
   Proofs). The DMA ring proof covers one run without errors or restarts,
   and the kg_nco proof leaves out the command router.
-* Coverage: the figure covers the unit tests only, and the testbenches have
-  covergroups only for the register map (`host_unit`). The other functional
-  bins of the test plan (command pairs in one tick, T_I steps, lock states
-  and transitions, acquisition job kinds, ring wrap under backpressure,
-  front-end events) are not built.
+* Coverage (`make coverage`): one functional bin is not hit, a notch event
+  on E5a in `fe_notch_inside`, whose E5a notches never reach their
+  convergence depth (9.03 dB) on its two tones. The figure leaves
+  out the top-level tests, so kg_top has none. The test plan groups the 46
+  uncovered blocks with their reasons.
 * Mutant rows 46, 48, 49 and 51 lie on the SRAM macro hookup, which only
   synthesis builds, and survive every unit test. They need a test on the
   PDK's macro models. Rows 137, 138, 140, 143, 147, 149 and 155 (kg_acq:
@@ -531,6 +566,3 @@ Implementation and flow:
   reason, not yet checked, is that the test never offers a measurement record
   while the ring cannot take it, so a ring that drops instead of stalling
   goes unseen.
-* The corner cases run at dump level (engine array) and unit level
-  (kg_handover), not at the top level. The blanking case drives the
-  engines' blank flags directly, not through kg_fe.
