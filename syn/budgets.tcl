@@ -32,7 +32,7 @@ dict set unit_budgets kg_code_mem logic {
 
 dict set unit_budgets kg_corr pins {}
 dict set unit_budgets kg_corr logic {
-  code_rd_grant 0.34 sec_rd_grant 0.38 loop_cmd 3.87 loop_cmd_valid 3.79 lock_cmd_valid
+  code_rd_grant 0.38 sec_rd_grant 0.38 loop_cmd 3.87 loop_cmd_valid 3.79 lock_cmd_valid
   handover_cmd 0.33 handover_cmd_valid 2.55 acq_cmd acq_cmd_valid dump_ready 0.50
   probe_req 4.70 probe_req_valid 0.99
 }
@@ -57,7 +57,7 @@ dict set unit_budgets kg_handover logic {lock_flags host_cmd_valid probe_req_rea
 
 dict set unit_budgets kg_acq pins {}
 dict set unit_budgets kg_acq logic {
-  sample sample_valid host_job 0.36 host_job_valid 5.23 chan_job_valid code_rd_grant 0.34
+  sample sample_valid host_job 0.36 host_job_valid 5.23 chan_job_valid code_rd_grant 0.38
   cmd_ready rd_req 0.25 rd_req_valid 0.24
 }
 
