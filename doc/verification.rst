@@ -873,8 +873,7 @@ lock (standard deviation 3), while any wrong rotation sits near 50 errors. At
 
 The specification gives a handed-over E5a channel no start of its own. Its
 first dump is fresh, so it starts like any channel: pull-in at one epoch
-(1 ms), with the FLL only in windows whose SNR (C/N0 times T_I) is at least
-``fll_snr`` (15 dB), so at 30 dB-Hz the pull-in runs on the PLL alone. Eight
+(1 ms), on the PLL alone, because kg_lock runs no FLL part on E5a. Eight
 windows in lock end it, kg_coh checks the secondary phase over 100 dumps, and
 track steps T_I toward the target. The testbench starts the channel as a
 handover leaves it: secondary phase right, carrier phase zero, NCO 3 Hz off
@@ -968,6 +967,17 @@ Test                      Case and pass condition
                           otherwise), and whose ``code_slew`` is zero. From
                           1.5 s to 2 s the true phase error must stay within
                           a quarter cycle and its rms under 18 degrees.
+``trk_e5a_handover``      E5a channels started as a handover leaves them:
+                          carrier 0.4 or 0.8 Hz off, phase 47 to 60 degrees
+                          from the nearer lock point of the two-quadrant PLL,
+                          code 0.02 chip off, secondary phase right, at 45 and
+                          48 dB-Hz with a T_I target of 20 ms, eight channels
+                          on each of eight noise seeds, 0.6 s. Each must hold
+                          phase lock within 50 ms of its start, reach track
+                          synced, and from 0.3 s stay within a quarter cycle
+                          of its start with no epoch out of track. The 50 ms
+                          is the test's own bound, a little under twice the
+                          slowest lock seen without the FLL.
 ``trk_fade``              E5a and E1 at 30 dB-Hz and T_I 20 ms, E5a at 40 dB-Hz
                           and 60 ms, E1 at 40 dB-Hz and 4 ms, each case on two
                           channels with their own noise. Channels start at 40
@@ -1041,6 +1051,20 @@ Test                      Case and pass condition
                           secondary sync (slews included). Every command must
                           be produced within 8,192 cycles of its batch start
                           and carry its apply tick. The worst time is printed.
+``trk_bias``              Eight E1 channels at 48 dB-Hz on a constant -2,210
+                          Hz, started 3 Hz off, climb to 100 ms. The mean
+                          true phase error of the track windows at the target
+                          step after 2 s, pooled over the channels, must lie
+                          within 3 degrees, with no reacquisition and no
+                          quarter-cycle excursion. The means per T_I step
+                          before 2 s, the mean and scatter of the reported
+                          C/N0 against the model's C/N0 after its correlation
+                          loss, and the means of the C/N0 error over runs of
+                          12 settled windows are printed for information.
+                          ``trk_bias_sweep`` (outside CI) runs the same case
+                          on both bands at 48, 40 (E1) and 35 dB-Hz with
+                          targets of 12 ms (10 ms on E5a) and 100 ms, 12 s
+                          each.
 ``trk_boc_shape``         The signal model alone: E1 epochs at 75 dB-Hz with
                           the code 1.5 chip early to 1.5 chip late in steps of
                           1/16 chip. Every tap (VE, E, P, L, VL at +8, +4, 0,
@@ -1076,6 +1100,18 @@ Test                      Case and pass condition
                           epoch and the next step) for 3 s after 1.5 s of
                           settling. Fewer than 1 in 1,000 valid 10 ms
                           snapshots may be a miss.
+``trk_verdict``           Four channels (E1 and E5a at 30 and 40 dB-Hz, T_I
+                          target 20 ms) start with a code rate 1 to 2.5 chip/s
+                          off the carrier's, so the first-order DLL settles
+                          0.1 to 0.25 chip off, and four like them start
+                          normally, for 4 s. Then eight channels pull in from
+                          6 and 12 Hz off with the phase 59 degrees from the
+                          nearer lock point. No valid snapshot may have the
+                          code more than 0.1 chip off (mean of the 20
+                          snapshots around it) or the carrier more than 3 Hz
+                          off. After 1.5 s the offset channels must have no
+                          valid snapshot and the normal ones an availability
+                          of at least 0.9.
 ``trk_slip_rate``         ``make test-long`` only. The shipped size: 64
                           channels at 30 dB-Hz, on both bands, more channels
                           at the longer steps (1, 1, 2, 3, 5, 6, 7, 7 per
@@ -1182,6 +1218,34 @@ reacquisition. The slowest is the 40 dB-Hz channel started 0.25 chip and
 end on a steady phase near 90 degrees, the unstable point of the two-quadrant
 PLL. The PLL then slipped 2.5 cycles before it locked. The FLL part now ends
 only on windows that are also phase locked.
+
+``make test-trk_bias`` (seed 1, 1 CPU-second): the settled mean phase error is
+-0.05 degree over 320 windows at 100 ms (jitter 0.46 degree). Before 2 s the
+channels still carry the pull-in transient, -14.4 degrees on average at 4 ms
+and -0.6 at 100 ms (table in the kg_loop section). ``make
+test-trk_bias_sweep`` (seed 1, 45 CPU-seconds) gives, after settling:
+
+==== ===== ==== ======= ========== ====== ====== =========== =========
+Band C/N0  T_I  Windows Mean phase C/N0   C/N0   12-window   Worst
+     dB-Hz (ms)         (deg)      error  sd     means 1 dB  12-window
+                                   (dB)   (dB)   high        mean (dB)
+==== ===== ==== ======= ========== ====== ====== =========== =========
+E1   48    12   6,672   0.01       +0.11  1.20   108 of 552  +3.24
+E1   48    100  800     0.01       +0.06  1.10   12 of 64    +1.70
+E1   40    12   6,672   0.03       -0.03  1.34   83 of 552   +3.01
+E1   40    100  800     0.03       +0.04  1.14   13 of 64    +1.73
+E1   35    100  800     0.07       -0.14  1.28   10 of 64    +2.53
+E5a  48    10   8,007   0.01       +0.12  1.16   113 of 664  +3.03
+E5a  48    100  800     0.02       +0.39  1.10   15 of 64    +2.14
+E5a  35    100  800     0.08       +0.12  1.17   9 of 64     +1.94
+==== ===== ==== ======= ========== ====== ====== =========== =========
+
+The C/N0 error is taken against the model's C/N0 less its correlation loss
+(0.5 dB on E1, 1 dB on E5a). The estimator has no bias worth the name, but a
+single window's value scatters by about 1.2 dB and the scatter is slow: the
+noise average of kg_lock uses three halvings at high C/N0, so an error lasts
+about eight windows, and one run of 12 windows in five reads 1 dB high or
+more. The specification states no accuracy for the C/N0 of a record.
 
 ``make test-trk_jitter`` and ``make test-trk_jitter_e5a`` (seed 1, 1.0 and
 0.5 CPU-minutes). Slips and coasts are totals over the point's eight channels
@@ -1339,11 +1403,18 @@ start (the 90-degree channel last) with one slew whose secondary and
 half-cycle fields match the truth, and ends with an rms phase error under
 3.2 degrees.
 
+``make test-trk_e5a_handover``: all 64 channels hold phase lock 0.008 to
+0.027 s after their start and reach track synced at 0.100 s (the 100-dump
+secondary check), with no FLL window. The same test on the previous rule,
+which ran the FLL part on E5a while the window SNR was at least 15 dB, failed
+7 of 64: up to 120 FLL windows, phase lock after 0.060 to 0.281 s, and one
+channel slipped a cycle.
+
 ``make test-trk_restart``: no command of the old generation after any restart,
 the first rate of every new run within 1.7 Hz of its loaded rate, and every
 new run holds lock. kg_lock counted one stale drop per restart.
 
-``make test-trk_load``: the worst code error after settling is 0.027 chip
+``make test-trk_load``: the worst code error after settling is 0.029 chip
 (E5a) and 0.014 chip (E1) on the channels loaded while running, against
 0.030 and 0.020 chip on the stopped and started ones.
 
@@ -1368,9 +1439,26 @@ one-cycle ramp makes the loop lose a cycle at every T_I (0.95 to 1.03 cycle
 against the truth) and is flagged at every T_I, at 1, 4 and 10 ms by the turn
 test of the short phasor.
 
-``make test-trk_scint``: 1,678 valid snapshots out of 2,400 (availability
-0.699) and no miss. Before the doubt rule of kg_lock it had 1,729 and one
-miss (E1 at 30 dB-Hz).
+``make test-trk_scint``: 1,647 valid snapshots out of 2,400 (availability
+0.686) and no miss. Before the code and carrier tests of the verdict it had
+1,678 (0.699), and before the doubt rule of kg_lock 1,729 and one miss (E1 at
+30 dB-Hz).
+
+``make test-trk_verdict`` (seed 1, 4 s a part): the offset channels sit
+0.136 (E5a, 30 dB-Hz), 0.161 (E1, 30 dB-Hz), 0.159 (E5a, 40 dB-Hz) and 0.227
+chip (E1, 40 dB-Hz) off the truth and have no valid snapshot after 1.5 s.
+The code averages that kg_lock held reached 0.135 to 0.173 chip on them and
+at most 0.025 chip on the normal channels. The normal channels keep an
+availability of 0.980 (30 dB-Hz) and 1.000 (40 dB-Hz), the same as without
+the tests. The test fails: the E1 channel at 30 dB-Hz gives four valid
+snapshots from 0.15 to 0.18 s with its code 0.115 chip off over 200 ms,
+while its offset is still building up and its code average has only just
+been judged. With the kg_lock of before these tests the offset channels were
+valid in 229, 189, 247 and 248 of about 248 snapshots (E1 at 40 dB-Hz with a
+smaller rate error, 0.057 chip off), and one E1 pull-in channel at 30 dB-Hz
+had a valid snapshot 3.66 Hz off the truth. The pull-in channels have no
+snapshot beyond 3 Hz (the worst valid one is 2.30 Hz off) and keep 270 to
+377 valid snapshots of about 396, against 270 to 382 before.
 
 ``make test-trk_slip_detect`` (outside CI, 16 events a point, 236 CPU
 seconds): each cell gives the events in which the loop lost or gained a
@@ -1610,9 +1698,10 @@ Test                   What it does and checks
                        index 24 to 0, so that its extrapolation crosses the
                        wrap, and to E5a channel 7, which was started rough
                        and is active. Both E5a channels reach phase lock,
-                       sync and track, then records. The checker compares
-                       code phase, carrier advance and prompt ticks with the
-                       truth, every valid record with the bounds below, and
+                       sync and track, then records run for 60 ms (25 ms in
+                       the short flow). The checker compares code phase,
+                       carrier advance and prompt ticks with the truth, every
+                       valid record with the bounds below, and
                        the secondary chip of every E5a prompt from the first
                        dump after the handover with the truth. 48 dB-Hz, T_I
                        target 12 ms (E1) and 10 ms (E5a), default limits,
@@ -1626,10 +1715,14 @@ Test                   What it does and checks
 ``top_slip_validity``  Channel 2 is started on the truth of an E1 signal,
                        synchronizes and steps up to T_I = 100 ms. The carrier
                        then steps by 0.35 cycle in the middle of an epoch
-                       near 400 ms. Every record of the 100 ms before the
-                       step and the first one after it must be invalid, the
-                       slip count must rise, and records up to 200 ms before
-                       the step must have been valid.
+                       near 575 ms, and the run goes on for 330 ms. Every
+                       record of the 100 ms before the step and the first
+                       one after it must be invalid, and records up to 200 ms
+                       before the step must have been valid. A record carries
+                       the slip count of its snapshot, and the slip is
+                       counted when its window closes, so every record more
+                       than 100 ms after the step must show a higher count
+                       than the records before it.
 ``top_side_peak``      Channels 2 and 3 start on the truth of a 40 dB-Hz E1
                        signal, but with the code half a chip ahead and
                        behind, so each prompt sits on a BOC(1,1) side peak,
@@ -1854,17 +1947,17 @@ Test                   Result  CPU s   Figures
                                        290 bursts, 11 answered out of order.
 ``top_prompt_burst``   pass    30      All 24 prompts arrive, both drop counters
                                        read 0.
-``top_e2e``            fail    853     Every step passes. Channel 2 gives 16
+``top_e2e``            pass    909     Every step passes. Channel 2 gives 15
                                        valid records within 0.008 chip of the
                                        truth. The handovers to channels 6 and 7
-                                       are both done. Channel 7 (loaded while
-                                       active) gives 5 valid records within
-                                       0.0093 chip. Channel 6 (loaded idle)
-                                       reaches phase lock only at 310 ms and has
-                                       no valid record when the run ends at
-                                       350 ms, so the checker fails (known
-                                       issue).
-``top_e2e_short``      fail    698     Every step passes. Detected and verified
+                                       are both done, E5a phase lock by 197 ms
+                                       (28 ms after the handover), both E5a
+                                       channels synced in track by 270 ms, and
+                                       each gives 4 valid records, within 0.007
+                                       chip and 0.59 Hz (channel 6) and 0.011
+                                       chip and 0.19 Hz (channel 7) of the
+                                       truth. 330 ms in all.
+``top_e2e_short``      pass    653     Every step passes. Detected and verified
                                        on the true half chip, Doppler 88 units
                                        (0.5 Hz) from the truth, the load starts
                                        the idle channel 2 at tick 409,131, phase
@@ -1873,16 +1966,16 @@ Test                   Result  CPU s   Figures
                                        requested 1,264 ticks before the E1 wrap
                                        at tick 4,051,611, the one to the active
                                        channel 7 after it, both done. E5a phase
-                                       lock by 260 ms, both E5a channels synced
-                                       in track by 270 ms, 295 ms in all.
-                                       Records in phase lock stay within 0.030
-                                       chip (channel 2), 0.014 chip (channel 6)
-                                       and 0.019 chip (channel 7) of the truth,
-                                       and every E5a prompt carries the truth's
-                                       secondary chip. The only valid record of
-                                       channel 6 is 3.22 Hz from the truth's
-                                       Doppler against the checker's 3 Hz, so
-                                       the checker fails (known issue).
+                                       lock by 199 ms, 30 ms after the
+                                       handover, both E5a channels synced in
+                                       track by 270 ms, 295 ms in all. Records
+                                       in phase lock stay within 0.030 chip
+                                       (channel 2), 0.018 chip (channel 6) and
+                                       0.025 chip (channel 7) of the truth, and
+                                       every E5a prompt carries the truth's
+                                       secondary chip. Each E5a channel gives
+                                       one valid record, 0.25 and 0.12 Hz from
+                                       the truth's Doppler.
 ``top_slip_validity``  not run 1,938   The 100 ms case needs 790 ms of samples,
                                        about 65 CPU minutes, and has not been run
                                        to the end. A first run with the slip at
@@ -2064,22 +2157,17 @@ records as every other case.
 Open items
 ~~~~~~~~~~
 
-* ``top_e2e`` and ``top_e2e_short``: the E5a channel loaded from idle pulls
-  in slowly after its handover (phase lock at 310 ms and 260 ms), so the
-  long run ends with no valid record for it and the short one judges a
-  window good while its carrier is still 3.22 Hz off. It starts 59 degrees
-  from the nearer lock point of the two-quadrant PLL, and the FLL, on in
-  about 40% of its 1 ms windows, moves its frequency integrator about thirty
-  times as far per window as the PLL's integral path, so the phase stays 42
-  to 76 degrees off for about 100 ms.
 * kg_lock's verdict has no code-tracking condition. Before the E5a code
   rate of a handover followed the carrier, ``top_e2e_short`` held the
   active-loaded E5a channel 0.18 chip off the truth with a valid last record.
-* ``top_slip_validity`` needs 790 ms of signal and has not been run to the
-  end. Secondary sync takes 25 epochs, T_I then climbs two windows a step up
-  to 100 ms (about 440 ms), and the covered records are released only once
-  the slipped window and the one after it have closed (up to 200 ms), so no
-  shorter scenario meets its statement.
+* ``top_slip_validity`` needs 905 ms of signal. A run of the 790 ms version
+  (1,756 CPU-s of simulation) passed its testbench with one slip counted in
+  the channel register and all 11 covered records invalid, but its checker
+  looked for a raised slip count in the records of the 215 ms after the
+  step. Those records come from snapshots taken before the slipped window
+  closed, and the first snapshot after it is released only two windows
+  later, so the run now ends 330 ms after the step and the checker expects
+  the new count from 100 ms after it. The longer run has not been made.
 * ``top_loop_latency`` has not been run, so the 64-channel case is covered at
   the top level only by its eight-channel version, and at dump level by
   ``trk_latency``.

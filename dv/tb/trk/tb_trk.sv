@@ -183,6 +183,7 @@ module tb_trk #(
   int errors = 0;
   longint cycle = 0;
   int trace_ms = 0;
+  int bias_trace = 0;
 
   bit running[NumChan];
   bit first_pending[NumChan];
@@ -503,6 +504,7 @@ module tb_trk #(
         jit_count[chan]++;
         jitter_window(chan, mean);
       end
+      if (bias_trace != 0) bias_window(chan, mean, int'(flags[chan].ti_step), state == ChTrack);
       win_sum[chan] = 0.0;
       win_len[chan] = 0;
       win_rates[chan] = rate_count[chan];
@@ -604,6 +606,7 @@ module tb_trk #(
   localparam int TiMs[8] = '{1, 4, 10, 20, 40, 60, 80, 100};
 
   `include "trk_tests_integrity.svh"
+  `include "trk_tests_verdict.svh"
 
   // Use case 1 acceptance on E5a-Q: one channel per T_I step
   task automatic test_e5a_ti(input int seed, input real seconds);
@@ -976,10 +979,13 @@ module tb_trk #(
       "slip_detect": test_slip_detect(seed, runs);
       "fade_seeds": test_fade_seeds(seed);
       "sync_gap": test_sync_gap(seed);
+      "verdict": test_verdict(seed, seconds);
       "scint": test_scint(seed, seconds, scenario);
       "acq_start": test_acq_start(seed, runs);
+      "e5a_handover": test_e5a_handover(seed, runs);
       "e1_ti": test_e1_ti(seed, seconds, runs);
       "jitter_sweep": test_jitter_sweep(seed);
+      "bias": test_bias(seed, seconds);
       default: begin
         $display("ERROR unknown test %s", test);
         errors++;

@@ -57,6 +57,78 @@
     if (failures != 0) errors++;
   endtask
 
+  // E5a starts as a handover leaves them: the carrier from a phase-locked E1
+  // channel, so within 1 Hz, at 45 and 48 dB-Hz, with the carrier phase 47 to
+  // 60 degrees from the nearer lock point of the two-quadrant PLL. Every
+  // channel must hold phase lock within HandoverLockLimit and then stay in
+  // track with its secondary sync. Each run adds eight channels on their own
+  // noise.
+  localparam real HandoverLockLimit = 0.05;
+  localparam real HandoverRunS = 0.6;
+  localparam real HandoverSettleS = 0.3;
+
+  int fll_windows[NumChan] = '{default: 0};
+
+  always @(posedge clk) begin
+    if (rst_n && lock_txn_valid && lock_txn_ready && lock_txn.mode == LoopPullIn) begin
+      fll_windows[int'(lock_txn.disc.chan)] <= fll_windows[int'(lock_txn.disc.chan)] + 1;
+    end
+  end
+
+  task automatic test_e5a_handover(input int seed, input int runs);
+    localparam int Cases = 8;
+    real cn0[Cases] = '{45.0, 45.0, 45.0, 45.0, 48.0, 48.0, 48.0, 48.0};
+    real freq_err[Cases] = '{0.8, -0.8, 0.4, -0.4, 0.8, -0.8, 0.4, -0.4};
+    int phase_deg[Cases] = '{60, -60, 121, -133, 59, -47, 120, -120};
+    longint lock_tick[NumChan];
+    longint track_tick[NumChan];
+    int fll_base[NumChan];
+    int failures;
+    int chan;
+    failures = 0;
+    for (int run = 0; run < runs; run++) begin
+      for (int k = 0; k < Cases; k++) begin
+        chan = run * Cases + k;
+        setup_channel(chan, 1'b0, 3, cn0[k], -1650.0, 0.0, freq_err[k], 0.02, phase_deg[k], 0, HandoverRunS,
+                      HandoverSettleS, (seed + run * 7) * 101 + k);
+        lock_tick[chan] = -1;
+        track_tick[chan] = -1;
+        fll_base[chan] = fll_windows[chan];
+      end
+    end
+    forever begin
+      bit done;
+      run_batch(done);
+      if (done) break;
+      for (chan = 0; chan < runs * Cases; chan++) begin
+        if (running[chan] && flags[chan].phase_lock && lock_tick[chan] < 0) lock_tick[chan] = trk_tick(chan);
+        if (running[chan] && flags[chan].state == ChTrack && track_tick[chan] < 0) track_tick[chan] = trk_tick(chan);
+      end
+    end
+    $display("TRK chan cn0 freq_err_hz phase_deg fll_windows lock_s track_s sync_s worst_deg rms_deg lost reacq result");
+    for (int run = 0; run < runs; run++) begin
+      for (int k = 0; k < Cases; k++) begin
+        real lock_s;
+        bit ok;
+        chan = run * Cases + k;
+        lock_s = lock_tick[chan] < 0 ? -1.0 : real'(lock_tick[chan] - start_tick[chan]) / TickHz;
+        ok = lock_s >= 0.0 && lock_s <= HandoverLockLimit && track_tick[chan] >= 0 && flags[chan].synced
+            && worst_dev[chan] < 0.25 && lost[chan] == 0 && reacq_seen[chan] == 0 && commands_clean(chan)
+            && old_gen_cmds[chan] == 0 && count[chan] > 0;
+        $display("TRK %4d %4.0f %11.1f %9d %11d %6.3f %7.3f %6.3f %9.2f %7.2f %4d %5d %s", chan, cn0[k], freq_err[k],
+                 phase_deg[k], fll_windows[chan] - fll_base[chan], lock_s,
+                 track_tick[chan] < 0 ? -1.0 : real'(track_tick[chan] - start_tick[chan]) / TickHz,
+                 sync_tick[chan] < 0 ? -1.0 : real'(sync_tick[chan] - start_tick[chan]) / TickHz,
+                 cycles_to_deg(worst_dev[chan]),
+                 cycles_to_deg($sqrt(sum_sq[chan] / real'(count[chan] > 0 ? count[chan] : 1))), lost[chan],
+                 reacq_seen[chan], ok ? "pass" : "FAIL");
+        if (!ok) failures++;
+      end
+    end
+    for (chan = 0; chan < runs * Cases; chan++) report_commands(chan);
+    if (failures != 0) errors++;
+  endtask
+
   localparam int E1TiMs[8] = '{4, 4, 12, 20, 40, 60, 80, 100};
 
   // Use case 1 acceptance on E1-C with the VEMLE DLL: one channel per T_I step
@@ -292,4 +364,160 @@
       errors++;
     end
     if (misses != 0 || wide != 0) errors++;
+  endtask
+
+  // Carrier phase bias in track. Each channel's window means of the true
+  // phase error and its reported C/N0 are summed per T_I step, once for the
+  // windows before settle_tick (pull-in and the climb, printed only) and once
+  // for those after it. The settled mean must stay within BiasLimitDeg at high
+  // C/N0, where the thermal jitter of a window is a degree or two.
+  localparam real BiasLimitDeg = 3.0;
+  localparam int NumSteps = 8;
+
+  typedef struct {
+    real truth_sum;
+    real truth_sq;
+    real disc_sum;
+    real cn0_sum;
+    real cn0_sq;
+    int count;
+  } bias_sum_t;
+
+  real bias_cn0_truth;
+  bias_sum_t bias_climb[NumChan][NumSteps];
+  bias_sum_t bias_settled[NumChan][NumSteps];
+
+  function automatic void bias_add(ref bias_sum_t sum, input real mean, input real disc, input real cn0);
+    sum.truth_sum += mean;
+    sum.truth_sq += mean * mean;
+    sum.disc_sum += disc;
+    sum.cn0_sum += cn0;
+    sum.cn0_sq += cn0 * cn0;
+    sum.count++;
+  endfunction
+
+  // The reported C/N0 is averaged over runs of BlockWindows settled windows
+  // at the target step (about 150 ms at 12 ms), the span of a few records
+  localparam int BlockWindows = 12;
+  real block_sum[NumChan];
+  int block_len[NumChan];
+  real block_worst;
+  int blocks;
+  int blocks_high;
+
+  function automatic void bias_window(input int chan, input real mean, input int step, input bit in_track);
+    real cn0;
+    cn0 = real'(flags[chan].cn0) / 256.0;
+    if (in_track && trk_tick(chan) >= settle_tick[chan] && step == target[chan]) begin
+      block_sum[chan] += cn0 - bias_cn0_truth;
+      block_len[chan]++;
+      if (block_len[chan] == BlockWindows) begin
+        real block_mean;
+        block_mean = block_sum[chan] / real'(BlockWindows);
+        blocks++;
+        if (block_mean >= 1.0) blocks_high++;
+        if (block_mean > block_worst) block_worst = block_mean;
+        block_sum[chan] = 0.0;
+        block_len[chan] = 0;
+      end
+    end
+    if (window_trace != 0) begin
+      $display("WIN %0d %.4f %0d %0d %0d %.3f %.3f %.3f %.2f", chan,
+               real'(trk_tick(chan) - start_tick[chan]) / TickHz, in_track, step, last_loop_mode[chan],
+               mean * 360.0, last_disc_phase[chan] * 360.0, trk_freq_err(chan), cn0);
+    end
+    if (!in_track) return;
+    if (trk_tick(chan) < settle_tick[chan]) bias_add(bias_climb[chan][step], mean, last_disc_phase[chan], cn0);
+    else bias_add(bias_settled[chan][step], mean, last_disc_phase[chan], cn0);
+  endfunction
+
+  // One line per T_I step, pooled over the channels. The C/N0 error is taken
+  // against the model's C/N0 after its correlation loss.
+  task automatic bias_report(input string phase, input string band, input real cn0_truth, ref bias_sum_t
+                             sums[NumChan][NumSteps], input int check_step, output int misses);
+    misses = 0;
+    for (int step = 0; step < NumSteps; step++) begin
+      bias_sum_t pool;
+      real n;
+      real mean;
+      real worst;
+      pool = '{0.0, 0.0, 0.0, 0.0, 0.0, 0};
+      worst = 0.0;
+      for (int chan = 0; chan < NumChan; chan++) begin
+        if (sums[chan][step].count == 0) continue;
+        pool.truth_sum += sums[chan][step].truth_sum;
+        pool.truth_sq += sums[chan][step].truth_sq;
+        pool.disc_sum += sums[chan][step].disc_sum;
+        pool.cn0_sum += sums[chan][step].cn0_sum;
+        pool.cn0_sq += sums[chan][step].cn0_sq;
+        pool.count += sums[chan][step].count;
+        mean = sums[chan][step].truth_sum / real'(sums[chan][step].count) * 360.0;
+        if ((mean < 0.0 ? -mean : mean) > (worst < 0.0 ? -worst : worst)) worst = mean;
+      end
+      if (pool.count == 0) continue;
+      n = real'(pool.count);
+      mean = pool.truth_sum / n * 360.0;
+      $display("TRK %7s %4s %5.1f %7d %7d %14.2f %13.2f %15.2f %13.2f %8.2f %10.2f %9.2f %s", phase, band,
+               cn0_truth, step, pool.count, mean,
+               $sqrt(pool.truth_sq / n - pool.truth_sum * pool.truth_sum / (n * n)) * 360.0, worst,
+               pool.disc_sum / n * 360.0, pool.cn0_sum / n, pool.cn0_sum / n - cn0_truth,
+               $sqrt(pool.cn0_sq / n - pool.cn0_sum * pool.cn0_sum / (n * n)),
+               step != check_step ? "info" : ((mean < 0.0 ? -mean : mean) <= BiasLimitDeg ? "pass" : "MISS"));
+      if (step == check_step && (mean < 0.0 ? -mean : mean) > BiasLimitDeg) misses++;
+    end
+  endtask
+
+  // Every channel starts 3 Hz off at a constant Doppler and climbs to its
+  // target step. +band=e1|e5a, +cn0=dB-Hz, +ti_step=target, +settle=seconds,
+  // +freq_err=Hz (start error), +window_trace=1 prints every window.
+  task automatic test_bias(input int seed, input real seconds);
+    string band;
+    real cn0;
+    real settle;
+    real freq_err;
+    real loss;
+    int ti_target;
+    int misses;
+    int unused;
+    int clean;
+    bit is_e1;
+    if (!$value$plusargs("band=%s", band)) band = "e1";
+    if (!$value$plusargs("cn0=%f", cn0)) cn0 = 48.0;
+    if (!$value$plusargs("ti_step=%d", ti_target)) ti_target = 7;
+    if (!$value$plusargs("settle=%f", settle)) settle = 2.0;
+    if (!$value$plusargs("freq_err=%f", freq_err)) freq_err = 3.0;
+    if (!$value$plusargs("window_trace=%d", window_trace)) window_trace = 0;
+    is_e1 = band == "e1";
+    loss = is_e1 ? 0.5 : 1.0;
+    bias_cn0_truth = cn0 - loss;
+    block_worst = -99.0;
+    blocks = 0;
+    blocks_high = 0;
+    for (int chan = 0; chan < NumChan; chan++) begin
+      setup_channel(chan, is_e1, ti_target, cn0, -2210.0, 0.0, freq_err, 0.05, 0, 0, seconds, settle,
+                    seed * 101 + chan);
+      for (int step = 0; step < NumSteps; step++) begin
+        bias_climb[chan][step] = '{0.0, 0.0, 0.0, 0.0, 0.0, 0};
+        bias_settled[chan][step] = '{0.0, 0.0, 0.0, 0.0, 0.0, 0};
+      end
+      block_sum[chan] = 0.0;
+      block_len[chan] = 0;
+    end
+    bias_trace = 1;
+    run_all();
+    bias_trace = 0;
+    $display("TRK phase band cn0 ti_step windows truth_mean_deg truth_std_deg worst_chan_deg disc_mean_deg cn0_mean cn0_err_db cn0_sd_db result");
+    bias_report("climb", band, cn0 - loss, bias_climb, -1, unused);
+    bias_report("settled", band, cn0 - loss, bias_settled, ti_target, misses);
+    clean = 0;
+    for (int chan = 0; chan < NumChan; chan++) begin
+      if (reacq_seen[chan] == 0 && worst_dev[chan] < 0.25 && commands_clean(chan)
+          && bias_settled[chan][ti_target].count > 0) begin
+        clean++;
+      end
+    end
+    $display("TRK cn0 blocks_of_%0d_windows=%0d at_least_1db_high=%0d worst_block_db=%.2f", BlockWindows, blocks,
+             blocks_high, block_worst);
+    $display("TRK bias limit_deg=%.1f misses=%0d clean_channels=%0d of %0d", BiasLimitDeg, misses, clean, NumChan);
+    if (misses != 0 || clean != NumChan) errors++;
   endtask

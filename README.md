@@ -33,7 +33,8 @@ seconds at dump level, are in `make test-long`, outside CI: `top_e2e`,
 `top_slip_validity`, `top_side_peak`, `top_loop_latency`,
 `top_acq_cold`, `top_acq_cold_full`, `top_acq_queue`, `top_dme_long`,
 `top_cw_sweep`, `top_cw_agc`, `top_cw_agc_sweep`, `trk_slip_rate`,
-`trk_slip_detect`, `trk_fade_seeds`, `trk_scint_full` and `trk_jitter_full`.
+`trk_slip_detect`, `trk_fade_seeds`, `trk_scint_full`, `trk_jitter_full` and
+`trk_bias_sweep`.
 
 ## Layout
 
@@ -69,8 +70,8 @@ seconds at dump level, are in `make test-long`, outside CI: `top_e2e`,
   discriminators (ATAN2, FLL, VEMLE, EMLE), window verdicts before the loop,
   second- and third-order PLL and first- and second-order DLL with a
   generated coefficient table, a fade test by window SNR level from the
-  estimator's statistics, two-part pull-in (FLL, then PLL alone until
-  locked), coasting, slip detection on an averaged phasor and its turn,
+  estimator's statistics, two-part pull-in on E1 (FLL, then PLL alone
+  until locked) and PLL-only pull-in on E5a, coasting, slip detection on an averaged phasor and its turn,
   windows that leave the phase in doubt judged not good,
   side-peak detection, T_I stepping, E1 reacquisition jobs and E5a handover
   requests guarded against host commands to the source.
@@ -99,20 +100,24 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Phase lock after a 200 ms fade 25 dB deep | regained within 0.092 s, no reacquisition, no slip (seed 1) | `make test-trk_fade` |
 | Fades of 200 ms and 25 dB on 192 noise seeds, 30 dB-Hz, every T_I of both bands | 11 slips, all flagged with the records across them invalid; phase lock back within 0.24 s. One E5a channel at 60 ms never reached track before its fades (see Known issues) | `make test-trk_fade_seeds` (outside CI) |
 | E1 pull-in 0 and 180 degrees off, wrong secondary index | synced within 0.244 s, slew equal to the truth | `make test-trk_e1_pullin` |
+| E5a pull-in as a handover leaves it, 45 and 48 dB-Hz, carrier 0.4 to 0.8 Hz and 47 to 60 degrees from a lock point, 64 channels | phase lock within 0.027 s (bound 0.05 s), all synced in track at 0.100 s, no FLL window | `make test-trk_e5a_handover` |
 | E1 started on a BOC side peak, ±0.5 chip, 30 and 40 dB-Hz, two seeds | main peak within 0.22 s, at most one half-chip slew, no reacquisition, no good verdict before | `make test-trk_side_peak` |
 | False slips at 30 dB-Hz, 64 channels for 25 s, per T_I (both bands) | at most 0.17 in 1,000 windows (40 ms: 1 in 5,750), no coast | `make test-trk_slip_rate` (outside CI) |
 | Slip detection at 30 dB-Hz, every T_I | half-cycle step and one-cycle ramp over max(20 ms, 2 T_I) flagged at every T_I, no false slip in 2,197 quiet windows | `make test-trk_slip` |
 | Slip detection against the slip's duration, E5a at 30 dB-Hz, 16 events a point | half-cycle steps: every slip detected at every T_I. One-cycle ramps: 50 of 426 slips undetected, 43 of them at 1 to 10 ms (table below) | `make test-trk_slip_detect` (outside CI) |
 | Window that orders the sync slew | not good, a snapshot before the slew applies is invalid | `make test-trk_sync_gap` |
-| Load into a running channel at dump level, E5a and E1 at 45 dB-Hz, to -2,210 Hz and 0.05 chip | worst code error 0.027 and 0.014 chip after the load, against 0.030 and 0.020 chip after a stop and start, no old-generation command | `make test-trk_load` |
+| Load into a running channel at dump level, E5a and E1 at 45 dB-Hz, to -2,210 Hz and 0.05 chip | worst code error 0.029 and 0.014 chip after the load, against 0.030 and 0.020 chip after a stop and start, no old-generation command | `make test-trk_load` |
 | False-alarm rate on 102,400 noise cells, three thresholds, decimator at the code rate of +5 kHz | 0.94 to 0.99 of exp(-B/2σ²) | `make test-acqv_false_alarm` |
 | Detection against Marcum-Q at 40 and 30 dB-Hz, 2,478 trials each, decimator at the jobs' code rate | 0.761 against 0.764 (-0.003) and 0.468 against 0.447 (+0.021) | `make test-acqv_detect` |
 | Detection at 0 and ±5 kHz against Marcum-Q, 16 rounds of 4 ms, 30 and 40 dB-Hz | 30 dB-Hz: 0.996, 0.997 and 0.997 ±0.003 against 1.000; 40 dB-Hz: 1.000 (354 trials each) | `make test-acqv_doppler` |
 | Detection at +5 kHz and 30 dB-Hz with the satellite a quarter chip and half a Doppler step off a cell, for information | 0.000 of 472 trials in any of the four cells around it | `make test-acqv_doppler` |
 | E1 decimator against the model's, 400,000 samples, 61 code-rate words | every sum exact | `make test-acq_decim` |
 | Scintillation, five scenarios from S4 0.2 to 0.9, E1 and E5a at 30 and 40 dB-Hz, 64 channels for 3 s each, misses per 1,000 valid epochs (availability) | weak 0 (0.927), moderate 0 (0.921), mid 0.30 (0.875), strong 0.33 (0.792), severe 0.86 (0.726): 22 misses in 81,220, the worst 93.7 degrees | `make test-trk_scint_full` (outside CI) |
-| Scintillation, severe scenario, eight channels for 3 s | no miss in 1,678 valid epochs (availability 0.699) | `make test-trk_scint` |
+| Scintillation, severe scenario, eight channels for 3 s | no miss in 1,647 valid epochs (availability 0.686) | `make test-trk_scint` |
+| Code rate 1 to 2.5 chip/s off the carrier's (0.14 to 0.23 chip off), E1 and E5a at 30 and 40 dB-Hz, and pull-in from 6 and 12 Hz | no valid snapshot of the offset channels after 1.5 s; normal channels keep availability 0.98 and 1.00; no valid pull-in snapshot beyond 3 Hz. Fails on four early snapshots of the E1 channel at 30 dB-Hz, see Known issues | `make test-trk_verdict` |
 | Dump to command, 64 channels dumping in one tick | 2,158 cycles worst against 8,192 to the apply tick (100 us requirement: 9,600 cycles) | `make test-trk_latency` |
+| Mean carrier phase error of settled track windows, E1 at 48 dB-Hz climbing to 100 ms, eight channels | -0.05 degrees (limit 3); before 2 s the pull-in transient, -14.4 degrees on average at 4 ms and -0.6 at 100 ms, up to -27.8 on one channel (see Known issues) | `make test-trk_bias` |
+| The same on both bands at 35 to 48 dB-Hz, targets 10 or 12 ms and 100 ms | mean phase error within 0.08 degrees; C/N0 -0.14 to +0.39 dB from the model's, scatter 1.1 to 1.34 dB a window, one 12-window run in five 1 dB high or more (see Known issues) | `make test-trk_bias_sweep` (outside CI) |
 | PLL jitter against the coherent expression, both bands at 20 to 100 ms, 25 to 40 dB-Hz every 2.5 dB, ±5 % confidence | 0.99 to 1.15 of it at 30 to 40 dB-Hz on both bands; misses at 25 dB-Hz (E1 at 20 to 80 ms, 1.22 to 1.35; E5a at 20 and 100 ms, 1.18 and 1.16) and at 27.5 dB-Hz on E1 (20, 60 and 80 ms, 1.16 to 1.21), see Known issues | `make test-trk_jitter_full` (outside CI), `make test-trk_jitter`, `make test-trk_jitter_e5a` |
 | Noncoherent map against the model, 256 lanes | 4,096 cells bit-exact | `make test-acqv_map_full` |
 | Discriminator throughput | 32 cycles per channel | `make test-disc_unit` |
@@ -138,7 +143,8 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | E1 channel started on a side peak, 40 dB-Hz, top level | started 0.5 chip ahead and 0.5 chip behind the signal: one slew each within 38 ms, 0.028 and 0.030 chip from the truth at 120 ms (305 CPU-s) | `make test-top_side_peak` (outside CI) |
 | Cold search of the whole E1 code at the top level, 256 lanes, ±5.3 kHz, 1 ms by 8 rounds, 40 dB-Hz at +4 kHz with its cell in the last of 32 batches | detected on the placed cell and verified 2 of 2: 34 dwells, 278.1 ms from submission to verified result, Doppler within 1 Hz, channel loaded with the next generation (21 CPU-minutes of simulation, 7 to build) | `make test-top_acq_cold_full` (outside CI) |
 | Cold E1 search at the top level, 40 dB-Hz at +4.1 kHz, four batches of 32 lanes | detected and verified 0.34 half chip and 66.7 Hz from the truth, active channel loaded with the next generation (358 CPU-s) | `make test-top_acq_cold` (outside CI) |
-| End-to-end flow, 45 dB-Hz, T_I 4 ms, 295 ms of signal | aided search 0 half chips and 88 units (0.5 Hz) from the truth, load starts the idle E1 channel, phase lock by 57 ms, sync by 161 ms, handovers across the E1 secondary wrap to an idle and an active E5a channel, E5a phase lock by 260 ms, both E5a channels synced in track by 270 ms; records in phase lock within 0.030 chip (E1), 0.014 chip (idle-loaded E5a) and 0.019 chip (active-loaded E5a) of the truth, every E5a prompt on the truth's secondary chip. The checker fails on the idle-loaded E5a channel's one valid record, 3.22 Hz from the truth's Doppler against 3 Hz, see Known issues (698 CPU-s of simulation) | `make test-top_e2e_short` |
+| End-to-end flow, 45 dB-Hz, T_I 4 ms, 295 ms of signal | aided search 0 half chips and 88 units (0.5 Hz) from the truth, load starts the idle E1 channel, phase lock by 57 ms, sync by 161 ms, handovers across the E1 secondary wrap to an idle and an active E5a channel, E5a phase lock by 199 ms (30 ms after the handover), both E5a channels synced in track by 270 ms; records in phase lock within 0.030 chip (E1), 0.018 chip (idle-loaded E5a) and 0.025 chip (active-loaded E5a) of the truth, every E5a prompt on the truth's secondary chip, one valid record per E5a channel 0.25 and 0.12 Hz from the truth's Doppler (653 CPU-s of simulation) | `make test-top_e2e_short` |
+| End-to-end flow, 48 dB-Hz, T_I 12 ms (E1) and 10 ms (E5a), 330 ms of signal | every step passes, E5a phase lock by 197 ms (28 ms after the handover), both E5a channels synced in track by 270 ms; valid records: 15 on E1 within 0.008 chip, 4 on each E5a channel within 0.007 and 0.011 chip and 0.59 and 0.19 Hz of the truth (909 CPU-s of simulation) | `make test-top_e2e` (outside CI) |
 | Record audit of saved top-level rings, decoded from the register map and checked against the truth (runs of `top_e2e` and `top_slip_validity` made before the handover code-rate fix) | `top_loop_latency` no disagreement in 4,235 checks; `top_e2e` 18 in 7,229 and `top_slip_validity` 2 in 4,442, see Known issues (0.5 CPU-s each, no simulation) | `make audit-top_NAME` (outside CI) |
 | Host submit to a full acquisition queue | refused in `ACQ_STATUS` with the queue-full event (`STATUS` bit 19), nine results in order | `make test-top_acq_refuse` |
 | Channel reacquisition job behind a full queue | held while the queue is full, served after the nine host jobs, no job from the E5a channel (408 CPU-s) | `make test-top_acq_queue` (outside CI) |
@@ -229,7 +235,8 @@ marked as an earlier run come from earlier RTL. kg_acq, kg_corr and kg_fe (with 
 after their own timing changes, with the generic budget, and predate the
 read-pointer copies in kg_fifo, which add a few flops to each FIFO of
 kg_corr's collector and kg_acq's queue and map. kg_disc and kg_lock were rerun after their long paths were split into more
-stages, with the generic budget. The block total adds every row.
+stages, and kg_lock again after E5a pull-in dropped the FLL part, with the
+generic budget. The block total adds every row.
 
 | Unit | Cells | Flops | Std area (mm2) | Macros | Macro area (mm2) | WNS (ns) | TNS (ns) | Failing endpoints |
 |---|---:|---:|---:|---:|---:|---:|---:|---:|
@@ -240,13 +247,13 @@ stages, with the generic budget. The block total adds every row.
 | kg_corr (16 x kg_corr_engine black-boxed) (generic budget) | 2,545,280 | 234,906 | 34.822 | 0 | 0.000 | -0.48 | -40.2 | 224 |
 | kg_coh | 21,038 | 2,516 | 0.327 | 1 | 0.150 | 2.75 | 0.0 | 0 |
 | kg_disc (generic budget) | 101,636 | 7,575 | 1.315 | 0 | 0.000 | -0.05 | -0.1 | 2 |
-| kg_lock (generic budget) | 90,460 | 7,153 | 1.155 | 1 | 0.150 | 0.68 | 0.0 | 0 |
+| kg_lock (generic budget) | 91,040 | 7,153 | 1.139 | 1 | 0.150 | 0.46 | 0.0 | 0 |
 | kg_loop | 68,956 | 6,165 | 0.982 | 1 | 0.150 | 1.14 | 0.0 | 0 |
 | kg_handover | 31,220 | 3,032 | 0.467 | 0 | 0.000 | 0.30 | 0.0 | 0 |
 | kg_acq (256 x kg_acq_lane black-boxed) (generic budget) | 860,180 | 171,815 | 16.457 | 2 | 0.404 | -3.17 | -262.8 | 1,053 |
 | kg_meas | 140,388 | 14,127 | 1.955 | 12 | 1.800 | 2.25 | 0.0 | 0 |
 | kg_host | 148,203 | 19,202 | 2.343 | 10 | 1.440 | -0.38 | -10.4 | 33 |
-| total of the block | 4,166,943 | 471,670 | 61.433 | 29 | 5.084 | -3.17 | | |
+| total of the block | 4,167,523 | 471,670 | 61.417 | 29 | 5.084 | -3.17 | | |
 
 | Module | Worst path start | Worst path end | Slack (ns) | Logic levels |
 |---|---|---|---:|---:|
@@ -257,7 +264,7 @@ stages, with the generic budget. The block total adds every row.
 | kg_corr_engine (generic budget) | `sample[18]` | `g_slot[2].u_nco.stale_count[0]$_DFF_PN0_` | -0.48 | 22 |
 | kg_coh | `txn_ready` | `txn[0]$_SDFFCE_PP1P_` | 2.75 | 10 |
 | kg_disc (generic budget) | `raw_mag_q[2][0]$_DFFE_PP_` | `num_q[51]$_DFFE_PP_` | -0.05 | 30 |
-| kg_lock (generic budget) | `chan_cfg[3299]` | `u_fsm.coast_over_q$_DFFE_PN0P_` | 0.68 | 22 |
+| kg_lock (generic budget) | `u_cond.pli_sin_new[2]$_DFFE_PN0P_` | `u_cond.sin_high_q[21]$_DFF_PN0_` | 0.46 | 29 |
 | kg_loop | `txn_q[452]$_DFFE_PN0P_` | `cmd[363]` | 1.14 | 13 |
 | kg_handover | `req_q[6]$_DFFE_PN0P_` | `probe_req[32]` | 0.30 | 1 |
 | kg_acq (generic budget) | `u_map.u_ram_high.g_macro_4096x16.u_macro` | `rd_rsp[23]` | -3.17 | 1 |
@@ -273,6 +280,21 @@ open design or verification work.
 
 Tracking and integrity:
 
+* A channel enters track with the transient that pull-in leaves, and a
+  strong channel climbs to 100 ms at two windows a step, so its track
+  windows hold a phase offset of tens of degrees that takes about a second
+  to decay (up to 27.8 degrees on one E1 channel at 48 dB-Hz from a 3 Hz
+  start error, `make test-trk_bias`). It is the designed loop response,
+  within the 60-degree limit, and settled track has no phase bias (`make
+  test-trk_bias_sweep`). The valid E1 records of the record audit's runs show
+  an offset of the same shape.
+* The C/N0 estimate scatters by about 1.2 dB a window, and slowly, because
+  the noise average uses only three halvings at high C/N0: one run of 12
+  windows in five reads 1 dB high or more, up to 3.2 dB (`make
+  test-trk_bias_sweep`). Its mean is within 0.4 dB. The 1.5 dB excess of the
+  16 valid E1 records of `top_e2e` (the same on the current design, `make
+  test-top_e2e` then `make audit-top_e2e`) fits such a run of windows, but
+  only seed 1 has been run.
 * `trk_jitter`, `trk_jitter_e5a`, `trk_jitter_full`: the PLL jitter misses
   the 15% limit at 25 dB-Hz (E1 at 20 to 80 ms 1.22 to 1.35, E5a at 20 and
   100 ms 1.18 and 1.16) and on E1 at 27.5 dB-Hz (20, 60 and 80 ms, 1.16 to
@@ -298,6 +320,10 @@ Tracking and integrity:
   pull-in limit (found by reasoning, not seen in the tracking tests). The
   top-level flow (`top_e2e_short`) reaches phase lock and sync on both bands
   with this rule.
+* E5a pull-in runs the PLL alone, which suits a handover (carrier within a
+  hertz). An E5a channel that the host starts or loads tens of hertz off its
+  signal gets no FLL help and may not pull in. Only starts up to 3 Hz off are
+  tested (`trk_e5a_ti`, `trk_restart`).
 * `trk_fade` slips a cycle on seed 4 (E5a at 30 dB-Hz and 20 ms). Seeds 1 to
   3 pass. The fade table of kg_lock was derived from the estimator's
   statistics and has not been compared with a simulation of the estimator.
@@ -324,47 +350,27 @@ Tracking and integrity:
 
 Top level:
 
-* `top_e2e_short` (in `make test`) passes every step of the flow, and both
-  E5a channels, the one loaded from idle and the one loaded while active,
-  stay within 0.019 chip of the truth in phase lock. Its checker fails on one
-  record: the idle-loaded E5a channel's only valid record, 10 ms after it
-  entered track, carries a Doppler 3.22 Hz from the truth against the
-  checker's 3 Hz. That channel's carrier ran 3.5 to 5.8 Hz above the truth
-  from 230 ms, through the end of pull-in, and was still converging when its
-  window was judged good, because the verdict has no test of frequency
-  settling. The slow pull-in is described under `top_e2e` below. The same
-  record was 2.43 Hz off before the handover fix below, which changed the
-  channel's noise path. The test takes 11.6 CPU-minutes of simulation, above
-  the 10 we aim at for one CI test, because the two secondary syncs need
-  100 ms of signal each.
-* kg_lock's verdict has no code-tracking condition, so a channel whose DLL
-  settles off the signal is judged good while its carrier is locked. Before
-  kg_handover derived the E5a code rate from the carrier, it loaded ten times
-  the E1 source's code rate, and with it ten times the E1 DLL's correction of
-  the moment. In `top_e2e_short` that was 590 units (3.3 chip/s) too high.
-  The first-order DLL keeps such an offset for the whole run, so the channel
-  settled 0.18 chip off the truth with its discriminator reading about
-  0.13 chip in every window, and its last record was flagged valid. A host
-  start or load whose code rate disagrees with its carrier rate still leaves
-  such a bias (see the kg_loop section of the units documentation), and no
-  verdict catches it. A code-lock test is not built.
-* `top_e2e` (48 dB-Hz, in `make test-long`, 14.2 CPU-minutes of simulation)
-  passes every step of the flow, and the active-loaded E5a channel gives
-  five valid records within 0.0093 chip of the truth. Its checker fails
-  because the idle-loaded E5a channel reaches phase lock only at 310 ms,
-  140 ms after its handover, and has no valid record before the run ends at
-  350 ms. A handover starts the E5a carrier at phase zero, which in these
-  runs puts the idle-loaded channel 59 degrees from the nearer lock point of
-  the two-quadrant PLL and the active-loaded one 47 degrees. In a logged run
-  of `top_e2e_short` before the handover fix, kg_lock kept the FLL on in 36 of the idle-loaded
-  channel's first 91 windows of 1 ms, and each of those moved its frequency
-  integrator by 216 units (1.2 Hz) on average, against about 7 units from the
-  PLL's integral path. The proportional path then holds the phase 42 to
-  76 degrees off for about 100 ms instead of pulling it in. The FLL's share
-  of pull-in at 1 ms is not changed here.
-* `top_slip_validity` (100 ms windows, in `make test-long`) needs 790 ms of
-  signal (about 65 CPU-minutes) and has not run to the end. `meas_unit`
-  covers the validity rule at unit level and `trk_sync_gap` at dump level.
+* `top_e2e_short` and `top_e2e` pass on the design before the verdict's
+  code and phase-average conditions, and have not yet been run with them.
+* A channel whose code rate disagrees with its carrier (a host start or
+  load with a wrong code rate) settles off the correlation peak with its
+  carrier locked. kg_lock's verdict now fails once the code discriminator,
+  averaged over the windows since pull-in, passes 0.0625 chip, and judges
+  the code only from 2^(S-2) windows after pull-in. While the offset is
+  still building up it can pass: in `make test-trk_verdict` the E1 channel
+  at 30 dB-Hz gives four valid snapshots from 0.15 to 0.18 s with its code
+  0.115 chip off over 200 ms (it sits 0.161 chip off later, with no valid
+  snapshot). The average also costs valid verdicts in the first windows
+  after pull-in, about 10% at 1 ms and 25 to 30 dB-Hz in the design model,
+  and the code is not judged, so no verdict is good, for 2^(S-2) windows
+  (128 ms for E1 at 4 ms). `top_e2e_short` and `top_e2e` have not been run
+  with it.
+* `top_slip_validity` (100 ms windows, in `make test-long`) needs 905 ms of
+  signal (about 33 CPU-minutes) and has not run to the end in that form. The
+  790 ms version passed its testbench with all 11 covered records invalid,
+  but its checker wanted the new slip count in records that were taken
+  before the slipped window closed. The run now goes on until records
+  taken after the slip was counted are released.
 * `top_loop_latency` (64 channels at the shipped size, in `make test-long`)
   has not been run. Its eight-channel version passes in `make test`.
 
@@ -485,7 +491,7 @@ Implementation and flow:
   first. The submit decode reaches `acq_job_valid` 0.22 ns after the half
   period that the split leaves the output, so the offer can be registered.
   kg_meas meets the clock since its selects were replicated (+2.25 ns, from
-  -41.36 ns), kg_lock (+0.68 ns, generic budget) since its long paths were
+  -41.36 ns), kg_lock (+0.46 ns, generic budget) since its long paths were
   split, and so do kg_coh (+2.75 ns) and kg_code_mem (+0.33 ns) with
   the budgets from kg_top. kg_loop meets it (+1.14 ns, from -0.41 ns) since
   the shared multiplier's operands are selected and registered a cycle ahead
