@@ -3,14 +3,72 @@
 # (equiv_make, equiv_simple, equiv_induct), RAM wrappers as black boxes.
 # equiv_struct first merges the cells that gold and gate share, which cuts the
 # proof to a third. Every $equiv cell it adds must still be proven.
-# Usage: mutant_equiv.sh ID TOP [OTHER_RTL_FILES...]
+# Options after TOP:
+#   bb:FILE      only the module header of FILE is read, so the submodule stays
+#                a black box. Its outputs become free inputs shared by gold and
+#                gate, and its inputs must be proven equal.
+#   nomatch:NAME gold's and gate's NAME are not paired, for a net that differs
+#                where no output can see it (a reset value, a tied pin), so
+#                that the outputs alone are proven.
+#   pdk:PATH     the PDK's behavioural model $PDK_ROOT/PATH, without its
+#                celldefine marks (read as a black box otherwise) and without
+#                the real-valued time stamps of the two-port model, which
+#                nothing reads and the front end cannot elaborate.
+#   -OPTION      passed to read_slang (-DKG_SRAM_MACROS, -GDepth=512).
+# A model's tied BIST pins reach its multiplexers only after flattening, so
+# those designs are flattened and optimized before the memories are mapped.
+# Gold and gate are then the same but for the tied net, and opt_merge joins
+# their cells, which equiv_struct cannot do for array bits that feed
+# themselves back.
+# Usage: mutant_equiv.sh ID TOP [OTHER_RTL_FILES | bb:FILE | pdk:PATH | nomatch:NAME | -OPTION ...]
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 id=$1
 top=$2
 shift 2
 dir=build/equiv/$id
+rm -rf "$dir"
 mkdir -p "$dir"
+options=""
+blackboxes=""
+cut=""
+keep=""
+steps="prep -top $top; memory_map; opt_clean; flatten;"
+simple="equiv_simple -seq 2;"
+make_options=""
+files=""
+for argument in "$@"; do
+  case $argument in
+    -*) options="$options $argument" ;;
+    pdk:*)
+      source=$PDK_ROOT/${argument#pdk:}
+      [ -f "$source" ] || { echo "mutant $id: no PDK model $source" >&2; exit 1; }
+      model=$dir/pdk_$(basename "$source")
+      grep -v -e '^`\(end\)\?celldefine' -e '^\s*real\s' -e '=\s*\$realtime;' "$source" >"$model"
+      files="$files $model"
+      steps="prep -top $top; flatten; opt; memory_map; opt_clean;"
+      simple="opt_merge -share_all; equiv_simple -seq 2;"
+      ;;
+    nomatch:*)
+      echo "${argument#nomatch:}" >>"$dir/blacklist"
+      make_options="-blacklist $dir/blacklist"
+      ;;
+    bb:*)
+      source=${argument#bb:}
+      stub=$dir/bb_$(basename "$source")
+      # Header up to the end of the port list, then an empty body
+      awk '/^module/ {on = 1} on {print} on && /^\);/ {exit}' "$source" >"$stub"
+      grep -q '^);' "$stub" || { echo "mutant $id: no port list in $source" >&2; exit 1; }
+      echo endmodule >>"$stub"
+      files="$files $stub"
+      blackboxes=" --empty-blackboxes"
+      keep="design -copy-from gold =A:blackbox;"
+      cut="cutpoint -blackbox;"
+      ;;
+    *) files="$files $argument" ;;
+  esac
+done
+options="$options$blackboxes"
 row=$(grep "^$id," dv/mutants/table.csv)
 python3 - "$row" "$dir" <<'PY'
 import csv, sys
@@ -38,13 +96,17 @@ module kg_ram_sp #(
 );
 endmodule
 SV
-common="rtl/pkg/kg_pkg.sv $dir/ram_bb.sv $*"
+# The RAM wrapper's own rows read the wrapper itself, not its black box
+common="rtl/pkg/kg_pkg.sv $dir/ram_bb.sv $files"
+case $(basename "$(cut -d, -f3 <<<"$row")") in
+  kg_ram_sp.sv) common="rtl/pkg/kg_pkg.sv $files" ;;
+esac
 TMPDIR=/tmp yosys -q -l "$dir/equiv.log" -p "
-  read_slang --ignore-assertions --top $top $common $dir/gold.sv; prep -top $top; memory_map; opt_clean; flatten;
+  read_slang --ignore-assertions$options --top $top $common $dir/gold.sv; $steps
   rename $top gold; design -stash gold;
-  read_slang --ignore-assertions --top $top $common $dir/gate.sv; prep -top $top; memory_map; opt_clean; flatten;
+  read_slang --ignore-assertions$options --top $top $common $dir/gate.sv; $steps
   rename $top gate; design -stash gate;
-  design -copy-from gold -as gold gold; design -copy-from gate -as gate gate;
-  equiv_make gold gate equiv; hierarchy -top equiv; async2sync;
-  equiv_struct; equiv_simple -seq 2; equiv_induct -seq 2; equiv_status -assert"
+  design -copy-from gold -as gold gold; design -copy-from gate -as gate gate; $keep
+  equiv_make $make_options gold gate equiv; hierarchy -top equiv; $cut async2sync;
+  equiv_struct; $simple equiv_induct -seq 2; equiv_status -assert"
 echo "mutant $id: proven equivalent"
