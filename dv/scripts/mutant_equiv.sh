@@ -17,9 +17,10 @@
 #   -OPTION      passed to read_slang (-DKG_SRAM_MACROS, -GDepth=512).
 # A model's tied BIST pins reach its multiplexers only after flattening, so
 # those designs are flattened and optimized before the memories are mapped.
-# Gold and gate are then the same but for the tied net, and opt_merge joins
-# their cells, which equiv_struct cannot do for array bits that feed
-# themselves back.
+# After equiv_struct, opt_merge joins the cells that gold and gate still hold
+# twice with the same inputs, such as array bits that feed themselves back,
+# which equiv_struct leaves, so that only the cells the mutant reaches go to
+# the SAT solver.
 # Usage: mutant_equiv.sh ID TOP [OTHER_RTL_FILES | bb:FILE | pdk:PATH | nomatch:NAME | -OPTION ...]
 set -euo pipefail
 cd "$(dirname "$0")/../.."
@@ -34,7 +35,6 @@ blackboxes=""
 cut=""
 keep=""
 steps="prep -top $top; memory_map; opt_clean; flatten;"
-simple="equiv_simple -seq 2;"
 make_options=""
 files=""
 for argument in "$@"; do
@@ -47,7 +47,6 @@ for argument in "$@"; do
       grep -v -e '^`\(end\)\?celldefine' -e '^\s*real\s' -e '=\s*\$realtime;' "$source" >"$model"
       files="$files $model"
       steps="prep -top $top; flatten; opt; memory_map; opt_clean;"
-      simple="opt_merge -share_all; equiv_simple -seq 2;"
       ;;
     nomatch:*)
       echo "${argument#nomatch:}" >>"$dir/blacklist"
@@ -108,5 +107,5 @@ TMPDIR=/tmp yosys -q -l "$dir/equiv.log" -p "
   rename $top gate; design -stash gate;
   design -copy-from gold -as gold gold; design -copy-from gate -as gate gate; $keep
   equiv_make $make_options gold gate equiv; hierarchy -top equiv; $cut async2sync;
-  equiv_struct; $simple equiv_induct -seq 2; equiv_status -assert"
+  equiv_struct; opt_merge -share_all; equiv_simple -seq 2; equiv_induct -seq 2; equiv_status -assert"
 echo "mutant $id: proven equivalent"
