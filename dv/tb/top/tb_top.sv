@@ -99,6 +99,7 @@ module tb_top
   `include "top_tests_acq.svh"
   `include "top_tests_blank.svh"
   `include "top_tests_notch.svh"
+  `include "top_tests_events.svh"
 
   // One initial block per scenario, so that each is compiled as a coroutine
   // of its own. A single block dispatching by name inlines every test into
@@ -186,6 +187,12 @@ module tb_top
   initial
     if (selected("top_cw")) begin
       test_cw();
+      finish_test(test_name);
+    end
+
+  initial
+    if (selected("top_ho_reject")) begin
+      test_ho_reject();
       finish_test(test_name);
     end
 
