@@ -2089,17 +2089,25 @@ control lines and half from datapath lines, and the fault is the first
 operator of the script's fixed list that applies to the line. Rows 1 to 42
 were drawn per unit. From row 43 on, every module gets at least three rows of
 its own, drawn from its file alone and run against the unit test that builds
-it. A row leaves the table only when it no longer builds or its line is
+it. Rows 179 to 183 come from kg_top and kg_rst_sync, which only the
+top-level build contains, and name ``top_smoke_small``. kg_rst_sync has just
+two lines that an operator of the list applies to, so it has two rows. A row leaves the table only when it no longer builds or its line is
 gone, and later draws only add rows. A failing test is a kill, while a build
 error or a wall-clock time-out is reported as such and is not a kill.
 
 ``make mutants`` runs the rows listed in ``dv/mutants/ci.txt``, at least one
-per unit, each on the cheapest test that catches it, and is the stage that
-``.ci/run`` calls. ``make mutants-all`` runs every row and is run outside CI.
-After the last merge, ``make mutants`` with ``MUTANT_JOBS=2`` killed all 39
-CI rows in 253 s of wall time and 8.0 CPU-minutes (477 CPU seconds in the
-runs themselves), within its share of about 15 CPU-minutes. The compiler
-cache was warm from earlier builds, as it is in CI after ``make test``.
+per unit but kg_top, each on the cheapest test that catches it, and is the
+stage that ``.ci/run`` calls. ``make mutants-all`` runs every row and is run
+outside CI. The list holds 40 rows. kg_loop (row 26) and kg_rst_sync (row
+182) joined it, and row 18 (kg_fe_agc under ``fe_unit``, about 70 CPU
+seconds) left it to make room for the top-level build of row 182. kg_top has
+no CI row, because each of its rows survives ``top_smoke_small`` and would
+need a second top-level build. With ``MUTANT_JOBS=1`` all 40 rows were
+killed in 277 CPU seconds (37 rows in 285 s of wall time, then rows 85, 89
+and 91). The compiler cache then already held the objects of row 182, which
+took 20 CPU seconds. Its first run, with the cache warm from the other
+top-level builds only, took 263, so a CI run is estimated at about 520 CPU
+seconds (8.7 CPU-minutes).
 
 Other changes to the RTL move the lines. ``mutants.py relocate`` moves each
 row's line number to the line that now holds its exact old text, the nearest
@@ -2109,8 +2117,12 @@ file.
 
 The draw skips code that no simulation builds, such as the SRAM macro
 hookup under ``KG_SRAM_MACROS``. Rows 46, 48, 49 and 51 were drawn before
-that rule and fall on those lines, so no unit test can reach them (see the
-survivors below).
+that rule and fall on those lines. ``make test-ram_macro`` builds them: it
+compiles both RAM wrappers with ``KG_SRAM_MACROS`` against the PDK's
+behavioural macro models (``FUNCTIONAL``), at every mapped size, one
+unmapped size of each wrapper over 4,096 bits and one small size, and checks
+20,000 random accesses per instance against a plain array. It needs the PDK,
+so it runs in ``make test-long``.
 
 Survivors and their disposition (``dv/mutants/survivors.csv``):
 
@@ -2126,18 +2138,23 @@ Row   Disposition             Reason
 17    waived                  The reset value of ``rsp_err`` in kg_host_cmd is
                               overwritten on the first clock after reset and is
                               read only with ``rsp_valid``.
-46,   open                    SRAM macro lines, built only with
-48,                           ``KG_SRAM_MACROS`` for synthesis: the warning
-49,                           for a RAM built from flops (46, 49) and two BIST
-51                            tie-offs of the macro instances (48, 51). A
-                              test on the PDK's behavioural macro models would
-                              reach them and has not been written.
+46,   killed by a new test    The flop warning of the RAM wrappers, built only
+49                            with ``KG_SRAM_MACROS``, made true for every size.
+                              ``ram_macro`` builds both wrappers on the PDK's
+                              behavioural macro models and requires the
+                              warning for exactly the two unmapped sizes over
+                              4,096 bits in its build log.
+48,   proven equivalent       A BIST pin of a macro instance tied the other
+51                            way (``B_BIST_CLK``, ``A_BIST_REN``). The
+                              models select the BIST pins only while
+                              ``BIST_EN`` is high, and it is tied low. The
+                              proof reads the PDK's models.
 59    killed by a new test    ``host_unit`` now also reads and writes words 6
                               and 7 of the shadow and active channel blocks,
                               which answer SLVERR.
 77    proven equivalent       A reset loop of kg_meas_valid that runs one
                               index past the last channel writes nothing
-                              (proof about 6 CPU-minutes).
+                              (proof 55 s).
 86    killed by a new test    ``code_slot`` now rewrites the secondary RAM and
                               loads every slot again with its configuration
                               unchanged, so the preparation alone must fetch
@@ -2155,15 +2172,55 @@ Row   Disposition             Reason
 175   proven equivalent       A histogram clear loop one bin past the last.
 178   proven equivalent       ``>`` to ``>=`` in a shift of kg_lock_cond
                               that gives 0 either way at the bound.
-137,  open                    Survivors of ``acq_unit`` that also survive
-138,                          the bit-exact ``acqv_map``, which the runner
-140,                          tries through their ``test`` disposition: two
-143,                          reset values (137, 138), a loop one group past
-147,                          the last (140), the lane sum (143), the modulo
-149,                          unit's compare and input width (147, 149) and
-155                           the queue's room (155). Each needs a test or an
-                              equivalence proof. The proof of 140 did not
-                              finish within 15 minutes.
+137   proven equivalent       The reset value of ``rsp_from_map`` in kg_acq.
+                              In reset the read data is zero either way, and
+                              the flop is loaded on the first clock after it.
+                              The proof keeps the kg_acq submodules as black
+                              boxes and leaves the flop itself unpaired.
+138   killed by a new test    A dump-tree valid that leaves reset set.
+                              ``acq_array`` checks every record of the lane
+                              array against a lane model, so the record that
+                              no lane dumped fails it.
+140   proven equivalent,      The OR tree of kg_acq_array reads one group past
+      with a caveat           the last. Verilator reads the missing element as
+                              zero and the synthesis front end wraps the index
+                              to group 0, whose second OR changes nothing, so
+                              the proof (lanes as black boxes) passes. Under
+                              the language standard the read returns X, which
+                              only a four-state simulator would show, and none
+                              here builds the unit (Icarus cannot read
+                              ``kg_pkg``).
+143   killed by a new test    The lane subtracts the Q term, which negates
+                              every Q sum. The power squares it, so the map
+                              and ``acqv_map`` cannot see it, but the signed
+                              sums of ``acq_array`` can.
+147,  killed by a new test    The remainder unit's compare and input width.
+149                           ``acq_mod`` checks 20,608 remainders at kg_acq's
+                              size, among them exact multiples of the code
+                              period and ticks in the upper half of the range.
+155   proven equivalent       ``||`` for ``&&`` in the acquisition queue's
+                              room. The two differ only while the FIFO does
+                              not accept, in reset and the cycle after it,
+                              when the queue's ports are closed anyway.
+179   killed by a new test    kg_top raises the handover-reject event on a
+                              completed handover instead of a refused one.
+                              ``top_ho_reject`` requires the event after
+                              three refusals.
+180   open                    kg_top passes the host command port's ready,
+                              not its handshake, to kg_handover's snoop, so a
+                              handover whose source took the last host
+                              command is refused as not synchronized. Only an
+                              accepted handover can show it, and
+                              ``top_e2e_short``, the CI test that makes one,
+                              fails on the unmutated design (see its known
+                              failure), so it cannot judge the row. A test needs a synchronized E1 channel
+                              that takes a host command before its handover.
+181   proven equivalent       The loop of kg_top that gathers the code-RAM
+                              read addresses runs one reader past the last.
+                              That element is written again by the next
+                              statement. The proof keeps every unit but
+                              kg_host as a black box (kg_host has type
+                              parameters, which a black box cannot take).
 101   waived                  The flop feeds only ``a_src_stable`` of
                               kg_corr_cmd, which checks that a command source
                               holds its request. Killing it needs a source
@@ -2199,6 +2256,24 @@ which cut the proof of row 1 from about 150 to 55 CPU seconds. Every
 the proof of a killed row (row 2, row 88) still fails. Each result line gives
 the row's wall and CPU seconds.
 
+After ``equiv_struct``, ``opt_merge -share_all`` joins the cells that gold
+and gate still hold twice with the same inputs, such as the bits of an array
+that feed themselves back, so that only the cells the mutant reaches go to
+the SAT solver. The proof of row 77 dropped from about 6 CPU-minutes to 55 s
+and that of row 175 from 105 s to 1 s. A proof can also keep submodules as
+black boxes (``bb:FILE`` reads only the module header), leave a net of gold
+and gate unpaired (``nomatch:NAME``, for a reset value or a tied pin that no
+output sees), and read the PDK's SRAM models (``pdk:PATH`` under
+``PDK_ROOT``). The front end reads a model marked ``celldefine`` as a black
+box, so the marks are removed from the copy it reads, together with the
+two-port model's real-valued time stamps, which nothing reads. The proofs of
+the killed rows 136 and 156 and of the top-level rows 179 and 180 fail under
+the same options, and so do the BIST enable pins tied high on both models.
+
+All rows up to 42 were run again on this design, two at a time: 38 killed by
+their own test, row 1 proven equivalent and row 17 waived, 935 CPU seconds in
+the runs.
+
 Rows 43 to 112 ran on a loaded machine, two at a time: 60 of 70 killed, 2,101
 CPU seconds in all, from 1 s (kg_ram_dp rows under ``fifo_unit``) to 156 s
 (row 106 under ``corr_unit``). Rows 113 to 175 cover kg_coh_sync, the
@@ -2211,9 +2286,32 @@ acquisition rows (996 CPU seconds). Rows 176 to 178 cover kg_lock_cond,
 which arrived with the last merge: two killed by ``lock_unit`` and one
 proven equivalent. ``mutant_equiv.sh`` maps ROM tables to cells
 (``memory_map``) before it proves, because Yosys cannot reason about a
-table kept as a memory. kg_rst_sync and kg_top are built only by
-the top-level tests and have no rows, because each mutant would rebuild the
-top level (about 20 CPU-minutes).
+table kept as a memory.
+
+Rows 179 to 183 rebuild the small top level in their copy, through the
+compiler cache, and ran two at a time on a loaded machine: 197 to 319 s of
+wall time and 263 to 367 CPU seconds each, 1,630 in all. Row 182 (the
+synchronizer's reset inverted) was killed by an assertion of kg_fe_agc and
+row 183 (a synchronizer that never releases) by the testbench's cycle
+watchdog. Rows 179 to 181 survive ``top_smoke_small``, which sends no
+handover request. Row 181 is proven equivalent and row 180 is open (see
+the table above). ``top_ho_reject`` (in
+``dv/tests/mk/top_events.mk``) is the test for row 179: on the small build it
+sends three handover requests between unconfigured channels, which
+kg_handover refuses, and requires the handover-reject event (``STATUS`` bit
+12) and its counter after each. Its run takes a fraction of a CPU second once
+the small build exists.
+
+New unit tests for the acquisition survivors are in
+``dv/tests/mk/parts.mk`` and run in ``make test``. ``acq_mod`` runs the
+remainder unit at kg_acq_ctrl's size over 20,608 ticks (edges of the range,
+200 multiples of the code period with their neighbours, random ticks and a
+reset in mid-division) and checks each remainder and the 17-cycle latency.
+``acq_array`` drives the 32-lane array with eight dwells of one to four
+restarts, random replica shifts and gaps and a reset between dwells, and
+checks all 9,216 records (lane, slot, round flags and the signed I and Q
+sums) against a lane model in the testbench. With a warm compiler cache each
+takes about 3 CPU seconds, and the first build of ``acq_array`` about 15.
 
 A survivor of its unit test may name another test of the suite in
 ``survivors.csv`` (disposition ``test``). The runner then runs that test on
