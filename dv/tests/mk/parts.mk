@@ -40,7 +40,8 @@ RAM_MACRO_MODELS = $(addprefix $(SRAM_MODELS)/,RM_IHPSG13_1P_core_behavioral.v \
 test-ram_macro:
 	@test -n "$(PDK_ROOT)" && test -d $(SRAM_MODELS) || { echo "FAIL ram_macro: no SRAM models under PDK_ROOT"; exit 1; }
 	mkdir -p $(PARTS_BUILD)
-	$(VERILATOR) $(VL_SHORT_FLAGS) -Wno-MULTIDRIVEN -Wno-TIMESCALEMOD +define+KG_SRAM_MACROS +define+FUNCTIONAL \
+	$(VERILATOR) $(VL_SHORT_FLAGS) --no-skip-identical -Wno-MULTIDRIVEN -Wno-TIMESCALEMOD \
+		+define+KG_SRAM_MACROS +define+FUNCTIONAL \
 		--top-module tb_ram_macro --Mdir $(PARTS_BUILD)/ram_macro -o tb_ram_macro $(RAM_MACRO_MODELS) \
 		rtl/common/kg_ram_sp.sv rtl/common/kg_ram_dp.sv dv/tb/common/tb_ram_macro.sv \
 		2>&1 | tee $(PARTS_BUILD)/ram_macro_build.log; test $${PIPESTATUS[0]} -eq 0
