@@ -2091,9 +2091,10 @@ were drawn per unit. From row 43 on, every module gets at least three rows of
 its own, drawn from its file alone and run against the unit test that builds
 it. Rows 179 to 183 come from kg_top and kg_rst_sync, which only the
 top-level build contains, and name ``top_smoke_small``. kg_rst_sync has just
-two lines that an operator of the list applies to, so it has two rows. A row leaves the table only when it no longer builds or its line is
-gone, and later draws only add rows. A failing test is a kill, while a build
-error or a wall-clock time-out is reported as such and is not a kill.
+two lines that an operator of the list applies to, so it has two rows. A
+row leaves the table only when it no longer builds or its line is gone, and
+later draws only add rows. A failing test is a kill, while a build error or a
+wall-clock time-out is reported as such and is not a kill.
 
 ``make mutants`` runs the rows listed in ``dv/mutants/ci.txt``, at least one
 per unit but kg_top, each on the cheapest test that catches it, and is the
@@ -2120,8 +2121,8 @@ hookup under ``KG_SRAM_MACROS``. Rows 46, 48, 49 and 51 were drawn before
 that rule and fall on those lines. ``make test-ram_macro`` builds them: it
 compiles both RAM wrappers with ``KG_SRAM_MACROS`` against the PDK's
 behavioural macro models (``FUNCTIONAL``), at every mapped size, one
-unmapped size of each wrapper over 4,096 bits and one small size, and checks
-20,000 random accesses per instance against a plain array. It needs the PDK,
+unmapped size of each wrapper over 4,096 bits and one small single-port size,
+and checks 20,000 random accesses per instance against a plain array. It needs the PDK,
 so it runs in ``make test-long``.
 
 Survivors and their disposition (``dv/mutants/survivors.csv``):
