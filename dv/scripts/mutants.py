@@ -174,6 +174,15 @@ def run_one(row):
         os.killpg(process.pid, signal.SIGKILL)
         process.wait()
         return row, "time-out (not a kill)", None
+    finally:
+        # Only the log and the times are kept, because a copy with its
+        # top-level build takes gigabytes and a full run fills the disk
+        for item in ["rtl", "dv", "build", "Makefile"]:
+            path = os.path.join(copy, item)
+            if os.path.isdir(path):
+                shutil.rmtree(path, ignore_errors=True)
+            elif os.path.exists(path):
+                os.remove(path)
     with open(log_path) as handle:
         log = handle.read()
     try:
