@@ -2255,7 +2255,9 @@ cells that gold and gate share (Yosys ``equiv_struct``) before it proves,
 which cut the proof of row 1 from about 150 to 55 CPU seconds. Every
 ``$equiv`` cell, those added by the merge included, must still be proven, and
 the proof of a killed row (row 2, row 88) still fails. Each result line gives
-the row's wall and CPU seconds.
+the row's wall and CPU seconds. Once a row has run, only its log and times
+stay in its copy, because the copies of a full run with their top-level
+builds filled the disk (23 GB).
 
 After ``equiv_struct``, ``opt_merge -share_all`` joins the cells that gold
 and gate still hold twice with the same inputs, such as the bits of an array
