@@ -2276,6 +2276,10 @@ the same options, and so do the BIST enable pins tied high on both models.
 All rows up to 42 were run again on this design, two at a time: 38 killed by
 their own test, row 1 proven equivalent and row 17 waived, 935 CPU seconds in
 the runs.
+Rows 43 to 178 were then run again (135 rows, 3,859 CPU seconds with the
+proofs): 117 killed by their own test, 6 by the new tests, 10 proven
+equivalent and row 101 waived. Row 54 (kg_host under ``host_unit``), killed
+in its first run, survived and has not been looked into.
 
 Rows 43 to 112 ran on a loaded machine, two at a time: 60 of 70 killed, 2,101
 CPU seconds in all, from 1 s (kg_ram_dp rows under ``fifo_unit``) to 156 s
