@@ -2089,7 +2089,7 @@ control lines and half from datapath lines, and the fault is the first
 operator of the script's fixed list that applies to the line. Rows 1 to 42
 were drawn per unit. From row 43 on, every module gets at least three rows of
 its own, drawn from its file alone and run against the unit test that builds
-it. Rows 179 to 183 come from kg_top and kg_rst_sync, which only the
+it. Rows 184 to 188 come from kg_top and kg_rst_sync, which only the
 top-level build contains, and name ``top_smoke_small``. kg_rst_sync has just
 two lines that an operator of the list applies to, so it has two rows. A
 row leaves the table only when it no longer builds or its line is gone, and
@@ -2099,13 +2099,12 @@ wall-clock time-out is reported as such and is not a kill.
 ``make mutants`` runs the rows listed in ``dv/mutants/ci.txt``, at least one
 per unit but kg_top, each on the cheapest test that catches it, and is the
 stage that ``.ci/run`` calls. ``make mutants-all`` runs every row and is run
-outside CI. The list holds 40 rows. kg_loop (row 26) and kg_rst_sync (row
-182) joined it, and row 18 (kg_fe_agc under ``fe_unit``, about 70 CPU
-seconds) left it to make room for the top-level build of row 182. kg_top has
+outside CI. The list holds 40 rows. kg_loop (row 26) and kg_rst_sync (row 187) joined it, and row 18 (kg_fe_agc under ``fe_unit``, about 70 CPU
+seconds) left it to make room for the top-level build of row 187. kg_top has
 no CI row, because each of its rows survives ``top_smoke_small`` and would
 need a second top-level build. With ``MUTANT_JOBS=1`` all 40 rows were
 killed in 277 CPU seconds (37 rows in 285 s of wall time, then rows 85, 89
-and 91). The compiler cache then already held the objects of row 182, which
+and 91). The compiler cache then already held the objects of row 187, which
 took 20 CPU seconds. Its first run, with the cache warm from the other
 top-level builds only, took 263, so a CI run is estimated at about 520 CPU
 seconds (8.7 CPU-minutes).
@@ -2203,11 +2202,11 @@ Row   Disposition             Reason
                               room. The two differ only while the FIFO does
                               not accept, in reset and the cycle after it,
                               when the queue's ports are closed anyway.
-179   killed by a new test    kg_top raises the handover-reject event on a
+184   killed by a new test    kg_top raises the handover-reject event on a
                               completed handover instead of a refused one.
                               ``top_ho_reject`` requires the event after
                               three refusals.
-180   open                    kg_top passes the host command port's ready,
+185   open                    kg_top passes the host command port's ready,
                               not its handshake, to kg_handover's snoop, so a
                               handover whose source took the last host
                               command is refused as not synchronized. Only an
@@ -2216,7 +2215,7 @@ Row   Disposition             Reason
                               fails on the unmutated design (see its known
                               failure), so it cannot judge the row. A test needs a synchronized E1 channel
                               that takes a host command before its handover.
-181   proven equivalent       The loop of kg_top that gathers the code-RAM
+186   proven equivalent       The loop of kg_top that gathers the code-RAM
                               read addresses runs one reader past the last.
                               That element is written again by the next
                               statement. The proof keeps every unit but
@@ -2270,7 +2269,7 @@ output sees), and read the PDK's SRAM models (``pdk:PATH`` under
 ``PDK_ROOT``). The front end reads a model marked ``celldefine`` as a black
 box, so the marks are removed from the copy it reads, together with the
 two-port model's real-valued time stamps, which nothing reads. The proofs of
-the killed rows 136 and 156 and of the top-level rows 179 and 180 fail under
+the killed rows 136 and 156 and of the top-level rows 184 and 185 fail under
 the same options, and so do the BIST enable pins tied high on both models.
 
 All rows up to 42 were run again on this design, two at a time: 38 killed by
@@ -2295,15 +2294,15 @@ proven equivalent. ``mutant_equiv.sh`` maps ROM tables to cells
 (``memory_map``) before it proves, because Yosys cannot reason about a
 table kept as a memory.
 
-Rows 179 to 183 rebuild the small top level in their copy, through the
+Rows 184 to 188 rebuild the small top level in their copy, through the
 compiler cache, and ran two at a time on a loaded machine: 197 to 319 s of
-wall time and 263 to 367 CPU seconds each, 1,630 in all. Row 182 (the
+wall time and 263 to 367 CPU seconds each, 1,630 in all. Row 187 (the
 synchronizer's reset inverted) was killed by an assertion of kg_fe_agc and
-row 183 (a synchronizer that never releases) by the testbench's cycle
-watchdog. Rows 179 to 181 survive ``top_smoke_small``, which sends no
-handover request. Row 181 is proven equivalent and row 180 is open (see
+row 188 (a synchronizer that never releases) by the testbench's cycle
+watchdog. Rows 184 to 186 survive ``top_smoke_small``, which sends no
+handover request. Row 186 is proven equivalent and row 185 is open (see
 the table above). ``top_ho_reject`` (in
-``dv/tests/mk/top_events.mk``) is the test for row 179: on the small build it
+``dv/tests/mk/top_events.mk``) is the test for row 184: on the small build it
 sends three handover requests between unconfigured channels, which
 kg_handover refuses, and requires the handover-reject event (``STATUS`` bit
 12) and its counter after each. Its run takes a fraction of a CPU second once

@@ -141,8 +141,8 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | End-to-end flow, 45 dB-Hz, T_I 4 ms, 295 ms of signal | aided search 0 half chips and 88 units (0.5 Hz) from the truth, load starts the idle E1 channel, phase lock by 57 ms, sync by 161 ms, handover across the E1 secondary wrap starts the idle E5a channel, E5a phase lock by 200 ms and sync by 270 ms; idle-loaded channels within 0.030 chip of the truth, every E5a prompt on the truth's secondary chip. The E5a channel loaded while active fails, see Known issues (791 CPU-s of simulation) | `make test-top_e2e_short` |
 | Host submit to a full acquisition queue | refused in `ACQ_STATUS` with the queue-full event (`STATUS` bit 19), nine results in order | `make test-top_acq_refuse` |
 | Channel reacquisition job behind a full queue | held while the queue is full, served after the nine host jobs, no job from the E5a channel (408 CPU-s) | `make test-top_acq_queue` (outside CI) |
-| Mutants, rows 1 to 183 (at least three per module, two for kg_rst_sync, which has only two lines the operators apply to) | rows 1 to 42 run again: 38 of 40 killed by their own test, row 1 proven equivalent, row 17 waived. Rows 43 to 178 run again (135 rows, 3,859 CPU-s, two at a time): 117 killed by their own test, 6 by new tests, 10 proven equivalent (row 140 with a caveat), 1 waived (row 101), row 54 survived (see Known issues). Rows 179 to 183 (kg_top, kg_rst_sync, 263 to 367 CPU-s each): 2 killed by their own test, 1 by a new test, 1 proven equivalent, row 180 open (see Known issues) | `make mutants-all` (outside CI) |
-| Mutants in CI | the 40 rows of `dv/mutants/ci.txt` (every unit but kg_top): all killed, 277 CPU-s with one at a time and row 182's objects already in the compiler cache; about 8.7 CPU-minutes estimated without them (row 182 alone took 263 CPU-s on its first run) | `make mutants` |
+| Mutants, rows 1 to 188 (at least three per module, two for kg_rst_sync, which has only two lines the operators apply to) | rows 1 to 42 run again: 38 of 40 killed by their own test, row 1 proven equivalent, row 17 waived. Rows 43 to 178 run again (135 rows, 3,859 CPU-s, two at a time): 117 killed by their own test, 6 by new tests, 10 proven equivalent (row 140 with a caveat), 1 waived (row 101), row 54 survived (see Known issues). Rows 184 to 188 (kg_top, kg_rst_sync, 263 to 367 CPU-s each): 2 killed by their own test, 1 by a new test, 1 proven equivalent, row 185 open (see Known issues) | `make mutants-all` (outside CI) |
+| Mutants in CI | the 40 rows of `dv/mutants/ci.txt` (every unit but kg_top): all killed, 277 CPU-s with one at a time and row 187's objects already in the compiler cache; about 8.7 CPU-minutes estimated without them (row 187 alone took 263 CPU-s on its first run) | `make mutants` |
 | Proofs | kg_fifo and the AXI4-Lite slave proven (unbounded, PDR); DMA ring pointers hold to depth 16 (bounded); the code-RAM arbiter's 8G wait bound fails (see Known issues) | `make formal` (outside CI) |
 | Proof properties in simulation | hold over 200,000 random cycles with resets | `make test-formal_sim` |
 | Coverage of the unit tests, per unit (target 90 % of lines) | lines 93.5 % (acq, host) to 100 % (code, common), branches 92.7 to 100 %, port toggles 51 to 97 %; 60 of 150 register bins in `host_unit`. Unit tests only | `make coverage` (outside CI) |
@@ -435,7 +435,7 @@ Implementation and flow:
   front-end events) are not built.
 * Mutant row 54 (kg_host) survived `host_unit` in the last run of rows 43
   to 178, after an earlier kill. It has not been looked into.
-* Mutant row 180 (kg_top passes the host command port's ready instead of
+* Mutant row 185 (kg_top passes the host command port's ready instead of
   its handshake to kg_handover's snoop) survives `top_smoke_small`. It only
   shows in an accepted handover whose source took the last host command.
   `top_e2e_short`, the CI test with accepted handovers, fails on the
