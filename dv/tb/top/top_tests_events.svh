@@ -6,12 +6,12 @@
 task automatic ho_request(input int unsigned target, input int unsigned source,
                           output logic [31:0] status);
   longint unsigned start;
-  wr(32'h3040, target | (source << 8));
+  wr(KG_HO_REQ, KG_HO_REQ_VALUE(target, source));
   start = cycle;
   do begin
     repeat (50) @(posedge clk);
-    rd(32'h3044, status);
-  end while (!status[31] && cycle - start < 20_000);
+    rd(KG_HO_STATUS, status);
+  end while ((status & KG_HO_STATUS_DONE) == 0 && cycle - start < 20_000);
 endtask
 
 task automatic test_ho_reject();
@@ -20,18 +20,18 @@ task automatic test_ho_reject();
 
   do_reset(6);
   repeat (10) @(posedge clk);
-  rd(32'h00C, data);
-  check(!data[12], $sformatf("STATUS %h: handover reject set after reset", data));
-  rd_expect(32'h200 + 4 * 12, 32'd0);
+  rd(KG_STATUS, data);
+  check((data & KG_ST_TRK_HANDOVER_REJECT) == 0, $sformatf("STATUS %h: handover reject set after reset", data));
+  rd_expect(KG_EVENT_COUNT(12), 32'd0);
 
   // Neither channel is configured or synchronized, so each request is refused
   for (int k = 1; k <= 3; k++) begin
     ho_request(k, 0, status);
     note($sformatf("handover %0d from channel 0: HO_STATUS %h", k, status));
-    check(status[31], $sformatf("handover %0d: no response, HO_STATUS %h", k, status));
-    check(status[1:0] != 2'd0, $sformatf("handover %0d: not refused, HO_STATUS %h", k, status));
-    rd(32'h00C, data);
-    check(data[12], $sformatf("handover %0d: STATUS %h without the reject event", k, data));
-    rd_expect(32'h200 + 4 * 12, 32'(k));
+    check((status & KG_HO_STATUS_DONE) != 0, $sformatf("handover %0d: no response, HO_STATUS %h", k, status));
+    check(KG_HO_STATUS_CODE(status) != 0, $sformatf("handover %0d: not refused, HO_STATUS %h", k, status));
+    rd(KG_STATUS, data);
+    check((data & KG_ST_TRK_HANDOVER_REJECT) != 0, $sformatf("handover %0d: STATUS %h without the reject event", k, data));
+    rd_expect(KG_EVENT_COUNT(12), 32'(k));
   end
 endtask
