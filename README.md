@@ -139,15 +139,15 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Code and carrier phase in channel records against the generator's truth (loop gains zero) | equal in every bit | `make test-top_smoke_small` |
 | Eight channels dumping in one tick | all prompt records arrive | `make test-top_prompt_burst` |
 | Slip inside a 100 ms window at the top level | not run to the end, see Known issues | `make test-top_slip_validity` (outside CI) |
-| Loop updates with every channel dumping in one tick, top level | eight channels: late count 0, so every update applied 2,048 ticks (85.3 us) after its dump (100 us requirement), every prompt and record arrived. 64 channels: not run | `make test-top_latency_small`, `make test-top_loop_latency` (outside CI) |
-| E1 channel started on a side peak, 40 dB-Hz, top level | started 0.5 chip ahead and 0.5 chip behind the signal: one slew each within 38 ms, 0.028 and 0.030 chip from the truth at 120 ms (305 CPU-s) | `make test-top_side_peak` (outside CI) |
+| Loop updates with every channel dumping in one tick, top level | eight channels: late count 0, so every update applied 2,048 ticks (85.3 us) after its dump (100 us requirement), every prompt and record arrived. 64 channels at the shipped size: 2,477 checks, every channel's record of the epoch from one NCO state 2,052 ticks after the last dump (130 CPU-s) | `make test-top_latency_small`, `make test-top_loop_latency` (outside CI) |
+| E1 channel started on a side peak, 40 dB-Hz, top level | started 0.5 chip ahead and 0.5 chip behind the signal: one slew each within 38 ms, 0.028 and 0.030 chip from the truth at 120 ms, no valid record before the slew; none of the 8 later records valid, since the verdict judges the code only 2^(S-2) windows after pull-in (376 CPU-s) | `make test-top_side_peak` (outside CI) |
 | Cold search of the whole E1 code at the top level, 256 lanes, ±5.3 kHz, 1 ms by 8 rounds, 40 dB-Hz at +4 kHz with its cell in the last of 32 batches | detected on the placed cell and verified 2 of 2: 34 dwells, 278.1 ms from submission to verified result, Doppler within 1 Hz, channel loaded with the next generation (21 CPU-minutes of simulation, 7 to build) | `make test-top_acq_cold_full` (outside CI) |
-| Cold E1 search at the top level, 40 dB-Hz at +4.1 kHz, four batches of 32 lanes | detected and verified 0.34 half chip and 66.7 Hz from the truth, active channel loaded with the next generation (358 CPU-s) | `make test-top_acq_cold` (outside CI) |
+| Cold E1 search at the top level, 40 dB-Hz at +4.1 kHz, four batches of 32 lanes | detected and verified 0.34 half chip and 66.7 Hz from the truth, active channel loaded with the next generation (344 CPU-s) | `make test-top_acq_cold` (outside CI) |
 | End-to-end flow, 45 dB-Hz, T_I 4 ms, 295 ms of signal | aided search 0 half chips and 88 units (0.5 Hz) from the truth, load starts the idle E1 channel, phase lock by 57 ms, sync by 161 ms, handovers across the E1 secondary wrap to an idle and an active E5a channel, E5a phase lock by 199 ms (30 ms after the handover), both E5a channels synced in track by 270 ms; records in phase lock within 0.030 chip (E1), 0.018 chip (idle-loaded E5a) and 0.025 chip (active-loaded E5a) of the truth, every E5a prompt on the truth's secondary chip, one valid record per E5a channel 0.25 and 0.12 Hz from the truth's Doppler (653 CPU-s of simulation) | `make test-top_e2e_short` |
-| End-to-end flow, 48 dB-Hz, T_I 12 ms (E1) and 10 ms (E5a), 330 ms of signal | every step passes, E5a phase lock by 197 ms (28 ms after the handover), both E5a channels synced in track by 270 ms; valid records: 15 on E1 within 0.008 chip, 4 on each E5a channel within 0.007 and 0.011 chip and 0.59 and 0.19 Hz of the truth (909 CPU-s of simulation) | `make test-top_e2e` (outside CI) |
-| Record audit of saved top-level rings, decoded from the register map and checked against the truth (runs of `top_e2e` and `top_slip_validity` made before the handover code-rate fix) | `top_loop_latency` no disagreement in 4,235 checks; `top_e2e` 18 in 7,229 and `top_slip_validity` 2 in 4,442, see Known issues (0.5 CPU-s each, no simulation) | `make audit-top_NAME` (outside CI) |
+| End-to-end flow, 48 dB-Hz, T_I 12 ms (E1) and 10 ms (E5a), 330 ms of signal | every step passes, E5a phase lock by 169 ms, both E5a channels synced in track by 197 ms; valid records: 1 on E1 (16 in track; 15 before the verdict's code condition) within 0.0044 chip, 4 on each E5a channel within 0.0069 and 0.0106 chip and 0.59 and 0.19 Hz of the truth (1,037 CPU-s of simulation) | `make test-top_e2e` (outside CI) |
+| Record audit of saved top-level rings, decoded from the register map and checked against the truth (runs of `top_e2e` and `top_slip_validity` made before the handover code-rate fix) | `top_loop_latency` no disagreement in 4,235 checks; `top_e2e` 18 in 7,229 and `top_slip_validity` 2 in 4,442, see Known issues (0.5 CPU-s each, no simulation). `top_e2e` rerun on the current tracking design: 1 in 6,978, the one valid E1 record's C/N0 1.43 dB above the signal's | `make audit-top_NAME` (outside CI) |
 | Host submit to a full acquisition queue | refused in `ACQ_STATUS` with the queue-full event (`STATUS` bit 19), nine results in order | `make test-top_acq_refuse` |
-| Channel reacquisition job behind a full queue | held while the queue is full, served after the nine host jobs, no job from the E5a channel (408 CPU-s) | `make test-top_acq_queue` (outside CI) |
+| Channel reacquisition job behind a full queue | held while the queue is full, served after the nine host jobs, no job from the E5a channel (384 CPU-s) | `make test-top_acq_queue` (outside CI) |
 | Mutants, rows 1 to 188 (at least three per module, two for kg_rst_sync, which has only two lines the operators apply to) | rows 1 to 42 run again: 38 of 40 killed by their own test, row 1 proven equivalent, row 17 waived. Rows 43 to 178 run again (135 rows, 3,859 CPU-s, two at a time): 117 killed by their own test, 6 by new tests, 10 proven equivalent (row 140 with a caveat), 1 waived (row 101), row 54 survived (see Known issues). Rows 184 to 188 (kg_top, kg_rst_sync, 263 to 367 CPU-s each): 2 killed by their own test, 1 by a new test, 1 proven equivalent, row 185 open (see Known issues) | `make mutants-all` (outside CI) |
 | Mutants in CI | the 40 rows of `dv/mutants/ci.txt` (every unit but kg_top): all killed, 277 CPU-s with one at a time and row 187's objects already in the compiler cache; about 8.7 CPU-minutes estimated without them (row 187 alone took 263 CPU-s on its first run) | `make mutants` |
 | Proofs | kg_fifo, the AXI4-Lite slave and the code-RAM arbiter's 8G wait bound (10 and 17 requesters) proven (unbounded, PDR); kg_nco's command rules and phase accumulation, and the DMA ring's order, no-overwrite and head rules proven (unbounded, k-induction at depths 8 and 12); 495 s wall, 239 CPU-s | `make formal` (outside CI) |
@@ -353,8 +353,6 @@ Tracking and integrity:
 
 Top level:
 
-* `top_e2e_short` and `top_e2e` pass on the design before the verdict's
-  code and phase-average conditions, and have not yet been run with them.
 * A channel whose code rate disagrees with its carrier (a host start or
   load with a wrong code rate) settles off the correlation peak with its
   carrier locked. kg_lock's verdict now fails once the code discriminator,
@@ -366,16 +364,15 @@ Top level:
   snapshot). The average also costs valid verdicts in the first windows
   after pull-in, about 10% at 1 ms and 25 to 30 dB-Hz in the design model,
   and the code is not judged, so no verdict is good, for 2^(S-2) windows
-  (128 ms for E1 at 4 ms). `top_e2e_short` and `top_e2e` have not been run
-  with it.
+  (128 ms for E1 at 4 ms). At the top level this leaves `top_e2e` with one
+  valid E1 record where it had 15 before the condition (16 records synced in
+  track), and `top_side_peak` with none in its 120 ms.
 * `top_slip_validity` (100 ms windows, in `make test-long`) needs 905 ms of
   signal (about 33 CPU-minutes) and has not run to the end in that form. The
   790 ms version passed its testbench with all 11 covered records invalid,
   but its checker wanted the new slip count in records that were taken
   before the slipped window closed. The run now goes on until records
   taken after the slip was counted are released.
-* `top_loop_latency` (64 channels at the shipped size, in `make test-long`)
-  has not been run. Its eight-channel version passes in `make test`.
 
 * The record audit (see the test plan) disagrees with three saved runs, made
   before the handover code-rate fix. In `top_e2e` the E5a channel loaded while
@@ -388,8 +385,10 @@ Top level:
   window holding the phase step, so its slip count cannot be checked
   without about 70 ms more signal. The E1 channel's valid records also hold
   a slowly decaying carrier phase offset of up to 36 degrees, within the
-  60-degree limit, which its own prompts confirm. None of the runs has been
-  repeated on the current design.
+  60-degree limit, which its own prompts confirm (the pull-in transient,
+  `make test-trk_bias`). The `top_e2e` run repeated on the current tracking
+  design has one disagreement, the C/N0 of its one valid E1 record, 1.43 dB
+  above the signal's.
 
 Acquisition:
 
