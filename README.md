@@ -227,51 +227,48 @@ read alone takes 6.4 ns at this corner (RM_IHPSG13_1P_512x64 clock to
 output), so logic behind a macro output must wait for the next register.
 
 Last runs of `make synth-MODULE` and `make sta-MODULE`, tabled by `python3
-syn/report.py`. kg_meas, kg_host, kg_coh, kg_loop, kg_handover, kg_code_mem
-and kg_rst_sync were synthesized on this design and timed with the budgets
-from kg_top. The rows marked with the generic budget were timed
-with 0.4 of the period on every port before the budgets existed, and those
-marked as an earlier run come from earlier RTL. kg_corr (with kg_corr_engine)
-was rerun after its own timing changes, with the generic budget, and predates
-the read-pointer copies in kg_fifo, which add a few flops to each FIFO of
-kg_corr's collector. kg_acq and kg_acq_lane were rerun on the current RTL
-with the budgets from kg_top, and so were kg_fe and kg_fe_e5a after the
-notch, DC and decimator changes. kg_disc and kg_lock were rerun after their
-long paths were split into more stages, and kg_lock again after E5a pull-in
-dropped the FLL part, with the generic budget. The block total adds every row.
+syn/report.py build/flow`, which fails unless every unit instance of kg_top
+has its reports and was timed with the budgets from kg_top. Every netlist was
+synthesized from RTL that equals this design's for its unit, compared with
+`git diff`. kg_loop, kg_handover, kg_lock, kg_coh, kg_code_mem, kg_corr,
+kg_acq, kg_fe and kg_fe_e5a were synthesized on the final RTL. kg_meas,
+kg_host, kg_rst_sync, kg_disc, kg_corr_engine and kg_acq_lane keep the
+netlists of earlier runs, whose RTL for those units has not changed since
+(kg_disc's except for one declaration moved within its file), and were timed
+again with `make sta-MODULE`. The block total adds every row.
 
 | Unit | Cells | Flops | Std area (mm2) | Macros | Macro area (mm2) | WNS (ns) | TNS (ns) | Failing endpoints |
 |---|---:|---:|---:|---:|---:|---:|---:|---:|
 | kg_rst_sync | 3 | 2 | 0.000 | 0 | 0.000 | 4.78 | 0.0 | 0 |
 | kg_fe | 145,789 | 3,855 | 1.408 | 0 | 0.000 | -0.09 | -0.1 | 1 |
 | kg_fe_e5a | 145,833 | 3,761 | 1.405 | 0 | 0.000 | -0.33 | -0.6 | 3 |
-| kg_code_mem | 5,033 | 776 | 0.083 | 2 | 0.990 | 0.33 | 0.0 | 0 |
-| kg_corr (16 x kg_corr_engine black-boxed) (generic budget) | 2,545,280 | 234,906 | 34.822 | 0 | 0.000 | -0.48 | -40.2 | 224 |
-| kg_coh | 21,038 | 2,516 | 0.327 | 1 | 0.150 | 2.75 | 0.0 | 0 |
-| kg_disc (generic budget) | 101,636 | 7,575 | 1.315 | 0 | 0.000 | -0.05 | -0.1 | 2 |
-| kg_lock (generic budget) | 91,040 | 7,153 | 1.139 | 1 | 0.150 | 0.46 | 0.0 | 0 |
+| kg_code_mem | 4,190 | 628 | 0.068 | 2 | 0.990 | 0.35 | 0.0 | 0 |
+| kg_corr (16 x kg_corr_engine black-boxed) | 2,545,766 | 234,906 | 34.826 | 0 | 0.000 | -0.48 | -40.2 | 224 |
+| kg_coh | 21,297 | 2,516 | 0.332 | 1 | 0.150 | 3.08 | 0.0 | 0 |
+| kg_disc | 101,636 | 7,575 | 1.315 | 0 | 0.000 | -0.05 | -0.1 | 2 |
+| kg_lock | 94,119 | 7,411 | 1.187 | 1 | 0.150 | 0.20 | 0.0 | 0 |
 | kg_loop | 68,956 | 6,165 | 0.982 | 1 | 0.150 | 1.14 | 0.0 | 0 |
 | kg_handover | 31,220 | 3,032 | 0.467 | 0 | 0.000 | 0.30 | 0.0 | 0 |
 | kg_acq (256 x kg_acq_lane black-boxed) | 859,970 | 171,899 | 16.433 | 2 | 0.404 | -1.33 | -187.9 | 1,026 |
 | kg_meas | 140,388 | 14,127 | 1.955 | 12 | 1.800 | 2.25 | 0.0 | 0 |
 | kg_host | 148,203 | 19,202 | 2.343 | 10 | 1.440 | -0.38 | -10.4 | 33 |
-| total of the block | 4,304,389 | 474,969 | 62.679 | 29 | 5.084 | -1.33 | | |
+| total of the block | 4,307,370 | 475,079 | 62.721 | 29 | 5.083 | -1.33 | | |
 
 | Module | Worst path start | Worst path end | Slack (ns) | Logic levels |
 |---|---|---|---:|---:|
 | kg_rst_sync | `stages[1]$_DFF_PN0_` | `rst_n` | 4.78 | 0 |
 | kg_fe | `u_notch_second.z_im[2]$_DFFE_PN0P_` | `u_notch_second.prod_ir[33]$_DFF_P_` | -0.09 | 33 |
 | kg_fe_e5a | `u_notch_first.z_re[20]$_DFFE_PN0P_` | `u_notch_first.prod_rr[34]$_DFF_P_` | -0.33 | 33 |
-| kg_code_mem | `u_code_ram.g_macro_8192x32.u_macro` | `host_rsp[28]$_SDFF_PN0_` | 0.33 | 3 |
-| kg_corr (generic budget) | `u_cmd.next_src[2]$_DFFE_PN0P_` | `acq_cmd_ready` | 1.79 | 10 |
-| kg_corr_engine (generic budget) | `sample[18]` | `g_slot[2].u_nco.stale_count[0]$_DFF_PN0_` | -0.48 | 22 |
-| kg_coh | `txn_ready` | `txn[0]$_SDFFCE_PP1P_` | 2.75 | 10 |
-| kg_disc (generic budget) | `raw_mag_q[2][0]$_DFFE_PP_` | `num_q[51]$_DFFE_PP_` | -0.05 | 30 |
-| kg_lock (generic budget) | `u_cond.pli_sin_new[2]$_DFFE_PN0P_` | `u_cond.sin_high_q[21]$_DFF_PN0_` | 0.46 | 29 |
+| kg_code_mem | `u_code_ram.g_macro_8192x32.u_macro` | `host_rsp[10]$_SDFF_PN0_` | 0.35 | 2 |
+| kg_corr | `u_cmd.next_src[0]$_DFFE_PN0P_` | `loop_cmd_ready` | 1.42 | 11 |
+| kg_corr_engine | `sample[18]` | `g_slot[2].u_nco.stale_count[0]$_DFF_PN0_` | -0.48 | 22 |
+| kg_coh | `txn_ready` | `u_sync.sign_q[25]$_DFFE_PP_` | 3.08 | 4 |
+| kg_disc | `raw_mag_q[2][0]$_DFFE_PP_` | `num_q[51]$_DFFE_PP_` | -0.05 | 30 |
+| kg_lock | `disc_txn[479]` | `u_chan.restart_q[45]$_DFF_PN0_` | 0.20 | 9 |
 | kg_loop | `txn_q[452]$_DFFE_PN0P_` | `cmd[363]` | 1.14 | 13 |
 | kg_handover | `req_q[6]$_DFFE_PN0P_` | `probe_req[32]` | 0.30 | 1 |
 | kg_acq | `host_job_valid` | `events[1]` | -1.33 | 1 |
-| kg_acq_lane (generic budget) | `bcast[23]` | `dump_i[19]` | -0.44 | 3 |
+| kg_acq_lane | `bcast[23]` | `dump_i[19]` | -0.44 | 3 |
 | kg_meas | `order[115]$_DFF_PN0_` | `u_valid.row_good[1124]$_DFF_PN0_` | 2.25 | 14 |
 | kg_host | `u_dma.done_head_value[29]$_DFFE_PN0P_` | `u_meas_ring.timer[28]$_DFFE_PN0P_` | -0.38 | 22 |
 
@@ -437,11 +434,9 @@ Front end:
 
 Implementation and flow:
 
-* Timing at 96 MHz is not met before placement in these units
-  (`make synth-MODULE`). The figures of kg_disc and kg_corr
-  come from runs with the generic budget of 0.4 of the period on every port
-  and have not been repeated with the budgets from kg_top (`make
-  sta-MODULE` repeats the timing on an existing netlist):
+* Timing at 96 MHz is not met before placement in these units, each
+  timed with the budgets from kg_top (`make synth-MODULE`, or `make
+  sta-MODULE` on an existing netlist):
   kg_disc -0.05 ns (2 endpoints), the sums of the code error, where the
   early and late sums and their difference are two 52-bit additions in one
   cycle (30 levels into `num_q`). Two attempts were made: each CORDIC
@@ -475,10 +470,11 @@ Implementation and flow:
   (`make synth-kg_corr_engine`) gives -0.48 ns (14 endpoints) from the
   `sample` input, with the generic input delay of 0.4 of the period, into
   the NCOs' late and stale counts, 22 levels. In kg_corr that input is the
-  `held_sample` register. kg_corr without its engines now has +1.79 ns
-  (0 endpoints), from -395.15 ns, when the collector's `pick_chan_q` drove
-  8,353 loads with no buffer. The read-out is now a one-hot AND-OR tree whose
-  select is copied per 64-bit slice of the dump, the FIFO is one narrow FIFO
+  `held_sample` register. kg_corr without its engines now has +1.42 ns
+  (0 endpoints, +1.79 ns under the generic budget), from -395.15 ns, when
+  the collector's `pick_chan_q` drove 8,353 loads with no buffer. The
+  read-out is now a one-hot AND-OR tree whose select is copied per 64-bit
+  slice of the dump, the FIFO is one narrow FIFO
   per 32-bit slice and the snapshot read-out a walking one-hot select copied
   the same way, so that no flop in kg_corr drives more than 99 loads. That
   left -1.43 ns on the command router's path from a `*_cmd_valid` input to a
@@ -502,12 +498,12 @@ Implementation and flow:
   first. The submit decode reaches `acq_job_valid` 0.22 ns after the half
   period that the split leaves the output, so the offer can be registered.
   kg_meas meets the clock since its selects were replicated (+2.25 ns, from
-  -41.36 ns), kg_lock (+0.46 ns, generic budget) since its long paths were
-  split, and so do kg_coh (+2.75 ns) and kg_code_mem (+0.33 ns) with
-  the budgets from kg_top. kg_loop meets it (+1.14 ns, from -0.41 ns) since
-  the shared multiplier's operands are selected and registered a cycle ahead
-  of the product, and kg_handover (+0.30 ns, from -0.31 ns) since its load
-  command leaves from registers filled in the cycle before it is offered.
+  -41.36 ns), kg_lock (+0.20 ns) since its long paths were split, and so do
+  kg_coh (+3.08 ns) and kg_code_mem (+0.35 ns). kg_loop meets it (+1.14 ns,
+  from -0.41 ns) since the shared multiplier's operands are selected and
+  registered a cycle ahead of the product, and kg_handover (+0.30 ns, from
+  -0.31 ns) since its load command leaves from registers filled in the cycle
+  before it is offered.
 * The port budgets (`syn/budgets.tcl`) count an input as driven through
   logic whenever its driver in kg_top is more than a register, which was read
   from the driving units' RTL, and give such a port half the period unless
