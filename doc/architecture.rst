@@ -126,10 +126,10 @@ The five largest units by standard-cell area are these (``make synth``):
 =========== ========== ==================================================
 Unit        Area (mm2) Reason
 =========== ========== ==================================================
-kg_corr     33.79      16 engines of 1.99 mm2 and 14,153 flops each, for
+kg_corr     34.83      16 engines of 2.06 mm2 and 14,213 flops each, for
                        four slots of NCOs, correlators, dumps and pending
                        commands
-kg_acq      16.39      256 lanes of 16 slot accumulators in flops (0.060
+kg_acq      16.43      256 lanes of 16 slot accumulators in flops (0.060
                        mm2 and 641 flops each), 15.4 mm2 together, and the
                        replica delay line
 kg_host     2.34       19,202 flops, 9,152 of them the active
@@ -144,7 +144,9 @@ kg_disc     1.32       a CORDIC of 16 micro-rotations, each with three
                        normalizing shifter and a 33 x 33-bit multiplier
 =========== ========== ==================================================
 
-kg_lock (1.16 mm2) and kg_loop (0.96 mm2) follow. The macros add 0.99 mm2 in
+Each of the two kg_fe instances takes 1.41 mm2, more than kg_disc, because
+each notch filter has its own multipliers rather than sharing them over the
+four cycles of a tick. kg_lock (1.19 mm2) and kg_loop (0.98 mm2) follow. The macros add 0.99 mm2 in
 kg_code_mem, 1.80 mm2 in kg_meas, 1.44 mm2 in kg_host, 0.40 mm2 in kg_acq and
 0.15 mm2 in each of kg_coh, kg_loop and kg_lock.
 
