@@ -350,8 +350,12 @@ Tracking and integrity:
 
 Top level:
 
-* `top_e2e_short` and `top_e2e` pass on the design before the verdict's
-  code and phase-average conditions, and have not yet been run with them.
+* `top_e2e_short` fails on this design, with the verdict's code and
+  phase-average conditions (`make test-top_e2e_short`, 1,097 CPU-s with the
+  build). The E1 channel gives no valid record (27 records after its load,
+  23 in phase lock, 12 synced in track), while both E5a channels pass with
+  the figures in the table above. Before those conditions, the E1 channel's
+  records passed the same checks. `top_e2e` has not been run with them.
 * A channel whose code rate disagrees with its carrier (a host start or
   load with a wrong code rate) settles off the correlation peak with its
   carrier locked. kg_lock's verdict now fails once the code discriminator,
