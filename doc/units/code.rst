@@ -39,16 +39,17 @@ id, above the readers (id ``NumReaders`` on the code RAM, id ``NumSecReaders``
 on the secondary RAM).
 
 A single round robin over 66 requesters would be too deep for one cycle at
-96 MHz, so the arbiter works in two levels. Requesters are split into groups
-of eight by id (ids 0 to 7, 8 to 15, and so on), each with its own round
-robin. A second round robin over the groups that have a request picks one
-group per cycle, and that group's winner goes into the issue register, whose
+96 MHz, so the arbiter works in two registered levels. Requesters are split into
+groups of eight by id (ids 0 to 7, 8 to 15, and so on), and each group keeps
+one candidate register filled by its own round robin. A second round robin
+over the group candidates moves one per cycle into the issue register, whose
 requester sees ``rd_grant`` in the next cycle. The issue register holds the
 grant vector already decoded, and both round robins find their winner with a
-log-depth prefix OR rather than a chain. A group's pointer moves only when
-the top round robin serves the group. Because requests stay at the
-requesters until the grant, the issue register holds ids only, and its
-member is masked from its group's round robin in the grant cycle.
+log-depth prefix OR rather than a chain. A group's candidate is refilled in
+the same cycle it is taken, so under full load every group always has one.
+Because requests stay at the requesters until the grant, the candidate and
+issue registers hold ids only, and the candidate and issued ids are masked
+from their group's round robin until the grant has passed.
 
 The grant cycle is also the RAM access. The word read in grant cycle g is
 broadcast in cycle g+2 on ``rsp_valid``, ``rsp_id`` and ``rsp_data``, so a
@@ -59,16 +60,12 @@ Wait bound
 ~~~~~~~~~~
 
 With N requesters (readers and host) there are G = ceil(N/8) groups. A request
-raised in cycle t is granted by cycle t + 8·G at the latest. From cycle t
-until it reaches the issue register the request is eligible in its group, so
-the group takes part in the top round robin in every one of those cycles and
-is served at least once in every G cycles, the first time by t + G - 1. The
-group's pointer moves only on a service, so at most seven other members are
-served ahead of the waiting one, which is served in the eighth service, by
-t + 8·G - 1, and granted in the next cycle. ``make formal`` proves the bound
-at 10 and 17 requesters. The group winners are not registered between the
-levels on purpose. A request that meets an empty register would lose a cycle
-there, and the bound would become 8·G + 1.
+raised in cycle t is granted by cycle t + 8·G at the latest. The argument is
+short. The top round robin serves a group that has a candidate at least once
+every G cycles, and a group's own round robin lets at most seven other members
+become candidate ahead of a waiting member, each of which takes one of those
+services. The waiting member needs the eighth service, which ends no later
+than 8·G cycles after it raised its request.
 
 ============================ ========== ======= ========== ==========
 Arbiter                      Requesters Groups  Bound      Measured
