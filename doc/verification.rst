@@ -2694,9 +2694,14 @@ passed all six proofs in 495 s on a loaded machine (239 CPU seconds).
        two chips in one tick (over the specification's one-chip limit), a
        configuration that changes during the run
 
-The arbiter meets 8G only because the group winners are not registered
-between its two levels (see the kg_code section). With a candidate register
-per group the worst wait was 8G + 1.
+The arbiter proof fails on the design. With a candidate register per group
+the worst wait is 8G + 1, one cycle over the kg_code bound of 8G (8G + 1 is
+proven at 10 and 17 requesters). An arbiter without the candidate registers,
+whose top round robin takes each group's winner in the same cycle, was proven
+to meet 8G, but it made ``code_slot`` fail: slot 3 of its E1 readers found its
+code window empty while active at chip 1,855 (cycle 1,247,111, four checks).
+The cause was not found in the time available, so that arbiter was taken out
+again and the bound stays a known issue.
 
 The kg_nco harness holds shadow pending registers, written by the landing
 rules of the interface specification (Commands) and the meeting rules of the
