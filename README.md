@@ -355,8 +355,13 @@ Top level:
   build). The E1 channel gives no valid record (27 records after its load,
   23 in phase lock, 12 synced in track), while both E5a channels pass with
   the figures in the table above. Before those conditions, the E1 channel's
-  records passed the same checks. `top_e2e` passes with them, but with one
-  valid E1 record where it had 15.
+  records passed the same checks. Which condition holds the E1 records back
+  was not determined. The candidates are the phase average's 30-degree
+  limit, against the carrier phase offset that pull-in leaves on E1 at 4 ms
+  (up to about 37 degrees, decaying over about a second, `make
+  test-trk_bias`), and the code, which is judged only 128 ms after pull-in.
+  `top_e2e` passes with them, but with one valid E1 record where it had 15.
+  The end-to-end flow therefore does not pass in `make test`.
 * A channel whose code rate disagrees with its carrier (a host start or
   load with a wrong code rate) settles off the correlation peak with its
   carrier locked. kg_lock's verdict now fails once the code discriminator,
