@@ -1962,7 +1962,7 @@ Test                   Result  CPU s   Figures
                                        chip and 0.59 Hz (channel 6) and 0.011
                                        chip and 0.19 Hz (channel 7) of the
                                        truth. 330 ms in all.
-``top_e2e_short``      pass    653     Every step passes. Detected and verified
+``top_e2e_short``      fail    1,162     Every step passes. Detected and verified
                                        on the true half chip, Doppler 88 units
                                        (0.5 Hz) from the truth, the load starts
                                        the idle channel 2 at tick 409,131, phase
@@ -1980,7 +1980,10 @@ Test                   Result  CPU s   Figures
                                        every E5a prompt carries the truth's
                                        secondary chip. Each E5a channel gives
                                        one valid record, 0.25 and 0.12 Hz from
-                                       the truth's Doppler.
+                                       the truth's Doppler. With the verdict's
+                                       code and phase-average conditions the
+                                       E1 channel gives no valid record, so the
+                                       checker fails (known issue).
 ``top_slip_validity``  not run 1,938   The 100 ms case needs 790 ms of samples,
                                        about 65 CPU minutes, and has not been run
                                        to the end. A first run with the slip at
