@@ -1952,17 +1952,19 @@ Test                   Result  CPU s   Figures
                                        290 bursts, 11 answered out of order.
 ``top_prompt_burst``   pass    30      All 24 prompts arrive, both drop counters
                                        read 0.
-``top_e2e``            pass    909     Every step passes. Channel 2 gives 15
-                                       valid records within 0.008 chip of the
-                                       truth. The handovers to channels 6 and 7
-                                       are both done, E5a phase lock by 197 ms
-                                       (28 ms after the handover), both E5a
-                                       channels synced in track by 270 ms, and
-                                       each gives 4 valid records, within 0.007
-                                       chip and 0.59 Hz (channel 6) and 0.011
-                                       chip and 0.19 Hz (channel 7) of the
-                                       truth. 330 ms in all.
-``top_e2e_short``      fail    1,162     Every step passes. Detected and verified
+``top_e2e``            pass    1,037   Every step passes, with the verdict's
+                                       code and phase-average conditions.
+                                       Channel 2 gives one valid record within
+                                       0.0044 chip (15 before those
+                                       conditions). The handovers to channels
+                                       6 and 7 are both done, E5a phase lock
+                                       by 169 ms, both E5a channels synced in
+                                       track by 197 ms, and each gives 4 valid
+                                       records, within 0.0069 chip and 0.59 Hz
+                                       (channel 6) and 0.0106 chip and 0.19 Hz
+                                       (channel 7) of the truth. 330 ms in
+                                       all.
+``top_e2e_short``      fail    1,162   Every step passes. Detected and verified
                                        on the true half chip, Doppler 88 units
                                        (0.5 Hz) from the truth, the load starts
                                        the idle channel 2 at tick 409,131, phase
@@ -1995,15 +1997,18 @@ Test                   Result  CPU s   Figures
                                        265 ms), and ran at 80 ms when the slip
                                        came. Its records from 110 to 320 ms were
                                        valid. The slip now sits near 575 ms.
-``top_side_peak``      pass    305     Both channels made one half-chip slew
-                                       toward the main peak within 38 ms of the
-                                       start and ended the 120 ms run 0.028 chip
-                                       (channel 2, started 0.5 chip ahead) and
-                                       0.030 chip (channel 3, 0.5 chip behind)
-                                       from the truth. No reacquisition, no new
-                                       generation, records before the slews
-                                       invalid. The CPU time includes the sample
-                                       generation.
+``top_side_peak``      pass    376     Both channels made one half-chip slew
+                                       toward the main peak within 38 ms of
+                                       the start and ended the 120 ms run
+                                       0.028 chip (channel 2, started 0.5 chip
+                                       ahead) and 0.030 chip (channel 3, 0.5
+                                       chip behind) from the truth. No
+                                       reacquisition, no new generation,
+                                       records before the slews invalid, and
+                                       none of the 8 later records valid,
+                                       because the verdict judges the code
+                                       only from 2^(S-2) windows after
+                                       pull-in.
 ``top_latency_small``  pass    46      Eight channels, five dump ticks: every
                                        prompt on the truth's tick and equal on all
                                        channels. The snapshot, 2,053 ticks after a
@@ -2019,8 +2024,14 @@ Test                   Result  CPU s   Figures
                                        writes on an epoch 8, carrier rates through
                                        zero 24, ticks with every channel dumping
                                        19.
-``top_loop_latency``   not run         The shipped build did not complete in the
-                                       time available on a loaded machine.
+``top_loop_latency``   pass    130     64 channels at the shipped size, five
+                                       dump ticks: 384 prompt records, all 64
+                                       channels at each tick. The snapshot
+                                       2,052 ticks after the last dump gives
+                                       one NCO state on all 64 and a Doppler
+                                       moved by the loop (1,369.34 Hz against
+                                       1,369.55 Hz). 2,477 testbench checks
+                                       and 73 checker checks, no error.
 ``top_smoke_shipped``  pass    80      One prompt record of the started channel,
                                        with the truth's tick and secondary chip.
 ``top_dme``            pass    53      E1 6,995 blanked samples in 35 pulses and
@@ -2076,12 +2087,11 @@ Test                   Result  CPU s   Figures
                                        998,972, result 278.1 ms after the
                                        submit. The load applies with generation
                                        2.
-``top_acq_refuse``     fail    90-110  The tenth submit is refused in
+``top_acq_refuse``     pass    90-110  The tenth submit is refused in
                                        ``ACQ_STATUS`` with eight jobs queued
-                                       behind job 1, and the nine results come
-                                       back in submit order, but ``STATUS`` bit
-                                       19 stays clear and its counter at 0 (known
-                                       issue).
+                                       behind job 1, ``STATUS`` bit 19 is
+                                       raised and its counter reads 1, and the
+                                       nine results come back in submit order.
 ``top_acq_queue``      pass    408     The queue is full at tick 1,440,000 and the
                                        channel's reacquisition job waits behind
                                        it. The results come back as jobs 1 to 9
