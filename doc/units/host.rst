@@ -221,6 +221,10 @@ test checks:
   measurement sequence number crossing 2^32 and the ring wrapping,
 * a full prompt ring dropping 51 records and the gap of 51 in the sequence,
 * thirteen back-to-back prompts, with the FIFO drops matching the gap,
+* 70 measurement records offered to a 100-record ring while the memory
+  holds AW and W low: the ring takes the 64 that fill its FIFO, holds
+  ``meas_rec_ready`` low for the rest and counts no drop, and all 70 are read
+  back with no gap once the memory lets go,
 * a coalescing timeout with no interrupt before it, a count of three with no
   interrupt for the first two records, and every ring interrupt after the
   response to a head write,

@@ -939,6 +939,54 @@ module tb_host;
       ring_gaps[0] = gaps_before;
     end
 
+    // Meas FIFO full: with AW and W held low, 70 records meet a 100-record
+    // ring whose FIFO holds 64. The ring must hold meas_rec_ready low rather
+    // than drop, and every record must arrive once the memory lets go.
+    ring_setup(0, 32'h1000_0F00, 100, 1, 0);
+    ring_seq_next[0] = longint'(dut.u_meas_ring.seq);
+    begin
+      logic [31:0] drops_full_before;
+      longint sent_before;
+      longint sent_stalled;
+      longint read_before;
+      longint gaps_before;
+      read_reg(RegRing + RingDropFull, drops_full_before);
+      read_before = ring_read[0];
+      gaps_before = ring_gaps[0];
+      sent_before = meas_sent;
+      u_mem.stall_pct = 100;
+      meas_target += 70;
+      repeat (6000) @(posedge clk);
+      sent_stalled = meas_sent - sent_before;
+      repeat (1000) @(posedge clk);
+      if (sent_stalled >= 70 || meas_sent - sent_before != sent_stalled || !meas_rec_valid ||
+          meas_rec_ready) begin
+        fail($sformatf(
+             "meas FIFO full: %0d of 70 records taken during the stall, ready %0b",
+             meas_sent - sent_before,
+             meas_rec_ready
+             ));
+      end
+      expect_reg(RegRing + RingDropFifo, 32'd0, "meas FIFO drops");
+      expect_reg(RegRing + RingDropFull, drops_full_before, "meas ring drops during the stall");
+      u_mem.stall_pct = 30;
+      run_stream(0, 0, 1'b1, 1'b0, 64'd200_000);
+      for (int poll = 0; poll < 50 && ring_read[0] - read_before < 70; poll++) begin
+        repeat (1000) @(posedge clk);
+        reader_poll(0);
+      end
+      if (ring_read[0] - read_before != 70 || ring_gaps[0] != gaps_before) begin
+        fail($sformatf(
+             "meas FIFO full: %0d read, gap %0d, expected 70 and 0",
+             ring_read[0] - read_before,
+             ring_gaps[0] - gaps_before
+             ));
+      end
+      $display("meas FIFO full: %0d of 70 records taken before the FIFO filled", sent_stalled);
+    end
+    ring_setup(0, 32'h1000_0F00, 40, 1, 0);
+    ring_seq_next[0]  = longint'(dut.u_meas_ring.seq);
+
     // Restart with writes still unanswered: their late responses are ignored
     u_mem.max_b_delay = 400;
     meas_target += 12;
