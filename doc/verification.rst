@@ -2424,6 +2424,16 @@ Row   Disposition             Reason
                               models select the BIST pins only while
                               ``BIST_EN`` is high, and it is tied low. The
                               proof reads the PDK's models.
+54    killed by a new test    The measurement ring drops a record that meets
+                              a full FIFO instead of holding
+                              ``meas_rec_ready`` low. The 40-record ring of
+                              ``host_unit`` never holds more than 39 records
+                              (312 beats) in its 512-beat FIFO, so the case
+                              never came up. ``host_unit`` now offers 70
+                              records to a 100-record ring while the memory
+                              holds AW and W low, and requires the ring to
+                              stop after 64, count no drop and deliver all 70
+                              once the memory lets go.
 59    killed by a new test    ``host_unit`` now also reads and writes words 6
                               and 7 of the shadow and active channel blocks,
                               which answer SLVERR.
@@ -2567,7 +2577,10 @@ the runs.
 Rows 43 to 178 were then run again (135 rows, 3,859 CPU seconds with the
 proofs): 117 killed by their own test, 6 by the new tests, 10 proven
 equivalent and row 101 waived. Row 54 (kg_host under ``host_unit``), killed
-in its first run, survived and has not been looked into.
+in its first run, survived. No case of the test filled the FIFO, so what
+made that first run fail is not known. With the full-FIFO case added (see
+the table above), ``python3 dv/scripts/mutants.py run 54`` kills it in 42
+CPU seconds.
 
 Rows 43 to 112 ran on a loaded machine, two at a time: 60 of 70 killed, 2,101
 CPU seconds in all, from 1 s (kg_ram_dp rows under ``fifo_unit``) to 156 s
