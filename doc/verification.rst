@@ -2491,15 +2491,20 @@ Row   Disposition             Reason
                               completed handover instead of a refused one.
                               ``top_ho_reject`` requires the event after
                               three refusals.
-185   open                    kg_top passes the host command port's ready,
-                              not its handshake, to kg_handover's snoop, so a
-                              handover whose source took the last host
-                              command is refused as not synchronized. Only an
-                              accepted handover can show it, and
-                              ``top_e2e_short``, the CI test that makes one,
-                              fails on the unmutated design (see its known
-                              failure), so it cannot judge the row. A test needs a synchronized E1 channel
-                              that takes a host command before its handover.
+185   open                    kg_top passes the host command port's ready, not
+                              its handshake, to kg_handover's snoop.
+                              kg_corr_cmd raises a source's ready only once it
+                              has waited a cycle and kg_host holds the command
+                              until it is taken, so ready implies valid and the
+                              snoop sees each host command a cycle or more
+                              before it is taken. That only matters for a host
+                              command to the source offered in the cycles
+                              before a handover changes stage, such as while
+                              its load waits at the command bus, which no test
+                              times. With the row applied, ``top_e2e_short``
+                              accepts both handovers and fails only its record
+                              check (no valid E1 record), as the unmutated
+                              design does, so it cannot judge the row.
 186   proven equivalent       The loop of kg_top that gathers the code-RAM
                               read addresses runs one reader past the last.
                               That element is written again by the next

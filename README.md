@@ -572,11 +572,17 @@ Implementation and flow:
   out the top-level tests, so kg_top has none. The test plan groups the 46
   uncovered blocks with their reasons.
 * Mutant row 185 (kg_top passes the host command port's ready instead of
-  its handshake to kg_handover's snoop) survives `top_smoke_small`. It only
-  shows in an accepted handover whose source took the last host command.
-  `top_e2e_short`, the CI test with accepted handovers, failed on the
-  unmutated design when the row was run, so it could not judge it, and the
-  row has not been run against it since it passes.
+  its handshake to kg_handover's snoop) survives `top_smoke_small`.
+  kg_corr_cmd raises a source's ready only once the source has waited a
+  cycle, and kg_host holds a command until it is taken, so ready never comes
+  without valid. The mutant sees each host command from the cycle it is
+  offered instead of the cycle it is taken, a cycle or more early. It can
+  only differ when a host command to the source is offered in the last
+  cycles before a handover changes stage, for example while the load
+  command waits at the command bus, and no test places one that closely.
+  With the row applied, `top_e2e_short` (1,147 CPU-s with the small build)
+  accepts both handovers and fails only its record check, with no valid E1
+  record, as does the unmutated design, so it cannot judge the row.
 * Mutant row 140 (kg_acq_array's OR tree reads one group past the last) is
   proven equivalent only as the tools here read an out-of-range index:
   Verilator returns zero and the synthesis front end wraps it to group 0.
