@@ -2437,6 +2437,16 @@ Row   Disposition             Reason
                               models select the BIST pins only while
                               ``BIST_EN`` is high, and it is tied low. The
                               proof reads the PDK's models.
+54    killed by a new test    The measurement ring drops a record that meets
+                              a full FIFO instead of holding
+                              ``meas_rec_ready`` low. The 40-record ring of
+                              ``host_unit`` never holds more than 39 records
+                              (312 beats) in its 512-beat FIFO, so the case
+                              never came up. ``host_unit`` now offers 70
+                              records to a 100-record ring while the memory
+                              holds AW and W low, and requires the ring to
+                              stop after 64, count no drop and deliver all 70
+                              once the memory lets go.
 59    killed by a new test    ``host_unit`` now also reads and writes words 6
                               and 7 of the shadow and active channel blocks,
                               which answer SLVERR.
@@ -2494,15 +2504,20 @@ Row   Disposition             Reason
                               completed handover instead of a refused one.
                               ``top_ho_reject`` requires the event after
                               three refusals.
-185   open                    kg_top passes the host command port's ready,
-                              not its handshake, to kg_handover's snoop, so a
-                              handover whose source took the last host
-                              command is refused as not synchronized. Only an
-                              accepted handover can show it, and
-                              ``top_e2e_short``, the CI test that makes one,
-                              fails on the unmutated design (see its known
-                              failure), so it cannot judge the row. A test needs a synchronized E1 channel
-                              that takes a host command before its handover.
+185   open                    kg_top passes the host command port's ready, not
+                              its handshake, to kg_handover's snoop.
+                              kg_corr_cmd raises a source's ready only once it
+                              has waited a cycle and kg_host holds the command
+                              until it is taken, so ready implies valid and the
+                              snoop sees each host command a cycle or more
+                              before it is taken. That only matters for a host
+                              command to the source offered in the cycles
+                              before a handover changes stage, such as while
+                              its load waits at the command bus, which no test
+                              times. With the row applied, ``top_e2e_short``
+                              accepts both handovers and fails only its record
+                              check (no valid E1 record), as the unmutated
+                              design does, so it cannot judge the row.
 186   proven equivalent       The loop of kg_top that gathers the code-RAM
                               read addresses runs one reader past the last.
                               That element is written again by the next
@@ -2580,7 +2595,10 @@ the runs.
 Rows 43 to 178 were then run again (135 rows, 3,859 CPU seconds with the
 proofs): 117 killed by their own test, 6 by the new tests, 10 proven
 equivalent and row 101 waived. Row 54 (kg_host under ``host_unit``), killed
-in its first run, survived and has not been looked into.
+in its first run, survived. No case of the test filled the FIFO, so what
+made that first run fail is not known. With the full-FIFO case added (see
+the table above), ``python3 dv/scripts/mutants.py run 54`` kills it in 42
+CPU seconds.
 
 Rows 43 to 112 ran on a loaded machine, two at a time: 60 of 70 killed, 2,101
 CPU seconds in all, from 1 s (kg_ram_dp rows under ``fifo_unit``) to 156 s
