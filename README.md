@@ -33,8 +33,8 @@ seconds at dump level, are in `make test-long`, outside CI: `top_e2e`,
 `top_slip_validity`, `top_side_peak`, `top_loop_latency`,
 `top_acq_cold`, `top_acq_cold_full`, `top_acq_queue`, `top_dme_long`,
 `top_cw_sweep`, `top_cw_agc`, `top_cw_agc_sweep`, `trk_slip_rate`,
-`trk_slip_detect`, `trk_fade_seeds`, `trk_scint_full`, `trk_jitter_full` and
-`trk_bias_sweep`.
+`trk_slip_detect`, `trk_fade_seeds`, `trk_scint_full`, `trk_jitter_full`,
+`trk_bias_sweep` and `ram_macro` (which needs the PDK's SRAM models).
 
 ## Layout
 
@@ -72,7 +72,8 @@ seconds at dump level, are in `make test-long`, outside CI: `top_e2e`,
   generated coefficient table, a fade test by window SNR level from the
   estimator's statistics, two-part pull-in on E1 (FLL, then PLL alone
   until locked) and PLL-only pull-in on E5a, coasting, slip detection on an averaged phasor and its turn,
-  windows that leave the phase in doubt judged not good,
+  windows that leave the phase in doubt, or whose channel's code or phase
+  average is off, judged not good,
   side-peak detection, T_I stepping, E1 reacquisition jobs and E5a handover
   requests guarded against host commands to the source.
 * Acquisition with 256 lanes and 16 Doppler slots on a decimated stream
