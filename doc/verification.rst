@@ -1986,17 +1986,17 @@ Test                   Result  CPU s   Figures
                                        code and phase-average conditions the
                                        E1 channel gives no valid record, so the
                                        checker fails (known issue).
-``top_slip_validity``  not run 1,938   The 100 ms case needs 790 ms of samples,
-                                       about 65 CPU minutes, and has not been run
-                                       to the end. A first run with the slip at
-                                       399 ms stopped at the T_I 100 ms step.
-                                       The channel synced at 101 ms and climbed
-                                       two windows a step, as the kg_lock section
-                                       specifies (12 ms at 120 ms, 20 ms near
-                                       150 ms, 40 ms near 190 ms, 60 ms near
-                                       265 ms), and ran at 80 ms when the slip
-                                       came. Its records from 110 to 320 ms were
-                                       valid. The slip now sits near 575 ms.
+``top_slip_validity``  pass    2,481   905 ms of signal. The channel synced
+                                       near 100 ms and climbed to T_I 100 ms
+                                       at 550 ms, and the 0.35-cycle carrier
+                                       step came at tick 13,795,624. All 11
+                                       records the slipped window covers are
+                                       invalid, and the records after the
+                                       window closed carry the slip count 1 (0
+                                       before). Run on the design with the
+                                       verdict conditions, before the last
+                                       acquisition, front-end and loop timing
+                                       changes.
 ``top_side_peak``      pass    376     Both channels made one half-chip slew
                                        toward the main peak within 38 ms of
                                        the start and ended the 120 ms run

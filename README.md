@@ -139,7 +139,7 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Records under random AXI stalls and out-of-order responses | no gap or duplicate | `make test-host_unit`, `make test-top_smoke_small`, `make test-top_rings` |
 | Code and carrier phase in channel records against the generator's truth (loop gains zero) | equal in every bit | `make test-top_smoke_small` |
 | Eight channels dumping in one tick | all prompt records arrive | `make test-top_prompt_burst` |
-| Slip inside a 100 ms window at the top level | not run to the end, see Known issues | `make test-top_slip_validity` (outside CI) |
+| Slip inside a 100 ms window at the top level, 48 dB-Hz, a 0.35-cycle carrier step near 575 ms at T_I 100 ms | the 11 records the slipped window covers all invalid, the slip count 0 before and 1 in the records after the window closed, 905 ms of signal (2,481 CPU-s, design before the last acquisition, front-end and loop timing changes) | `make test-top_slip_validity` (outside CI) |
 | Loop updates with every channel dumping in one tick, top level | eight channels: late count 0, so every update applied 2,048 ticks (85.3 us) after its dump (100 us requirement), every prompt and record arrived. 64 channels at the shipped size: 2,477 checks, every channel's record of the epoch from one NCO state 2,052 ticks after the last dump (130 CPU-s) | `make test-top_latency_small`, `make test-top_loop_latency` (outside CI) |
 | E1 channel started on a side peak, 40 dB-Hz, top level | started 0.5 chip ahead and 0.5 chip behind the signal: one slew each within 38 ms, 0.028 and 0.030 chip from the truth at 120 ms, no valid record before the slew; none of the 8 later records valid, since the verdict judges the code only 2^(S-2) windows after pull-in (376 CPU-s) | `make test-top_side_peak` (outside CI) |
 | Cold search of the whole E1 code at the top level, 256 lanes, ±5.3 kHz, 1 ms by 8 rounds, 40 dB-Hz at +4 kHz with its cell in the last of 32 batches | detected on the placed cell and verified 2 of 2: 34 dwells, 278.1 ms from submission to verified result, Doppler within 1 Hz, channel loaded with the next generation (21 CPU-minutes of simulation, 7 to build) | `make test-top_acq_cold_full` (outside CI) |
@@ -377,12 +377,6 @@ Top level:
   (128 ms for E1 at 4 ms). At the top level this leaves `top_e2e` with one
   valid E1 record where it had 15 before the condition (16 records synced in
   track), and `top_side_peak` with none in its 120 ms.
-* `top_slip_validity` (100 ms windows, in `make test-long`) needs 905 ms of
-  signal (about 33 CPU-minutes) and has not run to the end in that form. The
-  790 ms version passed its testbench with all 11 covered records invalid,
-  but its checker wanted the new slip count in records that were taken
-  before the slipped window closed. The run now goes on until records
-  taken after the slip was counted are released.
 
 * The record audit (see the test plan) disagrees with three saved runs, made
   before the handover code-rate fix. In `top_e2e` the E5a channel loaded while
