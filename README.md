@@ -351,6 +351,14 @@ Tracking and integrity:
 
 Top level:
 
+* The long top-level cases of `make test-long` (`top_e2e`, `top_slip_validity`,
+  `top_side_peak`, `top_loop_latency`, `top_acq_cold`, `top_acq_queue`,
+  `top_dme_long`) were run on the design with the verdict's code and phase
+  conditions, but with the code-RAM arbiter that was later taken out again
+  (see Implementation and flow), and `top_e2e`, `top_slip_validity` and
+  `top_side_peak` also before the last timing changes of kg_acq, kg_fe,
+  kg_loop and kg_handover (results bit-exact at unit level). They have not
+  been repeated on the final design.
 * `top_e2e_short` fails on this design, with the verdict's code and
   phase-average conditions (`make test-top_e2e_short`, 1,097 CPU-s with the
   build). The E1 channel gives no valid record (27 records after its load,
