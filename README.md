@@ -159,7 +159,7 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Testbench register package against `sw/kg_regs.h` | 847 constant and macro values equal in C and SV | `make test-regs_pkg` |
 | Top-level build, small configuration, cold compiler cache, two compile jobs, loaded machine | 7.4 CPU-minutes and 16 minutes wall (21.3 CPU-minutes and 42 minutes before the scenarios were split into their own initial blocks) | `make build/top/small/Vtb_top` |
 | Top-level simulation speed, small configuration, loaded machine | 2.0 CPU-seconds per millisecond of signal (38 ms in 76.7 CPU-s; 2.8 before kg_coh_sync's matcher was gated to its searches, 8.8 before the AXI4-Lite host model change); `top_dme` 2.3, `top_rings` 2.2 | `make test-top_smoke_small` |
-| `.ci/run` on eight cores, clean clone, empty HOME | lint 0.6, elab 1.1, tests 17.9 (70 tests, 66 pass and 4 known failures, 74.3 CPU-minutes, `top_e2e_short` the longest at 13.8), mutants 1.3 (39 rows, all killed, 8.5 CPU-minutes): 21 minutes wall and 85 CPU-minutes in all | `bash .ci/run` (per-stage times on its output) |
+| `.ci/run` on eight cores, clean clone, empty HOME, cold compiler cache | lint 0.5, elab 0.9, tests 15.1 (78 tests, 73 pass and 5 known failures, 62.6 CPU-minutes, `top_e2e_short` the longest at 11.6 CPU-minutes of simulation), mutants 3.0 (40 rows, all killed, 11.0 CPU-minutes): 19.6 minutes wall and 75 CPU-minutes in all | `bash .ci/run` (per-stage times on its output) |
 
 Undetected slips in `make test-trk_slip_detect`: slips of the loop out of
 16 events each, then those not flagged nor separated by an invalid 10 ms
@@ -557,10 +557,11 @@ Implementation and flow:
   hold slack at both corners) and `syn/pnr_report.py` (those figures, area,
   utilization, power, DRC and antenna counts) have not yet had reports to
   read.
-* `.ci/run` fits its budget on eight cores (21 minutes and 85 CPU-minutes),
-  but on a two-core machine it is estimated from those CPU-minutes at about
-  45 minutes. The end-to-end test alone takes 13.8 CPU-minutes of one core
-  after the small build, so it sets the wall time on any machine.
+* `.ci/run` fits its budget on eight cores (19.6 minutes and 75
+  CPU-minutes), but on a two-core machine it is estimated from those
+  CPU-minutes at about 40 minutes, not measured. The end-to-end test alone
+  takes 11.6 CPU-minutes of one core after the small build, so it sets the
+  wall time on any machine.
 * The top level simulates at about 2.0 CPU-seconds per millisecond of
   signal on a loaded machine (`make test-top_smoke_small`), so a flow of
   hundreds of milliseconds still costs several CPU-minutes or more.
