@@ -488,7 +488,7 @@ module kg_lock
       .misc_b        (misc_b_q),
       .misc_c        (misc_c_q),
       .settle_load   (settle_load),
-      .settle_restart(fresh_q || chan_state == ChPullIn),
+      .settle_restart(fresh_q),
       .settle_hold   (!fresh_q && (chan_state == ChCoast || chan_state == ChReacq)),
       .settle_word   (kg_lock_misc_d_t'(ram_rdata)),
       .avg_shift     (avg_shift),

@@ -95,11 +95,18 @@ module kg_lock_cond
       cn0_held, window.band, window.ti_step
   ) : misc_b.level_hold;
 
+  logic [3:0] code_floor_q;
+  logic signed [LockAvgW-1:0] code_limit_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fade_entry <= '0;
+      fade_entry   <= '0;
+      code_floor_q <= '0;
+      code_limit_q <= '0;
     end else if (read) begin
-      fade_entry <= kg_lock_fade_t'(kg_lock_fade(level_now));
+      fade_entry   <= kg_lock_fade_t'(kg_lock_fade(level_now));
+      code_floor_q <= kg_lock_code_floor(window.band, level_now);
+      code_limit_q <= kg_lock_code_limit(window.band, level_now);
     end
   end
 
@@ -414,15 +421,19 @@ module kg_lock_cond
 
   // ---------------------------------------------------------------------------
   // Code and carrier settling. The code discriminator and the phase error are
-  // averaged over the windows since pull-in, as a plain mean at first and then
-  // with the step's own longest shift. A channel whose code rate disagrees
-  // with its carrier settles off the correlation peak with its carrier
-  // locked, and its code average shows the offset. A carrier still pulling
-  // in from a frequency error keeps its phase error on one side.
+  // averaged over the recent windows, with a time constant of 2^S windows
+  // that follows B_N T_I of the step's loop (for the code no shorter than
+  // the window SNR allows), and a plain mean while fewer windows than that
+  // have passed since the channel's fresh start. Pull-in is averaged too, so
+  // that its windows have left the averages by the time the channel syncs. A channel whose code rate
+  // disagrees with its carrier settles off the correlation peak with its
+  // carrier locked, and its code average shows the offset. A carrier still
+  // pulling in from a frequency error keeps its phase error on one side.
   // ---------------------------------------------------------------------------
 
-  localparam logic signed [LockAvgW-1:0] CodeLimit = 24'sd65536;
-  localparam logic signed [LockAvgW-1:0] PhaseLimit = 24'sd1398101;
+  // 45 degrees from a window SNR of 6 dB, 30 degrees below
+  localparam logic signed [LockAvgW-1:0] PhaseLimit = 24'sd2097152;
+  localparam logic signed [LockAvgW-1:0] PhaseLimitLow = 24'sd1398101;
 
   function automatic logic [3:0] span_log(input logic [LockSpanW-1:0] span);
     span_log = '0;
@@ -451,14 +462,40 @@ module kg_lock_cond
   assign unused_settle = ^settle_q.reserved;
 
   // The stored word arrives once, and every later step is registered in each
-  // cycle from the held values, so the averages are ready five cycles later
+  // cycle from the held values, so the averages are ready five cycles later.
+  // When the window length changes, the span is scaled by the nearest power
+  // of two of the length ratio, so that it keeps counting time and the code
+  // is judged only once enough windows of the new length are in.
+  logic [2:0] log_old;
+  logic [2:0] log_new;
+  logic       span_longer_q;
+  logic [2:0] span_scale_q;
+  logic [LockSpanW-1:0] span_scaled;
+
+  assign log_old = kg_lock_window_log(window.band, misc_a.last_ti);
+  assign log_new = kg_lock_window_log(window.band, window.ti_step);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       settle_q <= '0;
-      hold_q   <= 1'b0;
+      hold_q <= 1'b0;
+      span_longer_q <= 1'b0;
+      span_scale_q <= '0;
     end else if (settle_load) begin
       settle_q <= settle_restart ? '0 : settle_word;
-      hold_q   <= settle_hold;
+      hold_q <= settle_hold;
+      span_longer_q <= log_new > log_old;
+      span_scale_q <= (log_new > log_old) ? log_new - log_old : log_old - log_new;
+    end
+  end
+
+  always_comb begin
+    if (span_longer_q) begin
+      span_scaled = settle_q.span >> span_scale_q;
+    end else if ((settle_q.span >> (LockSpanW - 32'(span_scale_q))) != '0) begin
+      span_scaled = '1;
+    end else begin
+      span_scaled = settle_q.span << span_scale_q;
     end
   end
 
@@ -479,21 +516,22 @@ module kg_lock_cond
       phase_avg_q <= '0;
     end else begin
       // Differences and the span with this window
-      span_next_q <= (settle_q.span == '1) ? settle_q.span : settle_q.span + 1'b1;
+      span_next_q <= (span_scaled == '1) ? span_scaled : span_scaled + 1'b1;
       code_diff_q <= (LockAvgW + 1)'($signed(
           {window.code_err, 6'd0}
       )) - (LockAvgW + 1)'(settle_q.code_avg);
       phase_diff_q <= (LockAvgW + 1)'($signed(
           {window.phase_err, 8'd0}
       )) - (LockAvgW + 1)'(settle_q.phase_avg);
-      code_max_q <= kg_lock_code_shift(window.band, window.ti_step);
+      code_max_q <= (kg_lock_code_shift(window.band, window.ti_step) > code_floor_q) ?
+          kg_lock_code_shift(window.band, window.ti_step) : code_floor_q;
       phase_max_q <= kg_lock_phase_shift(window.band, window.ti_step);
 
-      // Shifts: the whole span until it reaches the step's longest
+      // Shifts: the whole span until it reaches the step's own
       span_log_q <= span_log(span_next_q);
       code_shift_q <= (span_log_q < code_max_q) ? span_log_q : code_max_q;
       phase_shift_q <= (span_log_q < phase_max_q) ? span_log_q : phase_max_q;
-      code_judged_q <= 5'(span_log_q) + 5'd2 >= 5'(code_max_q);
+      code_judged_q <= 5'(span_log_q) + 5'd1 >= 5'(code_max_q);
 
       code_step_q <= code_diff_q >>> code_shift_q;
       phase_step_q <= phase_diff_q >>> phase_shift_q;
@@ -513,16 +551,23 @@ module kg_lock_cond
     end
   end
 
-  // The code is judged from a quarter of the step's longest span on. The
-  // limit does not widen before the span is full, because an offset that is
-  // still building up shows in the mean only slowly.
+  // Below 6 dB a window's own phase is not tested against 60 degrees (see
+  // doubt above), so the average keeps a wider margin there
+  logic signed [LockAvgW-1:0] phase_limit;
+
+  assign phase_limit = doubt_snr ? PhaseLimit : PhaseLimitLow;
+
+  // The code is judged from half a time constant after a fresh start on. The
+  // limit does not widen for the short mean, because an offset that is still
+  // building up would pass a wider one. Its level is that of the window's
+  // start, like the fade test's.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       code_off  <= 1'b0;
       unsettled <= 1'b0;
     end else if (cond) begin
-      code_off  <= !code_judged_q || (code_avg_q > CodeLimit) || (code_avg_q < -CodeLimit);
-      unsettled <= (phase_avg_q > PhaseLimit) || (phase_avg_q < -PhaseLimit);
+      code_off  <= !code_judged_q || (code_avg_q > code_limit_q) || (code_avg_q < -code_limit_q);
+      unsettled <= (phase_avg_q > phase_limit) || (phase_avg_q < -phase_limit);
     end
   end
 

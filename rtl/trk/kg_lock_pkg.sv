@@ -86,9 +86,9 @@ package kg_lock_pkg;
     logic signed [LockPhasorW-1:0] phasor_im;
   } kg_lock_misc_c_t;
 
-  // Settle word of the state RAM, word 5 of a channel: averages of the code
-  // discriminator in 2^-20 chip and of the phase error in 2^-24 cycle over
-  // the windows since pull-in, and the number of those windows
+  // Settle word of the state RAM, word 5 of a channel: recent averages of the
+  // code discriminator in 2^-20 chip and of the phase error in 2^-24 cycle,
+  // and the number of windows since the fresh start
   localparam int unsigned LockAvgW = 24;
   localparam int unsigned LockSpanW = 8;
 
@@ -99,17 +99,92 @@ package kg_lock_pkg;
     logic signed [LockAvgW-1:0] phase_avg;
   } kg_lock_misc_d_t;
 
-  // Longest averaging shifts of one T_I step, 256 ms to 1 s for the code
-  // and near 32 ms for the phase
+  // Averaging shifts of one T_I step, 2^S windows near 1 / (2 B_N T_I) of
+  // the step's own loop, for the code at 5 Hz (3.33 Hz at 60 ms)
   function automatic logic [3:0] kg_lock_code_shift(input kg_band_e band,
                                                     input logic [TiStepW-1:0] step);
     logic [3:0] e1_shift [8];
     logic [3:0] e5a_shift[8];
-    e1_shift = '{4'd7, 4'd7, 4'd6, 4'd5, 4'd4, 4'd4, 4'd4, 4'd3};
-    e5a_shift = '{4'd8, 4'd7, 4'd6, 4'd5, 4'd4, 4'd4, 4'd4, 4'd3};
+    e1_shift = '{4'd5, 4'd5, 4'd3, 4'd2, 4'd1, 4'd1, 4'd0, 4'd0};
+    e5a_shift = '{4'd7, 4'd5, 4'd3, 4'd2, 4'd1, 4'd1, 4'd0, 4'd0};
     kg_lock_code_shift = (band == BandE1) ? e1_shift[step] : e5a_shift[step];
   endfunction
 
+  // Window length of a T_I step as log2 of its milliseconds, rounded
+  function automatic logic [2:0] kg_lock_window_log(input kg_band_e band,
+                                                    input logic [TiStepW-1:0] step);
+    logic [2:0] e1_log [8];
+    logic [2:0] e5a_log[8];
+    e1_log = '{3'd2, 3'd2, 3'd4, 3'd4, 3'd5, 3'd6, 3'd6, 3'd7};
+    e5a_log = '{3'd0, 3'd2, 3'd3, 3'd4, 3'd5, 3'd6, 3'd6, 3'd7};
+    kg_lock_window_log = (band == BandE1) ? e1_log[step] : e5a_log[step];
+  endfunction
+
+  // Code shift floor and code limit at a window SNR level (2 dB a level from
+  // level 1 at -2 dB), from the model of dv/scripts/verdict_limits.py. The
+  // limit is the least mean discriminator reading of a code 0.0625 to 0.3 chip
+  // off, since a normalized discriminator loses gain as the SNR falls and the
+  // BOC(1,1) one is steeper near zero. The floor is the shift at which the
+  // average's noise is a quarter of that, at most 7, and where 7 is not
+  // enough the limit rises to four times the noise instead.
+  function automatic logic [3:0] kg_lock_code_floor(input kg_band_e band,
+                                                    input logic [LockLevelW-1:0] level);
+    logic [3:0] e1_floor [16];
+    logic [3:0] e5a_floor[16];
+    e1_floor = '{
+        4'd7, 4'd7, 4'd7, 4'd7, 4'd7, 4'd7, 4'd7, 4'd7, 4'd6, 4'd5, 4'd4, 4'd3, 4'd2, 4'd1, 4'd1, 4'd0
+    };
+    e5a_floor = '{
+        4'd7, 4'd7, 4'd7, 4'd7, 4'd7, 4'd7, 4'd7, 4'd6, 4'd6, 4'd5, 4'd4, 4'd4, 4'd3, 4'd2, 4'd2, 4'd1
+    };
+    kg_lock_code_floor = (band == BandE1) ? e1_floor[level] : e5a_floor[level];
+  endfunction
+
+  // Code limit in 2^-20 chip
+  function automatic logic signed [LockAvgW-1:0] kg_lock_code_limit(
+      input kg_band_e band, input logic [LockLevelW-1:0] level);
+    logic [LockAvgW-1:0] e1_limit [16];
+    logic [LockAvgW-1:0] e5a_limit[16];
+    e1_limit = '{
+        24'd51775,
+        24'd52164,
+        24'd52011,
+        24'd51401,
+        24'd50580,
+        24'd49466,
+        24'd47024,
+        24'd54096,
+        24'd70283,
+        24'd87945,
+        24'd103634,
+        24'd117440,
+        24'd128336,
+        24'd127321,
+        24'd122648,
+        24'd119019
+    };
+    e5a_limit = '{
+        24'd49313,
+        24'd49023,
+        24'd48987,
+        24'd48497,
+        24'd47462,
+        24'd45614,
+        24'd45836,
+        24'd53610,
+        24'd59087,
+        24'd62863,
+        24'd64202,
+        24'd64161,
+        24'd64617,
+        24'd65307,
+        24'd65246,
+        24'd65656
+    };
+    kg_lock_code_limit = (band == BandE1) ? e1_limit[level] : e5a_limit[level];
+  endfunction
+
+  // and for the carrier at 10 Hz (8, 6 and 5 Hz from 60 ms)
   function automatic logic [3:0] kg_lock_phase_shift(input kg_band_e band,
                                                      input logic [TiStepW-1:0] step);
     logic [3:0] e1_shift [8];

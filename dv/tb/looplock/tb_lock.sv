@@ -7,8 +7,6 @@ module tb_lock;
   localparam kg_cfg_t Cfg = KgCfgSmall;
   localparam int unsigned NumChan = Cfg.num_engines * SlotsPerEngine;
   localparam int unsigned Watchdog = 3_000_000;
-  // Longest code averaging shift of each E1 T_I step (kg_lock specification)
-  localparam int E1CodeShift[8] = '{7, 7, 6, 5, 4, 4, 4, 3};
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -250,7 +248,6 @@ module tb_lock;
   initial begin
     kg_nco_cmd_t c;
     int windows;
-    int judged_at;
     int count_before;
     int events_before;
     logic [TiStepW-1:0] ti_before;
@@ -307,19 +304,9 @@ module tb_lock;
     end
     window(0, 1'b0, 40.0, 2.0);
     check(!coh_ctrl[0].restart, "restart held for one window only");
-    check(last_verdict_ok && !last_verdict.good, "the code is not judged three windows after pull-in");
-    // The code average is judged from a quarter of its longest span after
-    // pull-in on, 2^(S-2) windows with S = 7, 7, 6, 5, 4, 4, 4, 3 for the E1
-    // steps, and T_I climbs meanwhile. This window is the third.
-    windows = 3;
-    judged_at = -1;
-    while (windows < 40 && !(last_verdict_ok && last_verdict.good)) begin
-      windows++;
-      if (judged_at < 0 && windows >= (1 << (E1CodeShift[coh_ctrl[0].ti_step] - 2))) judged_at = windows;
-      window(0, 1'b0, 40.0, 2.0);
-    end
-    check(windows == judged_at, $sformatf(
-          "first good window is window %0d after pull-in, judged from %0d", windows, judged_at));
+    // The settle averages run from the fresh start, so the 26 windows of
+    // pull-in and sync pass the 16 after which the code is judged (2^(S-1)
+    // with S = 5 at 4 ms) and the first window after the sync is good
     check(last_verdict_ok && last_verdict.good && !last_verdict.slip, "tracking window is good");
     check(flags[0].phase_lock, "phase lock flag in track");
     check(flags[0].cn0 > 16'(int'(39.8 * 256)) && flags[0].cn0 < 16'(int'(40.2 * 256)), $sformatf(
@@ -335,20 +322,29 @@ module tb_lock;
     check(flags[0].cn0 > 16'(int'(39.8 * 256)) && flags[0].cn0 < 16'(int'(40.2 * 256)), $sformatf(
           "C/N0 %0.3f dB-Hz at 40 ms", real'(flags[0].cn0) / 256.0));
 
-    // A code discriminator held 0.1 chip off fails the verdict once its
-    // 16-window average passes 0.0625 chip, and the channel stays in track
-    window(0, 1'b0, 40.0, 2.0, .code_chips(0.1));
-    check(last_verdict_ok && last_verdict.good, "one window 0.1 chip off is still good");
-    for (int w = 0; w < 19; w++) window(0, 1'b0, 40.0, 2.0, .code_chips(0.1));
-    check(last_verdict_ok && !last_verdict.good, "twenty windows 0.1 chip off are not good");
+    // A code discriminator held 0.15 chip off fails the verdict once its
+    // average passes the limit (0.1135 chip at 26 dB and up), and the
+    // channel stays in track
+    window(0, 1'b0, 40.0, 2.0, .code_chips(0.15));
+    check(last_verdict_ok && last_verdict.good, "one window 0.15 chip off is still good");
+    for (int w = 0; w < 19; w++) window(0, 1'b0, 40.0, 2.0, .code_chips(0.15));
+    check(last_verdict_ok && !last_verdict.good, "twenty windows 0.15 chip off are not good");
     check(flags[0].state == ChTrack && flags[0].phase_lock, "a code offset keeps track and phase lock");
     for (int w = 0; w < 40; w++) window(0, 1'b0, 40.0, 2.0);
     check(last_verdict_ok && last_verdict.good, "good again once the code average is back");
 
-    // A phase error held on one side beyond 30 degrees is not settled
-    window(0, 1'b0, 40.0, 35.0);
-    check(last_verdict_ok && !last_verdict.good, "a 40 ms window 35 degrees off is not good");
-    check(flags[0].state == ChTrack && flags[0].phase_lock, "35 degrees keeps phase lock");
+    // The phase average of a 40 ms window is the window itself, and it must
+    // stay within 45 degrees. Beyond 45 degrees such a quiet window is
+    // stressed as well, so the average's own flag is checked there. The
+    // steps between windows stay below the 45-degree jump limit.
+    window(0, 1'b0, 40.0, 40.0);
+    check(last_verdict_ok && last_verdict.good, "a 40 ms window 40 degrees off is good");
+    check(!dut.unsettled_q, "40 degrees is settled");
+    window(0, 1'b0, 40.0, 50.0);
+    check(last_verdict_ok && !last_verdict.good, "a 40 ms window 50 degrees off is not good");
+    check(dut.unsettled_q, "50 degrees is not settled");
+    check(flags[0].state == ChTrack && flags[0].phase_lock, "50 degrees keeps phase lock");
+    window(0, 1'b0, 40.0, 40.0);
     window(0, 1'b0, 40.0, 2.0);
     check(last_verdict_ok && last_verdict.good, "good again at 2 degrees");
 

@@ -980,6 +980,8 @@ module tb_trk #(
       "fade_seeds": test_fade_seeds(seed);
       "sync_gap": test_sync_gap(seed);
       "verdict": test_verdict(seed, seconds);
+      "verdict_first": test_verdict_first(seed, seconds);
+      "verdict_settled": test_verdict_settled(seed, seconds);
       "scint": test_scint(seed, seconds, scenario);
       "acq_start": test_acq_start(seed, runs);
       "e5a_handover": test_e5a_handover(seed, runs);

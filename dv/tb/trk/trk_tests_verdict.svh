@@ -22,6 +22,22 @@ always @(posedge clk) begin
   end
 end
 
+// +verdict_trace=N prints every verdict of channel N-1 with the settle terms
+int verdict_trace = 0;
+initial if (!$value$plusargs("verdict_trace=%d", verdict_trace)) verdict_trace = 0;
+
+always @(posedge clk) begin
+  if (rst_n && verdict_valid && verdict_trace > 0 && int'(verdict.chan) == verdict_trace - 1) begin
+    $display("VERDICT t=%0.4f good=%0d slip=%0d fsm_good=%0d sat=%0d code_off=%0d unsettled=%0d code_avg=%0.4f limit=%0.4f shift=%0d phase_avg_deg=%0.1f span=%0d state=%0d ti=%0d code_true=%0.4f phase_true_deg=%0.1f",
+             real'(extend_tick(int'(verdict.chan), verdict.tick)) / TickHz, verdict.good, verdict.slip,
+             u_lock.good, u_lock.t_q.sat, u_lock.code_off_q, u_lock.unsettled_q,
+             real'(u_lock.u_cond.code_avg_q) / 1048576.0, real'(u_lock.u_cond.code_limit_q) / 1048576.0,
+             u_lock.u_cond.code_max_q, real'(u_lock.u_cond.phase_avg_q) / 16777216.0 * 360.0,
+             u_lock.u_cond.span_next_q, flags[int'(verdict.chan)].state, flags[int'(verdict.chan)].ti_step,
+             trk_code_err(int'(verdict.chan)), trk_phase_err(int'(verdict.chan)) * 360.0);
+  end
+end
+
 // Valid snapshots of a channel from from_tick on, and those among them whose
 // code is more than 0.1 chip or whose carrier is more than 3 Hz from the truth.
 // The code error is averaged over the 20 snapshots around (200 ms), because
@@ -160,4 +176,129 @@ task automatic test_verdict(input int seed, input real seconds);
   end
   $display("TRK verdict misses=%0d", total_misses);
   if (total_misses != 0) errors++;
+endtask
+
+// ---------------------------------------------------------------------------
+// Availability of the verdict on clean signals. The first part times the first
+// valid snapshot after secondary sync (E1 at 4 ms, E5a at 10 ms), the second
+// counts valid snapshots in settled track, from 1 s after sync, at one C/N0
+// and every T_I target of both bands.
+// ---------------------------------------------------------------------------
+
+localparam real FirstValidS = 0.1;
+localparam real SettledAfterSyncS = 1.0;
+localparam real SettledShare = 0.99;
+
+// First valid snapshot of a channel at or after from_tick, -1 if none
+function automatic longint first_valid(input int chan, input longint from_tick);
+  for (int k = 1; k < snap_tick[chan].size(); k++) begin
+    if (snap_tick[chan][k] < from_tick) continue;
+    if (snap_valid(chan, k)) return snap_tick[chan][k];
+  end
+  return -1;
+endfunction
+
+// Resolved and valid snapshots of a channel from from_tick on
+task automatic count_valid(input int chan, input longint from_tick, output int judged, output int valid);
+  judged = 0;
+  valid  = 0;
+  for (int k = 1; k < snap_tick[chan].size(); k++) begin
+    bit resolved;
+    bit good;
+    if (snap_tick[chan][k] < from_tick) continue;
+    good = verdicts_good(chan, snap_tick[chan][k], snap_tick[chan][k-1], resolved);
+    if (!resolved) continue;
+    judged++;
+    if (good && snap_flags_ok[chan][k]) valid++;
+  end
+endtask
+
+// Channels start 3 Hz off, E1 with its code 0.2 chip off as after an aided
+// search of half-chip cells, E5a 0.05 chip off as after a handover
+task automatic test_verdict_first(input int seed, input real seconds);
+  real cn0_points[3] = '{40.0, 45.0, 48.0};
+  int cases;
+  cases = 0;
+  for (int point = 0; point < 3; point++) begin
+    for (int band = 0; band < 2; band++) begin
+      int chan;
+      bit is_e1;
+      chan = cases;
+      is_e1 = band == 1;
+      integrity_clear(chan);
+      start_tick[chan] = 0;
+      setup_channel(chan, is_e1, is_e1 ? 1 : 2, cn0_points[point], 2000.0, -0.8, point % 2 == 0 ? 3.0 : -3.0,
+                    is_e1 ? 0.2 : 0.05, 0, 0, seconds, seconds, seed * 41 + chan);
+      cases++;
+    end
+  end
+  integrity_run();
+  $display("TRK first chan band cn0 ti_ms sync_s first_valid_s after_sync_ms limit_ms result");
+  for (int chan = 0; chan < cases; chan++) begin
+    bit is_e1;
+    longint first;
+    real after_ms;
+    bit ok;
+    is_e1 = chan % 2 == 1;
+    first = sync_tick[chan] < 0 ? -1 : first_valid(chan, sync_tick[chan]);
+    after_ms = first < 0 ? -1.0 : real'(first - sync_tick[chan]) / TickHz * 1000.0;
+    ok = first >= 0 && after_ms <= FirstValidS * 1000.0;
+    $display("TRK first %4d %4s %3d %5d %6.3f %13.3f %13.1f %8.0f %s", chan, is_e1 ? "e1" : "e5a",
+             int'(cn0_points[chan/2]), is_e1 ? 4 : 10,
+             sync_tick[chan] < 0 ? -1.0 : real'(sync_tick[chan] - start_tick[chan]) / TickHz,
+             first < 0 ? -1.0 : real'(first - start_tick[chan]) / TickHz, after_ms, FirstValidS * 1000.0,
+             ok ? "pass" : "FAIL");
+    if (!ok) errors++;
+    stop_channel(chan);
+  end
+endtask
+
+// Every T_I target of both bands at each C/N0 of the set (+points=judged for
+// 35 to 48 dB-Hz, +points=info for 25 and 30, printed only), 16 channels a
+// C/N0. E1 steps 0 and 1 are both 4 ms.
+task automatic test_verdict_settled(input int seed, input real seconds);
+  string points;
+  real cn0_points[$];
+  int cases;
+  if (!$value$plusargs("points=%s", points)) points = "judged";
+  if (points == "info") cn0_points = '{25.0, 30.0};
+  else cn0_points = '{35.0, 40.0, 45.0, 48.0};
+  cases = 16 * cn0_points.size();
+  if (cases > NumChan) begin
+    $display("ERROR verdict_settled needs %0d channels, the build has %0d", cases, NumChan);
+    errors++;
+    return;
+  end
+  for (int chan = 0; chan < cases; chan++) begin
+    bit is_e1;
+    is_e1 = chan % 2 == 1;
+    integrity_clear(chan);
+    start_tick[chan] = 0;
+    setup_channel(chan, is_e1, (chan / 2) % 8, cn0_points[chan/16], 2000.0, -0.8, 3.0, 0.05, 0, 0, seconds,
+                  seconds, seed * 43 + chan);
+  end
+  integrity_run();
+  $display("TRK settled chan band cn0 ti_step sync_s judged valid share limit result");
+  for (int chan = 0; chan < cases; chan++) begin
+    bit is_e1;
+    real cn0;
+    int judged;
+    int valid;
+    real share;
+    bit ok;
+    is_e1 = chan % 2 == 1;
+    cn0 = cn0_points[chan/16];
+    judged = 0;
+    valid = 0;
+    if (sync_tick[chan] >= 0) begin
+      count_valid(chan, sync_tick[chan] + longint'(SettledAfterSyncS * TickHz), judged, valid);
+    end
+    share = judged > 0 ? real'(valid) / real'(judged) : 0.0;
+    ok = judged > 0 && share >= SettledShare;
+    $display("TRK settled %4d %4s %5.1f %3d %6.3f %6d %5d %7.4f %5.2f %s", chan, is_e1 ? "e1" : "e5a", cn0,
+             (chan / 2) % 8, sync_tick[chan] < 0 ? -1.0 : real'(sync_tick[chan] - start_tick[chan]) / TickHz,
+             judged, valid, share, SettledShare, cn0 < 35.0 ? "info" : (ok ? "pass" : "FAIL"));
+    if (!ok && cn0 >= 35.0) errors++;
+    stop_channel(chan);
+  end
 endtask

@@ -104,6 +104,21 @@ test-trk_scint: trk-build-small
 test-trk_verdict: trk-build-small
 	$(call trk_run,small,verdict,+seconds=4)
 
+# Verdict availability on clean signals: the first valid snapshot after sync
+# at 40 to 48 dB-Hz, and the valid share in settled track on every T_I of both
+# bands at 35 to 48 dB-Hz (judged) and at 25 and 30 dB-Hz (printed)
+TESTS += trk_verdict_first trk_verdict_settled
+.PHONY: test-trk_verdict_first test-trk_verdict_settled
+
+test-trk_verdict_first: trk-build-small
+	$(call trk_run,small,verdict_first,+seconds=1.5)
+
+test-trk_verdict_settled: trk-build-shipped
+	$(TRK_BUILD)/shipped/tb_trk $(VL_RUN_FLAGS) +test=verdict_settled +seed=$(SEED) +seconds=4 +points=info \
+		> $(TRK_BUILD)/verdict_settled_info.log 2>&1; grep '^TRK' $(TRK_BUILD)/verdict_settled_info.log
+	grep -q '^TEST PASSED' $(TRK_BUILD)/verdict_settled_info.log
+	$(call trk_run,shipped,verdict_settled,+seconds=4 +points=judged)
+
 test-trk_slip_rate: trk-build-shipped
 	$(call trk_run,shipped,slip_rate,+seconds=25)
 
