@@ -1117,6 +1117,19 @@ Test                      Case and pass condition
                           off. After 1.5 s the offset channels must have no
                           valid snapshot and the normal ones an availability
                           of at least 0.9.
+``trk_verdict_first``     Six channels start 3 Hz off at 40, 45 and 48
+                          dB-Hz: E1 with T_I 4 ms and the code 0.2 chip off,
+                          as an aided search of half-chip cells leaves it,
+                          and E5a with T_I target 10 ms and the code 0.05
+                          chip off, as a handover leaves it. The first valid
+                          snapshot must come no later than 100 ms after the
+                          channel syncs.
+``trk_verdict_settled``   The shipped size: every T_I target of both bands
+                          at 35, 40, 45 and 48 dB-Hz (64 channels) for 4 s,
+                          -0.8 Hz/s from 2 kHz and 3 Hz off. From 1 s after
+                          sync at least 99% of the judged snapshots must be
+                          valid. A second run at 25 and 30 dB-Hz prints the
+                          same figures without judging them.
 ``trk_slip_rate``         ``make test-long`` only. The shipped size: 64
                           channels at 30 dB-Hz, on both bands, more channels
                           at the longer steps (1, 1, 2, 3, 5, 6, 7, 7 per
@@ -1444,26 +1457,28 @@ one-cycle ramp makes the loop lose a cycle at every T_I (0.95 to 1.03 cycle
 against the truth) and is flagged at every T_I, at 1, 4 and 10 ms by the turn
 test of the short phasor.
 
-``make test-trk_scint``: 1,647 valid snapshots out of 2,400 (availability
-0.686) and no miss. Before the code and carrier tests of the verdict it had
-1,678 (0.699), and before the doubt rule of kg_lock 1,729 and one miss (E1 at
+``make test-trk_scint``: 1,657 valid snapshots out of 2,400 (availability
+0.690) and no miss. With the verdict's earlier averages since pull-in it had
+1,647 (0.686), before the code and carrier tests of the verdict 1,678
+(0.699), and before the doubt rule of kg_lock 1,729 and one miss (E1 at
 30 dB-Hz).
 
 ``make test-trk_verdict`` (seed 1, 4 s a part): the offset channels sit
 0.136 (E5a, 30 dB-Hz), 0.161 (E1, 30 dB-Hz), 0.159 (E5a, 40 dB-Hz) and 0.227
-chip (E1, 40 dB-Hz) off the truth and have no valid snapshot after 1.5 s.
-The code averages that kg_lock held reached 0.135 to 0.173 chip on them and
-at most 0.025 chip on the normal channels. The normal channels keep an
-availability of 0.980 (30 dB-Hz) and 1.000 (40 dB-Hz), the same as without
-the tests. The test fails: the E1 channel at 30 dB-Hz gives four valid
-snapshots from 0.15 to 0.18 s with its code 0.115 chip off over 200 ms,
-while its offset is still building up and its code average has only just
-been judged. With the kg_lock of before these tests the offset channels were
-valid in 229, 189, 247 and 248 of about 248 snapshots (E1 at 40 dB-Hz with a
-smaller rate error, 0.057 chip off), and one E1 pull-in channel at 30 dB-Hz
-had a valid snapshot 3.66 Hz off the truth. The pull-in channels have no
-snapshot beyond 3 Hz (the worst valid one is 2.30 Hz off) and keep 270 to
-377 valid snapshots of about 396, against 270 to 382 before.
+chip (E1, 40 dB-Hz) off the truth and have no valid snapshot at all. The
+code averages that kg_lock held reached 0.127 to 0.180 chip on them after
+1.5 s and at most 0.034 chip on the normal channels. The normal channels
+keep an availability of 1.000 and 0.980 (E5a and E1 at 30 dB-Hz) and 1.000
+(40 dB-Hz). The pull-in channels have no snapshot beyond 3 Hz (the worst
+valid one is 2.30 Hz off) and keep 241 to 382 valid snapshots of about 396.
+With the averages since pull-in the E1 channel at 30 dB-Hz gave four valid
+snapshots from 0.15 to 0.18 s with its code 0.115 chip off over 200 ms, and
+with a 45-degree phase limit at every SNR one E1 pull-in channel at 30
+dB-Hz had a valid snapshot 3.66 Hz off the truth.
+
+``make test-trk_verdict_first`` (seed 1): the first valid snapshot comes 34
+to 50 ms after sync on E1 at 4 ms and 10 ms after it on E5a at 10 ms, at
+40, 45 and 48 dB-Hz (limit 100 ms).
 
 ``make test-trk_slip_detect`` (outside CI, 16 events a point, 236 CPU
 seconds): each cell gives the events in which the loop lost or gained a

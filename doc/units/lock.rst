@@ -557,7 +557,8 @@ Every judged window gives one verdict: channel, generation, window end tick,
 * the window orders no slew, and its side-tap count is below two,
 * the window leaves no doubt about its phase (see below),
 * the code average has been judged and is within its limit, and the phase
-  average is within 30 degrees (see Code and carrier settling).
+  average is within 45 degrees, or 30 below a window SNR of 6 dB (see Code
+  and carrier settling).
 
 A window that coasts, pulls in or waits for sync is never good. A slew
 applies 2,048 ticks after the window that orders it, so a 10 ms snapshot in
@@ -610,80 +611,83 @@ keeps its phase error on one side while the loop's integrators catch up. So
 kg_lock keeps two averages per channel in word 5 of the state RAM and makes
 a window not good when either is off:
 
-* the code discriminator (``code_err``), with a limit of 0.0625 chip,
-* the phase error (``phase_err``), with a limit of 30 degrees.
+* the code discriminator (``code_err``), against a limit that depends on the
+  band and the window SNR,
+* the phase error (``phase_err``), against 45 degrees, or 30 degrees below a
+  window SNR of 6 dB.
 
-Both averages restart at a fresh window and on every window that is judged
-in pull-in, and hold still through coast and reacquisition, so they cover
-the windows since pull-in ended. The span counts those windows up to 255.
-Each average is X + (x - X) / 2^s, where s is the whole part of log2 of the
-span until it reaches the step's longest shift S. The average is then the
-plain mean of the windows so far, and after that an exponential average with
-a time constant of 2^S windows:
+We judge what the tracking loops hold now, not what they held during
+pull-in, so both are exponential averages X + (x - X) / 2^s over the recent
+windows. Their time constant of 2^S windows follows the loop of the T_I
+step, 2^S near 1 / (2 B_N T_I), with the code's 5 Hz (3.33 Hz at 60 ms) and
+the carrier's 10 Hz (8, 6 and 5 Hz from 60 ms). The code also has a floor on
+S that rises as the window SNR falls, because fewer windows than that leave
+too much discriminator noise in the average. Both averages restart only at
+a fresh window, run through pull-in and sync, and hold still through coast
+and reacquisition. The span counts the windows since the fresh window up to
+255, and s is the whole part of log2 of the span until it reaches S, so
+the average starts as the plain mean of the windows so far. The code is
+judged only once the span reaches 2^(S-1) windows, and until then the
+window is not good. When T_I changes the window length, the span is scaled
+by the nearest power of two of the length ratio (the lengths are rounded to
+4, 16, 32, 64 and 128 ms and so on), so that it keeps counting time.
 
 ========== ===== ===== ===== ===== ===== ===== ===== =====
 Step       0     1     2     3     4     5     6     7
 ========== ===== ===== ===== ===== ===== ===== ===== =====
-Code, E1   7     7     6     5     4     4     4     3
-Code, E5a  8     7     6     5     4     4     4     3
+Code, E1   5     5     3     2     1     1     0     0
+Code, E5a  7     5     3     2     1     1     0     0
 Phase, E1  3     3     1     1     0     0     0     0
 Phase, E5a 5     3     2     1     0     0     0     0
 ========== ===== ===== ===== ===== ===== ===== ===== =====
 
-The code average spans 256 ms to 1.3 s and the phase average about 32 ms.
-The code is judged only once the span reaches 2^(S-2) windows, and until
-then the window is not good. The limit stays at 0.0625 chip while the span
-grows. A wider limit for the short mean would cut the false rate below, but
-an offset that is still building up after pull-in shows in the mean only
-slowly, and with limits of 0.094 and 0.078 chip below 2^(S-1) and 2^S
-windows ``make test-trk_verdict`` let eight snapshots of an E1 channel at 30
-dB-Hz through while its code was 0.10 to 0.12 chip off. For example, an
-E1 channel at 4 ms gives its first good verdict 32 windows (128 ms) after
-pull-in ends, or sooner when T_I steps up meanwhile.
+The window SNR level is the one of the fade test (2 dB a level, level 1 at
+-2 dB), taken at the start of the window. The code limit is the least mean
+discriminator reading of a code 0.0625 to 0.3 chip off at that SNR, because
+the normalized discriminators lose gain as the SNR falls and the BOC(1,1)
+one is about twice as steep near zero as further out. The floor is the
+shift at which four standard deviations of the average of independent
+windows fit below the limit, at most 7. Where 7 is not enough, the limit
+rises to four standard deviations instead, so a weak channel is allowed a
+larger offset. ``python3 dv/scripts/verdict_limits.py`` computes both from
+the ideal correlation shapes, the taps of the band and complex noise at the
+window SNR:
 
-The limit follows from the window SNR. The normalized early-minus-late
-discriminator has a standard deviation per window of about
-sqrt(d / (4 rho) (1 + 2 / ((2 - d) rho))) chip at spacing d and window SNR
-rho = C/N0 T_I, which is 0.87 chip at 0 dB and 0.09 chip at 15 dB for E5a
-(d = 1). The DLL feeds the error back, so the average of its discriminator
-over many windows falls much faster than for independent windows, and a
-steady offset is all that remains. The table gives the standard deviation of
-the full-span code average and the chance that it passes 0.0625 chip, from a
-first-order loop with that discriminator noise (E5a, B_N 5 Hz, 3.33 Hz from
-60 ms):
+========= ====== ============ ====== ============
+Level     E1 S   E1 limit     E5a S  E5a limit
+          floor  (chip)       floor  (chip)
+========= ====== ============ ====== ============
+0 to 5    7      0.047-0.050  7      0.044-0.047
+6         7      0.045        7      0.044
+7         7      0.052        6      0.051
+8         6      0.067        6      0.056
+9         5      0.084        5      0.060
+10        4      0.099        4      0.061
+11        3      0.112        4      0.061
+12        2      0.122        3      0.062
+13        1      0.121        2      0.062
+14        1      0.117        2      0.062
+15        0      0.114        1      0.063
+========= ====== ============ ====== ============
 
-========= ================ ================ ================ ================
-T_I       25 dB-Hz         30 dB-Hz         35 dB-Hz         45 dB-Hz
-========= ================ ================ ================ ================
-1 ms      0.018 (6e-4)     0.015 (5e-5)     0.0064 (<1e-9)   0.0016 (<1e-9)
-4 ms      0.014 (4e-6)     0.0059 (<1e-9)   0.0029 (<1e-9)   0.0009 (<1e-9)
-10 ms     0.0091 (<1e-9)   0.0044 (<1e-9)   0.0023 (<1e-9)   0.0007 (<1e-9)
-20 ms     0.0088 (<1e-9)   0.0045 (<1e-9)   0.0024 (<1e-9)   0.0008 (<1e-9)
-40 ms     0.0097 (<1e-9)   0.0052 (<1e-9)   0.0029 (<1e-9)   0.0009 (<1e-9)
-60 ms     0.0078 (<1e-9)   0.0042 (<1e-9)   0.0023 (<1e-9)   0.0007 (<1e-9)
-80 ms     0.0066 (<1e-9)   0.0036 (<1e-9)   0.0020 (<1e-9)   0.0006 (<1e-9)
-100 ms    0.013 (1e-6)     0.0070 (<1e-9)   0.0039 (<1e-9)   0.0012 (<1e-9)
-========= ================ ================ ================ ================
+For example, an E1 channel at 40 dB-Hz and 4 ms has a window SNR near 15 dB
+(level 9), so it averages 32 windows (128 ms, S = 5 from the loop) and fails
+the verdict when the average reads beyond 0.084, which is what a code about
+0.0625 chip off reads there. At 100 ms and the same C/N0 (level 15) the
+average is the window itself against 0.114. An E5a channel at 30 dB-Hz and
+1 ms (level 1) averages 128 windows against 0.047, which only an offset of
+about a third of a chip reaches, so a weak channel is judged at a longer
+T_I.
 
-The false-invalid rate per window from the full-span average is therefore
-6e-4 at 25 dB-Hz and 1 ms, 5e-5 at 30 dB-Hz and 1 ms, and below 1e-5
-everywhere else from 25 to 45 dB-Hz. While the span grows, the mean of few
-windows still carries the discriminator's own noise. Over the first 2^(S+1)
-windows after pull-in the same model gives false-invalid rates of 11% (25
-dB-Hz) and 9% (30 dB-Hz) at 1 ms, 7% and 0.5% at 4 ms, 2 to 4% and 0.1 to
-0.2% from 10 to 40 ms, 7% and 1.2% at 100 ms, and at most 0.6% at 35 dB-Hz.
-A normalized discriminator loses gain at low SNR, so a channel
-whose average shows 0.0625 chip may sit further off than that. In ``make
-test-trk_verdict`` the averages held 0.135 to 0.173 chip on channels sitting
-0.14 to 0.23 chip off, and at most 0.025 chip on channels tracking normally
-at 30 dB-Hz and 0.004 chip at 40 dB-Hz.
-
-The phase limit is 30 degrees against the average over about 32 ms. The
-ATAN2 phase error of a 0 dB window has a standard deviation of about 50
-degrees, so the 32-window average at E5a 1 ms has about 6.3 degrees, and at
-15 dB and above a single window has 7 degrees or less. A carrier 3 Hz off
-turns 10.8 degrees a millisecond, so a loop that has not yet caught up holds
-its average beyond 30 degrees within a few windows.
+The phase limit keeps the phase error within the 60-degree threshold of the
+requirements. The pull-in transient of a carrier started 3 Hz off peaks
+at about 30 degrees in closed loop (up to 37 degrees on E1 at 4 ms, ``make
+test-trk_bias``) and passes. From a window SNR of
+6 dB every window is also tested against 60 degrees on its own (see doubt
+above). Below that the average keeps a wider margin, because a carrier
+still catching up with a frequency error of a few hertz holds its error
+on one side, and in ``make test-trk_verdict`` a 45-degree limit let an E1
+pull-in channel at 30 dB-Hz through 3.66 Hz off the truth.
 
 The flags of a channel change at the decision of each of its windows:
 ``state``, ``synced``, ``phase_lock``, ``coast_seen``, ``sat_seen``,
@@ -783,7 +787,7 @@ Bits  Field      Meaning
 ===== ========== ====================================================
 23:0  phase_avg  phase error average, signed, 2^-24 cycle
 47:24 code_avg   code discriminator average, signed, 2^-20 chip
-55:48 span       windows since pull-in, saturating at 255
+55:48 span       windows since the fresh window, saturating at 255
 63:56 reserved   written as zero
 ===== ========== ====================================================
 
@@ -811,12 +815,12 @@ and requests after each step:
 * E1 pull-in in two parts (the FLL off after window 17 at a still phase,
   pull-in still on after seven locked windows and over after the eighth),
   secondary sync on a complement at rotation 17 (slew fields, apply tick,
-  restart for one window, the sync window not good), track with the first
-  good verdict exactly at the window where the code average is first judged;
-* at 40 ms, one window with a code discriminator of 0.1 chip still good,
+  restart for one window, the sync window not good), and track with the
+  window after the sync good, since the code was judged during pull-in;
+* at 40 ms, one window with a code discriminator of 0.15 chip still good,
   twenty such windows not good with track and phase lock kept, good again
-  forty windows later, and one window 35 degrees off not good while the
-  next, at 2 degrees, is good;
+  forty windows later, a window 40 degrees off good and settled, and one
+  50 degrees off not good and not settled while phase lock holds;
 * a new run on an active channel that is synced, with a restart pending and a
   saturation seen: two cycles after ``chan_gen`` changes, ``coh_ctrl`` and
   every flag are fresh, and the run's first window, reported matched as kg_coh
@@ -899,17 +903,15 @@ Known limitations
   one-cycle ramp over max(20 ms, 2 T_I) is flagged at every T_I, but that is
   one ramp per T_I, not a rate.
 * The stress rule is tested with directed windows only, not in closed loop.
-* The code test lags an offset that is still building up after pull-in. In
-  ``make test-trk_verdict`` (seed 1) the E1 channel at 30 dB-Hz with a code
-  rate 1 chip/s off gives four valid snapshots from 0.15 to 0.18 s with its
-  code 0.115 chip off over 200 ms, just after its average was first judged.
-* The code limit is derived from a model of the E5a EMLE discriminator. The
-  E1 VEMLE discriminator was only checked in closed loop, where normal
-  channels at 30 dB-Hz held averages up to 0.025 chip.
-* The phase limit of 30 degrees is set from the ATAN2 noise, not from the
-  loop's response to a frequency error, and has not been run on the
-  ``top_e2e_short`` case that prompted it. It costs availability under
-  scintillation: 0.686 against 0.699 in ``make test-trk_scint``.
+* The code limits and floor shifts come from a model with ideal correlation
+  shapes and independent windows. The closed loop and the front-end filter
+  are left out, and the E1 VEMLE table was checked only in closed loop
+  (``make test-trk_verdict``, ``make test-trk_verdict_settled``).
+* At low window SNR the code is judged late and loosely: an E5a channel at
+  1 ms and 30 dB-Hz averages 128 windows against a limit that only an
+  offset of about a third of a chip reaches.
+* The 30-degree phase limit below 6 dB is set from the ATAN2 noise and one
+  closed-loop case, not from the loop's response to a frequency error.
 * At 30 dB-Hz the VEMLE DLL leaves an E1 side peak on its own within about
   0.2 s, before eight side-tap windows in a row are seen, so the half-chip
   slew fires only at 40 dB-Hz in ``make test-trk_side_peak``.

@@ -466,12 +466,15 @@ module kg_lock_cond
   // When the window length changes, the span is scaled by the nearest power
   // of two of the length ratio, so that it keeps counting time and the code
   // is judged only once enough windows of the new length are in.
-  logic [2:0] log_old;
-  logic [2:0] log_new;
-  logic       span_longer_q;
-  logic [2:0] span_scale_q;
+  logic [          2:0] log_old;
+  logic [          2:0] log_new;
+  logic                 span_longer_q;
+  logic [          2:0] span_scale_q;
   logic [LockSpanW-1:0] span_scaled;
 
+  logic [          3:0] code_loop_shift;
+
+  assign code_loop_shift = kg_lock_code_shift(window.band, window.ti_step);
   assign log_old = kg_lock_window_log(window.band, misc_a.last_ti);
   assign log_new = kg_lock_window_log(window.band, window.ti_step);
 
@@ -523,8 +526,7 @@ module kg_lock_cond
       phase_diff_q <= (LockAvgW + 1)'($signed(
           {window.phase_err, 8'd0}
       )) - (LockAvgW + 1)'(settle_q.phase_avg);
-      code_max_q <= (kg_lock_code_shift(window.band, window.ti_step) > code_floor_q) ?
-          kg_lock_code_shift(window.band, window.ti_step) : code_floor_q;
+      code_max_q <= (code_loop_shift > code_floor_q) ? code_loop_shift : code_floor_q;
       phase_max_q <= kg_lock_phase_shift(window.band, window.ti_step);
 
       // Shifts: the whole span until it reaches the step's own

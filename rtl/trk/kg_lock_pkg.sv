@@ -132,10 +132,40 @@ package kg_lock_pkg;
     logic [3:0] e1_floor [16];
     logic [3:0] e5a_floor[16];
     e1_floor = '{
-        4'd7, 4'd7, 4'd7, 4'd7, 4'd7, 4'd7, 4'd7, 4'd7, 4'd6, 4'd5, 4'd4, 4'd3, 4'd2, 4'd1, 4'd1, 4'd0
+        4'd7,
+        4'd7,
+        4'd7,
+        4'd7,
+        4'd7,
+        4'd7,
+        4'd7,
+        4'd7,
+        4'd6,
+        4'd5,
+        4'd4,
+        4'd3,
+        4'd2,
+        4'd1,
+        4'd1,
+        4'd0
     };
     e5a_floor = '{
-        4'd7, 4'd7, 4'd7, 4'd7, 4'd7, 4'd7, 4'd7, 4'd6, 4'd6, 4'd5, 4'd4, 4'd4, 4'd3, 4'd2, 4'd2, 4'd1
+        4'd7,
+        4'd7,
+        4'd7,
+        4'd7,
+        4'd7,
+        4'd7,
+        4'd7,
+        4'd6,
+        4'd6,
+        4'd5,
+        4'd4,
+        4'd4,
+        4'd3,
+        4'd2,
+        4'd2,
+        4'd1
     };
     kg_lock_code_floor = (band == BandE1) ? e1_floor[level] : e5a_floor[level];
   endfunction

@@ -38,6 +38,51 @@ always @(posedge clk) begin
   end
 end
 
+// Windows judged not good from settle_tick on, by cause: the code or phase
+// average, a doubtful phase, a turn in progress, no phase lock, a slip or a
+// side tap, and anything else
+int bad_lock[NumChan];
+int bad_slip[NumChan];
+int bad_side[NumChan];
+int bad_code[NumChan];
+int bad_phase[NumChan];
+int bad_doubt[NumChan];
+int bad_turn[NumChan];
+int bad_other[NumChan];
+int judged_windows[NumChan];
+
+always @(posedge clk) begin
+  if (rst_n && u_lock.write_back) begin
+    automatic int chan = int'(u_lock.t_q.chan);
+    if (u_lock.t_q.gen == chan_gen[chan] && extend_tick(chan, u_lock.t_q.tick) >= settle_tick[chan]) begin
+      judged_windows[chan]++;
+      if (u_lock.code_off_q) bad_code[chan]++;
+      if (u_lock.unsettled_q) bad_phase[chan]++;
+      if (u_lock.doubt_q) bad_doubt[chan]++;
+      if (u_lock.u_fsm.turn_doubt) bad_turn[chan]++;
+      if (!u_lock.phase_lock_new) bad_lock[chan]++;
+      if (u_lock.u_fsm.slip) bad_slip[chan]++;
+      if (u_lock.u_fsm.side_suspect) bad_side[chan]++;
+      if (!u_lock.good && !u_lock.doubt_q && !u_lock.u_fsm.turn_doubt && u_lock.phase_lock_new && !u_lock.u_fsm.slip
+          && !u_lock.u_fsm.side_suspect) begin
+        bad_other[chan]++;
+      end
+    end
+  end
+end
+
+task automatic clear_causes(input int chan);
+  bad_code[chan] = 0;
+  bad_phase[chan] = 0;
+  bad_doubt[chan] = 0;
+  bad_turn[chan] = 0;
+  bad_other[chan] = 0;
+  bad_lock[chan] = 0;
+  bad_slip[chan] = 0;
+  bad_side[chan] = 0;
+  judged_windows[chan] = 0;
+endtask
+
 // Valid snapshots of a channel from from_tick on, and those among them whose
 // code is more than 0.1 chip or whose carrier is more than 3 Hz from the truth.
 // The code error is averaged over the 20 snapshots around (200 ms), because
@@ -275,10 +320,11 @@ task automatic test_verdict_settled(input int seed, input real seconds);
     integrity_clear(chan);
     start_tick[chan] = 0;
     setup_channel(chan, is_e1, (chan / 2) % 8, cn0_points[chan/16], 2000.0, -0.8, 3.0, 0.05, 0, 0, seconds,
-                  seconds, seed * 43 + chan);
+                  1.2, seed * 43 + chan);
+    clear_causes(chan);
   end
   integrity_run();
-  $display("TRK settled chan band cn0 ti_step sync_s judged valid share limit result");
+  $display("TRK settled chan band cn0 ti_step sync_s judged valid share limit result windows_from_1.2s not_good: code phase doubt turn unlocked slip side other");
   for (int chan = 0; chan < cases; chan++) begin
     bit is_e1;
     real cn0;
@@ -295,9 +341,12 @@ task automatic test_verdict_settled(input int seed, input real seconds);
     end
     share = judged > 0 ? real'(valid) / real'(judged) : 0.0;
     ok = judged > 0 && share >= SettledShare;
-    $display("TRK settled %4d %4s %5.1f %3d %6.3f %6d %5d %7.4f %5.2f %s", chan, is_e1 ? "e1" : "e5a", cn0,
-             (chan / 2) % 8, sync_tick[chan] < 0 ? -1.0 : real'(sync_tick[chan] - start_tick[chan]) / TickHz,
-             judged, valid, share, SettledShare, cn0 < 35.0 ? "info" : (ok ? "pass" : "FAIL"));
+    $display("TRK settled %4d %4s %5.1f %3d %6.3f %6d %5d %7.4f %5.2f %4s %6d %5d %5d %5d %5d %5d %5d %5d %5d", chan,
+             is_e1 ? "e1" : "e5a", cn0, (chan / 2) % 8,
+             sync_tick[chan] < 0 ? -1.0 : real'(sync_tick[chan] - start_tick[chan]) / TickHz, judged, valid, share,
+             SettledShare, cn0 < 35.0 ? "info" : (ok ? "pass" : "FAIL"), judged_windows[chan], bad_code[chan],
+             bad_phase[chan], bad_doubt[chan], bad_turn[chan], bad_lock[chan], bad_slip[chan], bad_side[chan],
+             bad_other[chan]);
     if (!ok && cn0 >= 35.0) errors++;
     stop_channel(chan);
   end
