@@ -1979,7 +1979,7 @@ Test                   Result  CPU s   Figures
                                        (channel 6) and 0.0106 chip and 0.19 Hz
                                        (channel 7) of the truth. 330 ms in
                                        all.
-``top_e2e_short``      fail    1,162   Every step passes. Detected and verified
+``top_e2e_short``      pass    1,415   Every step passes. Detected and verified
                                        on the true half chip, Doppler 88 units
                                        (0.5 Hz) from the truth, the load starts
                                        the idle channel 2 at tick 409,131, phase
@@ -1995,12 +1995,13 @@ Test                   Result  CPU s   Figures
                                        (channel 2), 0.018 chip (channel 6) and
                                        0.025 chip (channel 7) of the truth, and
                                        every E5a prompt carries the truth's
-                                       secondary chip. Each E5a channel gives
-                                       one valid record, 0.25 and 0.12 Hz from
-                                       the truth's Doppler. With the verdict's
-                                       code and phase-average conditions the
-                                       E1 channel gives no valid record, so the
-                                       checker fails (known issue).
+                                       secondary chip. With the verdict on
+                                       recent windows the E1 channel gives 12
+                                       valid records (all 12 synced in track),
+                                       within 0.0109 chip, 0.063 cycle and
+                                       1.0 Hz of the truth, and each E5a
+                                       channel one, within 0.015 chip, 0.032
+                                       cycle and 0.25 and 0.12 Hz.
 ``top_slip_validity``  pass    2,481   905 ms of signal. The channel synced
                                        near 100 ms and climbed to T_I 100 ms
                                        at 550 ms, and the 0.35-cycle carrier
@@ -2021,9 +2022,9 @@ Test                   Result  CPU s   Figures
                                        reacquisition, no new generation,
                                        records before the slews invalid, and
                                        none of the 8 later records valid,
-                                       because the verdict judges the code
-                                       only from 2^(S-2) windows after
-                                       pull-in.
+                                       with the verdict's earlier averages
+                                       since pull-in (not rerun on the
+                                       recent-window verdict).
 ``top_latency_small``  pass    46      Eight channels, five dump ticks: every
                                        prompt on the truth's tick and equal on all
                                        channels. The snapshot, 2,053 ticks after a

@@ -629,8 +629,10 @@ and reacquisition. The span counts the windows since the fresh window up to
 the average starts as the plain mean of the windows so far. The code is
 judged only once the span reaches 2^(S-1) windows, and until then the
 window is not good. When T_I changes the window length, the span is scaled
-by the nearest power of two of the length ratio (the lengths are rounded to
-4, 16, 32, 64 and 128 ms and so on), so that it keeps counting time.
+by the ratio of the lengths rounded to powers of two (10 ms counts as 8,
+12 and 20 ms as 16, 60 and 80 ms as 64 and 100 ms as 128), so that it keeps
+counting time. For example, 40 windows of 4 ms become 10 windows when the
+channel steps to 12 ms.
 
 ========== ===== ===== ===== ===== ===== ===== ===== =====
 Step       0     1     2     3     4     5     6     7

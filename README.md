@@ -143,10 +143,10 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Eight channels dumping in one tick | all prompt records arrive | `make test-top_prompt_burst` |
 | Slip inside a 100 ms window at the top level, 48 dB-Hz, a 0.35-cycle carrier step near 575 ms at T_I 100 ms | the 11 records the slipped window covers all invalid, the slip count 0 before and 1 in the records after the window closed, 905 ms of signal (2,481 CPU-s, design before the last acquisition, front-end and loop timing changes) | `make test-top_slip_validity` (outside CI) |
 | Loop updates with every channel dumping in one tick, top level | eight channels: late count 0, so every update applied 2,048 ticks (85.3 us) after its dump (100 us requirement), every prompt and record arrived. 64 channels at the shipped size: 2,477 checks, every channel's record of the epoch from one NCO state 2,052 ticks after the last dump (130 CPU-s) | `make test-top_latency_small`, `make test-top_loop_latency` (outside CI) |
-| E1 channel started on a side peak, 40 dB-Hz, top level | started 0.5 chip ahead and 0.5 chip behind the signal: one slew each within 38 ms, 0.028 and 0.030 chip from the truth at 120 ms, no valid record before the slew; none of the 8 later records valid, since the verdict judges the code only 2^(S-2) windows after pull-in (376 CPU-s) | `make test-top_side_peak` (outside CI) |
+| E1 channel started on a side peak, 40 dB-Hz, top level | started 0.5 chip ahead and 0.5 chip behind the signal: one slew each within 38 ms, 0.028 and 0.030 chip from the truth at 120 ms, no valid record before the slew; none of the 8 later records valid with the verdict's earlier averages since pull-in, not rerun on the recent-window verdict (376 CPU-s) | `make test-top_side_peak` (outside CI) |
 | Cold search of the whole E1 code at the top level, 256 lanes, ±5.3 kHz, 1 ms by 8 rounds, 40 dB-Hz at +4 kHz with its cell in the last of 32 batches | detected on the placed cell and verified 2 of 2: 34 dwells, 278.1 ms from submission to verified result, Doppler within 1 Hz, channel loaded with the next generation (21 CPU-minutes of simulation, 7 to build) | `make test-top_acq_cold_full` (outside CI) |
 | Cold E1 search at the top level, 40 dB-Hz at +4.1 kHz, four batches of 32 lanes | detected and verified 0.34 half chip and 66.7 Hz from the truth, active channel loaded with the next generation (344 CPU-s) | `make test-top_acq_cold` (outside CI) |
-| End-to-end flow, 45 dB-Hz, T_I 4 ms, 295 ms of signal | aided search 0 half chips and 88 units (0.5 Hz) from the truth, load starts the idle E1 channel, phase lock by 57 ms, sync by 161 ms, handovers across the E1 secondary wrap to an idle and an active E5a channel, E5a phase lock by 199 ms (30 ms after the handover), both E5a channels synced in track by 270 ms; records in phase lock within 0.030 chip (E1), 0.018 chip (idle-loaded E5a) and 0.025 chip (active-loaded E5a) of the truth, every E5a prompt on the truth's secondary chip, one valid record per E5a channel 0.25 and 0.12 Hz from the truth's Doppler. The checker fails: with the verdict's code and phase-average conditions the E1 channel gives no valid record (12 records synced in track), see Known issues (1,162 CPU-s in `.ci/run` on a loaded machine) | `make test-top_e2e_short` |
+| End-to-end flow, 45 dB-Hz, T_I 4 ms, 295 ms of signal | aided search 0 half chips and 88 units (0.5 Hz) from the truth, load starts the idle E1 channel, phase lock by 57 ms, sync by 161 ms, handovers across the E1 secondary wrap to an idle and an active E5a channel, E5a phase lock by 199 ms (30 ms after the handover), both E5a channels synced in track by 270 ms; records in phase lock within 0.030 chip (E1), 0.018 chip (idle-loaded E5a) and 0.025 chip (active-loaded E5a) of the truth, every E5a prompt on the truth's secondary chip. Valid records checked against the truth's code, carrier phase and Doppler: E1 12 of its 12 synced in track, within 0.0109 chip, 0.063 cycle and 1.0 Hz; one per E5a channel within 0.014 and 0.015 chip, 0.030 and 0.032 cycle, 0.25 and 0.12 Hz. Every step and record check passes (1,415 CPU-s of simulation on the recent-window verdict) | `make test-top_e2e_short` |
 | End-to-end flow, 48 dB-Hz, T_I 12 ms (E1) and 10 ms (E5a), 330 ms of signal | every step passes, E5a phase lock by 169 ms, both E5a channels synced in track by 197 ms; valid records: 1 on E1 (16 in track; 15 before the verdict's code condition) within 0.0044 chip, 4 on each E5a channel within 0.0069 and 0.0106 chip and 0.59 and 0.19 Hz of the truth (1,037 CPU-s of simulation) | `make test-top_e2e` (outside CI) |
 | Record audit of saved top-level rings, decoded from the register map and checked against the truth (runs of `top_e2e` and `top_slip_validity` made before the handover code-rate fix) | `top_loop_latency` no disagreement in 4,235 checks; `top_e2e` 18 in 7,229 and `top_slip_validity` 2 in 4,442, see Known issues (0.5 CPU-s each, no simulation). `top_e2e` rerun on the current tracking design: 1 in 6,978, the one valid E1 record's C/N0 1.43 dB above the signal's | `make audit-top_NAME` (outside CI) |
 | Host submit to a full acquisition queue | refused in `ACQ_STATUS` with the queue-full event (`STATUS` bit 19), nine results in order | `make test-top_acq_refuse` |
@@ -156,7 +156,7 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Proofs | kg_fifo and the AXI4-Lite slave proven (unbounded, PDR); the code-RAM arbiter's 8G wait bound fails, 8G + 1 proven (see Known issues); kg_nco's command rules and phase accumulation, and the DMA ring's order, no-overwrite and head rules proven (unbounded, k-induction at depths 8 and 12); 495 s wall, 239 CPU-s | `make formal` (outside CI) |
 | Proof properties in simulation (all five harnesses) | hold over 200,000 random cycles with resets | `make test-formal_sim` |
 | Coverage of the unit tests, five engine tests and two dump-level tracking tests, per unit (target 90 % of lines) | lines 96.3 % (acq) to 100 % (code, common), branches 94.8 to 100 %, port toggles 50 to 97 %; functional bins 250 of 251 (acq 7/7, corr 10/10, fe 21/22, host 161/161, trk 51/51); 8.5 CPU-minutes with a warm compiler cache | `make coverage` (outside CI) |
-| Corner cases at the top level, counted inside kg_top by a testbench monitor and required non-zero | NCO write on an epoch 8 (`top_corner_small`), secondary boundary at handover 1 (`top_e2e_short`, which fails its record check, see Known issues), Doppler through zero 24 (`top_corner_small`; 72 in `top_e2e_short`, not required there), blanking burst across a dump 1 through kg_fe (`top_dme`), all 8 channels dumping in one tick 6 (`top_latency_small`), 3 (`top_prompt_burst`) and 19 (`top_corner_small`) | `make test-top_corner_small`, `test-top_e2e_short`, `test-top_dme`, `test-top_latency_small`, `test-top_prompt_burst` |
+| Corner cases at the top level, counted inside kg_top by a testbench monitor and required non-zero | NCO write on an epoch 8 (`top_corner_small`), secondary boundary at handover 1 (`top_e2e_short`), Doppler through zero 24 (`top_corner_small`; 72 in `top_e2e_short`, not required there), blanking burst across a dump 1 through kg_fe (`top_dme`), all 8 channels dumping in one tick 6 (`top_latency_small`), 3 (`top_prompt_burst`) and 19 (`top_corner_small`) | `make test-top_corner_small`, `test-top_e2e_short`, `test-top_dme`, `test-top_latency_small`, `test-top_prompt_burst` |
 | Corner cases at dump and unit level, each counted and required non-zero | NCO write on an epoch 11, all 8 slots dumping in one tick 6, blanking across a dump 1, Doppler through zero 12 (dump level); secondary boundary at handover 2 (unit level) | `make test-engine_cmd_epoch`, `test-engine_all_dump`, `test-engine_blank`, `test-engine_doppler_zero`, `test-handover_unit` |
 | Testbench register package against `sw/kg_regs.h` | 847 constant and macro values equal in C and SV | `make test-regs_pkg` |
 | Top-level build, small configuration, cold compiler cache, two compile jobs, loaded machine | 7.4 CPU-minutes and 16 minutes wall (21.3 CPU-minutes and 42 minutes before the scenarios were split into their own initial blocks) | `make build/top/small/Vtb_top` |
@@ -361,18 +361,6 @@ Top level:
   `top_side_peak` also before the last timing changes of kg_acq, kg_fe,
   kg_loop and kg_handover (results bit-exact at unit level). They have not
   been repeated on the final design.
-* `top_e2e_short` fails on this design, with the verdict's code and
-  phase-average conditions (`make test-top_e2e_short`, 1,097 CPU-s with the
-  build). The E1 channel gives no valid record (27 records after its load,
-  23 in phase lock, 12 synced in track), while both E5a channels pass with
-  the figures in the table above. Before those conditions, the E1 channel's
-  records passed the same checks. Which condition holds the E1 records back
-  was not determined. The candidates are the phase average's 30-degree
-  limit, against the carrier phase offset that pull-in leaves on E1 at 4 ms
-  (up to about 37 degrees, decaying over about a second, `make
-  test-trk_bias`), and the code, which is judged only 128 ms after pull-in.
-  `top_e2e` passes with them, but with one valid E1 record where it had 15.
-  The end-to-end flow therefore does not pass in `make test`.
 * `trk_verdict_settled` misses 99 % valid snapshots in settled track on 6 of
   its 64 channels (E5a at 1 ms at 35, 40 and 48 dB-Hz, E5a at 4 and 20 ms
   and E1 at 4 ms at 35 dB-Hz, 0.938 to 0.990). None of the windows judged not
