@@ -425,10 +425,11 @@ module kg_lock_cond
   // that follows B_N T_I of the step's loop (for the code no shorter than
   // the window SNR allows), and a plain mean while fewer windows than that
   // have passed since the channel's fresh start. Pull-in is averaged too, so
-  // that its windows have left the averages by the time the channel syncs. A channel whose code rate
-  // disagrees with its carrier settles off the correlation peak with its
-  // carrier locked, and its code average shows the offset. A carrier still
-  // pulling in from a frequency error keeps its phase error on one side.
+  // that its windows have left the averages by the time the channel syncs.
+  // A channel whose code rate disagrees with its carrier settles off the
+  // correlation peak with its carrier locked, and its code average shows the
+  // offset. A carrier still pulling in from a frequency error keeps its
+  // phase error on one side.
   // ---------------------------------------------------------------------------
 
   // 45 degrees from a window SNR of 6 dB, 30 degrees below
@@ -461,11 +462,9 @@ module kg_lock_cond
 
   assign unused_settle = ^settle_q.reserved;
 
-  // The stored word arrives once, and every later step is registered in each
-  // cycle from the held values, so the averages are ready five cycles later.
   // When the window length changes, the span is scaled by the nearest power
   // of two of the length ratio, so that it keeps counting time and the code
-  // is judged only once enough windows of the new length are in.
+  // is judged only once enough windows of the new length are in
   logic [          2:0] log_old;
   logic [          2:0] log_new;
   logic                 span_longer_q;
@@ -478,6 +477,8 @@ module kg_lock_cond
   assign log_old = kg_lock_window_log(window.band, misc_a.last_ti);
   assign log_new = kg_lock_window_log(window.band, window.ti_step);
 
+  // The stored word arrives once, and every later step is registered in each
+  // cycle from the held values, so the averages are ready five cycles later
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       settle_q <= '0;
