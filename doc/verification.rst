@@ -1563,7 +1563,7 @@ Every step passes, and no channel coasts. The E1 false coasts at 80 ms of
 the previous run (before the DLL gain change) are gone. At 1 ms on E5a the
 window SNR is 0 dB and a third of the windows are not good.
 
-``make test-trk_scint_full`` (outside CI, 215 CPU seconds): misses and
+``make test-trk_scint_full`` (outside CI, 668 CPU seconds): misses and
 valid 10 ms snapshots per scenario, over E1 and E5a at 30 and 40 dB-Hz,
 16 channels each, 3 s. S4 and phase rms are the values realized over the
 run, averaged over the channels (the phase rms includes the field's own
@@ -1573,17 +1573,21 @@ phase). Availability is the share of judged snapshots flagged valid.
 Scenario  S4      Phase rms Valid    Invalid   Availability Misses  Per 1,000
                   (rad)
 ========= ======= ========= ======== ========= ============ ======= =========
-weak      0.19    0.13      17,755   1,390     0.927        0       0
-moderate  0.36    0.34      17,632   1,514     0.921        0       0
-mid       0.55    0.61      16,757   2,390     0.875        5       0.30
-strong    0.74    1.14      15,167   3,978     0.792        5       0.33
-severe    0.81    1.64      13,909   5,241     0.726        12      0.86
-all                         81,220   14,513                 22      0.27
+weak      0.19    0.13      17,754   1,393     0.927        0       0
+moderate  0.36    0.34      17,577   1,569     0.918        0       0
+mid       0.55    0.61      16,643   2,504     0.869        3       0.18
+strong    0.74    1.14      14,928   4,217     0.780        2       0.13
+severe    0.81    1.64      13,505   5,645     0.705        6       0.44
+all                         80,407   15,328                 11      0.14
 ========= ======= ========= ======== ========= ============ ======= =========
 
-Every scenario is within the requirement on its own. 19 of the 22 misses
-lie between 60 and 76 degrees, and the worst are 85.9 and 93.7 degrees
-(severe, E1 at 4 ms and E5a at 4 ms). No miss carries a whole cycle. Before
+Every scenario is within the requirement on its own. 10 of the 11 misses
+lie between 60 and 76 degrees, and the worst is 93.7 degrees (severe, E5a
+at 4 ms). No miss carries a whole cycle. The table is from the verdict on
+recent windows. With the earlier averages since pull-in the same run gave 22
+misses in 81,220 valid snapshots (severe 12 at an availability of 0.726,
+strong 5 at 0.792), so the new verdict gives about 1% less availability in
+the three strongest scenarios for half the misses. Before
 the doubt rule of kg_lock the same run gave 63 misses in 81,397 valid
 snapshots, the severe scenario alone 43 in 13,971 (3.1 in 1,000) at an
 availability of 0.730 and the strong one 15 in 15,159, so the rule removed

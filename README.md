@@ -113,7 +113,7 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Detection at 0 and ±5 kHz against Marcum-Q, 16 rounds of 4 ms, 30 and 40 dB-Hz | 30 dB-Hz: 0.996, 0.997 and 0.997 ±0.003 against 1.000; 40 dB-Hz: 1.000 (354 trials each) | `make test-acqv_doppler` |
 | Detection at +5 kHz and 30 dB-Hz with the satellite a quarter chip and half a Doppler step off a cell, for information | 0.000 of 472 trials in any of the four cells around it | `make test-acqv_doppler` |
 | E1 decimator against the model's, 400,000 samples, 61 code-rate words | every sum exact | `make test-acq_decim` |
-| Scintillation, five scenarios from S4 0.2 to 0.9, E1 and E5a at 30 and 40 dB-Hz, 64 channels for 3 s each, misses per 1,000 valid epochs (availability) | weak 0 (0.927), moderate 0 (0.921), mid 0.30 (0.875), strong 0.33 (0.792), severe 0.86 (0.726): 22 misses in 81,220, the worst 93.7 degrees | `make test-trk_scint_full` (outside CI) |
+| Scintillation, five scenarios from S4 0.2 to 0.9, E1 and E5a at 30 and 40 dB-Hz, 64 channels for 3 s each, misses per 1,000 valid epochs (availability) | weak 0 (0.927), moderate 0 (0.918), mid 0.18 (0.869), strong 0.13 (0.780), severe 0.44 (0.705): 11 misses in 80,407, the worst 93.7 degrees (668 CPU-s) | `make test-trk_scint_full` (outside CI) |
 | Scintillation, severe scenario, eight channels for 3 s | no miss in 1,657 valid epochs (availability 0.690) | `make test-trk_scint` |
 | Code rate 1 to 2.5 chip/s off the carrier's (0.14 to 0.23 chip off), E1 and E5a at 30 and 40 dB-Hz, and pull-in from 6 and 12 Hz | no valid snapshot of the offset channels at any time; normal channels keep availability 0.98 to 1.00 after 1.5 s; no valid pull-in snapshot beyond 3 Hz (worst 2.30 Hz) | `make test-trk_verdict` |
 | First valid snapshot after secondary sync, 40 to 48 dB-Hz, 3 Hz off, E1 at 4 ms (code 0.2 chip off) and E5a at 10 ms (limit 100 ms) | E1 34 to 50 ms, E5a 10 ms | `make test-trk_verdict_first` |
