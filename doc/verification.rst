@@ -1175,8 +1175,8 @@ Test                      Case and pass condition
 Each test prints its figures on lines starting with ``TRK`` and passes on
 ``TEST PASSED``. ``make test-NAME`` builds and runs it. The small size
 (eight channels) is used for all tests but ``trk_latency``, ``trk_jitter``,
-``trk_e1_ti``, ``trk_acq_start``, ``trk_slip_rate`` and ``trk_scint_full``,
-which need more channels.
+``trk_e1_ti``, ``trk_acq_start``, ``trk_slip_rate``, ``trk_scint_full`` and
+``trk_verdict_settled``, which need more channels.
 
 Scintillation and measurement validity
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -249,13 +249,13 @@ again with `make sta-MODULE`. The block total adds every row.
 | kg_corr (16 x kg_corr_engine black-boxed) | 2,545,766 | 234,906 | 34.826 | 0 | 0.000 | -0.48 | -40.2 | 224 |
 | kg_coh | 21,297 | 2,516 | 0.332 | 1 | 0.150 | 3.08 | 0.0 | 0 |
 | kg_disc | 101,636 | 7,575 | 1.315 | 0 | 0.000 | -0.05 | -0.1 | 2 |
-| kg_lock | 94,119 | 7,411 | 1.187 | 1 | 0.150 | 0.20 | 0.0 | 0 |
+| kg_lock | 94,146 | 7,435 | 1.179 | 1 | 0.150 | -0.28 | -8.5 | 65 |
 | kg_loop | 68,956 | 6,165 | 0.982 | 1 | 0.150 | 1.14 | 0.0 | 0 |
 | kg_handover | 31,220 | 3,032 | 0.467 | 0 | 0.000 | 0.30 | 0.0 | 0 |
 | kg_acq (256 x kg_acq_lane black-boxed) | 859,970 | 171,899 | 16.433 | 2 | 0.404 | -1.33 | -187.9 | 1,026 |
 | kg_meas | 140,388 | 14,127 | 1.955 | 12 | 1.800 | 2.25 | 0.0 | 0 |
 | kg_host | 148,203 | 19,202 | 2.343 | 10 | 1.440 | -0.38 | -10.4 | 33 |
-| total of the block | 4,307,370 | 475,079 | 62.721 | 29 | 5.083 | -1.33 | | |
+| total of the block | 4,307,397 | 475,103 | 62.713 | 29 | 5.083 | -1.33 | | |
 
 | Module | Worst path start | Worst path end | Slack (ns) | Logic levels |
 |---|---|---|---:|---:|
@@ -267,7 +267,7 @@ again with `make sta-MODULE`. The block total adds every row.
 | kg_corr_engine | `sample[18]` | `g_slot[2].u_nco.stale_count[0]$_DFF_PN0_` | -0.48 | 22 |
 | kg_coh | `txn_ready` | `u_sync.sign_q[25]$_DFFE_PP_` | 3.08 | 4 |
 | kg_disc | `raw_mag_q[2][0]$_DFFE_PP_` | `num_q[51]$_DFFE_PP_` | -0.05 | 30 |
-| kg_lock | `disc_txn[479]` | `u_chan.restart_q[45]$_DFF_PN0_` | 0.20 | 9 |
+| kg_lock | `disc_txn[479]` | `u_chan.restart_q[39]$_DFF_PN0_` | -0.28 | 9 |
 | kg_loop | `txn_q[452]$_DFFE_PN0P_` | `cmd[363]` | 1.14 | 13 |
 | kg_handover | `req_q[6]$_DFFE_PN0P_` | `probe_req[32]` | 0.30 | 1 |
 | kg_acq | `host_job_valid` | `events[1]` | -1.33 | 1 |
@@ -361,6 +361,12 @@ Top level:
   `top_side_peak` also before the last timing changes of kg_acq, kg_fe,
   kg_loop and kg_handover (results bit-exact at unit level). They have not
   been repeated on the final design.
+* kg_lock misses 96 MHz by 0.28 ns before placement (`make synth-kg_lock`,
+  65 failing endpoints, all in `u_chan.restart_q` but the state RAM's
+  enable) on the path from the window's channel bits to the restart flags,
+  which the verdict change did not touch. The same run on the design before
+  it gave +0.197 ns on the same path. None of the failing endpoints is in
+  the settle logic, and why synthesis slowed that path was not traced.
 * `trk_verdict_settled` misses 99 % valid snapshots in settled track on 6 of
   its 64 channels (E5a at 1 ms at 35, 40 and 48 dB-Hz, E5a at 4 and 20 ms
   and E1 at 4 ms at 35 dB-Hz, 0.938 to 0.990). None of the windows judged not
@@ -509,8 +515,8 @@ Implementation and flow:
   first. The submit decode reaches `acq_job_valid` 0.22 ns after the half
   period that the split leaves the output, so the offer can be registered.
   kg_meas meets the clock since its selects were replicated (+2.25 ns, from
-  -41.36 ns), kg_lock (+0.20 ns) since its long paths were split, and so do
-  kg_coh (+3.08 ns) and kg_code_mem (+0.35 ns). kg_loop meets it (+1.14 ns,
+  -41.36 ns), kg_lock met it (+0.20 ns) since its long paths were split
+  (-0.28 ns after the verdict change, see below), and so do kg_coh (+3.08 ns) and kg_code_mem (+0.35 ns). kg_loop meets it (+1.14 ns,
   from -0.41 ns) since the shared multiplier's operands are selected and
   registered a cycle ahead of the product, and kg_handover (+0.30 ns, from
   -0.31 ns) since its load command leaves from registers filled in the cycle
