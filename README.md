@@ -516,7 +516,8 @@ Implementation and flow:
   period that the split leaves the output, so the offer can be registered.
   kg_meas meets the clock since its selects were replicated (+2.25 ns, from
   -41.36 ns), kg_lock met it (+0.20 ns) since its long paths were split
-  (-0.28 ns after the verdict change, see below), and so do kg_coh (+3.08 ns) and kg_code_mem (+0.35 ns). kg_loop meets it (+1.14 ns,
+  (-0.28 ns after the verdict change, see Known issues), and so do kg_coh
+  (+3.08 ns) and kg_code_mem (+0.35 ns). kg_loop meets it (+1.14 ns,
   from -0.41 ns) since the shared multiplier's operands are selected and
   registered a cycle ahead of the product, and kg_handover (+0.30 ns, from
   -0.31 ns) since its load command leaves from registers filled in the cycle
