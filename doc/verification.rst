@@ -1480,6 +1480,18 @@ dB-Hz had a valid snapshot 3.66 Hz off the truth.
 to 50 ms after sync on E1 at 4 ms and 10 ms after it on E5a at 10 ms, at
 40, 45 and 48 dB-Hz (limit 100 ms).
 
+``make test-trk_verdict_settled`` (seed 1, 300 CPU seconds for both runs):
+58 of the 64 channels at 35 to 48 dB-Hz keep 99% or more of their snapshots
+valid from 1 s after sync, and every channel from 45 dB-Hz on keeps all of
+them but E5a at 1 ms and 48 dB-Hz (0.990). The test fails on E5a at 1 ms at
+35 and 40 dB-Hz (0.938 and 0.972) and 48 dB-Hz (0.9897), and at 35 dB-Hz on
+E5a at 4 ms (0.986), E5a at 20 ms (0.983) and E1 at 4 ms (0.986). The test
+counts the windows judged not good from 1.2 s on by cause: none fails on the
+code or phase average, while the doubt rule gives 8, the turn of the short
+phasor 5 and the phase-lock test 23, 21 of those at E5a 1 ms. At 30 dB-Hz
+the shares are 0.788 to 1.000, and 0.230 on E5a at 1 ms. At 25 dB-Hz they
+are 0.000 to 0.869, and two E5a channels (10 and 60 ms) never sync.
+
 ``make test-trk_slip_detect`` (outside CI, 16 events a point, 236 CPU
 seconds): each cell gives the events in which the loop lost or gained a
 cycle, then how many of those were undetected. A slip is undetected when it
