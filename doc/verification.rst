@@ -1488,7 +1488,7 @@ them but E5a at 1 ms and 48 dB-Hz (0.990). The test fails on E5a at 1 ms at
 E5a at 4 ms (0.986), E5a at 20 ms (0.983) and E1 at 4 ms (0.986). The test
 counts the windows judged not good from 1.2 s on by cause: none fails on the
 code or phase average, while the doubt rule gives 8, the turn of the short
-phasor 5 and the phase-lock test 23, 21 of those at E5a 1 ms. At 30 dB-Hz
+phasor 5 and the phase-lock test 23, 20 of those at E5a 1 ms. At 30 dB-Hz
 the shares are 0.788 to 1.000, and 0.230 on E5a at 1 ms. At 25 dB-Hz they
 are 0.000 to 0.869, and two E5a channels (10 and 60 ms) never sync.
 
