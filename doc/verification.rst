@@ -1553,22 +1553,22 @@ fade, but the test fails on it. One valid E1
 snapshot at 4 ms after a fade is 65.7 degrees off. Every other fade regains
 phase lock within 0.24 s.
 
-``make test-trk_slip_rate`` (outside CI, 173 CPU seconds): windows from 2 s
-to 25 s, the false slips among them and the windows not good, on the design
-with the doubt rule and the E1 DLL gain change.
+``make test-trk_slip_rate`` (outside CI, 645 CPU seconds on a loaded
+machine): windows from 2 s to 25 s, the false slips among them and the
+windows not good, on the verdict with recent-window averages.
 
 ====== ========== ======== ======== ======== ========= ======== ======== ========= =========
 Step   T_I (ms)   E5a      E5a      E5a not  E1        E1       E1 not   Coasts    Both per
        E5a / E1   windows  slips    good     windows   slips    good     (both)    1,000
 ====== ========== ======== ======== ======== ========= ======== ======== ========= =========
-0      1 / 4      23,000   0        7,336    5,750     1        128      0         0.03
-1      4 / 4      5,750    0        22       5,750     0        149      0         0
-2      10 / 12    4,600    0        61       3,832     0        58       0         0
+0      1 / 4      23,000   0        7,336    5,750     1        129      0         0.03
+1      4 / 4      5,750    0        23       5,750     0        150      0         0
+2      10 / 12    4,600    0        61       3,832     0        60       0         0
 3      20 / 20    3,450    1        19       3,450     0        12       0         0.14
-4      40 / 40    2,875    0        0        2,875     1        4        0         0.17
-5      60 / 60    2,298    0        2        2,300     0        5        0         0
-6      80 / 80    2,009    0        2        2,011     0        1        0         0
-7      100 / 100  1,610    0        4        1,610     0        4        0         0
+4      40 / 40    2,875    0        0        2,875     1        3        0         0.17
+5      60 / 60    2,298    0        2        2,299     0        6        0         0
+6      80 / 80    2,009    0        5        2,011     0        0        0         0
+7      100 / 100  1,610    0        4        1,610     0        6        0         0
 ====== ========== ======== ======== ======== ========= ======== ======== ========= =========
 
 Every step passes, and no channel coasts. The E1 false coasts at 80 ms of

@@ -103,7 +103,7 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | E1 pull-in 0 and 180 degrees off, wrong secondary index | synced within 0.244 s, slew equal to the truth | `make test-trk_e1_pullin` |
 | E5a pull-in as a handover leaves it, 45 and 48 dB-Hz, carrier 0.4 to 0.8 Hz and 47 to 60 degrees from a lock point, 64 channels | phase lock within 0.027 s (bound 0.05 s), all synced in track at 0.100 s, no FLL window | `make test-trk_e5a_handover` |
 | E1 started on a BOC side peak, ±0.5 chip, 30 and 40 dB-Hz, two seeds | main peak within 0.22 s, at most one half-chip slew, no reacquisition, no good verdict before | `make test-trk_side_peak` |
-| False slips at 30 dB-Hz, 64 channels for 25 s, per T_I (both bands) | at most 0.17 in 1,000 windows (40 ms: 1 in 5,750), no coast | `make test-trk_slip_rate` (outside CI) |
+| False slips at 30 dB-Hz, 64 channels for 25 s, per T_I (both bands) | at most 0.17 in 1,000 windows (40 ms: 1 in 5,750), no coast, also on the recent-window verdict (645 CPU-s) | `make test-trk_slip_rate` (outside CI) |
 | Slip detection at 30 dB-Hz, every T_I | half-cycle step and one-cycle ramp over max(20 ms, 2 T_I) flagged at every T_I, no false slip in 2,197 quiet windows | `make test-trk_slip` |
 | Slip detection against the slip's duration, E5a at 30 dB-Hz, 16 events a point | half-cycle steps: every slip detected at every T_I. One-cycle ramps: 50 of 426 slips undetected, 43 of them at 1 to 10 ms (table below) | `make test-trk_slip_detect` (outside CI) |
 | Window that orders the sync slew | not good, a snapshot before the slew applies is invalid | `make test-trk_sync_gap` |
