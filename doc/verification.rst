@@ -1983,11 +1983,13 @@ Test                   Result  CPU s   Figures
                                        290 bursts, 11 answered out of order.
 ``top_prompt_burst``   pass    30      All 24 prompts arrive, both drop counters
                                        read 0.
-``top_e2e``            pass    1,037   Every step passes, with the verdict's
-                                       code and phase-average conditions.
-                                       Channel 2 gives one valid record within
-                                       0.0044 chip (15 before those
-                                       conditions). The handovers to channels
+``top_e2e``            pass    1,533   Every step passes, on the verdict
+                                       with recent-window averages. Channel 2
+                                       gives 15 valid records of the 16 synced
+                                       in track, within 0.0080 chip, 0.035
+                                       cycle and 0.62 Hz of the truth (one
+                                       with the earlier averages since
+                                       pull-in). The handovers to channels
                                        6 and 7 are both done, E5a phase lock
                                        by 169 ms, both E5a channels synced in
                                        track by 197 ms, and each gives 4 valid
