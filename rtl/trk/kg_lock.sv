@@ -48,6 +48,11 @@ module kg_lock
     output logic             ho_req_valid,
     input  logic             ho_req_ready,
 
+    input kg_nco_cmd_t handover_cmd,
+    input logic        handover_cmd_taken,
+    input kg_nco_cmd_t host_cmd,
+    input logic        host_cmd_taken,
+
     output kg_trk_events_t events
 );
 
@@ -465,6 +470,7 @@ module kg_lock
   logic [ChanW-1:0] cfg_partner;
   logic [TiStepW-1:0] cfg_ti_target;
   logic [7:0] cfg_coast_limit;
+  logic cfg_handover;
   logic [TiStepW-1:0] ti_now;
   logic [TiStepW-1:0] ti_next;
 
@@ -602,6 +608,7 @@ module kg_lock
       .cfg_band       (cfg_band),
       .cfg_ti_target  (cfg_ti_target),
       .cfg_coast_limit(cfg_coast_limit),
+      .cfg_handover   (cfg_handover),
       .partner_ready  (partner_ready),
       .state_now      (state_now),
       .state_new      (state_new),
@@ -644,6 +651,17 @@ module kg_lock
   logic decide;
   logic write_back;
 
+  // E5a pull-in frequency. A window before sync is one epoch, and kg_disc's
+  // FLL measures across its halves, 0.5 ms apart at half its SNR. For E5a
+  // the loop gets the step of the phase error since the previous window
+  // instead, twice the baseline at the full SNR, halved to the FLL's scale.
+  // The step is taken modulo half a cycle, the two-quadrant ATAN2's range.
+  logic signed [14:0] phase_step;
+  logic signed [15:0] step_freq;
+
+  assign phase_step = 15'(t_q.phase_err - misc_a_q.prev_phase);
+  assign step_freq = fresh_q ? '0 : 16'(phase_step >>> 1);
+
   assign decide = (stage_q == StDecide);
 
   // A channel stopped or restarted during the window keeps what the host set
@@ -671,6 +689,7 @@ module kg_lock
       if (decide) begin
         out_txn_q.disc <= t_q;
         out_txn_q.disc.first <= fresh_q;
+        if (t_q.band == BandE5a) out_txn_q.disc.freq_err <= step_freq;
         out_txn_q.mode <= mode_new;
         txn_pending_q <= 1'b1;
         misc_a_new_q <= misc_a_new;
@@ -717,6 +736,31 @@ module kg_lock
     end
   endfunction
 
+  // Load source. A channel whose last load came from kg_handover pulls in
+  // without the FLL. A host start, load or stop, or the handover's own
+  // cancelling stop, clears the mark.
+  logic [NumChan-1:0] handover_load_q;
+  logic host_run_cmd;
+  logic unused_cmd_fields;
+
+  assign host_run_cmd = host_cmd_taken
+      && (host_cmd.op == CmdLoad || host_cmd.op == CmdStart || host_cmd.op == CmdStop);
+  assign unused_cmd_fields = ^{handover_cmd, host_cmd};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      handover_load_q <= '0;
+    end else begin
+      for (int index = 0; index < NumChan; index++) begin
+        if (host_run_cmd && 32'(host_cmd.chan) == index) begin
+          handover_load_q[index] <= 1'b0;
+        end else if (handover_cmd_taken && 32'(handover_cmd.chan) == index) begin
+          handover_load_q[index] <= handover_cmd.op == CmdLoad;
+        end
+      end
+    end
+  end
+
   // Channel configuration
   assign ti_next = (ti_now == 3'd7) ? ti_now : ti_now + 3'd1;
   // The fields are registered, because the host's configuration inputs
@@ -729,11 +773,13 @@ module kg_lock
       cfg_partner <= '0;
       cfg_ti_target <= '0;
       cfg_coast_limit <= '0;
+      cfg_handover <= 1'b0;
     end else begin
       cfg_band <= chan_cfg_now.band;
       cfg_partner <= chan_cfg_now.partner;
       cfg_ti_target <= chan_cfg_now.ti_target;
       cfg_coast_limit <= chan_cfg_now.coast_limit;
+      cfg_handover <= |(handover_load_q & chan_sel_q);
     end
   end
 

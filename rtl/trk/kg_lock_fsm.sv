@@ -61,6 +61,7 @@ module kg_lock_fsm
     input kg_band_e               cfg_band,
     input logic     [TiStepW-1:0] cfg_ti_target,
     input logic     [        7:0] cfg_coast_limit,
+    input logic                   cfg_handover,
     input logic                   partner_ready,
 
     output kg_chan_state_e                state_now,
@@ -84,6 +85,12 @@ module kg_lock_fsm
 
   localparam logic [LockHoldW-1:0] HoldFull = '1;
   localparam logic [LockHoldW-1:0] HoldFlag = 4'd5;
+
+  // Secondary sync gives up after ten secondary periods (100 ms on both
+  // bands). At 1 ms and 30 dB-Hz the pull-in lock test can pass before the
+  // PLL holds the phase, so the limit leaves room for the rest of the pull-in
+  // as well as for three full periods of fresh signs.
+  localparam logic [LockMsW-1:0] SyncLimitMs = 16'd1000;
 
   function automatic logic [LockCountW-1:0] bump(input logic [LockCountW-1:0] count);
     bump = (count == '1) ? count : count + 1'b1;
@@ -110,6 +117,7 @@ module kg_lock_fsm
   logic side_suspect;
   logic turn_doubt;
   logic signed [LockTurnW-1:0] turn;
+  logic handover_run;
   logic fll_used;
 
   assign {phasor_re, phasor_im} = phasor;
@@ -151,6 +159,7 @@ module kg_lock_fsm
   logic phase_out_q;
   logic [LockMsW-1:0] state_ms_sum_q;
   logic pullin_over_q;
+  logic sync_over_q;
   logic coast_over_q;
   logic [LockHoldW-1:0] coast_decay_q;
   logic [LockHoldW-1:0] sat_hold_q;
@@ -161,6 +170,7 @@ module kg_lock_fsm
       phase_out_q <= 1'b0;
       state_ms_sum_q <= '0;
       pullin_over_q <= 1'b0;
+      sync_over_q <= 1'b0;
       coast_over_q <= 1'b0;
       coast_decay_q <= '0;
       sat_hold_q <= '0;
@@ -169,6 +179,7 @@ module kg_lock_fsm
       phase_out_q <= kg_lock_phasor_out(phasor_re, phasor_im);
       state_ms_sum_q <= state_ms_sum;
       pullin_over_q <= state_ms_sum >= pullin_limit_ms;
+      sync_over_q <= state_ms_sum >= SyncLimitMs;
       coast_over_q <= state_ms_sum >= coast_limit_ms;
       coast_decay_q <= hold_after(1'b0, misc_b.coast_hold, window_ms);
       sat_hold_q <= hold_after(sat, misc_b.sat_hold, window_ms);
@@ -196,11 +207,12 @@ module kg_lock_fsm
   assign ti_next = (ti_now == 3'd7) ? ti_now : ti_now + 3'd1;
   assign locked = cn0_ok && pli_ok;
 
-  // E5a pull-in runs without the FLL. E5a channels are started by a handover,
-  // whose carrier comes from a phase-locked E1 channel and is well within the
-  // PLL's reach, while at 1 ms the FLL's noise walks the frequency integrator
-  // by several hertz.
-  assign fll_used = fll_quiet && (cfg_band == BandE1);
+  // A run loaded by kg_handover pulls in on the PLL alone. Its carrier comes
+  // from a phase-locked E1 channel and is well within the PLL's reach, while
+  // at 1 ms the FLL's noise walks the frequency integrator by several hertz.
+  // The fresh window takes the mark of the run's load, later windows keep it.
+  assign handover_run = fresh ? cfg_handover : misc_b.handover;
+  assign fll_used = (fll_quiet || cfg_band == BandE5a) && !handover_run;
 
   // A fade is judged only once the average holds min(2^s, 15) windows
   assign avg_windows = restart_avg ? 4'd1 : bump(misc_b.avg_count);
@@ -224,6 +236,7 @@ module kg_lock_fsm
     misc_a_new.last_ti = window_ti;
     misc_a_new.state_ms = state_ms_sum_q;
     misc_b_new.prev_valid = 1'b1;
+    misc_b_new.handover = handover_run;
     misc_b_new.reserved = '0;
     misc_c_new.reserved = '0;
     misc_c_new.phasor_re = LockPhasorOne;
@@ -294,7 +307,7 @@ module kg_lock_fsm
           misc_a_new.state_ms = '0;
           misc_a_new.lock_count = '0;
           misc_a_new.step_count = '0;
-        end else if (pullin_over_q) begin
+        end else if (sync_over_q || pullin_over_q) begin
           state_new = ChReacq;
           misc_a_new.state_ms = '0;
         end

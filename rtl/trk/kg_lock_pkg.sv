@@ -54,7 +54,8 @@ package kg_lock_pkg;
   } kg_lock_misc_a_t;
 
   typedef struct packed {
-    logic [12:0] reserved;
+    logic [11:0] reserved;
+    logic handover;
     logic signed [15:0] pli_sin;
     logic fll_done;
     logic climbed;

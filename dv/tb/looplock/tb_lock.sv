@@ -45,6 +45,10 @@ module tb_lock;
   logic ho_req_valid;
   logic ho_req_ready;
   kg_trk_events_t events;
+  kg_nco_cmd_t handover_cmd;
+  logic handover_cmd_taken;
+  kg_nco_cmd_t host_cmd;
+  logic host_cmd_taken;
 
   kg_lock #(
       .Cfg(Cfg)
@@ -74,6 +78,10 @@ module tb_lock;
       .ho_req         (ho_req),
       .ho_req_valid   (ho_req_valid),
       .ho_req_ready   (ho_req_ready),
+      .handover_cmd      (handover_cmd),
+      .handover_cmd_taken(handover_cmd_taken),
+      .host_cmd          (host_cmd),
+      .host_cmd_taken    (host_cmd_taken),
       .events         (events)
   );
 
@@ -241,7 +249,25 @@ module tb_lock;
     expected_half_chip = (8184 - (back % 8184)) % 8184;
   endfunction
 
+  // One command taken from kg_handover (from_handover) or from the host
+  task automatic command_taken(input int chan, input kg_cmd_op_e op, input logic from_handover);
+    handover_cmd = '0;
+    host_cmd = '0;
+    handover_cmd.op = op;
+    handover_cmd.chan = ChanW'(chan);
+    host_cmd.op = op;
+    host_cmd.chan = ChanW'(chan);
+    handover_cmd_taken = from_handover;
+    host_cmd_taken = !from_handover;
+    step();
+    handover_cmd_taken = 1'b0;
+    host_cmd_taken = 1'b0;
+  endtask
+
+  // E5a channels start as a handover load leaves them, E1 channels as a
+  // host start
   task automatic start(input int chan, input kg_band_e band, input logic [GenW-1:0] gen);
+    command_taken(chan, band == BandE5a ? CmdLoad : CmdStart, band == BandE5a);
     chan_cfg[chan].band = band;
     chan_gen[chan] = gen;
     chan_active[chan] = 1'b1;
@@ -264,6 +290,10 @@ module tb_lock;
     for (int w = 0; w < TrkParamWords; w++) param[w] = '0;
     param[6] = {2'b00, 16'h0400, 4'd3, 4'd2, 4'd3, 2'd1};
     chan_active = '0;
+    handover_cmd = '0;
+    handover_cmd_taken = 1'b0;
+    host_cmd = '0;
+    host_cmd_taken = 1'b0;
     disc_txn = '0;
     disc_txn_valid = 1'b0;
     reacq_job_ready = 1'b0;
@@ -513,14 +543,40 @@ module tb_lock;
     window(3, 1'b1, 45.0, 2.0);
     check(flags[3].state == ChPullIn && last_mode == LoopPullIn, "FLL at 4 ms and 45 dB-Hz");
 
-    // E5a pull-in never runs the FLL, whatever its window SNR
+    // A handover load pulls in without the FLL, whatever its window SNR
     start(5, BandE5a, 8'd2);
     window(5, 1'b1, 50.0, 50.0);
     check(flags[5].state == ChPullIn && last_mode == LoopTrack,
-          "no FLL on E5a at 1 ms and 50 dB-Hz");
+          "no FLL on a handover load at 1 ms and 50 dB-Hz");
+    command_taken(5, CmdStop, 1'b1);
     window(5, 1'b0, 50.0, 50.0);
     check(flags[5].state == ChPullIn && last_mode == LoopTrack,
-          "no FLL on the next E5a window either");
+          "the run keeps its load's mark after a later command");
+
+    // A host start of the same channel runs the FLL
+    command_taken(5, CmdStart, 1'b0);
+    chan_gen[5] = 8'd3;
+    step();
+    window(5, 1'b1, 50.0, 50.0);
+    check(flags[5].state == ChPullIn && last_mode == LoopPullIn, "FLL on an E5a host start at 50 dB-Hz");
+    window(5, 1'b0, 50.0, 50.0);
+    check(flags[5].state == ChPullIn && last_mode == LoopPullIn, "FLL on the next window too");
+
+    // A handover load cancelled by its stop, then a start: the FLL runs
+    command_taken(5, CmdLoad, 1'b1);
+    command_taken(5, CmdStop, 1'b1);
+    chan_gen[5] = 8'd4;
+    step();
+    window(5, 1'b1, 50.0, 50.0);
+    check(last_mode == LoopPullIn, "FLL after a handover load and its cancelling stop");
+
+    // A host load after a handover load: the FLL runs
+    command_taken(5, CmdLoad, 1'b1);
+    command_taken(5, CmdLoad, 1'b0);
+    chan_gen[5] = 8'd5;
+    step();
+    window(5, 1'b1, 50.0, 50.0);
+    check(last_mode == LoopPullIn, "FLL after a host load that follows a handover load");
 
     // A new run on an active channel (a start or load without a stop): kg_coh
     // must see synced and restart low before the run's first dump, and a
@@ -669,6 +725,20 @@ module tb_lock;
       window(7, 1'b0, 40.0, 2.0);
     end
     check(flags[7].state == ChReacq, "secondary sync past the pull-in limit reacquires");
+
+    // With the default pull-in limit, secondary sync alone gives up after
+    // ten secondary periods (250 windows of 4 ms)
+    param[3] = '0;
+    chan_active[7] = 1'b0;
+    repeat (40) step();
+    start(7, BandE1, 8'd2);
+    window(7, 1'b1, 40.0, 2.0);
+    for (int w = 2; w <= 25; w++) window(7, 1'b0, 40.0, 2.0);
+    check(flags[7].state == ChSecSync, "channel 7 in secondary sync again");
+    for (int w = 0; w < 249; w++) window(7, 1'b0, 40.0, 2.0);
+    check(flags[7].state == ChSecSync, "still in secondary sync after 996 ms");
+    window(7, 1'b0, 40.0, 2.0);
+    check(flags[7].state == ChReacq, "secondary sync ends in reacquisition at 1 s");
 
     if (checks < 40) begin
       $display("tb_lock: FAIL only %0d checks ran", checks);

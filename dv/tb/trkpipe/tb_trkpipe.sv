@@ -162,6 +162,10 @@ module tb_trkpipe;
       .ho_req         (lock_ho_req),
       .ho_req_valid   (lock_ho_req_valid),
       .ho_req_ready   (lock_ho_req_ready),
+      .handover_cmd      ('0),
+      .handover_cmd_taken(1'b0),
+      .host_cmd          ('0),
+      .host_cmd_taken    (1'b0),
       .events         (lock_events)
   );
 
