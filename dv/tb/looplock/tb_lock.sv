@@ -159,6 +159,7 @@ module tb_lock;
   logic [TickW-1:0] tick[NumChan];
   kg_loop_mode_e last_mode;
   logic last_first;
+  logic signed [15:0] last_freq;
   kg_verdict_t last_verdict;
   logic last_verdict_ok;
 
@@ -223,6 +224,7 @@ module tb_lock;
       check(txn.disc.chan == t.chan && txn.disc.tick == t.tick, "window passed on to the loop");
       last_mode  = txn.mode;
       last_first = txn.disc.first;
+      last_freq  = txn.disc.freq_err;
       step();
       while (!disc_txn_ready) step();
       if (verdict_seen.size() != 0) begin
@@ -559,8 +561,19 @@ module tb_lock;
     step();
     window(5, 1'b1, 50.0, 50.0);
     check(flags[5].state == ChPullIn && last_mode == LoopPullIn, "FLL on an E5a host start at 50 dB-Hz");
+    check(last_freq == 16'sd0, "no frequency on the run's first window");
     window(5, 1'b0, 50.0, 50.0);
     check(flags[5].state == ChPullIn && last_mode == LoopPullIn, "FLL on the next window too");
+    check(last_freq == 16'sd0, "no phase step, no frequency");
+
+    // E5a frequency: the phase step since the previous window, modulo half a
+    // cycle, halved. 50 to 80 degrees is 14,564 - 9,102 = 5,462, so 2,731.
+    // 80 to -80 degrees is -29,128, which wraps to +3,640 (20 degrees), so
+    // 1,820.
+    window(5, 1'b0, 50.0, 80.0);
+    check(last_freq == 16'sd2731, "E5a frequency from a 30-degree step");
+    window(5, 1'b0, 50.0, -80.0);
+    check(last_freq == 16'sd1820, "E5a frequency from a -160-degree step, wrapped");
 
     // A handover load cancelled by its stop, then a start: the FLL runs
     command_taken(5, CmdLoad, 1'b1);
