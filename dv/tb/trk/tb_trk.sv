@@ -85,6 +85,10 @@ module tb_trk #(
   kg_mem_rsp_t tbl_rsp;
   logic tbl_req_ready;
   logic tbl_rsp_valid;
+  kg_nco_cmd_t handover_cmd;
+  logic handover_cmd_taken;
+  kg_nco_cmd_t host_cmd;
+  logic host_cmd_taken;
 
   kg_coh #(
       .Cfg(Cfg)
@@ -140,6 +144,10 @@ module tb_trk #(
       .ho_req         (ho_req),
       .ho_req_valid   (ho_req_valid),
       .ho_req_ready   (1'b1),
+      .handover_cmd      (handover_cmd),
+      .handover_cmd_taken(handover_cmd_taken),
+      .host_cmd          (host_cmd),
+      .host_cmd_taken    (host_cmd_taken),
       .events         (events)
   );
 
@@ -246,6 +254,15 @@ module tb_trk #(
   real phase_at_slew[NumChan];
   int reacq_requests;
   int handover_requests;
+  bit handover_asked[NumChan];
+
+  // Start source: E5a channels load as a handover leaves them and E1
+  // channels start from the host, unless a test starts E5a from the host
+  bit host_starts = 1'b0;
+
+  // Carrier rate held by the testbench in place of the loop's, per channel
+  bit hold_rate[NumChan];
+  int hold_word[NumChan];
   int event_slips;
   int event_stale;
 
@@ -280,8 +297,8 @@ module tb_trk #(
           first_rate[chan] <= loop_cmd.carr_rate;
           have_first_rate[chan] <= 1'b1;
         end
-        trk_rate(chan, extend_tick(chan, loop_cmd.apply_tick), int'(loop_cmd.gen), int'(loop_cmd.carr_rate),
-                 int'(loop_cmd.code_rate));
+        trk_rate(chan, extend_tick(chan, loop_cmd.apply_tick), int'(loop_cmd.gen),
+                 hold_rate[chan] ? hold_word[chan] : int'(loop_cmd.carr_rate), int'(loop_cmd.code_rate));
         rate_count[chan] <= rate_count[chan] + 1;
       end
       if (lock_cmd_valid) begin
@@ -306,7 +323,10 @@ module tb_trk #(
         slew_count[chan] <= slew_count[chan] + 1;
       end
       if (reacq_job_valid) reacq_requests <= reacq_requests + 1;
-      if (ho_req_valid) handover_requests <= handover_requests + 1;
+      if (ho_req_valid) begin
+        handover_requests <= handover_requests + 1;
+        if (32'(ho_req.target) < NumChan) handover_asked[int'(ho_req.target)] <= 1'b1;
+      end
       if (events.slip) event_slips <= event_slips + 1;
       if (events.stale_drop) event_stale <= event_stale + 1;
     end
@@ -338,6 +358,19 @@ module tb_trk #(
     chan_cfg[chan].partner = ChanW'(chan ^ 1);
     chan_cfg[chan].sync_max_errors = is_e1 ? SyncErrorsE1 : SyncErrorsE5a;
     target[chan] = ti_target;
+
+    handover_cmd = '0;
+    handover_cmd.op = CmdLoad;
+    handover_cmd.chan = ChanW'(chan);
+    host_cmd = '0;
+    host_cmd.op = CmdStart;
+    host_cmd.chan = ChanW'(chan);
+    @(negedge clk);
+    handover_cmd_taken = !is_e1 && !host_starts;
+    host_cmd_taken = is_e1 || host_starts;
+    @(negedge clk);
+    handover_cmd_taken = 1'b0;
+    host_cmd_taken = 1'b0;
     chan_gen[chan] = chan_gen[chan] + 8'd1;
 
     // Correlation loss of the reference thesis at the front-end bandwidth
@@ -382,6 +415,7 @@ module tb_trk #(
     relock_tick[chan] = -1;
     coast_state_seen[chan] = 1'b0;
     lost_before_fade[chan] = 0;
+    handover_asked[chan] = 1'b0;
     running[chan] = 1'b1;
     chan_active[chan] = 1'b1;
   endtask
@@ -948,7 +982,14 @@ module tb_trk #(
       worst_latency_chan[chan] = 0;
       offer_cycle[chan] = 0;
       last_dump_tick[chan] = 0;
+      hold_rate[chan] = 1'b0;
+      hold_word[chan] = 0;
+      handover_asked[chan] = 1'b0;
     end
+    handover_cmd = '0;
+    handover_cmd_taken = 1'b0;
+    host_cmd = '0;
+    host_cmd_taken = 1'b0;
     worst_latency = 0;
     reacq_requests = 0;
     handover_requests = 0;
@@ -959,6 +1000,10 @@ module tb_trk #(
     dump = '0;
     tbl_req = '0;
     set_params();
+    begin
+      int fll_snr;
+      if ($value$plusargs("fll_snr=%d", fll_snr)) trk_param[7][31:16] = 16'(fll_snr);
+    end
 
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
@@ -983,6 +1028,8 @@ module tb_trk #(
       "scint": test_scint(seed, seconds, scenario);
       "acq_start": test_acq_start(seed, runs);
       "e5a_handover": test_e5a_handover(seed, runs);
+      "e5a_host_start": test_e5a_host_start(seed, seconds);
+      "sync_limit": test_sync_limit(seed);
       "e1_ti": test_e1_ti(seed, seconds, runs);
       "jitter_sweep": test_jitter_sweep(seed);
       "bias": test_bias(seed, seconds);

@@ -129,6 +129,139 @@
     if (failures != 0) errors++;
   endtask
 
+  // E5a channels started by the host as an aided search leaves them, with
+  // the code a quarter chip and the carrier 41.7 Hz off, at 30 and 40 dB-Hz,
+  // one channel per T_I target and sign pair. Every channel must reach track
+  // with the right secondary index within TrackLimit.
+  task automatic test_e5a_host_start(input int seed, input real seconds);
+    localparam int Signs = 4;
+    real code_err[Signs] = '{0.25, -0.25, 0.25, -0.25};
+    real freq_err[Signs] = '{41.7, -41.7, -41.7, 41.7};
+    real cn0_set[2] = '{30.0, 40.0};
+    longint track_tick[NumChan];
+    int cases;
+    int failures;
+    int chan;
+    cases = NumChan < 64 ? NumChan : 64;
+    failures = 0;
+    host_starts = 1'b1;
+    for (chan = 0; chan < cases; chan++) begin
+      setup_channel(chan, 1'b0, chan % 8, cn0_set[(chan / 8) % 2], 2000.0, -0.8, freq_err[chan / 16],
+                    code_err[chan / 16], (chan * 53) % 360 - 180, (seed * 37 + chan * 11) % 100, seconds,
+                    seconds - 0.3, seed * 101 + chan);
+      track_tick[chan] = -1;
+    end
+    forever begin
+      bit done;
+      run_batch(done);
+      if (done) break;
+      for (chan = 0; chan < cases; chan++) begin
+        if (running[chan] && flags[chan].state == ChTrack && track_tick[chan] < 0) track_tick[chan] = trk_tick(chan);
+      end
+    end
+    $display("TRK chan cn0 ti_ms code_err freq_err_hz fll_windows track_s sec_moved expect_sec freq_end_hz worst_deg reacq result");
+    for (chan = 0; chan < cases; chan++) begin
+      bit ok;
+      real track_s;
+      int sec_moved;
+      track_s = track_tick[chan] < 0 ? -1.0 : real'(track_tick[chan] - start_tick[chan]) / TickHz;
+      sec_moved = ((int'(last_sec_slew[chan]) % 100) + 100) % 100;
+      ok = track_s >= 0.0 && track_s <= TrackLimit && flags[chan].synced && sec_moved == expect_sec[chan]
+          && flags[chan].state == ChTrack && reacq_seen[chan] == 0 && worst_dev[chan] < 0.25
+          && commands_clean(chan) && old_gen_cmds[chan] == 0;
+      $display("TRK %4d %4.0f %5d %8.2f %11.1f %11d %7.3f %9d %10d %11.2f %9.2f %5d %s", chan,
+               cn0_set[(chan / 8) % 2], TiMs[chan % 8], code_err[chan / 16], freq_err[chan / 16], fll_windows[chan],
+               track_s, sec_moved, expect_sec[chan], trk_freq_err(chan), cycles_to_deg(worst_dev[chan]),
+               reacq_seen[chan], ok ? "pass" : "FAIL");
+      if (!ok) failures++;
+    end
+    for (chan = 0; chan < cases; chan++) report_commands(chan);
+    $display("TRK e5a_host_start channels=%0d failing=%0d", cases, failures);
+    if (failures != 0) errors++;
+  endtask
+
+  // Secondary sync that cannot succeed. The testbench holds the carrier rate
+  // of E5a channels 0 and 2 at 10 Hz above and below the signal in place of
+  // the loop's, so the phase turns once per secondary period and no rotation
+  // matches. Each channel must leave secondary sync within SyncLimitS for
+  // reacquisition and ask its partner (an E1 channel tracking the same
+  // signal) for a handover. The testbench answers the request with a load
+  // 0.5 Hz off, released from the hold, which must reach track with its
+  // secondary sync within TrackLimit.
+  localparam real SyncLimitS = 1.0;
+
+  task automatic test_sync_limit(input int seed);
+    localparam int Cases = 4;
+    localparam real Doppler = 1500.0;
+    bit is_e1[Cases] = '{1'b0, 1'b1, 1'b0, 1'b1};
+    real held_hz[Cases] = '{10.0, 0.0, -10.0, 0.0};
+    longint sync_from[Cases];
+    longint sync_to[Cases];
+    kg_chan_state_e left_to[Cases];
+    bit reloaded[Cases];
+    longint reload_tick[Cases];
+    longint track_tick[Cases];
+    int failures;
+    failures = 0;
+    for (int chan = 0; chan < Cases; chan++) begin
+      hold_rate[chan] = !is_e1[chan];
+      hold_word[chan] = int'((Doppler + held_hz[chan]) * 4294967296.0 / TickHz);
+      setup_channel(chan, is_e1[chan], 3, 40.0, Doppler, 0.0, is_e1[chan] ? 3.0 : held_hz[chan], 0.05, 0, 0, 3.0,
+                    2.5, seed * 307 + chan);
+      sync_from[chan] = -1;
+      sync_to[chan] = -1;
+      left_to[chan] = ChIdle;
+      reloaded[chan] = 1'b0;
+      reload_tick[chan] = -1;
+      track_tick[chan] = -1;
+    end
+    forever begin
+      bit done;
+      run_batch(done);
+      if (done) break;
+      for (int chan = 0; chan < Cases; chan += 2) begin
+        kg_chan_state_e state;
+        state = flags[chan].state;
+        if (!reloaded[chan]) begin
+          if (state == ChSecSync && sync_from[chan] < 0) sync_from[chan] = trk_tick(chan);
+          if (state != ChSecSync && sync_from[chan] >= 0 && sync_to[chan] < 0) begin
+            sync_to[chan] = trk_tick(chan);
+            left_to[chan] = state;
+          end
+          if (state == ChReacq && handover_asked[chan]) begin
+            hold_rate[chan] = 1'b0;
+            start_tick[chan] = trk_tick(chan) + 240_000;
+            setup_channel(chan, 1'b0, 3, 40.0, Doppler, 0.0, 0.5, 0.05, 0, 0, 1.5, 1.2, seed * 311 + chan);
+            reloaded[chan] = 1'b1;
+            reload_tick[chan] = start_tick[chan];
+          end
+        end else if (state == ChTrack && flags[chan].synced && track_tick[chan] < 0) begin
+          track_tick[chan] = trk_tick(chan);
+        end
+      end
+    end
+    $display("TRK chan held_hz sync_entry_s sync_s left_to reloaded_s track_after_s sec_moved expect_sec result");
+    for (int chan = 0; chan < Cases; chan += 2) begin
+      bit ok;
+      real in_sync;
+      real track_after;
+      int sec_moved;
+      in_sync = (sync_from[chan] < 0 || sync_to[chan] < 0) ? -1.0 : real'(sync_to[chan] - sync_from[chan]) / TickHz;
+      track_after = track_tick[chan] < 0 ? -1.0 : real'(track_tick[chan] - reload_tick[chan]) / TickHz;
+      sec_moved = ((int'(last_sec_slew[chan]) % 100) + 100) % 100;
+      ok = in_sync >= 0.0 && in_sync <= SyncLimitS + 0.002 && left_to[chan] == ChReacq && reloaded[chan]
+          && track_after >= 0.0 && track_after <= TrackLimit && flags[chan].state == ChTrack && flags[chan].synced
+          && sec_moved == expect_sec[chan] && commands_clean(chan) && old_gen_cmds[chan] == 0;
+      $display("TRK %4d %7.1f %12.3f %6.3f %7d %10.3f %13.3f %9d %10d %s", chan, held_hz[chan],
+               sync_from[chan] < 0 ? -1.0 : real'(sync_from[chan]) / TickHz,
+               in_sync, left_to[chan], reload_tick[chan] < 0 ? -1.0 : real'(reload_tick[chan]) / TickHz, track_after,
+               sec_moved, expect_sec[chan], ok ? "pass" : "FAIL");
+      if (!ok) failures++;
+    end
+    for (int chan = 0; chan < Cases; chan++) report_commands(chan);
+    if (failures != 0) errors++;
+  endtask
+
   localparam int E1TiMs[8] = '{4, 4, 12, 20, 40, 60, 80, 100};
 
   // Use case 1 acceptance on E1-C with the VEMLE DLL: one channel per T_I step

@@ -155,3 +155,14 @@ TESTS += trk_e5a_handover
 
 test-trk_e5a_handover: trk-build-shipped
 	$(call trk_run,shipped,e5a_handover,+runs=8)
+
+# E5a channels started from the host 41.7 Hz and a quarter chip off (64
+# channels), and E5a channels held 10 Hz off through secondary sync
+TESTS += trk_e5a_host_start trk_sync_limit
+.PHONY: test-trk_e5a_host_start test-trk_sync_limit
+
+test-trk_e5a_host_start: trk-build-shipped
+	$(call trk_run,shipped,e5a_host_start,+seconds=1.5)
+
+test-trk_sync_limit: trk-build-small
+	$(call trk_run,small,sync_limit,)
