@@ -248,6 +248,14 @@ generation 0, and the load makes it 1). Any start, load or stop of the
 channel in the meantime makes the load stale. The handover reads the
 target's generation from its own probe, so a handover request to an idle
 E5a channel needs no generation from the host.
+* How a new run pulls in depends on the command that loaded it. A run loaded
+  by the handover pulls in on the PLL alone, because its carrier comes from a
+  phase-locked E1 channel. A run started or loaded by the host, or loaded by
+  kg_acq, gets FLL assistance while its window SNR allows (see the kg_lock
+  section). The last load, start or stop of the channel taken from the host
+  or the handover decides. If a handover load is taken while a host start
+  for the same channel is pending, the start wins at the slot but its run
+  pulls in on the PLL alone.
 * A host write to a channel's configuration registers never touches the NCO.
   It lands in the shadow copy and takes effect at commit (see the register
   map), so it cannot meet an apply on the slot.

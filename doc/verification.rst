@@ -878,7 +878,10 @@ lock (standard deviation 3), while any wrong rotation sits near 50 errors. At
 
 The specification gives a handed-over E5a channel no start of its own. Its
 first dump is fresh, so it starts like any channel: pull-in at one epoch
-(1 ms), on the PLL alone, because kg_lock runs no FLL part on E5a. Eight
+(1 ms), on the PLL alone, because the testbench gives kg_lock the start as a
+load taken from kg_handover. Every E5a start of the dump-level tests is
+given that way, except in ``trk_e5a_host_start``, where the host starts
+them, and every E1 start is given as a host start. Eight
 windows in lock end it, kg_coh checks the secondary phase over 100 dumps, and
 track steps T_I toward the target. The testbench starts the channel as a
 handover leaves it: secondary phase right, carrier phase zero, NCO 3 Hz off
@@ -1029,6 +1032,26 @@ Test                      Case and pass condition
                           -2,210 Hz, on three noise seeds (24 channels). Each
                           must reach track within 1 s with the true secondary
                           offset, and never slip or reach reacquisition.
+``trk_e5a_host_start``    E5a channels started by the host as an aided search
+                          leaves them: carrier 41.7 Hz off and code 0.25
+                          chip off (both signs, four pairings), any carrier
+                          phase and secondary index, at 30 and 40 dB-Hz, one
+                          channel per T_I target, on a -0.8 Hz/s ramp from
+                          2 kHz (64 channels, shipped size, 1.5 s). Each must
+                          reach track within 1 s with the true secondary
+                          offset, be in track at the end, never reach
+                          reacquisition or idle, and keep within a quarter
+                          cycle of its phase at 1.2 s.
+``trk_sync_limit``        Two E5a channels at 40 dB-Hz whose carrier rate the
+                          testbench holds 10 Hz above and below the signal in
+                          place of the loop's, each beside an E1 partner that
+                          tracks normally. Each must enter secondary sync,
+                          leave it for reacquisition within 1 s (two
+                          milliseconds of slack for the window), and ask its
+                          partner for a handover. The testbench answers with
+                          a load 0.5 Hz off, released from the hold, which
+                          must reach track with its true secondary offset
+                          within 1 s.
 ``trk_restart``           Four channels tracking at +3 kHz and T_I 20 ms are
                           stopped in mid-window (one of them before secondary
                           sync) and restarted 10 ms later at -2 kHz, one of
@@ -1160,10 +1183,11 @@ Test                      Case and pass condition
 ========================= =====================================================
 
 Each test prints its figures on lines starting with ``TRK`` and passes on
-``TEST PASSED``. ``make test-NAME`` builds and runs it. The small size
+``TEST PASSED``. The plusarg ``+fll_snr=N`` sets ``fll_snr`` (2^-8 dB) for
+experiments, and no make target uses it. ``make test-NAME`` builds and runs it. The small size
 (eight channels) is used for all tests but ``trk_latency``, ``trk_jitter``,
-``trk_e1_ti``, ``trk_acq_start``, ``trk_slip_rate`` and ``trk_scint_full``,
-which need more channels.
+``trk_e1_ti``, ``trk_acq_start``, ``trk_e5a_host_start``, ``trk_slip_rate``
+and ``trk_scint_full``, which need more channels.
 
 Scintillation and measurement validity
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1415,6 +1439,17 @@ which ran the FLL part on E5a while the window SNR was at least 15 dB, failed
 7 of 64: up to 120 FLL windows, phase lock after 0.060 to 0.281 s, and one
 channel slipped a cycle.
 
+``make test-trk_e5a_host_start`` (108 CPU seconds): at 40 dB-Hz all 32
+channels reach track with the true secondary offset 0.16 to 0.30 s after
+their start, after 104 to 252 FLL windows, and hold it. At 30 dB-Hz none of
+the 32 does: the FLL part never ends, and after 1.5 s their carriers sit
+0.03 to 136 Hz off, wandering. The test fails on them (see Known issues).
+
+``make test-trk_sync_limit``: both held channels enter secondary sync 9 ms
+after their start, having passed the pull-in lock test with their phase
+turning, leave it for reacquisition 1.000 s later and ask their partner for a
+handover. The answering loads reach track synced 0.100 s after they apply.
+
 ``make test-trk_restart``: no command of the old generation after any restart,
 the first rate of every new run within 1.7 Hz of its loaded rate, and every
 new run holds lock. kg_lock counted one stale drop per restart.
@@ -1590,6 +1625,10 @@ Known issues
 * ``trk_fade_seeds``: one E5a channel (60 ms target) never reaches track
   before its fades, and one valid E1 snapshot at 4 ms after a fade is 65.7
   degrees off (see Results).
+* ``trk_e5a_host_start``: none of the 32 E5a host starts at 30 dB-Hz
+  (41.7 Hz and 0.25 chip off) reaches track within 1 s. Before sync a window
+  is one epoch at a window SNR near -1 dB, and the FLL's phase step between
+  windows carries too little of the frequency there.
 * ``trk_slip_detect``: 50 of 426 ramp slips at 30 dB-Hz go undetected, 43
   of them at T_I of 1 to 10 ms (see Results).
 * The steady phase error on the ramp is several times that of a second-order

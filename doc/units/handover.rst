@@ -197,9 +197,10 @@ nco.carr_phase zero, with zero cycle count
 ============== ===============================================================
 
 The carrier phase of the target starts at zero, because the two carriers have
-no defined phase relation. The PLL pulls it in, on its own, because kg_lock
-runs no FLL part on E5a: the loaded carrier is already within a hertz of the
-signal.
+no defined phase relation. The PLL pulls it in on its own, because kg_lock
+runs no FLL part on a run that the handover loaded: the loaded carrier is
+already within a hertz of the signal. kg_lock learns the source from this
+unit's load as the command bus takes it.
 
 Verification
 ------------

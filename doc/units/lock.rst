@@ -51,6 +51,10 @@ reacq_job_ready     in
 ho_req,             out,  handover request to the partner, held until accepted
 ho_req_valid,       in
 ho_req_ready
+handover_cmd,       in    kg_handover's command and a pulse when the command
+handover_cmd_taken        bus takes it (only ``op`` and ``chan`` are used)
+host_cmd,           in    the host's command and a pulse when the command bus
+host_cmd_taken            takes it (only ``op`` and ``chan`` are used)
 events              out   one-cycle pulses: ``stale_drop``, ``slip``,
                           ``lock_lost``, ``reacq``, ``sync``
 =================== ===== =====================================================
@@ -202,6 +206,7 @@ ChPullIn    LoopPullIn,  ``lock_windows`` locked windows in a row after the
                          secondary sync. Pull-in time beyond
                          ``pullin_limit``: to reacquisition
 ChSecSync   LoopTrack    ``sync.found``: slew, to track. Time beyond
+                         1 s (the sync limit below) or
                          ``pullin_limit``: to reacquisition
 ChTrack     LoopTrack    the fade test (below) sees a fade: to coast
 ChCoast     LoopCoast    C/N0 at least ``cn0_lock + cn0_hyst``: to track, and
@@ -226,18 +231,49 @@ row end pull-in. Below ``fll_snr`` the FLL part is skipped, because the FLL
 measures frequency over half an epoch and its noise would then drive the
 frequency integrator further than the error it is there to remove.
 
-E5a channels skip the FLL part at every SNR. They are started by a handover,
-whose carrier comes from a phase-locked E1 channel and is within a hertz of
-the signal, so the PLL alone pulls them in. The FLL would only add noise
-there, because at 1 ms it measures over half a millisecond. At 45 dB-Hz each
-half has an SNR near 12 dB, so the estimate's standard deviation is about
-90 Hz, and with the gain of 0.016 each FLL window moves the frequency
-integrator by about 1.4 Hz rms. The PLL's integral path moves it by a few
-hundredths of a hertz per window. With the FLL part, E5a channels started 47
-to 60 degrees from a lock point (as a handover leaves them, carrier phase
-zero) kept the FLL on for up to 120 windows, 7 of 64 took 60 to 281 ms to
-reach phase lock, and one slipped a cycle. On the PLL alone all 64 hold phase
-lock within 27 ms (``make test-trk_e5a_handover``).
+A run loaded by kg_handover skips the FLL part at every SNR. Its carrier
+comes from a phase-locked E1 channel and is within a hertz of the signal, so
+the PLL alone pulls it in. The FLL would only add noise there, because at 1 ms
+kg_disc measures frequency over half a millisecond. At 45 dB-Hz each half has
+an SNR near 12 dB, so the estimate's standard deviation is about 90 Hz, and
+with the gain of 0.016 each FLL window moves the frequency integrator by
+about 1.4 Hz rms. The PLL's integral path moves it by a few hundredths of a
+hertz per window. With the FLL part, E5a channels started 47 to 60 degrees
+from a lock point (as a handover leaves them, carrier phase zero) kept the
+FLL on for up to 120 windows, 7 of 64 took 60 to 281 ms to reach phase lock,
+and one slipped a cycle. On the PLL alone all 64 hold phase lock within 27 ms
+(``make test-trk_e5a_handover``).
+
+Every other run, a host start or load or a load by kg_acq, has the FLL part
+on both bands, on E1 while the window SNR is at least ``fll_snr`` as above. kg_lock tells the two apart by the command that loaded the
+run. It keeps one bit per channel, set when the command bus takes a load
+from kg_handover for the channel and cleared when it takes a host start,
+load or stop for it, or the handover's own cancelling stop. The fresh window
+of a run copies its channel's bit into the counter word, so a command that
+arrives later does not change how a run already started pulls in. kg_acq
+loads E1 channels only and leaves the bit alone. If a handover load is taken
+while a host start for the same channel is still pending at the slot, the
+start wins there (see the interface) but its run pulls in on the PLL alone.
+
+An E5a run from the host may start tens of hertz off, as far as an aided
+search leaves it (41.7 Hz), which the PLL alone does not pull in at all. For
+these runs the FLL part is not gated by ``fll_snr``, because at 1 ms the
+window SNR of E5a reaches 15 dB only at 46 dB-Hz. kg_lock also gives kg_loop
+another frequency on E5a: the step of the two-quadrant phase error from the
+channel's previous window, halved to the scale of kg_disc's half-window
+estimate. Two windows are a whole epoch apart and each has the full window's
+SNR, so at 40 dB-Hz the step's noise is about a third of the half-window
+estimate's (by a small-signal estimate, 57 Hz against 160 Hz per window). The step is taken
+modulo half a cycle, the range of the two-quadrant ATAN2, which covers
+±250 Hz. At 40 dB-Hz every E5a host start 41.7 Hz and a quarter chip off
+reaches track with its secondary sync 0.16 to 0.30 s after the start, and the
+FLL part ends after 104 to 252 windows (``make test-trk_e5a_host_start``). At
+30 dB-Hz (window SNR near -1 dB) the two-quadrant phase holds too little of
+the frequency, the FLL part never ends, and none of these channels pulls in
+within 1 s. An earlier form of this change, which kept kg_disc's half-window
+estimate and lowered ``fll_snr`` to 0 dB in the same test, pulled in 1 of 32
+channels at 30 dB-Hz and 27 of 32 at 40 dB-Hz, the other five sitting 8 to
+14 Hz off. Without the FLL the frequency error stays where it started.
 
 The FLL has to go before the lock test. An FLL and a PLL that feed the same
 frequency integrator settle where their two terms cancel, so any bias of the
@@ -345,6 +381,40 @@ rises with the decision and ``coh_ctrl.restart`` is held from the decision
 until the channel's next window is accepted, which is exactly the one dump
 after the slew applies, because dumps of a channel are at least 1 ms apart.
 The phase-jump test skips the next window.
+
+A channel that has not synced 1 s after it entered ChSecSync goes to
+reacquisition, whatever ``pullin_limit`` says. That is ten secondary periods
+on either band (25 epochs of 4 ms, 100 of 1 ms). A phase-locked channel
+needs far less. kg_coh matches on every dump once its sign map holds a
+period, and the map is refreshed within one period, so three periods give
+three independent chances. The chance that a locked channel misses one
+period's match is set by the chance that a prompt has the wrong sign,
+Q(sqrt(2 C/N0 T)), and by the allowance ``sync_max_errors``. With the
+allowances of the test plan (3 for E1, 20 for E5a) and its correlation
+losses:
+
+====== ========== ================ ================== ====================
+Band   C/N0       Wrong signs      Miss in one period Miss in three
+       (dB-Hz)    per period       (binomial)         periods
+====== ========== ================ ================== ====================
+E5a    30         10.4 of 100      1.3e-3             2.2e-9
+E5a    28         15.8 of 100      0.10               1.1e-3
+E1     30         0.10 of 25       2.4e-6             1.5e-17
+E1     27         0.74 of 25       5.7e-3             1.9e-7
+====== ========== ================ ================== ====================
+
+Four periods would cover that, but at 1 ms and 30 dB-Hz the pull-in lock
+test can pass before the PLL holds the phase, so a channel may finish its
+pull-in in ChSecSync. In ``make test-trk_e5a_ti`` the 100 ms channel entered
+sync 0.02 s after its start, still slipping, and synced 0.42 s later, which
+a limit of 400 ms cut off. The other six periods are for that. A channel
+that left pull-in on a false lock never matches, because its phase turns
+through the period, and the limit is what sends it back to acquisition.
+Without it such a channel sat in sync until ``pullin_limit`` (5 s by
+default), for example an E5a channel about -10 Hz off (one turn per 100 ms
+period) in ``make test-trk_fade_seeds``. ``make test-trk_sync_limit`` holds
+two E5a channels 10 Hz above and below their signal through sync (see the
+test plan).
 
 Slips
 -----
@@ -751,18 +821,18 @@ State RAM
 ---------
 
 Channel *c* uses words 8c to 8c+5 of the ``kg_ram_sp`` of ``trk_ram_depth`` x
-64: the prompt power average, the noise power average, two counter words
-(PLI and its sine average, previous phase error, time in state, lock, side
-and step counts, the previous T_I step, the stress and retry counts, the
-jump-test enable, the window SNR level, the hold times of the coast and
-saturation flags, the bit that ends the FLL part of pull-in and the bit that
-ends the fast climb), the slip word and the settle word below. Words 0 to 3
-are read in the accepting cycle and the three after it, word 4 in the cycle
-after those and word 5 in the cycle after that. Word 5 is written in the
-cycle after the condition stage, once its averages are ready, and words 0 to
-4 in cycles 17 to 21 after acceptance. Per-channel flags,
-``synced``, restart and the request-sent bit, and the last generation seen,
-are flops.
+64: the prompt power average, the noise power average, two counter words (PLI
+and its sine average, previous phase error, time in state, lock, side and step
+counts, the previous T_I step, the stress and retry counts, the jump-test
+enable, the window SNR level, the hold times of the coast and saturation
+flags, the bit that ends the FLL part of pull-in, the bit that ends the fast
+climb and the bit that marks a run loaded by the handover), the slip word and
+the settle word below. Words 0 to 3 are read in the accepting cycle and the
+three after it, word 4 in the cycle after those and word 5 in the cycle after
+that. Word 5 is written in the cycle after the condition stage, once its
+averages are ready, and words 0 to 4 in cycles 17 to 21 after acceptance.
+Per-channel flags, ``synced``, restart and the request-sent bit, the last
+generation seen and the load-source bit (see Channel states) are flops.
 
 ===== ========== ====================================================
 Bits  Field      Meaning
@@ -850,14 +920,23 @@ and requests after each step:
   slew toward VE, and with both VE and VL above the prompt (VL larger) one
   slew toward VL and no good verdict from the second such window on,
   pull-in without the FLL at 28 dB-Hz and with it at 45 dB-Hz (4 ms), a
-  stopped channel returning to idle;
+  stopped channel returning to idle, and a secondary sync past a pull-in
+  limit of 200 ms in reacquisition;
+* the load source: an E5a run loaded by the handover without the FLL at
+  50 dB-Hz, and keeping that after a later stop; the same channel started by
+  the host with the FLL, and with the FLL after a handover load that its own
+  stop cancelled and after a handover load followed by a host load; the E5a
+  frequency on a first window (zero), on a 30-degree phase step (2,731) and
+  on a -160-degree step that wraps to +20 degrees (1,820);
+* secondary sync with the default pull-in limit: still in sync after 249
+  windows of 4 ms, in reacquisition at the 250th (1 s);
 * a reset in the middle of a window: outputs low, nothing accepted in the
   first cycle after the release, and the channel's next window (without
   ``first``) starts fresh and reaches kg_loop as ``first``;
 * the window latency (22 cycles) and the verdict latency (17 cycles) on every
   window, 17 cycles more on a window whose T_I step changed.
 
-On seed 1 the test makes 2,302 checks and all pass. It is a directed test
+On seed 1 the test makes 4,488 checks and all pass. It is a directed test
 written from this section, not a comparison with an independent model of the
 whole state machine.
 
@@ -887,6 +966,15 @@ Known limitations
   the 1 s above (1.06 s in ``make test-trk_acq_start``, seed 1). Its prompt is
   12 dB down until the DLL has pulled the code in, and below a window SNR
   of 15 dB the FLL stays off. This case has not been traced further.
+* An E5a run started from the host 41.7 Hz off does not pull in at 30
+  dB-Hz (``make test-trk_e5a_host_start``, 32 of 32 channels miss the 1 s).
+  Pull-in before sync sees one epoch per window, and at a window SNR of
+  -1 dB neither the phase step nor kg_disc's half-window estimate carries
+  enough of the frequency. Such a channel wanders until the pull-in limit.
+* At 1 ms the pull-in lock test can pass on a channel whose phase turns
+  steadily: an E5a channel held 10 Hz off left pull-in after 9 windows in
+  ``make test-trk_sync_limit``. The sync limit then sends it to
+  reacquisition after 1 s.
 * ``events.handover_reject`` is tied low: handover results reach the host on
   the handover response, not here.
 * At window SNRs below 0 dB (levels 0 and 1, E5a at 1 ms below 30 dB-Hz) no

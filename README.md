@@ -70,8 +70,10 @@ seconds at dump level, are in `make test-long`, outside CI: `top_e2e`,
   discriminators (ATAN2, FLL, VEMLE, EMLE), window verdicts before the loop,
   second- and third-order PLL and first- and second-order DLL with a
   generated coefficient table, a fade test by window SNR level from the
-  estimator's statistics, two-part pull-in on E1 (FLL, then PLL alone
-  until locked) and PLL-only pull-in on E5a, coasting, slip detection on an averaged phasor and its turn,
+  estimator's statistics, two-part pull-in (FLL, then PLL alone until
+  locked) for host starts and acquisition loads and PLL-only pull-in for
+  handover loads, an E5a FLL on the phase step between windows, a secondary
+  sync limit of ten periods, coasting, slip detection on an averaged phasor and its turn,
   windows that leave the phase in doubt, or whose channel's code or phase
   average is off, judged not good,
   side-peak detection, T_I stepping, E1 reacquisition jobs and E5a handover
@@ -102,6 +104,8 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Fades of 200 ms and 25 dB on 192 noise seeds, 30 dB-Hz, every T_I of both bands | 11 slips, all flagged with the records across them invalid; phase lock back within 0.24 s. One E5a channel at 60 ms never reached track before its fades (see Known issues) | `make test-trk_fade_seeds` (outside CI) |
 | E1 pull-in 0 and 180 degrees off, wrong secondary index | synced within 0.244 s, slew equal to the truth | `make test-trk_e1_pullin` |
 | E5a pull-in as a handover leaves it, 45 and 48 dB-Hz, carrier 0.4 to 0.8 Hz and 47 to 60 degrees from a lock point, 64 channels | phase lock within 0.027 s (bound 0.05 s), all synced in track at 0.100 s, no FLL window | `make test-trk_e5a_handover` |
+| E5a host start 41.7 Hz and 0.25 chip off, every T_I, 30 and 40 dB-Hz, 64 channels, 1 s limit | 40 dB-Hz: all 32 track with the true secondary index within 0.16 to 0.30 s. 30 dB-Hz: none of 32 (see Known issues) | `make test-trk_e5a_host_start` |
+| E5a channels held 10 Hz off through secondary sync | both leave sync for reacquisition 1.000 s after entering it (limit 1 s), and the load that answers the handover request tracks synced 0.100 s after it applies | `make test-trk_sync_limit` |
 | E1 started on a BOC side peak, ±0.5 chip, 30 and 40 dB-Hz, two seeds | main peak within 0.22 s, at most one half-chip slew, no reacquisition, no good verdict before | `make test-trk_side_peak` |
 | False slips at 30 dB-Hz, 64 channels for 25 s, per T_I (both bands) | at most 0.17 in 1,000 windows (40 ms: 1 in 5,750), no coast | `make test-trk_slip_rate` (outside CI) |
 | Slip detection at 30 dB-Hz, every T_I | half-cycle step and one-cycle ramp over max(20 ms, 2 T_I) flagged at every T_I, no false slip in 2,197 quiet windows | `make test-trk_slip` |
@@ -321,10 +325,14 @@ Tracking and integrity:
   pull-in limit (found by reasoning, not seen in the tracking tests). The
   top-level flow (`top_e2e_short`) reaches phase lock and sync on both bands
   with this rule.
-* E5a pull-in runs the PLL alone, which suits a handover (carrier within a
-  hertz). An E5a channel that the host starts or loads tens of hertz off its
-  signal gets no FLL help and may not pull in. Only starts up to 3 Hz off are
-  tested (`trk_e5a_ti`, `trk_restart`).
+* `trk_e5a_host_start`: E5a channels started from the host 41.7 Hz and a
+  quarter chip off pull in at 40 dB-Hz but not at 30 dB-Hz, where none of 32
+  reaches track within 1 s. Before sync a window is one epoch with a window
+  SNR near -1 dB, and the FLL's phase step between windows then carries too
+  little of the frequency, so the FLL part never ends. The channel wanders
+  until the pull-in limit (5 s) sends it to reacquisition. The E5a channels of
+  the other dump-level tests start as handover loads, those of `trk_verdict`
+  started 6 and 12 Hz off included, and pull in on the PLL alone.
 * `trk_fade` slips a cycle on seed 4 (E5a at 30 dB-Hz and 20 ms). Seeds 1 to
   3 pass. The fade table of kg_lock was derived from the estimator's
   statistics and has not been compared with a simulation of the estimator.
