@@ -1536,30 +1536,27 @@ ones) over these runs is 0.22 to 0.31 at 1 ms, where the window SNR is
 0 dB, and 0.23 to 0.99 elsewhere, lowest where a slow ramp makes the loop
 step its T_I down.
 
-``make test-trk_fade_seeds`` (outside CI, 144 CPU seconds): 192 fades, 12
-for each band and T_I step.
+``make test-trk_fade_seeds`` (outside CI, 379 CPU seconds on a loaded
+machine): 192 fades, 12 for each band and T_I step, on the design with the
+load-source pull-in and the secondary sync limit.
 
 ==== ======== ====== ======= ======= ========= ============= ======== =======
 Band T_I step Fades  Slips   Flagged Invalid   Fades with a  Relock   Worst
                                      across    valid inside  over 1 s relock
                                                                       (ms)
 ==== ======== ====== ======= ======= ========= ============= ======== =======
-E5a  0 to 7   96     9       6       9         15            3 (+1)   240
-E1   0 to 7   96     5       5       5         7             0        220
+E5a  0 to 7   96     6       6       6         11            0        240
+E1   0 to 7   96     5       5       5         5             0        220
 ==== ======== ====== ======= ======= ========= ============= ======== =======
 
-Every slip of a channel that relocks is flagged, with an invalid snapshot
-across it: E5a at 4 ms (2), 10 ms (3) and 20 ms (1), E1 at 4 ms (3), 12 ms
-(1) and 40 ms (1). The three unflagged E5a slips are one channel with a
-60 ms target that never reached track. From 0.2 s, still at 40 dB-Hz, it
-sat in secondary sync at T_I 1 ms with a frequency error of about -10 Hz,
-one turn per 100 ms secondary period, and never synced. The pull-in limit
-sent it to reacquisition at 5.06 s, during its first fade (counted once
-more in the relock column), and it drifted by 24 to 32 cycles over the
-fades with every record invalid. The cause lies in pull-in, not in the
-fade, but the test fails on it. One valid E1
-snapshot at 4 ms after a fade is 65.7 degrees off. Every other fade regains
-phase lock within 0.24 s.
+Every fade passes. Every slip is flagged, with an invalid snapshot across
+it: E5a at 4 ms (1), 10 ms (3) and 20 ms (2), E1 at 4 ms (3), 12 ms (1) and
+40 ms (1). No valid snapshot is a miss, no channel reaches reacquisition,
+and every fade regains phase lock within 0.24 s. The same run on the design
+just before that change gives the same table, so the E5a channel with a
+60 ms target that an earlier design left in secondary sync about -10 Hz off
+for 5 s no longer reaches that state on seed 1. ``trk_sync_limit`` covers
+the state itself.
 
 ``make test-trk_slip_rate`` (outside CI, 173 CPU seconds): windows from 2 s
 to 25 s, the false slips among them and the windows not good, on the design
@@ -1622,9 +1619,6 @@ Known issues
   section). Four points have a confidence interval of 5.0 %, just past
   ±5 %.
 * ``trk_fade`` slips a cycle on seed 4 (E5a at 30 dB-Hz and 20 ms).
-* ``trk_fade_seeds``: one E5a channel (60 ms target) never reaches track
-  before its fades, and one valid E1 snapshot at 4 ms after a fade is 65.7
-  degrees off (see Results).
 * ``trk_e5a_host_start``: none of the 32 E5a host starts at 30 dB-Hz
   (41.7 Hz and 0.25 chip off) reaches track within 1 s. Before sync a window
   is one epoch at a window SNR near -1 dB, and the FLL's phase step between

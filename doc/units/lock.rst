@@ -411,8 +411,8 @@ a limit of 400 ms cut off. The other six periods are for that. A channel
 that left pull-in on a false lock never matches, because its phase turns
 through the period, and the limit is what sends it back to acquisition.
 Without it such a channel sat in sync until ``pullin_limit`` (5 s by
-default), for example an E5a channel about -10 Hz off (one turn per 100 ms
-period) in ``make test-trk_fade_seeds``. ``make test-trk_sync_limit`` holds
+default), as an E5a channel about -10 Hz off (one turn per 100 ms period) did
+in ``make test-trk_fade_seeds`` on an earlier design. ``make test-trk_sync_limit`` holds
 two E5a channels 10 Hz above and below their signal through sync (see the
 test plan).
 
