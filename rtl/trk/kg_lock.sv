@@ -907,6 +907,15 @@ module kg_lock
                    reacq_job_valid |-> chan_cfg[reacq_job.chan].band == BandE1);
   assert property (@(posedge clk) disable iff (!rst_n) accept && !stale |=> !disc_txn_ready);
   assert property (@(posedge clk) disable iff (!rst_n)
+                   handover_cmd_taken |-> 32'(handover_cmd.chan) < NumChan);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   host_run_cmd |-> 32'(host_cmd.chan) < NumChan);
+  // A host command to a channel always clears its load-source bit
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   host_run_cmd |=> (handover_load_q & (NumChan'(1) << $past(
+      host_cmd.chan
+  ))) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
                    decide |-> misc_c_new.turn < LockTurnSlip && misc_c_new.turn > -LockTurnSlip);
   // The settle averages take five cycles after word 5 arrives
   assert property (@(posedge clk) disable iff (!rst_n) stage_q == StCond |-> !$past(
