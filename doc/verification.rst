@@ -1439,7 +1439,7 @@ which ran the FLL part on E5a while the window SNR was at least 15 dB, failed
 7 of 64: up to 120 FLL windows, phase lock after 0.060 to 0.281 s, and one
 channel slipped a cycle.
 
-``make test-trk_e5a_host_start`` (108 CPU seconds): at 40 dB-Hz all 32
+``make test-trk_e5a_host_start`` (110 CPU seconds): at 40 dB-Hz all 32
 channels reach track with the true secondary offset 0.16 to 0.30 s after
 their start, after 104 to 252 FLL windows, and hold it. At 30 dB-Hz none of
 the 32 does: the FLL part never ends, and after 1.5 s their carriers sit
@@ -1536,7 +1536,7 @@ ones) over these runs is 0.22 to 0.31 at 1 ms, where the window SNR is
 0 dB, and 0.23 to 0.99 elsewhere, lowest where a slow ramp makes the loop
 step its T_I down.
 
-``make test-trk_fade_seeds`` (outside CI, 379 CPU seconds on a loaded
+``make test-trk_fade_seeds`` (outside CI, 389 CPU seconds on a loaded
 machine): 192 fades, 12 for each band and T_I step, on the design with the
 load-source pull-in and the secondary sync limit.
 
