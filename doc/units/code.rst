@@ -197,6 +197,15 @@ reads that word again. The window stays valid, because K-1 to K+1 are still in
 the kept word. Only a second step back before that read completes would lower
 ``window_ok``, and steps back come from code slews, at least one dump apart.
 
+A change of ``cfg.code_slot`` under a running slot renames both entries at
+once, and the reader then holds ``window_ok`` low until both words of the new
+pair are in, not just the first. Otherwise the window would rise on the first
+word and fall again if K+1 reached the second word before its reads were
+done. For example, with K at 1,854 the pair is words 57 and 58, and four
+reads of up to 75 cycles each take longer than the 94 cycles of one chip at
+the nominal rate, so K can reach 1,855, whose K+1 is in word 58, before word
+58 is in.
+
 The reader makes one read at a time, running entries before prepared ones and
 pilot before data. A word pair takes two reads, at most 2 x (72 + 3) cycles at
 the shipped size, so the running pair keeps up with any code rate below 0.75
@@ -278,8 +287,9 @@ Window validity
 whenever any of the following holds:
 
 * ``cfg.band`` differs from the band of the last load,
-* an E1 slot lacks the word of K-1, K or K+1 in its running pair, which
-  includes a change of ``cfg.code_slot`` until the new words are read,
+* an E1 slot lacks the word of K-1, K or K+1 in its running pair,
+* an E1 slot's ``cfg.code_slot`` changed and the two words of the new pair
+  are not both read,
 * an E5a slot was loaded before its seek had finished,
 * the secondary words do not match the ``cfg`` code slot and length, or are
   not all read.

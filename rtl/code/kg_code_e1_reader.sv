@@ -229,6 +229,33 @@ module kg_code_e1_reader
     end
   end
 
+  // Whole-pair refill after a change of code slot. The window stays invalid
+  // until both new words are in, because the first word alone would let it
+  // rise and then fall again when K+1 reaches the second.
+  logic run_refill;
+  logic run_renamed;
+  logic run_complete;
+
+  always_comb begin
+    logic has_first;
+    logic has_second;
+    has_first = (entries[0].tag == run_first) || (entries[1].tag == run_first);
+    has_second = (entries[0].tag == run_second) || (entries[1].tag == run_second);
+    run_renamed = running && !load && !has_first && !has_second;
+    run_complete = next_entries[0].pilot_ok && next_entries[0].data_ok
+        && next_entries[1].pilot_ok && next_entries[1].data_ok;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_refill <= 1'b0;
+    end else if (run_renamed) begin
+      run_refill <= 1'b1;
+    end else if (load || run_complete) begin
+      run_refill <= 1'b0;
+    end
+  end
+
   // Fetch, one read at a time, running entries first
   logic pick_found;
   logic [CodeAddrW-1:0] pick_addr;
@@ -314,7 +341,7 @@ module kg_code_e1_reader
     end
   end
 
-  assign window_ok = running && (&window_hit);
+  assign window_ok = running && !run_refill && (&window_hit);
 
   // Prepared pair complete
   always_comb begin

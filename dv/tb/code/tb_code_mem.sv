@@ -424,6 +424,19 @@ module tb_code_mem
     report_waits("after reset");
     check_taps();
 
+`ifdef CODE_ARB_RANDOM
+    // The random arbiter must have drawn every latency up to its bound
+    if (u_dut.u_code_arb.latencies_missing() != 0 || u_dut.u_sec_arb.latencies_missing() != 0) begin
+      fail($sformatf(
+           "random arbiter left %0d code and %0d secondary latencies undrawn",
+           u_dut.u_code_arb.latencies_missing(),
+           u_dut.u_sec_arb.latencies_missing()
+           ));
+    end else begin
+      $display("random arbiter: every grant latency from 1 cycle to the bound drawn");
+    end
+`endif
+
     if (errors == 0) begin
       $display("PASS tb_code_mem (%0d code readers, %0d secondary readers)", NumReaders,
                NumSecReaders);

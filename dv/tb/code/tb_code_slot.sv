@@ -13,6 +13,11 @@ module tb_code_slot;
   // A request can wait for the seeks of the three other slots of its group
   localparam int unsigned SeekBound = SlotsPerEngine * 1282;
   localparam int unsigned RunCycles = 2_000_000;
+  // Steps back come from code slews, at least a dump apart. A second step back
+  // within the re-read of the word that the first one left (two reads, each
+  // within the arbiter bound) may lower window_ok, so random steps back keep
+  // this distance.
+  localparam longint StepBackGap = 1000;
 
   // Slots sit in different arbiter groups, one per group
   localparam int unsigned SlotIds[NumSlots] = '{0, 9, 18, 27, 36, 45, 54, 63};
@@ -320,6 +325,7 @@ module tb_code_slot;
   longint prep_at[NumSlots];
   longint idle_until[NumSlots];
   longint stop_at[NumSlots];
+  longint back_at[NumSlots];
   bit prep_pending[NumSlots];
   bit prep_seen_done[NumSlots];
   int pending_chip[NumSlots];
@@ -504,6 +510,7 @@ module tb_code_slot;
         prep_pending[slot] = 1'b0;
         idle_until[slot] = 0;
         settling[slot] = 1'b0;
+        back_at[slot] = 0;
       end
     end else begin
       prep_valid = '0;
@@ -569,12 +576,14 @@ module tb_code_slot;
                 if (next_acc >= 64'h1_0000_0000) begin
                   step[slot] = 1'b1;
                   move_forward(slot);
-                end else if ($urandom_range(
+                end else if (($urandom_range(
                         2999
-                    ) == 0 || (ref_chip_index[slot] == 0 && $urandom_range(
+                    ) == 0 && cycle - back_at[slot] >= StepBackGap) ||
+                        (ref_chip_index[slot] == 0 && $urandom_range(
                         9
                     ) == 0)) begin
                   step_back[slot] = 1'b1;
+                  back_at[slot]   = cycle;
                   move_back(slot);
                   steps_back++;
                 end else if (cfg[slot].sec_len_pilot != 0 && $urandom_range(19999) == 0) begin
@@ -759,6 +768,19 @@ module tb_code_slot;
       fail("a required case was not reached");
     end
 
+`ifdef CODE_ARB_RANDOM
+    // The random arbiter must have drawn every latency up to its bound
+    if (u_mem.u_code_arb.latencies_missing() != 0 || u_mem.u_sec_arb.latencies_missing() != 0) begin
+      fail($sformatf(
+           "random arbiter left %0d code and %0d secondary latencies undrawn",
+           u_mem.u_code_arb.latencies_missing(),
+           u_mem.u_sec_arb.latencies_missing()
+           ));
+    end else begin
+      $display("random arbiter: every grant latency from 1 cycle to the bound drawn");
+    end
+`endif
+
     if (errors == 0) begin
       $display("PASS tb_code_slot");
     end else begin
@@ -768,7 +790,9 @@ module tb_code_slot;
   end
 
   initial begin
-    repeat (RunCycles + RunCycles / 8 + 200_000) @(posedge clk);
+    // Host writes of the whole RAM image take up to the bound each
+    repeat (RunCycles + RunCycles / 8 + 200_000 + 100 * ((1 << CodeAddrW) + 2 * (1 << SecAddrW)))
+    @(posedge clk);
     $display("FAIL tb_code_slot: watchdog");
     $finish;
   end

@@ -1,0 +1,100 @@
+// Testbench stand-in for kg_code_arb with a random grant latency per request
+//
+// The random-latency builds of code_mem and code_slot compile this file in
+// place of rtl/code/kg_code_arb.sv. A request raised in cycle t is given a
+// grant cycle drawn at random from the free cycles of t+1 to t+Bound, so every
+// latency from one cycle to the specification's bound occurs and the grants
+// of different requesters fall in every order. At most NumReq-1 other
+// requests hold a reserved cycle, so a free one always exists while NumReq
+// is at most Bound.
+module kg_code_arb #(
+    parameter int unsigned NumReq = 66,
+    parameter int unsigned GroupSize = 8,
+    localparam int unsigned IdW = (NumReq > 1) ? $clog2(NumReq) : 1
+) (
+    input  logic              clk,
+    input  logic              rst_n,
+    input  logic [NumReq-1:0] req,
+    output logic [NumReq-1:0] grant,
+    output logic              grant_valid,
+    output logic [   IdW-1:0] grant_id
+);
+
+  localparam int unsigned NumGroups = (NumReq + GroupSize - 1) / GroupSize;
+  localparam int unsigned Bound = GroupSize * NumGroups;
+
+  longint now;
+  longint reserved[NumReq];
+  bit taken[longint];
+  longint latency_count[Bound+1];
+
+  initial begin
+    for (int latency = 0; latency <= int'(Bound); latency++) latency_count[latency] = 0;
+  end
+
+  // Latencies from 1 to Bound that were never drawn, for the testbench's check
+  function automatic int latencies_missing();
+    latencies_missing = 0;
+    for (int latency = 1; latency <= int'(Bound); latency++) begin
+      if (latency_count[latency] == 0) latencies_missing++;
+    end
+  endfunction
+
+  // Grant cycle for a request raised now
+  function automatic longint pick_cycle();
+    longint free_cycles[$];
+    for (longint offset = 1; offset <= longint'(Bound); offset++) begin
+      if (!taken.exists(now + offset)) free_cycles.push_back(now + offset);
+    end
+    if (free_cycles.size() == 0) begin
+      $error("random arbiter has no free grant cycle within %0d", Bound);
+      return now + longint'(Bound);
+    end
+    return free_cycles[$urandom_range(free_cycles.size()-1)];
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now <= 0;
+      grant <= '0;
+      grant_valid <= 1'b0;
+      grant_id <= '0;
+      for (int id = 0; id < NumReq; id++) reserved[id] <= -1;
+      taken.delete();
+    end else begin
+      logic [NumReq-1:0] next_grant;
+      next_grant = '0;
+      taken.delete(now);
+      for (int id = 0; id < NumReq; id++) begin
+        longint slot;
+        slot = reserved[id];
+        if (req[id] && !grant[id] && slot < 0) begin
+          slot = pick_cycle();
+          taken[slot] = 1'b1;
+          latency_count[slot-now]++;
+        end
+        if (slot == now + 1) begin
+          next_grant[id] = 1'b1;
+          slot = -1;
+        end
+        reserved[id] <= slot;
+      end
+      now <= now + 1;
+      grant <= next_grant;
+      grant_valid <= (next_grant != '0);
+      grant_id <= '0;
+      for (int id = 0; id < NumReq; id++) begin
+        if (next_grant[id]) grant_id <= IdW'(id);
+      end
+    end
+  end
+
+  a_grant_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant))
+  else $error("more than one grant");
+
+  a_grant_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) (grant & ~req) == '0)
+  else $error("grant to a requester that withdrew its request");
+
+endmodule
