@@ -2701,7 +2701,7 @@ passed all six proofs in 495 s on a loaded machine (239 CPU seconds).
        rings of 2 to 5 records, record contents (fixed at zero), a master
        that takes beats of granted bursts only
    * - kg_code_arb, 10 and 17 requesters (groups of 8)
-     - proven, unbounded (PDR, 33 and 397 s)
+     - proven, unbounded (PDR, 111 and 1,332 s)
      - grants only to requesters, at most one per cycle, ``grant_id`` names
        the grant, no grant in reset, a request raised in cycle t is granted
        by t + 8G (the kg_code bound)
@@ -2725,14 +2725,18 @@ passed all six proofs in 495 s on a loaded machine (239 CPU seconds).
        two chips in one tick (over the specification's one-chip limit), a
        configuration that changes during the run
 
-The arbiter proof fails on the design. With a candidate register per group
-the worst wait is 8G + 1, one cycle over the kg_code bound of 8G (8G + 1 is
-proven at 10 and 17 requesters). An arbiter without the candidate registers,
-whose top round robin takes each group's winner in the same cycle, was proven
-to meet 8G, but it made ``code_slot`` fail: slot 3 of its E1 readers found its
-code window empty while active at chip 1,855 (cycle 1,247,111, four checks).
-The cause was not found in the time available, so that arbiter was taken out
-again and the bound stays a known issue.
+The arbiter meets 8G because its top round robin takes each group's winner
+in the same cycle, with no register between the two levels. With a candidate
+register per group the worst wait is 8G + 1. Shorter grants from this arbiter
+once made ``code_slot`` fail, but the fault was the E1 reader's. After a code
+slot change it raised ``window_ok`` on the first word of the new pair and
+lowered it again when K+1 reached the second word before its reads were
+done, so any change of grant timing could show it. ``code_mem`` and
+``code_slot`` now also run with a testbench arbiter that draws each grant
+latency at random from 1 to 8G (see the kg_code section, Verification). The
+arbiter's times in the table come from its proof alone
+(``dv/scripts/formal.sh kg_code_arb``, the script of ``make formal``), run
+on a loaded machine.
 
 The kg_nco harness holds shadow pending registers, written by the landing
 rules of the interface specification (Commands) and the meeting rules of the

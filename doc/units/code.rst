@@ -39,17 +39,16 @@ id, above the readers (id ``NumReaders`` on the code RAM, id ``NumSecReaders``
 on the secondary RAM).
 
 A single round robin over 66 requesters would be too deep for one cycle at
-96 MHz, so the arbiter works in two registered levels. Requesters are split into
-groups of eight by id (ids 0 to 7, 8 to 15, and so on), and each group keeps
-one candidate register filled by its own round robin. A second round robin
-over the group candidates moves one per cycle into the issue register, whose
+96 MHz, so the arbiter works in two levels. Requesters are split into groups
+of eight by id (ids 0 to 7, 8 to 15, and so on), each with its own round
+robin. A second round robin over the groups that have a request picks one
+group per cycle, and that group's winner goes into the issue register, whose
 requester sees ``rd_grant`` in the next cycle. The issue register holds the
 grant vector already decoded, and both round robins find their winner with a
-log-depth prefix OR rather than a chain. A group's candidate is refilled in
-the same cycle it is taken, so under full load every group always has one.
-Because requests stay at the requesters until the grant, the candidate and
-issue registers hold ids only, and the candidate and issued ids are masked
-from their group's round robin until the grant has passed.
+log-depth prefix OR rather than a chain. A group's pointer moves only when
+the top round robin serves the group. Because requests stay at the
+requesters until the grant, the issue register holds ids only, and its
+member is masked from its group's round robin in the grant cycle.
 
 The grant cycle is also the RAM access. The word read in grant cycle g is
 broadcast in cycle g+2 on ``rsp_valid``, ``rsp_id`` and ``rsp_data``, so a
@@ -60,12 +59,16 @@ Wait bound
 ~~~~~~~~~~
 
 With N requesters (readers and host) there are G = ceil(N/8) groups. A request
-raised in cycle t is granted by cycle t + 8·G at the latest. The argument is
-short. The top round robin serves a group that has a candidate at least once
-every G cycles, and a group's own round robin lets at most seven other members
-become candidate ahead of a waiting member, each of which takes one of those
-services. The waiting member needs the eighth service, which ends no later
-than 8·G cycles after it raised its request.
+raised in cycle t is granted by cycle t + 8·G at the latest. From cycle t
+until it reaches the issue register the request is eligible in its group, so
+the group takes part in the top round robin in every one of those cycles and
+is served at least once in every G cycles, the first time by t + G - 1. The
+group's pointer moves only on a service, so at most seven other members are
+served ahead of the waiting one, which is served in the eighth service, by
+t + 8·G - 1, and granted in the next cycle. ``make formal`` proves the bound
+at 10 and 17 requesters. The group winners are not registered between the
+levels on purpose. A request that meets an empty register would lose a cycle
+there, and the bound would become 8·G + 1.
 
 ============================ ========== ======= ========== ==========
 Arbiter                      Requesters Groups  Bound      Measured
@@ -210,8 +213,9 @@ The reader makes one read at a time, running entries before prepared ones and
 pilot before data. A word pair takes two reads, at most 2 x (72 + 3) cycles at
 the shipped size, so the running pair keeps up with any code rate below 0.75
 chip per tick, far above the E1 rate of about 0.043 chip per tick. A
-preparation takes four reads. ``make test-code_slot`` measured at most 582
-cycles from ``prep_valid`` to ``prep_done`` with both arbiters fully loaded.
+preparation takes four reads. ``make test-code_slot`` measured at most 568
+cycles from ``prep_valid`` to ``prep_done`` with both arbiters fully loaded
+(527 with random grant latency).
 That figure includes a refill of the running pair, because a slot that has
 been stopped and given a new code slot still counts as running and reads the
 words of its old position for the new slot.
@@ -309,7 +313,8 @@ Test                What it checks
                     full load on both arbiters with host traffic, then random load,
                     a reset in mid-traffic and a host read right after it; every
                     response's id, data and cycle; the wait bound for every
-                    requester. Run at the shipped size and at eight channels.
+                    requester. Run at the shipped size and at eight channels,
+                    and at the shipped size with random grant latency.
 ``code_slot``       eight slots (E1 and E5a, reader ids in eight different groups,
                     two groups of four sharing a seek as in an engine) on
                     a shipped-size code memory with random codes, secondary codes,
@@ -320,23 +325,34 @@ Test                What it checks
                     flooding both arbiters for the other half; a reset in mid-run.
                     In every slot cycle of an active slot, ``window_ok`` must be high
                     and all seven outputs must equal the testbench's reference.
+                    Run with ``kg_code_arb`` and with random grant latency.
 =================== ==================================================================
+
+The random grant latency builds compile ``dv/tb/code/tb_code_arb_random.sv``
+in place of ``kg_code_arb``. It gives every request a grant cycle drawn at
+random from those of t+1 to t+8·G that no other request holds, so every
+latency from one cycle to the bound occurs and the grants of different
+readers come in every order. The response pipeline and the host path are
+the RTL's. The testbench fails if any latency from 1 to 8·G was never drawn.
 
 The reference in ``tb_code_slot`` reads E1 chips directly from its copy of the
 RAM image and builds each E5a sequence by stepping the two registers forward
 from the seeds, chip by chip, so steps back, the wrap state and the seek are
 checked against a plain forward sequence.
 
-========================================= ===============================
-Result (``make test-code_slot``, seed 1)  Value
-========================================= ===============================
-window checks (E1, E5a)                   1,385,378 and 2,526,128
-epoch wraps forward (E1, E5a)             812 and 158
-epoch wraps backward (E1, E5a)            771 and 31
-loads at chip 0 (E1, E5a)                 24 and 31
-loads at chip L-1 (E1, E5a)               20 and 29
-longest preparation, full load (E1, E5a)  565 and 5,123 cycles
-========================================= ===============================
+=========================================== ================ ================
+Result (``make test-code_slot``, seed 1)    ``kg_code_arb``  random latency
+=========================================== ================ ================
+window checks (E1, E5a)                     1,980,595 and    2,111,280 and
+                                            2,426,247        2,291,449
+epoch wraps forward (E1, E5a)               720 and 148      1,165 and 138
+epoch wraps backward (E1, E5a)              669 and 25       1,096 and 16
+loads at chip 0 (E1, E5a)                   28 and 30        31 and 24
+loads at chip L-1 (E1, E5a)                 24 and 27        29 and 37
+code slot changes under a running E1 slot   87               110
+longest preparation (E1, E5a)               568 and 2,563    527 and 3,843
+                                            cycles           cycles
+=========================================== ================ ================
 
 Not covered here: the slots inside a correlator engine, the acquisition
 reader, and a configuration change under a running channel (the slot does

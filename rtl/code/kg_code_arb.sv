@@ -1,9 +1,9 @@
-// Round-robin arbiter in two registered levels for the code and secondary
-// RAMs. Requesters are split into groups of GroupSize, and each group keeps
-// one candidate chosen by its own round robin. A second round robin over the
-// group candidates moves one of them into the issue register, which grants it
-// in the next cycle. Requests stay at the requesters until their grant, so the
-// candidate and issue registers hold ids only.
+// Round-robin arbiter in two levels for the code and secondary RAMs.
+// Requesters are split into groups of GroupSize, each with its own round
+// robin, and a second round robin over the groups that have a request picks
+// one member per cycle into the issue register, which grants it in the next
+// cycle. Requests stay at the requesters until their grant, so the issue
+// register holds the decoded grant only.
 module kg_code_arb #(
     parameter int unsigned NumReq = 66,
     parameter int unsigned GroupSize = 8,
@@ -44,9 +44,6 @@ module kg_code_arb #(
   logic [PaddedReq-1:0] grant_padded;
   logic [PaddedReq-1:0] next_grant;
 
-  logic [NumGroups-1:0] cand_valid;
-  logic [MemberW-1:0] cand_member[NumGroups];
-  logic [GroupSize-1:0] cand_onehot[NumGroups];
   logic [GroupSize-1:0] group_onehot[NumGroups];
   logic [MemberW-1:0] group_ptr[NumGroups];
   logic [NumGroups-1:0] group_found;
@@ -71,13 +68,12 @@ module kg_code_arb #(
     logic [GroupSize-1:0] above;
     logic [GroupSize-1:0] masked;
 
-    // The candidate and the member in the issue register still show their
-    // requests, so both are masked until the grant has passed.
+    // The member in the issue register still shows its request in its grant
+    // cycle, so it is masked there.
     always_comb begin
       for (int member = 0; member < GroupSize; member++) begin
         eligible[member] = req_padded[group*GroupSize+member]
-            && !grant_padded[group*GroupSize+member]
-            && !(cand_valid[group] && cand_member[group] == MemberW'(member));
+            && !grant_padded[group*GroupSize+member];
         above[member] = (MemberW'(member) > group_ptr[group]);
       end
     end
@@ -89,24 +85,18 @@ module kg_code_arb #(
       group_pick[group] = MemberW'(encode(32'(group_onehot[group])));
     end
 
+    // The pointer moves only when the group is served, so no member is
+    // passed twice by the same other member.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        cand_valid[group]  <= 1'b0;
-        cand_member[group] <= '0;
-        cand_onehot[group] <= '0;
-        group_ptr[group]   <= '0;
-      end else if (!cand_valid[group] || top_taken[group]) begin
-        cand_valid[group] <= group_found[group];
-        if (group_found[group]) begin
-          cand_member[group] <= group_pick[group];
-          cand_onehot[group] <= group_onehot[group];
-          group_ptr[group]   <= group_pick[group];
-        end
+        group_ptr[group] <= '0;
+      end else if (top_taken[group]) begin
+        group_ptr[group] <= group_pick[group];
       end
     end
   end
 
-  // Top round robin over the group candidates
+  // Top round robin over the groups with a request
   logic [TopSize-1:0] top_valid;
   logic [TopSize-1:0] top_above;
   logic [TopSize-1:0] top_masked;
@@ -114,7 +104,7 @@ module kg_code_arb #(
   logic [MemberW-1:0] top_member;
 
   always_comb begin
-    top_valid = TopSize'(cand_valid);
+    top_valid = TopSize'(group_found);
     for (int group = 0; group < TopSize; group++) begin
       top_above[group] = (GroupW'(group) > top_ptr);
     end
@@ -129,9 +119,9 @@ module kg_code_arb #(
   always_comb begin
     top_member = '0;
     for (int group = 0; group < NumGroups; group++) begin
-      top_member |= top_taken[group] ? cand_member[group] : '0;
+      top_member |= top_taken[group] ? group_pick[group] : '0;
       for (int member = 0; member < GroupSize; member++) begin
-        next_grant[group*GroupSize+member] = top_taken[group] && cand_onehot[group][member];
+        next_grant[group*GroupSize+member] = top_taken[group] && group_onehot[group][member];
       end
     end
   end
@@ -153,16 +143,13 @@ module kg_code_arb #(
   end
 
   // Assertions
-  for (genvar group = 0; group < NumGroups; group++) begin : g_group_assert
-    a_cand_requests :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        cand_valid[group] |-> req_padded[group*GroupSize+int'(cand_member[group])])
-    else $error("candidate of group %0d withdrew its request", group);
-  end
-
   a_grant_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant))
   else $error("more than one grant");
+
+  a_grant_not_repeated :
+  assert property (@(posedge clk) disable iff (!rst_n) (grant & $past(grant)) == '0)
+  else $error("one requester granted in two cycles in a row");
 
   a_grant_requested :
   assert property (@(posedge clk) disable iff (!rst_n) (grant & ~req) == '0)

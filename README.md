@@ -151,7 +151,7 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Channel reacquisition job behind a full queue | held while the queue is full, served after the nine host jobs, no job from the E5a channel (384 CPU-s) | `make test-top_acq_queue` (outside CI) |
 | Mutants, rows 1 to 188 (at least three per module, two for kg_rst_sync, which has only two lines the operators apply to) | rows 1 to 42 run again: 38 of 40 killed by their own test, row 1 proven equivalent, row 17 waived. Rows 43 to 178 run again (135 rows, 3,859 CPU-s, two at a time): 117 killed by their own test, 6 by new tests, 10 proven equivalent (row 140 with a caveat), 1 waived (row 101), row 54 survived and is now killed by a new `host_unit` case in which the measurement FIFO fills and must stall (42 CPU-s). Rows 184 to 188 (kg_top, kg_rst_sync, 263 to 367 CPU-s each): 2 killed by their own test, 1 by a new test, 1 proven equivalent, row 185 open (see Known issues) | `make mutants-all` (outside CI) |
 | Mutants in CI | the 40 rows of `dv/mutants/ci.txt` (every unit but kg_top): all killed, 277 CPU-s with one at a time and row 187's objects already in the compiler cache; about 8.7 CPU-minutes estimated without them (row 187 alone took 263 CPU-s on its first run) | `make mutants` |
-| Proofs | kg_fifo and the AXI4-Lite slave proven (unbounded, PDR); the code-RAM arbiter's 8G wait bound fails, 8G + 1 proven (see Known issues); kg_nco's command rules and phase accumulation, and the DMA ring's order, no-overwrite and head rules proven (unbounded, k-induction at depths 8 and 12); 495 s wall, 239 CPU-s | `make formal` (outside CI) |
+| Proofs | kg_fifo, the AXI4-Lite slave and the code-RAM arbiter's 8G wait bound (10 and 17 requesters) proven (unbounded, PDR); kg_nco's command rules and phase accumulation, and the DMA ring's order, no-overwrite and head rules proven (unbounded, k-induction at depths 8 and 12); 495 s wall, 239 CPU-s for the six (the arbiter's proof since rerun alone, see the test plan) | `make formal` (outside CI) |
 | Proof properties in simulation (all five harnesses) | hold over 200,000 random cycles with resets | `make test-formal_sim` |
 | Coverage of the unit tests, five engine tests and two dump-level tracking tests, per unit (target 90 % of lines) | lines 96.3 % (acq) to 100 % (code, common), branches 94.8 to 100 %, port toggles 50 to 97 %; functional bins 250 of 251 (acq 7/7, corr 10/10, fe 21/22, host 161/161, trk 51/51); 8.5 CPU-minutes with a warm compiler cache | `make coverage` (outside CI) |
 | Corner cases at the top level, counted inside kg_top by a testbench monitor and required non-zero | NCO write on an epoch 8 (`top_corner_small`), secondary boundary at handover 1 (`top_e2e_short`, which fails its record check, see Known issues), Doppler through zero 24 (`top_corner_small`; 72 in `top_e2e_short`, not required there), blanking burst across a dump 1 through kg_fe (`top_dme`), all 8 channels dumping in one tick 6 (`top_latency_small`), 3 (`top_prompt_burst`) and 19 (`top_corner_small`) | `make test-top_corner_small`, `test-top_e2e_short`, `test-top_dme`, `test-top_latency_small`, `test-top_prompt_burst` |
@@ -354,11 +354,11 @@ Top level:
 * The long top-level cases of `make test-long` (`top_e2e`, `top_slip_validity`,
   `top_side_peak`, `top_loop_latency`, `top_acq_cold`, `top_acq_queue`,
   `top_dme_long`) were run on the design with the verdict's code and phase
-  conditions, but with the code-RAM arbiter that was later taken out again
-  (see Implementation and flow), and `top_e2e`, `top_slip_validity` and
-  `top_side_peak` also before the last timing changes of kg_acq, kg_fe,
-  kg_loop and kg_handover (results bit-exact at unit level). They have not
-  been repeated on the final design.
+  conditions, with the present code-RAM arbiter but before the E1 reader's
+  change for a code slot change under a running slot, and `top_e2e`,
+  `top_slip_validity` and `top_side_peak` also before the last timing
+  changes of kg_acq, kg_fe, kg_loop and kg_handover (results bit-exact at
+  unit level). They have not been repeated on the final design.
 * `top_e2e_short` fails on this design, with the verdict's code and
   phase-average conditions (`make test-top_e2e_short`, 1,097 CPU-s with the
   build). The E1 channel gives no valid record (27 records after its load,
@@ -574,13 +574,13 @@ Implementation and flow:
   assertion-control lookups and the sampling for the concurrent assertions
   take about 9% together and the testbench's models about 1%, so no single
   construct is left whose removal would change the figure much.
-* `make formal` fails on the code-RAM arbiter: it grants a request at most
-  8G + 1 cycles after it is raised (proven at 10 and 17 requesters), one
-  cycle over the kg_code specification's bound of 8G. An arbiter without the
-  per-group candidate registers was proven to meet 8G but made `code_slot`
-  fail (an E1 reader's code window ran empty while active), and was taken
-  out again with the cause not found. The specification or the arbiter must
-  change.
+* A commit that changes the code slot of an active E1 channel leaves the
+  slot's window invalid until both words of the new pair are read, up to
+  four code-RAM reads (about 300 cycles at the arbiter bound). In that time
+  kg_corr_engine's `a_window_ok` assertion fires and the engine correlates
+  with the words the reader held before. This follows from the kg_code and
+  kg_corr sections and has not been run at engine or top level (`make
+  test-code_slot` covers the slot alone).
 * The proofs run at small sizes and leave parts out (see the test plan,
   Proofs). The DMA ring proof covers one run without errors or restarts,
   and the kg_nco proof leaves out the command router.
