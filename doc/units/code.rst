@@ -215,7 +215,7 @@ the shipped size, so the running pair keeps up with any code rate below 0.75
 chip per tick, far above the E1 rate of about 0.043 chip per tick. A
 preparation takes four reads. ``make test-code_slot`` measured at most 568
 cycles from ``prep_valid`` to ``prep_done`` with both arbiters fully loaded
-(527 with random grant latency).
+(527 in ``make test-code_slot_random``).
 That figure includes a refill of the running pair, because a slot that has
 been stopped and given a new code slot still counts as running and reads the
 words of its old position for the new slot.
@@ -305,30 +305,31 @@ followed by a new preparation and load.
 Verification
 ------------
 
-=================== ==================================================================
-Test                What it checks
-=================== ==================================================================
-``code_mem``        host writes and reads of every code and secondary word and all
-                    tap entries, unmapped addresses, tap outputs; 20,000 cycles of
-                    full load on both arbiters with host traffic, then random load,
-                    a reset in mid-traffic and a host read right after it; every
-                    response's id, data and cycle; the wait bound for every
-                    requester. Run at the shipped size and at eight channels,
-                    and at the shipped size with random grant latency.
-``code_slot``       eight slots (E1 and E5a, reader ids in eight different groups,
-                    two groups of four sharing a seek as in an engine) on
-                    a shipped-size code memory with random codes, secondary codes,
-                    tap masks and seeds; steps at about 23.5 and 2.35 ticks per chip,
-                    steps back, secondary index jumps, loads at chip 0, L-1, near the
-                    end and near word boundaries, loads over running channels, loads
-                    with a step; the other 57 readers idle for half the run and
-                    flooding both arbiters for the other half; a reset in mid-run.
-                    In every slot cycle of an active slot, ``window_ok`` must be high
-                    and all seven outputs must equal the testbench's reference.
-                    Run with ``kg_code_arb`` and with random grant latency.
-=================== ==================================================================
+==================== ==================================================================
+Test                 What it checks
+==================== ==================================================================
+``code_mem``         host writes and reads of every code and secondary word and all
+                     tap entries, unmapped addresses, tap outputs; 20,000 cycles of
+                     full load on both arbiters with host traffic, then random load,
+                     a reset in mid-traffic and a host read right after it; every
+                     response's id, data and cycle; the wait bound for every
+                     requester. Run at the shipped size and at eight channels.
+``code_slot``        eight slots (E1 and E5a, reader ids in eight different groups,
+                     two groups of four sharing a seek as in an engine) on
+                     a shipped-size code memory with random codes, secondary codes,
+                     tap masks and seeds; steps at about 23.5 and 2.35 ticks per chip,
+                     steps back (random ones at least 1,000 cycles apart),
+                     secondary index jumps, loads at chip 0, L-1, near the
+                     end and near word boundaries, loads over running channels, loads
+                     with a step; the other 57 readers idle for half the run and
+                     flooding both arbiters for the other half; a reset in mid-run.
+                     In every slot cycle of an active slot, ``window_ok`` must be high
+                     and all seven outputs must equal the testbench's reference.
+``code_mem_random``  ``code_mem`` at the shipped size with random grant latency
+``code_slot_random`` ``code_slot`` with random grant latency
+==================== ==================================================================
 
-The random grant latency builds compile ``dv/tb/code/tb_code_arb_random.sv``
+The random grant latency tests compile ``dv/tb/code/tb_code_arb_random.sv``
 in place of ``kg_code_arb``. It gives every request a grant cycle drawn at
 random from those of t+1 to t+8·G that no other request holds, so every
 latency from one cycle to the bound occurs and the grants of different
@@ -340,19 +341,19 @@ RAM image and builds each E5a sequence by stepping the two registers forward
 from the seeds, chip by chip, so steps back, the wrap state and the seek are
 checked against a plain forward sequence.
 
-=========================================== ================ ================
-Result (``make test-code_slot``, seed 1)    ``kg_code_arb``  random latency
-=========================================== ================ ================
-window checks (E1, E5a)                     1,980,595 and    2,111,280 and
-                                            2,426,247        2,291,449
-epoch wraps forward (E1, E5a)               720 and 148      1,165 and 138
-epoch wraps backward (E1, E5a)              669 and 25       1,096 and 16
-loads at chip 0 (E1, E5a)                   28 and 30        31 and 24
-loads at chip L-1 (E1, E5a)                 24 and 27        29 and 37
-code slot changes under a running E1 slot   87               110
-longest preparation (E1, E5a)               568 and 2,563    527 and 3,843
-                                            cycles           cycles
-=========================================== ================ ================
+=========================================== ================= ====================
+Result (seed 1)                             ``code_slot``     ``code_slot_random``
+=========================================== ================= ====================
+window checks (E1, E5a)                     1,980,595 and     2,111,280 and
+                                            2,426,247         2,291,449
+epoch wraps forward (E1, E5a)               720 and 148       1,165 and 138
+epoch wraps backward (E1, E5a)              669 and 25        1,096 and 16
+loads at chip 0 (E1, E5a)                   28 and 30         31 and 24
+loads at chip L-1 (E1, E5a)                 24 and 27         29 and 37
+code slot changes under a running E1 slot   87                110
+longest preparation (E1, E5a)               568 and 2,563     527 and 3,843
+                                            cycles            cycles
+=========================================== ================= ====================
 
 Not covered here: the slots inside a correlator engine, the acquisition
 reader, and a configuration change under a running channel (the slot does

@@ -1,5 +1,5 @@
 # Unit tests of kg_code: code memory arbiters and host map, slot replica
-TESTS += code_mem code_slot
+TESTS += code_mem code_slot code_mem_random code_slot_random
 
 CODE_BUILD := $(BUILD)/code
 CODE_RTL := rtl/pkg/kg_pkg.sv rtl/common/kg_ram_sp.sv $(shell cat rtl/code/kg_code.f)
@@ -7,31 +7,33 @@ CODE_RTL := rtl/pkg/kg_pkg.sv rtl/common/kg_ram_sp.sv $(shell cat rtl/code/kg_co
 CODE_RTL_RANDOM := $(filter-out rtl/code/kg_code_arb.sv,$(CODE_RTL)) dv/tb/code/tb_code_arb_random.sv \
 	+define+CODE_ARB_RANDOM
 
-.PHONY: test-code_mem test-code_slot
+.PHONY: test-code_mem test-code_slot test-code_mem_random test-code_slot_random
 
-# Shipped size (65 code readers) and the two-engine size (9 code readers),
-# then the shipped size with random grant latency
+# Shipped size (65 code readers) and the two-engine size (9 code readers)
 test-code_mem:
 	$(VERILATOR) $(VL_SHORT_FLAGS) $(VL_UNGROUPED) --top-module tb_code_mem --Mdir $(CODE_BUILD)/mem \
 		$(CODE_RTL) dv/tb/code/tb_code_mem.sv -o tb_code_mem
 	$(VERILATOR) $(VL_SHORT_FLAGS) $(VL_UNGROUPED) --top-module tb_code_mem --Mdir $(CODE_BUILD)/mem_small \
 		-GNumReaders=9 -GNumSecReaders=8 $(CODE_RTL) dv/tb/code/tb_code_mem.sv -o tb_code_mem
-	$(VERILATOR) $(VL_SHORT_FLAGS) $(VL_UNGROUPED) --top-module tb_code_mem --Mdir $(CODE_BUILD)/mem_random \
-		$(CODE_RTL_RANDOM) dv/tb/code/tb_code_mem.sv -o tb_code_mem
 	$(CODE_BUILD)/mem/tb_code_mem $(VL_RUN_FLAGS) | tee $(CODE_BUILD)/mem/run.log
 	$(CODE_BUILD)/mem_small/tb_code_mem $(VL_RUN_FLAGS) | tee $(CODE_BUILD)/mem_small/run.log
-	$(CODE_BUILD)/mem_random/tb_code_mem $(VL_RUN_FLAGS) | tee $(CODE_BUILD)/mem_random/run.log
 	grep -q "^PASS tb_code_mem" $(CODE_BUILD)/mem/run.log
 	grep -q "^PASS tb_code_mem" $(CODE_BUILD)/mem_small/run.log
+
+test-code_mem_random:
+	$(VERILATOR) $(VL_SHORT_FLAGS) $(VL_UNGROUPED) --top-module tb_code_mem --Mdir $(CODE_BUILD)/mem_random \
+		$(CODE_RTL_RANDOM) dv/tb/code/tb_code_mem.sv -o tb_code_mem
+	$(CODE_BUILD)/mem_random/tb_code_mem $(VL_RUN_FLAGS) | tee $(CODE_BUILD)/mem_random/run.log
 	grep -q "^PASS tb_code_mem" $(CODE_BUILD)/mem_random/run.log
 
-# Shipped arbiter, then random grant latency
 test-code_slot:
 	$(VERILATOR) $(VL_TEST_FLAGS) $(VL_UNGROUPED) --top-module tb_code_slot --Mdir $(CODE_BUILD)/slot \
 		$(CODE_RTL) dv/tb/code/tb_code_slot.sv -o tb_code_slot
+	$(CODE_BUILD)/slot/tb_code_slot $(VL_RUN_FLAGS) | tee $(CODE_BUILD)/slot/run.log
+	grep -q "^PASS tb_code_slot" $(CODE_BUILD)/slot/run.log
+
+test-code_slot_random:
 	$(VERILATOR) $(VL_TEST_FLAGS) $(VL_UNGROUPED) --top-module tb_code_slot --Mdir $(CODE_BUILD)/slot_random \
 		$(CODE_RTL_RANDOM) dv/tb/code/tb_code_slot.sv -o tb_code_slot
-	$(CODE_BUILD)/slot/tb_code_slot $(VL_RUN_FLAGS) | tee $(CODE_BUILD)/slot/run.log
 	$(CODE_BUILD)/slot_random/tb_code_slot $(VL_RUN_FLAGS) | tee $(CODE_BUILD)/slot_random/run.log
-	grep -q "^PASS tb_code_slot" $(CODE_BUILD)/slot/run.log
 	grep -q "^PASS tb_code_slot" $(CODE_BUILD)/slot_random/run.log
