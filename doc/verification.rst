@@ -2735,9 +2735,9 @@ done, so any change of grant timing could show it. ``code_mem_random`` and
 ``code_slot_random`` run the two code tests with a testbench arbiter that
 draws each grant latency at random from 1 to 8G (see the kg_code section,
 Verification). On the reader before the fix, ``code_slot_random`` failed
-with 53 errors (seed 1, each printed one an empty window at a word boundary), and
-``code_slot`` with 47 on the arbiter with candidate registers. The
-arbiter's times in the table come from its proof alone
+with 53 errors (seed 1, each printed one an empty window at a word
+boundary), and ``code_slot`` with 47 on the arbiter with candidate
+registers. The arbiter's times in the table come from its proof alone
 (``dv/scripts/formal.sh kg_code_arb``, the script of ``make formal``), run
 on a loaded machine.
 
