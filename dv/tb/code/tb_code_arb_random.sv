@@ -1,12 +1,9 @@
-// Testbench stand-in for kg_code_arb with a random grant latency per request
+// Testbench stand-in for kg_code_arb with a random grant latency per request,
+// compiled in its place by code_mem_random and code_slot_random
 //
-// The random-latency builds of code_mem and code_slot compile this file in
-// place of rtl/code/kg_code_arb.sv. A request raised in cycle t is given a
-// grant cycle drawn at random from the free cycles of t+1 to t+Bound, so every
-// latency from one cycle to the specification's bound occurs and the grants
-// of different requesters fall in every order. At most NumReq-1 other
-// requests hold a reserved cycle, so a free one always exists while NumReq
-// is at most Bound.
+// A request raised in cycle t gets a grant cycle drawn from the cycles of t+1
+// to t+Bound that no other request holds. At most NumReq-1 other requests
+// hold one, so a free cycle always exists while NumReq is at most Bound.
 module kg_code_arb #(
     parameter int unsigned NumReq = 66,
     parameter int unsigned GroupSize = 8,
