@@ -213,9 +213,9 @@ The reader makes one read at a time, running entries before prepared ones and
 pilot before data. A word pair takes two reads, at most 2 x (72 + 3) cycles at
 the shipped size, so the running pair keeps up with any code rate below 0.75
 chip per tick, far above the E1 rate of about 0.043 chip per tick. A
-preparation takes four reads. ``make test-code_slot`` measured at most 568
+preparation takes four reads. ``make test-code_slot`` measured at most 569
 cycles from ``prep_valid`` to ``prep_done`` with both arbiters fully loaded
-(527 in ``make test-code_slot_random``).
+(535 in ``make test-code_slot_random``).
 That figure includes a refill of the running pair, because a slot that has
 been stopped and given a new code slot still counts as running and reads the
 words of its old position for the new slot.
@@ -318,13 +318,17 @@ Test                 What it checks
                      two groups of four sharing a seek as in an engine) on
                      a shipped-size code memory with random codes, secondary codes,
                      tap masks and seeds; steps at about 23.5 and 2.35 ticks per chip,
-                     steps back (random ones at least 1,000 cycles apart),
-                     secondary index jumps, loads at chip 0, L-1, near the
-                     end and near word boundaries, loads over running channels, loads
-                     with a step; the other 57 readers idle for half the run and
-                     flooding both arbiters for the other half; a reset in mid-run.
+                     steps back (a quarter of them followed by a second one in
+                     the next tick), secondary index jumps, loads at chip 0, L-1,
+                     near the end and near word boundaries, loads over running
+                     channels, loads with a step; the other 57 readers idle for half
+                     the run and flooding both arbiters for the other half; a reset
+                     in mid-run.
                      In every slot cycle of an active slot, ``window_ok`` must be high
                      and all seven outputs must equal the testbench's reference.
+                     After a code slot change or a second step back within 1,000
+                     cycles of the first, ``window_ok`` may be low until it first
+                     rises again, which must come within 20,000 cycles.
 ``code_mem_random``  ``code_mem`` at the shipped size with random grant latency
 ``code_slot_random`` ``code_slot`` with random grant latency
 ==================== ==================================================================
@@ -344,14 +348,15 @@ checked against a plain forward sequence.
 =========================================== ================= ====================
 Result (seed 1)                             ``code_slot``     ``code_slot_random``
 =========================================== ================= ====================
-window checks (E1, E5a)                     1,980,595 and     2,111,280 and
-                                            2,426,247         2,291,449
-epoch wraps forward (E1, E5a)               720 and 148       1,165 and 138
-epoch wraps backward (E1, E5a)              669 and 25        1,096 and 16
-loads at chip 0 (E1, E5a)                   28 and 30         31 and 24
-loads at chip L-1 (E1, E5a)                 24 and 27         29 and 37
-code slot changes under a running E1 slot   87                110
-longest preparation (E1, E5a)               568 and 2,563     527 and 3,843
+window checks (E1, E5a)                     2,636,686 and     1,984,414 and
+                                            1,760,035         2,414,593
+epoch wraps forward (E1, E5a)               915 and 104       868 and 162
+epoch wraps backward (E1, E5a)              851 and 16        814 and 36
+loads at chip 0 (E1, E5a)                   37 and 23         26 and 16
+loads at chip L-1 (E1, E5a)                 35 and 18         23 and 24
+code slot changes under a running E1 slot   113               99
+E1 second steps back at a word edge         6                 7
+longest preparation (E1, E5a)               569 and 3,842     535 and 3,843
                                             cycles            cycles
 =========================================== ================= ====================
 

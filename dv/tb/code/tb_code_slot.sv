@@ -15,8 +15,8 @@ module tb_code_slot;
   localparam int unsigned RunCycles = 2_000_000;
   // Steps back come from code slews, at least a dump apart. A second step back
   // within the re-read of the word that the first one left (two reads, each
-  // within the arbiter bound) may lower window_ok, so random steps back keep
-  // this distance.
+  // within the arbiter bound) may lower window_ok until that word is in, so a
+  // step back within this distance of the last one starts a settling time.
   localparam longint StepBackGap = 1000;
 
   // Slots sit in different arbiter groups, one per group
@@ -326,6 +326,9 @@ module tb_code_slot;
   longint idle_until[NumSlots];
   longint stop_at[NumSlots];
   longint back_at[NumSlots];
+  bit back_again[NumSlots];
+  longint quick_backs;
+  longint quick_backs_boundary;
   bit prep_pending[NumSlots];
   bit prep_seen_done[NumSlots];
   int pending_chip[NumSlots];
@@ -353,11 +356,14 @@ module tb_code_slot;
   bit keep_config;
   longint kept_config_loads;
 
-  // A code slot changed under a running E1 slot: the window may be invalid
-  // until the new words are read, and once valid it must show the new code
+  // A code slot changed under a running E1 slot, or a second step back came
+  // soon after the first: the window may be invalid until the words are
+  // read, and once valid it must be right
   bit settling[NumSlots];
+  bit settle_back[NumSlots];
   longint settle_start[NumSlots];
   longint slot_changes_settled;
+  longint backs_settled;
 
   function automatic int pick_chip(input kg_band_e band);
     int length;
@@ -448,14 +454,18 @@ module tb_code_slot;
     if (settling[slot]) begin
       if (!window_ok[slot]) begin
         if (cycle - settle_start[slot] > 20_000) begin
-          fail($sformatf("slot %0d window still invalid 20,000 cycles after a code slot change",
-                         slot));
+          fail($sformatf(
+               "slot %0d window still invalid 20,000 cycles after a %s",
+               slot,
+               settle_back[slot] ? "second step back" : "code slot change"
+               ));
           settling[slot] = 1'b0;
         end
         return;
       end
       settling[slot] = 1'b0;
-      slot_changes_settled++;
+      if (settle_back[slot]) backs_settled++;
+      else slot_changes_settled++;
     end
     if (!window_ok[slot]) begin
       fail($sformatf("slot %0d window_ok low while active at chip %0d", slot, ref_chip_index[slot]
@@ -511,6 +521,7 @@ module tb_code_slot;
         idle_until[slot] = 0;
         settling[slot] = 1'b0;
         back_at[slot] = 0;
+        back_again[slot] = 1'b0;
       end
     end else begin
       prep_valid = '0;
@@ -576,14 +587,26 @@ module tb_code_slot;
                 if (next_acc >= 64'h1_0000_0000) begin
                   step[slot] = 1'b1;
                   move_forward(slot);
-                end else if (($urandom_range(
+                end else if ($urandom_range(
                         2999
-                    ) == 0 && cycle - back_at[slot] >= StepBackGap) ||
-                        (ref_chip_index[slot] == 0 && $urandom_range(
+                    ) == 0 || back_again[slot] || (ref_chip_index[slot] == 0 && $urandom_range(
                         9
                     ) == 0)) begin
+                  // A quarter of the steps back get a second one in the slot's next cycle
+                  if (cycle - back_at[slot] < StepBackGap) begin
+                    quick_backs++;
+                    if (cfg[slot].band == BandE1 && ref_chip_index[slot] % 32 == 1) begin
+                      quick_backs_boundary++;
+                    end
+                    if (!settling[slot]) begin
+                      settling[slot] = 1'b1;
+                      settle_back[slot] = 1'b1;
+                      settle_start[slot] = cycle;
+                    end
+                  end
+                  back_again[slot] = !back_again[slot] && $urandom_range(3) == 0;
+                  back_at[slot] = cycle;
                   step_back[slot] = 1'b1;
-                  back_at[slot]   = cycle;
                   move_back(slot);
                   steps_back++;
                 end else if (cfg[slot].sec_len_pilot != 0 && $urandom_range(19999) == 0) begin
@@ -603,6 +626,7 @@ module tb_code_slot;
                              && $urandom_range(20_000) == 0) begin
                   cfg[slot].code_slot = cfg[slot].code_slot + CodeSlotW'($urandom_range(31, 1));
                   settling[slot] = 1'b1;
+                  settle_back[slot] = 1'b0;
                   settle_start[slot] = cycle;
                 end
               end
@@ -666,6 +690,9 @@ module tb_code_slot;
     keep_config = 1'b0;
     kept_config_loads = 0;
     slot_changes_settled = 0;
+    backs_settled = 0;
+    quick_backs = 0;
+    quick_backs_boundary = 0;
     for (int band = 0; band < 2; band++) begin
       wraps_forward[band] = 0;
       wraps_back[band] = 0;
@@ -758,13 +785,16 @@ module tb_code_slot;
              prep_cycles_max[1]);
     $display("loads after the secondary RAM rewrite, configuration kept %0d", kept_config_loads);
     $display("code slot changes under a running E1 slot, settled %0d", slot_changes_settled);
+    $display("second steps back soon after the first %0d (E1 across a word %0d), settled %0d",
+             quick_backs, quick_backs_boundary, backs_settled);
 
     // A run that missed a case has not tested it
     if (e1_checks == 0 || e5_checks == 0 || wraps_forward[0] == 0 || wraps_forward[1] == 0
         || wraps_back[0] == 0 || wraps_back[1] == 0 || loads_at_first[0] == 0
         || loads_at_first[1] == 0 || loads_at_last[0] == 0 || loads_at_last[1] == 0
         || loads_with_move == 0 || loads_while_active == 0 || sec_jumps == 0
-        || kept_config_loads == 0 || slot_changes_settled == 0) begin
+        || kept_config_loads == 0 || slot_changes_settled == 0 || quick_backs_boundary == 0
+        || backs_settled == 0) begin
       fail("a required case was not reached");
     end
 
