@@ -2459,9 +2459,12 @@ Row   Disposition             Reason
                               the new words.
 90    proven equivalent       A loop of kg_code_seek that runs one LFSR past
                               the last writes nothing.
-95    killed by a new test    ``code_slot`` now changes the code slot under a
-                              running E1 slot and checks every chip once the
-                              window is valid again.
+95    killed by a new test    ``code_slot`` now follows a quarter of its steps
+                              back with a second one in the next tick and
+                              checks every chip once the window is valid
+                              again. Its code slot changes under a running E1
+                              slot killed the row until the reader kept the
+                              window low through the whole refill.
 114   proven equivalent       kg_coh_sync's ``busy`` feeds only an assertion
                               of kg_coh.
 161   killed by a new test    ``fe_unit`` now reads the start words of the
