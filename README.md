@@ -130,7 +130,7 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | AGC target against the loss, one tone at 40 dB | 18.41 dB at 100/4096 and at 205/4096 (the same gain sequence), default kept at 205/4096 | `make test-top_cw_agc_sweep` (outside CI, two targets run) |
 | Highest tone level within 1 dB, AGC in the loop | 15 dB over the noise (0.29 dB), not 20 dB (1.61 dB); 17 dB not run | `make test-top_cw_agc_sweep` (outside CI, two levels run) |
 | Code RAM arbiter wait, 66 requesters | 72 cycles worst, equal to its bound | `make test-code_mem` |
-| Slot replica windows with every grant latency from 1 to 72 cycles drawn at random | 4,399,007 window checks right, every active window valid | `make test-code_slot_random` |
+| Slot replica windows with every grant latency from 1 to 72 cycles drawn at random | 4,399,007 window checks, none wrong, none invalid outside the settling times of the kg_code section | `make test-code_slot_random` |
 | Blanking against the Python front-end model | 18,490 released samples equal, hand-worked runs in 8 pattern periods and after a reset in mid-pulse | `make test-fe_blank` |
 | AGC after a 10 dB step (0.75 dB per gain step, windows of 2^11 ticks) | settled in 13 windows against 15 | `make test-fe_blank` |
 | AGC with a CW tone, and with blanked pulses (duty 0.0922) | mean gain 38.2 and 47.0, expected 38 and 47 | `make test-fe_blank` |
