@@ -13,6 +13,11 @@ module tb_code_slot;
   // A request can wait for the seeks of the three other slots of its group
   localparam int unsigned SeekBound = SlotsPerEngine * 1282;
   localparam int unsigned RunCycles = 2_000_000;
+  // Steps back come from code slews, at least a dump apart. A second step back
+  // within the re-read of the word that the first one left (two reads, each
+  // within the arbiter bound) may lower window_ok until that word is in, so a
+  // step back within this distance of the last one starts a settling time.
+  localparam longint StepBackGap = 1000;
 
   // Slots sit in different arbiter groups, one per group
   localparam int unsigned SlotIds[NumSlots] = '{0, 9, 18, 27, 36, 45, 54, 63};
@@ -320,6 +325,10 @@ module tb_code_slot;
   longint prep_at[NumSlots];
   longint idle_until[NumSlots];
   longint stop_at[NumSlots];
+  longint back_at[NumSlots];
+  bit back_again[NumSlots];
+  longint quick_backs;
+  longint quick_backs_boundary;
   bit prep_pending[NumSlots];
   bit prep_seen_done[NumSlots];
   int pending_chip[NumSlots];
@@ -347,11 +356,14 @@ module tb_code_slot;
   bit keep_config;
   longint kept_config_loads;
 
-  // A code slot changed under a running E1 slot: the window may be invalid
-  // until the new words are read, and once valid it must show the new code
+  // A code slot changed under a running E1 slot, or a second step back came
+  // soon after the first: the window may be invalid until the words are
+  // read, and once valid it must be right
   bit settling[NumSlots];
+  bit settle_back[NumSlots];
   longint settle_start[NumSlots];
   longint slot_changes_settled;
+  longint backs_settled;
 
   function automatic int pick_chip(input kg_band_e band);
     int length;
@@ -442,14 +454,18 @@ module tb_code_slot;
     if (settling[slot]) begin
       if (!window_ok[slot]) begin
         if (cycle - settle_start[slot] > 20_000) begin
-          fail($sformatf("slot %0d window still invalid 20,000 cycles after a code slot change",
-                         slot));
+          fail($sformatf(
+               "slot %0d window still invalid 20,000 cycles after a %s",
+               slot,
+               settle_back[slot] ? "second step back" : "code slot change"
+               ));
           settling[slot] = 1'b0;
         end
         return;
       end
       settling[slot] = 1'b0;
-      slot_changes_settled++;
+      if (settle_back[slot]) backs_settled++;
+      else slot_changes_settled++;
     end
     if (!window_ok[slot]) begin
       fail($sformatf("slot %0d window_ok low while active at chip %0d", slot, ref_chip_index[slot]
@@ -504,6 +520,8 @@ module tb_code_slot;
         prep_pending[slot] = 1'b0;
         idle_until[slot] = 0;
         settling[slot] = 1'b0;
+        back_at[slot] = 0;
+        back_again[slot] = 1'b0;
       end
     end else begin
       prep_valid = '0;
@@ -571,9 +589,23 @@ module tb_code_slot;
                   move_forward(slot);
                 end else if ($urandom_range(
                         2999
-                    ) == 0 || (ref_chip_index[slot] == 0 && $urandom_range(
+                    ) == 0 || back_again[slot] || (ref_chip_index[slot] == 0 && $urandom_range(
                         9
                     ) == 0)) begin
+                  // A quarter of the steps back get a second one in the slot's next cycle
+                  if (cycle - back_at[slot] < StepBackGap) begin
+                    quick_backs++;
+                    if (cfg[slot].band == BandE1 && ref_chip_index[slot] % 32 == 1) begin
+                      quick_backs_boundary++;
+                    end
+                    if (!settling[slot]) begin
+                      settling[slot] = 1'b1;
+                      settle_back[slot] = 1'b1;
+                      settle_start[slot] = cycle;
+                    end
+                  end
+                  back_again[slot] = !back_again[slot] && $urandom_range(3) == 0;
+                  back_at[slot] = cycle;
                   step_back[slot] = 1'b1;
                   move_back(slot);
                   steps_back++;
@@ -594,6 +626,7 @@ module tb_code_slot;
                              && $urandom_range(20_000) == 0) begin
                   cfg[slot].code_slot = cfg[slot].code_slot + CodeSlotW'($urandom_range(31, 1));
                   settling[slot] = 1'b1;
+                  settle_back[slot] = 1'b0;
                   settle_start[slot] = cycle;
                 end
               end
@@ -657,6 +690,9 @@ module tb_code_slot;
     keep_config = 1'b0;
     kept_config_loads = 0;
     slot_changes_settled = 0;
+    backs_settled = 0;
+    quick_backs = 0;
+    quick_backs_boundary = 0;
     for (int band = 0; band < 2; band++) begin
       wraps_forward[band] = 0;
       wraps_back[band] = 0;
@@ -749,15 +785,31 @@ module tb_code_slot;
              prep_cycles_max[1]);
     $display("loads after the secondary RAM rewrite, configuration kept %0d", kept_config_loads);
     $display("code slot changes under a running E1 slot, settled %0d", slot_changes_settled);
+    $display("second steps back soon after the first %0d (E1 across a word %0d), settled %0d",
+             quick_backs, quick_backs_boundary, backs_settled);
 
     // A run that missed a case has not tested it
     if (e1_checks == 0 || e5_checks == 0 || wraps_forward[0] == 0 || wraps_forward[1] == 0
         || wraps_back[0] == 0 || wraps_back[1] == 0 || loads_at_first[0] == 0
         || loads_at_first[1] == 0 || loads_at_last[0] == 0 || loads_at_last[1] == 0
         || loads_with_move == 0 || loads_while_active == 0 || sec_jumps == 0
-        || kept_config_loads == 0 || slot_changes_settled == 0) begin
+        || kept_config_loads == 0 || slot_changes_settled == 0 || quick_backs_boundary == 0
+        || backs_settled == 0) begin
       fail("a required case was not reached");
     end
+
+`ifdef CODE_ARB_RANDOM
+    // The random arbiter must have drawn every latency up to its bound
+    if (u_mem.u_code_arb.latencies_missing() != 0 || u_mem.u_sec_arb.latencies_missing() != 0) begin
+      fail($sformatf(
+           "random arbiter left %0d code and %0d secondary latencies undrawn",
+           u_mem.u_code_arb.latencies_missing(),
+           u_mem.u_sec_arb.latencies_missing()
+           ));
+    end else begin
+      $display("random arbiter: every grant latency from 1 cycle to the bound drawn");
+    end
+`endif
 
     if (errors == 0) begin
       $display("PASS tb_code_slot");
@@ -768,7 +820,9 @@ module tb_code_slot;
   end
 
   initial begin
-    repeat (RunCycles + RunCycles / 8 + 200_000) @(posedge clk);
+    // Host writes of the whole RAM image take up to the bound each
+    repeat (RunCycles + RunCycles / 8 + 200_000 + 100 * ((1 << CodeAddrW) + 2 * (1 << SecAddrW)))
+    @(posedge clk);
     $display("FAIL tb_code_slot: watchdog");
     $finish;
   end
