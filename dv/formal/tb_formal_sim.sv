@@ -13,6 +13,7 @@ module tb_formal_sim;
   logic arb_rst_n = 1'b0;
   logic nco_rst_n = 1'b0;
   logic ring_rst_n = 1'b0;
+  logic cmd_rst_n = 1'b0;
 
   // FIFO
   logic [3:0] fifo_in_data;
@@ -106,6 +107,21 @@ module tb_formal_sim;
       .coal_time (ring_coal_time)
   );
 
+  // Command router of four channels, with commands to channels beyond them
+  kg_nco_cmd_t cmd_src_cmd[5];
+  logic [4:0] cmd_src_valid;
+  logic cmd_bus_accept;
+
+  kg_corr_cmd_formal #(
+      .NumChan(4)
+  ) u_cmd (
+      .clk       (clk),
+      .rst_n     (cmd_rst_n),
+      .src_cmd   (cmd_src_cmd),
+      .src_valid (cmd_src_valid),
+      .bus_accept(cmd_bus_accept)
+  );
+
   int cycle = 0;
   int fifo_pops = 0;
   int axil_writes = 0;
@@ -118,6 +134,9 @@ module tb_formal_sim;
   int nco_stops = 0;
   int nco_stale = 0;
   int nco_advances = 0;
+  int cmd_grants = 0;
+  int cmd_drops = 0;
+  int cmd_long_waits = 0;
 
   initial begin
     fifo_in_valid = 1'b0;
@@ -140,6 +159,9 @@ module tb_formal_sim;
     nco_cmd_valid = 1'b0;
     nco_cmd = '0;
     nco_prep_done = 1'b0;
+    cmd_src_cmd = '{default: '0};
+    cmd_src_valid = '0;
+    cmd_bus_accept = 1'b0;
   end
 
   always @(posedge clk) begin
@@ -155,6 +177,10 @@ module tb_formal_sim;
     if (nco_rst_n && u_nco.check && u_nco.d_stop && u_nco.prev_active) nco_stops <= nco_stops + 1;
     if (nco_rst_n) nco_stale <= nco_stale + int'(u_nco.stale_count);
     if (nco_rst_n && u_nco.check_advance && u_nco.prev_active) nco_advances <= nco_advances + 1;
+    if (cmd_rst_n && u_cmd.granted) cmd_grants <= cmd_grants + 1;
+    if (cmd_rst_n && u_cmd.drop) cmd_drops <= cmd_drops + 1;
+    if (cmd_rst_n && u_cmd.granted && u_cmd.age[u_cmd.grant_model] >= 5'd12)
+      cmd_long_waits <= cmd_long_waits + 1;
   end
 
   // Stimulus between the clock edges, within the harness assumptions
@@ -165,6 +191,7 @@ module tb_formal_sim;
     arb_rst_n <= (cycle >= 3) && ($urandom_range(4999) != 0);
     nco_rst_n <= (cycle >= 3) && ($urandom_range(4999) != 0);
     ring_rst_n <= (cycle >= 3) && ($urandom_range(4999) != 0);
+    cmd_rst_n <= (cycle >= 3) && ($urandom_range(4999) != 0);
 
     fifo_in_valid <= $urandom_range(2) != 0;
     fifo_in_data <= 4'($urandom);
@@ -208,6 +235,17 @@ module tb_formal_sim;
     ring_coal_count <= 16'($urandom_range(3));
     ring_coal_time <= 32'($urandom_range(20));
 
+    // Router sources hold a command until it is taken, and the bus lands a
+    // command within four cycles
+    for (int k = 0; k < 5; k++) begin
+      if (!u_cmd.waited[k] || !cmd_rst_n) begin
+        cmd_src_valid[k] <= $urandom_range(2) == 0;
+        cmd_src_cmd[k] <= random_nco_cmd(TickW'($urandom), GenW'($urandom));
+        cmd_src_cmd[k].chan <= ChanW'($urandom_range(5));
+      end
+    end
+    cmd_bus_accept <= u_cmd.bus_valid && !u_cmd.bus_void
+        && (u_cmd.bus_age == 2'd3 || $urandom_range(2) == 0);
     // Commands near the sample tick, mostly of the slot's own generation
     nco_sample_valid <= $urandom_range(7) != 0;
     nco_tick_gap <= ($urandom_range(7) == 0) ? 4'($urandom) : 4'd0;
@@ -258,6 +296,12 @@ module tb_formal_sim;
         || nco_advances < 1000 || nco_rates < 1000 || nco_loads < 1000 || nco_stops < 1000
         || nco_stale < 1000 || ring_data < 1000 || ring_heads < 1000) begin
       $display("FAIL tb_formal_sim: too little traffic");
+      $fatal(1);
+    end
+    $display("Command router: %0d commands taken, %0d dropped, %0d after a wait of 12 cycles or more",
+             cmd_grants, cmd_drops, cmd_long_waits);
+    if (cmd_grants < 1000 || cmd_drops < 100 || cmd_long_waits < 100) begin
+      $display("FAIL tb_formal_sim: too little router traffic");
       $fatal(1);
     end
     $display("PASS tb_formal_sim");
