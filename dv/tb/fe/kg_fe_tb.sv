@@ -1498,10 +1498,12 @@ module kg_fe_tb;
       if (log_fd == 0) fail($sformatf("cannot open %s", log_name));
       notch_part = 1'b1;
       // E1: one tone at 1.5 MHz that moves 80 kHz in 30,000 samples, E5a: two
-      // tones, 1.5 MHz at 4 steps and -3.1 MHz at 3 steps
+      // tones, 1.5 MHz at 5 steps and -3.1 MHz at 1 step. The second tone is
+      // kept weak so that the first E5a notch can remove the 9.03 dB its
+      // depth of 3 asks for and raise a convergence event.
       tone_freq = '{'{0.0625, 0.0}, '{0.0625, -0.129167}};
       tone_drift = '{'{1.1e-7, 0.0}, '{0.0, 0.0}};
-      tone_level = '{'{5.0, 0.0}, '{4.0, 3.0}};
+      tone_level = '{'{5.0, 0.0}, '{5.0, 1.0}};
       noise_sigma = 0.8;
       codes = CodesTones;
       drop_pct = 1;
