@@ -1,6 +1,8 @@
-// Proof harness of kg_host_ring: one enabled run, a write master that grants,
-// takes beats and answers OKAY in issue order, and a host that moves its tail
-// only over published records. Every property is a named wire, asserted below
+// Proof harness of kg_host_ring: a write master that grants, takes beats and
+// answers in issue order, and a host that moves its tail only over published
+// records and may clear and set the enable at any time. The proof script
+// either fixes the enable and every response to OKAY (one run) or leaves both
+// free (errors and restarts). Every property is a named wire, asserted below
 // for simulation and added by the proof script, because the proof reads
 // kg_host_ring without its own assertions.
 module kg_host_ring_formal
@@ -8,12 +10,14 @@ module kg_host_ring_formal
 #(
     parameter int unsigned RecBeats  = 4,
     parameter int unsigned FifoDepth = 8,
-    parameter int unsigned BatchMax  = 4
+    parameter int unsigned BatchMax  = 4,
+    parameter bit          OneRun    = 1'b1
 ) (
     input logic                         clk,
     input logic                         rst_n,
     input logic [RecBeats*AxiDataW-1:0] in_rec,
     input logic                         in_valid,
+    input logic                         enable,
     input logic [                 31:0] base,
     input logic [                 15:0] size,
     input logic [                 31:0] head_addr,
@@ -21,6 +25,7 @@ module kg_host_ring_formal
     input logic                         req_grant,
     input logic                         beat_pop,
     input logic                         done_valid,
+    input logic [                  1:0] done_resp,
     input logic [                 15:0] coal_count,
     input logic [                 31:0] coal_time
 );
@@ -65,7 +70,7 @@ module kg_host_ring_formal
       .in_valid       (in_valid),
       .in_ready       (in_ready),
       .in_lost        (1'b0),
-      .enable         (1'b1),
+      .enable         (enable),
       .base           (base),
       .size           (size),
       .head_addr      (head_addr),
@@ -98,7 +103,7 @@ module kg_host_ring_formal
       .done_head      (q_head_kind[0]),
       .done_records   (q_records[0]),
       .done_head_value(q_head_value[0]),
-      .done_resp      (2'b00)
+      .done_resp      (done_resp)
   );
 
   logic first = 1'b1;
@@ -127,6 +132,12 @@ module kg_host_ring_formal
   m_setup_legal :
   assume property (@(posedge clk) q_setup_legal);
 
+  // One run: enabled throughout and every write answered OKAY
+  (* keep *) logic q_enable_fixed;
+  (* keep *) logic q_resp_okay;
+  assign q_enable_fixed = enable;
+  assign q_resp_okay = !done_valid || done_resp == RespOkay;
+
   // Record contents play no part in the pointers
   (* keep *) logic q_records_zero;
   assign q_records_zero = in_rec == '0;
@@ -134,7 +145,7 @@ module kg_host_ring_formal
   assume property (@(posedge clk) q_records_zero);
 
   // Master: grants only with room, takes offered beats of granted bursts
-  // only, answers a data write once its beats have gone
+  // and drops only, answers a data write once its beats have gone
   logic grant, is_head_grant;
   logic [8:0] beats_issued;
   assign grant = req_valid && req_grant;
@@ -147,7 +158,7 @@ module kg_host_ring_formal
   (* keep *)logic q_done_ready;
   assign q_grant_room = !rst_n || q_count < 3'(Outstanding) || !req_grant;
   assign q_pop_offered = !rst_n || !beat_pop || (beat_valid
-      && beats_issued + ((grant && req_kind == 2'd0) ? 9'(req_beats) : 9'd0) != beats_popped);
+      && beats_issued + ((grant && req_kind != 2'd1) ? 9'(req_beats) : 9'd0) != beats_popped);
   assign q_done_ready = !rst_n || !done_valid || (q_count != '0 && !beats_past_need[8]);
   m_grant_room :
   assume property (@(posedge clk) q_grant_room);
@@ -174,7 +185,8 @@ module kg_host_ring_formal
         end
         count = count - 3'd1;
       end
-      if (grant) begin
+      if (grant && req_kind == 2'd2) beats_issued <= beats_issued + 9'(req_beats);
+      if (grant && req_kind != 2'd2) begin
         q_head_kind[count] <= (req_kind == 2'd1);
         q_records[count] <= req_records;
         q_head_value[count] <= req_head;
@@ -188,9 +200,18 @@ module kg_host_ring_formal
     end
   end
 
-  // Ring bookkeeping: next index written, records answered, head in memory
+  // Ring bookkeeping: next index written, records answered OKAY before the
+  // first error, head in memory, and the run's error state. A restart starts
+  // the ring over at index 0 with head and tail 0.
   logic seen_head;
   logic [4:0] data_outstanding;
+  logic failed;
+  logic [1:0] failed_resp;
+  logic [1:0] data_after_error;
+  logic done_error;
+  logic restart;
+  assign done_error = done_valid && done_resp != RespOkay;
+  assign restart = dut.restart_apply;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       next_index <= '0;
@@ -199,7 +220,25 @@ module kg_host_ring_formal
       seen_head <= 1'b0;
       data_outstanding <= '0;
       tail <= '0;
+      failed <= 1'b0;
+      failed_resp <= RespOkay;
+      data_after_error <= '0;
+    end else if (restart) begin
+      next_index <= '0;
+      acked_index <= '0;
+      memory_head <= '0;
+      seen_head <= 1'b0;
+      data_outstanding <= '0;
+      tail <= '0;
+      failed <= 1'b0;
+      failed_resp <= RespOkay;
+      data_after_error <= '0;
     end else begin
+      if (done_error && !failed) failed_resp <= done_resp;
+      if (done_error) failed <= 1'b1;
+      if (failed && grant && req_kind == 2'd0 && data_after_error != '1) begin
+        data_after_error <= data_after_error + 2'd1;
+      end
       if (grant && req_kind == 2'd0) begin
         next_index <= (next_index + 16'(req_records) >= size) ? next_index + 16'(req_records) - size
                                                              : next_index + 16'(req_records);
@@ -207,11 +246,11 @@ module kg_host_ring_formal
       if (grant && req_kind == 2'd1) seen_head <= 1'b1;
       data_outstanding <= data_outstanding + 5'(grant && req_kind == 2'd0)
           - 5'(done_valid && !q_head_kind[0]);
-      if (done_valid && !q_head_kind[0]) begin
+      if (done_valid && !q_head_kind[0] && !done_error && !failed) begin
         acked_index <= (acked_index + 16'(q_records[0]) >= size) ? acked_index + 16'(q_records[0]) - size
                                                                  : acked_index + 16'(q_records[0]);
       end
-      if (done_valid && q_head_kind[0]) memory_head <= q_head_value[0];
+      if (done_valid && q_head_kind[0] && !done_error) memory_head <= q_head_value[0];
 
       // The host reads up to the head word in memory
       if (tail_step <= ((memory_head >= tail) ? memory_head - tail : memory_head + size - tail)) begin
@@ -246,6 +285,83 @@ module kg_host_ring_formal
       && req_addr == {head_addr[31:3], 3'b000});
   assign p_no_drop_kind = !grant || req_kind != 2'd2;
 
+  // Records are dropped only while the ring is not running
+  (* keep *)logic p_drop_stopped;
+  assign p_drop_stopped = !(grant && req_kind == 2'd2) || !running;
+
+  // Errors: the halt shows the first error response, no head write follows
+  // it, at most the one data burst already planned is still written, and
+  // records arriving while halted are dropped
+  logic arrive_halted;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) arrive_halted <= 1'b0;
+    else arrive_halted <= failed && !restart && in_valid;
+  end
+  (* keep *)logic p_halt_status;
+  (* keep *)logic p_no_head_after_error;
+  (* keep *)logic p_data_after_error;
+  (* keep *)logic p_drop_halted;
+  assign p_halt_status = halted == failed && (!failed || err_resp == failed_resp) && (!halted || !running);
+  assign p_no_head_after_error = !(failed && grant && req_kind == 2'd1);
+  assign p_data_after_error = data_after_error <= 2'd1;
+  assign p_drop_halted = (!(failed && in_valid) || in_ready) && (!arrive_halted || drop_full != '0);
+
+  // Restart: only once every write of the previous run is answered, and the
+  // ring shows running only from then on
+  logic running_q;
+  logic restart_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running_q <= 1'b0;
+      restart_q <= 1'b0;
+    end else begin
+      running_q <= running;
+      restart_q <= restart;
+    end
+  end
+  // Once the enable is clear and the busy bit has cleared, no write of the
+  // old run is issued, so software may rewrite the ring's memory
+  logic quiet;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) quiet <= 1'b0;
+    else if (restart) quiet <= 1'b0;
+    else if (!enable && !busy) quiet <= 1'b1;
+  end
+  (* keep *)logic p_restart_quiet;
+  (* keep *)logic p_running_rise;
+  (* keep *)logic p_busy_quiet;
+  assign p_restart_quiet = !restart || (q_count == '0 && !req_valid && !grant);
+  assign p_running_rise = !(running && !running_q) || restart_q;
+  assign p_busy_quiet = !(quiet && grant && req_kind != 2'd2) && (!quiet || q_count == '0);
+
+  // Reach: a data burst written after an error, and the first data burst of
+  // a run restarted after an error
+  logic restarted_after_error;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) restarted_after_error <= 1'b0;
+    else if (restart && failed) restarted_after_error <= 1'b1;
+    else if (grant && req_kind == 2'd0) restarted_after_error <= 1'b0;
+  end
+  (* keep *)logic c_data_after_error;
+  (* keep *)logic c_restart_data;
+  assign c_data_after_error = failed && grant && req_kind == 2'd0;
+  assign c_restart_data = restarted_after_error && grant && req_kind == 2'd0;
+
+  a_halt_status :
+  assert property (@(posedge clk) disable iff (!rst_n) p_halt_status);
+  a_no_head_after_error :
+  assert property (@(posedge clk) disable iff (!rst_n) p_no_head_after_error);
+  a_data_after_error :
+  assert property (@(posedge clk) disable iff (!rst_n) p_data_after_error);
+  a_drop_halted :
+  assert property (@(posedge clk) disable iff (!rst_n) p_drop_halted);
+  a_restart_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) p_restart_quiet);
+  a_busy_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) p_busy_quiet);
+  a_running_rise :
+  assert property (@(posedge clk) disable iff (!rst_n) p_running_rise);
+
   a_first_head :
   assert property (@(posedge clk) disable iff (!rst_n) p_first_head);
   a_data_in_order :
@@ -254,8 +370,8 @@ module kg_host_ring_formal
   assert property (@(posedge clk) disable iff (!rst_n) p_no_overwrite);
   a_head_after_data :
   assert property (@(posedge clk) disable iff (!rst_n) p_head_after_data);
-  a_no_drop_kind :
-  assert property (@(posedge clk) disable iff (!rst_n) p_no_drop_kind);
+  a_drop_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n) p_drop_stopped);
 
   // Helper invariants for the induction, on kg_host_ring's own registers
   function automatic logic [15:0] ring_distance(input logic [15:0] from, input logic [15:0] to,
@@ -355,17 +471,22 @@ module kg_host_ring_formal
       || (req_kind == 2'd1 && req_head == dut.done_index && req_addr == {head_addr[31:3], 3'b000}
           && dut.out_data == '0 && !dut.head_busy);
 
-  a_idle_start :
-  assert property (@(posedge clk) disable iff (!rst_n) h_idle_start);
-  a_first_head_due :
-  assert property (@(posedge clk) disable iff (!rst_n) h_first_head);
-  a_indices :
-  assert property (@(posedge clk) disable iff (!rst_n) h_indices);
-  a_queue :
-  assert property (@(posedge clk) disable iff (!rst_n) h_queue);
-  a_plan :
-  assert property (@(posedge clk) disable iff (!rst_n) h_plan);
-  a_request :
-  assert property (@(posedge clk) disable iff (!rst_n) h_request);
+  // The helper invariants hold for a single run only
+  if (OneRun) begin : g_one_run
+    a_no_drop_kind :
+    assert property (@(posedge clk) disable iff (!rst_n) p_no_drop_kind);
+    a_idle_start :
+    assert property (@(posedge clk) disable iff (!rst_n) h_idle_start);
+    a_first_head_due :
+    assert property (@(posedge clk) disable iff (!rst_n) h_first_head);
+    a_indices :
+    assert property (@(posedge clk) disable iff (!rst_n) h_indices);
+    a_queue :
+    assert property (@(posedge clk) disable iff (!rst_n) h_queue);
+    a_plan :
+    assert property (@(posedge clk) disable iff (!rst_n) h_plan);
+    a_request :
+    assert property (@(posedge clk) disable iff (!rst_n) h_request);
+  end
 
 endmodule

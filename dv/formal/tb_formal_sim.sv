@@ -96,6 +96,7 @@ module tb_formal_sim;
       .rst_n     (ring_rst_n),
       .in_rec    ('0),
       .in_valid  (ring_in_valid),
+      .enable    (1'b1),
       .base      (32'h0000_0FC0),
       .size      (16'd5),
       .head_addr (32'h0000_2000),
@@ -103,6 +104,7 @@ module tb_formal_sim;
       .req_grant (ring_req_grant),
       .beat_pop  (ring_beat_pop),
       .done_valid(ring_done_valid),
+      .done_resp (RespOkay),
       .coal_count(ring_coal_count),
       .coal_time (ring_coal_time)
   );
@@ -122,6 +124,41 @@ module tb_formal_sim;
       .bus_accept(cmd_bus_accept)
   );
 
+  // The same ring with error responses and restarts, so without the helper
+  // invariants of a single run
+  logic restart_rst_n = 1'b0;
+  logic restart_in_valid;
+  logic restart_enable;
+  logic [15:0] restart_tail_step;
+  logic restart_req_grant;
+  logic restart_beat_pop;
+  logic restart_done_valid;
+  logic [1:0] restart_done_resp;
+  int restart_enable_low = 0;
+
+  kg_host_ring_formal #(
+      .RecBeats (4),
+      .FifoDepth(8),
+      .BatchMax (4),
+      .OneRun   (1'b0)
+  ) u_restart (
+      .clk       (clk),
+      .rst_n     (restart_rst_n),
+      .in_rec    ('0),
+      .in_valid  (restart_in_valid),
+      .enable    (restart_enable),
+      .base      (32'h0000_0FC0),
+      .size      (16'd5),
+      .head_addr (32'h0000_2000),
+      .tail_step (restart_tail_step),
+      .req_grant (restart_req_grant),
+      .beat_pop  (restart_beat_pop),
+      .done_valid(restart_done_valid),
+      .done_resp (restart_done_resp),
+      .coal_count(16'd2),
+      .coal_time (32'd10)
+  );
+
   int cycle = 0;
   int fifo_pops = 0;
   int axil_writes = 0;
@@ -129,6 +166,9 @@ module tb_formal_sim;
   int arb_grants = 0;
   int ring_data = 0;
   int ring_heads = 0;
+  int ring_errors = 0;
+  int ring_restarts = 0;
+  int ring_data_restarted = 0;
   int nco_rates = 0;
   int nco_loads = 0;
   int nco_stops = 0;
@@ -156,6 +196,13 @@ module tb_formal_sim;
     ring_done_valid = 1'b0;
     ring_coal_count = '0;
     ring_coal_time = '0;
+    restart_in_valid = 1'b0;
+    restart_enable = 1'b0;
+    restart_tail_step = '0;
+    restart_req_grant = 1'b0;
+    restart_beat_pop = 1'b0;
+    restart_done_valid = 1'b0;
+    restart_done_resp = RespOkay;
     nco_cmd_valid = 1'b0;
     nco_cmd = '0;
     nco_prep_done = 1'b0;
@@ -172,6 +219,9 @@ module tb_formal_sim;
     if (arb_rst_n && u_arb.grant_valid) arb_grants <= arb_grants + 1;
     if (ring_rst_n && u_ring.grant && u_ring.req_kind == 2'd0) ring_data <= ring_data + 1;
     if (ring_rst_n && u_ring.grant && u_ring.req_kind == 2'd1) ring_heads <= ring_heads + 1;
+    if (restart_rst_n && u_restart.done_error && !u_restart.failed) ring_errors <= ring_errors + 1;
+    if (restart_rst_n && u_restart.restart) ring_restarts <= ring_restarts + 1;
+    if (restart_rst_n && u_restart.c_restart_data) ring_data_restarted <= ring_data_restarted + 1;
     if (nco_rst_n && u_nco.check_advance && u_nco.d_rate) nco_rates <= nco_rates + 1;
     if (nco_rst_n && u_nco.check && u_nco.d_load) nco_loads <= nco_loads + 1;
     if (nco_rst_n && u_nco.check && u_nco.d_stop && u_nco.prev_active) nco_stops <= nco_stops + 1;
@@ -191,6 +241,7 @@ module tb_formal_sim;
     arb_rst_n <= (cycle >= 3) && ($urandom_range(4999) != 0);
     nco_rst_n <= (cycle >= 3) && ($urandom_range(4999) != 0);
     ring_rst_n <= (cycle >= 3) && ($urandom_range(4999) != 0);
+    restart_rst_n <= (cycle >= 3) && ($urandom_range(4999) != 0);
     cmd_rst_n <= (cycle >= 3) && ($urandom_range(4999) != 0);
 
     fifo_in_valid <= $urandom_range(2) != 0;
@@ -234,6 +285,24 @@ module tb_formal_sim;
     ring_done_valid <= u_ring.q_count != '0 && !u_ring.beats_past_need[8] && $urandom_range(2) != 0;
     ring_coal_count <= 16'($urandom_range(3));
     ring_coal_time <= 32'($urandom_range(20));
+    // The same master for the second ring, with an error response now and
+    // then and the enable cleared for 1 to 20 cycles, which restarts it
+    restart_in_valid <= $urandom_range(1) == 0;
+    restart_tail_step <= 16'($urandom_range(3));
+    restart_req_grant <= u_restart.q_count < 3'd4 && $urandom_range(2) != 0;
+    restart_beat_pop <= u_restart.beat_valid && u_restart.beats_popped != u_restart.beats_issued
+        && $urandom_range(
+        2
+    ) != 0;
+    restart_done_valid <= u_restart.q_count != '0 && !u_restart.beats_past_need[8]
+        && $urandom_range(2) != 0;
+    restart_done_resp <= ($urandom_range(99) == 0) ? 2'($urandom_range(3, 1)) : RespOkay;
+    if (restart_enable_low != 0) begin
+      restart_enable_low <= restart_enable_low - 1;
+    end else if ($urandom_range(299) == 0) begin
+      restart_enable_low <= $urandom_range(20, 1);
+    end
+    restart_enable <= restart_enable_low == 0;
 
     // Router sources hold a command until it is taken, and the bus lands a
     // command within four cycles
@@ -289,12 +358,15 @@ module tb_formal_sim;
     $display("fifo pops %0d, AXI4-Lite writes %0d and reads %0d, arbiter grants %0d", fifo_pops,
              axil_writes, axil_reads, arb_grants);
     $display("DMA ring: %0d data bursts and %0d head writes", ring_data, ring_heads);
+    $display("DMA ring with errors: %0d halts, %0d restarts, %0d restarts after a halt that wrote data",
+             ring_errors, ring_restarts, ring_data_restarted);
     $display(
         "NCO: %0d advances, %0d applied rates, %0d loads, %0d stops of an active slot, %0d stale drops",
         nco_advances, nco_rates, nco_loads, nco_stops, nco_stale);
     if (fifo_pops < 1000 || axil_writes < 1000 || axil_reads < 1000 || arb_grants < 1000
         || nco_advances < 1000 || nco_rates < 1000 || nco_loads < 1000 || nco_stops < 1000
-        || nco_stale < 1000 || ring_data < 1000 || ring_heads < 1000) begin
+        || nco_stale < 1000 || ring_data < 1000 || ring_heads < 1000 || ring_errors < 100
+        || ring_restarts < 100 || ring_data_restarted < 20) begin
       $display("FAIL tb_formal_sim: too little traffic");
       $fatal(1);
     end

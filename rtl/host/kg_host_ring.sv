@@ -96,9 +96,12 @@ module kg_host_ring
   logic restart_pending;
   logic restart_apply;
 
-  // A restart waits until the previous run has nothing in flight
+  // A restart waits until the previous run has nothing in flight. The ring
+  // does not run in the cycle the enable rises either, because the pending
+  // restart only shows from the next cycle and a due head write of the old
+  // run would otherwise be issued.
   assign start   = enable && !enable_last;
-  assign run     = enable && !halted && !restart_pending;
+  assign run     = enable && enable_last && !halted && !restart_pending;
   assign running = run;
 
   // ---------------------------------------------------------------------------
