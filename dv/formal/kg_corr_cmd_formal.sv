@@ -15,7 +15,9 @@ module kg_corr_cmd_formal
 
   localparam int unsigned NumSrc = 5;
   localparam int unsigned LandCycles = 4;
-  localparam int unsigned WaitBound = NumSrc * LandCycles;
+  // A source that raises its valid just after its own command was taken
+  // waits for the four others, each held on the bus for a whole tick
+  localparam int unsigned WaitBound = NumSrc * LandCycles - 1;
   localparam int unsigned AgeW = $clog2(WaitBound + 2);
 
   logic [NumSrc-1:0] src_ready;

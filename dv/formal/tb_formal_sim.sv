@@ -177,6 +177,7 @@ module tb_formal_sim;
   int cmd_grants = 0;
   int cmd_drops = 0;
   int cmd_long_waits = 0;
+  int cmd_wait_max = 0;
 
   initial begin
     fifo_in_valid = 1'b0;
@@ -231,6 +232,8 @@ module tb_formal_sim;
     if (cmd_rst_n && u_cmd.drop) cmd_drops <= cmd_drops + 1;
     if (cmd_rst_n && u_cmd.granted && u_cmd.age[u_cmd.grant_model] >= 5'd12)
       cmd_long_waits <= cmd_long_waits + 1;
+    if (cmd_rst_n && u_cmd.granted && int'(u_cmd.age[u_cmd.grant_model]) > cmd_wait_max)
+      cmd_wait_max <= int'(u_cmd.age[u_cmd.grant_model]);
   end
 
   // Stimulus between the clock edges, within the harness assumptions
@@ -372,6 +375,7 @@ module tb_formal_sim;
     end
     $display("Command router: %0d commands taken, %0d dropped, %0d after a wait of 12 cycles or more",
              cmd_grants, cmd_drops, cmd_long_waits);
+    $display("Command router: longest wait %0d cycles", cmd_wait_max);
     if (cmd_grants < 1000 || cmd_drops < 100 || cmd_long_waits < 100) begin
       $display("FAIL tb_formal_sim: too little router traffic");
       $fatal(1);

@@ -40,10 +40,17 @@ for name in "$@"; do
   seconds=$(($(date +%s) - start))
   if [ "$status" = PASS ]; then
     passed=$((passed + 1))
-    depth=$(awk '$1 == "mode" { mode = $2 } $1 == "depth" { depth = $2 } END { if (mode == "bmc") print depth }' \
-      "dv/formal/$file.sby")
-    if [ -n "$depth" ]; then
+    # Options of the file, or of the task where a line starts with its name
+    read -r mode depth < <(awk -v task="$task" '
+      /^\[/ { on = ($0 == "[options]"); next }
+      on && $1 == task ":" { $1 = "" ; $0 = $0 }
+      on && $1 == "mode" { mode = $2 }
+      on && $1 == "depth" { depth = $2 }
+      END { print mode, depth }' "dv/formal/$file.sby")
+    if [ "$mode" = bmc ]; then
       printf 'PASS  %-24s no failure to depth %d, bounded (%d s)\n' "$name" "$depth" "$seconds"
+    elif [ "$mode" = cover ]; then
+      printf 'PASS  %-24s every cover reached within depth %d (%d s)\n' "$name" "$depth" "$seconds"
     else
       printf 'PASS  %-24s proven (%d s)\n' "$name" "$seconds"
     fi

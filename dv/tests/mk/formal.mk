@@ -1,7 +1,9 @@
 # SymbiYosys proofs of dv/formal, outside CI. Every proof must end proven.
+# PROOFS names a subset, as FILE or FILE:TASK.
+PROOFS ?=
 .PHONY: formal
 formal:
-	bash dv/scripts/formal.sh
+	bash dv/scripts/formal.sh $(PROOFS)
 
 # The harness properties as Verilator assertions under random stimulus
 TESTS += formal_sim
