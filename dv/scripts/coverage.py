@@ -5,7 +5,9 @@ functional bins hit.
 
 coverage.py run TEST ...: builds each test under build/cov with coverage on,
 runs it, and keeps its data file. A test that fails, or leaves no data file,
-fails the run.
+fails the run, unless it is listed in dv/tests/known_failures.txt and left its
+data file, which is then kept. COV_RUNS tests run side by side (1 unless
+set).
 coverage.py report: merges the data files of build/cov and prints the tables.
 It fails when there is no data, when a data line cannot be read, or when a
 unit has no line points or, where its testbenches hold covergroups, no bins.
@@ -13,6 +15,7 @@ Uncovered lines of a unit are listed in build/cov/uncovered/UNIT.txt and its
 bins not hit in build/cov/uncovered/UNIT.bins.txt.
 """
 import collections
+import concurrent.futures
 import glob
 import os
 import re
@@ -30,8 +33,9 @@ LINE_TARGET = 90.0
 
 # Units that must appear in the report, and the testbench folders whose
 # covergroups count towards each unit
-UNITS = ("acq", "code", "common", "corr", "fe", "host", "meas", "trk")
+UNITS = ("acq", "code", "common", "corr", "fe", "host", "meas", "top", "trk")
 BIN_FOLDERS = {
+    "dv/tb/top/": "top",
     "dv/tb/engine/": "corr",
     "dv/tb/looplock/": "trk",
     "dv/tb/acq/": "acq",
@@ -40,27 +44,45 @@ BIN_FOLDERS = {
 }
 
 
+def run_one(test, jobs):
+    # A test that runs several simulations gives each its own file, named by
+    # the shell's process id
+    folder = os.path.join(COV, "data", test)
+    shutil.rmtree(folder, ignore_errors=True)
+    os.makedirs(folder)
+    flags = COV_FLAGS.format(jobs=jobs)
+    run_flags = f"+verilator+rand+reset+2 +verilator+seed+1 +verilator+coverage+file+{folder}/run$$$$.dat"
+    log = os.path.join(COV, f"{test}.log")
+    with open(log, "w") as handle:
+        result = subprocess.run(["make", "-s", f"test-{test}", "BUILD=build/cov", f"JOBS={jobs}",
+                                 f"VL_TEST_FLAGS={flags}", f"VL_RUN_FLAGS={run_flags}"],
+                                cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
+    if not glob.glob(os.path.join(folder, "*.dat")):
+        return "FAIL"
+    if result.returncode == 0:
+        return "PASS"
+    return "KNOWN" if test in known_failures() else "FAIL"
+
+
+def known_failures():
+    with open(os.path.join(ROOT, "dv", "tests", "known_failures.txt")) as handle:
+        return {line.split()[0] for line in handle if line.strip() and not line.startswith("#")}
+
+
 def run(tests):
     os.makedirs(COV, exist_ok=True)
     jobs = os.environ.get("JOBS", "2")
+    runs = max(1, int(os.environ.get("COV_RUNS", "1")))
     failed = []
-    for test in tests:
-        # A test that runs several simulations gives each its own file, named by
-        # the shell's process id
-        folder = os.path.join(COV, "data", test)
-        shutil.rmtree(folder, ignore_errors=True)
-        os.makedirs(folder)
-        flags = COV_FLAGS.format(jobs=jobs)
-        run_flags = f"+verilator+rand+reset+2 +verilator+seed+1 +verilator+coverage+file+{folder}/run$$$$.dat"
-        log = os.path.join(COV, f"{test}.log")
-        with open(log, "w") as handle:
-            result = subprocess.run(["make", "-s", f"test-{test}", "BUILD=build/cov", f"JOBS={jobs}",
-                                     f"VL_TEST_FLAGS={flags}", f"VL_RUN_FLAGS={run_flags}"],
-                                    cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
-        ok = result.returncode == 0 and len(glob.glob(os.path.join(folder, "*.dat"))) > 0
-        print(f"{'PASS' if ok else 'FAIL'}  {test}")
-        if not ok:
-            failed.append(test)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=runs) as pool:
+        futures = {pool.submit(run_one, test, jobs): test for test in tests}
+        for future in concurrent.futures.as_completed(futures):
+            test = futures[future]
+            status = future.result()
+            note = ", a known failure, data kept" if status == "KNOWN" else ""
+            print(f"{status:<6}{test}{note}", flush=True)
+            if status == "FAIL":
+                failed.append(test)
     return 1 if failed else 0
 
 

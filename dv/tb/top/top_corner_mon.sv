@@ -130,6 +130,18 @@ module top_corner_mon
     end
   end
 
+  // Coverage bins of the five cases
+  c_nco_epoch :
+  cover property (@(posedge clk) disable iff (!rst_n) |{cmd_first, cmd_last});
+  c_sec_handover :
+  cover property (@(posedge clk) disable iff (!rst_n) handover_wrap);
+  c_doppler_zero :
+  cover property (@(posedge clk) disable iff (!rst_n) |rate_zero);
+  c_blank_straddle :
+  cover property (@(posedge clk) disable iff (!rst_n) |blank_dump);
+  c_all_slots_dump :
+  cover property (@(posedge clk) disable iff (!rst_n) all_dump && !all_dump_q);
+
   function automatic longint unsigned count(input string name);
     case (name)
       "nco_epoch": return nco_epoch;
