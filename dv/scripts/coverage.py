@@ -5,9 +5,7 @@ functional bins hit.
 
 coverage.py run TEST ...: builds each test under build/cov with coverage on,
 runs it, and keeps its data file. A test that fails, or leaves no data file,
-fails the run, unless it is listed in dv/tests/known_failures.txt and left its
-data file, which is then kept. COV_RUNS tests run side by side (1 unless
-set).
+fails the run. COV_RUNS tests run side by side (1 unless set).
 coverage.py report: merges the data files of build/cov and prints the tables.
 It fails when there is no data, when a data line cannot be read, or when a
 unit has no line points or, where its testbenches hold covergroups, no bins.
@@ -57,16 +55,7 @@ def run_one(test, jobs):
         result = subprocess.run(["make", "-s", f"test-{test}", "BUILD=build/cov", f"JOBS={jobs}",
                                  f"VL_TEST_FLAGS={flags}", f"VL_RUN_FLAGS={run_flags}"],
                                 cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
-    if not glob.glob(os.path.join(folder, "*.dat")):
-        return "FAIL"
-    if result.returncode == 0:
-        return "PASS"
-    return "KNOWN" if test in known_failures() else "FAIL"
-
-
-def known_failures():
-    with open(os.path.join(ROOT, "dv", "tests", "known_failures.txt")) as handle:
-        return {line.split()[0] for line in handle if line.strip() and not line.startswith("#")}
+    return result.returncode == 0 and len(glob.glob(os.path.join(folder, "*.dat"))) > 0
 
 
 def run(tests):
@@ -78,10 +67,9 @@ def run(tests):
         futures = {pool.submit(run_one, test, jobs): test for test in tests}
         for future in concurrent.futures.as_completed(futures):
             test = futures[future]
-            status = future.result()
-            note = ", a known failure, data kept" if status == "KNOWN" else ""
-            print(f"{status:<6}{test}{note}", flush=True)
-            if status == "FAIL":
+            ok = future.result()
+            print(f"{'PASS' if ok else 'FAIL'}  {test}", flush=True)
+            if not ok:
                 failed.append(test)
     return 1 if failed else 0
 

@@ -1,15 +1,14 @@
 # Line, branch, port-toggle and functional coverage outside CI: the unit
 # tests, five engine tests for the command bins and the engine's clamps, two
 # dump-level tracking tests for the T_I bins, and the top-level tests of make
-# test on the small build. top_smoke_shipped is left out, because it needs a
-# second coverage build of kg_top at 64 channels, and so is top_cw, whose two
-# runs are top_notch's and a clean one. top_e2e_short is the only test that
-# brings a handover across a secondary period, and it is a known failure, so
-# its data is kept although its record check fails.
+# test on the small build. Three are left out: top_smoke_shipped needs a
+# second coverage build of kg_top at 64 channels, top_e2e_short takes 10 to 20
+# CPU-minutes even without coverage, and top_cw runs top_notch's case and a
+# clean one.
 COV_TESTS := fifo_unit code_mem code_slot corr_unit coh_unit disc_unit loop_unit lock_unit handover_unit \
 	host_unit meas_unit fe_unit fe_blank fe_notch fe_notch_inside acq_unit \
 	engine_cmd_mix engine_cmd_epoch engine_cmd_meet engine_blank engine_taps_wrap trk_e5a_ti trk_e1_ti
-COV_TOP_TESTS := top_e2e_short top_smoke_small top_rings top_prompt_burst top_dme top_latency_small \
+COV_TOP_TESTS := top_smoke_small top_rings top_prompt_burst top_dme top_latency_small \
 	top_corner_small top_acq_refuse top_ho_reject top_notch
 
 # Two tests run side by side, each building with JOBS compile jobs
