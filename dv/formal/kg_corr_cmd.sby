@@ -1,8 +1,9 @@
 [options]
 mode prove
+depth 4
 
 [engines]
-abc pdr
+smtbmc bitwuzla
 
 [script]
 # One read, so that the harness can name kg_corr_cmd's registers in its
@@ -24,6 +25,7 @@ add -assert p_conserve -if rst_n kg_corr_cmd_formal
 add -assert p_drop -if rst_n kg_corr_cmd_formal
 add -assert h_turn -if rst_n kg_corr_cmd_formal
 add -assert h_waiting -if rst_n kg_corr_cmd_formal
+add -assert h_wait -if rst_n kg_corr_cmd_formal
 prep -top kg_corr_cmd_formal
 
 [files]

@@ -6,11 +6,11 @@ module kg_corr_cmd_formal
 #(
     parameter int unsigned NumChan = 4
 ) (
-    input logic                     clk,
-    input logic                     rst_n,
-    input kg_nco_cmd_t              src_cmd   [5],
-    input logic        [       4:0] src_valid,
-    input logic                     bus_accept
+    input logic              clk,
+    input logic              rst_n,
+    input kg_nco_cmd_t       src_cmd   [5],
+    input logic        [4:0] src_valid,
+    input logic              bus_accept
 );
 
   localparam int unsigned NumSrc = 5;
@@ -72,16 +72,16 @@ module kg_corr_cmd_formal
   logic bus_void;
   logic bus_leave;
   logic [1:0] bus_age;
-  assign bus_void = bus_valid && (32'(bus_cmd.chan) >= NumChan);
+  assign bus_void  = bus_valid && (32'(bus_cmd.chan) >= NumChan);
   assign bus_leave = bus_valid && (bus_accept || bus_void);
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) bus_age <= '0;
     else bus_age <= (bus_valid && !bus_leave) ? bus_age + 2'd1 : '0;
   end
-  (* keep *) logic q_accept_offered;
-  (* keep *) logic q_land_in_tick;
+  (* keep *)logic q_accept_offered;
+  (* keep *)logic q_land_in_tick;
   assign q_accept_offered = !rst_n || !bus_accept || bus_valid;
-  assign q_land_in_tick = !rst_n || !(bus_valid && bus_age == 2'(LandCycles - 1)) || bus_leave;
+  assign q_land_in_tick   = !rst_n || !(bus_valid && bus_age == 2'(LandCycles - 1)) || bus_leave;
   m_accept_offered :
   assume property (@(posedge clk) q_accept_offered);
   m_land_in_tick :
@@ -162,10 +162,10 @@ module kg_corr_cmd_formal
 
   // Grants: to a source that waited, one at a time, in turn, whenever the
   // bus is free
-  (* keep *) logic p_ready_model;
-  (* keep *) logic p_ready_waited;
-  (* keep *) logic p_one_ready;
-  (* keep *) logic p_wait_bound;
+  (* keep *)logic p_ready_model;
+  (* keep *)logic p_ready_waited;
+  (* keep *)logic p_one_ready;
+  (* keep *)logic p_wait_bound;
   assign p_ready_model = src_ready == ready_model;
   assign p_ready_waited = (src_ready & ~waited) == '0;
   assign p_one_ready = (src_ready & (src_ready - 1'b1)) == '0;
@@ -178,11 +178,11 @@ module kg_corr_cmd_formal
 
   // Bus: a taken command is on the bus in the next cycle, held there until it
   // leaves, and the bus carries nothing else
-  (* keep *) logic p_bus_load;
-  (* keep *) logic p_bus_hold;
-  (* keep *) logic p_bus_source;
-  (* keep *) logic p_conserve;
-  (* keep *) logic p_drop;
+  (* keep *)logic p_bus_load;
+  (* keep *)logic p_bus_hold;
+  (* keep *)logic p_bus_source;
+  (* keep *)logic p_conserve;
+  (* keep *)logic p_drop;
   assign p_bus_load = !taken || (bus_valid && bus_cmd == taken_cmd);
   assign p_bus_hold = !bus_held || (bus_valid && bus_cmd == bus_cmd_q && !taken);
   assign p_bus_source = !bus_valid || taken || bus_held;
@@ -209,13 +209,31 @@ module kg_corr_cmd_formal
   assert property (@(posedge clk) disable iff (!rst_n) p_drop);
 
   // Helper invariants for the induction, on kg_corr_cmd's own registers
-  (* keep *) logic h_turn;
-  (* keep *) logic h_waiting;
+  (* keep *)logic h_turn;
+  (* keep *)logic h_waiting;
   assign h_turn = last_served < 3'(NumSrc) && 32'(dut.next_src) == (32'(last_served) + 32'd1) % NumSrc;
   assign h_waiting = dut.waiting_q == waited;
+
+  // The wait of a source plus four cycles for every source ahead of it in
+  // turn plus what is left of the bus's tick never exceeds the bound
+  logic [4:0] bus_left;
+  (* keep *) logic h_wait;
+  assign bus_left = bus_valid ? 5'(LandCycles - 1) - 5'(bus_age) : '0;
+  always_comb begin
+    h_wait = bus_valid || bus_age == '0;
+    for (int k = 0; k < NumSrc; k++) begin
+      int unsigned ahead;
+      ahead = (32'(k) + NumSrc - (32'(last_served) + 1) % NumSrc) % NumSrc;
+      if (waited[k] ? (32'(age[k]) + LandCycles * ahead + 32'(bus_left) > WaitBound) : (age[k] != '0)) begin
+        h_wait = 1'b0;
+      end
+    end
+  end
   a_turn :
   assert property (@(posedge clk) disable iff (!rst_n) h_turn);
   a_waiting :
   assert property (@(posedge clk) disable iff (!rst_n) h_waiting);
+  a_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) h_wait);
 
 endmodule
