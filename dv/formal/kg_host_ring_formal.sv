@@ -133,8 +133,8 @@ module kg_host_ring_formal
   assume property (@(posedge clk) q_setup_legal);
 
   // One run: enabled throughout and every write answered OKAY
-  (* keep *) logic q_enable_fixed;
-  (* keep *) logic q_resp_okay;
+  (* keep *)logic q_enable_fixed;
+  (* keep *)logic q_resp_okay;
   assign q_enable_fixed = enable;
   assign q_resp_okay = !done_valid || done_resp == RespOkay;
 
@@ -286,7 +286,7 @@ module kg_host_ring_formal
   assign p_no_drop_kind = !grant || req_kind != 2'd2;
 
   // Records are dropped only while the ring is not running
-  (* keep *)logic p_drop_stopped;
+  (* keep *) logic p_drop_stopped;
   assign p_drop_stopped = !(grant && req_kind == 2'd2) || !running;
 
   // Errors: the halt shows the first error response, no head write follows
