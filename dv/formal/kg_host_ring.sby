@@ -36,19 +36,20 @@ run: add -assume q_resp_okay kg_host_ring_formal
 ~reach: add -assert p_head_after_data -if rst_n kg_host_ring_formal
 run: add -assert p_no_drop_kind -if rst_n kg_host_ring_formal
 errors: add -assert p_drop_stopped -if rst_n kg_host_ring_formal
-~reach: add -assert p_halt_status -if rst_n kg_host_ring_formal
-~reach: add -assert p_no_head_after_error -if rst_n kg_host_ring_formal
-~reach: add -assert p_data_after_error -if rst_n kg_host_ring_formal
-~reach: add -assert p_drop_halted -if rst_n kg_host_ring_formal
-~reach: add -assert p_restart_quiet -if rst_n kg_host_ring_formal
-~reach: add -assert p_running_rise -if rst_n kg_host_ring_formal
-~reach: add -assert p_busy_quiet -if rst_n kg_host_ring_formal
+errors: add -assert p_halt_status -if rst_n kg_host_ring_formal
+errors: add -assert p_no_head_after_error -if rst_n kg_host_ring_formal
+errors: add -assert p_data_after_error -if rst_n kg_host_ring_formal
+errors: add -assert p_drop_halted -if rst_n kg_host_ring_formal
+errors: add -assert p_restart_quiet -if rst_n kg_host_ring_formal
+errors: add -assert p_running_rise -if rst_n kg_host_ring_formal
+errors: add -assert p_busy_quiet -if rst_n kg_host_ring_formal
 run: add -assert h_idle_start -if rst_n kg_host_ring_formal
 run: add -assert h_first_head -if rst_n kg_host_ring_formal
 run: add -assert h_indices -if rst_n kg_host_ring_formal
 run: add -assert h_queue -if rst_n kg_host_ring_formal
 run: add -assert h_plan -if rst_n kg_host_ring_formal
 run: add -assert h_request -if rst_n kg_host_ring_formal
+run: add -assert h_one_run -if rst_n kg_host_ring_formal
 reach: add -cover c_data_after_error -if rst_n kg_host_ring_formal
 reach: add -cover c_restart_data -if rst_n kg_host_ring_formal
 prep -top kg_host_ring_formal

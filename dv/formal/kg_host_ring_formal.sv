@@ -342,6 +342,11 @@ module kg_host_ring_formal
     else if (restart && failed) restarted_after_error <= 1'b1;
     else if (grant && req_kind == 2'd0) restarted_after_error <= 1'b0;
   end
+  // Error and restart state stays clear in a single run
+  (* keep *) logic h_one_run;
+  assign h_one_run = !failed && failed_resp == RespOkay && data_after_error == '0 && !quiet
+      && !restarted_after_error;
+
   (* keep *)logic c_data_after_error;
   (* keep *)logic c_restart_data;
   assign c_data_after_error = failed && grant && req_kind == 2'd0;
@@ -473,6 +478,8 @@ module kg_host_ring_formal
 
   // The helper invariants hold for a single run only
   if (OneRun) begin : g_one_run
+    a_one_run :
+    assert property (@(posedge clk) disable iff (!rst_n) h_one_run);
     a_no_drop_kind :
     assert property (@(posedge clk) disable iff (!rst_n) p_no_drop_kind);
     a_idle_start :
