@@ -2655,15 +2655,20 @@ may reset again at any cycle. Yosys does not read SVA implications, so the
 module is read without its own assertions, at the harness's sizes, and the
 harness's properties are each one expression.
 
-Two kinds of engine are used, and every result is unbounded. ABC's PDR
-proves a property for every reachable state or gives a counterexample. For
-kg_nco and the DMA ring we use k-induction (``smtbmc`` with Bitwuzla, depth 8
-and 12). Its base case checks the first k cycles from reset, and its
-induction step shows that any k cycles in which every property holds are
-followed by a cycle in which they hold too. ``formal.sh`` also accepts a
-bounded proof (``mode bmc``) and then reports its depth, but none is left.
-The times in the table are wall times of the last ``make formal``, which
-passed all six proofs in 495 s on a loaded machine (239 CPU seconds).
+Two kinds of engine are used, and every result but one is unbounded. ABC's
+PDR proves a property for every reachable state or gives a counterexample.
+For kg_nco, the DMA ring's single run and the command router we use
+k-induction (``smtbmc`` with Bitwuzla, depth 8, 12 and 4). Its base case
+checks the first k cycles from reset, and its induction step shows that any
+k cycles in which every property holds are followed by a cycle in which they
+hold too. ``formal.sh`` also accepts a bounded proof (``mode bmc``), for
+which it reports the depth, and a cover task (``mode cover``), which passes
+when every cover point is reached within its depth. The DMA ring's error
+and restart proof is the bounded one. ``make formal PROOFS="FILE:TASK ..."``
+runs a subset. The times in the table are wall times of the last ``make
+formal``, which passed all six proofs in 495 s on a loaded machine (239 CPU
+seconds), except those of the router and of the ring's tasks, which come
+from runs of each task alone on a heavily loaded machine.
 
 .. list-table::
    :header-rows: 1
@@ -2690,16 +2695,45 @@ passed all six proofs in 495 s on a loaded machine (239 CPU seconds).
        cycles
      - the register blocks behind the bus, replaced by a responder that
        answers each request once, 1 to 5 cycles later
-   * - kg_host_ring (4-beat records, FIFO of 8 beats, batches of 4)
-     - proven, unbounded (k-induction, depth 12, 30 s)
+   * - kg_host_ring, one run (4-beat records, FIFO of 8 beats, batches
+       of 4)
+     - proven, unbounded (k-induction, depth 12, 182 s)
      - the first write is a head word of 0, data bursts in index order at
        the record's address with whole records, no burst over a record the
        host has not read (the tail moving only over published records), the
        head written only once every data burst before it is answered, and
-       covering exactly those records
-     - one run (enable held, no restart), OKAY responses only (no halt),
-       rings of 2 to 5 records, record contents (fixed at zero), a master
-       that takes beats of granted bursts only
+       covering exactly those records, no record dropped
+     - errors and restarts (the enable is held and every response is
+       OKAY), rings of 2 to 5 records, record contents (fixed at zero), a
+       master that takes beats of granted bursts only
+   * - kg_host_ring, errors and restarts (same sizes)
+     - no failure to depth 15, bounded (BMC, 421 s)
+     - the properties of the single run except the last, each across any
+       number of error responses (OKAY, SLVERR or DECERR on any write) and
+       enable pulses, with the harness's ring starting over at index 0, head
+       and tail 0 at each restart. Also: the halt bit is set from the cycle
+       after the first error response, with that response in ``err_resp``
+       and running low, no head write after it, at most the one data burst
+       already planned is still issued, records arriving while halted are
+       dropped and counted, the head only covers records answered OKAY
+       before the first error, drops only while not running, a restart only
+       with every write of the run before it answered and no request
+       pending, running rising only with a restart, and once the enable is
+       clear and busy has read clear no write is issued until the restart
+     - as for the single run, and the sequence numbers
+   * - kg_corr_cmd, four channels (five sources)
+     - proven, unbounded (k-induction, depth 4, 29 s)
+     - a ready only to a source that waited in the cycle before, at most one
+       a cycle, to the first waiting source after the one served last, and
+       whenever the bus is free (a model of the grant rule), a taken command
+       in the bus register in the next cycle and unchanged, held there until
+       its slot lands it or it is dropped, nothing else on the bus (commands
+       taken less commands landed or dropped is ``bus_valid``), one ``drop``
+       pulse for each command to a channel beyond the configuration, and a
+       source waiting at most 19 cycles from its valid to its ready
+     - the engines, replaced by a bus that lands a command within its tick
+       of four cycles and only while it is offered, sources that hold valid
+       and command until ready (assumed), other channel counts
    * - kg_code_arb, 10 and 17 requesters (groups of 8)
      - proven, unbounded (PDR, 33 and 397 s)
      - grants only to requesters, at most one per cycle, ``grant_id`` names
@@ -2779,16 +2813,74 @@ planner's sizes and the pending request match the queued records. A copy of
 kg_host_ring without the ring-full test fails in the base case, and a copy
 that writes the head with data in flight fails the induction.
 
-``make test-formal_sim`` (in ``make test``) runs all five harnesses in
+For errors and restarts the enable and every response are left free, and the
+single run's helper invariants no longer hold (the indices stand still while
+the ring is halted, and writes of the old run are still in the master's
+queue during a restart). The harness keeps its own error state: the first
+error response sets it, OKAY answers after it no longer move the answered
+index, and the restart (``restart_apply``) clears it and sets the harness's
+indices, head and tail to 0. The master pops the beats of drop requests as
+the DMA engine does. This proof is bounded. ABC's PDR ran for 25 minutes
+without a result, and k-induction would need the helper invariants restated
+for halts and restarts, which has not been done. Bounded model checking
+finds no failure in the first 15 cycles after reset (steps 0 to 14). The
+cover task (``reach``) shows what that depth contains: a data burst issued
+after an error response, and a restarted ring's first data burst after a
+halt, are both reached within it (at steps 10 and 14). A longer
+run of the bounded check was stopped at step 15 after 20 minutes on a
+loaded machine.
+
+This proof found a fault in kg_host_ring. Stimulus: a ring whose head write
+is due (the head 0 of its start, or a head covering answered data) has its
+enable cleared before the head write is issued, busy reads clear, and the
+enable is set again. Expected: the ring shows running only after the
+restart has waited for the old run, and no write of the old run is issued
+once busy has read clear. Observed: in the cycle in which the enable rose
+the pending restart was not yet set, so the ring ran for that cycle.
+``RING_STATUS`` showed running, and the planner issued the old run's head
+write, which reached memory after software had been told the ring was quiet.
+The ring now also needs the enable of the previous cycle to run. The second
+ring of ``formal_sim`` (below), which the old ring fails at its first enable,
+now catches it in simulation.
+
+The router proof checks kg_corr_cmd against a model of its grant rule (the
+first source, from the one after the source served last, that waited in the
+cycle before) and a scoreboard of the command taken in each cycle. The bus
+is assumed to land a held command within one tick, because a slot lands
+rate, slew and stop commands in two cycles of each tick and loads in one. A
+source then waits at most 19 cycles: it raises its valid just after its own
+command was taken, and each of the four others holds the bus for a whole
+tick before it. ``formal_sim`` reaches exactly that wait. The induction
+closes with one helper invariant: for every waiting source, its wait so
+far, plus four cycles for each source ahead of it in turn, plus what is
+left of the bus's tick, is at most 19. PDR proved a bound of 20 without it
+in 13 minutes and had not finished the bound of 19 after 40. A copy of
+kg_corr_cmd whose turn never moves fails in the base case (step 3). A stop offered by the host in cycle *t* is therefore taken
+by *t* + 19 and is in its pending register by *t* + 23, about six ticks
+later, and from there the kg_nco proof shows that it wins its tick. A host
+stop with a lead of seven ticks or more (2,048 unless the host writes the
+tick) thus wins its tick, whatever the other four sources do. The router
+gives a stop no priority over other commands, and it needs none.
+
+``make test-formal_sim`` (in ``make test``) runs all six harnesses in
 Verilator for 200,000 cycles of random stimulus within their assumptions,
 with resets at random cycles, so every property and helper invariant is also
 checked as a Verilator assertion, next to the modules' own assertions. The
 kg_nco stimulus gives commands near the sample tick, three in four of them
 with the slot's own generation. The ring has five records and starts 64
-bytes below a 4 KB line, so bursts are cut there. The test fails unless it
-sees at least 1,000 each of fifo pops, AXI4-Lite writes and reads, arbiter
-grants, NCO advances, applied rates, loads, stops of an active slot, stale
-drops, ring data bursts and head writes.
+bytes below a 4 KB line, so bursts are cut there. It runs twice, once as the
+single-run proof sees it and once with an error response on one write in 100
+and the enable cleared for 1 to 20 cycles on one cycle in 300, without the
+single run's helper invariants. The router's sources offer commands to six
+channels, so a third of them are dropped, and the bus lands a command at a
+random cycle of its tick. The test fails unless it sees at least 1,000 each
+of fifo pops, AXI4-Lite writes and reads, arbiter grants, NCO advances,
+applied rates, loads, stops of an active slot, stale drops, ring data bursts,
+head writes and router grants, 100 each of ring halts, ring restarts, router
+drops and router waits of 12 cycles or more, and 20 restarts after a halt
+that then write data. The last run saw 180 ring halts, 705 restarts (166 of them after a halt and
+followed by data), 102,958 router grants and 34,084 drops, and a longest
+router wait of 19 cycles, the proven bound.
 
 The ring's master takes beats of granted bursts only, as the DMA engine
 does. A master that takes beats ahead of the grant breaks kg_host_ring's own
@@ -2801,8 +2893,9 @@ Coverage
 Verilator's line, toggle and user coverage (``--coverage-line
 --coverage-toggle --coverage-user``), runs them with their usual seed and
 prints, per RTL unit (folder), the lines and branches hit, the toggles of
-module ports and the functional bins hit, merged over the tests. A test that
-fails or leaves no data fails the run. The report fails as well when there is
+module ports and the functional bins hit, merged over the tests. Two tests
+run side by side (``COV_RUNS``), each building with ``JOBS`` compile jobs. A
+test that fails or leaves no data fails the run. The report fails as well when there is
 no data, when a data line cannot be read, or when a unit has no line points
 or, where its testbenches hold covergroups, no bins. The uncovered lines of
 each unit are written to ``build/cov/uncovered/UNIT.txt`` and its bins not
@@ -2815,9 +2908,18 @@ The set is the unit tests (``fifo_unit``, ``code_mem``, ``code_slot``,
 ``fe_notch``, ``fe_notch_inside`` and ``acq_unit``), five engine tests
 (``engine_cmd_mix``, ``engine_cmd_epoch`` and ``engine_cmd_meet`` for the
 command bins, ``engine_blank`` and ``engine_taps_wrap`` for the engine's
-clamps and wide tap windows) and two dump-level tracking tests
-(``trk_e5a_ti``, ``trk_e1_ti``) for the T_I bins. The top-level tests are not in it, so kg_top
-has no figure. Toggle coverage counts every bit of a port, so wide RAM and
+clamps and wide tap windows), two dump-level tracking tests
+(``trk_e5a_ti``, ``trk_e1_ti``) for the T_I bins, and the top-level tests of
+``make test`` on a coverage build of the small kg_top (``top_smoke_small``,
+``top_rings``, ``top_prompt_burst``, ``top_dme``, ``top_latency_small``,
+``top_corner_small``, ``top_acq_refuse``, ``top_ho_reject`` and
+``top_notch``). Three are left out. ``top_smoke_shipped`` would need a second
+coverage build of kg_top at 64 channels, ``top_e2e_short`` takes 10 to 20
+CPU-minutes without coverage, and ``top_cw`` runs ``top_notch``'s case and a
+clean one. ``top_e2e_short`` is the only top-level test that takes a
+handover across a secondary period, so that bin of kg_top is not hit (the
+case is counted by ``make test-top_e2e_short`` and, at unit level, by
+``handover_unit``). Toggle coverage counts every bit of a port, so wide RAM and
 struct ports weigh as much as they hold. The target is 90 % of lines in every
 unit.
 
@@ -2853,6 +2955,12 @@ host   ``cg_written``, ``cg_read``    every register word of the map written and
 fe     ``cg_fe_events``               per band a blanked sample, a blanking pulse, a
        (``kg_fe_tb``), ``cg_notch``   notch event and ADC saturation (2 + 4 + 8), and
        (``tb_fe_notch``)              per notch a convergence and a loss (2 + 2 + 4)
+top    cover points ``c_nco_epoch``,  the five corner cases of the requirements, as
+       ``c_sec_handover``,            ``top_corner_mon`` counts them (see Corner cases):
+       ``c_doppler_zero``,            an NCO write on an epoch, a handover across a
+       ``c_blank_straddle``,          secondary period, Doppler through zero, a blanked
+       ``c_all_slots_dump``           sample on both sides of a dump, and every channel
+       (``top_corner_mon``)           dumping in one tick (5)
 ====== ============================== ==================================================
 
 Test cases were added for bins that no test reached. ``host_unit`` ends
@@ -2938,7 +3046,8 @@ reaches into the engines, the NCOs and kg_handover by hierarchical names, so
 it adds no port to the design. A scenario that produces a case prints its
 count (``corner NAME: N``) and fails when the count is zero, so a change that
 stops the case from occurring is caught. At the end of every top-level run
-the monitor prints all five counts.
+the monitor prints all five counts. It also holds a cover point for each
+case, which ``make coverage`` reports as the bins of kg_top.
 
 The monitor counts the cases as follows:
 

@@ -151,8 +151,9 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Channel reacquisition job behind a full queue | held while the queue is full, served after the nine host jobs, no job from the E5a channel (384 CPU-s) | `make test-top_acq_queue` (outside CI) |
 | Mutants, rows 1 to 188 (at least three per module, two for kg_rst_sync, which has only two lines the operators apply to) | rows 1 to 42 run again: 38 of 40 killed by their own test, row 1 proven equivalent, row 17 waived. Rows 43 to 178 run again (135 rows, 3,859 CPU-s, two at a time): 117 killed by their own test, 6 by new tests, 10 proven equivalent (row 140 with a caveat), 1 waived (row 101), row 54 survived and is now killed by a new `host_unit` case in which the measurement FIFO fills and must stall (42 CPU-s). Rows 184 to 188 (kg_top, kg_rst_sync, 263 to 367 CPU-s each): 2 killed by their own test, 1 by a new test, 1 proven equivalent, row 185 open (see Known issues) | `make mutants-all` (outside CI) |
 | Mutants in CI | the 40 rows of `dv/mutants/ci.txt` (every unit but kg_top): all killed, 277 CPU-s with one at a time and row 187's objects already in the compiler cache; about 8.7 CPU-minutes estimated without them (row 187 alone took 263 CPU-s on its first run) | `make mutants` |
-| Proofs | kg_fifo and the AXI4-Lite slave proven (unbounded, PDR); the code-RAM arbiter's 8G wait bound fails, 8G + 1 proven (see Known issues); kg_nco's command rules and phase accumulation, and the DMA ring's order, no-overwrite and head rules proven (unbounded, k-induction at depths 8 and 12); 495 s wall, 239 CPU-s | `make formal` (outside CI) |
-| Proof properties in simulation (all five harnesses) | hold over 200,000 random cycles with resets | `make test-formal_sim` |
+| Proofs | kg_fifo and the AXI4-Lite slave proven (unbounded, PDR); the code-RAM arbiter's 8G wait bound fails, 8G + 1 proven (see Known issues); kg_nco's command rules and phase accumulation, and the DMA ring's order, no-overwrite and head rules in one run proven (unbounded, k-induction at depths 8 and 12); 495 s wall, 239 CPU-s | `make formal` (outside CI) |
+| Proofs of the command router and of DMA ring errors and restarts | kg_corr_cmd at four channels proven (unbounded, k-induction at depth 4, 29 s): no command lost or duplicated, grants round robin among the sources that waited, a wait of at most 19 cycles, so a host stop with a lead of seven ticks wins its tick; the ring's order, no-overwrite, halt, head and restart rules across error responses and enable pulses hold to depth 15 (bounded, BMC, 421 s), which reaches data after an error and a restart that writes data; a fault found and fixed (the ring ran in the cycle its enable rose, see the test plan, Proofs) | `make formal PROOFS="kg_corr_cmd kg_host_ring"` (outside CI) |
+| Proof properties in simulation (all six harnesses, the ring twice) | hold over 200,000 random cycles with resets | `make test-formal_sim` |
 | Coverage of the unit tests, five engine tests and two dump-level tracking tests, per unit (target 90 % of lines) | lines 96.3 % (acq) to 100 % (code, common), branches 94.8 to 100 %, port toggles 50 to 97 %; functional bins 250 of 251 (acq 7/7, corr 10/10, fe 21/22, host 161/161, trk 51/51); 8.5 CPU-minutes with a warm compiler cache | `make coverage` (outside CI) |
 | Corner cases at the top level, counted inside kg_top by a testbench monitor and required non-zero | NCO write on an epoch 8 (`top_corner_small`), secondary boundary at handover 1 (`top_e2e_short`, which fails its record check, see Known issues), Doppler through zero 24 (`top_corner_small`; 72 in `top_e2e_short`, not required there), blanking burst across a dump 1 through kg_fe (`top_dme`), all 8 channels dumping in one tick 6 (`top_latency_small`), 3 (`top_prompt_burst`) and 19 (`top_corner_small`) | `make test-top_corner_small`, `test-top_e2e_short`, `test-top_dme`, `test-top_latency_small`, `test-top_prompt_burst` |
 | Corner cases at dump and unit level, each counted and required non-zero | NCO write on an epoch 11, all 8 slots dumping in one tick 6, blanking across a dump 1, Doppler through zero 12 (dump level); secondary boundary at handover 2 (unit level) | `make test-engine_cmd_epoch`, `test-engine_all_dump`, `test-engine_blank`, `test-engine_doppler_zero`, `test-handover_unit` |
@@ -582,8 +583,9 @@ Implementation and flow:
   out again with the cause not found. The specification or the arbiter must
   change.
 * The proofs run at small sizes and leave parts out (see the test plan,
-  Proofs). The DMA ring proof covers one run without errors or restarts,
-  and the kg_nco proof leaves out the command router.
+  Proofs). The DMA ring's error and restart proof is bounded, with no
+  failure in the first 15 cycles after reset, and the router proof replaces
+  the engines by a bus that lands each command within its tick.
 * Coverage (`make coverage`): one functional bin is not hit, a notch event
   on E5a in `fe_notch_inside`, whose E5a notches never reach their
   convergence depth (9.03 dB) on its two tones. The figure leaves
