@@ -298,7 +298,9 @@ module tb_formal_sim;
         2
     ) != 0;
     restart_done_valid <= u_restart.q_count != '0 && !u_restart.beats_past_need[8]
-        && $urandom_range(2) != 0;
+        && $urandom_range(
+        2
+    ) != 0;
     restart_done_resp <= ($urandom_range(99) == 0) ? 2'($urandom_range(3, 1)) : RespOkay;
     if (restart_enable_low != 0) begin
       restart_enable_low <= restart_enable_low - 1;
@@ -317,7 +319,9 @@ module tb_formal_sim;
       end
     end
     cmd_bus_accept <= u_cmd.bus_valid && !u_cmd.bus_void
-        && (u_cmd.bus_age == 2'd3 || $urandom_range(2) == 0);
+        && (u_cmd.bus_age == 2'd3 || $urandom_range(
+        2
+    ) == 0);
     // Commands near the sample tick, mostly of the slot's own generation
     nco_sample_valid <= $urandom_range(7) != 0;
     nco_tick_gap <= ($urandom_range(7) == 0) ? 4'($urandom) : 4'd0;
@@ -361,8 +365,9 @@ module tb_formal_sim;
     $display("fifo pops %0d, AXI4-Lite writes %0d and reads %0d, arbiter grants %0d", fifo_pops,
              axil_writes, axil_reads, arb_grants);
     $display("DMA ring: %0d data bursts and %0d head writes", ring_data, ring_heads);
-    $display("DMA ring with errors: %0d halts, %0d restarts, %0d restarts after a halt that wrote data",
-             ring_errors, ring_restarts, ring_data_restarted);
+    $display(
+        "DMA ring with errors: %0d halts, %0d restarts, %0d restarts after a halt that wrote data",
+        ring_errors, ring_restarts, ring_data_restarted);
     $display(
         "NCO: %0d advances, %0d applied rates, %0d loads, %0d stops of an active slot, %0d stale drops",
         nco_advances, nco_rates, nco_loads, nco_stops, nco_stale);
@@ -373,8 +378,9 @@ module tb_formal_sim;
       $display("FAIL tb_formal_sim: too little traffic");
       $fatal(1);
     end
-    $display("Command router: %0d commands taken, %0d dropped, %0d after a wait of 12 cycles or more",
-             cmd_grants, cmd_drops, cmd_long_waits);
+    $display(
+        "Command router: %0d commands taken, %0d dropped, %0d after a wait of 12 cycles or more",
+        cmd_grants, cmd_drops, cmd_long_waits);
     $display("Command router: longest wait %0d cycles", cmd_wait_max);
     if (cmd_grants < 1000 || cmd_drops < 100 || cmd_long_waits < 100) begin
       $display("FAIL tb_formal_sim: too little router traffic");
