@@ -3003,13 +3003,16 @@ trk    965/980 98.5 %  562/572 98.3 %  7027/8420 83.5 %   51/51
 
 Lines are Verilator's line coverage points, each a block of statements, so
 the counts are smaller than the files' line counts. Every unit is above the
-90 % line target. Of the 251 bins, 250 are hit. The one not hit is a notch
+90 % line target. Of the 251 bins, 250 are hit. The one not hit was a notch
 event on E5a in ``kg_fe_tb``. The E5a notches of ``fe_notch_inside`` run with
-a depth setting of 3 (converged once they remove 9.03 dB) on two tones, and
-never get there: at the end of the run the first removes 3.7 dB of its input
-(6,744 against 2,901 in its power words) and its status word reads 0.
-Notch events are hit on E1, and convergence and loss of both notches in
-``tb_fe_notch``.
+a depth setting of 3 (converged once they remove 9.03 dB), and on tones of 4
+and 3 steps the first notch only removed 3.7 dB, because the second tone
+stays in its output. The second E5a tone is now 1 step and the first 5
+steps, and the first notch converges twice and loses lock once in the run
+(its status word reads 0x10200 at the end, ``make
+test-fe_notch_inside``), so the event of the bin occurs. The table above
+predates that change and the top-level tests, and no coverage run has
+counted the bin since.
 
 Uncovered lines
 ~~~~~~~~~~~~~~~

@@ -586,11 +586,17 @@ Implementation and flow:
   Proofs). The DMA ring's error and restart proof is bounded, with no
   failure in the first 15 cycles after reset, and the router proof replaces
   the engines by a bus that lands each command within its tick.
-* Coverage (`make coverage`): one functional bin is not hit, a notch event
-  on E5a in `fe_notch_inside`, whose E5a notches never reach their
-  convergence depth (9.03 dB) on its two tones. The figure leaves
-  out the top-level tests, so kg_top has none. The test plan groups the 46
-  uncovered blocks with their reasons.
+* Coverage (`make coverage`): the set now holds nine top-level tests on a
+  coverage build of kg_top, with the five corner cases as bins of kg_top,
+  but the new set has not been run in full. The coverage build of kg_top
+  took over 75 minutes on a loaded machine, so the figures in the results
+  table are still those of the unit set and kg_top has none yet. The
+  handover across a secondary period is reached at the top level only by
+  `top_e2e_short`, which the set leaves out, so that bin cannot be hit.
+  `fe_notch_inside` now brings its first E5a notch to convergence (twice,
+  and one loss, `make test-fe_notch_inside`), so the E5a notch event bin
+  should be hit, which no coverage run has shown yet. The test plan groups
+  the 46 uncovered blocks with their reasons.
 * Mutant row 185 (kg_top passes the host command port's ready instead of
   its handshake to kg_handover's snoop) survives `top_smoke_small`.
   kg_corr_cmd raises a source's ready only once the source has waited a
