@@ -2854,13 +2854,14 @@ tick before it. ``formal_sim`` reaches exactly that wait. The induction
 closes with one helper invariant: for every waiting source, its wait so
 far, plus four cycles for each source ahead of it in turn, plus what is
 left of the bus's tick, is at most 19. PDR proved a bound of 20 without it
-in 13 minutes and had not finished the bound of 19 after 40. A copy of
-kg_corr_cmd whose turn never moves fails in the base case (step 3). A stop offered by the host in cycle *t* is therefore taken
-by *t* + 19 and is in its pending register by *t* + 23, about six ticks
-later, and from there the kg_nco proof shows that it wins its tick. A host
+in 13 minutes and had not finished the bound of 19 after 40.
+
+A stop offered by the host in cycle *t* is therefore taken by *t* + 19 and
+is in its pending register by *t* + 23, about six ticks later, and from there the kg_nco proof shows that it wins its tick. A host
 stop with a lead of seven ticks or more (2,048 unless the host writes the
 tick) thus wins its tick, whatever the other four sources do. The router
-gives a stop no priority over other commands, and it needs none.
+gives a stop no priority over other commands, and it needs none. A copy of
+kg_corr_cmd whose turn never moves fails in the base case (step 3).
 
 ``make test-formal_sim`` (in ``make test``) runs all six harnesses in
 Verilator for 200,000 cycles of random stimulus within their assumptions,
