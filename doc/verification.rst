@@ -2920,7 +2920,10 @@ CPU-minutes without coverage, and ``top_cw`` runs ``top_notch``'s case and a
 clean one. ``top_e2e_short`` is the only top-level test that takes a
 handover across a secondary period, so that bin of kg_top is not hit (the
 case is counted by ``make test-top_e2e_short`` and, at unit level, by
-``handover_unit``). Toggle coverage counts every bit of a port, so wide RAM and
+``handover_unit``). The set with the top-level tests has not been run to the
+end: the coverage build of kg_top had not finished after 85 minutes of wall
+time with two compile jobs on a heavily loaded machine, so kg_top has no
+figure yet and no coverage run has counted the corner-case bins. Toggle coverage counts every bit of a port, so wide RAM and
 struct ports weigh as much as they hold. The target is 90 % of lines in every
 unit.
 

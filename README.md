@@ -588,9 +588,9 @@ Implementation and flow:
   the engines by a bus that lands each command within its tick.
 * Coverage (`make coverage`): the set now holds nine top-level tests on a
   coverage build of kg_top, with the five corner cases as bins of kg_top,
-  but the new set has not been run in full. The coverage build of kg_top
-  took over 75 minutes on a loaded machine, so the figures in the results
-  table are still those of the unit set and kg_top has none yet. The
+  but the new set has not been run. The coverage build of kg_top had not
+  finished after 85 minutes on a heavily loaded machine, so the figures in
+  the results table are still those of the unit set and kg_top has none. The
   handover across a secondary period is reached at the top level only by
   `top_e2e_short`, which the set leaves out, so that bin cannot be hit.
   `fe_notch_inside` now brings its first E5a notch to convergence (twice,
