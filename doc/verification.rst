@@ -878,7 +878,10 @@ lock (standard deviation 3), while any wrong rotation sits near 50 errors. At
 
 The specification gives a handed-over E5a channel no start of its own. Its
 first dump is fresh, so it starts like any channel: pull-in at one epoch
-(1 ms), on the PLL alone, because kg_lock runs no FLL part on E5a. Eight
+(1 ms), on the PLL alone, because the testbench gives kg_lock the start as a
+load taken from kg_handover. Every E5a start of the dump-level tests is
+given that way, except in ``trk_e5a_host_start``, where the host starts
+them, and every E1 start is given as a host start. Eight
 windows in lock end it, kg_coh checks the secondary phase over 100 dumps, and
 track steps T_I toward the target. The testbench starts the channel as a
 handover leaves it: secondary phase right, carrier phase zero, NCO 3 Hz off
@@ -1029,6 +1032,26 @@ Test                      Case and pass condition
                           -2,210 Hz, on three noise seeds (24 channels). Each
                           must reach track within 1 s with the true secondary
                           offset, and never slip or reach reacquisition.
+``trk_e5a_host_start``    E5a channels started by the host as an aided search
+                          leaves them: carrier 41.7 Hz off and code 0.25
+                          chip off (both signs, four pairings), any carrier
+                          phase and secondary index, at 30 and 40 dB-Hz, one
+                          channel per T_I target, on a -0.8 Hz/s ramp from
+                          2 kHz (64 channels, shipped size, 1.5 s). Each must
+                          reach track within 1 s with the true secondary
+                          offset, be in track at the end, never reach
+                          reacquisition or idle, and keep within a quarter
+                          cycle of its phase at 1.2 s.
+``trk_sync_limit``        Two E5a channels at 40 dB-Hz whose carrier rate the
+                          testbench holds 10 Hz above and below the signal in
+                          place of the loop's, each beside an E1 partner that
+                          tracks normally. Each must enter secondary sync,
+                          leave it for reacquisition within 1 s (two
+                          milliseconds of slack for the window), and ask its
+                          partner for a handover. The testbench answers with
+                          a load 0.5 Hz off, released from the hold, which
+                          must reach track with its true secondary offset
+                          within 1 s.
 ``trk_restart``           Four channels tracking at +3 kHz and T_I 20 ms are
                           stopped in mid-window (one of them before secondary
                           sync) and restarted 10 ms later at -2 kHz, one of
@@ -1173,10 +1196,11 @@ Test                      Case and pass condition
 ========================= =====================================================
 
 Each test prints its figures on lines starting with ``TRK`` and passes on
-``TEST PASSED``. ``make test-NAME`` builds and runs it. The small size
+``TEST PASSED``. The plusarg ``+fll_snr=N`` sets ``fll_snr`` (2^-8 dB) for
+experiments, and no make target uses it. ``make test-NAME`` builds and runs it. The small size
 (eight channels) is used for all tests but ``trk_latency``, ``trk_jitter``,
-``trk_e1_ti``, ``trk_acq_start``, ``trk_slip_rate`` and ``trk_scint_full``,
-which need more channels.
+``trk_e1_ti``, ``trk_acq_start``, ``trk_e5a_host_start``, ``trk_slip_rate``
+and ``trk_scint_full``, which need more channels.
 
 Scintillation and measurement validity
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1428,6 +1452,17 @@ which ran the FLL part on E5a while the window SNR was at least 15 dB, failed
 7 of 64: up to 120 FLL windows, phase lock after 0.060 to 0.281 s, and one
 channel slipped a cycle.
 
+``make test-trk_e5a_host_start`` (108 CPU seconds): at 40 dB-Hz all 32
+channels reach track with the true secondary offset 0.16 to 0.30 s after
+their start, after 104 to 252 FLL windows, and hold it. At 30 dB-Hz none of
+the 32 does: the FLL part never ends, and after 1.5 s their carriers sit
+0.03 to 136 Hz off, wandering. The test fails on them (see Known issues).
+
+``make test-trk_sync_limit``: both held channels enter secondary sync 9 ms
+after their start, having passed the pull-in lock test with their phase
+turning, leave it for reacquisition 1.000 s later and ask their partner for a
+handover. The answering loads reach track synced 0.100 s after they apply.
+
 ``make test-trk_restart``: no command of the old generation after any restart,
 the first rate of every new run within 1.7 Hz of its loaded rate, and every
 new run holds lock. kg_lock counted one stale drop per restart.
@@ -1516,30 +1551,27 @@ ones) over these runs is 0.22 to 0.31 at 1 ms, where the window SNR is
 0 dB, and 0.23 to 0.99 elsewhere, lowest where a slow ramp makes the loop
 step its T_I down.
 
-``make test-trk_fade_seeds`` (outside CI, 144 CPU seconds): 192 fades, 12
-for each band and T_I step.
+``make test-trk_fade_seeds`` (outside CI, 379 CPU seconds on a loaded
+machine): 192 fades, 12 for each band and T_I step, on the design with the
+load-source pull-in and the secondary sync limit.
 
 ==== ======== ====== ======= ======= ========= ============= ======== =======
 Band T_I step Fades  Slips   Flagged Invalid   Fades with a  Relock   Worst
                                      across    valid inside  over 1 s relock
                                                                       (ms)
 ==== ======== ====== ======= ======= ========= ============= ======== =======
-E5a  0 to 7   96     9       6       9         15            3 (+1)   240
-E1   0 to 7   96     5       5       5         7             0        220
+E5a  0 to 7   96     6       6       6         11            0        240
+E1   0 to 7   96     5       5       5         5             0        220
 ==== ======== ====== ======= ======= ========= ============= ======== =======
 
-Every slip of a channel that relocks is flagged, with an invalid snapshot
-across it: E5a at 4 ms (2), 10 ms (3) and 20 ms (1), E1 at 4 ms (3), 12 ms
-(1) and 40 ms (1). The three unflagged E5a slips are one channel with a
-60 ms target that never reached track. From 0.2 s, still at 40 dB-Hz, it
-sat in secondary sync at T_I 1 ms with a frequency error of about -10 Hz,
-one turn per 100 ms secondary period, and never synced. The pull-in limit
-sent it to reacquisition at 5.06 s, during its first fade (counted once
-more in the relock column), and it drifted by 24 to 32 cycles over the
-fades with every record invalid. The cause lies in pull-in, not in the
-fade, but the test fails on it. One valid E1
-snapshot at 4 ms after a fade is 65.7 degrees off. Every other fade regains
-phase lock within 0.24 s.
+Every fade passes. Every slip is flagged, with an invalid snapshot across
+it: E5a at 4 ms (1), 10 ms (3) and 20 ms (2), E1 at 4 ms (3), 12 ms (1) and
+40 ms (1). No valid snapshot is a miss, no channel reaches reacquisition,
+and every fade regains phase lock within 0.24 s. The same run on the design
+just before that change gives the same table, so the E5a channel with a
+60 ms target that an earlier design left in secondary sync about -10 Hz off
+for 5 s no longer reaches that state on seed 1. ``trk_sync_limit`` covers
+the state itself.
 
 ``make test-trk_slip_rate`` (outside CI, 173 CPU seconds): windows from 2 s
 to 25 s, the false slips among them and the windows not good, on the design
@@ -1602,9 +1634,10 @@ Known issues
   section). Four points have a confidence interval of 5.0 %, just past
   ±5 %.
 * ``trk_fade`` slips a cycle on seed 4 (E5a at 30 dB-Hz and 20 ms).
-* ``trk_fade_seeds``: one E5a channel (60 ms target) never reaches track
-  before its fades, and one valid E1 snapshot at 4 ms after a fade is 65.7
-  degrees off (see Results).
+* ``trk_e5a_host_start``: none of the 32 E5a host starts at 30 dB-Hz
+  (41.7 Hz and 0.25 chip off) reaches track within 1 s. Before sync a window
+  is one epoch at a window SNR near -1 dB, and the FLL's phase step between
+  windows carries too little of the frequency there.
 * ``trk_slip_detect``: 50 of 426 ramp slips at 30 dB-Hz go undetected, 43
   of them at T_I of 1 to 10 ms (see Results).
 * The steady phase error on the ramp is several times that of a second-order
