@@ -60,11 +60,12 @@ mutants:
 mutants-all:
 	python3 dv/scripts/mutants.py run
 
-# Outside CI: the OpenROAD flow on the reduced configuration (syn/config.mk).
-# The largest array kept in flops there holds 12,288 bits, above the flow's
-# memory check.
-FLOW_ARGS = -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/flow \
-	NUM_CORES=$(JOBS) SYNTH_MEMORY_MAX_BITS=16384
+# Outside CI: layout of the units that hold SRAM macros, each from its own
+# synthesis at the shipped size. The whole block (about 4.3 million cells) does
+# not fit the memory and time of the machines this is run on.
+PNR_UNITS := kg_code_mem kg_coh
+PNR_ARGS = -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/flow \
+	NUM_CORES=$(JOBS) FLOW_VARIANT=pnr_$* SYN_TOP=$*
 
 # Outside CI: every unit synthesized at the shipped size and timed before
 # placement; make -j4 synth runs four units at once. The 256 lanes of kg_acq
@@ -102,10 +103,12 @@ sta-%:
 	rm -f $(BUILD)/flow/reports/ihp-sg13g2/kirkcaldy/$*/sta.rpt
 	$(MAKE) $(SYN_ARGS) $(SYN_STA_EXE) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=sta
 
-pnr:
-	$(MAKE) $(FLOW_ARGS)
-	$(MAKE) $(FLOW_ARGS) run RUN_SCRIPT=$(CURDIR)/syn/pnr_sta.tcl RUN_LOG_NAME_STEM=6_corners
-	python3 syn/pnr_report.py $(BUILD)/flow
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+
+pnr-%:
+	$(MAKE) $(PNR_ARGS)
+	$(MAKE) $(PNR_ARGS) run RUN_SCRIPT=$(CURDIR)/syn/pnr_sta.tcl RUN_LOG_NAME_STEM=6_corners
+	python3 syn/pnr_report.py $(BUILD)/flow pnr_$*
 
 clean:
 	rm -rf $(BUILD)

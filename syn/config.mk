@@ -1,10 +1,9 @@
-# OpenROAD flow set-up on IHP SG13G2, shared by the layout of the reduced
-# configuration (kg_top_small) and the per-unit synthesis at the shipped size.
-# SYN_TOP picks the top module, SYN_PARAMS sets its parameters.
+# OpenROAD flow set-up on IHP SG13G2, shared by the per-unit synthesis at the
+# shipped size and the unit layouts. SYN_TOP picks the top module, SYN_PARAMS
+# sets its parameters.
 export PLATFORM = ihp-sg13g2
 export REPO_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
-SYN_TOP ?= kg_top_small
 export DESIGN_NAME = $(SYN_TOP)
 export DESIGN_NICKNAME = kirkcaldy
 export VERILOG_TOP_PARAMS = $(SYN_PARAMS)
@@ -15,7 +14,7 @@ export VERILOG_DEFINES = -DKG_SRAM_MACROS
 export VERILOG_FILES = $(REPO_DIR)/rtl/pkg/kg_pkg.sv \
 	$(foreach list,common fe code corr acq meas host,$(addprefix $(REPO_DIR)/,$(shell cat $(REPO_DIR)/rtl/$(list)/kg_$(list).f))) \
 	$(addprefix $(REPO_DIR)/,$(shell cat $(REPO_DIR)/rtl/trk/kg_cohdisc.f $(REPO_DIR)/rtl/trk/kg_trk.f)) \
-	$(REPO_DIR)/rtl/top/kg_top.sv $(REPO_DIR)/syn/kg_top_small.sv
+	$(REPO_DIR)/rtl/top/kg_top.sv
 export SDC_FILE = $(REPO_DIR)/syn/constraint.sdc
 
 # SRAM macros

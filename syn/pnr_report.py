@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Figures of the reduced block's layout from the flow's reports (make pnr)."""
+"""Figures of one unit's layout from the flow's reports (make pnr-UNIT)."""
 
 import re
 import sys
@@ -88,12 +88,12 @@ def antenna_count(path):
 
 
 def main(argv):
-    if len(argv) != 2:
-        print("usage: pnr_report.py WORK_HOME", file=sys.stderr)
+    if len(argv) != 3:
+        print("usage: pnr_report.py WORK_HOME FLOW_VARIANT", file=sys.stderr)
         return 2
     work = Path(argv[1])
-    reports = work / "reports/ihp-sg13g2/kirkcaldy/base"
-    logs = work / "logs/ihp-sg13g2/kirkcaldy/base"
+    reports = work / "reports/ihp-sg13g2/kirkcaldy" / argv[2]
+    logs = work / "logs/ihp-sg13g2/kirkcaldy" / argv[2]
     try:
         slack = corner_slack(reports / "6_corners.rpt")
         area, utilization = design_area(logs / "6_report.log")
