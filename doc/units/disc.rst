@@ -130,13 +130,16 @@ Cycle   Input stage                             CORDIC start   Multiplier
 20      FLL                                     FLL at 24
 36-40                                                          gain of P, VE,
                                                                E, L, VL
-41-42   sums for D (41), division (42)          division at 46
+39-42   sums for D (39-41), division (42)       division at 46
 57      fields written to the output buffer
 79      code error written, entry valid
 ======= ======================================= ============== ===========
 
 The numerator and denominator of D are formed from the tap magnitudes with
 16 fraction bits, before the gain correction, which cancels in the ratio.
+They take one 52-bit addition a cycle as the magnitudes arrive: VE + E at 39
+(E alone on E5a), that sum plus and minus L at 40, and VL added to the one and
+taken from the other at 41 (nothing on E5a).
 The results of P to VL come out of the CORDIC at cycles 36 to 40, the FLL
 angle at 56 and the quotient at 78. A product comes out of the multiplier six
 cycles after its operands go in.

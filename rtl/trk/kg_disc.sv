@@ -216,6 +216,9 @@ module kg_disc
   logic select_linear;
   logic select_quad;
 
+  logic signed [NormW-1:0] early_q;
+  logic signed [NormW-1:0] early_minus_q;
+  logic signed [NormW-1:0] early_plus_q;
   logic signed [NormW-1:0] num_q;
   logic signed [NormW-1:0] den_q;
 
@@ -484,18 +487,20 @@ module kg_disc
     if (sched[CycFll+ResultDelay]) begin
       freq_q <= cordic_zero ? '0 : round_angle(cordic_z);
     end
+    // Code-error sums, one addition a cycle as each magnitude arrives. The
+    // last magnitude (VL) lands the cycle before CycSums.
+    if (sched[CycSums-2]) begin
+      early_q <= (meta_q.band == BandE1) ? raw_mag_q[OpVe] + raw_mag_q[OpE] : raw_mag_q[OpE];
+    end
+    if (sched[CycSums-1]) begin
+      early_minus_q <= early_q - raw_mag_q[OpL];
+      early_plus_q  <= early_q + raw_mag_q[OpL];
+    end
     if (sched[CycSums]) begin
-      logic signed [NormW-1:0] early;
-      logic signed [NormW-1:0] late;
-      if (meta_q.band == BandE1) begin
-        early = raw_mag_q[OpVe] + raw_mag_q[OpE];
-        late  = raw_mag_q[OpL] + raw_mag_q[OpVl];
-      end else begin
-        early = raw_mag_q[OpE];
-        late  = raw_mag_q[OpL];
-      end
-      num_q <= early - late;
-      den_q <= early + late;
+      logic signed [NormW-1:0] very_late;
+      very_late = (meta_q.band == BandE1) ? raw_mag_q[OpVl] : '0;
+      num_q <= early_minus_q - very_late;
+      den_q <= early_plus_q + very_late;
     end
     // Copied late enough to hold until the quotient comes out
     if (sched[CycFields]) begin
