@@ -137,11 +137,15 @@ module kg_fe_notch
 
   assign out_valid = valid_3;
 
-  // Filter state, one copy of z and u per multiplier
+  // Filter state, one copy of z per half product and of u per product
   localparam int unsigned Copies = 2;
+  localparam int unsigned ZCopies = 4;
+  localparam int unsigned LowW = 8;
+  localparam int unsigned HighW = StateW - LowW;
+  localparam int unsigned HalfW = ZW + HighW;
 
-  logic signed [ZW-1:0] z_re[Copies];
-  logic signed [ZW-1:0] z_im[Copies];
+  logic signed [ZW-1:0] z_re[ZCopies];
+  logic signed [ZW-1:0] z_im[ZCopies];
   logic signed [StateW-1:0] u_re;
   logic signed [StateW-1:0] u_im;
   logic signed [StateW-1:0] u_re_copy[Copies];
@@ -155,10 +159,14 @@ module kg_fe_notch
   logic signed [DataW-1:0] x_i;
   logic signed [DataW-1:0] x_q;
   logic blank;
-  logic signed [ProdW-1:0] prod_rr;
-  logic signed [ProdW-1:0] prod_ii;
-  logic signed [ProdW-1:0] prod_ri;
-  logic signed [ProdW-1:0] prod_ir;
+  logic signed [HalfW-1:0] high_rr;
+  logic signed [HalfW-1:0] high_ii;
+  logic signed [HalfW-1:0] high_ri;
+  logic signed [HalfW-1:0] high_ir;
+  logic signed [HalfW-1:0] low_rr;
+  logic signed [HalfW-1:0] low_ii;
+  logic signed [HalfW-1:0] low_ri;
+  logic signed [HalfW-1:0] low_ir;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -179,12 +187,26 @@ module kg_fe_notch
 
   // The products run every cycle. z and u hold from the last stage of one
   // sample to the input of the next, so the cycle after in_valid sees the
-  // products of that sample.
+  // products of that sample. Each product is taken in two halves of u here
+  // and summed in the next cycle, because one full product does not fit a
+  // cycle.
+  function automatic logic signed [HighW-1:0] high_part(input logic signed [StateW-1:0] value);
+    high_part = HighW'(value >>> LowW);
+  endfunction
+
+  function automatic logic signed [LowW:0] low_part(input logic signed [StateW-1:0] value);
+    low_part = $signed({1'b0, value[LowW-1:0]});
+  endfunction
+
   always_ff @(posedge clk) begin
-    prod_rr <= z_re[0] * u_re_copy[0];
-    prod_ii <= z_im[0] * u_im_copy[0];
-    prod_ri <= z_re[1] * u_im_copy[1];
-    prod_ir <= z_im[1] * u_re_copy[1];
+    high_rr <= z_re[0] * high_part(u_re_copy[0]);
+    low_rr  <= z_re[1] * low_part(u_re_copy[0]);
+    high_ii <= z_im[0] * high_part(u_im_copy[0]);
+    low_ii  <= z_im[1] * low_part(u_im_copy[0]);
+    high_ri <= z_re[2] * high_part(u_im_copy[1]);
+    low_ri  <= z_re[3] * low_part(u_im_copy[1]);
+    high_ir <= z_im[2] * high_part(u_re_copy[1]);
+    low_ir  <= z_im[3] * low_part(u_re_copy[1]);
   end
 
   // The first enabled sample after reset or a disabled one starts from the
@@ -214,8 +236,18 @@ module kg_fe_notch
   logic signed [DataW-1:0] y_i;
   logic signed [DataW-1:0] y_q;
 
-  assign sum_re = SumW'((prod_rr - prod_ii) >>> ZFracW);
-  assign sum_im = SumW'((prod_ri + prod_ir) >>> ZFracW);
+  logic signed [ProdW-1:0] prod_rr;
+  logic signed [ProdW-1:0] prod_ii;
+  logic signed [ProdW-1:0] prod_ri;
+  logic signed [ProdW-1:0] prod_ir;
+
+  assign prod_rr = (ProdW'(high_rr) <<< LowW) + ProdW'(low_rr);
+  assign prod_ii = (ProdW'(high_ii) <<< LowW) + ProdW'(low_ii);
+  assign prod_ri = (ProdW'(high_ri) <<< LowW) + ProdW'(low_ri);
+  assign prod_ir = (ProdW'(high_ir) <<< LowW) + ProdW'(low_ir);
+
+  assign sum_re  = SumW'((prod_rr - prod_ii) >>> ZFracW);
+  assign sum_im  = SumW'((prod_ri + prod_ir) >>> ZFracW);
 
   logic signed [DataW-1:0] y_grad_i;
   logic signed [DataW-1:0] y_grad_q;
@@ -443,12 +475,12 @@ module kg_fe_notch
   (* keep *)
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int c = 0; c < Copies; c++) begin
+      for (int c = 0; c < ZCopies; c++) begin
         z_re[c] <= ZOne;
         z_im[c] <= '0;
       end
     end else if (valid_state) begin
-      for (int c = 0; c < Copies; c++) begin
+      for (int c = 0; c < ZCopies; c++) begin
         z_re[c] <= z_next_re;
         z_im[c] <= z_next_im;
       end
@@ -541,7 +573,9 @@ module kg_fe_notch
       (z_im[0] >= -ZOne - ZW'(2)));
   a_copies_equal :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (z_re[1] == z_re[0]) && (z_im[1] == z_im[0]) && (valid_state == valid_3) &&
+    (z_re[1] == z_re[0]) && (z_re[2] == z_re[0]) && (z_re[3] == z_re[0]) &&
+      (z_im[1] == z_im[0]) && (z_im[2] == z_im[0]) && (z_im[3] == z_im[0]) &&
+      (valid_state == valid_3) &&
       (valid_power == valid_3));
   a_window_end_once :
   assert property (@(posedge clk) disable iff (!rst_n) window_end |=> !window_end);
