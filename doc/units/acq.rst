@@ -68,7 +68,7 @@ Host and channel jobs share one queue of ``Cfg.acq_queue_depth`` entries
 (eight). The job being run has left the queue, so eight more can wait. When
 the queue is full, ``host_job_ready`` is low. A host job offered then is
 refused, which the host sees as a pulse of ``events.queue_full`` in the
-cycle of the offer. A channel's request is not refused: ``chan_job_ready``
+cycle after the offer. A channel's request is not refused: ``chan_job_ready``
 stays low and the channel holds its request until there is space. In a
 cycle where both are offered the host job is taken and the channel waits.
 Jobs run in queue order, one at a time.
@@ -628,12 +628,6 @@ Limits
   word is exact to about 1.6 x 10^-4 of the code Doppler (681 / 2^20 for
   1 / 1,540), which moves a satellite at the job's centre by about 0.002
   quarter chip per second of job at 5 kHz.
-* ``chan_job_ready`` is low and ``events.queue_full`` pulses in the cycle of
-  a host offer, so ``host_job_valid`` reaches both outputs within the cycle.
-  In kg_top that input comes from the host's submit decode 5.23 ns after the
-  clock, which leaves these paths short of the half-period split at the slow
-  corner (``make synth-kg_acq``). The event must stay in the cycle of the
-  offer, because kg_host merges it with its own refusal of the same submit.
 * The testbench runs with D = 0 only, because its source stamps every
   decimated sample with its own tick.
 * The unit tests run one directed case each. The false-alarm rate, the

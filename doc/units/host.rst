@@ -92,13 +92,16 @@ is not sent. ``HO_REQ`` sends a ``kg_handover_req_t`` with ``from_host`` set
 in the same way. Every ``ho_rsp_valid``, from a host or a channel request,
 updates ``HO_STATUS`` and sets status bit 31.
 
-A job submit drives ``acq_job_valid`` for one cycle, the cycle the write is
-decoded, and kg_acq takes it only if ``acq_job_ready`` is high in that cycle.
-Otherwise the job is refused, ``ACQ_STATUS`` bit 0 is set and the
-acquisition queue-full event (``STATUS`` bit 19) fires. kg_host raises that
-event itself too, because kg_acq does not while it is not yet open, and the
-two pulses fall in the same cycle. The ready never gates the valid, so no
-path runs from kg_acq's ready back into kg_acq. Results enter an eight-entry ``kg_fifo``. A
+A job submit is registered and drives ``acq_job_valid`` from a flop for one
+cycle, the cycle after the write is decoded, and kg_acq takes it only if
+``acq_job_ready`` is high in that cycle. Otherwise the job is refused,
+``ACQ_STATUS`` bit 0 is set and the acquisition queue-full event (``STATUS``
+bit 19) fires. kg_acq registers its event, and kg_host raises the event itself
+too, because kg_acq does not while it is not yet open. kg_host delays its own
+refusal by a cycle, so the two pulses of one refused submit fall in the same
+cycle and count once. The write response follows the offer, so a read of
+``ACQ_STATUS`` after it sees the outcome. The ready never gates the valid, so
+no path runs from kg_acq's ready back into kg_acq. Results enter an eight-entry ``kg_fifo``. A
 result that meets a full FIFO is lost and counted in ``ACQ_STATUS``.
 
 Windows

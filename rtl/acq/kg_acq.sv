@@ -139,6 +139,7 @@ module kg_acq
   logic rsp_valid;
   logic [31:0] rsp_data;
   logic load_dropped;
+  logic queue_full_q;
 
   // Ports open one cycle after reset ends
   always_ff @(posedge clk or negedge rst_n) begin
@@ -406,9 +407,19 @@ module kg_acq
     end
   end
 
-  // Events
+  // Events. The refusal is registered on its way out, so that kg_host's event
+  // merge starts from a flop. kg_host delays its own refusal of the same
+  // submit to match.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_full_q <= 1'b0;
+    end else begin
+      queue_full_q <= queue_refused;
+    end
+  end
+
   assign events.job_done = result_valid;
-  assign events.queue_full = queue_refused;
+  assign events.queue_full = queue_full_q;
   assign events.load_dropped = load_dropped;
 
   // Parameter words 3 to 7 are reserved

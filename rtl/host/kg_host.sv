@@ -197,12 +197,23 @@ module kg_host
   logic handover_done;
   logic [24:0] event_bits;
   logic acq_job_refused;
+  logic acq_job_refused_q;
   kg_acq_events_t acq_events_all;
 
-  // A refused submit never reaches kg_acq, so its queue-full event is raised here
+  // kg_acq raises no queue-full event while it is not yet open, so a refused
+  // submit raises one here too. Our refusal is delayed by a cycle to meet
+  // kg_acq's registered event for the same offer, so the two give one pulse.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acq_job_refused_q <= 1'b0;
+    end else begin
+      acq_job_refused_q <= acq_job_refused;
+    end
+  end
+
   always_comb begin
     acq_events_all = acq_events;
-    acq_events_all.queue_full = acq_events.queue_full || acq_job_refused;
+    acq_events_all.queue_full = acq_events.queue_full || acq_job_refused_q;
   end
 
   assign event_bits = {

@@ -1,8 +1,8 @@
 // Host commands, handover requests and acquisition jobs. A write to the
 // command or handover issue register completes once the request has been
-// taken, while a job submit never waits: it is refused with a status bit when
-// the acquisition queue is not ready. Results queue in a small FIFO whose
-// head is visible in registers.
+// taken. A job submit is offered to kg_acq for one cycle from a register and
+// never waits: it is refused with a status bit when the acquisition queue is
+// not ready. Results queue in a small FIFO whose head is visible in registers.
 module kg_host_cmd
   import kg_pkg::*;
 #(
@@ -89,28 +89,35 @@ module kg_host_cmd
   assign submit = wr && (addr == 12'h090);
   assign pop_write = wr && (addr == 12'h0B8);
 
-  // A submit is offered for one cycle, and kg_acq refuses it when its queue
-  // is not ready
-  always_comb begin
-    acq_job = '0;
-    acq_job.id = job_word[0][7:0];
-    acq_job.mode = kg_acq_mode_e'(job_word[0][8]);
-    acq_job.load = job_word[0][9];
-    acq_job.chan = job_word[0][15:10];
-    acq_job.gen = job_word[0][23:16];
-    acq_job.code_slot = job_word[0][28:24];
-    acq_job.code_half_chip = job_word[1][13:0];
-    acq_job.dwell_ms_m1 = job_word[1][17:16];
-    acq_job.rounds_m1 = job_word[1][23:20];
-    acq_job.verify_m = job_word[1][27:24];
-    acq_job.verify_n = job_word[1][31:28];
-    acq_job.carr_rate = job_word[2];
-    acq_job.threshold_mult = job_word[3][15:0];
-    acq_job.from_channel = 1'b0;
+  // Job offer. The submit is registered before it leaves, because the write
+  // decode arrives late and kg_acq's queue compare would follow it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acq_job <= '0;
+      acq_job_valid <= 1'b0;
+    end else begin
+      acq_job_valid <= submit;
+      if (submit) begin
+        acq_job <= '0;
+        acq_job.id <= job_word[0][7:0];
+        acq_job.mode <= kg_acq_mode_e'(job_word[0][8]);
+        acq_job.load <= job_word[0][9];
+        acq_job.chan <= job_word[0][15:10];
+        acq_job.gen <= job_word[0][23:16];
+        acq_job.code_slot <= job_word[0][28:24];
+        acq_job.code_half_chip <= job_word[1][13:0];
+        acq_job.dwell_ms_m1 <= job_word[1][17:16];
+        acq_job.rounds_m1 <= job_word[1][23:20];
+        acq_job.verify_m <= job_word[1][27:24];
+        acq_job.verify_n <= job_word[1][31:28];
+        acq_job.carr_rate <= job_word[2];
+        acq_job.threshold_mult <= job_word[3][15:0];
+        acq_job.from_channel <= 1'b0;
+      end
+    end
   end
 
-  assign acq_job_valid = submit;
-  assign acq_job_refused = submit && !acq_job_ready;
+  assign acq_job_refused = acq_job_valid && !acq_job_ready;
 
   // Result FIFO
   logic result_in_ready;
@@ -232,7 +239,7 @@ module kg_host_cmd
       end
 
       // Acquisition submit and results
-      if (submit) begin
+      if (acq_job_valid) begin
         submit_refused <= !acq_job_ready;
       end
       if (acq_result_valid && !result_in_ready && (result_drops != '1)) begin
@@ -241,7 +248,8 @@ module kg_host_cmd
     end
   end
 
-  // Responses: issue and handover writes answer once their request is taken
+  // Responses: issue and handover writes answer once their request is taken,
+  // and a submit once its offer has been decided
   logic [31:0] read_value;
   logic mapped;
   logic pending_rsp;
@@ -293,7 +301,7 @@ module kg_host_cmd
       rsp_valid <= 1'b0;
       rsp_err   <= 1'b0;
       rsp_data  <= '0;
-      if (sel && mapped && (issue_write || ho_write)) begin
+      if (sel && mapped && (issue_write || ho_write || submit)) begin
         pending_rsp <= 1'b1;
       end else if (sel) begin
         rsp_valid <= 1'b1;

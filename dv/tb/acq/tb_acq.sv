@@ -718,7 +718,7 @@ module tb_acq
     job.id = 8'd200;
     submit_host(job, accepted);
     check(!accepted, "host submit refused when full");
-    @(posedge clk);
+    repeat (2) @(posedge clk);
     check(queue_full_events == fulls + 1, "queue_full event counted once");
     // Channel request waits for space
     @(negedge clk);

@@ -452,10 +452,10 @@ module tb_acqv;
         break;
       end
       if (!hold) begin
-        $fdisplay(log_fd, "REFUSED host %0d %0d %0d %0d qf=%0d", cycle, time_now, samples_sent,
-                  job.id, events.queue_full);
-        if (!events.queue_full) log_error("refused host job without a queue_full pulse");
+        $fdisplay(log_fd, "REFUSED host %0d %0d %0d %0d", cycle, time_now, samples_sent, job.id);
         @(posedge clk);
+        #1;
+        if (!events.queue_full) log_error("refused host job without a queue_full pulse after it");
         break;
       end
       @(negedge clk);
