@@ -157,7 +157,8 @@ and each retirement is reported to its ring.
 
 A data response OKAY moves the ring's written index on. The head write's own
 OKAY updates ``RING_HEAD`` and adds the records it covers to the ring's
-unreported count. The ring notifies, setting its status bit, when the
+unreported count one cycle later, because that count (the head's move, with
+the wrap) is registered before the coalescing compare. The ring notifies, setting its status bit, when the
 unreported count reaches ``RING_COAL_COUNT`` or when ``RING_COAL_TIME``
 cycles have passed since it became nonzero. So a ring interrupt always
 follows the response to the head write that published its records.

@@ -341,6 +341,7 @@ module kg_host_ring
   // ---------------------------------------------------------------------------
 
   logic [15:0] unreported;
+  logic [15:0] head_delta;
   logic [31:0] timer;
   logic [15:0] coal_limit;
   logic issue_counted;
@@ -359,14 +360,16 @@ module kg_host_ring
       halt_event <= 1'b0;
       notify <= 1'b0;
       unreported <= '0;
+      head_delta <= '0;
       timer <= '0;
     end else begin
       logic [OutW-1:0] out_next;
       logic [15:0] report;
       out_next = out_data;
-      report   = unreported;
+      report   = unreported + head_delta;
       halt_event <= 1'b0;
       notify <= 1'b0;
+      head_delta <= '0;
 
       if (issue_counted && (req_kind == KindData)) begin
         out_next = out_next + 1'b1;
@@ -388,8 +391,10 @@ module kg_host_ring
           end
           halted <= 1'b1;
         end else if (!halted) begin
+          // The records a head write retires reach the coalescing count a
+          // cycle later, because the wrap-corrected delta takes a cycle of its own
           if (done_head) begin
-            report = report + (done_head_value - head) + ((done_head_value < head) ? size : '0);
+            head_delta <= (done_head_value - head) + ((done_head_value < head) ? size : '0);
             head <= done_head_value;
           end else begin
             done_index <= (16'(done_records) + done_index == size) ? '0 :
@@ -420,6 +425,7 @@ module kg_host_ring
         halted <= 1'b0;
         err_resp <= RespOkay;
         unreported <= '0;
+        head_delta <= '0;
         timer <= '0;
       end
     end
