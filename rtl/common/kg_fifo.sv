@@ -121,15 +121,20 @@ module kg_fifo #(
     end
   end
 
-  always_ff @(posedge clk) begin
-    for (int index = 0; index < Width; index++) begin
+  // Head and skid words, one slice per select copy. A loop over the bits would
+  // give the same logic, but simulators then update every bit on its own.
+  for (genvar slice = 0; slice < Slices; slice++) begin : g_stage
+    localparam int unsigned Low = slice * SliceW;
+    localparam int unsigned High = (Low + SliceW < Width) ? Low + SliceW : Width;
+
+    always_ff @(posedge clk) begin
       if (pop || !out_valid) begin
-        out_data[index] <= skid_sel[index/SliceW] ? skid_data[index] : ram_rd_data[index];
-        if (skid_sel[index/SliceW] && ram_data_pending) begin
-          skid_data[index] <= ram_rd_data[index];
+        out_data[High-1:Low] <= skid_sel[slice] ? skid_data[High-1:Low] : ram_rd_data[High-1:Low];
+        if (skid_sel[slice] && ram_data_pending) begin
+          skid_data[High-1:Low] <= ram_rd_data[High-1:Low];
         end
       end else if (ram_data_pending) begin
-        skid_data[index] <= ram_rd_data[index];
+        skid_data[High-1:Low] <= ram_rd_data[High-1:Low];
       end
     end
   end
