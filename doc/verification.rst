@@ -3068,8 +3068,12 @@ Most of the time is C++ compilation, which is kept down in five ways:
   (see the top-level results). Splitting alone had not helped, because one
   coroutine held nearly the whole testbench and a coroutine is never split.
   ``make test`` compiles the two top-level builds with four jobs
-  (``SUITE_TOP_JOBS``), because the shipped build and its test are the
-  longest path of the suite.
+  (``SUITE_TOP_JOBS``). The files are not grouped either, because
+  Verilator groups them by the job count, so a build with another count
+  (the mutant copy of kg_rst_sync builds with two) could reuse no object of
+  the suite's build. Ungrouped, a second small build with two jobs in
+  another folder found all 62 objects in the cache and took 56 CPU-seconds
+  with Verilator's own run, against 714 from a cold cache.
 
 We did not try unoptimized C++ on the top-level tests, because their
 simulations are long and would run about ten times slower.

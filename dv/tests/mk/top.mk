@@ -30,9 +30,11 @@ TOP_DEPS := $(TOP_TB) $(wildcard dv/tb/top/*.svh) $(wildcard rtl/*/*.sv rtl/*/*.
 
 # Generated C++ in files and functions of at most 10,000 statements, so that
 # the compile spreads over the build's jobs and no one file dominates it.
-# The suite gives the two top builds more compile jobs (TOP_JOBS), because the
-# shipped build and its test are the longest path of make test.
-VL_TOP_SPLIT := --output-split 10000 --output-split-cfuncs 10000
+# The files are not grouped, because groups follow the job count: a build
+# with another TOP_JOBS, or a mutant copy, would then miss the compiler cache
+# in every file. The suite gives the top builds more compile jobs (TOP_JOBS),
+# because the small build and top_e2e_short are the longest path of make test.
+VL_TOP_SPLIT := --output-split 10000 --output-split-cfuncs 10000 $(VL_UNGROUPED)
 TOP_JOBS ?= $(JOBS)
 VL_TOP_FLAGS = $(subst -j $(JOBS),-j $(TOP_JOBS),$(VL_TEST_FLAGS)) $(VL_TOP_SPLIT)
 
