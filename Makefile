@@ -28,10 +28,13 @@ LONG_TESTS :=
 
 # Suite parallelism: SUITE_JOBS tests at once, each compiling with TEST_JOBS
 # processes. The tests named in SUITE_FIRST run longest and start first.
+# SUITE_CRITICAL are the small top build and top_e2e_short, the longest path
+# of the suite, which keep normal priority while every other test runs niced.
 SUITE_JOBS ?= $(shell nproc)
 TEST_JOBS ?= 2
 SUITE_TOP_JOBS ?= 4
 SUITE_FIRST := top_e2e_short top_smoke_shipped top_smoke_small trk_jitter trk_e5a_ti acqv_false_alarm
+SUITE_CRITICAL := top_e2e_short top_smoke_small
 
 .PHONY: all lint elab test test-long model mutants mutants-all pnr synth clean
 all: lint elab test
@@ -44,7 +47,8 @@ lint:
 elab:
 	bash dv/scripts/elab.sh
 
-SUITE_ENV = SUITE_JOBS=$(SUITE_JOBS) TEST_JOBS=$(TEST_JOBS) SUITE_TOP_JOBS=$(SUITE_TOP_JOBS)
+SUITE_ENV = SUITE_JOBS=$(SUITE_JOBS) TEST_JOBS=$(TEST_JOBS) SUITE_TOP_JOBS=$(SUITE_TOP_JOBS) \
+	SUITE_CRITICAL="$(SUITE_CRITICAL)"
 
 test:
 	$(SUITE_ENV) bash dv/scripts/run_suite.sh $(filter $(TESTS),$(SUITE_FIRST)) \

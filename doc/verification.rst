@@ -3075,6 +3075,11 @@ Most of the time is C++ compilation, which is kept down in five ways:
   another folder found all 62 objects in the cache and took 56 CPU-seconds
   with Verilator's own run, against 714 from a cold cache.
 
+The small top-level build and ``top_e2e_short`` are the longest path of
+``make test``. They keep normal priority (``SUITE_CRITICAL``) and every
+other test runs at nice 10, so the short builds beside them take only the
+cores that the critical path leaves idle.
+
 We did not try unoptimized C++ on the top-level tests, because their
 simulations are long and would run about ten times slower.
 

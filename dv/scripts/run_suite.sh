@@ -15,14 +15,24 @@ export SUITE_JOBS=${SUITE_JOBS:-$(nproc)}
 export TEST_JOBS=${TEST_JOBS:-2}
 export SUITE_TOP_JOBS=${SUITE_TOP_JOBS:-4}
 
+# The tests of SUITE_CRITICAL (with their builds) are the longest path of the
+# suite. They run at normal priority and every other test at nice 10, so
+# that the critical ones are not slowed by the many short builds beside them.
+export SUITE_CRITICAL=${SUITE_CRITICAL:-}
+
 # The time of a test is that of its make target, so a build shared under a
 # lock is charged to the test that made it
 run_one() {
   local name=$1
   local status=fail
+  local priority=10
   local TIMEFORMAT="%R %U %S"
+  if [[ " $SUITE_CRITICAL " == *" $name "* ]]; then
+    priority=0
+  fi
   {
-    time make -s "test-$name" JOBS="$TEST_JOBS" TOP_JOBS="$SUITE_TOP_JOBS" >"build/results/$name.log" 2>&1 && status=pass
+    time nice -n "$priority" make -s "test-$name" JOBS="$TEST_JOBS" TOP_JOBS="$SUITE_TOP_JOBS" \
+      >"build/results/$name.log" 2>&1 && status=pass
   } 2>"build/results/$name.time"
   echo "$status" >"build/results/$name.status"
 }
