@@ -8,7 +8,8 @@ datapath lines, and the first
 operator of the fixed list that applies to each line gives the fault. Rows
 are appended to dv/mutants/table.csv and never rewritten.
 run [--ci] [ID ...]: applies each row to a copy of the tree under
-build/mutants/ and runs its catching test there, MUTANT_JOBS rows at a time.
+build/mutants/ and runs its catching test there, MUTANT_JOBS rows at a time,
+each within MUTANT_TIMEOUT seconds of wall time (900 unless set).
 With --ci only the rows listed in dv/mutants/ci.txt run. A failing test kills
 the mutant; a build error or a wall-clock time-out is reported as such and is
 not a kill. Each row's wall and CPU seconds are printed with its outcome.
@@ -169,7 +170,7 @@ def run_one(row):
                f"JOBS={os.environ.get('JOBS', '2')} > {log_path} 2>&1; }} 2> {time_path}")
     process = subprocess.Popen(["bash", "-c", command], cwd=copy, env=env, start_new_session=True)
     try:
-        returncode = process.wait(timeout=900)
+        returncode = process.wait(timeout=int(os.environ.get("MUTANT_TIMEOUT", "900")))
     except subprocess.TimeoutExpired:
         os.killpg(process.pid, signal.SIGKILL)
         process.wait()
