@@ -1859,20 +1859,38 @@ Test                   What it does and checks
                        at the default target. In ``make test-long``.
 ====================== ========================================================
 
-In the end-to-end tests every valid record must lie within these bounds of
-the generator's truth:
+In the end-to-end tests every valid record of the E1 channel and of both E5a
+channels, whatever its generation, must lie within these bounds of the
+generator's truth, and each of the three runs that the flow loads must give
+at least one valid record. A valid record must also show track, phase lock
+and secondary sync, and no coast, saturation, possible slip or unresolved
+flag. The code and carrier bounds are the record audit's limits (see Record
+audit), computed by the same function:
 
-==================== ============ ==============================================
-Quantity             Bound        Reason
-==================== ============ ==============================================
-code phase           0.1 chip     about ten times the thermal jitter of a 5 Hz
-                                  early-late DLL at 45 dB-Hz (0.009 chip at the
-                                  1-chip spacing of E5a, less for E1)
-carrier phase        60 degrees   the ATAN2 slip threshold, taken modulo a
-                                  cycle against the truth's phase
-Doppler              3 Hz         the initial frequency error that the loops
-                                  must remove in the tracking acceptance
-==================== ============ ==============================================
+==================== ============================== ===========================
+Quantity             Bound                          Reason
+==================== ============================== ===========================
+code phase, with its six sigma of the coherent      the early-late spacing and
+secondary index      early-late DLL jitter (the     code bandwidth of
+                     reference thesis, section      requirement 1 at the
+                     3.6.3, BPSK form), 0.038 chip  generator's C/N0
+                     for E1 and 0.053 chip for E5a
+                     at 45 dB-Hz and 4 ms
+accumulated carrier  60 degrees from the truth,     the ATAN2 threshold that
+phase                with the whole cycles of the   requirement 2 applies to
+                     run's first valid record kept  valid epochs, so a cycle
+                     until its slip count changes   slip on valid records fails
+Doppler              3 Hz, or the rate that turns   the initial error that the
+                     60 degrees in one T_I where    loops of requirement 1 must
+                     that is less (2.78 Hz at 60    remove, and the same
+                     ms, 1.67 Hz at 100 ms)         threshold
+secondary chip       equal to the truth's for       the interface
+                     every prompt record between    specification's dump rule
+                     two valid records of a run,
+                     whose dump tick must lie on
+                     the truth's epoch end within
+                     the code bound
+==================== ============================== ===========================
 
 In the side-peak test a record is on the main peak when its code phase is
 within 1/3 chip of the truth, where the BOC(1,1) correlation has its first

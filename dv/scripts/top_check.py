@@ -2,11 +2,13 @@
 """Checks the records that a top-level test read from host memory against
 the truth of the sample generator."""
 import argparse
+import math
 import os
 import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import top_gen  # noqa: E402
+import record_audit  # noqa: E402
 import interference  # noqa: E402
 import cw_tones  # noqa: E402
 
@@ -229,38 +231,104 @@ def wrap(x, period):
     return x - period if x > period / 2 else x
 
 
-# Bounds on a valid record against the truth: code phase within 0.1 chip,
-# about ten times the thermal jitter of a 5 Hz early-late DLL at 45 dB-Hz;
-# carrier phase within 60 degrees of the truth modulo a cycle, the ATAN2 slip
-# threshold; Doppler within 3 Hz, the initial error that the loops are
-# required to remove
+# The side-peak test's end point: about ten times the thermal jitter of a 5 Hz
+# early-late DLL at 45 dB-Hz
 CODE_BOUND = 0.1
-CARRIER_BOUND = 1.0 / 6.0
-DOPPLER_BOUND = 3.0 / top_gen.FS * TWO32
+
+# Bounds on a valid record of the end-to-end runs, from the requirements and
+# shared with the record audit: carrier phase within the 60-degree ATAN2
+# threshold of requirement 2, Doppler within the 3 Hz initial error that
+# requirement 1's loops must remove and never beyond a rate that turns the
+# phase by those 60 degrees within one T_I, and code phase within six sigma
+# of the early-late DLL's thermal jitter (record_audit.code_limit)
+CARRIER_BOUND = record_audit.CARRIER_LIMIT
+DOPPLER_HZ = 3.0
+FLAG_VALID, FLAG_LOCK, FLAG_SYNC, FLAG_COAST = 0x01, 0x02, 0x04, 0x08
+FLAG_SAT, FLAG_SLIP, FLAG_UNRESOLVED = 0x10, 0x40, 0x80
+TRACK = 3
 
 
-def check_valid_truth(chk, name, valid, sat, band):
+def doppler_bound_hz(band, ti_step):
+    return min(DOPPLER_HZ, CARRIER_BOUND / (record_audit.TI_MS[band][ti_step] * 1e-3))
+
+
+def generator_cn0(sat):
+    return 10 * math.log10(sat.amp ** 2 * top_gen.FS / (2 * 2.0 ** 2))
+
+
+def check_valid_truth(chk, name, recs, prompts, sat, band):
+    """Every valid record against the truth, and the prompts between valid records.
+
+    Returns the number of valid records."""
     length, nsec = (top_gen.E1_LEN, top_gen.E1_SEC) if band == 0 else (top_gen.E5_LEN,
                                                                         top_gen.E5_SEC)
     freq, theta = (sat.f1, sat.theta1) if band == 0 else (sat.f5, sat.theta5)
-    chk.check(len(valid) > 0, f"{name}: no valid record")
-    worst = [0.0, 0.0, 0.0]
+    rate = sat.r1 if band == 0 else sat.r5
+    cn0 = generator_cn0(sat)
+    valid = [m for m in recs if m["flags"] & FLAG_VALID]
+    worst = {"code": 0.0, "code_share": 0.0, "carrier": 0.0, "doppler": 0.0}
+    cycles = {}
     for m in valid:
+        tag = f"{name} gen {m['gen']} t={m['time']}"
+        flags = m["flags"]
+        chk.check(m["state"] == TRACK and flags & (FLAG_LOCK | FLAG_SYNC) == FLAG_LOCK | FLAG_SYNC
+                  and not flags & (FLAG_COAST | FLAG_SAT | FLAG_SLIP | FLAG_UNRESOLVED),
+                  f"{tag}: valid record in state {m['state']} with flags {flags:#04x}")
+
+        # Code phase with its secondary index, modulo the secondary period
+        code_bound = record_audit.code_limit(band, cn0, record_audit.TI_MS[band][m["ti_step"]])
         chips = ((m["period"] * nsec + m["sec"]) * length + m["chip"]) + m["frac24"] / (1 << 24)
         code = wrap(chips - sat.position(band, m["time"]) / TWO32, length * nsec)
-        carrier = wrap((m["carr"] - theta - freq * m["time"]) / TWO32, 1.0)
-        doppler = m["carr_rate"] - s32(freq)
-        worst = [max(worst[0], abs(code)), max(worst[1], abs(carrier)),
-                 max(worst[2], abs(doppler))]
-        chk.check(abs(code) <= CODE_BOUND, f"{name} t={m['time']}: valid record {code:+.3f} chips "
-                                           f"from the truth")
-        chk.check(abs(carrier) <= CARRIER_BOUND, f"{name} t={m['time']}: valid record carrier "
-                                                 f"{carrier:+.3f} cycles from the truth")
-        chk.check(abs(doppler) <= DOPPLER_BOUND, f"{name} t={m['time']}: valid record Doppler "
-                                                 f"{doppler * top_gen.FS / TWO32:+.2f} Hz from "
-                                                 f"the truth")
-    print(f"{name}: {len(valid)} valid records, worst code {worst[0]:.4f} chips, carrier "
-          f"{worst[1]:.4f} cycles, Doppler {worst[2] * top_gen.FS / TWO32:.3f} Hz from the truth")
+        chk.check(abs(code) <= code_bound, f"{tag}: code phase {code:+.4f} chips from the truth, "
+                                           f"bound {code_bound:.4f}")
+
+        # Accumulated carrier phase: whole cycles fixed for a run while its slip
+        # count holds, the fraction within 60 degrees of the truth
+        offset = (m["carr"] - theta - freq * m["time"]) / TWO32
+        key = (m["gen"], m["slips"])
+        cycles.setdefault(key, round(offset))
+        carrier = offset - cycles[key]
+        chk.check(abs(carrier) <= CARRIER_BOUND,
+                  f"{tag}: accumulated carrier {carrier * 360:+.1f} degrees from the truth "
+                  f"(whole cycles {cycles[key]}, kept from the run's first valid record)")
+
+        doppler = (m["carr_rate"] - s32(freq)) * top_gen.FS / TWO32
+        bound_hz = doppler_bound_hz(band, m["ti_step"])
+        chk.check(abs(doppler) <= bound_hz, f"{tag}: Doppler {doppler:+.3f} Hz from the truth, "
+                                            f"bound {bound_hz:.2f} Hz")
+        worst["code"] = max(worst["code"], abs(code))
+        worst["code_share"] = max(worst["code_share"], abs(code) / code_bound)
+        worst["carrier"] = max(worst["carrier"], abs(carrier))
+        worst["doppler"] = max(worst["doppler"], abs(doppler))
+
+    # Dumps between two valid records of a run: on the truth's epoch end within
+    # the code bound, with the secondary chip of the epoch that ended
+    spans = [(a["time"], b["time"], a["gen"], a["ti_step"]) for a, b in zip(recs, recs[1:])
+             if a["flags"] & b["flags"] & FLAG_VALID and a["gen"] == b["gen"]]
+    sec = sat.sec1 if band == 0 else sat.sec5p
+    period = length * TWO32
+    g0 = sat.position(band, 0)
+    checked = 0
+    for p in prompts:
+        span = [s for s in spans if s[0] <= p["tick"] <= s[1] and s[2] == p["gen"]]
+        if not span:
+            continue
+        epoch = (g0 + rate * p["tick"] + period // 2) // period
+        end = -(-(epoch * period - g0) // rate)
+        slack = record_audit.code_limit(band, cn0, record_audit.TI_MS[band][span[0][3]]) \
+            * TWO32 / rate + 1
+        tag = f"{name} prompt gen {p['gen']} tick {p['tick']}"
+        chk.check(abs(p["tick"] - end) <= slack, f"{tag}: {p['tick'] - end:+d} ticks from the "
+                                                 f"truth's epoch end, bound {slack:.1f}")
+        true_chip = int(sec[(epoch - 1) % nsec])
+        chk.check(p["sec_chip"] == true_chip, f"{tag}: secondary chip {p['sec_chip']}, truth "
+                                              f"{true_chip}")
+        checked += 1
+    print(f"{name}: {len(valid)} valid records, worst code {worst['code']:.4f} chips "
+          f"({worst['code_share']:.2f} of its bound), carrier {worst['carrier'] * 360:.1f} "
+          f"degrees, Doppler {worst['doppler']:.3f} Hz from the truth; {checked} prompts between "
+          f"valid records on the truth's epoch ends and secondary chips")
+    return len(valid)
 
 
 def e2e(args, chk):
@@ -306,10 +374,11 @@ def e2e(args, chk):
             worst_carr = max(worst_carr, abs(err))
             chk.check(abs(err) < 0.1, f"{name} t={b['time']}: carrier advanced {advance:.4f} cycles,"
                       f" truth {true:.4f}")
-        for m in valid:
-            chk.check(m["state"] == 3 and m["flags"] & 0x06 == 0x06,
-                      f"{name} t={m['time']}: valid record in state {m['state']} flags {m['flags']:#x}")
-        check_valid_truth(chk, name, valid, sat, band)
+        # Every valid record of the channel, whatever its run, must hold the
+        # truth, and the run after the load must give some
+        every = [m for m in meas if m["kind"] == 1 and m["chan"] == chan]
+        check_valid_truth(chk, name, every, [p for p in prompts if p["chan"] == chan], sat, band)
+        chk.check(len(valid) > 0, f"{name}: no valid record after the load")
         print(f"{name}: worst code error {worst_code:.3f} chips, worst carrier advance error "
               f"{worst_carr:.4f} cycles")
         mine = [p for p in prompts if p["chan"] == chan and p["gen"] == gen]
