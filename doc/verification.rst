@@ -1819,6 +1819,37 @@ Test                   What it does and checks
                        clean run's less 10 log10(1 - d), with d the blanked
                        fraction from the counter. The run without blanking is
                        reported.
+``top_ho_snoop``       Host stops of a handover's source placed to the cycle
+                       around two stages of the handover. Seven E1 channels
+                       start on the truth of one 45 dB-Hz signal and are
+                       synced in track by 104 ms, and E5a channel 7 is the target of every
+                       handover. A first handover with no command measures
+                       when the load is offered after ``time_now`` reaches
+                       n1 - 512, and a rough start of the target measures
+                       the edges from the ``CMD_ISSUE`` write to the host
+                       command's offer. Then each source in turn gets one
+                       timed stop, offered one to three edges
+                       after the load's offer (due n1 + 256), or two edges
+                       before to one edge after the edge at which
+                       ``time_now`` reaches n1 (due n1). A testbench monitor reads the host command
+                       handshake in kg_top and kg_handover's documented
+                       probe, command and response ports by hierarchical
+                       reference, and the handover section decides each
+                       outcome from the edges at which the bus took the
+                       stop and the load: taken before the load, refused
+                       with no load and the target unchanged. Taken after
+                       it and due by n1 while ``time_now`` is below n1,
+                       refused with a stop of the target for n1 and the
+                       target idle. Otherwise done, with the target loaded.
+                       ``HO_STATUS``, the target's state word and exactly one
+                       response are checked in every case, and the source
+                       must be idle with its generation moved on by the stop.
+                       An assertion of the design counts as an error and
+                       fails the test, but the cases after it still run.
+``top_ho_snoop_wait``  The same scenario with the stop offered three edges
+                       before to the edge of the load's offer, so that the
+                       bus takes it just before the load or while the load
+                       waits at the command bus.
 ``top_notch``          The smoke scenario's E5a signal at 50 dB-Hz with a CW
                        tone 40 dB over the noise (full 24 MHz band) at
                        2.7183 MHz, scaled as an AGC would, to 6.5 steps RMS.

@@ -447,6 +447,23 @@ def build(scenario, seed, ms=0.0):
         setup.add("chan", 1, 6)
         setup.add("runs", 0, 1 if scenario == "dme" else 3)
         default_ms = {"dme": 8.0, "dme_long": 100.0}[scenario]
+    elif scenario == "ho_snoop":
+        # Seven E1 channels start on the truth and sync by about 104 ms, so each
+        # can be the source of one handover whose host command ends its run.
+        # Channel 7 is the E5a target of every handover.
+        masks = maximal_masks(rng, 2)
+        sat = Satellite(rng, slot=9, doppler_hz=-2210.0,
+                        start_chip_e1=float(rng.uniform(0, 102300)), cn0_db=45.0)
+        sat.e5_codes(rng, tuple(masks), lfsr_set=2)
+        sats.append(sat)
+        sat.memory(setup)
+        sat.memory(setup, e5_slot=10)
+        setup.add("mem", 0x2100 + 2, masks[0] | (masks[1] << 16))
+        for chan in range(7):
+            chan_cfg(setup, chan, 0, 9)
+            start_state(setup, chan, sat, 0, 48_000, period_base=0, cycles=0)
+        chan_cfg(setup, 7, 1, 10, lfsr_set=2, seeds=sat.seeds, partner=7)
+        default_ms = 140.0
     else:
         raise SystemExit(f"unknown scenario {scenario}")
 

@@ -103,6 +103,7 @@ module tb_top
   `include "top_tests_blank.svh"
   `include "top_tests_notch.svh"
   `include "top_tests_events.svh"
+  `include "top_tests_snoop.svh"
 
   // One initial block per scenario, so that each is compiled as a coroutine
   // of its own. A single block dispatching by name inlines every test into
@@ -202,6 +203,12 @@ module tb_top
   initial
     if (selected("top_ho_reject")) begin
       test_ho_reject();
+      finish_test(test_name);
+    end
+
+  initial
+    if (selected("top_ho_snoop") || selected("top_ho_snoop_wait")) begin
+      test_ho_snoop(test_name == "top_ho_snoop_wait");
       finish_test(test_name);
     end
 

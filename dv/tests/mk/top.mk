@@ -112,3 +112,15 @@ test-top_dme: $(TOP_BUILD)/small/Vtb_top
 
 test-top_dme_long: $(TOP_BUILD)/small/Vtb_top
 	$(call top_run,top_dme_long,dme_long,small)
+
+# Host stops of a handover's source around the load and n1 (about 105 ms of
+# signal). An assertion of the design only counts as an error here, so that
+# every case still runs, and fails the test through the log.
+TESTS += top_ho_snoop top_ho_snoop_wait
+.PHONY: test-top_ho_snoop test-top_ho_snoop_wait
+test-top_ho_snoop test-top_ho_snoop_wait: test-%: $(TOP_BUILD)/small/Vtb_top
+	python3 dv/scripts/top_gen.py ho_snoop $(TOP_BUILD)/$*
+	$(TOP_BUILD)/small/Vtb_top $(VL_RUN_FLAGS) +verilator+error+limit+100 +test=$* \
+		+dir=$(TOP_BUILD)/$* | tee $(TOP_BUILD)/$*/run.log
+	grep -q "^PASS $*" $(TOP_BUILD)/$*/run.log
+	! grep -q "%Error" $(TOP_BUILD)/$*/run.log

@@ -589,6 +589,17 @@ Implementation and flow:
   convergence depth (9.03 dB) on its two tones. The figure leaves
   out the top-level tests, so kg_top has none. The test plan groups the 46
   uncovered blocks with their reasons.
+* A host stop of a handover's source that reaches the command bus just as
+  the handover's load does breaks kg_handover (`make
+  test-top_ho_snoop_wait`, a known failure). Stimulus: a handover from a
+  synced E1 channel, and a timed stop of that channel (due n1 + 256)
+  offered on the command bus one edge before the load is offered, so that
+  the bus takes the stop while the load waits there. Expected (kg_handover
+  section, Host commands): a command taken between the source's probe and
+  the load refuses the handover with `HoNotSynced` and no load, and the
+  target keeps its state. Observed: the assertion at line 562 of
+  kg_handover.sv fails. The other cases of that test were not reached in
+  the first run, which stopped at the assertion.
 * Mutant row 185 (kg_top passes the host command port's ready instead of
   its handshake to kg_handover's snoop) survives `top_smoke_small`.
   kg_corr_cmd raises a source's ready only once the source has waited a
