@@ -301,16 +301,19 @@ def check_valid_truth(chk, name, recs, prompts, sat, band):
         worst["carrier"] = max(worst["carrier"], abs(carrier))
         worst["doppler"] = max(worst["doppler"], abs(doppler))
 
-    # Dumps between two valid records of a run: on the truth's epoch end within
-    # the code bound, with the secondary chip of the epoch that ended
-    spans = [(a["time"], b["time"], a["gen"], a["ti_step"]) for a, b in zip(recs, recs[1:])
-             if a["flags"] & b["flags"] & FLAG_VALID and a["gen"] == b["gen"]]
+    # A valid record vouches for every window that ends after the previous
+    # snapshot (the kg_meas validity rule), so the dumps from the previous
+    # record of the run up to a valid one must lie on the truth's epoch end
+    # within the code bound and carry the secondary chip of the epoch that ended
+    spans = [(a["time"], b["time"], b["gen"], b["ti_step"]) for a, b in zip(recs, recs[1:])
+             if b["flags"] & FLAG_VALID and a["gen"] == b["gen"]
+             and b["time"] - a["time"] == record_audit.EPOCH_TICKS]
     sec = sat.sec1 if band == 0 else sat.sec5p
     period = length * TWO32
     g0 = sat.position(band, 0)
     checked = 0
     for p in prompts:
-        span = [s for s in spans if s[0] <= p["tick"] <= s[1] and s[2] == p["gen"]]
+        span = [s for s in spans if s[0] < p["tick"] <= s[1] and s[2] == p["gen"]]
         if not span:
             continue
         epoch = (g0 + rate * p["tick"] + period // 2) // period
@@ -326,7 +329,7 @@ def check_valid_truth(chk, name, recs, prompts, sat, band):
         checked += 1
     print(f"{name}: {len(valid)} valid records, worst code {worst['code']:.4f} chips "
           f"({worst['code_share']:.2f} of its bound), carrier {worst['carrier'] * 360:.1f} "
-          f"degrees, Doppler {worst['doppler']:.3f} Hz from the truth; {checked} prompts between "
+          f"degrees, Doppler {worst['doppler']:.3f} Hz from the truth; {checked} prompts up to "
           f"valid records on the truth's epoch ends and secondary chips")
     return len(valid)
 
