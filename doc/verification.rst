@@ -1916,11 +1916,12 @@ Doppler              3 Hz, or the rate that turns   the initial error that the
                      that is less (2.78 Hz at 60    remove, and the same
                      ms, 1.67 Hz at 100 ms)         threshold
 secondary chip       equal to the truth's for       the interface
-                     every prompt record between    specification's dump rule
-                     two valid records of a run,
-                     whose dump tick must lie on
-                     the truth's epoch end within
-                     the code bound
+                     every prompt record from the   specification's dump rule,
+                     previous record of the run up  and the kg_meas validity
+                     to a valid record, whose dump  rule, by which a valid
+                     tick must lie on the truth's   record vouches for those
+                     epoch end within the code      windows
+                     bound
 ==================== ============================== ===========================
 
 In the side-peak test a record is on the main peak when its code phase is
