@@ -1867,6 +1867,37 @@ Test                   What it does and checks
                        clean run's less 10 log10(1 - d), with d the blanked
                        fraction from the counter. The run without blanking is
                        reported.
+``top_ho_snoop``       Host stops of a handover's source placed to the cycle
+                       around two stages of the handover. Seven E1 channels
+                       start on the truth of one 45 dB-Hz signal and are
+                       synced in track by 104 ms, and E5a channel 7 is the target of every
+                       handover. A first handover with no command measures
+                       when the load is offered after ``time_now`` reaches
+                       n1 - 512, and a rough start of the target measures
+                       the edges from the ``CMD_ISSUE`` write to the host
+                       command's offer. Then each source in turn gets one
+                       timed stop, offered one to three edges
+                       after the load's offer (due n1 + 256), or two edges
+                       before to one edge after the edge at which
+                       ``time_now`` reaches n1 (due n1). A testbench monitor reads the host command
+                       handshake in kg_top and kg_handover's documented
+                       probe, command and response ports by hierarchical
+                       reference, and the handover section decides each
+                       outcome from the edges at which the bus took the
+                       stop and the load: taken before the load, refused
+                       with no load and the target unchanged. Taken after
+                       it and due by n1 while ``time_now`` is below n1,
+                       refused with a stop of the target for n1 and the
+                       target idle. Otherwise done, with the target loaded.
+                       ``HO_STATUS``, the target's state word and exactly one
+                       response are checked in every case, and the source
+                       must be idle with its generation moved on by the stop.
+                       An assertion of the design counts as an error and
+                       fails the test, but the cases after it still run.
+``top_ho_snoop_wait``  The same scenario with the stop offered three edges
+                       before to the edge of the load's offer, so that the
+                       bus takes it just before the load or while the load
+                       waits at the command bus.
 ``top_notch``          The smoke scenario's E5a signal at 50 dB-Hz with a CW
                        tone 40 dB over the noise (full 24 MHz band) at
                        2.7183 MHz, scaled as an AGC would, to 6.5 steps RMS.
@@ -1907,20 +1938,39 @@ Test                   What it does and checks
                        at the default target. In ``make test-long``.
 ====================== ========================================================
 
-In the end-to-end tests every valid record must lie within these bounds of
-the generator's truth:
+In the end-to-end tests every valid record of the E1 channel and of both E5a
+channels, whatever its generation, must lie within these bounds of the
+generator's truth, and each of the three runs that the flow loads must give
+at least one valid record. A valid record must also show track, phase lock
+and secondary sync, and no coast, saturation, possible slip or unresolved
+flag. The code and carrier bounds are the record audit's limits (see Record
+audit), computed by the same function:
 
-==================== ============ ==============================================
-Quantity             Bound        Reason
-==================== ============ ==============================================
-code phase           0.1 chip     about ten times the thermal jitter of a 5 Hz
-                                  early-late DLL at 45 dB-Hz (0.009 chip at the
-                                  1-chip spacing of E5a, less for E1)
-carrier phase        60 degrees   the ATAN2 slip threshold, taken modulo a
-                                  cycle against the truth's phase
-Doppler              3 Hz         the initial frequency error that the loops
-                                  must remove in the tracking acceptance
-==================== ============ ==============================================
+==================== ============================== ===========================
+Quantity             Bound                          Reason
+==================== ============================== ===========================
+code phase, with its six sigma of the coherent      the early-late spacing and
+secondary index      early-late DLL jitter (the     code bandwidth of
+                     reference thesis, section      requirement 1 at the
+                     3.6.3, BPSK form), 0.038 chip  generator's C/N0
+                     for E1 and 0.053 chip for E5a
+                     at 45 dB-Hz and 4 ms
+accumulated carrier  60 degrees from the truth,     the ATAN2 threshold that
+phase                with the whole cycles of the   requirement 2 applies to
+                     run's first valid record kept  valid epochs, so a cycle
+                     until its slip count changes   slip on valid records fails
+Doppler              3 Hz, or the rate that turns   the initial error that the
+                     60 degrees in one T_I where    loops of requirement 1 must
+                     that is less (2.78 Hz at 60    remove, and the same
+                     ms, 1.67 Hz at 100 ms)         threshold
+secondary chip       equal to the truth's for       the interface
+                     every prompt record from the   specification's dump rule,
+                     previous record of the run up  and the kg_meas validity
+                     to a valid record, whose dump  rule, by which a valid
+                     tick must lie on the truth's   record vouches for those
+                     epoch end within the code      windows
+                     bound
+==================== ============================== ===========================
 
 In the side-peak test a record is on the main peak when its code phase is
 within 1/3 chip of the truth, where the BOC(1,1) correlation has its first
