@@ -250,6 +250,8 @@ module kg_nco_formal
   kg_nco_state_t d_load_nco;
   logic [1:0] stale_expected;
   logic [1:0] late_expected;
+  logic [1:0] stale_counted;
+  logic [1:0] late_counted;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -258,10 +260,14 @@ module kg_nco_formal
       exp_gen <= '0;
       stale_expected <= '0;
       late_expected <= '0;
+      stale_counted <= '0;
+      late_counted <= '0;
     end else begin
       go_delay <= {go_delay[2:0], go};
       stale_expected <= (go ? stale_now : 2'd0) + 2'(land_stale);
       late_expected <= go ? late_now : 2'd0;
+      stale_counted <= stale_expected;
+      late_counted <= late_expected;
       if (go_delay[0]) begin
         exp_active <= d_active;
         exp_gen <= d_gen;
@@ -413,8 +419,8 @@ module kg_nco_formal
   (* keep *)logic p_used_ready;
   assign p_active = active == exp_active;
   assign p_gen = gen == exp_gen;
-  assign p_stale_count = stale_count == stale_expected;
-  assign p_late_count = late_count == late_expected;
+  assign p_stale_count = stale_count == stale_counted;
+  assign p_late_count = late_count == late_counted;
   assign p_used_ready = u_ready == go_delay[3];
 
   // Meeting rules at the sample: a stop wins its tick, a load discards a

@@ -126,8 +126,8 @@ module kg_nco
   logic take_slew;
   logic take_load;
   logic take_stop;
-  logic [1:0] late_now;
-  logic [1:0] stale_decide;
+  logic [3:0] late_now;
+  logic [2:0] stale_decide;
 
   always_comb begin
     due_rate = rate_valid && kg_tick_reached(sample_tick, rate_q.tick);
@@ -144,14 +144,14 @@ module kg_nco
     take_rate = go && !due_stop && !take_load && due_rate && rate_ok;
     take_slew = go && !due_stop && !take_load && due_slew && slew_ok;
 
-    late_now = 2'(take_stop && (stop_tick != sample_tick))
-             + 2'(take_load && (load_q.tick != sample_tick))
-             + 2'(take_rate && (rate_q.tick != sample_tick))
-             + 2'(take_slew && (slew_q.tick != sample_tick));
+    late_now[0] = take_stop && (stop_tick != sample_tick);
+    late_now[1] = take_load && (load_q.tick != sample_tick);
+    late_now[2] = take_rate && (rate_q.tick != sample_tick);
+    late_now[3] = take_slew && (slew_q.tick != sample_tick);
 
-    stale_decide = 2'(go && !due_stop && due_load && !load_ok)
-                 + 2'(go && !due_stop && !take_load && due_rate && !rate_ok)
-                 + 2'(go && !due_stop && !take_load && due_slew && !slew_ok);
+    stale_decide[0] = go && !due_stop && due_load && !load_ok;
+    stale_decide[1] = go && !due_stop && !take_load && due_rate && !rate_ok;
+    stale_decide[2] = go && !due_stop && !take_load && due_slew && !slew_ok;
   end
 
   // ---------------------------------------------------------------------------
@@ -249,12 +249,16 @@ module kg_nco
     end
   end
 
-  // Decisions, held for c1
+  // Decisions, held for c1. The late and stale events are flagged one by one
+  // and counted a cycle later, because the tick compares behind them start
+  // from the sample input late in the cycle.
   logic dec_rate;
   logic dec_slew;
   logic dec_load;
   logic dec_stop;
   logic [TickW-1:0] dec_tick;
+  logic [3:0] late_flags;
+  logic [3:0] stale_flags;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -262,6 +266,8 @@ module kg_nco
       dec_slew <= 1'b0;
       dec_load <= 1'b0;
       dec_stop <= 1'b0;
+      late_flags <= '0;
+      stale_flags <= '0;
       late_count <= '0;
       stale_count <= '0;
     end else begin
@@ -269,8 +275,11 @@ module kg_nco
       dec_slew <= take_slew;
       dec_load <= take_load;
       dec_stop <= take_stop;
-      late_count <= late_now;
-      stale_count <= stale_decide + 2'(stale_land);
+      late_flags <= late_now;
+      stale_flags <= {stale_decide, stale_land};
+      late_count <= 2'(late_flags[0]) + 2'(late_flags[1]) + 2'(late_flags[2]) + 2'(late_flags[3]);
+      stale_count <= 2'(stale_flags[0]) + 2'(stale_flags[1]) + 2'(stale_flags[2])
+          + 2'(stale_flags[3]);
     end
   end
 
