@@ -102,6 +102,13 @@ sta-%:
 	rm -f $(BUILD)/flow/reports/ihp-sg13g2/kirkcaldy/$*/sta.rpt
 	$(MAKE) $(SYN_ARGS) $(SYN_STA_EXE) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=sta
 
+# Outside CI: a part synthesized with its hierarchy kept, and its cells,
+# flops and area by submodule
+synth-hier-%:
+	$(MAKE) $(SYN_ARGS) FLOW_VARIANT=$*_hier SYNTH_HIERARCHICAL=1 synth
+	python3 syn/hier_report.py $(BUILD)/flow/reports/ihp-sg13g2/kirkcaldy/$*_hier/synth_stat.txt \
+		$(or $(SYN_TOP_$*),$*)
+
 pnr:
 	$(MAKE) $(FLOW_ARGS)
 	$(MAKE) $(FLOW_ARGS) run RUN_SCRIPT=$(CURDIR)/syn/pnr_sta.tcl RUN_LOG_NAME_STEM=6_corners
