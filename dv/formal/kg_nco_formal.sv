@@ -1,7 +1,8 @@
-// Proof harness of kg_nco: pending commands against the meeting rules, and
-// each used state against the one before it advanced by its own rates. Every
-// property is a named wire, asserted below for simulation and added by the
-// proof script, because the proof reads kg_nco without its own assertions.
+// Proof harness of kg_nco with one slot: pending commands against the
+// meeting rules, and each used state against the one before it advanced by
+// its own rates. Every property is a named wire, asserted below for
+// simulation and added by the proof script, because the proof reads kg_nco
+// without its own assertions.
 module kg_nco_formal
   import kg_pkg::*;
 (
@@ -39,37 +40,58 @@ module kg_nco_formal
   logic prep_valid;
   logic [ChipW-1:0] prep_chip;
   logic [SecW-1:0] prep_sec;
-  logic [1:0] late_count;
-  logic [1:0] stale_count;
+  logic [2:0] late_count;
+  logic [2:0] stale_count;
 
-  kg_nco dut (
+  // One slot, so the shared datapath serves it in phase 0 of every tick
+  kg_band_e band_slots[1];
+  logic [SecW-1:0] sec_len_slots[1];
+  kg_nco_state_t u_state_slots[1];
+  logic [TickW-1:0] u_tick_slots[1];
+  logic [GenW-1:0] u_gen_slots[1];
+  logic [GenW-1:0] gen_slots[1];
+  logic [ChipW-1:0] prep_chip_slots[1];
+  logic [SecW-1:0] prep_sec_slots[1];
+
+  assign band_slots[0] = band;
+  assign sec_len_slots[0] = sec_len;
+  assign u_state = u_state_slots[0];
+  assign u_tick = u_tick_slots[0];
+  assign u_gen = u_gen_slots[0];
+  assign gen = gen_slots[0];
+  assign prep_chip = prep_chip_slots[0];
+  assign prep_sec = prep_sec_slots[0];
+
+  kg_nco #(
+      .Slots(1)
+  ) dut (
       .clk           (clk),
       .rst_n         (rst_n),
-      .phase         (phase),
+      .tick_phase    (phase),
       .sample_valid  (sample_valid),
       .sample_tick   (sample_tick),
-      .band          (band),
-      .sec_len       (sec_len),
+      .band          (band_slots),
+      .sec_len       (sec_len_slots),
       .cmd_valid     (cmd_valid),
       .cmd           (cmd),
       .cmd_accept    (cmd_accept),
-      .u_state       (u_state),
-      .u_tick        (u_tick),
+      .u_state       (u_state_slots),
+      .u_tick        (u_tick_slots),
       .u_active      (u_active),
-      .u_gen         (u_gen),
+      .u_gen         (u_gen_slots),
       .u_first       (u_first),
       .u_restart     (u_restart),
       .u_noise       (u_noise),
       .u_ready       (u_ready),
       .epoch_end     (epoch_end),
       .active        (active),
-      .gen           (gen),
+      .gen           (gen_slots),
       .code_step     (code_step),
       .code_step_back(code_step_back),
       .code_load     (code_load),
       .prep_valid    (prep_valid),
-      .prep_chip     (prep_chip),
-      .prep_sec      (prep_sec),
+      .prep_chip     (prep_chip_slots),
+      .prep_sec      (prep_sec_slots),
       .prep_done     (prep_done),
       .late_count    (late_count),
       .stale_count   (stale_count)
@@ -419,8 +441,8 @@ module kg_nco_formal
   (* keep *)logic p_used_ready;
   assign p_active = active == exp_active;
   assign p_gen = gen == exp_gen;
-  assign p_stale_count = stale_count == stale_counted;
-  assign p_late_count = late_count == late_counted;
+  assign p_stale_count = stale_count == 3'(stale_counted);
+  assign p_late_count = late_count == 3'(late_counted);
   assign p_used_ready = u_ready == go_delay[3];
 
   // Meeting rules at the sample: a stop wins its tick, a load discards a
@@ -519,27 +541,27 @@ module kg_nco_formal
   (* keep *)logic h_load_ready;
   (* keep *)logic h_advanced;
   assign h_stage = dut.stage == go_delay;
-  assign h_pending = dut.rate_valid == s_rate_valid && dut.slew_valid == s_slew_valid
-      && dut.load_valid == s_load_valid && dut.stop_valid == s_stop_valid
-      && (!s_rate_valid || (dut.rate_q.tick == s_rate_tick && dut.rate_q.gen == s_rate_gen
-                            && dut.rate_q.carr_rate == s_carr_rate && dut.rate_q.code_rate == s_code_rate))
-      && (!s_slew_valid || (dut.slew_q.tick == s_slew_tick && dut.slew_q.gen == s_slew_gen
-                            && dut.slew_q.carr_slew == s_carr_slew && dut.slew_q.code_slew == s_code_slew
-                            && dut.slew_q.sec_slew == s_sec_slew))
-      && (!s_load_valid || (dut.load_q.tick == s_load_tick && dut.load_q.gen == s_load_gen
-                            && dut.load_q.start == s_load_start && dut.load_q.nco == s_load_nco))
-      && (!s_stop_valid || dut.stop_tick == s_stop_tick)
+  assign h_pending = dut.rate_valid[0] == s_rate_valid && dut.slew_valid[0] == s_slew_valid
+      && dut.load_valid[0] == s_load_valid && dut.stop_valid[0] == s_stop_valid
+      && (!s_rate_valid || (dut.rate_q[0].tick == s_rate_tick && dut.rate_q[0].gen == s_rate_gen
+                            && dut.rate_q[0].carr_rate == s_carr_rate && dut.rate_q[0].code_rate == s_code_rate))
+      && (!s_slew_valid || (dut.slew_q[0].tick == s_slew_tick && dut.slew_q[0].gen == s_slew_gen
+                            && dut.slew_q[0].carr_slew == s_carr_slew && dut.slew_q[0].code_slew == s_code_slew
+                            && dut.slew_q[0].sec_slew == s_sec_slew))
+      && (!s_load_valid || (dut.load_q[0].tick == s_load_tick && dut.load_q[0].gen == s_load_gen
+                            && dut.load_q[0].start == s_load_start && dut.load_q[0].nco == s_load_nco))
+      && (!s_stop_valid || dut.stop_tick[0] == s_stop_tick)
       && (!s_load_valid || sec_len == '0 || s_load_nco.code_sec < sec_len)
       && (!s_slew_valid || sec_slew_legal(
       s_sec_slew
   ));
-  assign h_load_ready = !s_load_valid || (dut.load_ready == s_load_ready && (land_load_q || s_load_armed));
-  assign h_advanced = !prev_known || (dut.adv_state.carr_phase == carr_advanced[PhaseW-1:0]
-      && dut.adv_state.carr_cycles == carr_advanced[CarrW-1:PhaseW] && dut.adv_state.carr_rate == prev.carr_rate
-      && dut.adv_state.code_frac == frac_sum[PhaseW-1:0] && dut.adv_state.code_chip == chip_expected
-      && dut.adv_state.code_sec == sec_expected && dut.adv_state.code_period == period_expected
-      && dut.adv_state.code_rate == prev.code_rate && (sec_len == '0 || prev.code_sec < sec_len)
-      && dut.adv_stepped == (prev_active && frac_sum[PhaseW]));
+  assign h_load_ready = !s_load_valid || (dut.load_ready[0] == s_load_ready && (land_load_q || s_load_armed));
+  assign h_advanced = !prev_known || (dut.adv_state[0].carr_phase == carr_advanced[PhaseW-1:0]
+      && dut.adv_state[0].carr_cycles == carr_advanced[CarrW-1:PhaseW] && dut.adv_state[0].carr_rate == prev.carr_rate
+      && dut.adv_state[0].code_frac == frac_sum[PhaseW-1:0] && dut.adv_state[0].code_chip == chip_expected
+      && dut.adv_state[0].code_sec == sec_expected && dut.adv_state[0].code_period == period_expected
+      && dut.adv_state[0].code_rate == prev.code_rate && (sec_len == '0 || prev.code_sec < sec_len)
+      && dut.adv_stepped[0] == (prev_active && frac_sum[PhaseW]));
 
   a_stage :
   assert property (@(posedge clk) disable iff (!rst_n) h_stage);

@@ -1,7 +1,8 @@
-// One correlator engine of four channel slots. Each slot has its own NCO,
-// code slot, accumulators and holding register, and the slots share one
-// pipeline: slot s enters it in tick phase s, mixes its sample in cycle 3,
-// reads its code window in cycle 7 and accumulates in cycle 8.
+// One correlator engine of four channel slots. Each slot has its own NCO
+// state, code slot, accumulators and holding register, and the slots share
+// one NCO datapath and one pipeline: slot s enters it in tick phase s, mixes
+// its sample in cycle 3, reads its code window in cycle 7 and accumulates in
+// cycle 8.
 module kg_corr_engine
   import kg_pkg::*;
 #(
@@ -91,10 +92,6 @@ module kg_corr_engine
   logic [ChipW-1:0] prep_chip[SlotsPerEngine];
   logic [SecW-1:0] prep_sec[SlotsPerEngine];
   kg_seek_rsp_t seek_rsp[SlotsPerEngine];
-  logic [SlotsPerEngine-1:0] slot_cmd_valid;
-  logic [SlotsPerEngine-1:0] slot_cmd_accept;
-  logic [1:0] slot_late[SlotsPerEngine];
-  logic [1:0] slot_stale[SlotsPerEngine];
 
   logic [2:0] pilot_chips[SlotsPerEngine];
   logic [2:0] data_chips[SlotsPerEngine];
@@ -105,45 +102,58 @@ module kg_corr_engine
   logic cmd_here;
   assign cmd_here = cmd_valid && (cmd.chan[ChanW-1:2] == (ChanW - 2)'(Engine));
 
+  kg_band_e slot_band[SlotsPerEngine];
+  logic [SecW-1:0] slot_sec_len[SlotsPerEngine];
+  logic [2:0] nco_late;
+  logic [2:0] nco_stale;
+
+  always_comb begin
+    for (int s = 0; s < SlotsPerEngine; s++) begin
+      slot_band[s] = cfg[s].band;
+      slot_sec_len[s] = cfg[s].sec_len_pilot;
+    end
+  end
+
+  kg_nco #(
+      .FirstChan(Engine * SlotsPerEngine)
+  ) u_nco (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .tick_phase    (tick_phase),
+      .sample_valid  (sample_valid),
+      .sample_tick   (sample.tick),
+      .band          (slot_band),
+      .sec_len       (slot_sec_len),
+      .cmd_valid     (cmd_here),
+      .cmd           (cmd),
+      .cmd_accept    (cmd_accept),
+      .u_state       (u_state),
+      .u_tick        (u_tick),
+      .u_active      (u_active),
+      .u_gen         (u_gen),
+      .u_first       (u_first),
+      .u_restart     (u_restart),
+      .u_noise       (u_noise),
+      .u_ready       (u_ready),
+      .epoch_end     (epoch_end),
+      .active        (chan_active),
+      .gen           (chan_gen),
+      .code_step     (code_step),
+      .code_step_back(code_step_back),
+      .code_load     (code_load),
+      .prep_valid    (prep_valid),
+      .prep_chip     (prep_chip),
+      .prep_sec      (prep_sec),
+      .prep_done     (prep_done),
+      .late_count    (nco_late),
+      .stale_count   (nco_stale)
+  );
+
+  assign late_count  = 4'(nco_late);
+  assign stale_count = 4'(nco_stale);
+
   for (genvar s = 0; s < SlotsPerEngine; s++) begin : g_slot
     localparam int unsigned Chan = Engine * SlotsPerEngine + s;
-
-    assign slot_cmd_valid[s] = cmd_here && (cmd.chan[1:0] == slot_t'(s));
-
-    kg_nco #(
-        .Chan(Chan)
-    ) u_nco (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .phase         (tick_phase - slot_t'(s)),
-        .sample_valid  (sample_valid),
-        .sample_tick   (sample.tick),
-        .band          (cfg[s].band),
-        .sec_len       (cfg[s].sec_len_pilot),
-        .cmd_valid     (slot_cmd_valid[s]),
-        .cmd           (cmd),
-        .cmd_accept    (slot_cmd_accept[s]),
-        .u_state       (u_state[s]),
-        .u_tick        (u_tick[s]),
-        .u_active      (u_active[s]),
-        .u_gen         (u_gen[s]),
-        .u_first       (u_first[s]),
-        .u_restart     (u_restart[s]),
-        .u_noise       (u_noise[s]),
-        .u_ready       (u_ready[s]),
-        .epoch_end     (epoch_end[s]),
-        .active        (chan_active[s]),
-        .gen           (chan_gen[s]),
-        .code_step     (code_step[s]),
-        .code_step_back(code_step_back[s]),
-        .code_load     (code_load[s]),
-        .prep_valid    (prep_valid[s]),
-        .prep_chip     (prep_chip[s]),
-        .prep_sec      (prep_sec[s]),
-        .prep_done     (prep_done[s]),
-        .late_count    (slot_late[s]),
-        .stale_count   (slot_stale[s])
-    );
 
     kg_code_slot #(
         .ReaderId    (Chan),
@@ -184,16 +194,6 @@ module kg_corr_engine
     );
   end
 
-  assign cmd_accept = |slot_cmd_accept;
-
-  always_comb begin
-    late_count  = '0;
-    stale_count = '0;
-    for (int s = 0; s < SlotsPerEngine; s++) begin
-      late_count += 4'(slot_late[s]);
-      stale_count += 4'(slot_stale[s]);
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // c0 to c3: sample pipeline

@@ -1,54 +1,60 @@
-// Carrier and code NCO of one channel slot, with its four pending command
-// registers. In the slot's tick cycle the pending registers are compared with
-// the sample tick, the winners are applied over two cycles to give the state
-// used for the sample, and the next two cycles advance it by one tick.
+// Carrier and code NCOs of the channel slots of one engine, with four pending
+// command registers per slot. The slots share one datapath: slot s decides
+// its pending commands in tick phase s, applies the winners over the next two
+// cycles and advances its state by one tick in the two after, so each stage
+// serves exactly one slot per cycle and only the slot registers are per slot.
 module kg_nco
   import kg_pkg::*;
 #(
-    parameter int unsigned Chan = 0
+    parameter int unsigned FirstChan = 0,
+    parameter int unsigned Slots = SlotsPerEngine,
+    localparam int unsigned SlotW = 2
 ) (
     input logic clk,
     input logic rst_n,
 
-    input logic [1:0] phase,
+    input logic [1:0] tick_phase,
     input logic sample_valid,
     input logic [TickW-1:0] sample_tick,
-    input kg_band_e band,
-    input logic [SecW-1:0] sec_len,
+    input kg_band_e band[Slots],
+    input logic [SecW-1:0] sec_len[Slots],
 
-    // Command landing
+    // Command landing, slot from the low channel bits
     input  logic        cmd_valid,
     input  kg_nco_cmd_t cmd,
     output logic        cmd_accept,
 
     // State used for the last processed sample
-    output kg_nco_state_t u_state,
-    output logic [TickW-1:0] u_tick,
-    output logic u_active,
-    output logic [GenW-1:0] u_gen,
-    output logic u_first,
-    output logic u_restart,
-    output logic u_noise,
-    output logic u_ready,
-    output logic epoch_end,
+    output kg_nco_state_t u_state[Slots],
+    output logic [TickW-1:0] u_tick[Slots],
+    output logic [Slots-1:0] u_active,
+    output logic [GenW-1:0] u_gen[Slots],
+    output logic [Slots-1:0] u_first,
+    output logic [Slots-1:0] u_restart,
+    output logic [Slots-1:0] u_noise,
+    output logic [Slots-1:0] u_ready,
+    output logic [Slots-1:0] epoch_end,
 
-    output logic active,
-    output logic [GenW-1:0] gen,
+    output logic [Slots-1:0] active,
+    output logic [GenW-1:0] gen[Slots],
 
     // Code slot control
-    output logic code_step,
-    output logic code_step_back,
-    output logic code_load,
-    output logic prep_valid,
-    output logic [ChipW-1:0] prep_chip,
-    output logic [SecW-1:0] prep_sec,
-    input logic prep_done,
+    output logic [Slots-1:0] code_step,
+    output logic [Slots-1:0] code_step_back,
+    output logic [Slots-1:0] code_load,
+    output logic [Slots-1:0] prep_valid,
+    output logic [ChipW-1:0] prep_chip[Slots],
+    output logic [SecW-1:0] prep_sec[Slots],
+    input logic [Slots-1:0] prep_done,
 
-    output logic [1:0] late_count,
-    output logic [1:0] stale_count
+    output logic [2:0] late_count,
+    output logic [2:0] stale_count
 );
 
-  localparam logic [NoiseLfsrW-1:0] NoiseSeed = NoiseLfsrW'(15'h1A5 ^ Chan);
+  typedef logic [SlotW-1:0] slot_t;
+
+  // Slots is 1, 2 or 4, and a slot index is the tick phase masked to it
+  localparam slot_t SlotMask = slot_t'(Slots - 1);
 
   // Pending registers
   typedef struct packed {
@@ -73,46 +79,60 @@ module kg_nco
     kg_nco_state_t nco;
   } load_cmd_t;
 
-  logic rate_valid;
-  logic slew_valid;
-  logic load_valid;
-  logic load_ready;
-  logic stop_valid;
-  rate_cmd_t rate_q;
-  slew_cmd_t slew_q;
-  load_cmd_t load_q;
-  logic [TickW-1:0] stop_tick;
+  logic [Slots-1:0] rate_valid;
+  logic [Slots-1:0] slew_valid;
+  logic [Slots-1:0] load_valid;
+  logic [Slots-1:0] load_ready;
+  logic [Slots-1:0] stop_valid;
+  rate_cmd_t rate_q[Slots];
+  slew_cmd_t slew_q[Slots];
+  load_cmd_t load_q[Slots];
+  logic [TickW-1:0] stop_tick[Slots];
 
-  // Stage strobes (c0 is the slot's own tick cycle)
+  // Stage strobes and the slot in each stage (c0 is the slot's own tick cycle)
   logic go;
+  slot_t slot0;
   logic [4:1] stage;
+  slot_t stage_slot[1:4];
 
-  assign go = sample_valid && (phase == 2'd0);
+  assign go = sample_valid && ((tick_phase & ~SlotMask) == '0);
+  assign slot0 = tick_phase & SlotMask;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage <= '0;
+      stage_slot <= '{default: '0};
     end else begin
       stage <= {stage[3:1], go};
+      stage_slot[1] <= slot0;
+      for (int k = 2; k <= 4; k++) begin
+        stage_slot[k] <= stage_slot[k-1];
+      end
     end
   end
 
-  // Code length of the band
-  logic [ChipW-1:0] code_last;
+  // Code length of each band
+  logic [ChipW-1:0] code_last[Slots];
 
-  assign code_last = (band == BandE1) ? ChipW'(E1CodeLen - 1) : ChipW'(E5CodeLen - 1);
+  always_comb begin
+    for (int s = 0; s < Slots; s++) begin
+      code_last[s] = (band[s] == BandE1) ? ChipW'(E1CodeLen - 1) : ChipW'(E5CodeLen - 1);
+    end
+  end
 
-  kg_nco_state_t u_q;
-  logic [SecW-1:0] u_sec_q;
+  kg_nco_state_t u_q[Slots];
+  logic [SecW-1:0] u_sec_q[Slots];
   logic epoch_next;
 
   always_comb begin
-    u_state = u_q;
-    u_state.code_sec = u_sec_q;
+    for (int s = 0; s < Slots; s++) begin
+      u_state[s] = u_q[s];
+      u_state[s].code_sec = u_sec_q[s];
+    end
   end
 
   // ---------------------------------------------------------------------------
-  // c0: decide which pending commands apply at this sample
+  // c0: decide which pending commands of the slot apply at this sample
   // ---------------------------------------------------------------------------
 
   logic due_rate;
@@ -130,24 +150,25 @@ module kg_nco
   logic [2:0] stale_decide;
 
   always_comb begin
-    due_rate = rate_valid && kg_tick_reached(sample_tick, rate_q.tick);
-    due_slew = slew_valid && kg_tick_reached(sample_tick, slew_q.tick);
-    due_load = load_valid && load_ready && kg_tick_reached(sample_tick, load_q.tick);
-    due_stop = stop_valid && kg_tick_reached(sample_tick, stop_tick);
+    due_rate = rate_valid[slot0] && kg_tick_reached(sample_tick, rate_q[slot0].tick);
+    due_slew = slew_valid[slot0] && kg_tick_reached(sample_tick, slew_q[slot0].tick);
+    due_load = load_valid[slot0] && load_ready[slot0] &&
+        kg_tick_reached(sample_tick, load_q[slot0].tick);
+    due_stop = stop_valid[slot0] && kg_tick_reached(sample_tick, stop_tick[slot0]);
 
-    load_ok = load_q.start || (load_q.gen == gen);
-    rate_ok = active && (rate_q.gen == gen);
-    slew_ok = active && (slew_q.gen == gen);
+    load_ok = load_q[slot0].start || (load_q[slot0].gen == gen[slot0]);
+    rate_ok = active[slot0] && (rate_q[slot0].gen == gen[slot0]);
+    slew_ok = active[slot0] && (slew_q[slot0].gen == gen[slot0]);
 
     take_stop = go && due_stop;
     take_load = go && !due_stop && due_load && load_ok;
     take_rate = go && !due_stop && !take_load && due_rate && rate_ok;
     take_slew = go && !due_stop && !take_load && due_slew && slew_ok;
 
-    late_now[0] = take_stop && (stop_tick != sample_tick);
-    late_now[1] = take_load && (load_q.tick != sample_tick);
-    late_now[2] = take_rate && (rate_q.tick != sample_tick);
-    late_now[3] = take_slew && (slew_q.tick != sample_tick);
+    late_now[0] = take_stop && (stop_tick[slot0] != sample_tick);
+    late_now[1] = take_load && (load_q[slot0].tick != sample_tick);
+    late_now[2] = take_rate && (rate_q[slot0].tick != sample_tick);
+    late_now[3] = take_slew && (slew_q[slot0].tick != sample_tick);
 
     stale_decide[0] = go && !due_stop && due_load && !load_ok;
     stale_decide[1] = go && !due_stop && !take_load && due_rate && !rate_ok;
@@ -155,11 +176,13 @@ module kg_nco
   end
 
   // ---------------------------------------------------------------------------
-  // Landing. The slot takes a command only in cycles c2 and c3, because c0
-  // consumes the pending registers and c1 still reads their contents. Loads
+  // Landing. A slot takes a command only in its cycles c2 and c3, because c0
+  // consumes its pending registers and c1 still reads their contents. Loads
   // land in c3 alone, so their prep_valid never meets a code-slot load.
   // ---------------------------------------------------------------------------
 
+  slot_t cmd_slot;
+  logic [1:0] cmd_phase;
   logic unused_cmd;
   logic land;
   logic land_conditional;
@@ -171,81 +194,90 @@ module kg_nco
   assign unused_cmd = ^{cmd.src, cmd.chan};
 
   always_comb begin
+    cmd_slot = slot_t'(cmd.chan[1:0]) & SlotMask;
+    cmd_phase = tick_phase - 2'(cmd_slot);
     cmd_is_load = (cmd.op == CmdLoad) || (cmd.op == CmdStart);
-    cmd_accept = cmd_valid && (cmd_is_load ? (phase == 2'd3) : phase[1]);
+    cmd_accept = cmd_valid && (cmd_is_load ? (cmd_phase == 2'd3) : cmd_phase[1]);
     land_conditional = (cmd.op == CmdRate) || (cmd.op == CmdSlew);
-    load_over_start = (cmd.op == CmdLoad) && load_valid && load_q.start;
-    land_ok = (cmd.op <= CmdStop) && (!land_conditional || (active && (cmd.gen == gen)))
-        && ((cmd.op != CmdLoad) || ((cmd.gen == gen) && !load_over_start));
+    load_over_start = (cmd.op == CmdLoad) && load_valid[cmd_slot] && load_q[cmd_slot].start;
+    land_ok = (cmd.op <= CmdStop)
+        && (!land_conditional || (active[cmd_slot] && (cmd.gen == gen[cmd_slot])))
+        && ((cmd.op != CmdLoad) || ((cmd.gen == gen[cmd_slot]) && !load_over_start));
     land = cmd_accept && land_ok;
     stale_land = cmd_accept && !land_ok;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rate_valid <= 1'b0;
-      slew_valid <= 1'b0;
-      load_valid <= 1'b0;
-      stop_valid <= 1'b0;
-      prep_valid <= 1'b0;
-      load_ready <= 1'b0;
+      rate_valid <= '0;
+      slew_valid <= '0;
+      load_valid <= '0;
+      stop_valid <= '0;
+      prep_valid <= '0;
+      load_ready <= '0;
     end else begin
-      prep_valid <= 1'b0;
-      // The code slot's done level is current from the cycle after prep_valid
-      if (!prep_valid && prep_done) begin
-        load_ready <= 1'b1;
-      end
-      if (go && due_stop) begin
-        rate_valid <= 1'b0;
-        slew_valid <= 1'b0;
-        load_valid <= 1'b0;
-        stop_valid <= 1'b0;
-      end else if (go) begin
-        if (due_load) load_valid <= 1'b0;
-        if (due_rate) rate_valid <= 1'b0;
-        if (due_slew) slew_valid <= 1'b0;
-      end
-      if (land) begin
-        unique case (cmd.op)
-          CmdRate: rate_valid <= 1'b1;
-          CmdSlew: slew_valid <= 1'b1;
-          CmdLoad, CmdStart: begin
-            load_valid <= 1'b1;
-            load_ready <= 1'b0;
-            prep_valid <= 1'b1;
+      prep_valid <= '0;
+      for (int s = 0; s < Slots; s++) begin
+        // The code slot's done level is current from the cycle after prep_valid
+        if (!prep_valid[s] && prep_done[s]) begin
+          load_ready[s] <= 1'b1;
+        end
+        if (go && (slot0 == slot_t'(s))) begin
+          if (due_stop) begin
+            rate_valid[s] <= 1'b0;
+            slew_valid[s] <= 1'b0;
+            load_valid[s] <= 1'b0;
+            stop_valid[s] <= 1'b0;
+          end else begin
+            if (due_load) load_valid[s] <= 1'b0;
+            if (due_rate) rate_valid[s] <= 1'b0;
+            if (due_slew) slew_valid[s] <= 1'b0;
           end
-          default: stop_valid <= 1'b1;
-        endcase
+        end
+        if (land && (cmd_slot == slot_t'(s))) begin
+          unique case (cmd.op)
+            CmdRate: rate_valid[s] <= 1'b1;
+            CmdSlew: slew_valid[s] <= 1'b1;
+            CmdLoad, CmdStart: begin
+              load_valid[s] <= 1'b1;
+              load_ready[s] <= 1'b0;
+              prep_valid[s] <= 1'b1;
+            end
+            default: stop_valid[s] <= 1'b1;
+          endcase
+        end
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (land) begin
-      unique case (cmd.op)
-        CmdRate: begin
-          rate_q.tick <= cmd.apply_tick;
-          rate_q.gen <= cmd.gen;
-          rate_q.carr_rate <= cmd.carr_rate;
-          rate_q.code_rate <= cmd.code_rate;
-        end
-        CmdSlew: begin
-          slew_q.tick <= cmd.apply_tick;
-          slew_q.gen <= cmd.gen;
-          slew_q.carr_slew <= cmd.carr_slew;
-          slew_q.code_slew <= cmd.code_slew;
-          slew_q.sec_slew <= cmd.sec_slew;
-        end
-        CmdLoad, CmdStart: begin
-          load_q.tick <= cmd.apply_tick;
-          load_q.gen <= cmd.gen;
-          load_q.start <= (cmd.op == CmdStart);
-          load_q.nco <= cmd.nco;
-          prep_chip <= cmd.nco.code_chip;
-          prep_sec <= cmd.nco.code_sec;
-        end
-        default: stop_tick <= cmd.apply_tick;
-      endcase
+    for (int s = 0; s < Slots; s++) begin
+      if (land && (cmd_slot == slot_t'(s))) begin
+        unique case (cmd.op)
+          CmdRate: begin
+            rate_q[s].tick <= cmd.apply_tick;
+            rate_q[s].gen <= cmd.gen;
+            rate_q[s].carr_rate <= cmd.carr_rate;
+            rate_q[s].code_rate <= cmd.code_rate;
+          end
+          CmdSlew: begin
+            slew_q[s].tick <= cmd.apply_tick;
+            slew_q[s].gen <= cmd.gen;
+            slew_q[s].carr_slew <= cmd.carr_slew;
+            slew_q[s].code_slew <= cmd.code_slew;
+            slew_q[s].sec_slew <= cmd.sec_slew;
+          end
+          CmdLoad, CmdStart: begin
+            load_q[s].tick <= cmd.apply_tick;
+            load_q[s].gen <= cmd.gen;
+            load_q[s].start <= (cmd.op == CmdStart);
+            load_q[s].nco <= cmd.nco;
+            prep_chip[s] <= cmd.nco.code_chip;
+            prep_sec[s] <= cmd.nco.code_sec;
+          end
+          default: stop_tick[s] <= cmd.apply_tick;
+        endcase
+      end
     end
   end
 
@@ -277,9 +309,9 @@ module kg_nco
       dec_stop <= take_stop;
       late_flags <= late_now;
       stale_flags <= {stale_decide, stale_land};
-      late_count <= 2'(late_flags[0]) + 2'(late_flags[1]) + 2'(late_flags[2]) + 2'(late_flags[3]);
-      stale_count <= 2'(stale_flags[0]) + 2'(stale_flags[1]) + 2'(stale_flags[2])
-          + 2'(stale_flags[3]);
+      late_count <= 3'(late_flags[0]) + 3'(late_flags[1]) + 3'(late_flags[2]) + 3'(late_flags[3]);
+      stale_count <= 3'(stale_flags[0]) + 3'(stale_flags[1]) + 3'(stale_flags[2])
+          + 3'(stale_flags[3]);
     end
   end
 
@@ -293,25 +325,29 @@ module kg_nco
   // c1: apply, low halves
   // ---------------------------------------------------------------------------
 
-  kg_nco_state_t adv_state;  // advanced state, before this tick's commands
-  logic adv_stepped;  // the last advance crossed a chip boundary
-  logic first_q;
-  logic [NoiseLfsrW-1:0] noise_q;
+  kg_nco_state_t adv_state[Slots];  // advanced state, before this tick's commands
+  logic [Slots-1:0] adv_stepped;  // the last advance crossed a chip boundary
+  logic [Slots-1:0] first_q;
+  logic [NoiseLfsrW-1:0] noise_q[Slots];
 
+  slot_t slot1;
   kg_nco_state_t base;
   logic slew_on;
   logic [PhaseW:0] carr_lo_sum;
   logic signed [PhaseW+1:0] frac_sum;
 
+  assign slot1 = stage_slot[1] & SlotMask;
+
   always_comb begin
-    base = dec_load ? load_q.nco : adv_state;
+    base = dec_load ? load_q[slot1].nco : adv_state[slot1];
     if (!dec_load && dec_rate) begin
-      base.carr_rate = rate_q.carr_rate;
-      base.code_rate = rate_q.code_rate;
+      base.carr_rate = rate_q[slot1].carr_rate;
+      base.code_rate = rate_q[slot1].code_rate;
     end
     slew_on = dec_slew;
-    carr_lo_sum = {1'b0, base.carr_phase} + {1'b0, slew_on ? slew_q.carr_slew : '0};
-    frac_sum = $signed({2'b00, base.code_frac}) + (slew_on ? (PhaseW + 2)'(slew_q.code_slew) : '0);
+    carr_lo_sum = {1'b0, base.carr_phase} + {1'b0, slew_on ? slew_q[slot1].carr_slew : '0};
+    frac_sum = $signed({2'b00, base.code_frac}) +
+        (slew_on ? (PhaseW + 2)'(slew_q[slot1].code_slew) : '0);
   end
 
   kg_nco_state_t s1_state;
@@ -319,7 +355,6 @@ module kg_nco
   logic s1_carr_neg;
   logic s1_fwd;
   logic s1_back;
-  logic s1_chip_last;
   logic s1_chip_zero;
   logic signed [SecW-1:0] s1_sec_slew;
   logic s1_load;
@@ -332,14 +367,13 @@ module kg_nco
       s1_state.carr_phase <= carr_lo_sum[PhaseW-1:0];
       s1_state.code_frac <= frac_sum[PhaseW-1:0];
       s1_carr_carry <= carr_lo_sum[PhaseW];
-      s1_carr_neg <= slew_on && slew_q.carr_slew[PhaseW-1];
+      s1_carr_neg <= slew_on && slew_q[slot1].carr_slew[PhaseW-1];
       s1_fwd <= !frac_sum[PhaseW+1] && frac_sum[PhaseW];
       s1_back <= frac_sum[PhaseW+1];
-      s1_chip_last <= (base.code_chip >= code_last);
       s1_chip_zero <= (base.code_chip == '0);
-      s1_sec_slew <= slew_on ? slew_q.sec_slew : '0;
+      s1_sec_slew <= slew_on ? slew_q[slot1].sec_slew : '0;
       s1_load <= dec_load;
-      s1_stepped <= adv_stepped && !dec_load;
+      s1_stepped <= adv_stepped[slot1] && !dec_load;
       s1_tick <= dec_tick;
     end
   end
@@ -347,23 +381,25 @@ module kg_nco
   // Slot registers that commands change directly
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      active <= 1'b0;
-      gen <= '0;
-      first_q <= 1'b0;
+      active <= '0;
+      gen <= '{default: '0};
+      first_q <= '0;
     end else begin
-      if (stage[1]) begin
-        // A stop retires the generation too, so a load made before it is stale
-        if (dec_stop) begin
-          active <= 1'b0;
-          if (active) gen <= gen + 1'b1;
-        end else if (dec_load) begin
-          active <= 1'b1;
-          gen <= gen + 1'b1;
-          first_q <= 1'b1;
+      for (int s = 0; s < Slots; s++) begin
+        if (stage[1] && (slot1 == slot_t'(s))) begin
+          // A stop retires the generation too, so a load made before it is stale
+          if (dec_stop) begin
+            active[s] <= 1'b0;
+            if (active[s]) gen[s] <= gen[s] + 1'b1;
+          end else if (dec_load) begin
+            active[s] <= 1'b1;
+            gen[s] <= gen[s] + 1'b1;
+            first_q[s] <= 1'b1;
+          end
         end
-      end
-      if (stage[4] && u_active && epoch_next) begin
-        first_q <= 1'b0;
+        if (stage[4] && (stage_slot[4] == slot_t'(s)) && u_active[s] && epoch_next) begin
+          first_q[s] <= 1'b0;
+        end
       end
     end
   end
@@ -372,6 +408,10 @@ module kg_nco
   // c2: apply, high halves and epoch crossings of a code slew
   // ---------------------------------------------------------------------------
 
+  slot_t slot2;
+  logic [SecW-1:0] sec_len2;
+  logic [ChipW-1:0] code_last2;
+  logic s1_chip_last;
   logic [SecW-1:0] sec_fwd;
   logic [SecW-1:0] sec_back;
   logic period_fwd;
@@ -379,19 +419,24 @@ module kg_nco
   logic [SecW-1:0] s2_sec;
   logic signed [SecW-1:0] s2_sec_slew;
 
+  assign slot2 = stage_slot[2] & SlotMask;
+  assign sec_len2 = sec_len[slot2];
+  assign code_last2 = code_last[slot2];
+  assign s1_chip_last = (s1_state.code_chip >= code_last2);
+
   always_comb begin
-    if ((sec_len == '0) || ((s1_state.code_sec + 1'b1) >= sec_len)) begin
+    if ((sec_len2 == '0) || ((s1_state.code_sec + 1'b1) >= sec_len2)) begin
       sec_fwd = '0;
       period_fwd = 1'b1;
     end else begin
       sec_fwd = s1_state.code_sec + 1'b1;
       period_fwd = 1'b0;
     end
-    if (sec_len == '0) begin
+    if (sec_len2 == '0) begin
       sec_back = '0;
       period_back = 1'b1;
     end else if (s1_state.code_sec == '0) begin
-      sec_back = sec_len - 1'b1;
+      sec_back = sec_len2 - 1'b1;
       period_back = 1'b1;
     end else begin
       sec_back = s1_state.code_sec - 1'b1;
@@ -399,45 +444,61 @@ module kg_nco
     end
   end
 
+  kg_nco_state_t s2_state;
   logic [1:0] chip_move;
+
+  always_comb begin
+    s2_state = s1_state;
+    s2_state.carr_cycles = s1_state.carr_cycles + (s1_carr_neg ? -32'sd1 : 32'sd0)
+        + 32'(s1_carr_carry);
+    if (s1_fwd) begin
+      if (s1_chip_last) begin
+        s2_state.code_chip   = '0;
+        s2_state.code_period = s1_state.code_period + PeriodW'(period_fwd);
+      end else begin
+        s2_state.code_chip = s1_state.code_chip + 1'b1;
+      end
+    end else if (s1_back) begin
+      if (s1_chip_zero) begin
+        s2_state.code_chip   = code_last2;
+        s2_state.code_period = s1_state.code_period - PeriodW'(period_back);
+      end else begin
+        s2_state.code_chip = s1_state.code_chip - 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (stage[2]) begin
-      u_q <= s1_state;
-      u_q.carr_cycles <= s1_state.carr_cycles + (s1_carr_neg ? -32'sd1 : 32'sd0)
-                           + 32'(s1_carr_carry);
       s2_sec <= s1_state.code_sec;
-      if (s1_fwd) begin
-        if (s1_chip_last) begin
-          u_q.code_chip <= '0;
-          s2_sec <= sec_fwd;
-          u_q.code_period <= s1_state.code_period + PeriodW'(period_fwd);
-        end else begin
-          u_q.code_chip <= s1_state.code_chip + 1'b1;
-        end
-      end else if (s1_back) begin
-        if (s1_chip_zero) begin
-          u_q.code_chip <= code_last;
-          s2_sec <= sec_back;
-          u_q.code_period <= s1_state.code_period - PeriodW'(period_back);
-        end else begin
-          u_q.code_chip <= s1_state.code_chip - 1'b1;
-        end
+      if (s1_fwd && s1_chip_last) begin
+        s2_sec <= sec_fwd;
+      end else if (s1_back && s1_chip_zero) begin
+        s2_sec <= sec_back;
       end
       s2_sec_slew <= s1_sec_slew;
-      u_tick <= s1_tick;
-      u_restart <= s1_load;
-      u_first <= first_q;
-      u_gen <= gen;
-      u_noise <= noise_q[NoiseLfsrW-1];
+    end
+    for (int s = 0; s < Slots; s++) begin
+      if (stage[2] && (slot2 == slot_t'(s))) begin
+        u_q[s] <= s2_state;
+        u_tick[s] <= s1_tick;
+        u_restart[s] <= s1_load;
+        u_first[s] <= first_q[s];
+        u_gen[s] <= gen[s];
+        u_noise[s] <= noise_q[s][NoiseLfsrW-1];
+      end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      u_active <= 1'b0;
-    end else if (stage[2]) begin
-      u_active <= active;
+      u_active <= '0;
+    end else begin
+      for (int s = 0; s < Slots; s++) begin
+        if (stage[2] && (slot2 == slot_t'(s))) begin
+          u_active[s] <= active[s];
+        end
+      end
     end
   end
 
@@ -448,13 +509,16 @@ module kg_nco
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      code_step <= 1'b0;
-      code_step_back <= 1'b0;
-      code_load <= 1'b0;
+      code_step <= '0;
+      code_step_back <= '0;
+      code_load <= '0;
     end else begin
-      code_step <= stage[2] && !s1_load && (chip_move == 2'd1 || chip_move == 2'd2);
-      code_step_back <= stage[2] && !s1_load && (chip_move == 2'd3);
-      code_load <= stage[2] && s1_load;
+      for (int s = 0; s < Slots; s++) begin
+        code_step[s] <= stage[2] && (slot2 == slot_t'(s)) && !s1_load
+            && (chip_move == 2'd1 || chip_move == 2'd2);
+        code_step_back[s] <= stage[2] && (slot2 == slot_t'(s)) && !s1_load && (chip_move == 2'd3);
+        code_load[s] <= stage[2] && (slot2 == slot_t'(s)) && s1_load;
+      end
     end
   end
 
@@ -464,6 +528,8 @@ module kg_nco
 
   localparam int unsigned SecSumW = SecW + 4;
 
+  slot_t slot3;
+  logic [SecW-1:0] sec_len3;
   logic signed [SecSumW-1:0] sec_sum;
   logic signed [SecSumW-1:0] sec_len_x;
   logic signed [SecSumW-1:0] sec_len_x2;
@@ -471,9 +537,12 @@ module kg_nco
   logic signed [SecSumW-1:0] sec_try[7];
   logic [SecW-1:0] sec_slewed;
 
+  assign slot3 = stage_slot[3] & SlotMask;
+  assign sec_len3 = sec_len[slot3];
+
   // Candidates for -3 to +3 secondary periods, checked in parallel
   always_comb begin
-    sec_len_x = SecSumW'(sec_len);
+    sec_len_x = SecSumW'(sec_len3);
     sec_len_x2 = sec_len_x <<< 1;
     sec_len_x3 = sec_len_x2 + sec_len_x;
     sec_sum = SecSumW'(s2_sec) + SecSumW'(s2_sec_slew);
@@ -485,7 +554,7 @@ module kg_nco
     sec_try[5] = sec_sum + sec_len_x2;
     sec_try[6] = sec_sum + sec_len_x3;
     sec_slewed = s2_sec;
-    if (sec_len != '0) begin
+    if (sec_len3 != '0) begin
       for (int k = 6; k >= 0; k--) begin
         if (sec_try[k] >= 0 && sec_try[k] < sec_len_x) begin
           sec_slewed = sec_try[k][SecW-1:0];
@@ -501,16 +570,30 @@ module kg_nco
   logic s3_carr_carry;
   logic s3_frac_carry;
 
-  assign adv_carr_sum = {1'b0, u_state.carr_phase} + {1'b0, u_state.carr_rate};
-  assign adv_frac_sum = {1'b0, u_state.code_frac} + {1'b0, u_state.code_rate};
+  assign adv_carr_sum = {1'b0, u_q[slot3].carr_phase} + {1'b0, u_q[slot3].carr_rate};
+  assign adv_frac_sum = {1'b0, u_q[slot3].code_frac} + {1'b0, u_q[slot3].code_rate};
 
   always_ff @(posedge clk) begin
     if (stage[3]) begin
-      u_sec_q <= sec_slewed;
       s3_carr_lo <= adv_carr_sum[PhaseW-1:0];
       s3_frac <= adv_frac_sum[PhaseW-1:0];
       s3_carr_carry <= adv_carr_sum[PhaseW];
       s3_frac_carry <= adv_frac_sum[PhaseW];
+    end
+    for (int s = 0; s < Slots; s++) begin
+      if (stage[3] && (slot3 == slot_t'(s))) begin
+        u_sec_q[s] <= sec_slewed;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      u_ready <= '0;
+    end else begin
+      for (int s = 0; s < Slots; s++) begin
+        u_ready[s] <= stage[3] && (slot3 == slot_t'(s));
+      end
     end
   end
 
@@ -518,62 +601,79 @@ module kg_nco
   // c4: advance high halves, chip, epoch and secondary counts
   // ---------------------------------------------------------------------------
 
+  slot_t slot4;
+  logic [SecW-1:0] sec_len4;
+  kg_nco_state_t used4;
+  logic used4_active;
   logic [SecW-1:0] adv_sec;
   logic adv_period;
+  kg_nco_state_t adv_next;
+
+  assign slot4 = stage_slot[4] & SlotMask;
+  assign sec_len4 = sec_len[slot4];
+  assign used4 = u_state[slot4];
+  assign used4_active = u_active[slot4];
 
   always_comb begin
-    epoch_next = s3_frac_carry && (u_state.code_chip >= code_last);
-    if ((sec_len == '0) || ((u_state.code_sec + 1'b1) >= sec_len)) begin
+    epoch_next = s3_frac_carry && (used4.code_chip >= code_last[slot4]);
+    if ((sec_len4 == '0) || ((used4.code_sec + 1'b1) >= sec_len4)) begin
       adv_sec = '0;
       adv_period = 1'b1;
     end else begin
-      adv_sec = u_state.code_sec + 1'b1;
+      adv_sec = used4.code_sec + 1'b1;
       adv_period = 1'b0;
+    end
+
+    adv_next = used4;
+    if (used4_active) begin
+      adv_next.carr_phase = s3_carr_lo;
+      adv_next.carr_cycles = used4.carr_cycles + (used4.carr_rate[RateW-1] ? -32'sd1 : 32'sd0)
+          + 32'(s3_carr_carry);
+      adv_next.code_frac = s3_frac;
+      if (s3_frac_carry) begin
+        if (epoch_next) begin
+          adv_next.code_chip = '0;
+          adv_next.code_sec = adv_sec;
+          adv_next.code_period = used4.code_period + PeriodW'(adv_period);
+        end else begin
+          adv_next.code_chip = used4.code_chip + 1'b1;
+        end
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (stage[4]) begin
-      adv_state <= u_state;
-      if (u_active) begin
-        adv_state.carr_phase <= s3_carr_lo;
-        adv_state.carr_cycles <= u_state.carr_cycles
-                               + (u_state.carr_rate[RateW-1] ? -32'sd1 : 32'sd0)
-                               + 32'(s3_carr_carry);
-        adv_state.code_frac <= s3_frac;
-        if (s3_frac_carry) begin
-          if (epoch_next) begin
-            adv_state.code_chip <= '0;
-            adv_state.code_sec <= adv_sec;
-            adv_state.code_period <= u_state.code_period + PeriodW'(adv_period);
-          end else begin
-            adv_state.code_chip <= u_state.code_chip + 1'b1;
-          end
-        end
+    for (int s = 0; s < Slots; s++) begin
+      if (stage[4] && (slot4 == slot_t'(s))) begin
+        adv_state[s] <= adv_next;
       end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      adv_stepped <= 1'b0;
-      epoch_end <= 1'b0;
-      u_ready <= 1'b0;
+      adv_stepped <= '0;
+      epoch_end   <= '0;
     end else begin
-      u_ready <= stage[3];
-      if (stage[4]) begin
-        adv_stepped <= u_active && s3_frac_carry;
-        epoch_end   <= u_active && epoch_next;
+      for (int s = 0; s < Slots; s++) begin
+        if (stage[4] && (slot4 == slot_t'(s))) begin
+          adv_stepped[s] <= used4_active && s3_frac_carry;
+          epoch_end[s]   <= used4_active && epoch_next;
+        end
       end
     end
   end
 
   // Noise sequence, one step per processed sample
   always_ff @(posedge clk) begin
-    if (stage[1] && dec_load) begin
-      noise_q <= NoiseSeed;
-    end else if (stage[4] && u_active) begin
-      noise_q <= {noise_q[NoiseLfsrW-2:0], noise_q[NoiseLfsrW-1] ^ noise_q[NoiseLfsrW-2]};
+    for (int s = 0; s < Slots; s++) begin
+      if (stage[1] && (slot1 == slot_t'(s)) && dec_load) begin
+        noise_q[s] <= NoiseLfsrW'(15'h1A5 ^ (FirstChan + s));
+      end else if (stage[4] && (slot4 == slot_t'(s)) && u_active[s]) begin
+        noise_q[s] <= {
+          noise_q[s][NoiseLfsrW-2:0], noise_q[s][NoiseLfsrW-1] ^ noise_q[s][NoiseLfsrW-2]
+        };
+      end
     end
   end
 
@@ -581,15 +681,20 @@ module kg_nco
   // Assertions
   // ---------------------------------------------------------------------------
 
-  a_one_move :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {code_step, code_step_back, code_load}
-  ));
+  for (genvar s = 0; s < Slots; s++) begin : g_check
+    a_one_move :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+        {code_step[s], code_step_back[s], code_load[s]}
+    ));
+  end
   a_move_in_c3 :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (code_step || code_step_back || code_load) |-> stage[3]);
+    (|{code_step, code_step_back, code_load}) |-> stage[3]);
   a_single_chip :
   assert property (@(posedge clk) disable iff (!rst_n)
     stage[2] && !s1_load |-> !(s1_stepped && s1_fwd));
+  a_stage_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stage[1] |-> slot1 == ((tick_phase - 2'd1) & SlotMask));
 
 endmodule

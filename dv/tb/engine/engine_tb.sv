@@ -477,21 +477,20 @@ module engine_tb;
 
   cg_cmd_meet cmd_meet = new();
 
+  // The engine's NCO datapath decides one slot per cycle
   for (genvar e = 0; e < Cfg.num_engines; e++) begin : g_cov_engine
-    for (genvar s = 0; s < SlotsPerEngine; s++) begin : g_cov_slot
-      logic [3:0] due;
+    logic [3:0] due;
 
-      assign due = {
-        u_corr.g_engine[e].u_engine.g_slot[s].u_nco.due_stop,
-        u_corr.g_engine[e].u_engine.g_slot[s].u_nco.due_load,
-        u_corr.g_engine[e].u_engine.g_slot[s].u_nco.due_rate,
-        u_corr.g_engine[e].u_engine.g_slot[s].u_nco.due_slew
-      };
+    assign due = {
+      u_corr.g_engine[e].u_engine.u_nco.due_stop,
+      u_corr.g_engine[e].u_engine.u_nco.due_load,
+      u_corr.g_engine[e].u_engine.u_nco.due_rate,
+      u_corr.g_engine[e].u_engine.u_nco.due_slew
+    };
 
-      always @(posedge clk)
-        if (rst_n && u_corr.g_engine[e].u_engine.g_slot[s].u_nco.go && (due != '0))
-          cmd_meet.sample(due);
-    end
+    always @(posedge clk)
+      if (rst_n && u_corr.g_engine[e].u_engine.u_nco.go && (due != '0))
+        cmd_meet.sample(due);
   end
 
 endmodule

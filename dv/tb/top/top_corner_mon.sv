@@ -23,6 +23,16 @@ module top_corner_mon
     for (genvar s = 0; s < SlotsPerEngine; s++) begin : g_slot
       localparam int unsigned Chan = e * SlotsPerEngine + s;
 
+      // The engine's NCO datapath works on this slot in c1 and c4 when the
+      // stage holds it
+      logic in_c1;
+      logic in_c4;
+
+      assign in_c1 = tb_top.dut.u_corr.g_engine[e].u_engine.u_nco.stage[1]
+          && (tb_top.dut.u_corr.g_engine[e].u_engine.u_nco.slot1 == 2'(s));
+      assign in_c4 = tb_top.dut.u_corr.g_engine[e].u_engine.u_nco.stage[4]
+          && (tb_top.dut.u_corr.g_engine[e].u_engine.u_nco.slot4 == 2'(s));
+
       // NCO write on the first or the last sample of an epoch. In c1 the
       // epoch flag still holds the previous sample's crossing, and the
       // sample's own crossing is decided in c4.
@@ -31,18 +41,16 @@ module top_corner_mon
       logic rate_cross_q;
       logic blanked_dump_q;
 
-      assign applied = tb_top.dut.u_corr.g_engine[e].u_engine.g_slot[s].u_nco.stage[1]
-          && (tb_top.dut.u_corr.g_engine[e].u_engine.g_slot[s].u_nco.dec_rate
-          || tb_top.dut.u_corr.g_engine[e].u_engine.g_slot[s].u_nco.dec_slew
-          || tb_top.dut.u_corr.g_engine[e].u_engine.g_slot[s].u_nco.dec_load);
+      assign applied = in_c1
+          && (tb_top.dut.u_corr.g_engine[e].u_engine.u_nco.dec_rate
+          || tb_top.dut.u_corr.g_engine[e].u_engine.u_nco.dec_slew
+          || tb_top.dut.u_corr.g_engine[e].u_engine.u_nco.dec_load);
 
-      assign cmd_first[Chan] = applied
-          && tb_top.dut.u_corr.g_engine[e].u_engine.g_slot[s].u_nco.epoch_end;
+      assign cmd_first[Chan] = applied && tb_top.dut.u_corr.g_engine[e].u_engine.u_nco.epoch_end[s];
 
-      assign cmd_last[Chan] = applied_q
-          && tb_top.dut.u_corr.g_engine[e].u_engine.g_slot[s].u_nco.stage[4]
-          && tb_top.dut.u_corr.g_engine[e].u_engine.g_slot[s].u_nco.u_active
-          && tb_top.dut.u_corr.g_engine[e].u_engine.g_slot[s].u_nco.epoch_next;
+      assign cmd_last[Chan] = applied_q && in_c4
+          && tb_top.dut.u_corr.g_engine[e].u_engine.u_nco.u_active[s]
+          && tb_top.dut.u_corr.g_engine[e].u_engine.u_nco.epoch_next;
 
       // Carrier rate command that crosses or reaches zero, counted at the
       // slot's next dump
@@ -50,11 +58,11 @@ module top_corner_mon
       logic signed [RateW-1:0] rate_new;
       logic rate_cross;
 
-      assign rate_old = tb_top.dut.u_corr.g_engine[e].u_engine.g_slot[s].u_nco.adv_state.carr_rate;
-      assign rate_new = tb_top.dut.u_corr.g_engine[e].u_engine.g_slot[s].u_nco.rate_q.carr_rate;
-      assign rate_cross = tb_top.dut.u_corr.g_engine[e].u_engine.g_slot[s].u_nco.stage[1]
-          && tb_top.dut.u_corr.g_engine[e].u_engine.g_slot[s].u_nco.dec_rate
-          && !tb_top.dut.u_corr.g_engine[e].u_engine.g_slot[s].u_nco.dec_load
+      assign rate_old = tb_top.dut.u_corr.g_engine[e].u_engine.u_nco.adv_state[s].carr_rate;
+      assign rate_new = tb_top.dut.u_corr.g_engine[e].u_engine.u_nco.rate_q[s].carr_rate;
+      assign rate_cross = in_c1
+          && tb_top.dut.u_corr.g_engine[e].u_engine.u_nco.dec_rate
+          && !tb_top.dut.u_corr.g_engine[e].u_engine.u_nco.dec_load
           && (rate_old != '0) && ((rate_new == '0) || (rate_new[RateW-1] != rate_old[RateW-1]));
 
       assign dump_write[Chan] = tb_top.dut.u_corr.g_engine[e].u_engine.hold_write[s];
@@ -78,8 +86,7 @@ module top_corner_mon
           blanked_dump_q <= 1'b0;
         end else begin
           if (applied) applied_q <= 1'b1;
-          else if (tb_top.dut.u_corr.g_engine[e].u_engine.g_slot[s].u_nco.stage[4])
-            applied_q <= 1'b0;
+          else if (in_c4) applied_q <= 1'b0;
 
           if (rate_cross) rate_cross_q <= 1'b1;
           else if (dump_write[Chan]) rate_cross_q <= 1'b0;
