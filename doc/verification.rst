@@ -2706,8 +2706,8 @@ passed all six proofs in 495 s on a loaded machine (239 CPU seconds).
        the grant, no grant in reset, a request raised in cycle t is granted
        by t + 8G (the kg_code bound)
      - other sizes, the RAM and host behind the arbiter
-   * - kg_nco, either band, fixed secondary length
-     - proven, unbounded (k-induction, depth 8, 29 s)
+   * - kg_nco with one slot, either band, fixed secondary length
+     - proven, unbounded (k-induction, depth 8, 451 s on a loaded machine)
      - landing in c2 and c3 (loads in c3 only), ``prep_valid`` in the next
        cycle with the load's chip and secondary index, ``active`` and
        ``gen`` as the command rules give, one stale-drop event for each
@@ -2719,7 +2719,8 @@ passed all six proofs in 495 s on a loaded machine (239 CPU seconds).
        slot gets a load, or the sample's net chip move as one step or one
        step back, in c3, and ``epoch_end`` follows the advance that wraps
        the chip index
-     - ``u_first`` and ``u_noise``, the command router and its sources,
+     - ``u_first`` and ``u_noise``, the four-slot multiplex of the shared
+       datapath (left to the engine tests), the command router and its sources,
        loads with a secondary index at or above the secondary length,
        secondary slews of three secondary lengths or more, a net move of
        two chips in one tick (over the specification's one-chip limit), a
@@ -2754,10 +2755,12 @@ phase at *m* is the old phase plus the old rate, and from *m* + 1 on it grows
 by the new rate. Between two processed samples the harness lets up to 15
 ticks pass without a sample.
 
-The induction needs four helper invariants on kg_nco's own registers: the
-stage strobes follow the harness's sample strobe, the pending registers equal
-the shadow ones, the load readiness matches, and the advanced state equals
-the last used state advanced. They are proven like every other property, so
+The harness builds kg_nco with one slot (``Slots`` of 1), so the shared
+datapath serves that slot in phase 0 of every tick. The induction needs four
+helper invariants on kg_nco's own registers: the stage strobes follow the
+harness's sample strobe, the pending registers equal the shadow ones, the
+load readiness matches, and the advanced state equals the last used state
+advanced, with the rates of the used state unchanged until it is rewritten. They are proven like every other property, so
 they add nothing that has to be trusted. To name those registers, the proof
 reads kg_nco and the harness in one read, which leaves out every SVA.
 The harness therefore gives each property as a wire (``p_`` for properties,

@@ -12,12 +12,19 @@ Design
 ------
 
 Channel *c* is slot *c* mod 4 of engine *c*/4. Each slot has its own NCO
-(``kg_nco``), its own code slot (``kg_code_slot``), seven complex 24-bit
+state, its own code slot (``kg_code_slot``), seven complex 24-bit
 accumulators plus the first-half prompt, a blank counter, a saturation flag
 and one holding register. The four slots of an engine share one datapath. Slot
 *s* enters it in the cycle with ``tick_phase`` equal to *s*, so every stage of
 the pipeline works on a different slot in each cycle and no slot waits for
 another.
+
+The NCO arithmetic is shared the same way. One ``kg_nco`` per engine holds the
+per-slot registers (pending commands, generation, used and advanced states,
+noise sequence), and its single datapath decides, applies and advances slot
+*s* in the cycles c0 to c4 counted from the slot's own phase. The probe and
+snapshot tick compares are shared too, because the used state of only one
+slot completes in each cycle.
 
 A sample is captured in the first cycle in which ``sample_valid`` is high
 with a new tick stamp, and slot *s* takes the captured sample in its next

@@ -557,10 +557,11 @@ module kg_nco_formal
   ));
   assign h_load_ready = !s_load_valid || (dut.load_ready[0] == s_load_ready && (land_load_q || s_load_armed));
   assign h_advanced = !prev_known || (dut.adv_state[0].carr_phase == carr_advanced[PhaseW-1:0]
-      && dut.adv_state[0].carr_cycles == carr_advanced[CarrW-1:PhaseW] && dut.adv_state[0].carr_rate == prev.carr_rate
+      && dut.adv_state[0].carr_cycles == carr_advanced[CarrW-1:PhaseW]
       && dut.adv_state[0].code_frac == frac_sum[PhaseW-1:0] && dut.adv_state[0].code_chip == chip_expected
       && dut.adv_state[0].code_sec == sec_expected && dut.adv_state[0].code_period == period_expected
-      && dut.adv_state[0].code_rate == prev.code_rate && (sec_len == '0 || prev.code_sec < sec_len)
+      && (go_delay[2] || go_delay[3] || (dut.u_q[0].carr_rate == prev.carr_rate
+      && dut.u_q[0].code_rate == prev.code_rate)) && (sec_len == '0 || prev.code_sec < sec_len)
       && dut.adv_stepped[0] == (prev_active && frac_sum[PhaseW]));
 
   a_stage :

@@ -540,20 +540,31 @@ module kg_corr_engine
     end
   end
 
+  // The NCO completes one slot per cycle, so one pair of tick compares
+  // serves the four slots
+  slot_t ready_slot;
+  logic ready_any;
+  logic [TickW-1:0] ready_tick;
+  logic snap_due;
+  logic probe_due;
+
+  always_comb begin
+    ready_slot = {u_ready[2] || u_ready[3], u_ready[1] || u_ready[3]};
+    ready_any  = |u_ready;
+    ready_tick = u_tick[ready_slot];
+    snap_due   = ready_any && snap_armed[ready_slot] && kg_tick_reached(ready_tick, snap_tick_q);
+    probe_due  = ready_any && probe_busy && (probe_chan == copy[ready_slot].chan);
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       snap_armed <= '0;
       probe_hit  <= 1'b0;
     end else begin
-      probe_hit <= 1'b0;
+      probe_hit <= probe_due && kg_tick_reached(ready_tick, probe_tick);
       for (int s = 0; s < SlotsPerEngine; s++) begin
-        if (u_ready[s] && snap_armed[s] && kg_tick_reached(u_tick[s], snap_tick_q)) begin
+        if (snap_due && (ready_slot == slot_t'(s))) begin
           snap_armed[s] <= 1'b0;
-        end
-        if (u_ready[s] && probe_busy && (probe_chan == copy[s].chan) && kg_tick_reached(
-                u_tick[s], probe_tick
-            )) begin
-          probe_hit <= 1'b1;
         end
       end
       if (snap_req) begin
@@ -564,12 +575,12 @@ module kg_corr_engine
 
   always_ff @(posedge clk) begin
     for (int s = 0; s < SlotsPerEngine; s++) begin
-      if (u_ready[s] && snap_armed[s] && kg_tick_reached(u_tick[s], snap_tick_q)) begin
+      if (snap_due && (ready_slot == slot_t'(s))) begin
         snap[s] <= copy[s];
       end
-      if (u_ready[s] && probe_busy && (probe_chan == copy[s].chan)) begin
-        probe_data <= copy[s];
-      end
+    end
+    if (probe_due) begin
+      probe_data <= copy[ready_slot];
     end
   end
 
@@ -610,6 +621,8 @@ module kg_corr_engine
   a_window_ok :
   assert property (@(posedge clk) disable iff (!rst_n)
     mix_pipe_valid[7] |-> window_ok[mix_pipe[7].slot]);
+  a_one_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(u_ready));
   a_slot_order :
   assert property (@(posedge clk) disable iff (!rst_n)
     sample_pipe_valid[3] |-> sample_pipe[3].slot == tick_phase - 2'd3);

@@ -325,7 +325,9 @@ module kg_nco
   // c1: apply, low halves
   // ---------------------------------------------------------------------------
 
-  kg_nco_state_t adv_state[Slots];  // advanced state, before this tick's commands
+  // Advanced state, before this tick's commands. Its rates are never read,
+  // because the used state keeps the same rates until c2 rewrites it.
+  kg_nco_state_t adv_state[Slots];
   logic [Slots-1:0] adv_stepped;  // the last advance crossed a chip boundary
   logic [Slots-1:0] first_q;
   logic [NoiseLfsrW-1:0] noise_q[Slots];
@@ -340,9 +342,9 @@ module kg_nco
 
   always_comb begin
     base = dec_load ? load_q[slot1].nco : adv_state[slot1];
-    if (!dec_load && dec_rate) begin
-      base.carr_rate = rate_q[slot1].carr_rate;
-      base.code_rate = rate_q[slot1].code_rate;
+    if (!dec_load) begin
+      base.carr_rate = dec_rate ? rate_q[slot1].carr_rate : u_q[slot1].carr_rate;
+      base.code_rate = dec_rate ? rate_q[slot1].code_rate : u_q[slot1].code_rate;
     end
     slew_on = dec_slew;
     carr_lo_sum = {1'b0, base.carr_phase} + {1'b0, slew_on ? slew_q[slot1].carr_slew : '0};

@@ -58,7 +58,7 @@ module top_corner_mon
       logic signed [RateW-1:0] rate_new;
       logic rate_cross;
 
-      assign rate_old = tb_top.dut.u_corr.g_engine[e].u_engine.u_nco.adv_state[s].carr_rate;
+      assign rate_old = tb_top.dut.u_corr.g_engine[e].u_engine.u_nco.u_q[s].carr_rate;
       assign rate_new = tb_top.dut.u_corr.g_engine[e].u_engine.u_nco.rate_q[s].carr_rate;
       assign rate_cross = in_c1
           && tb_top.dut.u_corr.g_engine[e].u_engine.u_nco.dec_rate
