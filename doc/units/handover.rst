@@ -109,11 +109,13 @@ handover is refused with ``HoNotSynced``, without a load, when
 * the source is marked when its last probe is in (a command written before
   the request and due after n0, or far in the future), or
 * a host command for the source is taken by the bus between the source's
-  probe and the load.
+  probe and the cycle in which the load is first offered.
 
-A host command for the source that the bus takes after the load has left
-(in the last 512 ticks before n1) and that applies at or before n1 would
-change the source under a load that has already gone. The unit then sends a
+The load leaves when it is first offered to the command bus, 512 ticks
+before n1, because an offered command is held until the bus takes it and is
+never withdrawn. A host command for the source that the bus takes from that
+cycle on, including while the load still waits at the bus, and that applies
+at or before n1 would change the source under a load that has already gone. The unit then sends a
 stop of the target (``CmdStop``, ``SrcLoad``, apply tick n1) and answers
 ``HoNotSynced``. The engine takes a stop before a load due at the same tick
 and drops every pending command of the slot, so the target never runs from

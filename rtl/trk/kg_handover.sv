@@ -197,6 +197,8 @@ module kg_handover
   logic host_hit;
   logic host_hit_q;
   logic late_hit;
+  logic offered_q;
+  logic cancel_q;
   assign fail_now = !bands_ok || !offset_ok || !source_ok;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -233,7 +235,7 @@ module kg_handover
         StCarrier: if (load_due) stage_q <= StCmd;
         StCmd: begin
           if (host_hit) stage_q <= StRespond;
-          else if (cmd_ready) stage_q <= StWatch;
+          else if (cmd_ready) stage_q <= (late_hit || cancel_q) ? StCancel : StWatch;
         end
         StWatch: begin
           if (late_hit) stage_q <= StCancel;
@@ -454,7 +456,7 @@ module kg_handover
         cmd_q.nco.code_frac <= e5_pos_q[FracW-1:0];
         cmd_q.nco.code_rate <= code_rate_q;
       end
-      if (late_hit) begin
+      if ((stage_q == StWatch && late_hit) || (stage_q == StCmd && cmd_ready && (late_hit || cancel_q))) begin
         cmd_q.op <= CmdStop;
       end
     end
@@ -515,13 +517,27 @@ module kg_handover
   assign load_due = kg_tick_reached(time_now, source_q.tick + TickW'(ApplyDelay) - LoadLead);
   assign n1_reached = kg_tick_reached(time_now, source_q.tick + TickW'(ApplyDelay));
   assign host_to_source = host_seen_q && (host_chan_q == req_q.source);
-  assign host_hit = (stage_q == StCmd) && (host_hit_q || host_to_source);
+  assign host_hit = (stage_q == StCmd) && !offered_q && (host_hit_q || host_to_source);
 
   // The snoop lags the bus by a cycle, so a command taken in the last cycle
-  // before n1 is seen in the first cycle of n1 and still counts
-  assign late_hit = (stage_q == StWatch) && host_to_source && kg_tick_reached(
+  // before n1 is seen in the first cycle of n1 and still counts. A load once
+  // offered cannot be withdrawn, so a command taken while it waits at the
+  // bus counts as taken after the load left.
+  assign late_hit = (stage_q == StWatch || (stage_q == StCmd && offered_q)) && host_to_source &&
+      kg_tick_reached(
       source_q.tick + TickW'(ApplyDelay), host_tick_q
   );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offered_q <= 1'b0;
+      cancel_q  <= 1'b0;
+    end else begin
+      offered_q <= (stage_q == StCmd) && cmd_valid && !cmd_ready;
+      if (stage_q != StCmd || cmd_ready) cancel_q <= 1'b0;
+      else if (late_hit) cancel_q <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -547,7 +563,7 @@ module kg_handover
         host_hit_q <= 1'b0;
       end else if (stage_q == StGuard && host_pending_q[req_q.source]) begin
         host_hit_q <= 1'b1;
-      end else if (stage_q == StWatch) begin
+      end else if (stage_q == StWatch || (stage_q == StCmd && offered_q)) begin
         if (late_hit) host_hit_q <= 1'b1;
       end else if (stage_q != StIdle && stage_q != StRespond && stage_q != StCancel && host_to_source) begin
         host_hit_q <= 1'b1;
@@ -572,7 +588,10 @@ module kg_handover
                    stage_q == StWaitSource && probe_rsp_valid && probe_rsp.chan == req_q.source
                    |-> probe_rsp.active && probe_rsp.band == BandE1);
   assert property (@(posedge clk) disable iff (!rst_n) cmd_valid |-> !in_guard);
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid && cmd.op == CmdLoad |-> !host_hit_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cmd_valid && cmd.op == CmdLoad && !offered_q |-> !host_hit_q);
+  assert property (@(posedge clk) disable iff (!rst_n) offered_q |-> cmd_valid && cmd.op == CmdLoad);
+  assert property (@(posedge clk) disable iff (!rst_n) cancel_q |-> offered_q && host_hit_q);
   assert property (@(posedge clk) disable iff (!rst_n) cmd_valid && cmd.op == CmdStop |-> host_hit_q);
   assert property (@(posedge clk) disable iff (!rst_n)
                    host_cmd_valid |-> 32'(host_cmd.chan) < NumChan);
