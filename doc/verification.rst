@@ -2137,6 +2137,25 @@ Test                   Result  CPU s   Figures
                                        998,972, result 278.1 ms after the
                                        submit. The load applies with generation
                                        2.
+``top_ho_snoop``       pass    544     Seven sources synced in track by 104 ms.
+                                       The undisturbed load is offered one
+                                       edge after ``time_now`` reads n1 - 512
+                                       and taken one edge later, and the host
+                                       command is offered three edges after
+                                       the ``CMD_ISSUE`` call and taken one
+                                       later. Stops taken one edge before n1
+                                       stop the target, the one taken in the
+                                       edge that reads n1 and later ones leave
+                                       the handover done, and stops taken four
+                                       edges after the load (due n1 + 256)
+                                       leave it done. 3,342 checks.
+``top_ho_snoop_wait``  fail    542     Stops taken one and two edges before
+                                       the load's offer are refused with no
+                                       load. Stops taken while the load waits
+                                       fail assertions of kg_handover and
+                                       kg_corr_cmd, and the target's generation
+                                       moves on after the refusal (see the
+                                       README's Known issues).
 ``top_acq_refuse``     pass    90-110  The tenth submit is refused in
                                        ``ACQ_STATUS`` with eight jobs queued
                                        behind job 1, ``STATUS`` bit 19 is
@@ -2554,20 +2573,20 @@ Row   Disposition             Reason
                               completed handover instead of a refused one.
                               ``top_ho_reject`` requires the event after
                               three refusals.
-185   open                    kg_top passes the host command port's ready, not
-                              its handshake, to kg_handover's snoop.
-                              kg_corr_cmd raises a source's ready only once it
-                              has waited a cycle and kg_host holds the command
-                              until it is taken, so ready implies valid and the
-                              snoop sees each host command a cycle or more
-                              before it is taken. That only matters for a host
-                              command to the source offered in the cycles
-                              before a handover changes stage, such as while
-                              its load waits at the command bus, which no test
-                              times. With the row applied, ``top_e2e_short``
-                              accepts both handovers and fails only its record
-                              check (no valid E1 record), as the unmutated
-                              design does, so it cannot judge the row.
+185   killed by a new test    kg_top passes the host command port's ready, not
+                              its handshake, to kg_handover's snoop, so the
+                              snoop sees each host command from the edge it is
+                              offered, a cycle or more before it is taken.
+                              ``top_ho_snoop`` offers a timed stop of the
+                              source one edge before ``time_now`` reaches n1,
+                              which the bus takes at n1. The unmutated design
+                              leaves the handover done, and the mutant stops
+                              the target and answers not synced. The kill was
+                              run with ``run_one`` of ``mutants.py`` and the
+                              row's test set to ``top_ho_snoop`` (893 s wall,
+                              608 CPU seconds on a loaded machine), not by a
+                              full ``mutants.py run 185``, which first runs
+                              ``top_smoke_small`` as well.
 186   proven equivalent       The loop of kg_top that gathers the code-RAM
                               read addresses runs one reader past the last.
                               That element is written again by the next
@@ -2670,8 +2689,8 @@ wall time and 263 to 367 CPU seconds each, 1,630 in all. Row 187 (the
 synchronizer's reset inverted) was killed by an assertion of kg_fe_agc and
 row 188 (a synchronizer that never releases) by the testbench's cycle
 watchdog. Rows 184 to 186 survive ``top_smoke_small``, which sends no
-handover request. Row 186 is proven equivalent and row 185 is open (see
-the table above). ``top_ho_reject`` (in
+handover request. Row 186 is proven equivalent and row 185 is killed by
+``top_ho_snoop`` (see the table above). ``top_ho_reject`` (in
 ``dv/tests/mk/top_events.mk``) is the test for row 184: on the small build it
 sends three handover requests between unconfigured channels, which
 kg_handover refuses, and requires the handover-reject event (``STATUS`` bit

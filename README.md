@@ -146,10 +146,11 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Cold E1 search at the top level, 40 dB-Hz at +4.1 kHz, four batches of 32 lanes | detected and verified 0.34 half chip and 66.7 Hz from the truth, active channel loaded with the next generation (344 CPU-s) | `make test-top_acq_cold` (outside CI) |
 | End-to-end flow, 45 dB-Hz, T_I 4 ms, 295 ms of signal | aided search 0 half chips and 88 units (0.5 Hz) from the truth, load starts the idle E1 channel, phase lock by 57 ms, sync by 161 ms, handovers across the E1 secondary wrap to an idle and an active E5a channel, E5a phase lock by 199 ms (30 ms after the handover), both E5a channels synced in track by 270 ms; records in phase lock within 0.030 chip (E1), 0.018 chip (idle-loaded E5a) and 0.025 chip (active-loaded E5a) of the truth, every E5a prompt on the truth's secondary chip, one valid record per E5a channel, 0.014 and 0.015 chip (bound 0.053), 10.8 and 11.4 degrees and 0.25 and 0.12 Hz from the truth, with the 10 prompts each that they vouch for on the truth's secondary chip (1,416 CPU-s on a loaded machine with the checker's bounds from the requirements). The checker fails: with the verdict's code and phase-average conditions the E1 channel gives no valid record (12 records synced in track), see Known issues (1,162 CPU-s in `.ci/run` on a loaded machine) | `make test-top_e2e_short` |
 | End-to-end flow, 48 dB-Hz, T_I 12 ms (E1) and 10 ms (E5a), 330 ms of signal | every step passes, E5a phase lock by 169 ms, both E5a channels synced in track by 197 ms; valid records: 1 on E1 (16 in track; 15 before the verdict's code condition) within 0.0044 chip, 4 on each E5a channel within 0.0069 and 0.0106 chip and 0.59 and 0.19 Hz of the truth (1,037 CPU-s of simulation) | `make test-top_e2e` (outside CI) |
+| Host stops of a handover's source placed to the edge around the load's offer and around n1, seven E1 sources synced by 104 ms, 105 ms of signal | all eight handovers as the handover section requires (3,342 checks, 544 CPU-s): stops taken before n1 and due by n1 stop the target, the one taken in the edge at which time_now reaches n1 and later ones leave the handover done, stops taken after the load and due after n1 leave it done. Stops that the bus takes while the load waits fail, see Known issues | `make test-top_ho_snoop`, `make test-top_ho_snoop_wait` |
 | Record audit of saved top-level rings, decoded from the register map and checked against the truth (runs of `top_e2e` and `top_slip_validity` made before the handover code-rate fix) | `top_loop_latency` no disagreement in 4,235 checks; `top_e2e` 18 in 7,229 and `top_slip_validity` 2 in 4,442, see Known issues (0.5 CPU-s each, no simulation). `top_e2e` rerun on the current tracking design: 1 in 6,978, the one valid E1 record's C/N0 1.43 dB above the signal's | `make audit-top_NAME` (outside CI) |
 | Host submit to a full acquisition queue | refused in `ACQ_STATUS` with the queue-full event (`STATUS` bit 19), nine results in order | `make test-top_acq_refuse` |
 | Channel reacquisition job behind a full queue | held while the queue is full, served after the nine host jobs, no job from the E5a channel (384 CPU-s) | `make test-top_acq_queue` (outside CI) |
-| Mutants, rows 1 to 188 (at least three per module, two for kg_rst_sync, which has only two lines the operators apply to) | rows 1 to 42 run again: 38 of 40 killed by their own test, row 1 proven equivalent, row 17 waived. Rows 43 to 178 run again (135 rows, 3,859 CPU-s, two at a time): 117 killed by their own test, 6 by new tests, 10 proven equivalent (row 140 with a caveat), 1 waived (row 101), row 54 survived and is now killed by a new `host_unit` case in which the measurement FIFO fills and must stall (42 CPU-s). Rows 184 to 188 (kg_top, kg_rst_sync, 263 to 367 CPU-s each): 2 killed by their own test, 1 by a new test, 1 proven equivalent, row 185 open (see Known issues) | `make mutants-all` (outside CI) |
+| Mutants, rows 1 to 188 (at least three per module, two for kg_rst_sync, which has only two lines the operators apply to) | rows 1 to 42 run again: 38 of 40 killed by their own test, row 1 proven equivalent, row 17 waived. Rows 43 to 178 run again (135 rows, 3,859 CPU-s, two at a time): 117 killed by their own test, 6 by new tests, 10 proven equivalent (row 140 with a caveat), 1 waived (row 101), row 54 survived and is now killed by a new `host_unit` case in which the measurement FIFO fills and must stall (42 CPU-s). Rows 184 to 188 (kg_top, kg_rst_sync, 263 to 367 CPU-s each): 2 killed by their own test, 2 by new tests, 1 proven equivalent. Row 185 is killed by `top_ho_snoop` (608 CPU-s in its copy, whose case with the stop offered one edge before n1 fails) | `make mutants-all` (outside CI) |
 | Mutants in CI | the 40 rows of `dv/mutants/ci.txt` (every unit but kg_top): all killed, 277 CPU-s with one at a time and row 187's objects already in the compiler cache; about 8.7 CPU-minutes estimated without them (row 187 alone took 263 CPU-s on its first run) | `make mutants` |
 | Proofs | kg_fifo and the AXI4-Lite slave proven (unbounded, PDR); the code-RAM arbiter's 8G wait bound fails, 8G + 1 proven (see Known issues); kg_nco's command rules and phase accumulation, and the DMA ring's order, no-overwrite and head rules proven (unbounded, k-induction at depths 8 and 12); 495 s wall, 239 CPU-s | `make formal` (outside CI) |
 | Proof properties in simulation (all five harnesses) | hold over 200,000 random cycles with resets | `make test-formal_sim` |
@@ -591,27 +592,19 @@ Implementation and flow:
   uncovered blocks with their reasons.
 * A host stop of a handover's source that reaches the command bus just as
   the handover's load does breaks kg_handover (`make
-  test-top_ho_snoop_wait`, a known failure). Stimulus: a handover from a
-  synced E1 channel, and a timed stop of that channel (due n1 + 256)
-  offered on the command bus one edge before the load is offered, so that
-  the bus takes the stop while the load waits there. Expected (kg_handover
-  section, Host commands): a command taken between the source's probe and
-  the load refuses the handover with `HoNotSynced` and no load, and the
-  target keeps its state. Observed: the assertion at line 562 of
-  kg_handover.sv fails. The other cases of that test were not reached in
-  the first run, which stopped at the assertion.
-* Mutant row 185 (kg_top passes the host command port's ready instead of
-  its handshake to kg_handover's snoop) survives `top_smoke_small`.
-  kg_corr_cmd raises a source's ready only once the source has waited a
-  cycle, and kg_host holds a command until it is taken, so ready never comes
-  without valid. The mutant sees each host command from the cycle it is
-  offered instead of the cycle it is taken, a cycle or more early. It can
-  only differ when a host command to the source is offered in the last
-  cycles before a handover changes stage, for example while the load
-  command waits at the command bus, and no test places one that closely.
-  With the row applied, `top_e2e_short` (1,147 CPU-s with the small build)
-  accepts both handovers and fails only its record check, with no valid E1
-  record, as does the unmutated design, so it cannot judge the row.
+  test-top_ho_snoop_wait`, a known failure, 542 CPU-s). Stimulus: a
+  handover from a synced E1 channel to the active E5a channel 7, and a timed
+  stop of the source (due n1 + 256) offered on the command bus one edge
+  before the load or in the same edge, so that the bus takes it while the
+  load waits there. Expected (kg_handover section, Host commands): a command
+  taken between the source's probe and the load refuses the handover with
+  `HoNotSynced` and no load, and the target keeps its state. Observed: the
+  handover answers `HoNotSynced` but drops its offered load without a
+  handshake, the assertions at line 562 of kg_handover.sv and
+  `a_src_stable` of kg_corr_cmd fail, and the target's generation still
+  moves on (2 to 3, and 3 to 4 in the second case), so a load reached it.
+  Stops taken one and two edges before the load is offered are refused
+  correctly.
 * Mutant row 140 (kg_acq_array's OR tree reads one group past the last) is
   proven equivalent only as the tools here read an out-of-range index:
   Verilator returns zero and the synthesis front end wraps it to group 0.
