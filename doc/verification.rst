@@ -2031,8 +2031,13 @@ Test                   Result  CPU s   Figures
                                        0.025 chip (channel 7) of the truth, and
                                        every E5a prompt carries the truth's
                                        secondary chip. Each E5a channel gives
-                                       one valid record, 0.25 and 0.12 Hz from
-                                       the truth's Doppler. With the verdict's
+                                       one valid record, 0.014 and 0.015 chip
+                                       (bound 0.053), 10.8 and 11.4 degrees
+                                       and 0.25 and 0.12 Hz from the truth,
+                                       and the 10 prompts each vouches for
+                                       carry the truth's secondary chip (run
+                                       again with the bounds of the table
+                                       above, 1,416 CPU-s). With the verdict's
                                        code and phase-average conditions the
                                        E1 channel gives no valid record, so the
                                        checker fails (known issue).
