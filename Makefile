@@ -28,10 +28,13 @@ LONG_TESTS :=
 
 # Suite parallelism: SUITE_JOBS tests at once, each compiling with TEST_JOBS
 # processes. The tests named in SUITE_FIRST run longest and start first.
+# SUITE_CRITICAL are the small top build and top_e2e_short, the longest path
+# of the suite, which keep normal priority while every other test runs niced.
 SUITE_JOBS ?= $(shell nproc)
 TEST_JOBS ?= 2
 SUITE_TOP_JOBS ?= 4
 SUITE_FIRST := top_e2e_short top_smoke_shipped top_smoke_small trk_jitter trk_e5a_ti acqv_false_alarm
+SUITE_CRITICAL := top_e2e_short top_smoke_small
 
 .PHONY: all lint elab test test-long model mutants mutants-all pnr synth clean
 all: lint elab test
@@ -44,7 +47,8 @@ lint:
 elab:
 	bash dv/scripts/elab.sh
 
-SUITE_ENV = SUITE_JOBS=$(SUITE_JOBS) TEST_JOBS=$(TEST_JOBS) SUITE_TOP_JOBS=$(SUITE_TOP_JOBS)
+SUITE_ENV = SUITE_JOBS=$(SUITE_JOBS) TEST_JOBS=$(TEST_JOBS) SUITE_TOP_JOBS=$(SUITE_TOP_JOBS) \
+	SUITE_CRITICAL="$(SUITE_CRITICAL)"
 
 test:
 	$(SUITE_ENV) bash dv/scripts/run_suite.sh $(filter $(TESTS),$(SUITE_FIRST)) \
@@ -60,11 +64,12 @@ mutants:
 mutants-all:
 	python3 dv/scripts/mutants.py run
 
-# Outside CI: the OpenROAD flow on the reduced configuration (syn/config.mk).
-# The largest array kept in flops there holds 12,288 bits, above the flow's
-# memory check.
-FLOW_ARGS = -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/flow \
-	NUM_CORES=$(JOBS) SYNTH_MEMORY_MAX_BITS=16384
+# Outside CI: layout of the units that hold SRAM macros, each from its own
+# synthesis at the shipped size. The whole block (about 4.3 million cells) does
+# not fit the memory and time of the machines this is run on.
+PNR_UNITS := kg_code_mem kg_coh
+PNR_ARGS = -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/flow \
+	NUM_CORES=$(JOBS) FLOW_VARIANT=pnr_$* SYN_TOP=$*
 
 # Outside CI: every unit synthesized at the shipped size and timed before
 # placement; make -j4 synth runs four units at once. The 256 lanes of kg_acq
@@ -102,10 +107,19 @@ sta-%:
 	rm -f $(BUILD)/flow/reports/ihp-sg13g2/kirkcaldy/$*/sta.rpt
 	$(MAKE) $(SYN_ARGS) $(SYN_STA_EXE) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=sta
 
-pnr:
-	$(MAKE) $(FLOW_ARGS)
-	$(MAKE) $(FLOW_ARGS) run RUN_SCRIPT=$(CURDIR)/syn/pnr_sta.tcl RUN_LOG_NAME_STEM=6_corners
-	python3 syn/pnr_report.py $(BUILD)/flow
+# Outside CI: a part synthesized with its hierarchy kept, and its cells,
+# flops and area by submodule
+synth-hier-%:
+	$(MAKE) $(SYN_ARGS) FLOW_VARIANT=$*_hier SYNTH_HIERARCHICAL=1 synth
+	python3 syn/hier_report.py $(BUILD)/flow/reports/ihp-sg13g2/kirkcaldy/$*_hier/synth_stat.txt \
+		$(or $(SYN_TOP_$*),$*)
+
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+
+pnr-%:
+	$(MAKE) $(PNR_ARGS)
+	$(MAKE) $(PNR_ARGS) run RUN_SCRIPT=$(CURDIR)/syn/pnr_sta.tcl RUN_LOG_NAME_STEM=6_corners
+	python3 syn/pnr_report.py $(BUILD)/flow pnr_$*
 
 clean:
 	rm -rf $(BUILD)

@@ -1883,6 +1883,37 @@ Test                   What it does and checks
                        clean run's less 10 log10(1 - d), with d the blanked
                        fraction from the counter. The run without blanking is
                        reported.
+``top_ho_snoop``       Host stops of a handover's source placed to the cycle
+                       around two stages of the handover. Seven E1 channels
+                       start on the truth of one 45 dB-Hz signal and are
+                       synced in track by 104 ms, and E5a channel 7 is the target of every
+                       handover. A first handover with no command measures
+                       when the load is offered after ``time_now`` reaches
+                       n1 - 512, and a rough start of the target measures
+                       the edges from the ``CMD_ISSUE`` write to the host
+                       command's offer. Then each source in turn gets one
+                       timed stop, offered one to three edges
+                       after the load's offer (due n1 + 256), or two edges
+                       before to one edge after the edge at which
+                       ``time_now`` reaches n1 (due n1). A testbench monitor reads the host command
+                       handshake in kg_top and kg_handover's documented
+                       probe, command and response ports by hierarchical
+                       reference, and the handover section decides each
+                       outcome from the edges at which the bus took the
+                       stop and the load: taken before the load, refused
+                       with no load and the target unchanged. Taken after
+                       it and due by n1 while ``time_now`` is below n1,
+                       refused with a stop of the target for n1 and the
+                       target idle. Otherwise done, with the target loaded.
+                       ``HO_STATUS``, the target's state word and exactly one
+                       response are checked in every case, and the source
+                       must be idle with its generation moved on by the stop.
+                       An assertion of the design counts as an error and
+                       fails the test, but the cases after it still run.
+``top_ho_snoop_wait``  The same scenario with the stop offered three edges
+                       before to the edge of the load's offer, so that the
+                       bus takes it just before the load or while the load
+                       waits at the command bus.
 ``top_notch``          The smoke scenario's E5a signal at 50 dB-Hz with a CW
                        tone 40 dB over the noise (full 24 MHz band) at
                        2.7183 MHz, scaled as an AGC would, to 6.5 steps RMS.
@@ -1923,20 +1954,39 @@ Test                   What it does and checks
                        at the default target. In ``make test-long``.
 ====================== ========================================================
 
-In the end-to-end tests every valid record must lie within these bounds of
-the generator's truth:
+In the end-to-end tests every valid record of the E1 channel and of both E5a
+channels, whatever its generation, must lie within these bounds of the
+generator's truth, and each of the three runs that the flow loads must give
+at least one valid record. A valid record must also show track, phase lock
+and secondary sync, and no coast, saturation, possible slip or unresolved
+flag. The code and carrier bounds are the record audit's limits (see Record
+audit), computed by the same function:
 
-==================== ============ ==============================================
-Quantity             Bound        Reason
-==================== ============ ==============================================
-code phase           0.1 chip     about ten times the thermal jitter of a 5 Hz
-                                  early-late DLL at 45 dB-Hz (0.009 chip at the
-                                  1-chip spacing of E5a, less for E1)
-carrier phase        60 degrees   the ATAN2 slip threshold, taken modulo a
-                                  cycle against the truth's phase
-Doppler              3 Hz         the initial frequency error that the loops
-                                  must remove in the tracking acceptance
-==================== ============ ==============================================
+==================== ============================== ===========================
+Quantity             Bound                          Reason
+==================== ============================== ===========================
+code phase, with its six sigma of the coherent      the early-late spacing and
+secondary index      early-late DLL jitter (the     code bandwidth of
+                     reference thesis, section      requirement 1 at the
+                     3.6.3, BPSK form), 0.038 chip  generator's C/N0
+                     for E1 and 0.053 chip for E5a
+                     at 45 dB-Hz and 4 ms
+accumulated carrier  60 degrees from the truth,     the ATAN2 threshold that
+phase                with the whole cycles of the   requirement 2 applies to
+                     run's first valid record kept  valid epochs, so a cycle
+                     until its slip count changes   slip on valid records fails
+Doppler              3 Hz, or the rate that turns   the initial error that the
+                     60 degrees in one T_I where    loops of requirement 1 must
+                     that is less (2.78 Hz at 60    remove, and the same
+                     ms, 1.67 Hz at 100 ms)         threshold
+secondary chip       equal to the truth's for       the interface
+                     every prompt record from the   specification's dump rule,
+                     previous record of the run up  and the kg_meas validity
+                     to a valid record, whose dump  rule, by which a valid
+                     tick must lie on the truth's   record vouches for those
+                     epoch end within the code      windows
+                     bound
+==================== ============================== ===========================
 
 In the side-peak test a record is on the main peak when its code phase is
 within 1/3 chip of the truth, where the BOC(1,1) correlation has its first
@@ -2154,6 +2204,25 @@ Test                   Result  CPU s   Figures
                                        998,972, result 278.1 ms after the
                                        submit. The load applies with generation
                                        2.
+``top_ho_snoop``       pass    544     Seven sources synced in track by 104 ms.
+                                       The undisturbed load is offered one
+                                       edge after ``time_now`` reads n1 - 512
+                                       and taken one edge later, and the host
+                                       command is offered three edges after
+                                       the ``CMD_ISSUE`` call and taken one
+                                       later. Stops taken one edge before n1
+                                       stop the target, the one taken in the
+                                       edge that reads n1 and later ones leave
+                                       the handover done, and stops taken four
+                                       edges after the load (due n1 + 256)
+                                       leave it done. 3,342 checks.
+``top_ho_snoop_wait``  fail    542     Stops taken one and two edges before
+                                       the load's offer are refused with no
+                                       load. Stops taken while the load waits
+                                       fail assertions of kg_handover and
+                                       kg_corr_cmd, and the target's generation
+                                       moves on after the refusal (see the
+                                       README's Known issues).
 ``top_acq_refuse``     pass    90-110  The tenth submit is refused in
                                        ``ACQ_STATUS`` with eight jobs queued
                                        behind job 1, ``STATUS`` bit 19 is
@@ -2574,20 +2643,20 @@ Row   Disposition             Reason
                               completed handover instead of a refused one.
                               ``top_ho_reject`` requires the event after
                               three refusals.
-185   open                    kg_top passes the host command port's ready, not
-                              its handshake, to kg_handover's snoop.
-                              kg_corr_cmd raises a source's ready only once it
-                              has waited a cycle and kg_host holds the command
-                              until it is taken, so ready implies valid and the
-                              snoop sees each host command a cycle or more
-                              before it is taken. That only matters for a host
-                              command to the source offered in the cycles
-                              before a handover changes stage, such as while
-                              its load waits at the command bus, which no test
-                              times. With the row applied, ``top_e2e_short``
-                              accepts both handovers and fails only its record
-                              check (no valid E1 record), as the unmutated
-                              design does, so it cannot judge the row.
+185   killed by a new test    kg_top passes the host command port's ready, not
+                              its handshake, to kg_handover's snoop, so the
+                              snoop sees each host command from the edge it is
+                              offered, a cycle or more before it is taken.
+                              ``top_ho_snoop`` offers a timed stop of the
+                              source one edge before ``time_now`` reaches n1,
+                              which the bus takes at n1. The unmutated design
+                              leaves the handover done, and the mutant stops
+                              the target and answers not synced. The kill was
+                              run with ``run_one`` of ``mutants.py`` and the
+                              row's test set to ``top_ho_snoop`` (893 s wall,
+                              608 CPU seconds on a loaded machine), not by a
+                              full ``mutants.py run 185``, which first runs
+                              ``top_smoke_small`` as well.
 186   proven equivalent       The loop of kg_top that gathers the code-RAM
                               read addresses runs one reader past the last.
                               That element is written again by the next
@@ -2690,8 +2759,8 @@ wall time and 263 to 367 CPU seconds each, 1,630 in all. Row 187 (the
 synchronizer's reset inverted) was killed by an assertion of kg_fe_agc and
 row 188 (a synchronizer that never releases) by the testbench's cycle
 watchdog. Rows 184 to 186 survive ``top_smoke_small``, which sends no
-handover request. Row 186 is proven equivalent and row 185 is open (see
-the table above). ``top_ho_reject`` (in
+handover request. Row 186 is proven equivalent and row 185 is killed by
+``top_ho_snoop`` (see the table above). ``top_ho_reject`` (in
 ``dv/tests/mk/top_events.mk``) is the test for row 184: on the small build it
 sends three handover requests between unconfigured channels, which
 kg_handover refuses, and requires the handover-reject event (``STATUS`` bit
@@ -2810,8 +2879,8 @@ from runs of each task alone on a heavily loaded machine.
        the grant, no grant in reset, a request raised in cycle t is granted
        by t + 8G (the kg_code bound)
      - other sizes, the RAM and host behind the arbiter
-   * - kg_nco, either band, fixed secondary length
-     - proven, unbounded (k-induction, depth 8, 29 s)
+   * - kg_nco with one slot, either band, fixed secondary length
+     - proven, unbounded (k-induction, depth 8, 451 s on a loaded machine)
      - landing in c2 and c3 (loads in c3 only), ``prep_valid`` in the next
        cycle with the load's chip and secondary index, ``active`` and
        ``gen`` as the command rules give, one stale-drop event for each
@@ -2823,7 +2892,8 @@ from runs of each task alone on a heavily loaded machine.
        slot gets a load, or the sample's net chip move as one step or one
        step back, in c3, and ``epoch_end`` follows the advance that wraps
        the chip index
-     - ``u_first`` and ``u_noise``, the command router and its sources,
+     - ``u_first`` and ``u_noise``, the four-slot multiplex of the shared
+       datapath (left to the engine tests), the command router and its sources,
        loads with a secondary index at or above the secondary length,
        secondary slews of three secondary lengths or more, a net move of
        two chips in one tick (over the specification's one-chip limit), a
@@ -2865,10 +2935,12 @@ phase at *m* is the old phase plus the old rate, and from *m* + 1 on it grows
 by the new rate. Between two processed samples the harness lets up to 15
 ticks pass without a sample.
 
-The induction needs four helper invariants on kg_nco's own registers: the
-stage strobes follow the harness's sample strobe, the pending registers equal
-the shadow ones, the load readiness matches, and the advanced state equals
-the last used state advanced. They are proven like every other property, so
+The harness builds kg_nco with one slot (``Slots`` of 1), so the shared
+datapath serves that slot in phase 0 of every tick. The induction needs four
+helper invariants on kg_nco's own registers: the stage strobes follow the
+harness's sample strobe, the pending registers equal the shadow ones, the
+load readiness matches, and the advanced state equals the last used state
+advanced, with the rates of the used state unchanged until it is rewritten. They are proven like every other property, so
 they add nothing that has to be trusted. To name those registers, the proof
 reads kg_nco and the harness in one read, which leaves out every SVA.
 The harness therefore gives each property as a wire (``p_`` for properties,
@@ -3261,8 +3333,17 @@ Most of the time is C++ compilation, which is kept down in five ways:
   (see the top-level results). Splitting alone had not helped, because one
   coroutine held nearly the whole testbench and a coroutine is never split.
   ``make test`` compiles the two top-level builds with four jobs
-  (``SUITE_TOP_JOBS``), because the shipped build and its test are the
-  longest path of the suite.
+  (``SUITE_TOP_JOBS``). The files are not grouped either, because
+  Verilator groups them by the job count, so a build with another count
+  (the mutant copy of kg_rst_sync builds with two) could reuse no object of
+  the suite's build. Ungrouped, a second small build with two jobs in
+  another folder found all 62 objects in the cache and took 56 CPU-seconds
+  with Verilator's own run, against 714 from a cold cache.
+
+The small top-level build and ``top_e2e_short`` are the longest path of
+``make test``. They keep normal priority (``SUITE_CRITICAL``) and every
+other test runs at nice 10, so the short builds beside them take only the
+cores that the critical path leaves idle.
 
 We did not try unoptimized C++ on the top-level tests, because their
 simulations are long and would run about ten times slower.

@@ -30,9 +30,11 @@ TOP_DEPS := $(TOP_TB) $(wildcard dv/tb/top/*.svh) $(wildcard rtl/*/*.sv rtl/*/*.
 
 # Generated C++ in files and functions of at most 10,000 statements, so that
 # the compile spreads over the build's jobs and no one file dominates it.
-# The suite gives the two top builds more compile jobs (TOP_JOBS), because the
-# shipped build and its test are the longest path of make test.
-VL_TOP_SPLIT := --output-split 10000 --output-split-cfuncs 10000
+# The files are not grouped, because groups follow the job count: a build
+# with another TOP_JOBS, or a mutant copy, would then miss the compiler cache
+# in every file. The suite gives the top builds more compile jobs (TOP_JOBS),
+# because the small build and top_e2e_short are the longest path of make test.
+VL_TOP_SPLIT := --output-split 10000 --output-split-cfuncs 10000 $(VL_UNGROUPED)
 TOP_JOBS ?= $(JOBS)
 VL_TOP_FLAGS = $(subst -j $(JOBS),-j $(TOP_JOBS),$(VL_TEST_FLAGS)) $(VL_TOP_SPLIT)
 
@@ -112,3 +114,15 @@ test-top_dme: $(TOP_BUILD)/small/Vtb_top
 
 test-top_dme_long: $(TOP_BUILD)/small/Vtb_top
 	$(call top_run,top_dme_long,dme_long,small)
+
+# Host stops of a handover's source around the load and n1 (about 105 ms of
+# signal). An assertion of the design only counts as an error here, so that
+# every case still runs, and fails the test through the log.
+TESTS += top_ho_snoop top_ho_snoop_wait
+.PHONY: test-top_ho_snoop test-top_ho_snoop_wait
+test-top_ho_snoop test-top_ho_snoop_wait: test-%: $(TOP_BUILD)/small/Vtb_top
+	python3 dv/scripts/top_gen.py ho_snoop $(TOP_BUILD)/$*
+	$(TOP_BUILD)/small/Vtb_top $(VL_RUN_FLAGS) +verilator+error+limit+100 +test=$* \
+		+dir=$(TOP_BUILD)/$* | tee $(TOP_BUILD)/$*/run.log
+	grep -q "^PASS $*" $(TOP_BUILD)/$*/run.log
+	! grep -q "%Error" $(TOP_BUILD)/$*/run.log
