@@ -1926,6 +1926,16 @@ Verilator's assertion-control lookups and the sampling for the concurrent
 assertions take about 9% together, which no testbench or RTL construct of
 ours causes beyond having the assertions at all.
 
+A ``--prof-cfuncs`` profile of ``top_e2e_short`` then showed kg_fifo's
+output stage, written as a loop over every bit, at 8.2% of the samples with
+its assertions and 2.4 MB of the generated C++. It now updates each 32-bit
+slice as one part-select under its own select copy, the same logic in
+synthesis (``fifo_unit``, ``formal_sim`` and the kg_fifo proof pass). The
+first 30,000 cycles of ``top_e2e_short`` went from 3.18 to 2.59 billion
+instructions under callgrind, and the whole run from 1,371 to 1,196
+CPU-seconds (4.65 and 4.05 per millisecond) on a machine loaded about four
+times over, with records, prompts, log and check output equal.
+
 The tracking scenarios need hundreds of milliseconds of signal, so
 ``top_e2e``, ``top_e2e_short``, ``top_slip_validity``, ``top_side_peak``,
 ``top_loop_latency`` and ``top_dme_long`` run in ``make test-long`` and not

@@ -159,6 +159,8 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Testbench register package against `sw/kg_regs.h` | 847 constant and macro values equal in C and SV | `make test-regs_pkg` |
 | Top-level build, small configuration, cold compiler cache, two compile jobs, loaded machine | 7.4 CPU-minutes and 16 minutes wall (21.3 CPU-minutes and 42 minutes before the scenarios were split into their own initial blocks) | `make build/top/small/Vtb_top` |
 | Top-level simulation speed, small configuration, loaded machine | 2.0 CPU-seconds per millisecond of signal (38 ms in 76.7 CPU-s; 2.8 before kg_coh_sync's matcher was gated to its searches, 8.8 before the AXI4-Lite host model change); `top_dme` 2.3, `top_rings` 2.2 | `make test-top_smoke_small` |
+| `top_e2e_short` simulation speed, eight channels with acquisition and handovers, machine loaded about four times over | 4.65 CPU-seconds per millisecond of signal before the slice-wise kg_fifo (1,371 CPU-s for 295 ms) and 4.05 after (1,196 CPU-s), with records, prompts, log and check output equal bit for bit. Its first 30,000 cycles under callgrind: 3.18 and 2.59 billion instructions (-18.5%) | `make test-top_e2e_short` |
+| Top-level build, small configuration, generated files ungrouped, four compile jobs, machine loaded about four times over | 714 CPU-s (1,572 s wall) from a cold compiler cache. Again with two jobs in another folder: 56 CPU-s, every object from the cache. A mutant copy with kg_rst_sync changed: 66 CPU-s, 4 of 65 objects compiled. Grouped by job count and before the kg_fifo change, the same build took 658 CPU-s (580 s wall, load about three times over) | `make build/top/small/Vtb_top` |
 | `.ci/run` on eight cores, clean clone, empty HOME, cold compiler cache | lint 0.5, elab 0.9, tests 15.1 (78 tests, 73 pass and 5 known failures, 62.6 CPU-minutes, `top_e2e_short` the longest at 11.6 CPU-minutes of simulation), mutants 3.0 (40 rows, all killed, 11.0 CPU-minutes): 19.6 minutes wall and 75 CPU-minutes in all | `bash .ci/run` (per-stage times on its output) |
 
 Undetected slips in `make test-trk_slip_detect`: slips of the loop out of
@@ -557,23 +559,31 @@ Implementation and flow:
   hold slack at both corners) and `syn/pnr_report.py` (those figures, area,
   utilization, power, DRC and antenna counts) have not yet had reports to
   read.
-* `.ci/run` fits its budget on eight cores (19.6 minutes and 75
-  CPU-minutes), but on a two-core machine it is estimated from those
-  CPU-minutes at about 40 minutes, not measured. The end-to-end test alone
-  takes 11.6 CPU-minutes of one core after the small build, so it sets the
-  wall time on any machine.
+* `.ci/run` does not hold its budget reliably. On eight cores it took 19.6
+  minutes and 75 CPU-minutes in one run and 43.2 minutes and 150
+  CPU-minutes in another (`make test` 35.9 minutes), against 30 minutes and
+  100 CPU-minutes. In the slow run `top_e2e_short` alone took 2,155 s wall
+  and 2,327 CPU-seconds (7.9 per millisecond of signal) and set the wall
+  time of the suite, and on a two-core machine such a run would come near
+  the 120-minute limit. The same simulation has taken from 2.0 to 7.9
+  CPU-seconds per millisecond on different machines and loads. The model's
+  generated C++ outside the testbench is about 20 MB, most of it run at
+  every clock, so its speed depends on the caches it shares. The slice-wise kg_fifo, the ungrouped top-level
+  builds and the suite's priorities (test plan, CI) have not yet been
+  through `.ci/run`.
 * The top level simulates at about 2.0 CPU-seconds per millisecond of
   signal on a loaded machine (`make test-top_smoke_small`), so a flow of
-  hundreds of milliseconds still costs several CPU-minutes or more.
-  kg_coh_sync's matcher now counts and compares only while a search issues.
-  In a `top_dme` profile built with `--prof-cfuncs` the whole unit takes
-  0.65% of the run, where its stage 1 alone took 11% before. In a perf
-  profile of the normal build no generated function takes more than 8%,
-  and the leading ones hold the correlator engines' logic (kg_nco alone is
-  6% of the `--prof-cfuncs` run, spread over many lines). Verilator's
-  assertion-control lookups and the sampling for the concurrent assertions
-  take about 9% together and the testbench's models about 1%, so no single
-  construct is left whose removal would change the figure much.
+  hundreds of milliseconds still costs several CPU-minutes or more. A
+  `--prof-cfuncs` profile of `top_e2e_short` found kg_fifo's output stage
+  written as a loop over every bit, 8.2% of the samples with its assertions
+  and 2.4 MB of the generated C++. It now updates a 32-bit slice at a time,
+  which cut the instruction count of the run's first 30,000 cycles by
+  18.5%. The rest is spread over
+  the correlator engines and code readers (kg_code_e1_reader and kg_nco
+  hold 2.7 and 2.2 MB of the generated C++), Verilator's assertion-control
+  lookups (4% of the normal build) and the sampling for the concurrent
+  assertions (5%). The testbench's models take about 1%. Verilator's
+  threads (`--threads`) have not been tried on the top level.
 * `make formal` fails on the code-RAM arbiter: it grants a request at most
   8G + 1 cycles after it is raised (proven at 10 and 17 requesters), one
   cycle over the kg_code specification's bound of 8G. An arbiter without the
