@@ -582,8 +582,10 @@ Implementation and flow:
   the correlator engines and code readers (kg_code_e1_reader and kg_nco
   hold 2.7 and 2.2 MB of the generated C++), Verilator's assertion-control
   lookups (4% of the normal build) and the sampling for the concurrent
-  assertions (5%). The testbench's models take about 1%. Verilator's
-  threads (`--threads`) have not been tried on the top level.
+  assertions (5%). The testbench's models take about 1%. kg_meas_valid's
+  channel rows, a loop over every window bit of every channel, hold 0.7 MB
+  and could be rewritten the same way. Verilator's threads (`--threads`)
+  and `-O2` for the top-level C++ have not been tried.
 * `make formal` fails on the code-RAM arbiter: it grants a request at most
   8G + 1 cycles after it is raised (proven at 10 and 17 requesters), one
   cycle over the kg_code specification's bound of 8G. An arbiter without the
