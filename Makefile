@@ -79,6 +79,10 @@ SYN_PARAMS_kg_fe := Decimator 1
 SYN_TOP_kg_fe_e5a := kg_fe
 SYN_PARAMS_kg_fe_e5a := Band kg_pkg::BandE5a
 SYN_FLOW_ARGS_kg_acq := SYN_BLACKBOXES=kg_acq_lane
+# kg_acq flat at its smallest size (32 lanes), for the paths between the unit
+# and its lanes, which the two runs above leave untimed
+SYN_TOP_kg_acq_small := kg_acq
+SYN_PARAMS_kg_acq_small := Cfg kg_pkg::KgCfgSmall
 SYN_FLOW_ARGS_kg_corr := SYN_BLACKBOXES=kg_corr_engine
 # kg_fe's notch sine tables are case ROMs of 512 x 17 bits (8,704), above the flow's memory check
 SYN_FLOW_ARGS_kg_fe := SYNTH_MEMORY_MAX_BITS=16384

@@ -57,7 +57,7 @@ dict set unit_budgets kg_handover logic {lock_flags host_cmd_valid probe_req_rea
 
 dict set unit_budgets kg_acq pins {}
 dict set unit_budgets kg_acq logic {
-  sample sample_valid host_job 0.36 host_job_valid 5.23 chan_job_valid code_rd_grant 0.38
+  sample sample_valid chan_job_valid code_rd_grant 0.38
   cmd_ready rd_req 0.25 rd_req_valid 0.24
 }
 
@@ -71,9 +71,15 @@ dict set unit_budgets kg_host logic {
   trk_events acq_events
 }
 
-# A part's ports connect inside its unit, which no run times, so a part
+# A lane's inputs come from its group's bcast register and the replica delay
+# line, and its dump outputs feed the group's OR tree. The flat run of kg_acq
+# at 32 lanes (kg_acq_small) times those paths whole.
+dict set unit_budgets kg_acq_lane parent kg_acq
+dict set unit_budgets kg_acq_lane pins {}
+dict set unit_budgets kg_acq_lane logic {}
+
+# An engine's ports connect inside kg_corr, which no run times, so the engine
 # keeps the block's budget on every port
-dict set unit_budgets kg_acq_lane part 1
 dict set unit_budgets kg_corr_engine part 1
 
 # Ports of a netlist are flattened, so a name matches the port itself or
@@ -135,6 +141,9 @@ proc apply_budgets {unit} {
         set_output_delay -max $pin_delay -clock clk $port
       }
     }
+  }
+  if {[dict exists $budget parent]} {
+    return [dict get $budget parent]
   }
   return "kg_top"
 }

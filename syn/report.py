@@ -49,7 +49,11 @@ BLOCK = [
     ("kg_host", "kg_host", None),
 ]
 MODULE_OF = {variant: module for variant, module, _ in BLOCK}
-PARTS = {part for _, _, part in BLOCK if part}
+# kg_acq flat at 32 lanes, named on the command line only
+MODULE_OF["kg_acq_small"] = "kg_acq"
+# Port budgets each run must have been timed with: kg_top's, except for the
+# parts, whose ports connect inside their unit
+BUDGETS_OF = {"kg_acq_lane": "kg_acq", "kg_corr_engine": "part"}
 
 
 class ReportError(Exception):
@@ -174,7 +178,7 @@ def unit_figures(work, unit, part=None):
     module = MODULE_OF.get(unit, unit)
     if sta["design"] != module:
         raise ReportError(f"{unit}: timing report is for {sta['design']}")
-    expected = "part" if unit in PARTS else "kg_top"
+    expected = BUDGETS_OF.get(unit, "kg_top")
     if sta["budgets"] != expected:
         raise ReportError(f"{unit}: timed with {sta['budgets']} port budgets, not {expected}")
     check_abc_period(work / RESULT_DIR / unit / "clock_period.txt", sta["period"])

@@ -45,3 +45,8 @@ puts $report "latches [llength [all_registers -level_sensitive]]"
 close $report
 
 report_checks -path_delay max -fields {fanout} -digits 3 >> $::env(REPORTS_DIR)/sta.rpt
+
+# Latest arrival at every output, for the measured input budgets of the units
+# it drives (syn/budgets.tcl)
+report_checks -path_delay max -to [all_outputs] -format end -group_path_count 100000 \
+  -digits 3 > $::env(REPORTS_DIR)/sta_outputs.rpt
