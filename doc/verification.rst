@@ -2211,6 +2211,12 @@ Open items
   not through ``make test-top_cw_sweep`` itself. ``top_rings`` and
   ``top_prompt_burst`` were not rerun after the front-end latency grew to
   four ticks (``top_smoke_small`` was, and passes).
+* Since kg_host offers a job from a register and kg_acq registers its
+  queue-full event, ``tb_acq`` counts the event two clock edges after the
+  refused offer, and ``tb_acqv`` looks for it in the cycle after.
+  ``acq_unit``, ``acqv_aided``, ``acqv_map``, ``host_unit`` and
+  ``top_acq_refuse`` pass on that design. ``top_acq_queue`` (outside CI) has
+  not been rerun on it.
 * ``top_acq_refuse`` and ``top_acq_queue`` failed because a refused host
   submit set ``ACQ_STATUS`` bit 0 but not ``STATUS`` bit 19: kg_host offers
   a job only while the queue is ready, so kg_acq never saw a refused offer.
