@@ -23,11 +23,11 @@ dict set unit_budgets kg_rst_sync pins {}
 dict set unit_budgets kg_rst_sync logic {}
 
 dict set unit_budgets kg_fe pins {adc_i adc_q adc_valid gain}
-dict set unit_budgets kg_fe logic {rd_req 0.25 rd_req_valid 0.24}
+dict set unit_budgets kg_fe logic {rd_req 0.27 rd_req_valid 0.24}
 
 dict set unit_budgets kg_code_mem pins {}
 dict set unit_budgets kg_code_mem logic {
-  rd_valid rd_addr sec_rd_valid sec_rd_addr host_req 0.25 host_req_valid 0.24
+  rd_valid rd_addr sec_rd_valid sec_rd_addr host_req 0.27 host_req_valid 0.24
 }
 
 dict set unit_budgets kg_corr pins {}
@@ -50,7 +50,7 @@ dict set unit_budgets kg_lock logic {
 }
 
 dict set unit_budgets kg_loop pins {}
-dict set unit_budgets kg_loop logic {txn_valid cmd_ready tbl_req 0.25 tbl_req_valid 0.24}
+dict set unit_budgets kg_loop logic {txn_valid cmd_ready tbl_req 0.27 tbl_req_valid 0.24}
 
 dict set unit_budgets kg_handover pins {}
 dict set unit_budgets kg_handover logic {lock_flags host_cmd_valid probe_req_ready cmd_ready}
@@ -62,7 +62,7 @@ dict set unit_budgets kg_acq logic {
 }
 
 dict set unit_budgets kg_meas pins {e1_valid}
-dict set unit_budgets kg_meas logic {lock_flags rec_ready 2.28}
+dict set unit_budgets kg_meas logic {lock_flags rec_ready 2.91}
 
 dict set unit_budgets kg_host pins {s_axil_req s_axil_rsp m_axi_req m_axi_rsp irq}
 dict set unit_budgets kg_host logic {

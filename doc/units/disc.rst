@@ -208,7 +208,7 @@ placement) ahead of the 37-bit addition (34 levels), at -1.56 ns against
 After that split the CORDIC met the clock, and the multiplier's 16 x 16
 partial products (-0.49 ns) and its 64-bit negation (-0.46 ns) were the worst
 paths. The multiplier now forms its partial products from eight 16 x 8 ones
-and negates in two halves, low half first. The worst path left is the sums of
-the code error (-0.05 ns, two endpoints, 30 levels), where the early and late
-sums and their difference are two 52-bit additions in one cycle
-(``make synth-kg_disc``, see the README's known issues).
+and negates in two halves, low half first. The sums of the code error were
+then the last miss (-0.05 ns, two endpoints, 30 levels), with the early and
+late sums and their difference in one cycle. With one addition a cycle the
+unit meets the clock with 1.54 ns to spare (``make synth-kg_disc``).

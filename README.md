@@ -43,7 +43,7 @@ seconds at dump level, are in `make test-long`, outside CI: `top_e2e`,
 | `rtl/` | design, one folder per unit, `.f` file lists (`rtl/kg_top.f` for the whole block) |
 | `dv/` | testbenches, the Python reference models, scripts, the mutant table |
 | `doc/` | specification (`interface.rst`, `registers.rst`, `units/`), architecture, design review, verification |
-| `syn/` | OpenROAD flow set-up: per-unit synthesis and timing at the shipped size, layout of the reduced configuration |
+| `syn/` | OpenROAD flow set-up: per-unit synthesis and timing at the shipped size, layout of the units that hold SRAM macros |
 | `sw/` | C register header `kg_regs.h` |
 
 ## Features
@@ -192,7 +192,11 @@ one flat run either, so one lane (`kg_acq_lane`) and one engine
 unit. Those two units stop after Yosys and OpenSTA alone times their
 netlists, because the layout database needs a LEF view of every instance.
 Their rows add every instance of the part and take the worse slack of the
-two runs, and the paths between a unit and its parts are not timed. kg_fe is
+two runs. The paths between kg_acq and its lanes are meant to be timed by a
+flat run of kg_acq at 32 lanes (`make synth-kg_acq_small`, not a row of the
+block), in which each group of 16 lanes has the same fan-out register and OR
+tree as at 256 lanes, but that run has not been made yet (see the known
+issues). The paths between kg_corr and its engines are not timed. kg_fe is
 run twice, as the E1 instance with its decimator (`kg_fe`) and as the E5a
 instance without it (`kg_fe_e5a`), and kg_rst_sync has a row of its own, so
 the rows cover every unit instance of kg_top. Only kg_top's own glue, a few
@@ -206,13 +210,16 @@ to output, 0.30 ns (0.254 ns for sg13g2_dfrbpq_1 into four loads at this
 corner). An input whose driver passes logic after its last register gets
 half of the period, 5.21 ns, and so does every output towards another unit,
 so two units on one path each get half of it. kg_top's own pins keep 0.4 of
-the period, and the lane and engine runs keep it on every port because their
-ports connect inside their unit. The table lists, for each unit, the inputs
+the period. A lane gets the arrivals that kg_acq gives it, a flop's on its
+inputs (the group's `bcast` register and the replica delay line) and half the
+period on its dump outputs, which feed the group's OR tree. The engine run
+keeps 0.4 of the period on every port, because its ports connect inside
+kg_corr. The table lists, for each unit, the inputs
 whose driver passes logic. It was drawn from the driving units' RTL, a port
 counting as logic unless its driver is a register. Where the driver's netlist
 is in the table below (kg_host, kg_coh, kg_loop, kg_handover, kg_code_mem),
 the input gets the latest arrival measured at the driving output instead,
-for example 2.28 ns on kg_meas's `rec_ready` and 0.25 ns on the window
+for example 2.91 ns on kg_meas's `rec_ready` and 0.27 ns on the window
 requests from kg_host. Two things are not covered. An input port drives its
 loads ideally here, while in kg_top a flop of the neighbour drives them, and
 a path through two units' logic (a ready that gates a valid, for example)
@@ -229,49 +236,86 @@ output), so logic behind a macro output must wait for the next register.
 
 Last runs of `make synth-MODULE` and `make sta-MODULE`, tabled by `python3
 syn/report.py build/flow`, which fails unless every unit instance of kg_top
-has its reports and was timed with the budgets from kg_top. Every netlist was
-synthesized from RTL that equals this design's for its unit, compared with
-`git diff`. kg_loop, kg_handover, kg_lock, kg_coh, kg_code_mem, kg_corr,
-kg_acq, kg_fe and kg_fe_e5a were synthesized on the final RTL. kg_meas,
-kg_host, kg_rst_sync, kg_disc, kg_corr_engine and kg_acq_lane keep the
-netlists of earlier runs, whose RTL for those units has not changed since
-(kg_disc's except for one declaration moved within its file), and were timed
-again with `make sta-MODULE`. The block total adds every row.
+has its reports and was timed with the budgets from kg_top. kg_fe, kg_disc,
+kg_acq, kg_acq_lane and kg_host were synthesized on this design's RTL. The
+kg_fe_e5a row is from the RTL before the notch products were split (the
+same change that kg_fe's row has), because its rerun did not fit the
+machine's time. The other rows keep the netlists of earlier runs, whose RTL
+for those units equals this design's (compared with `git diff`). The block
+total adds every row.
 
 | Unit | Cells | Flops | Std area (mm2) | Macros | Macro area (mm2) | WNS (ns) | TNS (ns) | Failing endpoints |
 |---|---:|---:|---:|---:|---:|---:|---:|---:|
 | kg_rst_sync | 3 | 2 | 0.000 | 0 | 0.000 | 4.78 | 0.0 | 0 |
-| kg_fe | 145,789 | 3,855 | 1.408 | 0 | 0.000 | -0.09 | -0.1 | 1 |
-| kg_fe_e5a | 145,833 | 3,761 | 1.405 | 0 | 0.000 | -0.33 | -0.6 | 3 |
+| kg_fe | 148,433 | 4,151 | 1.439 | 0 | 0.000 | -0.76 | -2.3 | 7 |
+| kg_fe_e5a (earlier RTL) | 145,833 | 3,761 | 1.405 | 0 | 0.000 | -0.33 | -0.6 | 3 |
 | kg_code_mem | 4,190 | 628 | 0.068 | 2 | 0.990 | 0.35 | 0.0 | 0 |
 | kg_corr (16 x kg_corr_engine black-boxed) | 2,545,766 | 234,906 | 34.826 | 0 | 0.000 | -0.48 | -40.2 | 224 |
 | kg_coh | 21,297 | 2,516 | 0.332 | 1 | 0.150 | 3.08 | 0.0 | 0 |
-| kg_disc | 101,636 | 7,575 | 1.315 | 0 | 0.000 | -0.05 | -0.1 | 2 |
+| kg_disc | 104,113 | 7,731 | 1.362 | 0 | 0.000 | 1.54 | 0.0 | 0 |
 | kg_lock | 94,119 | 7,411 | 1.187 | 1 | 0.150 | 0.20 | 0.0 | 0 |
 | kg_loop | 68,956 | 6,165 | 0.982 | 1 | 0.150 | 1.14 | 0.0 | 0 |
 | kg_handover | 31,220 | 3,032 | 0.467 | 0 | 0.000 | 0.30 | 0.0 | 0 |
-| kg_acq (256 x kg_acq_lane black-boxed) | 859,970 | 171,899 | 16.433 | 2 | 0.404 | -1.33 | -187.9 | 1,026 |
+| kg_acq (256 x kg_acq_lane black-boxed) | 859,517 | 171,900 | 16.422 | 2 | 0.404 | 0.77 | 0.0 | 0 |
 | kg_meas | 140,388 | 14,127 | 1.955 | 12 | 1.800 | 2.25 | 0.0 | 0 |
-| kg_host | 148,203 | 19,202 | 2.343 | 10 | 1.440 | -0.38 | -10.4 | 33 |
-| total of the block | 4,307,370 | 475,079 | 62.721 | 29 | 5.083 | -1.33 | | |
+| kg_host | 149,037 | 19,341 | 2.456 | 10 | 1.440 | 0.33 | 0.0 | 0 |
+| total of the block | 4,312,872 | 475,671 | 62.901 | 29 | 5.084 | -0.76 | | |
 
 | Module | Worst path start | Worst path end | Slack (ns) | Logic levels |
 |---|---|---|---:|---:|
 | kg_rst_sync | `stages[1]$_DFF_PN0_` | `rst_n` | 4.78 | 0 |
-| kg_fe | `u_notch_second.z_im[2]$_DFFE_PN0P_` | `u_notch_second.prod_ir[33]$_DFF_P_` | -0.09 | 33 |
-| kg_fe_e5a | `u_notch_first.z_re[20]$_DFFE_PN0P_` | `u_notch_first.prod_rr[34]$_DFF_P_` | -0.33 | 33 |
+| kg_fe | `u_notch_first.y_square_q[2]$_DFF_P_` | `u_notch_first.square_y_q[29]$_DFF_P_` | -0.76 | 32 |
+| kg_fe_e5a (earlier RTL) | `u_notch_first.z_re[20]$_DFFE_PN0P_` | `u_notch_first.prod_rr[34]$_DFF_P_` | -0.33 | 33 |
 | kg_code_mem | `u_code_ram.g_macro_8192x32.u_macro` | `host_rsp[10]$_SDFF_PN0_` | 0.35 | 2 |
 | kg_corr | `u_cmd.next_src[0]$_DFFE_PN0P_` | `loop_cmd_ready` | 1.42 | 11 |
 | kg_corr_engine | `sample[18]` | `g_slot[2].u_nco.stale_count[0]$_DFF_PN0_` | -0.48 | 22 |
 | kg_coh | `txn_ready` | `u_sync.sign_q[25]$_DFFE_PP_` | 3.08 | 4 |
-| kg_disc | `raw_mag_q[2][0]$_DFFE_PP_` | `num_q[51]$_DFFE_PP_` | -0.05 | 30 |
+| kg_disc | `sel_y[3]$_DFF_P_` | `prep0_y[50]$_DFF_P_` | 1.54 | 25 |
 | kg_lock | `disc_txn[479]` | `u_chan.restart_q[45]$_DFF_PN0_` | 0.20 | 9 |
 | kg_loop | `txn_q[452]$_DFFE_PN0P_` | `cmd[363]` | 1.14 | 13 |
 | kg_handover | `req_q[6]$_DFFE_PN0P_` | `probe_req[32]` | 0.30 | 1 |
-| kg_acq | `host_job_valid` | `events[1]` | -1.33 | 1 |
-| kg_acq_lane | `bcast[23]` | `dump_i[19]` | -0.44 | 3 |
+| kg_acq | `u_map.u_ram_high.g_macro_4096x16.u_macro` | `u_map.rdata_q[22]$_DFFE_PP_` | 0.77 | 2 |
+| kg_acq_lane | `bcast[23]` | `dump_i[19]` | 2.38 | 3 |
 | kg_meas | `order[115]$_DFF_PN0_` | `u_valid.row_good[1124]$_DFF_PN0_` | 2.25 | 14 |
-| kg_host | `u_dma.done_head_value[29]$_DFFE_PN0P_` | `u_meas_ring.timer[28]$_DFFE_PN0P_` | -0.38 | 22 |
+| kg_host | `chan_active[26]` | `u_chan.chan_cfg[3259]$_DFF_PN0_` | 0.33 | 11 |
+
+## Place and route
+
+`make pnr-kg_code_mem` and `make pnr-kg_coh` lay out the two units that
+hold SRAM macros with the stock OpenROAD flow on IHP SG13G2, from the same
+config (`syn/config.mk`) and SDC (`syn/constraint.sdc`) as the synthesis, and
+`make pnr` runs both. kg_code_mem has the 8192x32 code RAM and the 256x32
+secondary-code RAM beside about 4,000 cells, and kg_coh one 512x64 RAM beside
+about 21,000 cells. Each run synthesizes its unit with the slang front end,
+places the macros with the flow's macro placer at 35% utilization, and builds
+the power grid of `syn/pdn.tcl`, which adds Metal5 stripes over each macro to
+join its VDD!, VDDARRAY! and VSS! pins on Metal4. Placement, clock tree,
+routing and the timing repairs see both corners (slow at 1.08 V and 125 C,
+fast at 1.32 V and -40 C) with a hold margin of 0.2 ns. Every data port has
+a maximum delay of 0.4 of the period and a minimum of 0.3 ns (the generic
+budget, not the kg_top budgets of the per-unit timing). `syn/pnr_sta.tcl`
+then times the routed unit with its extracted parasitics at both corners,
+and `syn/pnr_report.py` prints setup and hold slack, area, utilization,
+power, routing DRC and antenna counts. It fails on a missing report or
+section, and on any negative slack, DRC or antenna violation.
+
+The whole block is not laid out here. At about 4.3 million cells (the
+synthesis table above) it is far beyond the memory and time of the machine
+these runs are made on, where the flow took up to 9 GB for 20,000 cells, and
+the reduced configuration (two engines, 32 lanes) did not finish synthesis
+in 105 minutes. There is no layout target for it.
+
+Neither layout has finished. Each unit was started once with two cores on
+a machine shared with other work, where a step took several times its CPU
+time (kg_code_mem's macro placement 16.5 minutes for 0.9 CPU-minutes). When
+this was written, kg_code_mem was in global placement (`3_3_place_gp`), in
+the flow's routability mode with about 19% of its global-routing tiles
+overflowed, although its cells fill only 5.5% of the core. kg_coh had
+finished I/O placement (`3_2_place_iop`). The macro placer warned that it
+could align only 1 of the 81 pins of the 8192x32 macro and 3 of the 184 of
+the 256x32 macro to the routing tracks. So there are no figures yet for
+routing, DRC, antenna violations, power or the slack at either corner, and
+`syn/pnr_report.py` has not had reports to read.
 
 ## Known issues
 
@@ -451,35 +495,19 @@ Implementation and flow:
 * Timing at 96 MHz is not met before placement in these units, each
   timed with the budgets from kg_top (`make synth-MODULE`, or `make
   sta-MODULE` on an existing netlist):
-  kg_disc -0.05 ns (2 endpoints), the sums of the code error, where the
-  early and late sums and their difference are two 52-bit additions in one
-  cycle (30 levels into `num_q`). Two attempts were made: each CORDIC
-  micro-rotation now takes two stages (was -1.56 ns, the sign of y driving
-  92 loads before the 37-bit addition), and the multiplier forms 16 x 8
-  partial products and negates in two halves (was -0.49 ns). The sums can
-  take a cycle each, which moves the division one cycle later.
-  kg_acq -1.33 ns (2 endpoints, 1,026 with its lanes), timed with the
-  budgets from kg_top. Both paths start at the `host_job_valid` input, which
-  arrives 5.23 ns into the cycle from kg_host's submit decode and so already
-  after the half period left to an output. It raises `events.queue_full`
-  (-1.33 ns) and lowers `chan_job_ready` (-0.99 ns) in the cycle of the
-  offer, so that a host job offered with a channel's goes first. A registered
-  `queue_full` met the clock but broke `top_acq_refuse` (the event counted
-  twice), because kg_host merges the event with its own refusal of the same
-  submit, so it was reverted. The host read answer is now registered (two
-  cycles from acceptance, was -3.17 ns behind the 4096x16 macro's 8.9 ns
-  clock to output), and `time_now` is registered on entry (was -0.68 ns
-  into the modulo unit). With two-cycle reads `acqv_aided` had found one
-  window satellite a half chip off. Its window jobs were offered right after
-  the read-back of the job before, so the slower read started that dwell 118
-  samples later, and the neighbouring cell that comes first in zig-zag order
-  went from 0.99 to 1.09 of the threshold, bit-exact
-  with the model in both runs. The window jobs are now offered on fixed
-  ticks. One lane alone (`make synth-kg_acq_lane`) still gives -0.44 ns
-  (4 endpoints) from the `bcast` input to the `dump_i` output, because a
-  part keeps the generic budget of 0.4 of the period on both sides. In
-  kg_acq that path runs from the group's `bcast` register through an OR of
-  the group's lanes into a register, and neither run times it.
+  kg_fe -0.76 ns (7 endpoints, `make synth-kg_fe`, 9.3 CPU-minutes of
+  synthesis), all in the notch squares of the input and output power (32
+  levels from `y_square_q`, whose bits drive 44 loads, into `square_y_q`).
+  The notch products, the miss of the run before (-0.09 ns), now take two
+  cycles: each is formed as two half products of u, with its own copy of z,
+  and the halves are summed in the output stage, bit-exact with the model
+  (`make test-fe_notch`, `make test-fe_notch_inside`, `make test-fe_blank`).
+  The squares have the same RTL as in that run, which mapped them within the
+  period, so they are near the limit either way and need the same split (two
+  cycles, or an operand copy per multiplier side), not yet made.
+  kg_fe_e5a has not been synthesized on the split products. Its row (-0.33
+  ns, 3 endpoints, the product z_re times u_re of the first notch) is from
+  the RTL before, and it shares every notch change with kg_fe.
   kg_corr -0.48 ns (224 endpoints, all in its engines). One engine alone
   (`make synth-kg_corr_engine`) gives -0.48 ns (14 endpoints) from the
   `sample` input, with the generic input delay of 0.4 of the period, into
@@ -497,66 +525,61 @@ Implementation and flow:
   endpoints) through the seek unit's tap select and the snapshot copy
   enables, and the seek's tap masks and each engine's snapshot tick are now
   registered.
-  kg_host -0.38 ns (33 endpoints), after three attempts. The first moved
-  the prompt skid into a RAM and left -6.99 ns, because the kg_fifo
-  instances kept in flops read every bit through one pointer register (319
-  loads). The second gave kg_fifo a pointer copy per 32-bit slice, registered
-  the unit events on entry and put the AXI write channel behind a register
-  slice, and left -0.67 ns on a path from kg_acq's ready back into kg_acq
-  through `acq_job_valid`. The third offers the job without that gate. Two
-  paths are left. The measurement ring's coalescing takes the head delta of a
-  head-write response, adds it to the unreported count, compares that with
-  the limit and resets the timer in one cycle (22 levels from
-  `u_dma.done_head_value` into `u_meas_ring.timer`, 10.4 ns; the second run
-  mapped the same logic within the period). The head delta can be registered
-  first. The submit decode reaches `acq_job_valid` 0.22 ns after the half
-  period that the split leaves the output, so the offer can be registered.
-  kg_meas meets the clock since its selects were replicated (+2.25 ns, from
-  -41.36 ns), kg_lock (+0.20 ns) since its long paths were split, and so do
-  kg_coh (+3.08 ns) and kg_code_mem (+0.35 ns). kg_loop meets it (+1.14 ns,
-  from -0.41 ns) since the shared multiplier's operands are selected and
-  registered a cycle ahead of the product, and kg_handover (+0.30 ns, from
-  -0.31 ns) since its load command leaves from registers filled in the cycle
-  before it is offered.
+  kg_host meets the clock (+0.33 ns, from -0.38 ns, `make synth-kg_host`)
+  since it registers the job offer, and the record count of a head write
+  before the ring's coalescing compare, so a ring notifies a cycle later.
+  kg_acq meets the clock (+0.77 ns, from -1.33 ns) since kg_host offers a
+  job from a register and kg_acq registers its queue-full event. kg_host
+  delays its own refusal of a submit by a cycle, so the two events of one
+  refused submit still give one pulse (`make test-top_acq_refuse`), which
+  had failed when only kg_acq's event was registered. kg_acq_lane meets it
+  (+2.38 ns) with the arrivals kg_acq gives it, a flop's on `bcast` rather
+  than 0.4 of the period. kg_disc meets it (+1.54 ns, from -0.05 ns) since
+  the code-error sums take one 52-bit addition a cycle, with the division
+  at the same cycle as before (`make test-disc_unit` and the four trkpipe
+  tests pass). kg_meas meets the clock since its selects were replicated
+  (+2.25 ns, from -41.36 ns), kg_lock (+0.20 ns) since its long paths were
+  split, and so do kg_coh (+3.08 ns) and kg_code_mem (+0.35 ns). kg_loop
+  meets it (+1.14 ns, from -0.41 ns) since the shared multiplier's operands
+  are selected and registered a cycle ahead of the product, and kg_handover
+  (+0.30 ns, from -0.31 ns) since its load command leaves from registers
+  filled in the cycle before it is offered.
+* The paths between kg_acq and its lanes (a group's `bcast` register into 16
+  lanes, and their dumps through the group's OR tree into its register) are
+  not timed. `make synth-kg_acq_small` runs kg_acq flat at 32 lanes for them,
+  but it has not been run: the machine, shared with other work, took 70
+  minutes for one run of kg_fe.
 * The port budgets (`syn/budgets.tcl`) count an input as driven through
   logic whenever its driver in kg_top is more than a register, which was read
   from the driving units' RTL, and give such a port half the period unless
   the driver's arrival was measured. Only the outputs of kg_host, kg_coh,
   kg_loop, kg_handover and kg_code_mem are measured, and the measured values
-  go stale when those units change. An input port drives its loads ideally
-  in a unit's own run, while in kg_top a flop of the neighbour drives them,
-  so a wide fanout behind an input is not timed.
-* kg_fe -0.09 ns (1 endpoint, `make synth-kg_fe`, 7.3 CPU-minutes). The
-  miss is one product of the second notch, z_im times u_re, formed in one
-  cycle from a copy of z_im that drives 43 loads. Earlier runs gave
-  -5.26 ns (host read address), then -2.96 ns (301 endpoints,
-  the first notch's last-stage valid driving 360 loads, the notch squares,
-  products and look-ups, and the decimator's `acq_code_rate` input). Each
-  notch now forms its products, look-up, gradient and squares every cycle
-  from its own copies of the operand registers, keeps its last-stage valid in
-  three copies and adds the two squares of each power with the power sums.
-  The decimator registers its code-rate word, and the DC filters of I and Q
-  each have their own copy of the shift. An intermediate run, before the
-  squares were split and the shift copied, gave -1.88 ns (50 endpoints,
-  the squares and the DC estimate first). The products still take
-  one cycle each, so a third copy of z or a two-cycle product would be the
-  next step.
-* kg_fe_e5a -0.33 ns (3 endpoints, `make synth-kg_fe_e5a`, 7.2
-  CPU-minutes), with the same RTL as kg_fe less the decimator. Its worst
-  path is the product z_re times u_re of the first notch, from a copy of
-  z_re that drives 46 loads, so the same fix applies. The flow's memory check
-  is raised for both runs, because the notch sine tables are case ROMs of
-  512 x 17 bits (8,704 bits each).
-
-* `make pnr` has not produced a layout. The first attempt on this design
-  stopped in synthesis at the flow's memory check (an array of 12,288 bits
-  kept in flops), which `make pnr` now raises. The second attempt was still
-  in synthesis, in ABC's mapping of kg_top_small, after 105 minutes and 34
-  CPU-minutes on a shared machine, so floorplan, the macro power grid,
-  placement and routing have not been tried. `syn/pnr_sta.tcl` (setup and
-  hold slack at both corners) and `syn/pnr_report.py` (those figures, area,
-  utilization, power, DRC and antenna counts) have not yet had reports to
-  read.
+  go stale when those units change. `make synth-MODULE` writes the arrival
+  at every output to `sta_outputs.rpt` beside its timing report. The values
+  from kg_host were refreshed from its last run (window requests 0.27 ns,
+  from 0.25, and `rec_ready` 2.91 ns, from 2.28). kg_fe and kg_acq were
+  timed with them, but the rows of kg_code_mem, kg_loop and kg_meas were not
+  (their netlists were not at hand), so kg_meas's row has 0.63 ns less
+  input delay on `rec_ready` than kg_top gives it. The values from kg_coh,
+  kg_loop, kg_handover and kg_code_mem were not measured again here. An
+  input port drives its loads ideally in a unit's own run, while in kg_top a
+  flop of the neighbour drives them, so a wide fanout behind an input is not
+  timed.
+* The flow's memory check is raised for the kg_fe and kg_fe_e5a runs,
+  because the notch sine tables are case ROMs of 512 x 17 bits (8,704 bits
+  each). Earlier kg_fe runs gave -5.26 ns (host read address), then -2.96 ns
+  (301 endpoints, the first notch's last-stage valid driving 360 loads, the
+  notch squares, products and look-ups, and the decimator's `acq_code_rate`
+  input). Each notch now forms its products, look-up, gradient and squares
+  every cycle from its own copies of the operand registers, keeps its
+  last-stage valid in three copies and adds the two squares of each power
+  with the power sums. The decimator registers its code-rate word, and the
+  DC filters of I and Q each have their own copy of the shift.
+* `make pnr-kg_code_mem` and `make pnr-kg_coh` have not produced a layout
+  (see Place and route). The first run of each was still in placement at
+  the end of the time given to it, so neither was retried. kg_code_mem's
+  congestion at 5.5% cell utilization, next to macro pins that are off the
+  routing tracks, is the first thing to look at.
 * `.ci/run` fits its budget on eight cores (19.6 minutes and 75
   CPU-minutes), but on a two-core machine it is estimated from those
   CPU-minutes at about 40 minutes, not measured. The end-to-end test alone
