@@ -8,3 +8,7 @@ lint_off -rule UNUSEDPARAM -file "*rtl/pkg/kg_pkg.sv"
 // Assertions sample rst_n in their disable condition. That use is in
 // simulation only, while all logic resets asynchronously.
 lint_off -rule SYNCASYNCNET
+
+// The low half of a notch product takes only the low bits of its operand,
+// and the function names the whole operand to keep the call symmetric.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fe/kg_fe_notch.sv" -match "*function variable*'value'*"
