@@ -64,8 +64,10 @@ mutants-all:
 # synthesis at the shipped size. The whole block (about 4.3 million cells) does
 # not fit the memory and time of the machines this is run on.
 PNR_UNITS := kg_code_mem kg_coh
+# kg_coh has 10,630 port bits, which need a die perimeter of about 10.2 mm
+PNR_FLOW_ARGS_kg_coh := CORE_UTILIZATION=7
 PNR_ARGS = -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/flow \
-	NUM_CORES=$(JOBS) FLOW_VARIANT=pnr_$* SYN_TOP=$*
+	NUM_CORES=$(JOBS) FLOW_VARIANT=pnr_$* SYN_TOP=$* $(PNR_FLOW_ARGS_$*)
 
 # Outside CI: every unit synthesized at the shipped size and timed before
 # placement; make -j4 synth runs four units at once. The 256 lanes of kg_acq
