@@ -287,7 +287,8 @@ config (`syn/config.mk`) and SDC (`syn/constraint.sdc`) as the synthesis, and
 `make pnr` runs both. kg_code_mem has the 8192x32 code RAM and the 256x32
 secondary-code RAM beside about 4,000 cells, and kg_coh one 512x64 RAM beside
 about 21,000 cells. Each run synthesizes its unit with the slang front end,
-places the macros with the flow's macro placer at 35% utilization, and builds
+places the macros with the flow's macro placer at 35% utilization (7% for
+kg_coh, whose 10,630 port bits need the longer die edge), and builds
 the power grid of `syn/pdn.tcl`, which adds Metal5 stripes over each macro to
 join its VDD!, VDDARRAY! and VSS! pins on Metal4. Placement, clock tree,
 routing and the timing repairs see both corners (slow at 1.08 V and 125 C,
@@ -305,17 +306,24 @@ these runs are made on, where the flow took up to 9 GB for 20,000 cells, and
 the reduced configuration (two engines, 32 lanes) did not finish synthesis
 in 105 minutes. There is no layout target for it.
 
-Neither layout has finished. Each unit was started once with two cores on
-a machine shared with other work, where a step took several times its CPU
-time (kg_code_mem's macro placement 16.5 minutes for 0.9 CPU-minutes). When
-this was written, kg_code_mem was in global placement (`3_3_place_gp`), in
-the flow's routability mode with about 19% of its global-routing tiles
-overflowed, although its cells fill only 5.5% of the core. kg_coh had
-finished I/O placement (`3_2_place_iop`). The macro placer warned that it
-could align only 1 of the 81 pins of the 8192x32 macro and 3 of the 184 of
-the 256x32 macro to the routing tracks. So there are no figures yet for
-routing, DRC, antenna violations, power or the slack at either corner, and
-`syn/pnr_report.py` has not had reports to read.
+Neither layout has finished. Each unit was run with two cores on a machine
+shared with other work, where a step took several times its CPU time
+(kg_code_mem's macro placement 16.5 minutes for 0.9 CPU-minutes), and the
+figures below are where each run stood when this was written.
+
+| Unit | Attempt | Last step reached | Figures so far |
+|---|---|---|---|
+| kg_code_mem | first | global routing (`5_1_grt`) | setup worst slack +0.02 ns after clock tree synthesis (-0.29 ns after detailed placement), 1,357 hold buffers inserted for the 0.2 ns margin |
+| kg_coh | first | I/O placement (`3_2_place_iop`), failed | 10,630 port bits against 5,380 pin positions on a 4,835 um perimeter at 35% utilization (PPL-0024) |
+| kg_coh | second, at 7% utilization | floorplan | none |
+
+Global placement of kg_code_mem ran in the flow's routability mode, with
+about 17% of its global-routing tiles still overflowed at the end, although
+its cells fill only 5.5% of the core. The macro placer warned that it could
+align only 1 of the 81 pins of the 8192x32 macro and 3 of the 184 of the
+256x32 macro to the routing tracks. There are no figures yet for routing,
+DRC, antenna violations, power or the slack at either corner after
+routing, and `syn/pnr_report.py` has not had reports to read.
 
 ## Known issues
 
@@ -576,8 +584,10 @@ Implementation and flow:
   with the power sums. The decimator registers its code-rate word, and the
   DC filters of I and Q each have their own copy of the shift.
 * `make pnr-kg_code_mem` and `make pnr-kg_coh` have not produced a layout
-  (see Place and route). The first run of each was still in placement at
-  the end of the time given to it, so neither was retried. kg_code_mem's
+  (see Place and route). kg_code_mem's first run was still in global
+  routing at the end of the time given to it. kg_coh's first run stopped at
+  I/O placement because its port bits did not fit the die edge, and its
+  second, at 7% utilization, was still in floorplan. kg_code_mem's
   congestion at 5.5% cell utilization, next to macro pins that are off the
   routing tracks, is the first thing to look at.
 * `.ci/run` fits its budget on eight cores (19.6 minutes and 75
