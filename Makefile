@@ -68,8 +68,10 @@ mutants-all:
 # synthesis at the shipped size. The whole block (about 4.3 million cells) does
 # not fit the memory and time of the machines this is run on.
 PNR_UNITS := kg_code_mem kg_coh
+# kg_coh has 10,630 port bits, which need a die perimeter of about 10.2 mm
+PNR_FLOW_ARGS_kg_coh := CORE_UTILIZATION=7
 PNR_ARGS = -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/flow \
-	NUM_CORES=$(JOBS) FLOW_VARIANT=pnr_$* SYN_TOP=$*
+	NUM_CORES=$(JOBS) FLOW_VARIANT=pnr_$* SYN_TOP=$* $(PNR_FLOW_ARGS_$*)
 
 # Outside CI: every unit synthesized at the shipped size and timed before
 # placement; make -j4 synth runs four units at once. The 256 lanes of kg_acq
@@ -83,6 +85,10 @@ SYN_PARAMS_kg_fe := Decimator 1
 SYN_TOP_kg_fe_e5a := kg_fe
 SYN_PARAMS_kg_fe_e5a := Band kg_pkg::BandE5a
 SYN_FLOW_ARGS_kg_acq := SYN_BLACKBOXES=kg_acq_lane
+# kg_acq flat at its smallest size (32 lanes), for the paths between the unit
+# and its lanes, which the two runs above leave untimed
+SYN_TOP_kg_acq_small := kg_acq
+SYN_PARAMS_kg_acq_small := Cfg kg_pkg::KgCfgSmall
 SYN_FLOW_ARGS_kg_corr := SYN_BLACKBOXES=kg_corr_engine
 # kg_fe's notch sine tables are case ROMs of 512 x 17 bits (8,704), above the flow's memory check
 SYN_FLOW_ARGS_kg_fe := SYNTH_MEMORY_MAX_BITS=16384

@@ -23,11 +23,11 @@ dict set unit_budgets kg_rst_sync pins {}
 dict set unit_budgets kg_rst_sync logic {}
 
 dict set unit_budgets kg_fe pins {adc_i adc_q adc_valid gain}
-dict set unit_budgets kg_fe logic {rd_req 0.25 rd_req_valid 0.24}
+dict set unit_budgets kg_fe logic {rd_req 0.27 rd_req_valid 0.24}
 
 dict set unit_budgets kg_code_mem pins {}
 dict set unit_budgets kg_code_mem logic {
-  rd_valid rd_addr sec_rd_valid sec_rd_addr host_req 0.25 host_req_valid 0.24
+  rd_valid rd_addr sec_rd_valid sec_rd_addr host_req 0.27 host_req_valid 0.24
 }
 
 dict set unit_budgets kg_corr pins {}
@@ -50,19 +50,19 @@ dict set unit_budgets kg_lock logic {
 }
 
 dict set unit_budgets kg_loop pins {}
-dict set unit_budgets kg_loop logic {txn_valid cmd_ready tbl_req 0.25 tbl_req_valid 0.24}
+dict set unit_budgets kg_loop logic {txn_valid cmd_ready tbl_req 0.27 tbl_req_valid 0.24}
 
 dict set unit_budgets kg_handover pins {}
 dict set unit_budgets kg_handover logic {lock_flags host_cmd_valid probe_req_ready cmd_ready}
 
 dict set unit_budgets kg_acq pins {}
 dict set unit_budgets kg_acq logic {
-  sample sample_valid host_job 0.36 host_job_valid 5.23 chan_job_valid code_rd_grant 0.38
+  sample sample_valid chan_job_valid code_rd_grant 0.38
   cmd_ready rd_req 0.25 rd_req_valid 0.24
 }
 
 dict set unit_budgets kg_meas pins {e1_valid}
-dict set unit_budgets kg_meas logic {lock_flags rec_ready 2.28}
+dict set unit_budgets kg_meas logic {lock_flags rec_ready 2.91}
 
 dict set unit_budgets kg_host pins {s_axil_req s_axil_rsp m_axi_req m_axi_rsp irq}
 dict set unit_budgets kg_host logic {
@@ -71,9 +71,15 @@ dict set unit_budgets kg_host logic {
   trk_events acq_events
 }
 
-# A part's ports connect inside its unit, which no run times, so a part
+# A lane's inputs come from its group's bcast register and the replica delay
+# line, and its dump outputs feed the group's OR tree. The flat run of kg_acq
+# at 32 lanes (kg_acq_small) times those paths whole.
+dict set unit_budgets kg_acq_lane parent kg_acq
+dict set unit_budgets kg_acq_lane pins {}
+dict set unit_budgets kg_acq_lane logic {}
+
+# An engine's ports connect inside kg_corr, which no run times, so the engine
 # keeps the block's budget on every port
-dict set unit_budgets kg_acq_lane part 1
 dict set unit_budgets kg_corr_engine part 1
 
 # Ports of a netlist are flattened, so a name matches the port itself or
@@ -135,6 +141,9 @@ proc apply_budgets {unit} {
         set_output_delay -max $pin_delay -clock clk $port
       }
     }
+  }
+  if {[dict exists $budget parent]} {
+    return [dict get $budget parent]
   }
   return "kg_top"
 }
