@@ -72,9 +72,12 @@ dict set unit_budgets kg_host logic {
 }
 
 # A part's ports connect inside its unit, which no run times, so a part
-# keeps the block's budget on every port
+# keeps the block's budget on every port but those listed under flops, which
+# its unit drives straight from a register (the engine's tick phase from
+# kg_meas and its sample from kg_corr's held_sample)
 dict set unit_budgets kg_acq_lane part 1
 dict set unit_budgets kg_corr_engine part 1
+dict set unit_budgets kg_corr_engine flops {tick_phase sample}
 
 # Ports of a netlist are flattened, so a name matches the port itself or
 # every bit of it
@@ -107,6 +110,9 @@ proc apply_budgets {unit} {
   if {[dict exists $budget part]} {
     set_input_delay -max $pin_delay -clock clk $data_in
     set_output_delay -max $pin_delay -clock clk [all_outputs]
+    if {[dict exists $budget flops]} {
+      set_input_delay -max $flop_delay -clock clk [budget_ports [dict get $budget flops]]
+    }
     return "part"
   }
 

@@ -207,7 +207,10 @@ corner). An input whose driver passes logic after its last register gets
 half of the period, 5.21 ns, and so does every output towards another unit,
 so two units on one path each get half of it. kg_top's own pins keep 0.4 of
 the period, and the lane and engine runs keep it on every port because their
-ports connect inside their unit. The table lists, for each unit, the inputs
+ports connect inside their unit. The engine's `tick_phase` and `sample` are
+the exception, because kg_corr drives them straight from registers (kg_meas's
+phase counter and `held_sample`), so they get the flop delay. The fan-out of
+`tick_phase` over 16 engines is not in that figure. The table lists, for each unit, the inputs
 whose driver passes logic. It was drawn from the driving units' RTL, a port
 counting as logic unless its driver is a register. Where the driver's netlist
 is in the table below (kg_host, kg_coh, kg_loop, kg_handover, kg_code_mem),
@@ -232,8 +235,8 @@ syn/report.py build/flow`, which fails unless every unit instance of kg_top
 has its reports and was timed with the budgets from kg_top. Every netlist was
 synthesized from RTL that equals this design's for its unit, compared with
 `git diff`. kg_loop, kg_handover, kg_lock, kg_coh, kg_code_mem, kg_corr,
-kg_acq, kg_fe and kg_fe_e5a were synthesized on the final RTL. kg_meas,
-kg_host, kg_rst_sync, kg_disc, kg_corr_engine and kg_acq_lane keep the
+kg_corr_engine, kg_acq, kg_acq_lane, kg_fe and kg_fe_e5a were synthesized on
+the final RTL. kg_meas, kg_host, kg_rst_sync and kg_disc keep the
 netlists of earlier runs, whose RTL for those units has not changed since
 (kg_disc's except for one declaration moved within its file), and were timed
 again with `make sta-MODULE`. The block total adds every row.
@@ -244,7 +247,7 @@ again with `make sta-MODULE`. The block total adds every row.
 | kg_fe | 145,789 | 3,855 | 1.408 | 0 | 0.000 | -0.09 | -0.1 | 1 |
 | kg_fe_e5a | 145,833 | 3,761 | 1.405 | 0 | 0.000 | -0.33 | -0.6 | 3 |
 | kg_code_mem | 4,190 | 628 | 0.068 | 2 | 0.990 | 0.35 | 0.0 | 0 |
-| kg_corr (16 x kg_corr_engine black-boxed) | 2,545,766 | 234,906 | 34.826 | 0 | 0.000 | -0.48 | -40.2 | 224 |
+| kg_corr (16 x kg_corr_engine black-boxed) | 2,096,710 | 213,306 | 30.200 | 0 | 0.000 | 0.22 | 0.0 | 0 |
 | kg_coh | 21,297 | 2,516 | 0.332 | 1 | 0.150 | 3.08 | 0.0 | 0 |
 | kg_disc | 101,636 | 7,575 | 1.315 | 0 | 0.000 | -0.05 | -0.1 | 2 |
 | kg_lock | 94,119 | 7,411 | 1.187 | 1 | 0.150 | 0.20 | 0.0 | 0 |
@@ -253,7 +256,7 @@ again with `make sta-MODULE`. The block total adds every row.
 | kg_acq (256 x kg_acq_lane black-boxed) | 859,970 | 171,899 | 16.433 | 2 | 0.404 | -1.33 | -187.9 | 1,026 |
 | kg_meas | 140,388 | 14,127 | 1.955 | 12 | 1.800 | 2.25 | 0.0 | 0 |
 | kg_host | 148,203 | 19,202 | 2.343 | 10 | 1.440 | -0.38 | -10.4 | 33 |
-| total of the block | 4,307,370 | 475,079 | 62.721 | 29 | 5.083 | -1.33 | | |
+| total of the block | 3,858,314 | 453,479 | 58.095 | 29 | 5.083 | -1.33 | | |
 
 | Module | Worst path start | Worst path end | Slack (ns) | Logic levels |
 |---|---|---|---:|---:|
@@ -262,7 +265,7 @@ again with `make sta-MODULE`. The block total adds every row.
 | kg_fe_e5a | `u_notch_first.z_re[20]$_DFFE_PN0P_` | `u_notch_first.prod_rr[34]$_DFF_P_` | -0.33 | 33 |
 | kg_code_mem | `u_code_ram.g_macro_8192x32.u_macro` | `host_rsp[10]$_SDFF_PN0_` | 0.35 | 2 |
 | kg_corr | `u_cmd.next_src[0]$_DFFE_PN0P_` | `loop_cmd_ready` | 1.42 | 11 |
-| kg_corr_engine | `sample[18]` | `g_slot[2].u_nco.stale_count[0]$_DFF_PN0_` | -0.48 | 22 |
+| kg_corr_engine | `cmd[372]` | `cmd_accept` | 0.22 | 4 |
 | kg_coh | `txn_ready` | `u_sync.sign_q[25]$_DFFE_PP_` | 3.08 | 4 |
 | kg_disc | `raw_mag_q[2][0]$_DFFE_PP_` | `num_q[51]$_DFFE_PP_` | -0.05 | 30 |
 | kg_lock | `disc_txn[479]` | `u_chan.restart_q[45]$_DFF_PN0_` | 0.20 | 9 |
@@ -272,6 +275,30 @@ again with `make sta-MODULE`. The block total adds every row.
 | kg_acq_lane | `bcast[23]` | `dump_i[19]` | -0.44 | 3 |
 | kg_meas | `order[115]$_DFF_PN0_` | `u_valid.row_good[1124]$_DFF_PN0_` | 2.25 | 14 |
 | kg_host | `u_dma.done_head_value[29]$_DFFE_PN0P_` | `u_meas_ring.timer[28]$_DFFE_PN0P_` | -0.38 | 22 |
+
+### Correlator engine by submodule
+
+`make synth-hier-kg_corr_engine` synthesizes one engine with its hierarchy
+kept, and `syn/hier_report.py` tables each child module with its subtree.
+ABC maps each module on its own there and puts in far fewer buffers, so the
+total is lower than the flat run's 1.768 mm2 and only the split carries over.
+kg_nco is the one NCO datapath of the engine with the registers of its four
+slots, and the engine's own logic holds the accumulators, holding registers,
+snapshot copies and the sample pipeline.
+
+| Submodule | Instances | Cells | Flops | Area (mm2) | Share of area |
+|---|---:|---:|---:|---:|---:|
+| kg_corr_engine (own logic) | 1 | 30,645 | 5,603 | 0.564 | 43% |
+| kg_code_seek_share | 1 | 3,599 | 742 | 0.075 | 6% |
+| kg_code_slot | 4 | 17,728 | 2,568 | 0.303 | 23% |
+| kg_nco | 1 | 16,135 | 3,969 | 0.360 | 28% |
+| total | | 68,107 | 12,882 | 1.302 | 100% |
+
+The same run on the engine with one kg_nco per slot gave 86,917 cells,
+14,221 flops and 1.504 mm2, of which the four NCOs took 32,796 cells, 5,308
+flops and 0.552 mm2 (37%). In the flat run 66,369 of the engine's 119,400
+cells are buffers (0.625 mm2). One kg_acq lane has no submodules, and
+`make synth-kg_acq_lane` gives 2,991 cells, 641 flops and 0.060 mm2.
 
 ## Known issues
 
@@ -480,23 +507,6 @@ Implementation and flow:
   part keeps the generic budget of 0.4 of the period on both sides. In
   kg_acq that path runs from the group's `bcast` register through an OR of
   the group's lanes into a register, and neither run times it.
-  kg_corr -0.48 ns (224 endpoints, all in its engines). One engine alone
-  (`make synth-kg_corr_engine`) gives -0.48 ns (14 endpoints) from the
-  `sample` input, with the generic input delay of 0.4 of the period, into
-  the NCOs' late and stale counts, 22 levels. In kg_corr that input is the
-  `held_sample` register. kg_corr without its engines now has +1.42 ns
-  (0 endpoints, +1.79 ns under the generic budget), from -395.15 ns, when
-  the collector's `pick_chan_q` drove 8,353 loads with no buffer. The
-  read-out is now a one-hot AND-OR tree whose select is copied per 64-bit
-  slice of the dump, the FIFO is one narrow FIFO
-  per 32-bit slice and the snapshot read-out a walking one-hot select copied
-  the same way, so that no flop in kg_corr drives more than 99 loads. That
-  left -1.43 ns on the command router's path from a `*_cmd_valid` input to a
-  `*_cmd_ready` output, and the router now grants only sources that were
-  already waiting in the previous cycle. The engine was -1.42 ns (927
-  endpoints) through the seek unit's tap select and the snapshot copy
-  enables, and the seek's tap masks and each engine's snapshot tick are now
-  registered.
   kg_host -0.38 ns (33 endpoints), after three attempts. The first moved
   the prompt skid into a RAM and left -6.99 ns, because the kg_fifo
   instances kept in flops read every bit through one pointer register (319
@@ -526,6 +536,32 @@ Implementation and flow:
   go stale when those units change. An input port drives its loads ideally
   in a unit's own run, while in kg_top a flop of the neighbour drives them,
   so a wide fanout behind an input is not timed.
+* kg_corr takes 30.200 mm2 of standard cells (`make synth-kg_corr`, with
+  16 engines from `make synth-kg_corr_engine`), over the architecture's
+  budget of 25 mm2, and meets the clock (+0.22 ns, 0 endpoints). One NCO
+  datapath now serves the four slots of an engine, the probe and snapshot
+  tick compares are shared, and the advanced NCO state no longer keeps its
+  rates. Before that kg_corr took 34.826 mm2 and 234,906 flops. Of the flat
+  engine's 1.768 mm2, 0.625 mm2 are buffers that ABC puts
+  in and 0.630 mm2 are its 12,863 flops, mostly per-slot state that the
+  specification fixes (eight complex accumulators, a holding register and a
+  snapshot copy per slot, and each slot's pending commands and used and
+  advanced NCO states). kg_corr's own logic adds 1.912 mm2. The engine's
+  slack holds with the flop delay on `tick_phase` and `sample` (see
+  Synthesis). With the generic 0.4 of the period on those two as well it is
+  -2.15 ns (93 endpoints, OpenSTA run by hand on the same netlist), because
+  ABC drives `tick_phase`, which selects the slot of the shared NCO's first
+  stage, through a long chain of buffers before `cmd_accept`. The late and stale counts are summed a cycle after
+  the decision (were -0.48 ns into them from `sample`). kg_corr without its
+  engines has +1.42 ns, from -395.15 ns when the collector's `pick_chan_q`
+  drove 8,353 loads with no buffer. The read-out is now a one-hot AND-OR
+  tree whose select is copied per 64-bit slice of the dump, the FIFO is one
+  narrow FIFO per 32-bit slice and the snapshot read-out a walking one-hot
+  select copied the same way, so that no flop in kg_corr drives more than 99
+  loads. The command router grants only sources that were already waiting
+  in the previous cycle (was -1.43 ns from a `*_cmd_valid` input to a
+  `*_cmd_ready` output), and the seek's tap masks and each engine's snapshot
+  tick are registered (the engine was -1.42 ns there).
 * kg_fe -0.09 ns (1 endpoint, `make synth-kg_fe`, 7.3 CPU-minutes). The
   miss is one product of the second notch, z_im times u_re, formed in one
   cycle from a copy of z_im that drives 43 loads. Earlier runs gave
