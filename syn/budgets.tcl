@@ -79,8 +79,11 @@ dict set unit_budgets kg_acq_lane pins {}
 dict set unit_budgets kg_acq_lane logic {}
 
 # An engine's ports connect inside kg_corr, which no run times, so the engine
-# keeps the block's budget on every port
+# keeps the block's budget on every port but those listed under flops, which
+# kg_corr drives straight from a register (the tick phase from kg_meas and
+# the sample from held_sample)
 dict set unit_budgets kg_corr_engine part 1
+dict set unit_budgets kg_corr_engine flops {tick_phase sample}
 
 # Ports of a netlist are flattened, so a name matches the port itself or
 # every bit of it
@@ -113,6 +116,9 @@ proc apply_budgets {unit} {
   if {[dict exists $budget part]} {
     set_input_delay -max $pin_delay -clock clk $data_in
     set_output_delay -max $pin_delay -clock clk [all_outputs]
+    if {[dict exists $budget flops]} {
+      set_input_delay -max $flop_delay -clock clk [budget_ports [dict get $budget flops]]
+    }
     return "part"
   }
 

@@ -157,7 +157,7 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Record audit of saved top-level rings, decoded from the register map and checked against the truth (runs of `top_e2e` and `top_slip_validity` made before the handover code-rate fix) | `top_loop_latency` no disagreement in 4,235 checks; `top_e2e` 18 in 7,229 and `top_slip_validity` 2 in 4,442, see Known issues (0.5 CPU-s each, no simulation). `top_e2e` rerun on the current tracking design: 1 in 6,978, the one valid E1 record's C/N0 1.43 dB above the signal's | `make audit-top_NAME` (outside CI) |
 | Host submit to a full acquisition queue | refused in `ACQ_STATUS` with the queue-full event (`STATUS` bit 19), nine results in order | `make test-top_acq_refuse` |
 | Channel reacquisition job behind a full queue | held while the queue is full, served after the nine host jobs, no job from the E5a channel (384 CPU-s) | `make test-top_acq_queue` (outside CI) |
-| Mutants, rows 1 to 188 (at least three per module, two for kg_rst_sync, which has only two lines the operators apply to) | rows 1 to 42 run again: 38 of 40 killed by their own test, row 1 proven equivalent, row 17 waived. Rows 43 to 178 run again (135 rows, 3,859 CPU-s, two at a time): 117 killed by their own test, 6 by new tests, 10 proven equivalent (row 140 with a caveat), 1 waived (row 101), row 54 survived and is now killed by a new `host_unit` case in which the measurement FIFO fills and must stall (42 CPU-s). Rows 184 to 188 (kg_top, kg_rst_sync, 263 to 367 CPU-s each): 2 killed by their own test, 2 by new tests, 1 proven equivalent. Row 185 is killed by `top_ho_snoop` (608 CPU-s in its copy, whose case with the stop offered one edge before n1 fails) | `make mutants-all` (outside CI) |
+| Mutants, rows 1 to 192 (at least three per module, two for kg_rst_sync, which has only two lines the operators apply to) | rows 1 to 42 run again: 38 of 40 killed by their own test, row 1 proven equivalent, row 17 waived. Rows 43 to 178 run again (135 rows, 3,859 CPU-s, two at a time): 117 killed by their own test, 6 by new tests, 10 proven equivalent (row 140 with a caveat), 1 waived (row 101), row 54 survived and is now killed by a new `host_unit` case in which the measurement FIFO fills and must stall (42 CPU-s). Rows 184 to 188 (kg_top, kg_rst_sync, 263 to 367 CPU-s each): 2 killed by their own test, 2 by new tests, 1 proven equivalent. Row 185 is killed by `top_ho_snoop` (608 CPU-s in its copy, whose case with the stop offered one edge before n1 fails). Rows 23 and 98 to 100 left the table when the shared NCO datapath removed their lines, and rows 189 to 192 (kg_nco and kg_corr_engine) were drawn in their place: 4 of 4 killed by `corr_unit`, 386 CPU-s. After the latest changes rows 10, 81, 82, 94, 95 and 179 (kg_code) and the kg_lock rows were run again and are killed, rows 176 to 178 with one of them proven equivalent. The other rows have not been rerun on this design | `make mutants-all` (outside CI) |
 | Mutants in CI | the 40 rows of `dv/mutants/ci.txt` (every unit but kg_top): all killed, 277 CPU-s with one at a time and row 187's objects already in the compiler cache; about 8.7 CPU-minutes estimated without them (row 187 alone took 263 CPU-s on its first run) | `make mutants` |
 | Proofs | kg_fifo, the AXI4-Lite slave and the code-RAM arbiter's 8G wait bound (10 and 17 requesters) proven (unbounded, PDR); kg_nco's command rules and phase accumulation, and the DMA ring's order, no-overwrite and head rules in one run proven (unbounded, k-induction at depths 8 and 12); 495 s wall, 239 CPU-s for the six (the arbiter's proof since rerun alone, see the test plan) | `make formal` (outside CI) |
 | Proofs of the command router and of DMA ring errors and restarts | kg_corr_cmd at four channels proven (unbounded, k-induction at depth 4, 29 s): no command lost or duplicated, grants round robin among the sources that waited, a wait of at most 19 cycles, so a host stop with a lead of seven ticks wins its tick; the ring's order, no-overwrite, halt, head and restart rules across error responses and enable pulses hold to depth 15 (bounded, BMC, 421 s), which reaches data after an error and a restart that writes data; a fault found and fixed (the ring ran in the cycle its enable rose, see the test plan, Proofs) | `make formal PROOFS="kg_corr_cmd kg_host_ring"` (outside CI) |
@@ -225,7 +225,10 @@ the period. A lane gets the arrivals that kg_acq gives it, a flop's on its
 inputs (the group's `bcast` register and the replica delay line) and half the
 period on its dump outputs, which feed the group's OR tree. The engine run
 keeps 0.4 of the period on every port, because its ports connect inside
-kg_corr. The table lists, for each unit, the inputs
+kg_corr, but for `tick_phase` and `sample`, which kg_corr drives straight
+from registers (kg_meas's phase counter and `held_sample`) and which get
+the flop delay. The fan-out of `tick_phase` over 16 engines is not in that
+figure. The table lists, for each unit, the inputs
 whose driver passes logic. It was drawn from the driving units' RTL, a port
 counting as logic unless its driver is a register. Where the driver's netlist
 is in the table below (kg_host, kg_coh, kg_loop, kg_handover, kg_code_mem),
@@ -247,13 +250,17 @@ output), so logic behind a macro output must wait for the next register.
 
 Last runs of `make synth-MODULE` and `make sta-MODULE`, tabled by `python3
 syn/report.py build/flow`, which fails unless every unit instance of kg_top
-has its reports and was timed with the budgets from kg_top. kg_fe, kg_disc,
-kg_acq, kg_acq_lane and kg_host were synthesized on this design's RTL. The
-kg_fe_e5a row is from the RTL before the notch products were split (the
-same change that kg_fe's row has), because its rerun did not fit the
-machine's time. The other rows keep the netlists of earlier runs, whose RTL
-for those units equals this design's (compared with `git diff`). The block
-total adds every row.
+has its reports and was timed with the budgets from kg_top. Because the
+units changed side by side, not every row was synthesized on this design's
+RTL for its unit. kg_fe, kg_disc, kg_acq and kg_acq_lane were. kg_host was
+synthesized before the DMA ring's enable fix (one more term in `run`),
+kg_corr and kg_corr_engine before the E1 reader's code-slot change, kg_lock
+on the verdict change but before the pull-in change (which alone gave
++0.191 ns, `make synth-kg_lock`), kg_code_mem on the restored 8G arbiter
+(same figures as before), kg_handover before its held load offer, and
+kg_fe_e5a before the notch products were split. The other rows keep the
+netlists of earlier runs, whose RTL for those units equals this design's
+(compared with `git diff`). The block total adds every row.
 
 | Unit | Cells | Flops | Std area (mm2) | Macros | Macro area (mm2) | WNS (ns) | TNS (ns) | Failing endpoints |
 |---|---:|---:|---:|---:|---:|---:|---:|---:|
@@ -261,7 +268,7 @@ total adds every row.
 | kg_fe | 148,433 | 4,151 | 1.439 | 0 | 0.000 | -0.76 | -2.3 | 7 |
 | kg_fe_e5a (earlier RTL) | 145,833 | 3,761 | 1.405 | 0 | 0.000 | -0.33 | -0.6 | 3 |
 | kg_code_mem | 4,190 | 628 | 0.068 | 2 | 0.990 | 0.35 | 0.0 | 0 |
-| kg_corr (16 x kg_corr_engine black-boxed) | 2,545,766 | 234,906 | 34.826 | 0 | 0.000 | -0.48 | -40.2 | 224 |
+| kg_corr (16 x kg_corr_engine black-boxed) | 2,096,710 | 213,306 | 30.200 | 0 | 0.000 | 0.22 | 0.0 | 0 |
 | kg_coh | 21,297 | 2,516 | 0.332 | 1 | 0.150 | 3.08 | 0.0 | 0 |
 | kg_disc | 104,113 | 7,731 | 1.362 | 0 | 0.000 | 1.54 | 0.0 | 0 |
 | kg_lock | 94,146 | 7,435 | 1.179 | 1 | 0.150 | -0.28 | -8.5 | 65 |
@@ -270,7 +277,7 @@ total adds every row.
 | kg_acq (256 x kg_acq_lane black-boxed) | 859,517 | 171,900 | 16.422 | 2 | 0.404 | 0.77 | 0.0 | 0 |
 | kg_meas | 140,388 | 14,127 | 1.955 | 12 | 1.800 | 2.25 | 0.0 | 0 |
 | kg_host | 149,037 | 19,341 | 2.456 | 10 | 1.440 | 0.33 | 0.0 | 0 |
-| total of the block | 4,312,872 | 475,671 | 62.901 | 29 | 5.084 | -0.76 | | |
+| total of the block | 3,863,843 | 454,095 | 58.267 | 29 | 5.084 | -0.76 | | |
 
 | Module | Worst path start | Worst path end | Slack (ns) | Logic levels |
 |---|---|---|---:|---:|
@@ -279,7 +286,7 @@ total adds every row.
 | kg_fe_e5a (earlier RTL) | `u_notch_first.z_re[20]$_DFFE_PN0P_` | `u_notch_first.prod_rr[34]$_DFF_P_` | -0.33 | 33 |
 | kg_code_mem | `u_code_ram.g_macro_8192x32.u_macro` | `host_rsp[10]$_SDFF_PN0_` | 0.35 | 2 |
 | kg_corr | `u_cmd.next_src[0]$_DFFE_PN0P_` | `loop_cmd_ready` | 1.42 | 11 |
-| kg_corr_engine | `sample[18]` | `g_slot[2].u_nco.stale_count[0]$_DFF_PN0_` | -0.48 | 22 |
+| kg_corr_engine | `cmd[372]` | `cmd_accept` | 0.22 | 4 |
 | kg_coh | `txn_ready` | `u_sync.sign_q[25]$_DFFE_PP_` | 3.08 | 4 |
 | kg_disc | `sel_y[3]$_DFF_P_` | `prep0_y[50]$_DFF_P_` | 1.54 | 25 |
 | kg_lock | `disc_txn[479]` | `u_chan.restart_q[39]$_DFF_PN0_` | -0.28 | 9 |
@@ -335,6 +342,30 @@ align only 1 of the 81 pins of the 8192x32 macro and 3 of the 184 of the
 256x32 macro to the routing tracks. There are no figures yet for routing,
 DRC, antenna violations, power or the slack at either corner after
 routing, and `syn/pnr_report.py` has not had reports to read.
+
+### Correlator engine by submodule
+
+`make synth-hier-kg_corr_engine` synthesizes one engine with its hierarchy
+kept, and `syn/hier_report.py` tables each child module with its subtree.
+ABC maps each module on its own there and puts in far fewer buffers, so the
+total is lower than the flat run's 1.768 mm2 and only the split carries over.
+kg_nco is the one NCO datapath of the engine with the registers of its four
+slots, and the engine's own logic holds the accumulators, holding registers,
+snapshot copies and the sample pipeline.
+
+| Submodule | Instances | Cells | Flops | Area (mm2) | Share of area |
+|---|---:|---:|---:|---:|---:|
+| kg_corr_engine (own logic) | 1 | 30,645 | 5,603 | 0.564 | 43% |
+| kg_code_seek_share | 1 | 3,599 | 742 | 0.075 | 6% |
+| kg_code_slot | 4 | 17,728 | 2,568 | 0.303 | 23% |
+| kg_nco | 1 | 16,135 | 3,969 | 0.360 | 28% |
+| total | | 68,107 | 12,882 | 1.302 | 100% |
+
+The same run on the engine with one kg_nco per slot gave 86,917 cells,
+14,221 flops and 1.504 mm2, of which the four NCOs took 32,796 cells, 5,308
+flops and 0.552 mm2 (37%). In the flat run 66,369 of the engine's 119,400
+cells are buffers (0.625 mm2). One kg_acq lane has no submodules, and
+`make synth-kg_acq_lane` gives 2,991 cells, 641 flops and 0.060 mm2.
 
 ## Known issues
 
@@ -523,23 +554,6 @@ Implementation and flow:
   kg_fe_e5a has not been synthesized on the split products. Its row (-0.33
   ns, 3 endpoints, the product z_re times u_re of the first notch) is from
   the RTL before, and it shares every notch change with kg_fe.
-  kg_corr -0.48 ns (224 endpoints, all in its engines). One engine alone
-  (`make synth-kg_corr_engine`) gives -0.48 ns (14 endpoints) from the
-  `sample` input, with the generic input delay of 0.4 of the period, into
-  the NCOs' late and stale counts, 22 levels. In kg_corr that input is the
-  `held_sample` register. kg_corr without its engines now has +1.42 ns
-  (0 endpoints, +1.79 ns under the generic budget), from -395.15 ns, when
-  the collector's `pick_chan_q` drove 8,353 loads with no buffer. The
-  read-out is now a one-hot AND-OR tree whose select is copied per 64-bit
-  slice of the dump, the FIFO is one narrow FIFO
-  per 32-bit slice and the snapshot read-out a walking one-hot select copied
-  the same way, so that no flop in kg_corr drives more than 99 loads. That
-  left -1.43 ns on the command router's path from a `*_cmd_valid` input to a
-  `*_cmd_ready` output, and the router now grants only sources that were
-  already waiting in the previous cycle. The engine was -1.42 ns (927
-  endpoints) through the seek unit's tap select and the snapshot copy
-  enables, and the seek's tap masks and each engine's snapshot tick are now
-  registered.
   kg_host meets the clock (+0.33 ns, from -0.38 ns, `make synth-kg_host`)
   since it registers the job offer, and the record count of a head write
   before the ring's coalescing compare, so a ring notifies a cycle later.
@@ -580,6 +594,32 @@ Implementation and flow:
   input port drives its loads ideally in a unit's own run, while in kg_top a
   flop of the neighbour drives them, so a wide fanout behind an input is not
   timed.
+* kg_corr takes 30.200 mm2 of standard cells (`make synth-kg_corr`, with
+  16 engines from `make synth-kg_corr_engine`), over the architecture's
+  budget of 25 mm2, and meets the clock (+0.22 ns, 0 endpoints). One NCO
+  datapath now serves the four slots of an engine, the probe and snapshot
+  tick compares are shared, and the advanced NCO state no longer keeps its
+  rates. Before that kg_corr took 34.826 mm2 and 234,906 flops. Of the flat
+  engine's 1.768 mm2, 0.625 mm2 are buffers that ABC puts
+  in and 0.630 mm2 are its 12,863 flops, mostly per-slot state that the
+  specification fixes (eight complex accumulators, a holding register and a
+  snapshot copy per slot, and each slot's pending commands and used and
+  advanced NCO states). kg_corr's own logic adds 1.912 mm2. The engine's
+  slack holds with the flop delay on `tick_phase` and `sample` (see
+  Synthesis). With the generic 0.4 of the period on those two as well it is
+  -2.15 ns (93 endpoints, OpenSTA run by hand on the same netlist), because
+  ABC drives `tick_phase`, which selects the slot of the shared NCO's first
+  stage, through a long chain of buffers before `cmd_accept`. The late and stale counts are summed a cycle after
+  the decision (were -0.48 ns into them from `sample`). kg_corr without its
+  engines has +1.42 ns, from -395.15 ns when the collector's `pick_chan_q`
+  drove 8,353 loads with no buffer. The read-out is now a one-hot AND-OR
+  tree whose select is copied per 64-bit slice of the dump, the FIFO is one
+  narrow FIFO per 32-bit slice and the snapshot read-out a walking one-hot
+  select copied the same way, so that no flop in kg_corr drives more than 99
+  loads. The command router grants only sources that were already waiting
+  in the previous cycle (was -1.43 ns from a `*_cmd_valid` input to a
+  `*_cmd_ready` output), and the seek's tap masks and each engine's snapshot
+  tick are registered (the engine was -1.42 ns there).
 * The flow's memory check is raised for the kg_fe and kg_fe_e5a runs,
   because the notch sine tables are case ROMs of 512 x 17 bits (8,704 bits
   each). Earlier kg_fe runs gave -5.26 ns (host read address), then -2.96 ns
