@@ -9,6 +9,7 @@ localparam int unsigned SnoopSources = 7;
 typedef enum int {
   SnoopNone,
   SnoopAtLoad,
+  SnoopAtLoadDue,
   SnoopAtEnd
 } snoop_kind_e;
 
@@ -159,8 +160,8 @@ int snoop_failed_cases = 0;
 
 // One handover from `source` to the target, with a timed host stop of the
 // source offered at `offset` edges from the load's undisturbed offer
-// (SnoopAtLoad, stop due n1 + 256) or from the edge at which tb_time reads n1
-// (SnoopAtEnd, stop due n1). The outcome is judged by the edges at which the
+// (SnoopAtLoad, stop due n1 + 256; SnoopAtLoadDue, stop due n1) or from the
+// edge at which tb_time reads n1 (SnoopAtEnd, stop due n1). The outcome is judged by the edges at which the
 // bus took the stop and the load.
 task automatic snoop_case(input int unsigned source, input snoop_kind_e kind, input int offset);
   logic [31:0] state, status;
@@ -171,6 +172,7 @@ task automatic snoop_case(input int unsigned source, input snoop_kind_e kind, in
   int unsigned errors_before = errors;
   string label = $sformatf("case %0d (source %0d, %s, offset %0d)", snoop_cases, source,
                            kind == SnoopNone ? "no command" : kind == SnoopAtLoad ? "at the load" :
+                           kind == SnoopAtLoadDue ? "at the load, due n1" :
                            "at n1", offset);
   snoop_cases++;
 
@@ -202,7 +204,8 @@ task automatic snoop_case(input int unsigned source, input snoop_kind_e kind, in
   due = (kind == SnoopAtLoad) ? n1 + 256 : n1;
   if (kind != SnoopNone) begin
     wr(KG_CMD_APPLY_TICK, 32'(due));
-    call = ((kind == SnoopAtLoad) ? edge_load + snoop_load_lead : edge_end) + offset -
+    call = ((kind == SnoopAtLoad || kind == SnoopAtLoadDue) ? edge_load + snoop_load_lead :
+        edge_end) + offset -
         snoop_issue_lead;
     if (longint'(cycle) >= call) begin
       fail($sformatf("%s: too late to place the stop (edge %0d, wanted %0d)", label, cycle, call));
@@ -241,11 +244,12 @@ task automatic snoop_case(input int unsigned source, input snoop_kind_e kind, in
   end else begin
     logic taken_before_load;
     check(snoop_host_take >= 0, $sformatf("%s: stop never taken", label));
-    taken_before_load = snoop_load_take < 0 || snoop_host_take < snoop_load_take;
+    // The load leaves when it is first offered, and an offer is never withdrawn
+    taken_before_load = snoop_load_offer < 0 || snoop_host_take < snoop_load_offer;
     if (snoop_host_take == snoop_load_take)
       fail($sformatf("%s: stop and load taken in one edge", label));
     else if (taken_before_load) begin
-      // Taken between the source's probe and the load: refused, no load
+      // Taken between the source's probe and the load's offer: refused, no load
       check(KG_HO_STATUS_CODE(status) == HoNotSynced, $sformatf(
             "%s: stop taken before the load, HO_STATUS %h, expected not synced", label, status));
       check(snoop_load_take < 0, $sformatf("%s: load taken at edge %0d after the stop", label,
@@ -291,8 +295,8 @@ task automatic snoop_case(input int unsigned source, input snoop_kind_e kind, in
 endtask
 
 // The cases that meet the load at the command bus are a test of their own
-// (top_ho_snoop_wait), because kg_handover fails an assertion on the first
-// of them
+// (top_ho_snoop_wait), because the seven sources of the small build cannot
+// serve every case in one run
 task automatic test_ho_snoop(input logic at_bus);
   logic [31:0] data, state;
   load_setup({out_dir, "/setup.txt"});
@@ -320,6 +324,8 @@ task automatic test_ho_snoop(input logic at_bus);
     snoop_case(1, SnoopAtLoad, 0);
     snoop_case(2, SnoopAtLoad, -2);
     snoop_case(3, SnoopAtLoad, -3);
+    snoop_case(4, SnoopAtLoadDue, -1);
+    snoop_case(5, SnoopAtLoadDue, 0);
   end else begin
     snoop_case(0, SnoopAtEnd, -2);
     snoop_case(1, SnoopAtEnd, -1);
