@@ -1900,9 +1900,9 @@ Test                   What it does and checks
                        probe, command and response ports by hierarchical
                        reference, and the handover section decides each
                        outcome from the edges at which the bus took the
-                       stop and the load: taken before the load, refused
-                       with no load and the target unchanged. Taken after
-                       it and due by n1 while ``time_now`` is below n1,
+                       stop and offered the load: taken before the load's
+                       offer, refused with no load and the target unchanged.
+                       Taken from that edge on and due by n1 while ``time_now`` is below n1,
                        refused with a stop of the target for n1 and the
                        target idle. Otherwise done, with the target loaded.
                        ``HO_STATUS``, the target's state word and exactly one
@@ -1913,7 +1913,9 @@ Test                   What it does and checks
 ``top_ho_snoop_wait``  The same scenario with the stop offered three edges
                        before to the edge of the load's offer, so that the
                        bus takes it just before the load or while the load
-                       waits at the command bus.
+                       waits at the command bus, due n1 + 256 in four cases
+                       and due n1 in two. ``top_ho_snoop`` runs in ``make
+                       test-long`` and this one in ``make test``.
 ``top_notch``          The smoke scenario's E5a signal at 50 dB-Hz with a CW
                        tone 40 dB over the noise (full 24 MHz band) at
                        2.7183 MHz, scaled as an AGC would, to 6.5 steps RMS.
@@ -2226,13 +2228,18 @@ Test                   Result  CPU s   Figures
                                        the handover done, and stops taken four
                                        edges after the load (due n1 + 256)
                                        leave it done. 3,342 checks.
-``top_ho_snoop_wait``  fail    542     Stops taken one and two edges before
+``top_ho_snoop_wait``  pass    418     Stops taken one and two edges before
                                        the load's offer are refused with no
-                                       load. Stops taken while the load waits
-                                       fail assertions of kg_handover and
-                                       kg_corr_cmd, and the target's generation
-                                       moves on after the refusal (see the
-                                       README's Known issues).
+                                       load. Stops taken in the edge of the
+                                       offer or while the load waits leave the
+                                       load to be taken. Due n1 + 256 they
+                                       leave the handover done, and due n1
+                                       they stop the target for n1 and answer
+                                       not synced, one of them through the
+                                       offer held while the stop was seen.
+                                       3,327 checks. The first run of this
+                                       test found kg_handover withdrawing an
+                                       offered load, which is fixed.
 ``top_acq_refuse``     pass    90-110  The tenth submit is refused in
                                        ``ACQ_STATUS`` with eight jobs queued
                                        behind job 1, ``STATUS`` bit 19 is

@@ -118,7 +118,10 @@ test-top_dme_long: $(TOP_BUILD)/small/Vtb_top
 # Host stops of a handover's source around the load and n1 (about 105 ms of
 # signal). An assertion of the design only counts as an error here, so that
 # every case still runs, and fails the test through the log.
-TESTS += top_ho_snoop top_ho_snoop_wait
+# Each needs about 105 ms of signal for seven synced sources, so only the
+# cases at the command bus run in make test
+TESTS += top_ho_snoop_wait
+LONG_TESTS += top_ho_snoop
 .PHONY: test-top_ho_snoop test-top_ho_snoop_wait
 test-top_ho_snoop test-top_ho_snoop_wait: test-%: $(TOP_BUILD)/small/Vtb_top
 	python3 dv/scripts/top_gen.py ho_snoop $(TOP_BUILD)/$*
