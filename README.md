@@ -101,13 +101,13 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | E1 acceptance with the VEMLE DLL, same case | all eight T_I hold lock, seeds 1 to 3 (24 channels) | `make test-trk_e1_ti` |
 | E1 start as an aided search leaves it (±0.25 chip, ±41.7 Hz) | all 24 channels track with the true secondary index within 0.18 to 0.68 s (1 s limit) | `make test-trk_acq_start` |
 | Phase lock after a 200 ms fade 25 dB deep | regained within 0.092 s, no reacquisition, no slip (seed 1) | `make test-trk_fade` |
-| Fades of 200 ms and 25 dB on 192 noise seeds, 30 dB-Hz, every T_I of both bands | every fade passes: 11 slips, all flagged with the records across them invalid, no valid miss, phase lock back within 0.24 s | `make test-trk_fade_seeds` (outside CI) |
+| Fades of 200 ms and 25 dB on 192 noise seeds, 30 dB-Hz, every T_I of both bands | every fade passes: 11 slips, all flagged with the records across them invalid, no valid miss, phase lock back within 0.24 s (run with the pull-in change, before the recent-window verdict was merged) | `make test-trk_fade_seeds` (outside CI) |
 | E1 pull-in 0 and 180 degrees off, wrong secondary index | synced within 0.244 s, slew equal to the truth | `make test-trk_e1_pullin` |
 | E5a pull-in as a handover leaves it, 45 and 48 dB-Hz, carrier 0.4 to 0.8 Hz and 47 to 60 degrees from a lock point, 64 channels | phase lock within 0.027 s (bound 0.05 s), all synced in track at 0.100 s, no FLL window | `make test-trk_e5a_handover` |
 | E5a host start 41.7 Hz and 0.25 chip off, every T_I, 30 and 40 dB-Hz, 64 channels, 1 s limit | 40 dB-Hz: all 32 track with the true secondary index within 0.16 to 0.30 s. 30 dB-Hz: none of 32 (see Known issues) | `make test-trk_e5a_host_start` |
 | E5a channels held 10 Hz off through secondary sync | both leave sync for reacquisition 1.000 s after entering it (limit 1 s), and the load that answers the handover request tracks synced 0.100 s after it applies | `make test-trk_sync_limit` |
 | E1 started on a BOC side peak, ±0.5 chip, 30 and 40 dB-Hz, two seeds | main peak within 0.22 s, at most one half-chip slew, no reacquisition, no good verdict before | `make test-trk_side_peak` |
-| False slips at 30 dB-Hz, 64 channels for 25 s, per T_I (both bands) | at most 0.17 in 1,000 windows (40 ms: 1 in 5,750), no coast, also on the recent-window verdict (645 CPU-s) | `make test-trk_slip_rate` (outside CI) |
+| False slips at 30 dB-Hz, 64 channels for 25 s, per T_I (both bands) | at most 0.17 in 1,000 windows (40 ms: 1 in 5,750), no coast, also on the recent-window verdict before the pull-in change was merged (645 CPU-s) | `make test-trk_slip_rate` (outside CI) |
 | Slip detection at 30 dB-Hz, every T_I | half-cycle step and one-cycle ramp over max(20 ms, 2 T_I) flagged at every T_I, no false slip in 2,197 quiet windows | `make test-trk_slip` |
 | Slip detection against the slip's duration, E5a at 30 dB-Hz, 16 events a point | half-cycle steps: every slip detected at every T_I. One-cycle ramps: 50 of 426 slips undetected, 43 of them at 1 to 10 ms (table below) | `make test-trk_slip_detect` (outside CI) |
 | Window that orders the sync slew | not good, a snapshot before the slew applies is invalid | `make test-trk_sync_gap` |
@@ -117,7 +117,7 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Detection at 0 and ±5 kHz against Marcum-Q, 16 rounds of 4 ms, 30 and 40 dB-Hz | 30 dB-Hz: 0.996, 0.997 and 0.997 ±0.003 against 1.000; 40 dB-Hz: 1.000 (354 trials each) | `make test-acqv_doppler` |
 | Detection at +5 kHz and 30 dB-Hz with the satellite a quarter chip and half a Doppler step off a cell, for information | 0.000 of 472 trials in any of the four cells around it | `make test-acqv_doppler` |
 | E1 decimator against the model's, 400,000 samples, 61 code-rate words | every sum exact | `make test-acq_decim` |
-| Scintillation, five scenarios from S4 0.2 to 0.9, E1 and E5a at 30 and 40 dB-Hz, 64 channels for 3 s each, misses per 1,000 valid epochs (availability) | weak 0 (0.927), moderate 0 (0.918), mid 0.18 (0.869), strong 0.13 (0.780), severe 0.44 (0.705): 11 misses in 80,407, the worst 93.7 degrees (668 CPU-s) | `make test-trk_scint_full` (outside CI) |
+| Scintillation, five scenarios from S4 0.2 to 0.9, E1 and E5a at 30 and 40 dB-Hz, 64 channels for 3 s each, misses per 1,000 valid epochs (availability) | weak 0 (0.927), moderate 0 (0.918), mid 0.18 (0.869), strong 0.13 (0.780), severe 0.44 (0.705): 11 misses in 80,407, the worst 93.7 degrees (668 CPU-s), on the recent-window verdict before the pull-in change was merged | `make test-trk_scint_full` (outside CI) |
 | Scintillation, severe scenario, eight channels for 3 s | no miss in 1,657 valid epochs (availability 0.690) | `make test-trk_scint` |
 | Code rate 1 to 2.5 chip/s off the carrier's (0.14 to 0.23 chip off), E1 and E5a at 30 and 40 dB-Hz, and pull-in from 6 and 12 Hz | no valid snapshot of the offset channels at any time; normal channels keep availability 0.98 to 1.00 after 1.5 s; no valid pull-in snapshot beyond 3 Hz (worst 2.30 Hz) | `make test-trk_verdict` |
 | First valid snapshot after secondary sync, 40 to 48 dB-Hz, 3 Hz off, E1 at 4 ms (code 0.2 chip off) and E5a at 10 ms (limit 100 ms) | E1 34 to 50 ms, E5a 10 ms | `make test-trk_verdict_first` |
@@ -152,7 +152,7 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Cold search of the whole E1 code at the top level, 256 lanes, ±5.3 kHz, 1 ms by 8 rounds, 40 dB-Hz at +4 kHz with its cell in the last of 32 batches | detected on the placed cell and verified 2 of 2: 34 dwells, 278.1 ms from submission to verified result, Doppler within 1 Hz, channel loaded with the next generation (21 CPU-minutes of simulation, 7 to build) | `make test-top_acq_cold_full` (outside CI) |
 | Cold E1 search at the top level, 40 dB-Hz at +4.1 kHz, four batches of 32 lanes | detected and verified 0.34 half chip and 66.7 Hz from the truth, active channel loaded with the next generation (344 CPU-s) | `make test-top_acq_cold` (outside CI) |
 | End-to-end flow, 45 dB-Hz, T_I 4 ms, 295 ms of signal | aided search 0 half chips and 88 units (0.5 Hz) from the truth, load starts the idle E1 channel, phase lock by 57 ms, sync by 161 ms, handovers across the E1 secondary wrap to an idle and an active E5a channel, E5a phase lock by 199 ms (30 ms after the handover), both E5a channels synced in track by 270 ms; records in phase lock within 0.030 chip (E1), 0.018 chip (idle-loaded E5a) and 0.025 chip (active-loaded E5a) of the truth, every E5a prompt on the truth's secondary chip. Valid records checked against the truth's code, carrier phase and Doppler: E1 12 of its 12 synced in track, within 0.0109 chip, 0.063 cycle and 1.0 Hz; one per E5a channel within 0.014 and 0.015 chip, 0.030 and 0.032 cycle, 0.25 and 0.12 Hz. Every step and record check passes (1,415 CPU-s of simulation on the recent-window verdict) | `make test-top_e2e_short` |
-| End-to-end flow, 48 dB-Hz, T_I 12 ms (E1) and 10 ms (E5a), 330 ms of signal | every step passes, E5a phase lock by 169 ms, both E5a channels synced in track by 197 ms; valid records on the recent-window verdict: 15 on E1 (16 synced in track) within 0.0080 chip, 0.035 cycle and 0.62 Hz, 4 on each E5a channel within 0.0069 and 0.0106 chip, 0.037 and 0.033 cycle and 0.59 and 0.19 Hz of the truth (1,533 CPU-s of simulation) | `make test-top_e2e` (outside CI) |
+| End-to-end flow, 48 dB-Hz, T_I 12 ms (E1) and 10 ms (E5a), 330 ms of signal | every step passes, E5a phase lock by 169 ms, both E5a channels synced in track by 197 ms; valid records on the recent-window verdict: 15 on E1 (16 synced in track) within 0.0080 chip, 0.035 cycle and 0.62 Hz, 4 on each E5a channel within 0.0069 and 0.0106 chip, 0.037 and 0.033 cycle and 0.59 and 0.19 Hz of the truth (1,533 CPU-s of simulation, on the recent-window verdict before the pull-in, timing, NCO and handover changes were merged) | `make test-top_e2e` (outside CI) |
 | Host stops of a handover's source placed to the edge around the load's offer and around n1, seven E1 sources synced by 104 ms, 105 ms of signal | all eight handovers as the handover section requires (3,342 checks, 544 CPU-s): stops taken before n1 and due by n1 stop the target, the one taken in the edge at which time_now reaches n1 and later ones leave the handover done, stops taken after the load and due after n1 leave it done. Stops that the bus takes in the edge of the load's offer or while the load waits leave the load to be taken and then follow the rule for later stops (3,327 checks, 418 CPU-s), after kg_handover was changed to hold an offered load, which it had withdrawn | `make test-top_ho_snoop` (outside CI), `make test-top_ho_snoop_wait` |
 | Record audit of saved top-level rings, decoded from the register map and checked against the truth (runs of `top_e2e` and `top_slip_validity` made before the handover code-rate fix) | `top_loop_latency` no disagreement in 4,235 checks; `top_e2e` 18 in 7,229 and `top_slip_validity` 2 in 4,442, see Known issues (0.5 CPU-s each, no simulation). `top_e2e` rerun on the current tracking design: 1 in 6,978, the one valid E1 record's C/N0 1.43 dB above the signal's | `make audit-top_NAME` (outside CI) |
 | Host submit to a full acquisition queue | refused in `ACQ_STATUS` with the queue-full event (`STATUS` bit 19), nine results in order | `make test-top_acq_refuse` |
