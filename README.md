@@ -151,7 +151,7 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | E1 channel started on a side peak, 40 dB-Hz, top level | started 0.5 chip ahead and 0.5 chip behind the signal: one slew each within 38 ms, 0.028 and 0.030 chip from the truth at 120 ms, no valid record before the slew; none of the 8 later records valid with the verdict's earlier averages since pull-in, not rerun on the recent-window verdict (376 CPU-s) | `make test-top_side_peak` (outside CI) |
 | Cold search of the whole E1 code at the top level, 256 lanes, ±5.3 kHz, 1 ms by 8 rounds, 40 dB-Hz at +4 kHz with its cell in the last of 32 batches | detected on the placed cell and verified 2 of 2: 34 dwells, 278.1 ms from submission to verified result, Doppler within 1 Hz, channel loaded with the next generation (21 CPU-minutes of simulation, 7 to build) | `make test-top_acq_cold_full` (outside CI) |
 | Cold E1 search at the top level, 40 dB-Hz at +4.1 kHz, four batches of 32 lanes | detected and verified 0.34 half chip and 66.7 Hz from the truth, active channel loaded with the next generation (344 CPU-s) | `make test-top_acq_cold` (outside CI) |
-| End-to-end flow, 45 dB-Hz, T_I 4 ms, 295 ms of signal | aided search 0 half chips and 88 units (0.5 Hz) from the truth, load starts the idle E1 channel, phase lock by 57 ms, sync by 161 ms, handovers across the E1 secondary wrap to an idle and an active E5a channel, E5a phase lock by 199 ms (30 ms after the handover), both E5a channels synced in track by 270 ms; records in phase lock within 0.030 chip (E1), 0.018 chip (idle-loaded E5a) and 0.025 chip (active-loaded E5a) of the truth, every E5a prompt on the truth's secondary chip. Valid records checked against the truth's code, carrier phase and Doppler: E1 12 of its 12 synced in track, within 0.0109 chip, 0.063 cycle and 1.0 Hz; one per E5a channel within 0.014 and 0.015 chip, 0.030 and 0.032 cycle, 0.25 and 0.12 Hz. Every step and record check passes (1,415 CPU-s of simulation on the recent-window verdict) | `make test-top_e2e_short` |
+| End-to-end flow, 45 dB-Hz, T_I 4 ms, 295 ms of signal | aided search 0 half chips and 88 units (0.5 Hz) from the truth, load starts the idle E1 channel, phase lock by 57 ms, sync by 161 ms, handovers across the E1 secondary wrap to an idle and an active E5a channel, E5a phase lock by 199 ms (30 ms after the handover), both E5a channels synced in track by 270 ms; records in phase lock within 0.030 chip (E1), 0.018 chip (idle-loaded E5a) and 0.025 chip (active-loaded E5a) of the truth, every E5a prompt on the truth's secondary chip. Valid records checked against the truth's code, carrier phase and Doppler: E1 12 of its 12 synced in track, within 0.0109 chip, 0.063 cycle and 1.0 Hz; one per E5a channel within 0.014 and 0.015 chip, 0.030 and 0.032 cycle, 0.25 and 0.12 Hz. Every step and record check passes (1,215 CPU-s of simulation in `.ci/run`, 4.1 CPU-seconds per millisecond of signal, with 7,666 testbench and 568 checker checks) | `make test-top_e2e_short` |
 | End-to-end flow, 48 dB-Hz, T_I 12 ms (E1) and 10 ms (E5a), 330 ms of signal | every step passes, E5a phase lock by 169 ms, both E5a channels synced in track by 197 ms; valid records on the recent-window verdict: 15 on E1 (16 synced in track) within 0.0080 chip, 0.035 cycle and 0.62 Hz, 4 on each E5a channel within 0.0069 and 0.0106 chip, 0.037 and 0.033 cycle and 0.59 and 0.19 Hz of the truth (1,533 CPU-s of simulation, on the recent-window verdict before the pull-in, timing, NCO and handover changes were merged) | `make test-top_e2e` (outside CI) |
 | Host stops of a handover's source placed to the edge around the load's offer and around n1, seven E1 sources synced by 104 ms, 105 ms of signal | all eight handovers as the handover section requires (3,342 checks, 544 CPU-s): stops taken before n1 and due by n1 stop the target, the one taken in the edge at which time_now reaches n1 and later ones leave the handover done, stops taken after the load and due after n1 leave it done. Stops that the bus takes in the edge of the load's offer or while the load waits leave the load to be taken and then follow the rule for later stops (3,327 checks, 418 CPU-s), after kg_handover was changed to hold an offered load, which it had withdrawn | `make test-top_ho_snoop` (outside CI), `make test-top_ho_snoop_wait` |
 | Record audit of saved top-level rings, decoded from the register map and checked against the truth (runs of `top_e2e` and `top_slip_validity` made before the handover code-rate fix) | `top_loop_latency` no disagreement in 4,235 checks; `top_e2e` 18 in 7,229 and `top_slip_validity` 2 in 4,442, see Known issues (0.5 CPU-s each, no simulation). `top_e2e` rerun on the current tracking design: 1 in 6,978, the one valid E1 record's C/N0 1.43 dB above the signal's | `make audit-top_NAME` (outside CI) |
@@ -170,7 +170,7 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Top-level simulation speed, small configuration, loaded machine | 2.0 CPU-seconds per millisecond of signal (38 ms in 76.7 CPU-s; 2.8 before kg_coh_sync's matcher was gated to its searches, 8.8 before the AXI4-Lite host model change); `top_dme` 2.3, `top_rings` 2.2 | `make test-top_smoke_small` |
 | `top_e2e_short` simulation speed, eight channels with acquisition and handovers, machine loaded about four times over | 4.65 CPU-seconds per millisecond of signal before the slice-wise kg_fifo (1,371 CPU-s for 295 ms) and 4.05 after (1,196 CPU-s), with records, prompts, log and check output equal bit for bit. Its first 30,000 cycles under callgrind: 3.18 and 2.59 billion instructions (-18.5%) | `make test-top_e2e_short` |
 | Top-level build, small configuration, generated files ungrouped, four compile jobs, machine loaded about four times over | 714 CPU-s (1,572 s wall) from a cold compiler cache. Again with two jobs in another folder: 56 CPU-s, every object from the cache. A mutant copy with kg_rst_sync changed: 66 CPU-s, 4 of 65 objects compiled. Grouped by job count and before the kg_fifo change, the same build took 658 CPU-s (580 s wall, load about three times over) | `make build/top/small/Vtb_top` |
-| `.ci/run` on eight cores, clean clone, empty HOME, cold compiler cache | lint 0.5, elab 0.9, tests 15.1 (78 tests, 73 pass and 5 known failures, 62.6 CPU-minutes, `top_e2e_short` the longest at 11.6 CPU-minutes of simulation), mutants 3.0 (40 rows, all killed, 11.0 CPU-minutes): 19.6 minutes wall and 75 CPU-minutes in all | `bash .ci/run` (per-stage times on its output) |
+| `.ci/run` on eight cores, clean clone, empty HOME, cold compiler cache | lint 0.8, elab 1.7, tests 24.5 (85 tests, 80 pass and 5 known failures, 127 CPU-minutes, `top_e2e_short` the longest at 1,217 s of simulation after the 7-minute small build), mutants 1.7 (40 rows, all killed, 12.2 CPU-minutes): 28.7 minutes wall and 142 CPU-minutes in all, over the 100 CPU-minutes set for it (see Known issues). An earlier design took 19.6 minutes and 75 CPU-minutes | `bash .ci/run` (per-stage times on its output) |
 
 Undetected slips in `make test-trk_slip_detect`: slips of the loop out of
 16 events each, then those not flagged nor separated by an invalid 10 ms
@@ -637,18 +637,21 @@ Implementation and flow:
   second, at 7% utilization, was still in floorplan. kg_code_mem's
   congestion at 5.5% cell utilization, next to macro pins that are off the
   routing tracks, is the first thing to look at.
-* `.ci/run` does not hold its budget reliably. On eight cores it took 19.6
-  minutes and 75 CPU-minutes in one run and 43.2 minutes and 150
-  CPU-minutes in another (`make test` 35.9 minutes), against 30 minutes and
-  100 CPU-minutes. In the slow run `top_e2e_short` alone took 2,155 s wall
-  and 2,327 CPU-seconds (7.9 per millisecond of signal) and set the wall
-  time of the suite, and on a two-core machine such a run would come near
-  the 120-minute limit. The same simulation has taken from 2.0 to 7.9
-  CPU-seconds per millisecond on different machines and loads. The model's
-  generated C++ outside the testbench is about 20 MB, most of it run at
-  every clock, so its speed depends on the caches it shares. The slice-wise kg_fifo, the ungrouped top-level
-  builds and the suite's priorities (test plan, CI) have not yet been
-  through `.ci/run`.
+* `.ci/run` does not hold its CPU budget. On a clean clone with eight cores
+  it took 28.7 minutes wall, within the 30 minutes set for it, but 142
+  CPU-minutes against 100 (`make test` 24.5 minutes and 127 CPU-minutes).
+  The run before the present design took 19.6 minutes and 75 CPU-minutes,
+  and another on a loaded machine 43.2 minutes and 150 CPU-minutes. The
+  growth comes from the new tests (`top_ho_snoop_wait` 7.3 CPU-minutes,
+  `code_slot_random` and `code_mem_random` 2.7, `trk_verdict_settled` 2.7,
+  `trk_e5a_host_start` 1.4) and from the two top-level builds, which took
+  about 13 and 18 CPU-minutes with their first tests on eight busy cores.
+  Whether the ungrouped top-level builds cost more CPU than grouped ones
+  in a full run has not been measured. `top_e2e_short` alone sets the wall
+  time (the small build, then 1,217 s of simulation at 4.1 CPU-seconds per
+  millisecond). On two cores the run is estimated from its CPU time at about
+  75 minutes, not measured. Verilator threads for the top level have not
+  been tried.
 * The top level simulates at about 2.0 CPU-seconds per millisecond of
   signal on a loaded machine (`make test-top_smoke_small`), so a flow of
   hundreds of milliseconds still costs several CPU-minutes or more. A
