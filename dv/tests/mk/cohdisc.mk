@@ -5,7 +5,7 @@ COHDISC_BUILD := $(BUILD)/cohdisc
 COHDISC_RTL := rtl/pkg/kg_pkg.sv rtl/common/kg_ram_sp.sv $(shell cat rtl/trk/kg_cohdisc.f)
 
 test-coh_unit:
-	$(VERILATOR) $(VL_TEST_FLAGS) $(VL_UNGROUPED) --top-module tb_coh --Mdir $(COHDISC_BUILD)/coh \
+	$(VERILATOR) $(VL_UNIT_OG_FLAGS) $(VL_UNGROUPED) --top-module tb_coh --Mdir $(COHDISC_BUILD)/coh \
 		$(COHDISC_RTL) dv/tb/cohdisc/tb_coh.sv -o tb_coh
 	$(COHDISC_BUILD)/coh/tb_coh $(VL_RUN_FLAGS)
 

@@ -9,16 +9,16 @@ HOST_COMMON := rtl/pkg/kg_pkg.sv $(shell grep -v kg_pkg.sv rtl/common/kg_common.
 # The scenario runs on a 2,400-tick epoch grid with 8 and with 64 channels; a
 # third build checks the shipped 240,000-tick spacing over two epochs.
 test-meas_unit:
-	$(VERILATOR) $(VL_TEST_FLAGS) $(VL_UNGROUPED) --top-module tb_meas -GScale=100 --Mdir $(HOST_BUILD)/meas \
+	$(VERILATOR) $(VL_UNIT_OG_FLAGS) $(VL_UNGROUPED) --top-module tb_meas -GScale=100 --Mdir $(HOST_BUILD)/meas \
 		-o Vtb_meas $(HOST_COMMON) $(shell cat rtl/meas/kg_meas.f) dv/tb/host/tb_meas.sv
 	$(HOST_BUILD)/meas/Vtb_meas $(VL_RUN_FLAGS) | tee $(HOST_BUILD)/meas/run.log
 	grep -q "^PASS tb_meas" $(HOST_BUILD)/meas/run.log
-	$(VERILATOR) $(VL_TEST_FLAGS) $(VL_UNGROUPED) --top-module tb_meas -GScale=100 -GFullSize=1 \
+	$(VERILATOR) $(VL_UNIT_OG_FLAGS) $(VL_UNGROUPED) --top-module tb_meas -GScale=100 -GFullSize=1 \
 		--Mdir $(HOST_BUILD)/meas_64 -o Vtb_meas $(HOST_COMMON) $(shell cat rtl/meas/kg_meas.f) \
 		dv/tb/host/tb_meas.sv
 	$(HOST_BUILD)/meas_64/Vtb_meas $(VL_RUN_FLAGS) | tee $(HOST_BUILD)/meas_64/run.log
 	grep -q "^PASS tb_meas" $(HOST_BUILD)/meas_64/run.log
-	$(VERILATOR) $(VL_TEST_FLAGS) $(VL_UNGROUPED) --top-module tb_meas -GScale=1 --Mdir $(HOST_BUILD)/meas_full \
+	$(VERILATOR) $(VL_UNIT_OG_FLAGS) $(VL_UNGROUPED) --top-module tb_meas -GScale=1 --Mdir $(HOST_BUILD)/meas_full \
 		-o Vtb_meas $(HOST_COMMON) $(shell cat rtl/meas/kg_meas.f) dv/tb/host/tb_meas.sv
 	$(HOST_BUILD)/meas_full/Vtb_meas $(VL_RUN_FLAGS) | tee $(HOST_BUILD)/meas_full/run.log
 	grep -q "^PASS tb_meas" $(HOST_BUILD)/meas_full/run.log
