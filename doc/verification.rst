@@ -3431,7 +3431,7 @@ shared under a lock is charged to the test that made it::
 A failing test listed in ``dv/tests/known_failures.txt`` does not fail the
 suite, and a listed test that passes is flagged so that its line can go.
 
-Most of the time is C++ compilation, which is kept down in five ways:
+Most of the time is C++ compilation, which is kept down in these ways:
 
 * Tests of one testbench and parameter set share one build, made once under
   a lock (the engine, acqv, top, trk and trkpipe tests).
@@ -3462,6 +3462,19 @@ Most of the time is C++ compilation, which is kept down in five ways:
   unoptimized C++ (``VL_SHORT_FLAGS``), which cut the lock_unit build from 54
   to 31 CPU seconds. Longer simulations keep ``-O1``, because unoptimized
   code runs about ten times slower (coh_unit simulated for 42 s instead of 4).
+* In a short build the fast and the slow code compile with the same flags,
+  so Verilator's two precompiled headers are the same file. The unit builds
+  of ``VL_UNIT_SHORT_FLAGS`` (``dv/tests/mk/unit.mk``) therefore copy the
+  fast header to the slow one (``dv/tb/common/verilated_one_pch.mk``) instead
+  of compiling it, which saves 7 to 9 CPU-seconds in host_unit, lock_unit,
+  handover_unit and disc_unit. GCC uses the copy (``-H`` marks it valid). The
+  copy is byte for byte the cached header, so mutant copies still hit the
+  cache. loop_unit has the same flags but Verilator compiles it as one file
+  without a header, so nothing changes there.
+* corr_unit, coh_unit and meas_unit simulate for a few seconds and compile
+  the design's logic at ``-Og`` (``VL_UNIT_OG_FLAGS``). GCC spends less time
+  on it than at ``-O1`` and the simulations run only a little slower, with
+  the same printed results (table below).
 * The top-level builds split their C++ into files and functions of at
   most 10,000 statements, after each scenario got its own initial block
   (see the top-level results). Splitting alone had not helped, because one
@@ -3473,6 +3486,32 @@ Most of the time is C++ compilation, which is kept down in five ways:
   the suite's build. Ungrouped, a second small build with two jobs in
   another folder found all 62 objects in the cache and took 56 CPU-seconds
   with Verilator's own run, against 714 from a cold cache.
+
+We measured the header copy and the ``-Og`` builds with ``make test-NAME
+JOBS=2``, old and new tree side by side, each from an empty build folder and
+compiler cache. The machine was shared and loaded four to six times over, so
+the CPU seconds (user and system of the make target) run high, and repeated
+runs of one build differed by 5 to 15 %.
+Simulation is the CPU time of Verilator's own report (for meas_unit the sum
+of its three runs).
+
+============= ================ ================ =====================
+Test          Before (CPU-s)   After (CPU-s)    Simulation (CPU-s)
+============= ================ ================ =====================
+host_unit     98.3             89.9             4.9 and 4.8
+lock_unit     89.9             78.9             1.7 and 1.9
+handover_unit 61.6             58.1             15.5 and 15.8
+disc_unit     49.3             43.4             4.0 and 4.3
+coh_unit      78.1             71.5             2.6 and 2.9
+corr_unit     146.6            120.8            13.6 and 15.9
+meas_unit     165.2            138.6            9.6 and 11.0
+============= ================ ================ =====================
+
+The Verilator runtime (about 20 CPU-seconds of each figure) is compiled once
+per flag set in ``make test``, so the saving in CI is the difference of the
+two columns, not their ratio. The engine build keeps ``-O1``, because its
+15 cases run the same binary (engine_random alone simulated for 25
+CPU-seconds), and ``-Og`` was not measured there.
 
 The small top-level build and ``top_e2e_short`` are the longest path of
 ``make test``. They keep normal priority (``SUITE_CRITICAL``) and every
