@@ -3467,7 +3467,7 @@ Most of the time is C++ compilation, which is kept down in these ways:
   of ``VL_UNIT_SHORT_FLAGS`` (``dv/tests/mk/unit.mk``) therefore copy the
   fast header to the slow one (``dv/tb/common/verilated_one_pch.mk``) instead
   of compiling it, which saves 7 to 9 CPU-seconds in host_unit, lock_unit,
-  handover_unit and disc_unit. GCC uses the copy (``-H`` marks it valid). The
+  handover_unit, disc_unit and formal_sim. GCC uses the copy (``-H`` marks it valid). The
   copy is byte for byte the cached header, so mutant copies still hit the
   cache. loop_unit has the same flags but Verilator compiles it as one file
   without a header, so nothing changes there.
@@ -3502,6 +3502,7 @@ host_unit     98.3             89.9             4.9 and 4.8
 lock_unit     89.9             78.9             1.7 and 1.9
 handover_unit 61.6             58.1             15.5 and 15.8
 disc_unit     49.3             43.4             4.0 and 4.3
+formal_sim    60.5             52.5             12.6 and 12.7
 coh_unit      78.1             71.5             2.6 and 2.9
 corr_unit     146.6            120.8            13.6 and 15.9
 meas_unit     165.2            138.6            9.6 and 11.0
@@ -3511,7 +3512,11 @@ The Verilator runtime (about 20 CPU-seconds of each figure) is compiled once
 per flag set in ``make test``, so the saving in CI is the difference of the
 two columns, not their ratio. The engine build keeps ``-O1``, because its
 15 cases run the same binary (engine_random alone simulated for 25
-CPU-seconds), and ``-Og`` was not measured there.
+CPU-seconds), and ``-Og`` was not measured there. handover_unit simulates
+for 15 CPU-seconds at ``-O0``, so we built it at ``-Og`` too, side by side
+with the short flags: 58.2 against 56.4 CPU-seconds (simulation 2.1 against
+15.4). The build grew by as much as the simulation saved, so it keeps the
+short flags.
 
 The small top-level build and ``top_e2e_short`` are the longest path of
 ``make test``. They keep normal priority (``SUITE_CRITICAL``) and every
