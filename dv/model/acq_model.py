@@ -173,13 +173,12 @@ def band_limit_taps(bandwidth_hz=16.0e6, taps=BAND_TAPS, beta=8.0):
     return taps_out / taps_out.sum()
 
 
-def signal_code(signal, ticks, noise_sigma, replica):
-    """Amplitude times code of one signal at these ticks. With code_doppler the code runs at
-    (1 + f / L1) times the nominal rate and is on quarter_offset's position at tick ref. The
-    code's quarter-chip phase at tick ref is acc_ref / 2^32 (the decimator accumulator there, so
-    that the code's quarter chips line up with the decimated samples), ref times the nominal
-    step unless given."""
-    power = 10.0 ** (signal["cn0"] / 10.0) * 2.0 * noise_sigma**2 / TICK_RATE
+def code_quarters(signal, ticks):
+    """Quarter chips the code of one signal has moved at these ticks, before its quarter_offset.
+    With code_doppler the code runs at (1 + f / L1) times the nominal rate. The code's
+    quarter-chip phase at tick ref is acc_ref / 2^32 (the decimator accumulator there, so that
+    the code's quarter chips line up with the decimated samples), ref times the nominal step
+    unless given."""
     ref = signal.get("ref", 0)
     acc = signal.get("acc_ref", ref * DECIM_INC) + (ticks - ref) * DECIM_INC
     whole = acc >> 32
@@ -188,8 +187,19 @@ def signal_code(signal, ticks, noise_sigma, replica):
         fraction = (acc & MASK32) / 2.0**32
         drift = (ticks - signal.get("ref", 0)).astype(np.float64) * (DECIM_INC / 2.0**32) * hertz / L1_HZ
         whole = whole + np.floor(fraction + drift + signal.get("sub_quarter", 0.0)).astype(np.int64)
-    position = (signal["quarter_offset"] + whole) % QUARTERS
-    return math.sqrt(power) * replica[position]
+    return whole
+
+
+def signal_amplitude(signal, noise_sigma):
+    """Code amplitude of a signal of this C/N0 in complex noise of noise_sigma per component."""
+    power = 10.0 ** (signal["cn0"] / 10.0) * 2.0 * noise_sigma**2 / TICK_RATE
+    return math.sqrt(power)
+
+
+def signal_code(signal, ticks, noise_sigma, replica):
+    """Amplitude times code of one signal at these ticks, on quarter_offset's position at tick ref."""
+    position = (signal["quarter_offset"] + code_quarters(signal, ticks)) % QUARTERS
+    return signal_amplitude(signal, noise_sigma) * replica[position]
 
 
 def signal_part(signal, ticks, noise_sigma, replica):
@@ -226,10 +236,11 @@ def generate_stream(rng, num_ticks, noise_sigma, signals=(), code_bits=None, tap
         ticks = np.arange(first, first + chunk, dtype=np.int64)
         value = rng.normal(0.0, sigma_in, len(ticks)) + 1j * rng.normal(0.0, sigma_in, len(ticks))
         for signal in signals:
-            window = (ticks >= signal.get("first", 0)) & (ticks < signal.get("last", 1 << 62))
-            if not window.any():
-                continue
-            value[window] += signal_part(signal, ticks[window], sigma_in, replica)
+            # ticks counts up from first, so a signal's window is one slice of it
+            low = min(max(signal.get("first", 0) - first, 0), chunk)
+            high = min(max(signal.get("last", 1 << 62) - first, low), chunk)
+            if high > low:
+                value[low:high] += signal_part(signal, ticks[low:high], sigma_in, replica)
         if taps is not None:
             # Filter delay of history / 2 ticks is taken out, so tick n stays tick n
             joined = np.concatenate((tail, value))
@@ -273,8 +284,8 @@ def replica_steps(step, count, fraction=1 << 31):
 
 
 def wipe(value):
-    """Wiped sample rounded to the lane width."""
-    return np.clip(np.floor((value + (1 << (WIPE_SHIFT - 1))) / (1 << WIPE_SHIFT)), -WIPE_MAX, WIPE_MAX)
+    """Wiped sample (integers) rounded to the lane width."""
+    return np.clip((value + (1 << (WIPE_SHIFT - 1))) >> WIPE_SHIFT, -WIPE_MAX, WIPE_MAX)
 
 
 def time_offset(tick, count):
@@ -320,12 +331,14 @@ class Dwell:
 class AcqModel:
     def __init__(self, lanes, code_bits, params, delay, stream):
         self.lanes = lanes
-        self.replica = replica_table(code_bits).astype(np.float64)
+        self.replica = replica_table(code_bits).astype(np.float32)
+        # Row l is the replica delayed by 2 l quarter chips, the offset of lane l
+        self.lane_replica = np.stack([np.roll(self.replica, 2 * lane) for lane in range(lanes)])
         self.params = list(params)
         self.delay = delay
         self.stream = stream
-        self.cos = np.array(COS_TABLE, dtype=np.float64)
-        self.sin = np.array(SIN_TABLE, dtype=np.float64)
+        self.cos = np.array(COS_TABLE, dtype=np.int32)
+        self.sin = np.array(SIN_TABLE, dtype=np.int32)
 
     # Parameters
     def shift(self, ms):
@@ -354,7 +367,7 @@ class AcqModel:
             steps = np.arange(total, dtype=np.int64)
             rates = np.array(slot_rates(centre, delta), dtype=np.int64)
             index = ((steps[None, :] * rates[:, None]) & MASK32) >> 27
-            self._carrier_cache[key] = (self.cos[index].astype(np.float32), self.sin[index].astype(np.float32))
+            self._carrier_cache[key] = (self.cos[index], self.sin[index])
         return self._carrier_cache[key]
 
     def correlate(self, dwell, offset):
@@ -363,31 +376,33 @@ class AcqModel:
         length = SAMPLES_PER_MS * dwell.ms
         total = dwell.rounds * length + 2 * (lanes - 1)
         first = dwell.start_index
-        # Every partial sum is an integer below 2^24 in magnitude (at most 31 per sample over
-        # 16,368 samples), so float32 arithmetic is exact here
-        samples_i = self.stream.i[first:first + total].astype(np.float32)
-        samples_q = self.stream.q[first:first + total].astype(np.float32)
+        samples_i = self.stream.i[first:first + total].astype(np.int32)
+        samples_q = self.stream.q[first:first + total].astype(np.int32)
         if len(samples_i) < total:
             raise ValueError("sample stream too short for the dwell")
-        # Lane l meets replica quarter 2 (h0 - l) + O + S0 + K + k(m) at dwell sample m
+        # Lane l meets replica quarter 2 (h0 - l) + O + S0 + K + k(m) at dwell sample m, which is
+        # quarter(2 l + m) - 2 l for quarter(n) = 2 h0 + O + S0 + n + k(n)
         extra = replica_steps(code_step(dwell.code_offset()), total, dwell.fraction)
         base = 2 * dwell.h0 + offset + dwell.start_count + dwell.drift
+        quarter = (base + np.arange(total) + extra) % QUARTERS
         cos, sin = self.carrier(dwell.centre, dwell.delta, total)
-        wiped = wipe(np.vstack((samples_i[None, :] * cos + samples_q[None, :] * sin,
-                                samples_q[None, :] * cos - samples_i[None, :] * sin))).astype(np.float32)
+        wiped = wipe(np.vstack((samples_i * cos + samples_q * sin, samples_q * cos - samples_i * sin)))
+        wiped = wiped.astype(np.float32)
+
+        # One round of every lane is one product: row l of band holds the lane's replica from
+        # column 2 l, zero elsewhere. Every partial sum is an integer below 2^24 in magnitude (at
+        # most 31 per sample over 16,368 samples), so float32 arithmetic is exact here.
+        span = length + 2 * (lanes - 1)
+        columns = np.arange(span)[None, :]
+        lane_first = 2 * np.arange(lanes)[:, None]
+        inside = ((columns >= lane_first) & (columns < lane_first + length)).astype(np.float32)
         values = np.zeros((lanes, 16), dtype=np.int64)
-        steps = np.arange(length)
         for rnd in range(dwell.rounds):
-            sums = np.empty((lanes, 32), dtype=np.float32)
-            for lane in range(lanes):
-                first_sample = 2 * lane + rnd * length
-                positions = (base + rnd * length + steps + extra[first_sample:first_sample + length]) % QUARTERS
-                rep = self.replica[positions].astype(np.float32)
-                sums[lane] = wiped[:, first_sample:first_sample + length] @ rep
-            sum_i = sums[:, :16]
-            sum_q = sums[:, 16:]
-            sum_i = np.rint(sum_i).astype(np.int64)
-            sum_q = np.rint(sum_q).astype(np.int64)
+            origin = rnd * length
+            band = np.take(self.lane_replica, quarter[origin:origin + span], axis=1) * inside
+            sums = band @ wiped[:, origin:origin + span].T
+            sum_i = np.rint(sums[:, :16]).astype(np.int64)
+            sum_q = np.rint(sums[:, 16:]).astype(np.int64)
             power = sum_i * sum_i + sum_q * sum_q
             if dwell.shift:
                 scaled = (power + (1 << (dwell.shift - 1))) >> dwell.shift

@@ -2,6 +2,7 @@
 """Acquisition test cases: writes a case for tb_acqv and checks its log against the model."""
 
 import argparse
+import functools
 import math
 import os
 import sys
@@ -90,9 +91,8 @@ class Case:
         stream = self.stream(ticks)
         np.savez(os.path.join(folder, "stream.npz"), close=stream.close, width=stream.width, i=stream.i,
                  q=stream.q)
-        with open(os.path.join(folder, "samples.hex"), "w") as out:
-            for tick, i, q in zip(stream.strobe, stream.i, stream.q):
-                out.write(f"{int(tick):08x} {int(i) & 0xFF:02x} {int(q) & 0xFF:02x}\n")
+        with open(os.path.join(folder, "samples.hex"), "wb") as out:
+            out.write(hex_lines(stream.strobe, stream.i, stream.q))
         header = [f"param {index} {value:x}" for index, value in enumerate(self.params)]
         # Other code-RAM readers request in 40 % of their cycles, and cmd_ready is random
         header += ["load 40", "cmdready 40", "until 500"]
@@ -107,6 +107,27 @@ class Case:
         place(self.signals, probe, am.decimator_phase(ticks, self.schedule))
         return am.generate_stream(np.random.default_rng(self.rng.integers(1 << 62)), ticks, NOISE_SIGMA,
                                   self.signals, self.code, self.taps, self.schedule)
+
+
+def hex_digits(values, digits):
+    """Lower-case hex text of unsigned values, one row of ASCII codes per value."""
+    shifts = 4 * np.arange(digits - 1, -1, -1, dtype=np.int64)
+    nibbles = (np.asarray(values, dtype=np.int64)[:, None] >> shifts) & 0xF
+    return np.frombuffer(b"0123456789abcdef", dtype=np.uint8)[nibbles]
+
+
+def hex_lines(ticks, samples_i, samples_q):
+    """samples.hex text: strobe tick in eight digits, then I and Q as bytes, one sample a line."""
+    ticks = np.asarray(ticks, dtype=np.int64)
+    if len(ticks) and (ticks.min() < 0 or ticks.max() >> 32):
+        raise ValueError("strobe tick outside eight hex digits")
+    rows = np.empty((len(ticks), 15), dtype=np.uint8)
+    rows[:, 0:8] = hex_digits(ticks, 8)
+    rows[:, 9:11] = hex_digits(np.asarray(samples_i, dtype=np.int64) & 0xFF, 2)
+    rows[:, 12:14] = hex_digits(np.asarray(samples_q, dtype=np.int64) & 0xFF, 2)
+    rows[:, [8, 11]] = ord(" ")
+    rows[:, 14] = ord("\n")
+    return rows.tobytes()
 
 
 def snap_index(stream, tick):
@@ -822,6 +843,31 @@ def test_code_loss_db(code, taps):
     return -10.0 * math.log10(np.dot(wave, filtered) / len(wave))
 
 
+# Trials of one centre share their carriers and code positions, whatever their C/N0 and seed, so
+# the last few are kept
+@functools.lru_cache(maxsize=16)
+def trial_carrier(doppler, half, total):
+    tick = np.arange(-half, total + half, dtype=np.int64)
+    cycles = np.mod(tick.astype(np.float64) * doppler / 2.0**32, 1.0)
+    return np.exp(2j * np.pi * cycles).astype(np.complex64)
+
+
+def trial_code_quarters(signal, half, total):
+    key = (signal.get("ref", 0), signal.get("acc_ref"), bool(signal.get("code_doppler")),
+           signal["doppler"] if signal.get("code_doppler") else None, signal.get("sub_quarter", 0.0))
+    return cached_code_quarters(key, half, total)
+
+
+@functools.lru_cache(maxsize=16)
+def cached_code_quarters(key, half, total):
+    ref, acc_ref, code_doppler, doppler, sub_quarter = key
+    signal = {"ref": ref, "code_doppler": code_doppler, "doppler": doppler, "sub_quarter": sub_quarter}
+    if acc_ref is not None:
+        signal["acc_ref"] = acc_ref
+    quarters = am.code_quarters(signal, np.arange(-half, total + half, dtype=np.int64))
+    return (quarters % am.QUARTERS).astype(np.int32)
+
+
 def model_dwell_values(lanes, code, ms, rounds, centre_code, centre, signals, dwells, seed, taps, shift,
                        nominal=False):
     """Map values of aided dwells run by the model alone on fresh streams, each with fresh noise
@@ -855,10 +901,13 @@ def model_dwell_values(lanes, code, ms, rounds, centre_code, centre, signals, dw
         members.setdefault(signal["doppler"], []).append(number)
     groups = []
     for doppler, numbers in members.items():
-        codes = np.array([am.signal_code(signals[number], tick, sigma_in, replica)
-                          for number in numbers], dtype=np.float32)
-        cycles = np.mod(tick.astype(np.float64) * doppler / 2.0**32, 1.0)
-        groups.append((numbers, codes, np.exp(2j * np.pi * cycles).astype(np.complex64)))
+        # Held as complex64, the type the product below works in, to avoid a cast on every dwell
+        codes = np.empty((len(numbers), len(tick)), dtype=np.complex64)
+        for row, number in enumerate(numbers):
+            signal = signals[number]
+            position = (signal["quarter_offset"] + trial_code_quarters(signal, half, total)) % am.QUARTERS
+            codes[row] = am.signal_amplitude(signal, sigma_in) * replica[position]
+        groups.append((numbers, codes, trial_carrier(doppler, half, total)))
     params = [shift_word(SHIFTS), am.NOMINAL_CODE_RATE, 0, DELAY, 0, 0, 0, 0]
     params[0] = (params[0] & ~(0x3F << (8 * (ms - 1)))) | (shift << (8 * (ms - 1)))
     out = []
@@ -995,11 +1044,18 @@ def check_doppler(name, folder):
     print(f"  16 x 4 ms, fixed B {fixed} (cell Pfa {DOPPLER_PFA:g}), cell noise variance {noise:.1f} map units, "
           f"losses {loss:.3f} dB (quantization, carrier table, wiped samples, decimator); each satellite on its "
           "cell at the first sample, with its code Doppler")
-    for number, (cn0, centre_hz) in enumerate([(c, f) for c in DOPPLER_CN0 for f in DOPPLER_CENTRES]):
+    points = [(c, f) for c in DOPPLER_CN0 for f in DOPPLER_CENTRES]
+    # Run centre by centre, so that the trials of both C/N0 share one set of carriers and code
+    # positions; each point keeps its own seed
+    trials = {}
+    for number in sorted(range(len(points)), key=lambda number: DOPPLER_CENTRES.index(points[number][1])):
+        cn0, centre_hz = points[number]
         centre = hz(centre_hz)
         trial = trial_signals(case.lanes, DOPPLER_CODE, centre, am.STEP[4], cn0, code_doppler=True)
-        values = model_dwell_values(case.lanes, case.code, 4, rounds, DOPPLER_CODE, centre, trial,
-                                    DOPPLER_MODEL_DWELLS[cn0], 300 + number, None, shift)[:, cells]
+        trials[number] = model_dwell_values(case.lanes, case.code, 4, rounds, DOPPLER_CODE, centre, trial,
+                                            DOPPLER_MODEL_DWELLS[cn0], 300 + number, None, shift)[:, cells]
+    for number, (cn0, centre_hz) in enumerate(points):
+        values = trials[number]
         rate = float(np.mean(values > fixed))
         count = values.size
         # Normal interval, or the rule of three when no trial or every trial crossed
