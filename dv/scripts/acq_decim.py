@@ -34,15 +34,27 @@ def plan():
     return samples_i, samples_q, [(0, am.NOMINAL_CODE_RATE)] + schedule
 
 
+def hex_digits(values, digits):
+    """Lower-case hex text of unsigned values below 16^digits, one row of ASCII codes per value."""
+    shifts = 4 * np.arange(digits - 1, -1, -1, dtype=np.int64)
+    nibbles = (np.asarray(values, dtype=np.int64)[:, None] >> shifts) & 0xF
+    return np.frombuffer(b"0123456789abcdef", dtype=np.uint8)[nibbles]
+
+
 def gen(folder):
     samples_i, samples_q, schedule = plan()
     rates = np.zeros(TICKS, dtype=np.int64)
     for tick, rate in schedule:
         rates[tick:] = rate
     os.makedirs(folder, exist_ok=True)
-    with open(os.path.join(folder, "samples.hex"), "w") as out:
-        for i, q, rate in zip(samples_i, samples_q, rates):
-            out.write(f"{((int(i) & 15) << 4) | (int(q) & 15):03x} {int(rate):08x}\n")
+    # One line per sample, the I/Q byte in three hex digits and the code-rate word in eight
+    rows = np.empty((TICKS, 13), dtype=np.uint8)
+    rows[:, 0:3] = hex_digits(((samples_i & 15) << 4) | (samples_q & 15), 3)
+    rows[:, 3] = ord(" ")
+    rows[:, 4:12] = hex_digits(rates, 8)
+    rows[:, 12] = ord("\n")
+    with open(os.path.join(folder, "samples.hex"), "wb") as out:
+        out.write(rows.tobytes())
 
 
 def check(folder):
