@@ -3,6 +3,7 @@ slot NCOs, BOC(1,1) replica, coherent rounds, power scaling, noncoherent map, CF
 decisions, verification, result and load command. Also the E1 decimator, the decimated-sample
 generator used by the acquisition tests and the noise statistics of a cell."""
 
+import functools
 import math
 
 import numpy as np
@@ -135,7 +136,7 @@ class Stream:
         self.i = i
         self.q = q
 
-    @property
+    @functools.cached_property
     def strobe(self):
         return self.close + 20
 
@@ -196,20 +197,31 @@ def signal_amplitude(signal, noise_sigma):
     return math.sqrt(power)
 
 
-def signal_code(signal, ticks, noise_sigma, replica):
-    """Amplitude times code of one signal at these ticks, on quarter_offset's position at tick ref."""
-    position = (signal["quarter_offset"] + code_quarters(signal, ticks)) % QUARTERS
+def code_key(signal):
+    """The fields code_quarters reads: signals with equal keys share their code's motion."""
+    code_doppler = bool(signal.get("code_doppler"))
+    return (signal.get("ref", 0), signal.get("acc_ref"), code_doppler, signal["doppler"] if code_doppler else None,
+            signal.get("sub_quarter", 0.0))
+
+
+def signal_code(signal, ticks, noise_sigma, replica, quarters=None):
+    """Amplitude times code of one signal at these ticks, on quarter_offset's position at tick ref.
+    quarters, when given, is code_quarters of these ticks for a signal of the same code_key."""
+    if quarters is None:
+        quarters = code_quarters(signal, ticks)
+    position = (signal["quarter_offset"] + quarters) % QUARTERS
     return signal_amplitude(signal, noise_sigma) * replica[position]
 
 
-def signal_part(signal, ticks, noise_sigma, replica):
+def signal_part(signal, ticks, noise_sigma, replica, quarters=None):
     """Complex baseband of one signal at these ticks: its code times its carrier."""
     phase = signal.get("phase", 0.0)
     if "phases" in signal:
         bounds, values = signal["phases"]
         phase = np.asarray(values)[np.searchsorted(bounds, ticks, side="right") - 1]
     cycles = phase + (ticks.astype(np.float64) * signal["doppler"]) / 2.0**32
-    return signal_code(signal, ticks, noise_sigma, replica) * np.exp(2j * np.pi * np.mod(cycles, 1.0))
+    code = signal_code(signal, ticks, noise_sigma, replica, quarters)
+    return code * np.exp(2j * np.pi * np.mod(cycles, 1.0))
 
 
 def generate_stream(rng, num_ticks, noise_sigma, signals=(), code_bits=None, taps=None, schedule=None):
@@ -235,12 +247,17 @@ def generate_stream(rng, num_ticks, noise_sigma, signals=(), code_bits=None, tap
     for first in range(0, total + history // 2, chunk):
         ticks = np.arange(first, first + chunk, dtype=np.int64)
         value = rng.normal(0.0, sigma_in, len(ticks)) + 1j * rng.normal(0.0, sigma_in, len(ticks))
+        # ticks counts up from first, so a signal's window is one slice of it. Signals with one
+        # window and code_key move their codes alike, and that is formed once.
+        shared = {}
         for signal in signals:
-            # ticks counts up from first, so a signal's window is one slice of it
             low = min(max(signal.get("first", 0) - first, 0), chunk)
             high = min(max(signal.get("last", 1 << 62) - first, low), chunk)
             if high > low:
-                value[low:high] += signal_part(signal, ticks[low:high], sigma_in, replica)
+                key = (low, high) + code_key(signal)
+                if key not in shared:
+                    shared[key] = code_quarters(signal, ticks[low:high])
+                value[low:high] += signal_part(signal, ticks[low:high], sigma_in, replica, shared[key])
         if taps is not None:
             # Filter delay of history / 2 ticks is taken out, so tick n stays tick n
             joined = np.concatenate((tail, value))

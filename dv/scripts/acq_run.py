@@ -173,11 +173,13 @@ def job_records(log):
     map_open = None
     last_done = None
     rate = None
+    # Results go to the oldest job without one, so the jobs with a result are always a prefix
+    done = 0
     for line in log.lines:
         if not line:
             continue
         kind = line[0]
-        pending = [job for job in jobs if job["result"] is None]
+        oldest = jobs[done] if done < len(jobs) else None
         if kind == "ACC":
             jobs.append({"id": int(line[5]), "source": line[1], "accept_cycle": int(line[2]),
                          "accept_tick": int(line[3]),
@@ -187,20 +189,21 @@ def job_records(log):
             refused.append({"id": int(line[5]), "cycle": int(line[2])})
         elif kind == "DR":
             rate = int(line[4], 16)
-        elif kind == "SNAP" and pending:
-            pending[0].setdefault("snap", int(line[3]))
-        elif kind == "S0" and pending:
-            pending[0]["s0"].append((int(line[3]), int(line[4])))
-            pending[0].setdefault("rate", rate)
+        elif kind == "SNAP" and oldest is not None:
+            oldest.setdefault("snap", int(line[3]))
+        elif kind == "S0" and oldest is not None:
+            oldest["s0"].append((int(line[3]), int(line[4])))
+            oldest.setdefault("rate", rate)
         elif kind == "RES":
             result = am.unpack_result(int(line[4], 16))
-            if not pending:
+            if oldest is None:
                 order_errors.append(f"result id {result['id']} with no job waiting")
                 continue
-            target = pending[0]
+            target = oldest
             if target["id"] != result["id"]:
                 order_errors.append(f"result id {result['id']} while job {target['id']} was first in order")
             target["result"] = result
+            done += 1
             target["result_cycle"] = int(line[1])
             target["result_tick"] = int(line[2])
             target["result_samples"] = int(line[3])
@@ -853,9 +856,7 @@ def trial_carrier(doppler, half, total):
 
 
 def trial_code_quarters(signal, half, total):
-    key = (signal.get("ref", 0), signal.get("acc_ref"), bool(signal.get("code_doppler")),
-           signal["doppler"] if signal.get("code_doppler") else None, signal.get("sub_quarter", 0.0))
-    return cached_code_quarters(key, half, total)
+    return cached_code_quarters(am.code_key(signal), half, total)
 
 
 @functools.lru_cache(maxsize=16)
