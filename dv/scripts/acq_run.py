@@ -911,6 +911,7 @@ def model_dwell_values(lanes, code, ms, rounds, centre_code, centre, signals, dw
         groups.append((numbers, codes, trial_carrier(doppler, half, total)))
     params = [shift_word(SHIFTS), am.NOMINAL_CODE_RATE, 0, DELAY, 0, 0, 0, 0]
     params[0] = (params[0] & ~(0x3F << (8 * (ms - 1)))) | (shift << (8 * (ms - 1)))
+    model = am.AcqModel(lanes, code, params, DELAY, None)
     out = []
     for _ in range(dwells):
         phases = np.exp(2j * np.pi * rng.random(len(signals)))
@@ -921,9 +922,8 @@ def model_dwell_values(lanes, code, ms, rounds, centre_code, centre, signals, dw
             value = np.convolve(value, taps, mode="valid")
         sample_i = np.clip(np.rint(value.real), -7, 7)
         sample_q = np.clip(np.rint(value.imag), -7, 7)
-        stream = am.Stream(close, width, np.add.reduceat(sample_i, starts).astype(np.int64),
-                           np.add.reduceat(sample_q, starts).astype(np.int64))
-        model = am.AcqModel(lanes, code, params, DELAY, stream)
+        model.stream = am.Stream(close, width, np.add.reduceat(sample_i, starts).astype(np.int64),
+                                 np.add.reduceat(sample_q, starts).astype(np.int64))
         dwell = am.Dwell("aided", (centre_code + lanes // 2) % am.HALF_CHIPS, centre, step, ms, rounds, shift,
                          first, first)
         if nominal:
