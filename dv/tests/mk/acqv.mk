@@ -44,7 +44,8 @@ test-acqv_detect: $(ACQV_BUILD)/small/Vtb_acqv
 test-acqv_aided: $(ACQV_BUILD)/small/Vtb_acqv
 	$(call acqv_case,small,aided)
 
-# Four dwells of 64 ms on the RTL and the detection statistics on the model, about 3 CPU-minutes
+# Four dwells of 64 ms on the RTL and the detection statistics on the model, about 4 CPU-minutes,
+# nearly half of them the simulation
 test-acqv_doppler: $(ACQV_BUILD)/small/Vtb_acqv
 	$(call acqv_case,small,doppler)
 
