@@ -1047,7 +1047,7 @@ def check_doppler(name, folder):
           "cell at the first sample, with its code Doppler")
     points = [(c, f) for c in DOPPLER_CN0 for f in DOPPLER_CENTRES]
     # Run centre by centre, so that the trials of both C/N0 share one set of carriers and code
-    # positions; each point keeps its own seed
+    # positions. Each point keeps its own seed.
     trials = {}
     for number in sorted(range(len(points)), key=lambda number: DOPPLER_CENTRES.index(points[number][1])):
         cn0, centre_hz = points[number]

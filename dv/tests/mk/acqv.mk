@@ -5,7 +5,10 @@ TESTS += acqv_map acqv_map_full acqv_false_alarm acqv_detect acqv_aided acqv_dop
 ACQV_BUILD := $(BUILD)/acqv
 ACQV_SRC := rtl/pkg/kg_pkg.sv $(shell grep -hv kg_pkg.sv rtl/common/kg_common.f rtl/code/kg_code.f rtl/acq/kg_acq.f) \
 	dv/tb/acqv/tb_acqv.sv
-ACQV_RUN := python3 dv/scripts/acq_run.py
+# glibc keeps freed arrays in the heap up to 1 GB instead of mapping them afresh. The model
+# trials free arrays of tens of MB on every dwell, and their page faults cost acqv_doppler
+# about a tenth of its CPU time.
+ACQV_RUN := MALLOC_MMAP_THRESHOLD_=33554432 MALLOC_TRIM_THRESHOLD_=1073741824 python3 dv/scripts/acq_run.py
 
 # Four tests share each build, so the build runs under a lock
 $(ACQV_BUILD)/small/Vtb_acqv: $(ACQV_SRC)
