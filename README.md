@@ -186,7 +186,7 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Top-level build, small configuration, design at -O1, Verilator's slow code and the testbench coroutines at -O0, four jobs, no compiler cache, machine loaded about four times over | C++ step 297 CPU-s against 655 with every file at -O1, on the same generated files, plus about 60 for Verilator's own run. The whole target through ccache from an empty cache: 385 CPU-s (62 Verilator's), all 65 compiles cacheable | `make build/top/small/Vtb_top` |
 | Top-level build, shipped configuration, same settings and machine | 797 CPU-s, 126 of them Verilator's own run; the test after it 82 CPU-s | `make build/top/shipped/Vtb_top`, `make test-top_smoke_shipped` |
 | `top_e2e_short` first 2,000,000 cycles, builds with the coroutines at -O1 and at -O0 run side by side twice, same machine | 78.4 and 85.7 CPU-s against 82.9 and 92.1 (6.6 % more with the coroutines at -O0); the whole run not measured again | `make build/top/small/Vtb_top`, its binary with `+max_cycles=2000000` |
-| Acquisition verification tests before and after the faster model scripts, old and new run side by side, machine loaded about five times over (simulation from Verilator's own line) | `acqv_doppler` 341 and 228 CPU-s (simulation 109 and 113), `acqv_detect` 60 and 47 (14 and 18), `acqv_false_alarm` 101 and 98 (91 and 91), `acqv_map` 91 and 89 (77 and 81), `acqv_aided` 17 and 21 (14 and 18), these three timed on the first of the script changes. The scripts alone on the same case folders: `acqv_doppler` check 223 and 126 CPU-s (before the heap setting), `acqv_detect` generation 25 and 12, check 21 and 18. Printed results, sample files, streams and testbench logs equal byte for byte | `make test-acqv_doppler`, `make test-acqv_detect`, `make test-acqv_false_alarm`, `make test-acqv_map`, `make test-acqv_aided` |
+| Acquisition verification tests before and after the faster model scripts, old and new run side by side, machine loaded about five times over (simulation from Verilator's own line) | `acqv_doppler` 341 and 228 CPU-s (simulation 109 and 113), `acqv_detect` 60 and 47 (14 and 18), `acqv_false_alarm` 101 and 98 (91 and 91), `acqv_map` 91 and 89 (77 and 81), `acqv_aided` 17 and 21 (14 and 18), these three timed on the first of the script changes. The scripts alone on the same case folders: `acqv_doppler` check 223 and 117 CPU-s (peak memory 1.6 GB, at least 1.1 GB before), `acqv_detect` generation 25 and 12, check 21 and 18. Printed results, sample files, streams and testbench logs equal byte for byte | `make test-acqv_doppler`, `make test-acqv_detect`, `make test-acqv_false_alarm`, `make test-acqv_map`, `make test-acqv_aided` |
 | `.ci/run` on eight cores, clean clone, empty HOME, cold compiler cache | lint 0.7, elab 1.8, tests 26.6 (86 tests, 81 pass and 5 known failures, 131 CPU-minutes, `top_e2e_short` the longest at 1,418 s of simulation, 4.8 CPU-seconds per millisecond of signal, after the small build), mutants 1.9 (40 rows, all killed, 13.8 CPU-minutes): 31.1 minutes wall and 148 CPU-minutes in all, over the 30 minutes and 100 CPU-minutes set for it (see Known issues). One top-level simulation of `make test-long` ran beside it at the lowest priority. The two-job run has not been made | `bash .ci/run` (per-stage times on its output) |
 
 Undetected slips in `make test-trk_slip_detect`: slips of the loop out of
