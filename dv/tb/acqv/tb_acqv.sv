@@ -478,6 +478,7 @@ module tb_acqv;
 
   initial begin
     int script_fd;
+    logic script_done;
     string op;
     logic [127:0] word;
     logic [127:0] word2;
@@ -503,13 +504,14 @@ module tb_acqv;
     end
     fetch_sample();
 
+    script_done = 1'b0;
     #1 rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
 
     forever begin
       count = $fscanf(script_fd, "%s", op);
-      if (count != 1) break;
+      if (count != 1 || script_done) break;
       case (op)
         "param": begin
           count = $fscanf(script_fd, "%d %h", number, value);
@@ -558,15 +560,22 @@ module tb_acqv;
           wait_results(number);
         end
         "map": read_map();
-        "end": finish_run();
+        "end": begin
+          script_done = 1'b1;
+          finish_run();
+        end
         default: begin
           log_error({"unknown script operation ", op});
           finish_run();
         end
       endcase
     end
-    log_error("script ended without an end operation");
-    finish_run();
+    // $finish ends the run only at the end of the time step, so the loop
+    // must stop by itself after the end operation
+    if (!script_done) begin
+      log_error("script ended without an end operation");
+      finish_run();
+    end
   end
 
 endmodule

@@ -597,11 +597,6 @@ Acquisition:
   (`make test-acqv_doppler`, for information).
 * The specification gives a host acquisition job no band field, so the
   refusal of an E5a job cannot be shown at the top level.
-* tb_acqv prints "script ended without an end operation" and a testbench
-  FAIL line on its standard output after every run, because the script loop
-  reads on after `end` has called `$finish` in the same time step. By then
-  tb.log is closed with `errors=0` and the checks read only tb.log, so no
-  result changes, but the line in sim.log is misleading.
 
 Front end:
 
