@@ -22,11 +22,20 @@ module kg_code_arb #(
 
   longint now;
   longint reserved[NumReq];
-  bit taken[longint];
   longint latency_count[Bound+1];
+
+  // Grant cycles held, indexed by cycle modulo Bound + 1. Every held cycle
+  // lies from now to now + Bound, so no two of them share an entry.
+  localparam int unsigned RingSize = Bound + 1;
+  bit taken[RingSize];
+
+  function automatic int unsigned ring_index(input longint cycle);
+    return int'(cycle % longint'(RingSize));
+  endfunction
 
   initial begin
     for (int latency = 0; latency <= int'(Bound); latency++) latency_count[latency] = 0;
+    for (int entry = 0; entry < int'(RingSize); entry++) taken[entry] = 1'b0;
   end
 
   // Latencies from 1 to Bound that were never drawn, for the testbench's check
@@ -39,15 +48,20 @@ module kg_code_arb #(
 
   // Grant cycle for a request raised now
   function automatic longint pick_cycle();
-    longint free_cycles[$];
+    longint free_cycles[Bound];
+    int free_count;
+    free_count = 0;
     for (longint offset = 1; offset <= longint'(Bound); offset++) begin
-      if (!taken.exists(now + offset)) free_cycles.push_back(now + offset);
+      if (!taken[ring_index(now+offset)]) begin
+        free_cycles[free_count] = now + offset;
+        free_count++;
+      end
     end
-    if (free_cycles.size() == 0) begin
+    if (free_count == 0) begin
       $error("random arbiter has no free grant cycle within %0d", Bound);
       return now + longint'(Bound);
     end
-    return free_cycles[$urandom_range(free_cycles.size()-1)];
+    return free_cycles[$urandom_range(free_count-1)];
   endfunction
 
   always @(posedge clk or negedge rst_n) begin
@@ -57,17 +71,17 @@ module kg_code_arb #(
       grant_valid <= 1'b0;
       grant_id <= '0;
       for (int id = 0; id < NumReq; id++) reserved[id] <= -1;
-      taken.delete();
+      for (int entry = 0; entry < int'(RingSize); entry++) taken[entry] = 1'b0;
     end else begin
       logic [NumReq-1:0] next_grant;
       next_grant = '0;
-      taken.delete(now);
+      taken[ring_index(now)] = 1'b0;
       for (int id = 0; id < NumReq; id++) begin
         longint slot;
         slot = reserved[id];
         if (req[id] && !grant[id] && slot < 0) begin
           slot = pick_cycle();
-          taken[slot] = 1'b1;
+          taken[ring_index(slot)] = 1'b1;
           latency_count[slot-now]++;
         end
         if (slot == now + 1) begin
