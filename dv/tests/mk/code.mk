@@ -20,8 +20,10 @@ test-code_mem:
 	grep -q "^PASS tb_code_mem" $(CODE_BUILD)/mem/run.log
 	grep -q "^PASS tb_code_mem" $(CODE_BUILD)/mem_small/run.log
 
+# The random arbiter draws for every requester in every cycle, so this build
+# keeps optimized C++ even though its simulation is short once optimized
 test-code_mem_random:
-	$(VERILATOR) $(VL_SHORT_FLAGS) $(VL_UNGROUPED) --top-module tb_code_mem --Mdir $(CODE_BUILD)/mem_random \
+	$(VERILATOR) $(VL_TEST_FLAGS) $(VL_UNGROUPED) --top-module tb_code_mem --Mdir $(CODE_BUILD)/mem_random \
 		$(CODE_RTL_RANDOM) dv/tb/code/tb_code_mem.sv -o tb_code_mem
 	$(CODE_BUILD)/mem_random/tb_code_mem $(VL_RUN_FLAGS) | tee $(CODE_BUILD)/mem_random/run.log
 	grep -q "^PASS tb_code_mem" $(CODE_BUILD)/mem_random/run.log
