@@ -672,6 +672,21 @@ module tb_code_slot;
   // Sequence
   // ---------------------------------------------------------------------------
 
+  // Slot and reader inputs start here, in a block without timing controls.
+  // Logic that reads an input written by a sequence with waits is also
+  // evaluated in the active region at every clock edge, which cost about a
+  // fifth of the run when the sequence below set them.
+  initial begin
+    for (int id = 0; id < NumReaders; id++) flood_addr[id] = '0;
+    for (int id = 0; id < NumSecReaders; id++) flood_sec_addr[id] = '0;
+    for (int slot = 0; slot < NumSlots; slot++) begin
+      cfg[slot] = '0;
+      prep_chip[slot] = '0;
+      prep_sec[slot] = '0;
+      sec_index[slot] = '0;
+    end
+  end
+
   initial begin
     errors = 0;
     cycle = 0;
@@ -700,17 +715,9 @@ module tb_code_slot;
       loads_at_last[band] = 0;
       prep_cycles_max[band] = 0;
     end
-    for (int id = 0; id < NumReaders; id++) begin
-      is_slot_id[id] = 1'b0;
-      flood_addr[id] = '0;
-    end
-    for (int id = 0; id < NumSecReaders; id++) flood_sec_addr[id] = '0;
+    for (int id = 0; id < NumReaders; id++) is_slot_id[id] = 1'b0;
     for (int slot = 0; slot < NumSlots; slot++) begin
       is_slot_id[SlotIds[slot]] = 1'b1;
-      cfg[slot] = '0;
-      prep_chip[slot] = '0;
-      prep_sec[slot] = '0;
-      sec_index[slot] = '0;
       phase_acc[slot] = 0;
       phase_rate[slot] = 0;
       settling[slot] = 1'b0;
