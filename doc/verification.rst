@@ -3587,3 +3587,53 @@ bound by its CPU time rather than by its longest path (the small build,
 then about 20 minutes of ``top_e2e_short``), so a run of about 130 CPU-minutes
 takes about 65 minutes on two cores, inside the 120-minute limit. This is
 an estimate from the figures above, not a measurement.
+
+The unit testbenches that cost ``make test`` the most were profiled with
+``perf record`` on their simulation binaries. Three changes came of it,
+and every test they touch printed the same results before and after:
+
+* ``tb_code_slot`` cleared its slot and reader inputs in the sequence's
+  initial block, which waits on clock edges. Verilator then evaluates all
+  logic that reads such an input in the active region as well, at every
+  clock edge, and that evaluation took about a fifth of the run. The inputs
+  now start in an initial block without timing controls, and the generated
+  model has no active-region logic left. ``code_slot`` and
+  ``code_slot_random`` share the testbench, and so do their mutant rows.
+* The random code arbiter of ``code_mem_random`` and ``code_slot_random``
+  kept its reserved grant cycles in an associative array. They all lie in
+  the next 8G cycles, so a ring of 8G + 1 entries now holds them, and the
+  free cycles are listed in the same order for the same draw.
+* ``code_mem_random`` compiles with optimized C++ (``VL_TEST_FLAGS``),
+  because its arbiter draws for every requester in every cycle.
+
+Measured side by side on the loaded machine, each old and new run at the
+same time:
+
+================================================== ============= =============
+Run                                                Before        After
+================================================== ============= =============
+``make test-code_slot``, simulation, two pairs     39.7 and 40.6 28.4 and 28.6
+``make test-code_slot_random``, simulation         52.9          34.5
+``make test-code_mem_random``, no compiler cache   74.3          60.5
+``make test-code_mem_random``, simulation          31.4          3.6
+================================================== ============= =============
+
+The figures are CPU-seconds. The builds of ``code_slot`` and
+``code_slot_random`` did not change.
+
+A 40-second profile of ``fe_unit`` from the start of its run found no hot
+spot in its testbench. About a sixth of the samples are Verilator's
+assertion-control lookups for the design's concurrent assertions
+(``assertOnMask`` and ``assertCtlGet``) and an eighth the four notches.
+The rest is spread over functions in which Verilator merged the inlined
+design with the testbench's model, checker and driver, none above 8 %.
+Two changes were tried and not kept, because side by side they made no
+difference: waking the scenario only at the end of its long waits instead
+of at every falling edge (193 CPU-s against 190 for the simulation of
+``make test-fe_unit``), and
+compiling the design and Verilator's runtime at ``-O2`` (185 CPU-s, run
+three minutes later than that pair, with a build about 17 CPU-s dearer).
+The same wake change in ``tb_code_slot`` gave 40.2 against 40.2 CPU-s. The
+driver draws its random ADC codes in every cycle, strobed or not, and
+drawing them only for strobes would change every printed result, so it
+was left alone.
