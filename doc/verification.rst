@@ -3598,7 +3598,9 @@ and every test they touch printed the same results before and after:
   clock edge, and that evaluation took about a fifth of the run. The inputs
   now start in an initial block without timing controls, and the generated
   model has no active-region logic left. ``code_slot`` and
-  ``code_slot_random`` share the testbench, and so do their mutant rows.
+  ``code_slot_random`` share the testbench, and so do the five CI mutant
+  rows of ``code_slot`` (85, 87, 89, 91 and 96), which were run again on
+  it and are all killed (``mutants.py run 85 87 89 91 96``, 99 CPU-s).
 * The random code arbiter of ``code_mem_random`` and ``code_slot_random``
   kept its reserved grant cycles in an associative array. They all lie in
   the next 8G cycles, so a ring of 8G + 1 entries now holds them, and the
