@@ -12,7 +12,9 @@ build/mutants/ and runs its catching test there, MUTANT_JOBS rows at a time,
 each within MUTANT_TIMEOUT seconds of wall time (900 unless set).
 With --ci only the rows listed in dv/mutants/ci.txt run. A failing test kills
 the mutant; a build error or a wall-clock time-out is reported as such and is
-not a kill. Each row's wall and CPU seconds are printed with its outcome.
+not a kill. Each row's wall and CPU seconds are printed with its outcome,
+with the CPU seconds of its simulations and how many of its compiles the
+compiler cache served. The first row of each test runs before the others.
 Each outcome is also printed as its row ends, so that a run cut short still
 tells which rows to run again.
 relocate: moves each row's line number to the line that now holds its exact
@@ -165,9 +167,13 @@ def run_one(row):
         handle.writelines(lines)
 
     # The copy compiles through the tree's own compiler cache, so only the
-    # generated files that the changed line touches are compiled again
+    # generated files that the changed line touches are compiled again.
+    # ccache keys on the locale variables (LANG, LC_ALL and others), so the
+    # copies find the objects of make test only under its own environment.
     env = dict(os.environ)
     env.setdefault("CCACHE_DIR", os.path.join(ROOT, "build", "ccache"))
+    stats_path = os.path.join(copy, "ccache.log")
+    env["CCACHE_STATSLOG"] = stats_path
     log_path = os.path.join(copy, "mutant.log")
     time_path = os.path.join(copy, "mutant.time")
     command = (f"TIMEFORMAT='%R %U %S'; {{ time make -s test-{row['test']} BUILD=build "
@@ -196,6 +202,8 @@ def run_one(row):
         seconds = (wall, user + system)
     except (OSError, ValueError):
         seconds = None
+    if seconds:
+        seconds += (simulation_seconds(log), cache_counts(stats_path))
     if returncode == 0:
         return row, "survived", seconds
     compile_error = re.search(r"^%Error(-[A-Z0-9_]+)?: (?!.*(Assertion failed|\$fatal|\$stop|\$error))", log,
@@ -203,6 +211,33 @@ def run_one(row):
     if compile_error or re.search(r"\.(cpp|h):\d+:\d+: error", log):
         return row, "build error (not a kill)", seconds
     return row, "killed", seconds
+
+
+def simulation_seconds(log):
+    """CPU seconds of the simulations in a test's log, None without a report."""
+    seconds = None
+    for report in re.finditer(r"^- S i m u l a t i o n   R e p o r t.*\n(?:- .*\n)*?- Verilator: cpu ([0-9.]+) s",
+                              log, re.MULTILINE):
+        seconds = (seconds or 0.0) + float(report.group(1))
+    return seconds
+
+
+def cache_counts(stats_path):
+    """Compiles of a copy that the compiler cache served, and all compiles."""
+    hits = 0
+    compiles = 0
+    try:
+        with open(stats_path) as handle:
+            entries = handle.read().split("\n# ")
+    except OSError:
+        return None
+    for entry in entries:
+        counters = [line for line in entry.split("\n")[1:] if line]
+        if not counters:
+            continue
+        compiles += 1
+        hits += "direct_cache_hit" in counters or "preprocessed_cache_hit" in counters
+    return hits, compiles
 
 
 def suite_seconds(test):
@@ -310,21 +345,58 @@ def run(ids):
         print(f"done {row['id']:>3} {row['unit']:<8} [{row['test']}] {outcome}{note}", flush=True)
         return row, outcome, seconds, note, accepted
 
-    # Longest runs first, so that none of them starts last
+    # Longest runs first, so that none of them starts last. The other rows of
+    # a test start only when its first row has ended, because its build
+    # leaves in the cache the objects that make test did not. The precompiled
+    # header is one of them where a test compiles all its code at -O0: its
+    # fast and slow headers are then one cache entry, and gcc never writes
+    # the same header twice, so half the objects of make test are never found.
     jobs = int(os.environ.get("MUTANT_JOBS", str(os.cpu_count() or 2)))
+    firsts = {}
+    others = {}
+    for row in sorted(rows, key=lambda r: -suite_seconds(r["test"])):
+        if row["test"] in firsts:
+            others[row["test"]].append(row)
+        else:
+            firsts[row["test"]] = row
+            others[row["test"]] = []
+    futures = []
     with ThreadPoolExecutor(max_workers=jobs) as pool:
-        ordered = list(pool.map(attempt, sorted(rows, key=lambda r: -suite_seconds(r["test"]))))
-    results = sorted(ordered, key=lambda item: int(item[0]["id"]))
+
+        def lead(row):
+            outcome = attempt(row)
+            futures.extend(pool.submit(attempt, other) for other in others[row["test"]])
+            return outcome
+
+        futures.extend(pool.submit(lead, row) for row in firsts.values())
+        index = 0
+        while index < len(futures):
+            futures[index].result()
+            index += 1
+    results = sorted((future.result() for future in futures), key=lambda item: int(item[0]["id"]))
 
     killed = 0
     accepted = 0
     waived = 0
     cpu_total = 0.0
+    simulated = 0.0
+    reports = 0
+    hits = 0
+    compiles = 0
     for row, outcome, seconds, note, ok in results:
         timing = ""
         if seconds:
-            timing = f" ({seconds[0]:.0f} s wall, {seconds[1]:.0f} s CPU)"
+            timing = f" ({seconds[0]:.0f} s wall, {seconds[1]:.0f} s CPU"
             cpu_total += seconds[1]
+            if seconds[2] is not None:
+                timing += f", {seconds[2]:.0f} s simulating"
+                simulated += seconds[2]
+                reports += 1
+            if seconds[3]:
+                timing += f", {seconds[3][0]} of {seconds[3][1]} compiles from the cache"
+                hits += seconds[3][0]
+                compiles += seconds[3][1]
+            timing += ")"
         print(f"{row['id']:>3} {row['unit']:<8} {row['file']}:{row['line']} [{row['test']}] {outcome}{note}{timing}")
         killed += outcome == "killed"
         accepted += ok
@@ -332,6 +404,8 @@ def run(ids):
     usage = resource.getrusage(resource.RUSAGE_CHILDREN)
     print(f"mutants: {len(results)} runs, {cpu_total:.0f} s CPU in the runs and "
           f"{usage.ru_utime + usage.ru_stime:.0f} s with the proofs (MUTANT_JOBS={jobs})")
+    print(f"mutants: {simulated:.0f} s CPU simulating in the {reports} runs that ended with a simulation report "
+          f"(an assertion's stop prints none), {hits} of {compiles} compiles from the cache")
     print(f"mutants: {killed} of {len(results)} killed by their own test, {accepted} survivors killed by "
           f"another test, proven equivalent or waived "
           f"({waived} waived, at most 2 allowed)")
