@@ -168,9 +168,11 @@ def run_one(row):
 
     # The copy compiles through the tree's own compiler cache, so only the
     # generated files that the changed line touches are compiled again.
-    # ccache keys on the locale variables (LANG, LC_ALL and others), so the
+    # ccache keys on the locale variables (LANG, LC_CTYPE and others), so the
     # copies find the objects of make test only under its own environment.
     env = dict(os.environ)
+    if "LC_CTYPE" in env and not started_with("LC_CTYPE"):
+        del env["LC_CTYPE"]
     env.setdefault("CCACHE_DIR", os.path.join(ROOT, "build", "ccache"))
     stats_path = os.path.join(copy, "ccache.log")
     env["CCACHE_STATSLOG"] = stats_path
@@ -211,6 +213,19 @@ def run_one(row):
     if compile_error or re.search(r"\.(cpp|h):\d+:\d+: error", log):
         return row, "build error (not a kill)", seconds
     return row, "killed", seconds
+
+
+def started_with(name):
+    """Whether the script's own environment at start held the variable.
+
+    Python started without a locale sets LC_CTYPE in its environment (PEP 538),
+    as under env -i in CI. Passed on to the copies, it gave every compile there
+    another cache key than in make test, and no object was found."""
+    try:
+        with open("/proc/self/environ", "rb") as handle:
+            return any(entry.startswith(name.encode() + b"=") for entry in handle.read().split(b"\0"))
+    except OSError:
+        return True
 
 
 def simulation_seconds(log):
