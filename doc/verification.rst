@@ -2789,8 +2789,35 @@ name ``fe_unit`` and ``handover_unit``, which build and exercise it.
 The runner compiles each copy through the tree's compiler cache (see Suite
 and CI time below), so a copy recompiles only the generated files that its
 changed line reaches. Rows run ``MUTANT_JOBS`` at a time, one per core by
-default, and the longest tests of the last suite run start first. The
-equivalence proofs run in the same pool. ``mutant_equiv.sh`` merges the
+default, and the longest tests of the last suite run start first. The other
+rows of a test start only once its first row has ended, so that the objects
+its build added to the cache serve them. The tests that compile all their
+code at ``-O0`` (``VL_SHORT_FLAGS``) need this most. Their fast and slow
+precompiled headers come from one compiler command, so ccache keeps one
+entry for both, but gcc wrote two different headers in ``make test``, and the
+objects built against the header that ccache did not keep are never found.
+The first ``host_unit`` row of a run compiles 13 of its 40 files, and the
+rows after it 1 to 4. Each result line also gives the CPU seconds of the
+row's simulations and how many of its compiles the cache served, from
+ccache's statistics log in the copy. A run stopped by an assertion prints no
+simulation report and so no simulation time. In a run of ``make mutants``
+(two rows at a time, normal environment) 30 of the 40 rows stopped at an
+assertion, and the other 10 spent 46 of the stage's 820 CPU seconds
+simulating, so stopping a testbench at its first error would save little.
+The rest goes to Verilator, the few files that a changed line reaches and
+linking. The kg_corr and kg_nco rows 104, 189 and 191 recompile large
+generated files at ``-O1`` and take 33 to 56 CPU seconds each. Row 187
+compiles one of its 66 files, and most of its 88 CPU seconds are
+Verilator's own run on the whole top level (about 60 in a top-level build).
+
+ccache keys on the locale variables (``LANG`` and the ``LC_`` variables).
+Python started without a locale, as under ``env -i`` in CI, sets
+``LC_CTYPE`` in its own environment, and the copies inherited it, so every
+compile in a copy missed the objects of ``make test``. In such a run the
+first row of each test found none of its files in the cache (rows 13, 15
+and 21 with 13, 40 and 21 files). The runner now passes ``LC_CTYPE`` on only
+when it was itself started with it. The equivalence proofs run in the same
+pool. ``mutant_equiv.sh`` merges the
 cells that gold and gate share (Yosys ``equiv_struct``) before it proves,
 which cut the proof of row 1 from about 150 to 55 CPU seconds. Every
 ``$equiv`` cell, those added by the merge included, must still be proven, and

@@ -172,6 +172,7 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Channel reacquisition job behind a full queue | both channels in reacquisition by about 102 ms with the queue full, the E1 channel's job held and served after the nine host jobs (not detected, load-dropped event), no job and no handover from the E5a channel, 136 ms of signal (612 CPU-s, present design) | `make test-top_acq_queue` (outside CI) |
 | Mutants, rows 1 to 197 (at least three per module, two for kg_rst_sync, which has only two lines the operators apply to; deliberate test bugs, each applied to a copy) | latest run, rows 1 to 183 (171 rows, 8,787 CPU-s in the test runs, two at a time on a loaded machine): 152 killed by their own test, 6 by the test `dv/mutants/survivors.csv` names (46, 49, 138, 143, 147, 149), 12 proven equivalent (1, 17, 48, 51, 77, 90, 114, 137, 140 with a caveat, 155, 175, 178), row 101 killed by the new `corr_cmd_hold` (rows 17 and 101 rerun with `mutants.py run 17 101` after their new dispositions); none waived and no survivor. Row 17 (a reset value that nothing reads) is now proven equivalent at kg_host, and row 101 (a flop that feeds only kg_corr_cmd's `a_src_stable`) is killed by `corr_cmd_hold`, whose sources break the hold rule and must fire the assertion once per break. Rows 189 to 192: 4 of 4 killed by `corr_unit` (193 CPU-s). Rows 184 to 188 (kg_top, kg_rst_sync) were run on the present design (`mutants.py run 184 185 186 187 188`, 2,225 CPU-s with the proof): 184 and 185 killed by `top_ho_reject` and `top_ho_snoop`, 186 proven equivalent, 187 and 188 killed by `top_smoke_small`. Row 123 left the table with its line when kg_lock's restart clear moved into the one-hot loop, and rows 193 to 197 (kg_lock_chan and the new kg_lock_fll) were drawn. The 21 kg_lock rows were run again on the block FLL design: 19 killed by `lock_unit`, rows 178 and 195 proven equivalent (416 CPU-s). Rows 39 to 42 (kg_fe_notch) and 28, 29 and 118 to 120 (kg_handover) were run again on the final RTL of those units: 9 of 9 killed by their own test (280 CPU-s). | `make mutants-all` (outside CI), `python3 dv/scripts/mutants.py run 189 190 191 192` |
 | Mutants in CI | the 40 rows of `dv/mutants/ci.txt` (every unit but kg_top): all killed, 277 CPU-s with one at a time and row 187's objects already in the compiler cache; about 8.7 CPU-minutes estimated without them (row 187 alone took 263 CPU-s on its first run) | `make mutants` |
+| Mutant stage after builds of only the 15 tests its rows name, two rows at a time (`MUTANT_JOBS=2`), loaded machine | under `env -i` as in CI (39 rows, row 187 left out, its top-level build not made in that warm-up): 1,482 CPU-s and 511 of 844 compiles from the cache before the runner changes, 1,315 and 556 with a test's first row run ahead of its others, 784 and 747 once the runner also kept Python's own `LC_CTYPE` out of the copies. Normal environment, 40 rows: 818 CPU-s before and 820 with the first row ahead, 821 of 910 compiles from the cache both times (at two rows a time the rows of one test seldom overlap). All rows killed in every run | `make mutants`, `python3 dv/scripts/mutants.py run` with the 39 row ids |
 | Proofs | kg_fifo, the AXI4-Lite slave and the code-RAM arbiter's 8G wait bound (10 and 17 requesters) proven (unbounded, PDR); kg_nco's command rules and phase accumulation, and the DMA ring's order, no-overwrite and head rules in one run proven (unbounded, k-induction at depths 8 and 12); 495 s wall, 239 CPU-s for the six (the arbiter's proof since rerun alone, see the test plan) | `make formal` (outside CI) |
 | Proofs of the command router and of DMA ring errors and restarts | kg_corr_cmd at four channels proven (unbounded, k-induction at depth 4, 29 s): no command lost or duplicated, grants round robin among the sources that waited, a wait of at most 19 cycles, so a host stop with a lead of seven ticks wins its tick; the ring's order, no-overwrite, halt, head and restart rules across error responses and enable pulses hold to depth 15 (bounded, BMC, 421 s), which reaches data after an error and a restart that writes data; a fault found and fixed (the ring ran in the cycle its enable rose, see the test plan, Proofs) | `make formal PROOFS="kg_corr_cmd kg_host_ring"` (outside CI) |
 | Proof properties in simulation (all six harnesses, the ring twice) | hold over 200,000 random cycles with resets | `make test-formal_sim` |
