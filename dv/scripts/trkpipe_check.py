@@ -1,4 +1,5 @@
 """Compares the tracking pipeline bench's logs with dv/model/trk_model.py."""
+import gc
 import os
 import sys
 
@@ -73,7 +74,31 @@ def parse_disc(f):
     return t
 
 
+# Parsed logs by path, for the checks that compare the replayed run with the
+# live one after their own pass. The checks and the model only read the
+# records, so one copy serves both passes. The verdict check reads each log
+# once and uses read_log, because every kept log makes the collector's passes
+# during the check slower.
+LOGS = {}
+
+
+def read_log_kept(path):
+    if path not in LOGS:
+        LOGS[path] = read_log(path)
+    return LOGS[path]
+
+
+# The collector stays off while a log is parsed, because the records hold no
+# cycles and its passes over the growing heap only slow the parse down.
 def read_log(path):
+    gc.disable()
+    try:
+        return parse_log(path)
+    finally:
+        gc.enable()
+
+
+def parse_log(path):
     log = {"dumps": [], "coh": [], "disc": [], "lock": [], "loop_cmd": [], "lock_cmd": [],
            "cfg": {}, "end": None, "truth": [], "sec": [], "starts": [], "other": []}
     if not os.path.exists(path):
@@ -193,7 +218,7 @@ def compare_coh_txn(rep, where, exp, got):
 def check_coh(logs):
     rep = Report("trkpipe_coh")
     for path in logs:
-        log = read_log(path)
+        log = read_log_kept(path)
         scen = os.path.basename(os.path.dirname(path))
         expected, model = model_coh(log)
         exp_ch, got_ch = by_channel(expected), by_channel(log["coh"])
@@ -219,7 +244,7 @@ def check_disc(logs):
     rep = Report("trkpipe_disc")
     worst = {"phase_err": 0.0, "freq_err": 0.0, "code_err": 0.0, "mag": 0.0}
     for path in logs:
-        log = read_log(path)
+        log = read_log_kept(path)
         scen = os.path.basename(os.path.dirname(path))
         coh_ch, disc_ch = by_channel(log["coh"]), by_channel(log["disc"])
         for chan in sorted(set(coh_ch) | set(disc_ch)):
@@ -335,7 +360,7 @@ def check_loop(logs):
     modes = [0, 0, 0, 0]
     firsts = 0
     for path in logs:
-        log = read_log(path)
+        log = read_log_kept(path)
         scen = os.path.basename(os.path.dirname(path))
         model = tm.LoopModel(words, nominal, aid)
         design_model = tm.LoopModel(words, nominal, aid, design)
@@ -410,8 +435,8 @@ def check_replay(rep, logs, key, fields):
         if replay not in by_name or live not in by_name:
             rep.fail(f"replay comparison {replay} against {live}: log missing")
             continue
-        got = by_channel(read_log(by_name[replay])[key])
-        want = by_channel(read_log(by_name[live])[key])
+        got = by_channel(read_log_kept(by_name[replay])[key])
+        want = by_channel(read_log_kept(by_name[live])[key])
         for chan in sorted(set(got) | set(want)):
             a, b = want.get(chan, []), got.get(chan, [])
             if len(a) != len(b):
