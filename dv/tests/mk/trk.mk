@@ -5,10 +5,13 @@ TRK_RTL := rtl/pkg/kg_pkg.sv rtl/common/kg_ram_sp.sv \
 	$(shell cat rtl/trk/kg_cohdisc.f rtl/trk/kg_trk.f | awk '!seen[$$0]++')
 TRK_SRC := $(TRK_RTL) dv/tb/looplock/tb_lock_cov.sv dv/tb/trk/tb_trk.sv dv/tb/trk/trk_signal.cpp dv/tb/trk/trk_scint.cpp
 # The test tasks inline into one coroutine of about 77,000 lines, which took
-# most of the build at -O1 and about 2 % of a run. Small output files give it
-# a file of its own, which verilated_tb.mk compiles at -O0, while the design's
-# functions keep their usual size.
+# most of the build at -O1. Small output files give it a file of its own,
+# which verilated_tb.mk compiles at -O0, and the design's functions keep
+# their usual size. The tests ran up to 11 % slower for it.
 TRK_VL_FLAGS := $(VL_TEST_FLAGS) --output-split 100 --output-split-cfuncs 20000
+# The shipped build's tests simulate for minutes in all. Its design code at
+# -O2 ran them about 40 % faster than at -O1 and cost 40 CPU-s more to build.
+TRK_SHIPPED_FLAGS := $(TRK_VL_FLAGS) -MAKEFLAGS OPT_FAST=-O2
 
 TESTS += trk_e5a_ti trk_e1_pullin trk_fade trk_jitter trk_restart trk_latency trk_e1_ti trk_acq_start \
 	trk_jitter_e5a trk_load
@@ -25,7 +28,7 @@ trk-build-small:
 
 trk-build-shipped:
 	mkdir -p $(TRK_BUILD)
-	flock $(TRK_BUILD)/shipped.lock $(VERILATOR) $(TRK_VL_FLAGS) --Mdir $(TRK_BUILD)/shipped \
+	flock $(TRK_BUILD)/shipped.lock $(VERILATOR) $(TRK_SHIPPED_FLAGS) --Mdir $(TRK_BUILD)/shipped \
 		--top-module tb_trk -GShipped=1 -Idv/tb/trk $(TRK_SRC) -o tb_trk
 
 # $(1) build, $(2) test, $(3) plusargs
