@@ -3452,7 +3452,14 @@ Most of the time is C++ compilation, which is kept down in five ways:
   every task it calls inlined, up to 52,000 lines in ``tb_top``, and such
   coroutines were 61 % of the small top-level build's generated lines. They
   run only when the test's own process resumes. The largest file took 75
-  CPU-seconds at ``-O1`` and 23 at ``-O0``.
+  CPU-seconds at ``-O1`` and 23 at ``-O0``. In ``tb_trk`` the tests inline
+  into one coroutine of 77,000 lines, which Verilator put in one file with
+  the model's entry points, so it compiled at ``-O1``. The tracking builds
+  therefore split their output into files of 100 statements and keep
+  functions whole (``--output-split-cfuncs 20000``), which gives the
+  coroutine a file of its own. The shipped tracking build compiles the
+  design's code at ``-O2``, because its tests simulate for several minutes
+  in all. Three of them ran about 40 % faster than at ``-O1``.
 * The unit testbenches that the mutants use compile one object per
   generated file (``VL_UNGROUPED``), so a mutant recompiles one or two files
   instead of half the model. Built side by side, the grouped and ungrouped

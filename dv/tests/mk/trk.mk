@@ -10,7 +10,7 @@ TRK_SRC := $(TRK_RTL) dv/tb/looplock/tb_lock_cov.sv dv/tb/trk/tb_trk.sv dv/tb/tr
 # their usual size. The tests ran up to 11 % slower for it.
 TRK_VL_FLAGS := $(VL_TEST_FLAGS) --output-split 100 --output-split-cfuncs 20000
 # The shipped build's tests simulate for minutes in all. Its design code at
-# -O2 ran them about 40 % faster than at -O1 and cost 40 CPU-s more to build.
+# -O2 ran three of them about 40 % faster than at -O1, for 40 CPU-s more build.
 TRK_SHIPPED_FLAGS := $(TRK_VL_FLAGS) -MAKEFLAGS OPT_FAST=-O2
 
 TESTS += trk_e5a_ti trk_e1_pullin trk_fade trk_jitter trk_restart trk_latency trk_e1_ti trk_acq_start \

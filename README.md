@@ -134,7 +134,7 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Scintillation, severe scenario, eight channels for 3 s | no miss in 1,657 valid epochs (availability 0.690) | `make test-trk_scint` |
 | Code rate 1 to 2.5 chip/s off the carrier's (0.14 to 0.23 chip off), E1 and E5a at 30 and 40 dB-Hz, and pull-in from 6 and 12 Hz | no valid snapshot of the offset channels at any time; normal channels keep availability 0.98 to 1.00 after 1.5 s; no valid pull-in snapshot beyond 3 Hz (worst 2.30 Hz) | `make test-trk_verdict` |
 | First valid snapshot after secondary sync, 40 to 48 dB-Hz, 3 Hz off, E1 at 4 ms (code 0.2 chip off) and E5a at 10 ms (limit 100 ms) | E1 34 to 50 ms, E5a 10 ms | `make test-trk_verdict_first` |
-| Valid snapshots in settled track (from 1 s after sync), every T_I of both bands, 35 to 48 dB-Hz (limit 99 %) | 58 of 64 channels pass, every channel from 45 dB-Hz at 1.000 but E5a at 1 ms and 48 dB-Hz (0.990). Misses: E5a at 1 ms 0.938 (35 dB-Hz) and 0.972 (40 dB-Hz); at 35 dB-Hz E5a at 4 ms 0.986, E5a at 20 ms 0.983 and E1 at 4 ms 0.986. No settled window fails on the code or phase average: the windows not good come from the doubt (8), turn (5) and phase-lock (23) rules, see Known issues. Printed: 30 dB-Hz 0.788 to 1.000 and 0.230 for E5a at 1 ms, 25 dB-Hz 0.000 to 0.869 with two E5a channels never synced (300 CPU-s for both runs) | `make test-trk_verdict_settled` |
+| Valid snapshots in settled track (from 1 s after sync), every T_I of both bands, 35 to 48 dB-Hz (limit 99 %) | 58 of 64 channels pass, every channel from 45 dB-Hz at 1.000 but E5a at 1 ms and 48 dB-Hz (0.990). Misses: E5a at 1 ms 0.938 (35 dB-Hz) and 0.972 (40 dB-Hz); at 35 dB-Hz E5a at 4 ms 0.986, E5a at 20 ms 0.983 and E1 at 4 ms 0.986. No settled window fails on the code or phase average: the windows not good come from the doubt (8), turn (5) and phase-lock (23) rules, see Known issues. Printed: 30 dB-Hz 0.788 to 1.000 and 0.230 for E5a at 1 ms, 25 dB-Hz 0.000 to 0.869 with two E5a channels never synced (147 CPU-s for both runs) | `make test-trk_verdict_settled` |
 | Dump to command, 64 channels dumping in one tick | 2,158 cycles worst against 8,192 to the apply tick (100 us requirement: 9,600 cycles) | `make test-trk_latency` |
 | Mean carrier phase error of settled track windows, E1 at 48 dB-Hz climbing to 100 ms, eight channels | -0.05 degrees (limit 3); before 2 s the pull-in transient, -14.4 degrees on average at 4 ms and -0.6 at 100 ms, up to -27.8 on one channel (see Known issues) | `make test-trk_bias` |
 | The same on both bands at 35 to 48 dB-Hz, targets 10 or 12 ms and 100 ms | mean phase error within 0.08 degrees; C/N0 -0.14 to +0.39 dB from the model's, scatter 1.1 to 1.34 dB a window, one 12-window run in five 1 dB high or more (see Known issues) | `make test-trk_bias_sweep` (outside CI) |
@@ -186,6 +186,7 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Top-level build, small configuration, design at -O1, Verilator's slow code and the testbench coroutines at -O0, four jobs, no compiler cache, machine loaded about four times over | C++ step 297 CPU-s against 655 with every file at -O1, on the same generated files, plus about 60 for Verilator's own run. The whole target through ccache from an empty cache: 385 CPU-s (62 Verilator's), all 65 compiles cacheable | `make build/top/small/Vtb_top` |
 | Top-level build, shipped configuration, same settings and machine | 797 CPU-s, 126 of them Verilator's own run; the test after it 82 CPU-s | `make build/top/shipped/Vtb_top`, `make test-top_smoke_shipped` |
 | `top_e2e_short` first 2,000,000 cycles, builds with the coroutines at -O1 and at -O0 run side by side twice, same machine | 78.4 and 85.7 CPU-s against 82.9 and 92.1 (6.6 % more with the coroutines at -O0); the whole run not measured again | `make build/top/small/Vtb_top`, its binary with `+max_cycles=2000000` |
+| Tracking testbench builds, no compiler cache, two compile jobs, loaded machine | small 96 CPU-s and shipped 198 CPU-s, against 169 and 314 before the test coroutine went to -O0 and the shipped design code to -O2. Run side by side with the old builds, every log of the 14 small and 9 shipped runs of `make test` is the same. The shipped runs took 360 CPU-s against 542, the small ones up to 11 % longer | `make trk-build-small`, `make trk-build-shipped`, the `trk_*` targets of `make test` |
 | `.ci/run` on eight cores, clean clone, empty HOME, cold compiler cache | lint 0.7, elab 1.8, tests 26.6 (86 tests, 81 pass and 5 known failures, 131 CPU-minutes, `top_e2e_short` the longest at 1,418 s of simulation, 4.8 CPU-seconds per millisecond of signal, after the small build), mutants 1.9 (40 rows, all killed, 13.8 CPU-minutes): 31.1 minutes wall and 148 CPU-minutes in all, over the 30 minutes and 100 CPU-minutes set for it (see Known issues). One top-level simulation of `make test-long` ran beside it at the lowest priority. The two-job run has not been made | `bash .ci/run` (per-stage times on its output) |
 
 Undetected slips in `make test-trk_slip_detect`: slips of the loop out of
