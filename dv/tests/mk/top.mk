@@ -38,11 +38,19 @@ VL_TOP_SPLIT := --output-split 10000 --output-split-cfuncs 10000 $(VL_UNGROUPED)
 TOP_JOBS ?= $(JOBS)
 VL_TOP_FLAGS = $(subst -j $(JOBS),-j $(TOP_JOBS),$(VL_TEST_FLAGS)) $(VL_TOP_SPLIT)
 
+# Design C++ of the small build at -O2. The ten tests in make test that share
+# it simulate about 2,600 CPU-seconds, and -O2 runs them about 30 % faster
+# for about 250 CPU-seconds more compile.
+TOP_OPT_SMALL := -O2
+TOP_OPT_SHIPPED := -O1
+TOP_OPT_ACQ256 := -O1
+top_flags = $(subst OPT_FAST=-O1,OPT_FAST=$(1),$(VL_TOP_FLAGS))
+
 define top_build
 	mkdir -p $(TOP_BUILD)
 	flock $(TOP_BUILD)/$(1).lock sh -c '[ -x $(TOP_BUILD)/$(1)/Vtb_top ] && \
 		[ -z "$$(find $(TOP_DEPS) -newer $(TOP_BUILD)/$(1)/Vtb_top | head -n 1)" ] || \
-		$(VERILATOR) $(VL_TOP_FLAGS) --top-module tb_top $(2) --Mdir $(TOP_BUILD)/$(1) \
+		$(VERILATOR) $(call top_flags,$(3)) --top-module tb_top $(2) --Mdir $(TOP_BUILD)/$(1) \
 		-o Vtb_top -Idv/tb/top -f rtl/kg_top.f $(TOP_TB) > $(TOP_BUILD)/$(1).build.log 2>&1 || \
 		{ tail -n 40 $(TOP_BUILD)/$(1).build.log; exit 1; }'
 endef
@@ -58,13 +66,13 @@ define top_run
 endef
 
 $(TOP_BUILD)/small/Vtb_top: $(TOP_DEPS)
-	$(call top_build,small,)
+	$(call top_build,small,,$(TOP_OPT_SMALL))
 
 $(TOP_BUILD)/shipped/Vtb_top: $(TOP_DEPS)
-	$(call top_build,shipped,-GShipped=1)
+	$(call top_build,shipped,-GShipped=1,$(TOP_OPT_SHIPPED))
 
 $(TOP_BUILD)/acq256/Vtb_top: $(TOP_DEPS)
-	$(call top_build,acq256,-GAcqLanes=256)
+	$(call top_build,acq256,-GAcqLanes=256,$(TOP_OPT_ACQ256))
 
 test-top_smoke_small: $(TOP_BUILD)/small/Vtb_top
 	$(call top_run,top_smoke_small,smoke,small)
