@@ -1957,6 +1957,8 @@ Test                   What it does and checks
 ``top_cw``             The CW acceptance: the ``top_notch`` run and the same
                        run without the tone, each 9 ms with one record, and
                        the C/N0 with the tone within 1 dB of the clean one.
+                       The tone run is simulated once for both tests, and
+                       each test checks its log and records.
 ``top_cw_sweep``       The acceptance over 45 ms runs (records at 20, 30 and
                        40 ms averaged) for the tone without a notch, at
                        2.7183 MHz, at 618 kHz, at 4.1421 MHz drifting at

@@ -22,15 +22,35 @@ define cw_run
 	grep -q "^PASS top_check" $(CW_BUILD)/$(2)/$(1)/check.log
 endef
 
+# The 9 ms cw_one run serves top_notch and top_cw, which check the same run
+# log and records, so it is simulated once. The suite runs both tests at the
+# same time, so the run and each test's check hold a lock, and a run older
+# than the build or the scripts is made again.
+CW_ONE := $(CW_BUILD)/accept/cw_one
+CW_ONE_DEPS := $(TOP_BUILD)/small/Vtb_top $(wildcard dv/scripts/*.py)
+
+define cw_one_run
+	mkdir -p $(CW_BUILD)/accept
+	flock $(CW_ONE).lock sh -c '[ -f $(CW_ONE)/run.log ] && \
+		[ -z "$$(find $(CW_ONE_DEPS) -newer $(CW_ONE)/run.log | head -n 1)" ] || { \
+		python3 dv/scripts/top_gen.py cw_one $(CW_ONE) --ms $(CW_SHORT_MS) && \
+		$(TOP_BUILD)/small/Vtb_top $(VL_RUN_FLAGS) +test=top_cw +dir=$(CW_ONE) \
+			> $(CW_ONE)/run.part; mv $(CW_ONE)/run.part $(CW_ONE)/run.log; }'
+	grep -q "^PASS top_cw" $(CW_ONE)/run.log
+	flock $(CW_ONE).lock python3 dv/scripts/top_check.py cw_one $(CW_ONE) \
+		| tee $(CW_ONE)/check_$(1).log
+	grep -q "^PASS top_check" $(CW_ONE)/check_$(1).log
+endef
+
 .PHONY: test-top_notch test-top_cw test-top_cw_sweep
 
 test-top_notch: $(TOP_BUILD)/small/Vtb_top
-	$(call cw_run,cw_one,notch,$(CW_SHORT_MS))
+	$(call cw_one_run,notch)
 
 test-top_cw: $(TOP_BUILD)/small/Vtb_top
 	$(call cw_run,cw_clean,accept,$(CW_SHORT_MS))
-	$(call cw_run,cw_one,accept,$(CW_SHORT_MS))
-	python3 dv/scripts/cw_tones.py compare $(CW_BUILD)/accept/cw_clean $(CW_BUILD)/accept/cw_one
+	$(call cw_one_run,cw)
+	python3 dv/scripts/cw_tones.py compare $(CW_BUILD)/accept/cw_clean $(CW_ONE)
 
 # One target per scenario, so that make -j runs them side by side; every
 # comparison is printed before the target fails
