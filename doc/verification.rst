@@ -3481,8 +3481,12 @@ The small top-level build and ``top_e2e_short`` are the longest path of
 other test runs at nice 10, so the short builds beside them take only the
 cores that the critical path leaves idle.
 
-The top-level builds keep the design's logic at ``-O1``, because their
-simulations are long (see the measurements at the end of this section).
+The top-level builds keep the design's logic optimized, because their
+simulations are long. The small build compiles it at ``-O2``
+(``TOP_OPT_SMALL`` in ``dv/tests/mk/top.mk``), because the twelve tests of
+``make test`` that share it simulate for several times longer than it takes
+to build. The shipped and 256-lane builds keep ``-O1`` (see the
+measurements at the end of this section).
 
 The CPU time of each group was measured on a shared, loaded machine, before
 these changes by one timing run of every ``make test-NAME`` (four at a time)
@@ -3568,6 +3572,47 @@ Verilator ``--threads 2`` for the small build was started and stopped
 before its compile ended, because a threaded model on a machine loaded four
 times over waits on its threads and its figures would not carry over to CI.
 It has not been measured.
+
+The small build's design at ``-O2`` was measured against ``-O1`` on a shared
+machine loaded five to six times over. Both builds were cold (no compiler
+cache, two jobs) from the same generated C++, but they did not run side by
+side: ``-O1`` took 351 CPU-seconds at a load of 20 to 36 and ``-O2`` took
+768 at a load of 40 to 50. The tests were then run one after another on each
+build, the two series side by side. Every file that a test writes (records,
+prompts, notch reads, check logs) was equal between the builds, and so were
+the run logs apart from Verilator's time lines.
+
+=================== ============= =============
+Test                -O1 (CPU-s)   -O2 (CPU-s)
+=================== ============= =============
+top_prompt_burst    20.7          20.4
+top_latency_small   36.4          30.3
+top_dme             42.9          35.7
+top_notch           47.2          38.1
+top_acq_refuse      76.5          63.9
+top_corner_small    104.9         85.4
+top_rings           129.1         115.4
+=================== ============= =============
+
+The figures are Verilator's own simulation times. At this load ``-O2`` saved
+about 17 % of them. ``top_cw`` fell from 94.9 to
+41.6 CPU-seconds for its make target, because its tone run is now the one
+that ``top_notch`` makes.
+
+``top_e2e_short`` and ``top_smoke_small`` were started on both builds side
+by side but could not finish on that machine before this was written. Their
+run logs were equal as far as both had come.
+
+Verilator's ``no_inline`` for kg_acq_lane, kg_corr_engine and kg_lock_chan
+was tried for both builds, so that repeated instances would share one C++
+class. They do not share it here. Every lane has its own ``Index`` and every
+engine its own ``Engine`` parameter, so Verilator still makes one class per
+lane and per engine (256 and 16 in the shipped build), and only the
+kg_lock_chan instances share one. A shipped build made that way outside
+``make`` took more CPU than the present one, so the setting was not adopted.
+The shipped build keeps ``-O1``. Its one test in ``make test`` simulates
+for about 90 CPU-seconds, too little to repay ``-O2``, and ``-O0`` runs it
+far slower (see above). ``-Og`` for it has not been tried.
 
 ``trk_jitter`` measured five E1 points in ``make test`` (112 s of signal
 for eight channels), of which only 80 ms at 25 dB-Hz misses the limit. It

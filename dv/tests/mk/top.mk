@@ -38,9 +38,9 @@ VL_TOP_SPLIT := --output-split 10000 --output-split-cfuncs 10000 $(VL_UNGROUPED)
 TOP_JOBS ?= $(JOBS)
 VL_TOP_FLAGS = $(subst -j $(JOBS),-j $(TOP_JOBS),$(VL_TEST_FLAGS)) $(VL_TOP_SPLIT)
 
-# Design C++ of the small build at -O2. The ten tests in make test that share
-# it simulate about 2,600 CPU-seconds, and -O2 runs them about 30 % faster
-# for about 250 CPU-seconds more compile.
+# Design C++ of the small build at -O2, because its twelve tests in make test
+# simulate for several times longer than the build takes. The shipped
+# build's one test there is too short to repay it.
 TOP_OPT_SMALL := -O2
 TOP_OPT_SHIPPED := -O1
 TOP_OPT_ACQ256 := -O1
