@@ -3574,7 +3574,7 @@ times over waits on its threads and its figures would not carry over to CI.
 It has not been measured.
 
 The small build's design at ``-O2`` was measured against ``-O1`` on a shared
-machine loaded five to six times over. Both builds were cold (no compiler
+machine, loaded five to six times over for most of the runs. Both builds were cold (no compiler
 cache, two jobs) from the same generated C++, but they did not run side by
 side: ``-O1`` took 351 CPU-seconds at a load of 20 to 36 and ``-O2`` took
 768 at a load of 40 to 50. The tests were then run one after another on each
@@ -3592,16 +3592,17 @@ top_notch           47.2          38.1
 top_acq_refuse      76.5          63.9
 top_corner_small    104.9         85.4
 top_rings           129.1         115.4
+top_smoke_small     201.8         167.8
+top_e2e_short       1,582.1       1,295.5
 =================== ============= =============
 
-The figures are Verilator's own simulation times. At this load ``-O2`` saved
-about 17 % of them. ``top_cw`` fell from 94.9 to
-41.6 CPU-seconds for its make target, because its tone run is now the one
-that ``top_notch`` makes.
-
-``top_e2e_short`` and ``top_smoke_small`` were started on both builds side
-by side but could not finish on that machine before this was written. Their
-run logs were equal as far as both had come.
+The figures are Verilator's own simulation times, and ``-O2`` saved 11 to
+19 % of them (18 % on ``top_e2e_short``). The load fell from about 50 to
+about 3 during the two runs of ``top_e2e_short``, which took 4,498 and 3,494
+s wall. The ``-O2`` one ran the make target's commands by hand on a
+byte-identical copy of the build's binary, so that it could start before the
+build had finished linking its own. ``top_cw`` fell from 94.9 to 41.6 CPU-seconds for its make target,
+because its tone run is now the one that ``top_notch`` makes.
 
 Verilator's ``no_inline`` for kg_acq_lane, kg_corr_engine and kg_lock_chan
 was tried for both builds, so that repeated instances would share one C++
