@@ -3599,9 +3599,9 @@ top_e2e_short       1,582.1       1,295.5
 The figures are Verilator's own simulation times, and ``-O2`` saved 11 to
 19 % of them (18 % on ``top_e2e_short``). The load fell from about 50 to
 about 3 during the two runs of ``top_e2e_short``, which took 4,498 and 3,494
-s wall. The ``-O2`` one ran the make target's commands by hand on a
-byte-identical copy of the build's binary, so that it could start before the
-build had finished linking its own. ``top_cw`` fell from 94.9 to 41.6 CPU-seconds for its make target,
+s wall. The ``-O2`` one ran the make target's commands by hand on another
+build of the same generated C++ and flags, so that it could start before
+this build had finished. The two binaries were byte-identical. ``top_cw`` fell from 94.9 to 41.6 CPU-seconds for its make target,
 because its tone run is now the one that ``top_notch`` makes.
 
 Verilator's ``no_inline`` for kg_acq_lane, kg_corr_engine and kg_lock_chan
