@@ -3593,11 +3593,12 @@ top_acq_refuse      76.5          63.9
 top_corner_small    104.9         85.4
 top_rings           129.1         115.4
 top_smoke_small     201.8         167.8
+top_ho_snoop_wait   600.3         531.9
 top_e2e_short       1,582.1       1,295.5
 =================== ============= =============
 
-The figures are Verilator's own simulation times, and ``-O2`` saved 11 to
-19 % of them (18 % on ``top_e2e_short``). The load fell from about 50 to
+The figures are Verilator's own simulation times, and ``-O2`` saved 2 to
+19 % of them (18 % on ``top_e2e_short``, 11 % on ``top_ho_snoop_wait``). The load fell from about 50 to
 about 3 during the two runs of ``top_e2e_short``, which took 4,498 and 3,494
 s wall. The ``-O2`` one ran the make target's commands by hand on another
 build of the same generated C++ and flags, so that it could start before

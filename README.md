@@ -186,7 +186,7 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Top-level build, small configuration, design at -O1, Verilator's slow code and the testbench coroutines at -O0, four jobs, no compiler cache, machine loaded about four times over | C++ step 297 CPU-s against 655 with every file at -O1, on the same generated files, plus about 60 for Verilator's own run. The whole target through ccache from an empty cache: 385 CPU-s (62 Verilator's), all 65 compiles cacheable | `make build/top/small/Vtb_top` |
 | Top-level build, shipped configuration, same settings and machine | 797 CPU-s, 126 of them Verilator's own run; the test after it 82 CPU-s | `make build/top/shipped/Vtb_top`, `make test-top_smoke_shipped` |
 | `top_e2e_short` first 2,000,000 cycles, builds with the coroutines at -O1 and at -O0 run side by side twice, same machine | 78.4 and 85.7 CPU-s against 82.9 and 92.1 (6.6 % more with the coroutines at -O0); the whole run not measured again | `make build/top/small/Vtb_top`, its binary with `+max_cycles=2000000` |
-| Top-level build, small configuration, design at -O2, two jobs, no compiler cache, machine loaded five to six times over | 768 CPU-s (1,550 s wall) against 351 at -O1 (354 s wall, load 20 to 36, not side by side). Simulation of the small-build tests on both builds side by side: 11 to 19 % less at -O2 (`top_e2e_short` 1,582.1 to 1,295.5 CPU-s, `top_smoke_small` 201.8 to 167.8, `top_corner_small` 104.9 to 85.4), every record, run log and check log equal | `make build/top/small/Vtb_top`, `make test-NAME` |
+| Top-level build, small configuration, design at -O2, two jobs, no compiler cache, machine loaded five to six times over | 768 CPU-s (1,550 s wall) against 351 at -O1 (354 s wall, load 20 to 36, not side by side). Simulation of the small-build tests on both builds side by side: 2 to 19 % less at -O2 (`top_e2e_short` 1,582.1 to 1,295.5 CPU-s, `top_ho_snoop_wait` 600.3 to 531.9, `top_smoke_small` 201.8 to 167.8), every record, run log and check log equal | `make build/top/small/Vtb_top`, `make test-NAME` |
 | `top_cw` with its tone run made once for it and `top_notch` | 41.6 CPU-s against 94.9 on the loaded machine, logs and records equal | `make test-top_cw` |
 | `.ci/run` on eight cores, clean clone, empty HOME, cold compiler cache | lint 0.7, elab 1.8, tests 26.6 (86 tests, 81 pass and 5 known failures, 131 CPU-minutes, `top_e2e_short` the longest at 1,418 s of simulation, 4.8 CPU-seconds per millisecond of signal, after the small build), mutants 1.9 (40 rows, all killed, 13.8 CPU-minutes): 31.1 minutes wall and 148 CPU-minutes in all, over the 30 minutes and 100 CPU-minutes set for it (see Known issues). One top-level simulation of `make test-long` ran beside it at the lowest priority. The two-job run has not been made | `bash .ci/run` (per-stage times on its output) |
 
