@@ -191,6 +191,8 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Acquisition verification tests before and after the faster model scripts, old and new run side by side, machine loaded about five times over (simulation from Verilator's own line) | `acqv_doppler` 341 and 228 CPU-s (simulation 109 and 113), `acqv_detect` 60 and 47 (14 and 18), `acqv_false_alarm` 101 and 98 (91 and 91), `acqv_map` 91 and 89 (77 and 81), `acqv_aided` 17 and 21 (14 and 18), these three timed on the first of the script changes. The scripts alone on the same case folders: `acqv_doppler` check 223 and 117 CPU-s (peak memory 1.6 GB, at least 1.1 GB before), `acqv_detect` generation 25 and 12, check 21 and 18. Printed results, sample files, streams and testbench logs equal byte for byte | `make test-acqv_doppler`, `make test-acqv_detect`, `make test-acqv_false_alarm`, `make test-acqv_map`, `make test-acqv_aided` |
 | Code testbench simulations, old and new testbench side by side, loaded machine | `code_slot` 28.4 and 28.6 CPU-s against 39.7 and 40.6, `code_slot_random` 34.5 against 52.9, `code_mem_random` 3.6 against 31.4 (60.5 against 74.3 with its cold build), printed results unchanged | `make test-code_slot`, `make test-code_slot_random`, `make test-code_mem_random` |
 | Tracking testbench builds, no compiler cache, two compile jobs, loaded machine | small 96 CPU-s and shipped 198 CPU-s, against 169 and 314 before the test coroutine went to -O0 and the shipped design code to -O2. Run side by side with the old builds, every log of the 14 small and 9 shipped runs of `make test` is the same. The shipped runs took 360 CPU-s against 542, the small ones up to 11 % longer | `make trk-build-small`, `make trk-build-shipped`, the `trk_*` targets of `make test` |
+| Top-level build, small configuration, design at -O2, two jobs, no compiler cache, machine loaded five to six times over | 768 CPU-s (1,550 s wall) against 351 at -O1 (354 s wall, load 20 to 36, not side by side). Simulation of the small-build tests on both builds side by side: 2 to 19 % less at -O2 (`top_e2e_short` 1,582.1 to 1,295.5 CPU-s, `top_ho_snoop_wait` 600.3 to 531.9, `top_smoke_small` 201.8 to 167.8), every record, run log and check log equal | `make build/top/small/Vtb_top`, `make test-NAME` |
+| `top_cw` with its tone run made once for it and `top_notch` | 41.6 CPU-s against 94.9 on the loaded machine, logs and records equal | `make test-top_cw` |
 | `.ci/run` on eight cores, clean clone, empty HOME, cold compiler cache | lint 0.7, elab 1.8, tests 26.6 (86 tests, 81 pass and 5 known failures, 131 CPU-minutes, `top_e2e_short` the longest at 1,418 s of simulation, 4.8 CPU-seconds per millisecond of signal, after the small build), mutants 1.9 (40 rows, all killed, 13.8 CPU-minutes): 31.1 minutes wall and 148 CPU-minutes in all, over the 30 minutes and 100 CPU-minutes set for it (see Known issues). One top-level simulation of `make test-long` ran beside it at the lowest priority. The two-job run has not been made | `bash .ci/run` (per-stage times on its output) |
 
 Undetected slips in `make test-trk_slip_detect`: slips of the loop out of
@@ -794,7 +796,8 @@ Implementation and flow:
   `top_e2e_short` around E1 sync (about 57 ms of signal) found the same
   spread: no generated function above 7%, the assertion-control lookups
   at 4.3% and the assertion sampling at 4.8%. Verilator's threads
-  (`--threads`) and `-O2` for the top-level C++ have not been measured.
+  (`--threads`) for the top level have not been measured. The small build's
+  design now compiles at -O2 (see the results).
 * A commit that changes the code slot of an active E1 channel leaves the
   slot's window invalid until both words of the new pair are read, up to
   four code-RAM reads (about 300 cycles at the arbiter bound). In that time
