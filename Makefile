@@ -14,8 +14,10 @@ VL_CXX_FLAGS := -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_G
 VL_TEST_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--x-initial unique --x-assign unique -O2 $(VL_CXX_FLAGS) -j $(JOBS)
 # Tests whose simulation takes a second or less spend nearly all their time
-# compiling, so they build without C++ optimization
-VL_SHORT_FLAGS := $(subst -CFLAGS -O1,-CFLAGS -O0,$(subst =-O1,=-O0,$(VL_TEST_FLAGS)))
+# compiling, so they build without C++ optimization and with one precompiled
+# header for the fast and the slow code
+VL_SHORT_FLAGS := $(subst -CFLAGS -O1,-CFLAGS -O0,$(subst =-O1,=-O0,$(VL_TEST_FLAGS))) \
+	-MAKEFLAGS --file=$(CURDIR)/dv/scripts/verilated_one_pch.mk
 # Unit testbenches compile one object per generated file, so that a mutant
 # copy recompiles only the files that its changed line reaches
 VL_UNGROUPED := --output-groups 0

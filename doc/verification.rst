@@ -3499,14 +3499,16 @@ Most of the time is C++ compilation, which is kept down in these ways:
   to 31 CPU seconds. Longer simulations keep ``-O1``, because unoptimized
   code runs about ten times slower (coh_unit simulated for 42 s instead of 4).
 * In a short build the fast and the slow code compile with the same flags,
-  so Verilator's two precompiled headers are the same file. The unit builds
-  of ``VL_UNIT_SHORT_FLAGS`` (``dv/tests/mk/unit.mk``) therefore copy the
-  fast header to the slow one (``dv/tb/common/verilated_one_pch.mk``) instead
-  of compiling it, which saves 7 to 9 CPU-seconds in host_unit, lock_unit,
-  handover_unit, disc_unit and formal_sim. GCC uses the copy (``-H`` marks it valid). The
-  copy is byte for byte the cached header, so mutant copies still hit the
-  cache. loop_unit has the same flags but Verilator compiles it as one file
-  without a header, so nothing changes there.
+  so Verilator's two precompiled headers are the same file. Every build of
+  ``VL_SHORT_FLAGS`` therefore copies the fast header to the slow one
+  (``dv/scripts/verilated_one_pch.mk``) instead of compiling it, which saves
+  7 to 9 CPU-seconds in host_unit, lock_unit, handover_unit, disc_unit and
+  formal_sim. GCC uses the copy (``-H`` marks it valid). The copy is byte for
+  byte the cached header, so mutant copies hit the cache for every object.
+  Two compiles of the one header would leave ccache a single entry for two
+  different files, and the first mutant copy of such a test recompiled the
+  objects of the other header (13 of 40 files for host_unit). loop_unit has
+  the same flags but Verilator compiles it as one file without a header.
 * corr_unit, coh_unit and meas_unit simulate for a few seconds and compile
   the design's logic at ``-Og`` (``VL_UNIT_OG_FLAGS``). GCC spends less time
   on it than at ``-O1`` and the simulations run only a little slower, with

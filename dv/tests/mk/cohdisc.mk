@@ -10,6 +10,6 @@ test-coh_unit:
 	$(COHDISC_BUILD)/coh/tb_coh $(VL_RUN_FLAGS)
 
 test-disc_unit:
-	$(VERILATOR) $(VL_UNIT_SHORT_FLAGS) $(VL_UNGROUPED) --top-module tb_disc --Mdir $(COHDISC_BUILD)/disc \
+	$(VERILATOR) $(VL_SHORT_FLAGS) $(VL_UNGROUPED) --top-module tb_disc --Mdir $(COHDISC_BUILD)/disc \
 		$(COHDISC_RTL) dv/tb/cohdisc/tb_disc.sv -o tb_disc
 	$(COHDISC_BUILD)/disc/tb_disc $(VL_RUN_FLAGS)

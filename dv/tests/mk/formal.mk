@@ -15,7 +15,7 @@ FORMAL_SIM_SRC := rtl/pkg/kg_pkg.sv rtl/common/kg_ram_dp.sv rtl/common/kg_fifo.s
 
 .PHONY: test-formal_sim
 test-formal_sim:
-	$(VERILATOR) $(VL_UNIT_SHORT_FLAGS) --top-module tb_formal_sim --Mdir $(BUILD)/formal_sim -o Vtb_formal_sim \
+	$(VERILATOR) $(VL_SHORT_FLAGS) --top-module tb_formal_sim --Mdir $(BUILD)/formal_sim -o Vtb_formal_sim \
 		$(FORMAL_SIM_SRC)
 	$(BUILD)/formal_sim/Vtb_formal_sim $(VL_RUN_FLAGS) | tee $(BUILD)/formal_sim/run.log
 	grep -q "^PASS tb_formal_sim" $(BUILD)/formal_sim/run.log

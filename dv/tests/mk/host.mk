@@ -24,7 +24,7 @@ test-meas_unit:
 	grep -q "^PASS tb_meas" $(HOST_BUILD)/meas_full/run.log
 
 test-host_unit:
-	$(VERILATOR) $(VL_UNIT_SHORT_FLAGS) $(VL_UNGROUPED) --top-module tb_host --Mdir $(HOST_BUILD)/unit -o Vtb_host \
+	$(VERILATOR) $(VL_SHORT_FLAGS) $(VL_UNGROUPED) --top-module tb_host --Mdir $(HOST_BUILD)/unit -o Vtb_host \
 		$(HOST_COMMON) $(shell cat rtl/host/kg_host.f) \
 		dv/tb/common/kg_regs_pkg.sv dv/tb/host/tb_axil_host.sv dv/tb/host/tb_axi_mem.sv \
 		dv/tb/host/tb_host_regcov.sv dv/tb/host/tb_host.sv

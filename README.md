@@ -828,10 +828,3 @@ Implementation and flow:
 * Rows 113 to 178 were drawn while other changes to their files were still
   being merged, so `python3 dv/scripts/mutants.py relocate` must be run
   after every merge that touches them.
-* The builds with every file at `-O0` (`VL_SHORT_FLAGS`) compile their fast
-  and slow precompiled headers with one command, which ccache keeps as one
-  entry, although gcc writes a different header each time. The first mutant
-  copy of such a test therefore recompiles every object of the other header
-  (13 of 40 files for `host_unit`), and the runner makes the test's other
-  rows wait for it. One header for both, or two commands that differ, would
-  avoid it.
