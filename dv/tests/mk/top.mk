@@ -40,9 +40,10 @@ VL_TOP_FLAGS = $(subst -j $(JOBS),-j $(TOP_JOBS),$(VL_TEST_FLAGS)) $(VL_TOP_SPLI
 
 # Design C++ of the small build at -O2, because its twelve tests in make test
 # simulate for several times longer than the build takes. The shipped
-# build's one test there is too short to repay it.
+# build's one test there is too short to repay it, so that build goes the
+# other way, to -Og, which compiles faster and runs nearly as fast as -O1.
 TOP_OPT_SMALL := -O2
-TOP_OPT_SHIPPED := -O1
+TOP_OPT_SHIPPED := -Og
 TOP_OPT_ACQ256 := -O1
 top_flags = $(subst OPT_FAST=-O1,OPT_FAST=$(1),$(VL_TOP_FLAGS))
 

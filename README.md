@@ -187,6 +187,7 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Top-level build, small configuration, generated files ungrouped, four compile jobs, machine loaded about four times over | 714 CPU-s (1,572 s wall) from a cold compiler cache. Again with two jobs in another folder: 56 CPU-s, every object from the cache. A mutant copy with kg_rst_sync changed: 66 CPU-s, 4 of 65 objects compiled. Grouped by job count and before the kg_fifo change, the same build took 658 CPU-s (580 s wall, load about three times over) | `make build/top/small/Vtb_top` |
 | Top-level build, small configuration, design at -O1, Verilator's slow code and the testbench coroutines at -O0, four jobs, no compiler cache, machine loaded about four times over | C++ step 297 CPU-s against 655 with every file at -O1, on the same generated files, plus about 60 for Verilator's own run. The whole target through ccache from an empty cache: 385 CPU-s (62 Verilator's), all 65 compiles cacheable | `make build/top/small/Vtb_top` |
 | Top-level build, shipped configuration, same settings and machine | 797 CPU-s, 126 of them Verilator's own run; the test after it 82 CPU-s | `make build/top/shipped/Vtb_top`, `make test-top_smoke_shipped` |
+| Top-level build, shipped configuration, design at -Og against -O1, four jobs, no compiler cache, both side by side on an otherwise quiet machine | build 705 against 879 CPU-s, then `top_smoke_shipped` 107 against 102 CPU-s with the same run log | `make build/top/shipped/Vtb_top`, `make test-top_smoke_shipped` |
 | `top_e2e_short` first 2,000,000 cycles, builds with the coroutines at -O1 and at -O0 run side by side twice, same machine | 78.4 and 85.7 CPU-s against 82.9 and 92.1 (6.6 % more with the coroutines at -O0); the whole run not measured again | `make build/top/small/Vtb_top`, its binary with `+max_cycles=2000000` |
 | Acquisition verification tests before and after the faster model scripts, old and new run side by side, machine loaded about five times over (simulation from Verilator's own line) | `acqv_doppler` 341 and 228 CPU-s (simulation 109 and 113), `acqv_detect` 60 and 47 (14 and 18), `acqv_false_alarm` 101 and 98 (91 and 91), `acqv_map` 91 and 89 (77 and 81), `acqv_aided` 17 and 21 (14 and 18), these three timed on the first of the script changes. The scripts alone on the same case folders: `acqv_doppler` check 223 and 117 CPU-s (peak memory 1.6 GB, at least 1.1 GB before), `acqv_detect` generation 25 and 12, check 21 and 18. Printed results, sample files, streams and testbench logs equal byte for byte | `make test-acqv_doppler`, `make test-acqv_detect`, `make test-acqv_false_alarm`, `make test-acqv_map`, `make test-acqv_aided` |
 | Code testbench simulations, old and new testbench side by side, loaded machine | `code_slot` 28.4 and 28.6 CPU-s against 39.7 and 40.6, `code_slot_random` 34.5 against 52.9, `code_mem_random` 3.6 against 31.4 (60.5 against 74.3 with its cold build), printed results unchanged | `make test-code_slot`, `make test-code_slot_random`, `make test-code_mem_random` |
