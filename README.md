@@ -799,6 +799,22 @@ Implementation and flow:
   at 4.3% and the assertion sampling at 4.8%. Verilator's threads
   (`--threads`) for the top level have not been measured. The small build's
   design now compiles at -O2 (see the results).
+* Verilator clears and tests a commit flag for every array element that a
+  loop assigns with a non-blocking write, in every cycle. Six rewrites that
+  build such arrays whole (kg_loop's coefficient-table reset, kg_lock_chan's
+  flags, kg_coh_sync's group counts, kg_cordic's stage registers, kg_fifo's
+  pointer copies and kg_host_regs' counters) cut the first 2,000,000 cycles
+  of `top_e2e_short` from 104.1 to 93.0 and from 110.8 to 99.7 CPU-s in two
+  side-by-side runs with equal logs, and each was proven equivalent to the
+  present RTL with Yosys. None is in the design, because the units came out
+  of synthesis with less slack: kg_lock +0.83 ns against +1.07, kg_loop
+  +1.09 against +1.14 with its `cmd_valid` arriving at 3.92 ns against the
+  3.79 ns that kg_corr is timed with, and kg_host +0.03 against +0.43 with
+  12 fewer flops, because Yosys merged the kg_fifo pointer copies that
+  `keep` holds apart (`make synth-kg_lock`, `make synth-kg_loop`, `make
+  synth-kg_host`). The flop counts of kg_loop and kg_lock did not change, so
+  the slack moved on paths the rewrites do not touch, which has not been
+  explained.
 * A commit that changes the code slot of an active E1 channel leaves the
   slot's window invalid until both words of the new pair are read, up to
   four code-RAM reads (about 300 cycles at the arbiter bound). In that time
