@@ -2793,13 +2793,13 @@ and CI time below), so a copy recompiles only the generated files that its
 changed line reaches. Rows run ``MUTANT_JOBS`` at a time, one per core by
 default, and the longest tests of the last suite run start first. The other
 rows of a test start only once its first row has ended, so that the objects
-its build added to the cache serve them. The tests that compile all their
-code at ``-O0`` (``VL_SHORT_FLAGS``) need this most. Their fast and slow
-precompiled headers come from one compiler command, so ccache keeps one
-entry for both, but gcc wrote two different headers in ``make test``, and the
-objects built against the header that ccache did not keep are never found.
-The first ``host_unit`` row of a run compiles 13 of its 40 files, and the
-rows after it 1 to 4. Each result line also gives the CPU seconds of the
+its build added to the cache serve them. The builds that compile all their
+code at ``-O0`` (``VL_SHORT_FLAGS``) used to make their fast and slow
+precompiled headers with one compiler command, so ccache kept one entry for
+two different headers, and the first ``host_unit`` row of a run compiled 13
+of its 40 files. Those builds now copy one header to the other (see Suite
+and CI time), and in the latest ``.ci/run`` every ``host_unit`` row took 36
+to 38 of its 39 compiles from the cache. Each result line also gives the CPU seconds of the
 row's simulations and how many of its compiles the cache served, from
 ccache's statistics log in the copy. A run stopped by an assertion prints no
 simulation report and so no simulation time. In a run of ``make mutants``
@@ -3565,8 +3565,8 @@ The top-level builds keep the design's logic optimized, because their
 simulations are long. The small build compiles it at ``-O2``
 (``TOP_OPT_SMALL`` in ``dv/tests/mk/top.mk``), because the twelve tests of
 ``make test`` that share it simulate for several times longer than it takes
-to build. The shipped and 256-lane builds keep ``-O1`` (see the
-measurements at the end of this section).
+to build. The shipped build compiles it at ``-Og`` and the 256-lane build
+keeps ``-O1`` (see the measurements at the end of this section).
 
 The CPU time of each group was measured on a shared, loaded machine, before
 these changes by one timing run of every ``make test-NAME`` (four at a time)
@@ -3692,9 +3692,12 @@ engine its own ``Engine`` parameter, so Verilator still makes one class per
 lane and per engine (256 and 16 in the shipped build), and only the
 kg_lock_chan instances share one. A shipped build made that way outside
 ``make`` took more CPU than the present one, so the setting was not adopted.
-The shipped build keeps ``-O1``. Its one test in ``make test`` simulates
-for about 90 CPU-seconds, too little to repay ``-O2``, and ``-O0`` runs it
-far slower (see above). ``-Og`` for it has not been tried.
+The shipped build's one test in ``make test`` simulates for about 100
+CPU-seconds, too little to repay ``-O2``, and ``-O0`` runs it far slower
+(see above), so it compiles the design at ``-Og``. From the same sources,
+both cold with four jobs and side by side on an otherwise quiet machine, the
+build took 705 CPU-seconds at ``-Og`` against 879 at ``-O1``, and
+``top_smoke_shipped`` then 107 against 102, with the same run log.
 
 ``trk_jitter`` measured five E1 points in ``make test`` (112 s of signal
 for eight channels), of which only 80 ms at 25 dB-Hz misses the limit. It

@@ -164,7 +164,7 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | E1 channel started on a side peak, 40 dB-Hz, top level, 200 ms | started 0.5 chip ahead and 0.5 chip behind the signal: one slew each within 38 ms, no valid record before the slew, synced in track at 121 ms, then 6 of the 16 records after the slew valid (from 140 ms), within 0.0134 and 0.0218 chip, 3.9 and 4.9 degrees and 0.88 and 0.97 Hz of the truth; 0.001 and 0.007 chip off at the last record (885 CPU-s, present design) | `make test-top_side_peak` (outside CI) |
 | Cold search of the whole E1 code at the top level, 256 lanes, ±5.3 kHz, 1 ms by 8 rounds, 40 dB-Hz at +4 kHz with its cell in the last of 32 batches | detected on the placed cell and verified 2 of 2: 34 dwells, 278.1 ms from submission to verified result, Doppler within 1 Hz, channel loaded with the next generation (21 CPU-minutes of simulation, 7 to build) | `make test-top_acq_cold_full` (outside CI) |
 | Cold E1 search at the top level, 40 dB-Hz at +4.1 kHz, four batches of 32 lanes | detected and verified 0.34 half chip and 66.7 Hz from the truth 98 ms after the submit, active channel loaded with the next generation and in pull-in at 38.7 dB-Hz 20 ms later (537 CPU-s, present design) | `make test-top_acq_cold` (outside CI) |
-| End-to-end flow, 45 dB-Hz, T_I 4 ms, 295 ms of signal | aided search 0 half chips and 88 units (0.5 Hz) from the truth, load starts the idle E1 channel, phase lock by 57 ms, sync by 161 ms, handovers across the E1 secondary wrap to an idle and an active E5a channel, E5a phase lock by 199 ms (30 ms after the handover), both E5a channels synced in track by 270 ms; records in phase lock within 0.030 chip (E1), 0.018 chip (idle-loaded E5a) and 0.025 chip (active-loaded E5a) of the truth, every E5a prompt on the truth's secondary chip. Valid records checked against the truth's code, carrier phase and Doppler: E1 12 of its 12 synced in track, within 0.0109 chip, 0.063 cycle and 1.0 Hz; one per E5a channel within 0.014 and 0.015 chip, 0.030 and 0.032 cycle, 0.25 and 0.12 Hz. Every step and record check passes (1,215 CPU-s of simulation in `.ci/run`, 4.1 CPU-seconds per millisecond of signal, with 7,666 testbench and 568 checker checks) | `make test-top_e2e_short` |
+| End-to-end flow, 45 dB-Hz, T_I 4 ms, 295 ms of signal | aided search 0 half chips and 88 units (0.5 Hz) from the truth, load starts the idle E1 channel, phase lock by 57 ms, sync by 161 ms, handovers across the E1 secondary wrap to an idle and an active E5a channel, E5a phase lock by 199 ms (30 ms after the handover), both E5a channels synced in track by 270 ms; records in phase lock within 0.030 chip (E1), 0.018 chip (idle-loaded E5a) and 0.025 chip (active-loaded E5a) of the truth, every E5a prompt on the truth's secondary chip. Valid records checked against the truth's code, carrier phase and Doppler: E1 12 of its 12 synced in track, within 0.0109 chip, 0.063 cycle and 1.0 Hz; one per E5a channel within 0.014 and 0.015 chip, 0.030 and 0.032 cycle, 0.25 and 0.12 Hz. Every step and record check passes (1,355 CPU-s of simulation in the latest `.ci/run`, 4.6 CPU-seconds per millisecond of signal, with 7,666 testbench and 568 checker checks) | `make test-top_e2e_short` |
 | End-to-end flow, 48 dB-Hz, T_I 12 ms (E1) and 10 ms (E5a), 330 ms of signal | every step passes, E5a phase lock by 169 ms, both E5a channels synced in track by 197 ms; valid records on the recent-window verdict: 15 on E1 (16 synced in track) within 0.0080 chip, 0.035 cycle and 0.62 Hz, 4 on each E5a channel within 0.0069 and 0.0106 chip, 0.037 and 0.033 cycle and 0.59 and 0.19 Hz of the truth (1,522 CPU-s of simulation, present design, 8,410 testbench and 837 checker checks) | `make test-top_e2e` (outside CI) |
 | Host stops of a handover's source placed to the edge around the load's offer and around n1, seven E1 sources synced by 104 ms, 105 ms of signal | all eight handovers as the handover section requires (3,342 checks, 544 CPU-s): stops taken before n1 and due by n1 stop the target, the one taken in the edge at which time_now reaches n1 and later ones leave the handover done, stops taken after the load and due after n1 leave it done. Stops that the bus takes in the edge of the load's offer or while the load waits leave the load to be taken and then follow the rule for later stops (3,327 checks, 418 CPU-s), after kg_handover was changed to hold an offered load, which it had withdrawn | `make test-top_ho_snoop` (outside CI), `make test-top_ho_snoop_wait` |
 | Record audit of saved top-level rings, decoded from the register map and checked against the truth (runs of `top_e2e` and `top_slip_validity` made before the handover code-rate fix) | `top_loop_latency` no disagreement in 4,235 checks; `top_e2e` 18 in 7,229 and `top_slip_validity` 2 in 4,442, see Known issues (0.5 CPU-s each, no simulation). `top_e2e` on the present design: 14 in 7,300, every one the C/N0 of a valid E1 record 1.10 to 2.27 dB above the signal's 48 dB-Hz. `top_side_peak` on the present design: 6 in 1,963, the C/N0 of 6 of its 12 valid records 1.28 to 2.66 dB from the signal's 40 dB-Hz, on both sides; `top_loop_latency` again none in 4,235 | `make audit-top_NAME` (outside CI) |
@@ -182,7 +182,7 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Corner cases at dump and unit level, each counted and required non-zero | NCO write on an epoch 11, all 8 slots dumping in one tick 6, blanking across a dump 1, Doppler through zero 12 (dump level); secondary boundary at handover 2 (unit level) | `make test-engine_cmd_epoch`, `test-engine_all_dump`, `test-engine_blank`, `test-engine_doppler_zero`, `test-handover_unit` |
 | Testbench register package against `sw/kg_regs.h` | 847 constant and macro values equal in C and SV | `make test-regs_pkg` |
 | Top-level build, small configuration, cold compiler cache, two compile jobs, loaded machine | 7.4 CPU-minutes and 16 minutes wall (21.3 CPU-minutes and 42 minutes before the scenarios were split into their own initial blocks) | `make build/top/small/Vtb_top` |
-| Top-level simulation speed, small configuration, loaded machine | 2.0 CPU-seconds per millisecond of signal (38 ms in 76.7 CPU-s; 2.8 before kg_coh_sync's matcher was gated to its searches, 8.8 before the AXI4-Lite host model change); `top_dme` 2.3, `top_rings` 2.2 | `make test-top_smoke_small` |
+| Top-level simulation speed, small configuration, in the latest `.ci/run` | 5.2 CPU-seconds per millisecond of signal (38 ms in 198 CPU-s), `top_dme` 4.4, `top_rings` 4.7, `top_ho_snoop_wait` 5.2, `top_e2e_short` 4.6. An earlier design, on a loaded machine, simulated the same 38 ms in 76.7 CPU-s (2.0 per millisecond), `top_dme` at 2.3 and `top_rings` at 2.2; which later changes slowed it has not been traced | `make test-top_smoke_small` |
 | `top_e2e_short` simulation speed, eight channels with acquisition and handovers, machine loaded about four times over | 4.65 CPU-seconds per millisecond of signal before the slice-wise kg_fifo (1,371 CPU-s for 295 ms) and 4.05 after (1,196 CPU-s), with records, prompts, log and check output equal bit for bit. Its first 30,000 cycles under callgrind: 3.18 and 2.59 billion instructions (-18.5%) | `make test-top_e2e_short` |
 | Top-level build, small configuration, generated files ungrouped, four compile jobs, machine loaded about four times over | 714 CPU-s (1,572 s wall) from a cold compiler cache. Again with two jobs in another folder: 56 CPU-s, every object from the cache. A mutant copy with kg_rst_sync changed: 66 CPU-s, 4 of 65 objects compiled. Grouped by job count and before the kg_fifo change, the same build took 658 CPU-s (580 s wall, load about three times over) | `make build/top/small/Vtb_top` |
 | Top-level build, small configuration, design at -O1, Verilator's slow code and the testbench coroutines at -O0, four jobs, no compiler cache, machine loaded about four times over | C++ step 297 CPU-s against 655 with every file at -O1, on the same generated files, plus about 60 for Verilator's own run. The whole target through ccache from an empty cache: 385 CPU-s (62 Verilator's), all 65 compiles cacheable | `make build/top/small/Vtb_top` |
@@ -194,7 +194,8 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Tracking testbench builds, no compiler cache, two compile jobs, loaded machine | small 96 CPU-s and shipped 198 CPU-s, against 169 and 314 before the test coroutine went to -O0 and the shipped design code to -O2. Run side by side with the old builds, every log of the 14 small and 9 shipped runs of `make test` is the same. The shipped runs took 360 CPU-s against 542, the small ones up to 11 % longer | `make trk-build-small`, `make trk-build-shipped`, the `trk_*` targets of `make test` |
 | Top-level build, small configuration, design at -O2, two jobs, no compiler cache, machine loaded five to six times over | 768 CPU-s (1,550 s wall) against 351 at -O1 (354 s wall, load 20 to 36, not side by side). Simulation of the small-build tests on both builds side by side: 2 to 19 % less at -O2 (`top_e2e_short` 1,582.1 to 1,295.5 CPU-s, `top_ho_snoop_wait` 600.3 to 531.9, `top_smoke_small` 201.8 to 167.8), every record, run log and check log equal | `make build/top/small/Vtb_top`, `make test-NAME` |
 | `top_cw` with its tone run made once for it and `top_notch` | 41.6 CPU-s against 94.9 on the loaded machine, logs and records equal | `make test-top_cw` |
-| `.ci/run` on eight cores, clean clone, empty HOME, cold compiler cache | lint 0.7, elab 1.8, tests 26.6 (86 tests, 81 pass and 5 known failures, 131 CPU-minutes, `top_e2e_short` the longest at 1,418 s of simulation, 4.8 CPU-seconds per millisecond of signal, after the small build), mutants 1.9 (40 rows, all killed, 13.8 CPU-minutes): 31.1 minutes wall and 148 CPU-minutes in all, over the 30 minutes and 100 CPU-minutes set for it (see Known issues). One top-level simulation of `make test-long` ran beside it at the lowest priority. The two-job run has not been made | `bash .ci/run` (per-stage times on its output) |
+| `.ci/run` on eight cores, clean clone, empty HOME, cold compiler cache, nothing else running | lint 49 s wall and 49 CPU-s, elab 116 s and 116 CPU-s, tests 1,692 s and 7,584 CPU-s (86 tests, 81 pass and 5 known failures; `top_e2e_short` the longest at 2,079 CPU-s, 724 of them the small build and 1,355 its simulation, 4.6 CPU-seconds per millisecond of signal), mutants 101 s and 726 CPU-s (40 rows, all killed, 825 of 881 compiles from the cache): 32.6 minutes wall and 141 CPU-minutes in all, over the 30 minutes and 100 CPU-minutes set for it (see Known issues) | `bash .ci/run` (per-stage times on its output) |
+| `.ci/run` on two cores (a clean clone of the same code under `taskset` on two CPUs, so the suite and the mutant stage run two jobs), empty HOME, nothing else running | lint 49 s wall and 49 CPU-s, elab 127 s and 128 CPU-s, tests 3,429 s and 6,819 CPU-s (81 pass and the same 5 known failures; `top_e2e_short` 1,311 CPU-s of simulation, 4.4 per millisecond of signal), mutants 356 s and 704 CPU-s (40 of 40 killed): 66.0 minutes wall and 128 CPU-minutes in all, within the 120 minutes that CI allows, over the 100 CPU-minutes | `taskset -c 0,1 bash .ci/run` |
 
 Undetected slips in `make test-trk_slip_detect`: slips of the loop out of
 16 events each, then those not flagged nor separated by an invalid 10 ms
@@ -760,29 +761,32 @@ Implementation and flow:
   reached the clock tree when this was written. kg_code_mem's first pass
   of detailed routing left 10,852 violations, most of them Metal2 shorts
   and spacing, and where they lie has not been looked at.
-* `.ci/run` misses its budget. On a clean clone with eight cores it took
-  31.1 minutes wall and 148 CPU-minutes against 30 and 100 (`make test`
-  26.6 minutes and 131 CPU-minutes, with one `make test-long` simulation at
-  the lowest priority beside it). The run before took 28.7 minutes and 142
-  CPU-minutes, and an earlier design 19.6 minutes and 75 CPU-minutes. The
-  growth comes from the tests added since (`top_ho_snoop_wait` 8.2
-  CPU-minutes, `code_slot_random` and `code_mem_random` 2.7,
-  `trk_verdict_settled` 3.6, `trk_e5a_host_start` 1.7) and from the two
-  top-level builds (the shipped one with its first test 16 CPU-minutes).
-  Compiling Verilator's slow code and the testbench coroutines at -O0 halved
-  the C++ step of the small top build (655 to 297 CPU-seconds, `make
-  build/top/small/Vtb_top`), but it slows the top level by about 7 %
-  (measured on the first 2,000,000 cycles of `top_e2e_short`), and
-  `top_e2e_short` ran 1,418 CPU-seconds against 1,217, so the critical path
-  grew. Running only the failing point of `trk_jitter` saves its
-  simulation, but the tracking build stays with it. `top_e2e_short` alone
-  sets the wall time. A profile of it found no testbench or RTL hot spot
-  (no function above 7 %). On two cores the run is estimated from its CPU
-  time at about 75 minutes, not measured. Verilator threads for the top
-  level have not been measured.
-* The top level simulates at about 2.0 CPU-seconds per millisecond of
-  signal on a loaded machine (`make test-top_smoke_small`), so a flow of
-  hundreds of milliseconds still costs several CPU-minutes or more. A
+* `.ci/run` misses its budget. On a clean clone with eight cores and
+  nothing else running it took 32.6 minutes wall and 141 CPU-minutes
+  against 30 and 100 (`make test` 28.2 minutes and 126 CPU-minutes, mutants
+  12.1 CPU-minutes), and on two cores 66.0 minutes and 128 CPU-minutes. The run before these
+  changes took 31.1 minutes and 148 CPU-minutes. Since then the
+  acquisition scripts, the code testbenches and the tracking builds are
+  cheaper (the tracking coroutine at -O0, its shipped design at -O2), short
+  unit builds make one precompiled header, three unit builds compile at
+  -Og, `top_notch` and `top_cw` share their tone run, the shipped top-level
+  build compiles at -Og and the small one at -O2, and mutant copies hit the
+  compiler cache also when started under `env -i`. Measured side by side, old
+  against new, these save about 15 CPU-minutes, but the CI run shows only 7,
+  because one binary's CPU time on this machine moves by about a fifth over
+  a day (the first 2,000,000 cycles of `top_e2e_short` took 72 CPU-s beside
+  another simulation at one hour and 87 CPU-s alone two hours later). The
+  top level is most of what is left: `top_e2e_short` alone is 35 CPU-minutes
+  and sets the wall time (build 278 s and simulation 1,406 s wall), the other
+  top-level tests 20 CPU-minutes, the shipped build with its test 15. Its
+  simulation has no hot spot (see the next items), Verilator threads for it
+  have not been measured, and only one eight-core run was made on this
+  design, not two.
+* The top level simulates at about 5 CPU-seconds per millisecond of
+  signal (`make test-top_smoke_small`, 5.2 in the latest `.ci/run`), so a
+  flow of hundreds of milliseconds costs tens of CPU-minutes. An earlier
+  design simulated the same test at 2.0, and the changes that slowed it
+  have not been traced. A
   `--prof-cfuncs` profile of `top_e2e_short` found kg_fifo's output stage
   written as a loop over every bit, 8.2% of the samples with its assertions
   and 2.4 MB of the generated C++. It now updates a 32-bit slice at a time,
