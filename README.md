@@ -804,8 +804,8 @@ Implementation and flow:
   (`--threads`) for the top level have not been measured. The small build's
   design now compiles at -O2 (see the results).
 * In the shipped tracking build (`tb_trk` at 64 channels, `make
-  trk-build-shipped`) a perf profile of one run
-  put about 31 % of a run in copying `chan_cfg` into the design and its
+  trk-build-shipped`) a perf profile of one run put about 31 % of its time
+  in copying `chan_cfg` into the design and its
   one-hot selects at every time step, because the testbench writes
   `chan_cfg` directly from its test tasks. Driving it from a clocked process
   would change when the design sees it, so it has not been changed.
