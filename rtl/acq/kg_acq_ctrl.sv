@@ -580,7 +580,7 @@ module kg_acq_ctrl
   assign dwell_base_quarter = base_quarter;
   always_comb begin
     dwell_cfg = '0;
-    dwell_cfg.code_slot = job_reg.code_slot;
+    dwell_cfg.code_slot = job_reg.code.code_slot;
     dwell_cfg.centre_rate = plan_rate;
     dwell_cfg.slot_step = plan_step;
     dwell_cfg.code_offset = plan_rate - job_reg.carr_rate;

@@ -53,10 +53,10 @@ module kg_host_chan
     words_to_cfg.seed_pilot_b = word[1][29:16];
     words_to_cfg.seed_data_a = word[2][13:0];
     words_to_cfg.seed_data_b = word[2][29:16];
-    words_to_cfg.off_ve = word[3][5:0];
-    words_to_cfg.off_e = word[3][13:8];
-    words_to_cfg.off_l = word[3][21:16];
-    words_to_cfg.off_vl = word[3][29:24];
+    words_to_cfg.off_ve = TapOffsetW'($signed(word[3][5:0]));
+    words_to_cfg.off_e = TapOffsetW'($signed(word[3][13:8]));
+    words_to_cfg.off_l = TapOffsetW'($signed(word[3][21:16]));
+    words_to_cfg.off_vl = TapOffsetW'($signed(word[3][29:24]));
     words_to_cfg.sec_len_pilot = word[4][6:0];
     words_to_cfg.sec_len_data = word[4][14:8];
     words_to_cfg.band_offset = word[4][31:16];
@@ -78,7 +78,7 @@ module kg_host_chan
       end
       3'd1: cfg_word = {2'b00, cfg.seed_pilot_b, 2'b00, cfg.seed_pilot_a};
       3'd2: cfg_word = {2'b00, cfg.seed_data_b, 2'b00, cfg.seed_data_a};
-      3'd3: cfg_word = {2'b00, cfg.off_vl, 2'b00, cfg.off_l, 2'b00, cfg.off_e, 2'b00, cfg.off_ve};
+      3'd3: cfg_word = {2'b00, cfg.off_vl[5:0], 2'b00, cfg.off_l[5:0], 2'b00, cfg.off_e[5:0], 2'b00, cfg.off_ve[5:0]};
       3'd4: cfg_word = {cfg.band_offset, 1'b0, cfg.sec_len_data, 1'b0, cfg.sec_len_pilot};
       3'd5: begin
         cfg_word[2:0] = cfg.ti_target;

@@ -104,7 +104,7 @@ module kg_host_cmd
         acq_job.load <= job_word[0][9];
         acq_job.chan <= job_word[0][15:10];
         acq_job.gen <= job_word[0][23:16];
-        acq_job.code_slot <= job_word[0][28:24];
+        acq_job.code.code_slot <= job_word[0][28:24];
         acq_job.code_half_chip <= job_word[1][13:0];
         acq_job.dwell_ms_m1 <= job_word[1][17:16];
         acq_job.rounds_m1 <= job_word[1][23:20];
@@ -224,7 +224,7 @@ module kg_host_cmd
 
       // Handover
       if (ho_write) begin
-        ho_req <= '{target: wdata[5:0], source: wdata[13:8], from_host: 1'b1};
+        ho_req <= '{target: wdata[5:0], source: wdata[13:8], from_host: 1'b1, code: '0};
         ho_req_valid <= 1'b1;
         ho_wait <= 1'b1;
         ho_status[31] <= 1'b0;

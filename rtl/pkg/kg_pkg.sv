@@ -65,7 +65,7 @@ package kg_pkg;
   localparam int unsigned SecW = 7;
   localparam int unsigned PeriodW = 16;
   localparam int unsigned BlankW = 17;
-  localparam int unsigned TapOffsetW = 6;
+  localparam int unsigned TapOffsetW = 8;  // sixty-fourths of a chip, -64 to +64
   localparam int unsigned CodeSlotW = 5;
   localparam int unsigned LfsrW = 14;
   localparam int unsigned LfsrSetW = 3;
@@ -169,6 +169,41 @@ package kg_pkg;
   // Channel configuration (active copy, after the host's shadow)
   // ---------------------------------------------------------------------------
 
+  typedef enum logic [1:0] {
+    DllStandard    = 2'd0,  // VEMLE on E1, EMLE on E5a
+    DllNarrow      = 2'd1,  // normalized early-minus-late on NE and NL
+    DllDoubleDelta = 2'd2   // (NE - NL) - (E - L) / 2 over the prompt
+  } kg_dll_mode_e;
+
+  typedef enum logic {
+    TapSetStandard  = 1'b0,
+    TapSetMultipath = 1'b1
+  } kg_tap_set_e;
+
+  // Code tap offsets of one tap set, in sixty-fourths of a chip from the prompt
+  typedef struct packed {
+    logic signed [TapOffsetW-1:0] ve;
+    logic signed [TapOffsetW-1:0] e;
+    logic signed [TapOffsetW-1:0] ne;
+    logic signed [TapOffsetW-1:0] nl;
+    logic signed [TapOffsetW-1:0] l;
+    logic signed [TapOffsetW-1:0] vl;
+  } kg_tap_offsets_t;
+
+  // Fields that choose a channel's code. They reach a slot only with a start
+  // or a load, never while it runs.
+  typedef struct packed {
+    kg_band_e band;
+    logic [CodeSlotW-1:0] code_slot;
+    logic [LfsrSetW-1:0] lfsr_set;
+    logic [LfsrW-1:0] seed_pilot_a;
+    logic [LfsrW-1:0] seed_pilot_b;
+    logic [LfsrW-1:0] seed_data_a;
+    logic [LfsrW-1:0] seed_data_b;
+    logic [SecW-1:0] sec_len_pilot;
+    logic [SecW-1:0] sec_len_data;
+  } kg_code_cfg_t;
+
   typedef struct packed {
     kg_band_e band;
     logic [CodeSlotW-1:0] code_slot;
@@ -190,7 +225,79 @@ package kg_pkg;
     logic pll_third_order;
     logic dll_second_order;
     logic [4:0] sync_max_errors;
+    // Multipath set: E, NE, NL and L. VE and VL stay at the standard set's
+    // offsets, and NE and NL sit at these offsets in the standard set too.
+    logic signed [TapOffsetW-1:0] mp_off_e;
+    logic signed [TapOffsetW-1:0] mp_off_ne;
+    logic signed [TapOffsetW-1:0] mp_off_nl;
+    logic signed [TapOffsetW-1:0] mp_off_l;
+    kg_dll_mode_e dll_mode;
+    logic [15:0] dll_gain;  // chips per unit of the multipath discriminators, 4.12
+    logic [7:0] mp_entry_windows;  // windows in track with phase lock before the multipath set
   } kg_chan_cfg_t;
+
+  // Per-unit views of the active channel configuration
+  typedef struct packed {
+    kg_tap_offsets_t taps_std;
+    kg_tap_offsets_t taps_mp;
+  } kg_corr_cfg_t;
+
+  typedef struct packed {logic [4:0] sync_max_errors;} kg_coh_cfg_t;
+
+  typedef struct packed {
+    kg_dll_mode_e dll_mode;
+    logic [15:0] dll_gain;
+  } kg_disc_cfg_t;
+
+  typedef struct packed {
+    logic pll_third_order;
+    logic dll_second_order;
+  } kg_loop_cfg_t;
+
+  typedef struct packed {
+    kg_code_cfg_t code;
+    logic [ChanW-1:0] partner;
+    logic [TiStepW-1:0] ti_target;
+    logic [7:0] coast_limit;
+    kg_dll_mode_e dll_mode;
+    logic [7:0] mp_entry_windows;
+  } kg_lock_cfg_t;
+
+  typedef struct packed {
+    kg_code_cfg_t code;
+    logic signed [15:0] band_offset;
+  } kg_handover_cfg_t;
+
+  function automatic kg_code_cfg_t kg_code_of(input kg_chan_cfg_t cfg);
+    kg_code_of.band = cfg.band;
+    kg_code_of.code_slot = cfg.code_slot;
+    kg_code_of.lfsr_set = cfg.lfsr_set;
+    kg_code_of.seed_pilot_a = cfg.seed_pilot_a;
+    kg_code_of.seed_pilot_b = cfg.seed_pilot_b;
+    kg_code_of.seed_data_a = cfg.seed_data_a;
+    kg_code_of.seed_data_b = cfg.seed_data_b;
+    kg_code_of.sec_len_pilot = cfg.sec_len_pilot;
+    kg_code_of.sec_len_data = cfg.sec_len_data;
+  endfunction
+
+  function automatic kg_corr_cfg_t kg_corr_cfg_of(input kg_chan_cfg_t cfg);
+    kg_corr_cfg_of.taps_std = '{
+        ve: cfg.off_ve,
+        e: cfg.off_e,
+        ne: cfg.mp_off_ne,
+        nl: cfg.mp_off_nl,
+        l: cfg.off_l,
+        vl: cfg.off_vl
+    };
+    kg_corr_cfg_of.taps_mp = '{
+        ve: cfg.off_ve,
+        e: cfg.mp_off_e,
+        ne: cfg.mp_off_ne,
+        nl: cfg.mp_off_nl,
+        l: cfg.mp_off_l,
+        vl: cfg.off_vl
+    };
+  endfunction
 
   // Last finished LFSR seek of a slot: the registers at the prepared chip and
   // at the last chip, in the order pilot A, pilot B, data A, data B
@@ -221,7 +328,8 @@ package kg_pkg;
     CmdSlew  = 3'd1,
     CmdLoad  = 3'd2,
     CmdStart = 3'd3,
-    CmdStop  = 3'd4
+    CmdStop  = 3'd4,
+    CmdTapSet = 3'd5
   } kg_cmd_op_e;
 
   typedef enum logic [1:0] {
@@ -235,7 +343,8 @@ package kg_pkg;
   // don't-care. A load carries its full state in nco, a start takes its state
   // the same way from the host's registers. Slews add carr_slew (2^-32 cycle)
   // to the carrier, code_slew (2^-32 chip, signed) to the code phase and
-  // sec_slew to the secondary index.
+  // sec_slew to the secondary index. Loads and starts install code, and a tap
+  // set command switches the slot to tap_set at an epoch boundary.
   typedef struct packed {
     kg_cmd_op_e op;
     kg_cmd_src_e src;
@@ -247,6 +356,8 @@ package kg_pkg;
     logic signed [PhaseW-1:0] carr_slew;
     logic signed [PhaseW-1:0] code_slew;
     logic signed [SecW-1:0] sec_slew;
+    kg_tap_set_e tap_set;
+    kg_code_cfg_t code;
     kg_nco_state_t nco;
   } kg_nco_cmd_t;
 
@@ -264,17 +375,19 @@ package kg_pkg;
     logic signed [CohW-1:0] q;
   } kg_cplx32_t;
 
-  typedef enum logic [2:0] {
-    TapVe = 3'd0,
-    TapE  = 3'd1,
-    TapP  = 3'd2,
-    TapL  = 3'd3,
-    TapVl = 3'd4,
-    TapDp = 3'd5,
-    TapN  = 3'd6
+  typedef enum logic [3:0] {
+    TapVe = 4'd0,
+    TapE  = 4'd1,
+    TapP  = 4'd2,
+    TapL  = 4'd3,
+    TapVl = 4'd4,
+    TapDp = 4'd5,
+    TapN  = 4'd6,
+    TapNe = 4'd7,
+    TapNl = 4'd8
   } kg_tap_e;
 
-  localparam int unsigned NumTaps = 7;
+  localparam int unsigned NumTaps = 9;
 
   // One epoch of one channel, as drained by the dump collector. tick is the
   // tick of the first sample of the following epoch.
@@ -288,6 +401,7 @@ package kg_pkg;
     logic [SecW-1:0] sec_index;
     logic [BlankW-1:0] blank_count;
     logic sat;
+    kg_tap_set_e tap_set;
     logic signed [RateW-1:0] carr_rate;
     logic [RateW-1:0] code_rate;
     kg_cplx24_t [NumTaps-1:0] taps;
@@ -308,7 +422,7 @@ package kg_pkg;
   // Tracking pipeline
   // ---------------------------------------------------------------------------
 
-  localparam int unsigned NumCohTaps = 6;  // VE, E, P, L, VL, N
+  localparam int unsigned NumCohTaps = 8;  // VE, E, P, L, VL, N, NE, NL
 
   typedef enum logic [2:0] {
     CohVe = 3'd0,
@@ -316,7 +430,9 @@ package kg_pkg;
     CohP  = 3'd2,
     CohL  = 3'd3,
     CohVl = 3'd4,
-    CohN  = 3'd5
+    CohN  = 3'd5,
+    CohNe = 3'd6,
+    CohNl = 3'd7
   } kg_coh_tap_e;
 
   // Result of secondary-code matching, reported with the window it closed
@@ -338,6 +454,7 @@ package kg_pkg;
     logic sat;
     logic [BlankW-1:0] blank_count;
     kg_sync_t sync;
+    kg_tap_set_e tap_set;
     logic signed [RateW-1:0] carr_rate;
     logic [RateW-1:0] code_rate;
     kg_cplx32_t [NumCohTaps-1:0] taps;
@@ -363,9 +480,12 @@ package kg_pkg;
     logic signed [15:0] phase_err;
     logic signed [15:0] freq_err;
     logic signed [15:0] code_err;
+    kg_tap_set_e tap_set;
     logic [CohW-1:0] mag_ve;
     logic [CohW-1:0] mag_e;
+    logic [CohW-1:0] mag_ne;
     logic [CohW-1:0] mag_p;
+    logic [CohW-1:0] mag_nl;
     logic [CohW-1:0] mag_l;
     logic [CohW-1:0] mag_vl;
     logic [63:0] power_p;
@@ -430,6 +550,7 @@ package kg_pkg;
     logic [ChanW-1:0] target;
     logic [ChanW-1:0] source;
     logic from_host;
+    kg_code_cfg_t code;  // the target's code fields when the request was queued
   } kg_handover_req_t;
 
   typedef enum logic [1:0] {
@@ -455,6 +576,7 @@ package kg_pkg;
     logic [GenW-1:0] gen;
     logic active;
     kg_band_e band;
+    kg_tap_set_e tap_set;
     logic [TickW-1:0] tick;
     kg_nco_state_t nco;
   } kg_probe_rsp_t;
@@ -475,7 +597,7 @@ package kg_pkg;
     logic load;  // load the named channel once verified
     logic [ChanW-1:0] chan;
     logic [GenW-1:0] gen;
-    logic [CodeSlotW-1:0] code_slot;
+    kg_code_cfg_t code;  // code fields in force when the job was queued
     logic [13:0] code_half_chip;  // aided centre or cold start, half chips
     logic signed [RateW-1:0] carr_rate;  // aided centre Doppler in NCO units
     logic [1:0] dwell_ms_m1;  // 1 to 4 ms
@@ -530,7 +652,8 @@ package kg_pkg;
     logic [7:0] ti_step;
     logic [15:0] epoch;
     logic [63:0] pps_stamp;
-    logic [63:0] reserved;
+    logic [7:0] tap_set;  // bit 0: taken with the multipath tap set
+    logic [55:0] reserved;
   } kg_meas_rec_t;
 
   // 32-byte prompt record, four beats

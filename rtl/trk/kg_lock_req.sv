@@ -103,7 +103,7 @@ module kg_lock_req
             reacq_job.load <= 1'b1;
             reacq_job.chan <= chan;
             reacq_job.gen <= gen;
-            reacq_job.code_slot <= code_slot;
+            reacq_job.code.code_slot <= code_slot;
             reacq_job.carr_rate <= carr_rate;
             reacq_job.dwell_ms_m1 <= job_word[1:0];
             reacq_job.rounds_m1 <= job_word[5:2];
