@@ -1,11 +1,16 @@
-// Single-port RAM wrapper with one cycle of read latency. With KG_SRAM_MACROS
-// defined, the sizes below map to SG13G2 SRAM macros and every other size is
-// built from the behavioural model, which then draws an elaboration warning
-// when it exceeds 4,096 bits. Without the define the model is used for all
-// sizes. A write leaves rdata unchanged, as in the macros.
+// Single-port RAM wrapper with one cycle of read latency, or two with OutReg.
+// With KG_SRAM_MACROS defined, the sizes below map to SG13G2 SRAM macros and
+// every other size is built from the behavioural model, which then draws an
+// elaboration warning when it exceeds 4,096 bits. Without the define the model
+// is used for all sizes. A write leaves rdata unchanged, as in the macros.
+// OutReg puts a register straight behind the array, because a macro's clock
+// to output (9.5 ns for the 8192x32 at the slow corner) leaves no time for
+// logic in the same cycle. The register follows the array a cycle later, so
+// rdata still holds until the next read.
 module kg_ram_sp #(
     parameter  int unsigned Depth = 512,
     parameter  int unsigned Width = 64,
+    parameter  bit          OutReg = 1'b0,
     localparam int unsigned AddrW = $clog2(Depth)
 ) (
     input  logic             clk,
@@ -15,6 +20,8 @@ module kg_ram_sp #(
     input  logic [Width-1:0] wdata,
     output logic [Width-1:0] rdata
 );
+
+  logic [Width-1:0] array_rdata;
 
 `ifdef KG_SRAM_MACROS
   localparam bit Is8192x32 = (Depth == 8192) && (Width == 32);
@@ -37,7 +44,7 @@ module kg_ram_sp #(
         if (we) begin
           mem[addr] <= wdata;
         end else begin
-          rdata <= mem[addr];
+          array_rdata <= mem[addr];
         end
       end
     end
@@ -61,7 +68,7 @@ module kg_ram_sp #(
         .A_ADDR(addr),
         .A_DIN (wdata),
         .A_DLY (1'b1),
-        .A_DOUT(rdata)
+        .A_DOUT(array_rdata)
     );
   end
 
@@ -74,7 +81,7 @@ module kg_ram_sp #(
         .A_ADDR     (addr),
         .A_DIN      (wdata),
         .A_DLY      (1'b1),
-        .A_DOUT     (rdata),
+        .A_DOUT     (array_rdata),
         .A_BM       ({Width{1'b1}}),
         .A_BIST_CLK (1'b0),
         .A_BIST_EN  (1'b0),
@@ -96,7 +103,7 @@ module kg_ram_sp #(
         .A_ADDR     (addr),
         .A_DIN      (wdata),
         .A_DLY      (1'b1),
-        .A_DOUT     (rdata),
+        .A_DOUT     (array_rdata),
         .A_BM       ({Width{1'b1}}),
         .A_BIST_CLK (1'b0),
         .A_BIST_EN  (1'b0),
@@ -118,7 +125,7 @@ module kg_ram_sp #(
         .A_ADDR     (addr),
         .A_DIN      (wdata),
         .A_DLY      (1'b1),
-        .A_DOUT     (rdata),
+        .A_DOUT     (array_rdata),
         .A_BM       ({Width{1'b1}}),
         .A_BIST_CLK (1'b0),
         .A_BIST_EN  (1'b0),
@@ -140,7 +147,7 @@ module kg_ram_sp #(
         .A_ADDR     (addr),
         .A_DIN      (wdata),
         .A_DLY      (1'b1),
-        .A_DOUT     (rdata),
+        .A_DOUT     (array_rdata),
         .A_BM       ({Width{1'b1}}),
         .A_BIST_CLK (1'b0),
         .A_BIST_EN  (1'b0),
@@ -162,7 +169,7 @@ module kg_ram_sp #(
         .A_ADDR     (addr),
         .A_DIN      (wdata),
         .A_DLY      (1'b1),
-        .A_DOUT     (rdata),
+        .A_DOUT     (array_rdata),
         .A_BM       ({Width{1'b1}}),
         .A_BIST_CLK (1'b0),
         .A_BIST_EN  (1'b0),
@@ -175,5 +182,18 @@ module kg_ram_sp #(
     );
   end
 `endif
+
+  // Output register
+  if (OutReg) begin : g_out_reg
+    logic [Width-1:0] rdata_q;
+
+    always_ff @(posedge clk) begin
+      rdata_q <= array_rdata;
+    end
+
+    assign rdata = rdata_q;
+  end else begin : g_no_out_reg
+    assign rdata = array_rdata;
+  end
 
 endmodule
