@@ -5,6 +5,10 @@
 // so any one build leaves some of them unused.
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/kg_pkg.sv"
 
+// Each per-unit view of the channel configuration takes the whole record and
+// keeps only the fields of its unit.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/kg_pkg.sv" -match "*function variable*'cfg'*"
+
 // Assertions sample rst_n in their disable condition. That use is in
 // simulation only, while all logic resets asynchronously.
 lint_off -rule SYNCASYNCNET

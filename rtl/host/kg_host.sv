@@ -25,6 +25,10 @@ module kg_host
 
     // Configuration and parameter words
     output kg_chan_cfg_t chan_cfg    [       NumChan],
+    output kg_coh_cfg_t coh_cfg[NumChan],
+    output kg_loop_cfg_t loop_cfg[NumChan],
+    output kg_lock_cfg_t lock_cfg[NumChan],
+    output kg_handover_cfg_t handover_cfg[NumChan],
     output kg_word_t     fe_param_e1 [  FeParamWords],
     output kg_word_t     fe_param_e5a[  FeParamWords],
     output kg_word_t     trk_param   [ TrkParamWords],
@@ -623,6 +627,16 @@ module kg_host
       .done_head_value(done_head_value),
       .done_resp      (done_resp)
   );
+
+  // Per-unit views of the active configuration
+  always_comb begin
+    for (int c = 0; c < NumChan; c++) begin
+      coh_cfg[c] = kg_coh_cfg_of(chan_cfg[c]);
+      loop_cfg[c] = kg_loop_cfg_of(chan_cfg[c]);
+      lock_cfg[c] = kg_lock_cfg_of(chan_cfg[c]);
+      handover_cfg[c] = kg_handover_cfg_of(chan_cfg[c]);
+    end
+  end
 
   // Assertions
   a_one_response :

@@ -26,8 +26,6 @@ module kg_meas
     output logic          [TickW-1:0] snap_tick,
     input  kg_probe_rsp_t             snap_nco,
     input  logic                      snap_nco_valid,
-
-    input kg_chan_cfg_t   chan_cfg     [Cfg.num_engines * SlotsPerEngine],
     input kg_lock_flags_t lock_flags   [Cfg.num_engines * SlotsPerEngine],
     input kg_verdict_t    verdict,
     input logic           verdict_valid,
@@ -704,7 +702,7 @@ module kg_meas
 
   // Configuration is read by the engines and the lock unit, not here
   logic unused_cfg;
-  assign unused_cfg = ^{chan_cfg[0], param[3], param[0][31:2], param[1][31:24], param[2][31:5]};
+  assign unused_cfg = ^{param[3], param[0][31:2], param[1][31:24], param[2][31:5]};
 
   // Assertions
   a_rec_stable :

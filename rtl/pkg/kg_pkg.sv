@@ -280,6 +280,34 @@ package kg_pkg;
     kg_code_of.sec_len_data = cfg.sec_len_data;
   endfunction
 
+  function automatic kg_coh_cfg_t kg_coh_cfg_of(input kg_chan_cfg_t cfg);
+    kg_coh_cfg_of.sync_max_errors = cfg.sync_max_errors;
+  endfunction
+
+  function automatic kg_disc_cfg_t kg_disc_cfg_of(input kg_chan_cfg_t cfg);
+    kg_disc_cfg_of.dll_mode = cfg.dll_mode;
+    kg_disc_cfg_of.dll_gain = cfg.dll_gain;
+  endfunction
+
+  function automatic kg_loop_cfg_t kg_loop_cfg_of(input kg_chan_cfg_t cfg);
+    kg_loop_cfg_of.pll_third_order = cfg.pll_third_order;
+    kg_loop_cfg_of.dll_second_order = cfg.dll_second_order;
+  endfunction
+
+  function automatic kg_lock_cfg_t kg_lock_cfg_of(input kg_chan_cfg_t cfg);
+    kg_lock_cfg_of.code = kg_code_of(cfg);
+    kg_lock_cfg_of.partner = cfg.partner;
+    kg_lock_cfg_of.ti_target = cfg.ti_target;
+    kg_lock_cfg_of.coast_limit = cfg.coast_limit;
+    kg_lock_cfg_of.dll_mode = cfg.dll_mode;
+    kg_lock_cfg_of.mp_entry_windows = cfg.mp_entry_windows;
+  endfunction
+
+  function automatic kg_handover_cfg_t kg_handover_cfg_of(input kg_chan_cfg_t cfg);
+    kg_handover_cfg_of.code = kg_code_of(cfg);
+    kg_handover_cfg_of.band_offset = cfg.band_offset;
+  endfunction
+
   function automatic kg_corr_cfg_t kg_corr_cfg_of(input kg_chan_cfg_t cfg);
     kg_corr_cfg_of.taps_std = '{
         ve: cfg.off_ve,

@@ -60,6 +60,10 @@ module kg_top
   // ---------------------------------------------------------------------------
 
   kg_chan_cfg_t chan_cfg[NumChan];
+  kg_coh_cfg_t coh_cfg[NumChan];
+  kg_loop_cfg_t loop_cfg[NumChan];
+  kg_lock_cfg_t lock_cfg[NumChan];
+  kg_handover_cfg_t handover_cfg[NumChan];
   kg_word_t fe_param_e1[FeParamWords];
   kg_word_t fe_param_e5a[FeParamWords];
   kg_word_t trk_param[TrkParamWords];
@@ -353,7 +357,7 @@ module kg_top
   ) u_coh (
       .clk        (clk),
       .rst_n      (rst_sync_n),
-      .chan_cfg   (chan_cfg),
+      .coh_cfg    (coh_cfg),
       .ctrl       (coh_ctrl),
       .dump       (dump),
       .dump_valid (dump_valid),
@@ -398,7 +402,7 @@ module kg_top
   ) u_lock (
       .clk               (clk),
       .rst_n             (rst_sync_n),
-      .chan_cfg          (chan_cfg),
+      .lock_cfg          (lock_cfg),
       .param             (trk_param),
       .chan_active       (chan_active),
       .chan_gen          (chan_gen),
@@ -439,7 +443,7 @@ module kg_top
   ) u_loop (
       .clk          (clk),
       .rst_n        (rst_sync_n),
-      .chan_cfg     (chan_cfg),
+      .loop_cfg     (loop_cfg),
       .txn          (lock_txn),
       .txn_valid    (lock_txn_valid),
       .txn_ready    (lock_txn_ready),
@@ -464,7 +468,7 @@ module kg_top
   ) u_handover (
       .clk              (clk),
       .rst_n            (rst_sync_n),
-      .chan_cfg         (chan_cfg),
+      .handover_cfg     (handover_cfg),
       .lock_flags       (lock_flags),
       .time_now         (time_now[TickW-1:0]),
       .host_cmd         (host_cmd),
@@ -576,7 +580,6 @@ module kg_top
       .snap_tick     (snap_tick),
       .snap_nco      (snap_nco),
       .snap_nco_valid(snap_nco_valid),
-      .chan_cfg      (chan_cfg),
       .lock_flags    (lock_flags),
       .verdict       (verdict),
       .verdict_valid (verdict_valid),
@@ -608,6 +611,10 @@ module kg_top
       .irq                (irq),
       .time_now           (time_now),
       .chan_cfg           (chan_cfg),
+      .coh_cfg            (coh_cfg),
+      .loop_cfg           (loop_cfg),
+      .lock_cfg           (lock_cfg),
+      .handover_cfg       (handover_cfg),
       .fe_param_e1        (fe_param_e1),
       .fe_param_e5a       (fe_param_e5a),
       .trk_param          (trk_param),

@@ -13,7 +13,7 @@ module kg_coh
 ) (
     input logic         clk,
     input logic         rst_n,
-    input kg_chan_cfg_t chan_cfg[Cfg.num_engines * SlotsPerEngine],
+    input kg_coh_cfg_t coh_cfg[Cfg.num_engines * SlotsPerEngine],
     input kg_coh_ctrl_t ctrl    [Cfg.num_engines * SlotsPerEngine],
 
     input  kg_dump_t dump,
@@ -107,7 +107,7 @@ module kg_coh
     if (accept) begin
       dump_q <= dump;
       ctrl_q <= ctrl[dump.chan];
-      max_errors_q <= chan_cfg[dump.chan].sync_max_errors;
+      max_errors_q <= coh_cfg[dump.chan].sync_max_errors;
     end
   end
 
@@ -515,7 +515,7 @@ module kg_coh
   always_comb begin
     unused = ^{dump_q.taps[TapDp], old_state.spare};
     for (int unsigned c = 0; c < NumChan; c++) begin
-      unused = unused ^ (^chan_cfg[c]);
+      unused = unused ^ (^coh_cfg[c]);
     end
   end
 

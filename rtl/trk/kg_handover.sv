@@ -15,7 +15,7 @@ module kg_handover
 ) (
     input logic clk,
     input logic rst_n,
-    input kg_chan_cfg_t chan_cfg[NumChan],
+    input kg_handover_cfg_t handover_cfg[NumChan],
     input kg_lock_flags_t lock_flags[NumChan],
     input logic [TickW-1:0] time_now,
     input kg_nco_cmd_t host_cmd,
@@ -143,9 +143,10 @@ module kg_handover
   logic bands_ok;
   logic offset_ok;
 
-  assign offset = chan_cfg[req_q.target].band_offset;
+  assign offset = handover_cfg[req_q.target].band_offset;
   assign source_ok = (lock_flags[req_q.source].state == ChTrack) && lock_flags[req_q.source].synced;
-  assign bands_ok = (chan_cfg[req_q.source].band == BandE1) && (chan_cfg[req_q.target].band == BandE5a);
+  assign bands_ok = (handover_cfg[req_q.source].code.band == BandE1)
+      && (handover_cfg[req_q.target].code.band == BandE5a);
   assign offset_ok = (offset <= 16'(MaxOffset)) && (offset >= -16'(MaxOffset));
 
   // ---------------------------------------------------------------------------

@@ -17,7 +17,7 @@ module kg_lock
     input logic clk,
     input logic rst_n,
 
-    input kg_chan_cfg_t chan_cfg[NumChan],
+    input kg_lock_cfg_t lock_cfg[NumChan],
     input kg_word_t param[TrkParamWords],
     input logic [NumChan-1:0] chan_active,
     input logic [GenW-1:0] chan_gen[NumChan],
@@ -197,7 +197,7 @@ module kg_lock
   logic [TiStepW-1:0] chan_ti;
   logic chan_issued;
   logic chan_live;
-  kg_chan_cfg_t chan_cfg_now;
+  kg_lock_cfg_t chan_cfg_now;
 
   always_comb begin
     logic [2:0] state_bits;
@@ -220,7 +220,7 @@ module kg_lock
         chan_issued = chan_issued | issued_q[index];
         active_bit = active_bit | chan_active[index];
         gen_bits = gen_bits | chan_gen[index];
-        chan_cfg_now = chan_cfg_now | chan_cfg[index];
+        chan_cfg_now = chan_cfg_now | lock_cfg[index];
       end
     end
     chan_state = kg_chan_state_e'(state_bits);
@@ -806,7 +806,7 @@ module kg_lock
       cfg_coast_limit <= '0;
       cfg_handover <= 1'b0;
     end else begin
-      cfg_band <= chan_cfg_now.band;
+      cfg_band <= chan_cfg_now.code.band;
       cfg_partner <= chan_cfg_now.partner;
       cfg_ti_target <= chan_cfg_now.ti_target;
       cfg_coast_limit <= chan_cfg_now.coast_limit;
@@ -816,7 +816,7 @@ module kg_lock
 
   // The channel of the last decided window, one-hot, for the same reason
   logic [NumChan-1:0] out_sel_q;
-  kg_chan_cfg_t out_cfg;
+  kg_lock_cfg_t out_cfg;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -829,7 +829,7 @@ module kg_lock
   always_comb begin
     out_cfg = '0;
     for (int index = 0; index < NumChan; index++) begin
-      if (out_sel_q[index]) out_cfg = out_cfg | chan_cfg[index];
+      if (out_sel_q[index]) out_cfg = out_cfg | lock_cfg[index];
     end
   end
 
@@ -884,7 +884,7 @@ module kg_lock
       .tick            (out_txn_q.disc.tick),
       .carr_rate       (out_txn_q.disc.carr_rate),
       .code_rate       (out_txn_q.disc.code_rate),
-      .code_slot       (out_cfg.code_slot),
+      .code_slot       (out_cfg.code.code_slot),
       .partner         (out_cfg.partner),
       .job_word        (param[6][29:0]),
       .job_busy        (job_busy),
@@ -934,7 +934,7 @@ module kg_lock
       ho_req
   ));
   assert property (@(posedge clk) disable iff (!rst_n)
-                   reacq_job_valid |-> chan_cfg[reacq_job.chan].band == BandE1);
+                   reacq_job_valid |-> lock_cfg[reacq_job.chan].code.band == BandE1);
   assert property (@(posedge clk) disable iff (!rst_n) accept && !stale |=> !disc_txn_ready);
   assert property (@(posedge clk) disable iff (!rst_n)
                    handover_cmd_taken |-> 32'(handover_cmd.chan) < NumChan);

@@ -16,7 +16,7 @@ module kg_loop
     input logic clk,
     input logic rst_n,
 
-    input kg_chan_cfg_t chan_cfg[NumChan],
+    input kg_loop_cfg_t loop_cfg[NumChan],
 
     input  kg_lock_txn_t txn,
     input  logic         txn_valid,
@@ -175,8 +175,8 @@ module kg_loop
   assign txn_ready = !busy_q && live_q;
   assign accept = txn_valid && txn_ready;
   assign accept_entry = {txn.disc.band, txn.disc.ti_step};
-  assign accept_third = chan_cfg[txn.disc.chan].pll_third_order;
-  assign accept_dll2 = chan_cfg[txn.disc.chan].dll_second_order;
+  assign accept_third = loop_cfg[txn.disc.chan].pll_third_order;
+  assign accept_dll2 = loop_cfg[txn.disc.chan].dll_second_order;
   assign accept_carr_integ = accept_third ? table_q[accept_entry][SlotPll3K2] :
       table_q[accept_entry][SlotPll2K2];
 

@@ -16,6 +16,13 @@ module tb_coh;
   always #5 clk = ~clk;
 
   kg_chan_cfg_t chan_cfg[NumChan];
+  kg_coh_cfg_t coh_cfg[NumChan];
+
+  always_comb begin
+    for (int c = 0; c < NumChan; c++) begin
+      coh_cfg[c] = kg_coh_cfg_of(chan_cfg[c]);
+    end
+  end
   kg_coh_ctrl_t ctrl[NumChan];
   kg_dump_t dump;
   logic dump_valid;
@@ -30,7 +37,7 @@ module tb_coh;
   ) dut (
       .clk       (clk),
       .rst_n     (rst_n),
-      .chan_cfg  (chan_cfg),
+      .coh_cfg   (coh_cfg),
       .ctrl      (ctrl),
       .dump      (dump),
       .dump_valid(dump_valid),

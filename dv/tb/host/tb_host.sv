@@ -72,6 +72,10 @@ module tb_host;
   logic irq;
   logic [TimeW-1:0] time_now;
   kg_chan_cfg_t chan_cfg[NumChan];
+  kg_coh_cfg_t coh_cfg[NumChan];
+  kg_handover_cfg_t handover_cfg[NumChan];
+  kg_lock_cfg_t lock_cfg[NumChan];
+  kg_loop_cfg_t loop_cfg[NumChan];
   kg_word_t fe_param_e1[FeParamWords];
   kg_word_t fe_param_e5a[FeParamWords];
   kg_word_t trk_param[TrkParamWords];
@@ -127,6 +131,10 @@ module tb_host;
       .irq                (irq),
       .time_now           (time_now),
       .chan_cfg           (chan_cfg),
+      .coh_cfg            (coh_cfg),
+      .loop_cfg           (loop_cfg),
+      .lock_cfg           (lock_cfg),
+      .handover_cfg       (handover_cfg),
       .fe_param_e1        (fe_param_e1),
       .fe_param_e5a       (fe_param_e5a),
       .trk_param          (trk_param),

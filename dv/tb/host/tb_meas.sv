@@ -58,7 +58,6 @@ module tb_meas
       .snap_tick     (snap_tick),
       .snap_nco      (snap_nco),
       .snap_nco_valid(snap_nco_valid),
-      .chan_cfg      (chan_cfg),
       .lock_flags    (lock_flags),
       .verdict       (verdict),
       .verdict_valid (verdict_valid),
@@ -153,6 +152,7 @@ module tb_meas
               gen: chan_gen_tb[c],
               active: chan_on[c],
               band: (c % 2 == 1) ? BandE5a : BandE1,
+              tap_set: TapSetStandard,
               tick: target,
               nco: nco_for(c, longint'(target))
           };

@@ -22,6 +22,13 @@ module tb_handover;
   endtask
 
   kg_chan_cfg_t chan_cfg[NumChan];
+  kg_handover_cfg_t handover_cfg[NumChan];
+
+  always_comb begin
+    for (int c = 0; c < NumChan; c++) begin
+      handover_cfg[c] = kg_handover_cfg_of(chan_cfg[c]);
+    end
+  end
   kg_lock_flags_t lock_flags[NumChan];
   logic [TickW-1:0] time_now;
   kg_nco_cmd_t host_cmd;
@@ -48,7 +55,7 @@ module tb_handover;
   ) dut (
       .clk            (clk),
       .rst_n          (rst_n),
-      .chan_cfg       (chan_cfg),
+      .handover_cfg   (handover_cfg),
       .lock_flags     (lock_flags),
       .time_now       (time_now),
       .host_cmd       (host_cmd),

@@ -20,6 +20,13 @@ module tb_lock;
   endtask
 
   kg_chan_cfg_t chan_cfg[NumChan];
+  kg_lock_cfg_t lock_cfg[NumChan];
+
+  always_comb begin
+    for (int c = 0; c < NumChan; c++) begin
+      lock_cfg[c] = kg_lock_cfg_of(chan_cfg[c]);
+    end
+  end
   kg_word_t param[TrkParamWords];
   logic [NumChan-1:0] chan_active;
   logic [GenW-1:0] chan_gen[NumChan];
@@ -53,7 +60,7 @@ module tb_lock;
   ) dut (
       .clk               (clk),
       .rst_n             (rst_n),
-      .chan_cfg          (chan_cfg),
+      .lock_cfg          (lock_cfg),
       .param             (param),
       .chan_active       (chan_active),
       .chan_gen          (chan_gen),
@@ -473,7 +480,7 @@ module tb_lock;
           expected_half_chip(tick[0], 32'd183073014)));
     check(
         reacq_job.chan == 0 && reacq_job.gen == 8'd5 && reacq_job.mode == AcqAided
-          && reacq_job.from_channel && reacq_job.load && reacq_job.code_slot == 5'd9
+          && reacq_job.from_channel && reacq_job.load && reacq_job.code.code_slot == 5'd9
           && reacq_job.carr_rate == 32'sd1000,
         "aided job fields");
     repeat (50) step();

@@ -19,6 +19,13 @@ module tb_loop;
   endtask
 
   kg_chan_cfg_t chan_cfg[NumChan];
+  kg_loop_cfg_t loop_cfg[NumChan];
+
+  always_comb begin
+    for (int c = 0; c < NumChan; c++) begin
+      loop_cfg[c] = kg_loop_cfg_of(chan_cfg[c]);
+    end
+  end
   kg_lock_txn_t txn;
   logic txn_valid;
   logic txn_ready;
@@ -36,7 +43,7 @@ module tb_loop;
   ) dut (
       .clk          (clk),
       .rst_n        (rst_n),
-      .chan_cfg     (chan_cfg),
+      .loop_cfg     (loop_cfg),
       .txn          (txn),
       .txn_valid    (txn_valid),
       .txn_ready    (txn_ready),

@@ -52,6 +52,17 @@ module tb_trk #(
   // ---------------------------------------------------------------------------
 
   kg_chan_cfg_t chan_cfg[NumChan];
+  kg_coh_cfg_t coh_cfg[NumChan];
+  kg_lock_cfg_t lock_cfg[NumChan];
+  kg_loop_cfg_t loop_cfg[NumChan];
+
+  always_comb begin
+    for (int c = 0; c < NumChan; c++) begin
+      coh_cfg[c] = kg_coh_cfg_of(chan_cfg[c]);
+      lock_cfg[c] = kg_lock_cfg_of(chan_cfg[c]);
+      loop_cfg[c] = kg_loop_cfg_of(chan_cfg[c]);
+    end
+  end
   kg_word_t trk_param[TrkParamWords];
   logic [NumChan-1:0] chan_active;
   logic [GenW-1:0] chan_gen[NumChan];
@@ -95,7 +106,7 @@ module tb_trk #(
   ) u_coh (
       .clk       (clk),
       .rst_n     (rst_n),
-      .chan_cfg  (chan_cfg),
+      .coh_cfg   (coh_cfg),
       .ctrl      (coh_ctrl),
       .dump      (dump),
       .dump_valid(dump_valid),
@@ -121,7 +132,7 @@ module tb_trk #(
   ) u_lock (
       .clk               (clk),
       .rst_n             (rst_n),
-      .chan_cfg          (chan_cfg),
+      .lock_cfg          (lock_cfg),
       .param             (trk_param),
       .chan_active       (chan_active),
       .chan_gen          (chan_gen),
@@ -170,7 +181,7 @@ module tb_trk #(
   ) u_loop (
       .clk          (clk),
       .rst_n        (rst_n),
-      .chan_cfg     (chan_cfg),
+      .loop_cfg     (loop_cfg),
       .txn          (lock_txn),
       .txn_valid    (lock_txn_valid),
       .txn_ready    (lock_txn_ready),
