@@ -31,17 +31,21 @@ Ports
 =================== ===== =====================================================
 Port                Dir   Meaning
 =================== ===== =====================================================
-chan_cfg            in    band, ``ti_target``, ``coast_limit``, ``partner``,
-                          ``code_slot`` of each channel
+lock_cfg            in    per channel ``kg_lock_cfg_t``: code fields (band,
+                          code slot and the rest of ``kg_code_cfg_t``),
+                          ``partner``, ``ti_target``, ``coast_limit``,
+                          ``dll_mode``, ``mp_entry_windows``
 param               in    the 16 tracking parameter words (see Parameters)
 chan_active,        in    live channel state from the engines
 chan_gen
+taps_commit         in    per channel, a one-cycle pulse from kg_host when a
+                          commit changes the tap offsets of a running channel
 disc_txn, _valid,   in,   window from kg_disc, valid/ready
 disc_txn_ready      out
 txn, txn_valid,     out,  window and loop mode to kg_loop, valid/ready
 txn_ready           in
-cmd, cmd_valid,     out,  slew command (``CmdSlew``, ``SrcLock``), valid/ready
-cmd_ready           in
+cmd, cmd_valid,     out,  slew (``CmdSlew``) and tap-set (``CmdTapSet``)
+cmd_ready           in    commands, ``SrcLock``, valid/ready
 coh_ctrl            out   per channel: ``ti_step``, ``synced``, ``restart``
 flags               out   per channel ``kg_lock_flags_t``, live
 verdict,            out   one pulse per judged window, no back-pressure
@@ -64,12 +68,13 @@ Timing
 
 One window is processed at a time. ``disc_txn_ready`` is high only when the
 unit is idle, and never in reset or in the first cycle after it. The window is
-offered to kg_loop 22 cycles after the edge that accepts it, and its verdict
-pulses 17 cycles after that edge. A window whose T_I step differs from the
+offered to kg_loop 23 cycles after the edge that accepts it, and its verdict
+pulses 18 cycles after that edge. A window whose T_I step differs from the
 channel's previous window, and which is not fresh, takes 17 cycles more for
-the noise scaling (see C/N0). A slew command, when there is one, is
-offered in the same cycle as the window. The next window is accepted once both
-have been taken, so windows are accepted at least 24 cycles apart, against
+the noise scaling (see C/N0). A command, when there is one, is offered in
+the same cycle as the window, and a second one (a tap-set command after a
+slew) once the first has been taken. The next window is accepted once all
+have been taken, so windows are accepted at least 25 cycles apart, against
 kg_disc's 32. A handover request is raised one cycle after the verdict, and an
 acquisition job 35 cycles after it, once its code phase is computed (see
 Reacquisition).
@@ -633,12 +638,147 @@ In a track window that is not a fade:
 The new step reaches kg_coh through ``coh_ctrl.ti_step`` and applies from its
 next window.
 
+Multipath tap set
+-----------------
+
+A channel whose ``dll_mode`` is narrow or double-delta pulls in and syncs on
+the standard tap set and moves to the multipath set once it has tracked for
+a while. kg_lock decides the change after a window's verdict and sends it as
+a ``CmdTapSet`` command, and the engine switches the slot at a window
+boundary. kg_lock keeps the set it has last commanded for each channel, the
+set state, in a flop. Every window carries the set it was taken with
+(``tap_set``), and each test that depends on the set reads the window's own
+field, not the set state.
+
+Entering and leaving the set
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A window counts toward entry when all of these hold: its channel was in
+track before the window and is in track with phase lock after it, the window
+was taken with the standard set, the set state is standard, and
+``dll_mode`` is narrow or double-delta. Any other window clears the count.
+When the count reaches ``mp_entry_windows`` (zero counts as one), kg_lock
+sends a tap-set command for the multipath set, sets the set state and clears
+the count. For example, with ``mp_entry_windows`` = 8 at 20 ms, the eighth
+window after the sync window sends the command, the window then running is
+still taken with the standard set, and the window after it is the first
+multipath window.
+
+With the set state at multipath, kg_lock sends a tap-set command for the
+standard set and clears the set state after a window that
+
+* leaves track (a coast, and so before any reacquisition),
+* orders a side-peak slew, or
+* is decided while ``dll_mode`` reads standard (or the reserved value 3).
+
+A slip alone leaves the set as it is, whether the phasor, turn or jump test
+flagged it, because a carrier slip does not move the code. A pull-in after a
+reacquisition or any other new run needs no command: every start and load
+puts the slot in the standard set and clears the set state, the entry
+count, a pending commit and a deferred T_I step. A stopped channel is
+cleared the same way.
+
+Host commits
+~~~~~~~~~~~~
+
+kg_host pulses ``taps_commit`` for a channel when a commit changes the tap
+offsets of a running channel. kg_lock keeps one pending bit per channel. At
+the decision of the channel's next window that was judged in track, it sends
+a tap-set command for the set state after that decision, and the engine
+latches the committed offsets of that set at the window boundary. A window
+that also changes the set sends one command, which serves both. The bit
+waits through pull-in, sync and coast. A pulse in the cycle of a decision
+that sends the command is kept for the next window, which sends the command
+once more.
+
+Apply tick
+~~~~~~~~~~
+
+A tap-set command carries the judged window's channel and generation and::
+
+   apply_tick = T + (L - 1/2) E
+
+with T the judged window's end tick, E the band's primary epoch (96,000 ticks
+on E1, 24,000 on E5a) and L the length in epochs of the window now running,
+the one that kg_coh opened at T. The engine applies the command at the first
+epoch boundary at or after that tick, which is T + L E, the end of the
+running window. No window therefore holds two sets and none is cut short.
+The verdict of a window leaves kg_lock within about 550 ticks of T, well
+before the running window's first dump at T + E, so that window is opened
+with the T_I step that the judged window's decision left on
+``coh_ctrl.ti_step``, and L follows from that step. A constant table gives
+(L - 1/2) E by band and step:
+
+==== ============ ============
+Step E1 (ticks)   E5a (ticks)
+==== ============ ============
+0    48,000       12,000
+1    48,000       84,000
+2    240,000      228,000
+3    432,000      468,000
+4    912,000      948,000
+5    1,392,000    1,428,000
+6    1,872,000    1,908,000
+7    2,352,000    2,388,000
+==== ============ ============
+
+For example, an E1 window of 100 ms that ends at tick 1,000,000 and enters
+the set gives an apply tick of 3,352,000, and the slot switches at tick
+3,400,000.
+
+A T_I step decided by a window that sends a tap-set command starts at the
+same boundary. ``coh_ctrl.ti_step`` keeps the step of the running window
+until the decision of that window and takes the new step then, so kg_coh
+opens the window after the boundary with it. The state machine works from
+the new step at once. ``flags.ti_step`` follows ``coh_ctrl.ti_step``. A
+window that sends no tap-set command steps T_I as before.
+
+When a window orders both a slew and a tap-set command, the slew is offered
+first on ``cmd`` and the tap-set command after it.
+
+Code test in the multipath set
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The first window taken with a new set, one whose ``tap_set`` differs from
+the previous window's (kept in counter word 3), restarts the settle word and
+the magnitude word below as a fresh window does. The code is then judged
+again once the span reaches 2^(S-1) windows (see Code and carrier settling),
+and the window is not good before that.
+
+A window taken with the multipath set is judged by its tap magnitudes
+instead of the code discriminator average. The narrow and double-delta
+discriminators read nearly zero for a code offset beyond their spacing, and
+under a reflected ray the VE and VL pair reads the ray's bias rather than
+the code offset. Word 7 of the state RAM holds, for X = E, NE, NL and L, an
+average of::
+
+   d_X = (|X| - |P|) 2^13 / 2^k
+
+clamped to 16 bits, where k is half the position of the leading one of the
+prompt reference, rounded down. The reference is the prompt power average
+before this window's update, or the window's own prompt power when the
+prompt average restarts, so 2^k lies within a factor of about 2.8 below
+|P|. The four averages take the code average's shift, restart with it and
+hold with it through coast and reacquisition. A multipath window fails the
+code test when the code is not yet judged or any of the four averages is
+above zero, that is unless the prompt is the strongest of E, NE, P, NL and
+L. VE and VL take part only in the side-peak test in both sets. A window
+taken with the standard set is judged by the code average limit as before.
+The magnitude word is kept in both sets.
+
+On the ideal BOC(1,1) correlation (1 - 3|x| within half a chip) with
+double-delta at 3/32 and 3/16 chip, a code 3/64 chip (d/2) late puts NE at
+the peak and P at 0.86, so d_NE averages near +0.14 of the prompt and the
+window fails. A ray of half amplitude, in phase and 0.25 chip late, with the
+code on the direct path gives P = 1.125 and NL = 1.055, and the window
+passes.
+
 Reacquisition
 -------------
 
 An E1 channel in reacquisition raises one aided job on ``reacq_job``:
 ``id`` = {01, channel}, ``mode`` aided, ``from_channel`` and ``load`` set,
-the channel's generation and code slot, ``carr_rate`` of the last window,
+the channel's generation, ``code`` (below), ``carr_rate`` of the last window,
 ``code_half_chip`` as below, and dwell, rounds, M, N and threshold from
 parameter word 6.
 
@@ -658,8 +798,15 @@ a code rate of 183,073,014 (2^-32 chip per tick) the prompt was 2,761.6 chips
 back, 5,523 half chips rounded, so the job carries 8,184 - 5,523 = 2,661.
 
 An E5a channel instead raises a handover request {target = channel, source
-= ``chan_cfg.partner``, ``from_host`` = 0}, but only in a window where the
-partner is active, in track and synced. kg_acq never gets an E5a job.
+= ``lock_cfg.partner``, ``from_host`` = 0, ``code``}, but only in a window
+where the partner is active, in track and synced. kg_acq never gets an E5a
+job.
+
+The ``code`` field of a job or request is the channel's ``lock_cfg.code`` in
+the cycle the request is raised, one cycle after the decision, and a held
+request keeps it. The load that the request leads to installs these fields,
+so a commit of a new code slot while the request waits reaches the channel
+only at its next start or load after that.
 
 Each output has one holding register that stays valid until accepted, so a
 full acquisition queue leaves the job pending. The job register counts as
@@ -681,9 +828,11 @@ Every judged window gives one verdict: channel, generation, window end tick,
 * no saturation,
 * the window orders no slew, and its side-tap count is below two,
 * the window leaves no doubt about its phase (see below),
-* the code average has been judged and is within its limit, and the phase
-  average is within 45 degrees, or 30 below a window SNR of 6 dB (see Code
-  and carrier settling).
+* the code has been judged and passes its test, the code average limit for
+  a window taken with the standard set and the prompt test for one taken
+  with the multipath set (see Multipath tap set), and the phase average is
+  within 45 degrees, or 30 below a window SNR of 6 dB (see Code and carrier
+  settling).
 
 A window that coasts, pulls in or waits for sync is never good. A slew
 applies 2,048 ticks after the window that orders it, so a 10 ms snapshot in
@@ -881,21 +1030,26 @@ Words 8 to 15 and the bits not listed are reserved.
 State RAM
 ---------
 
-Channel *c* uses words 8c to 8c+6 of the ``kg_ram_sp`` of ``trk_ram_depth`` x
+Channel *c* uses words 8c to 8c+7 of the ``kg_ram_sp`` of ``trk_ram_depth`` x
 64: the prompt power average, the noise power average, two counter words (PLI
 and its sine average, previous phase error, time in state, lock, side and step
 counts, the previous T_I step, the stress and retry counts, the jump-test
 enable, the window SNR level, the hold times of the coast and saturation
 flags, the bit that ends the FLL part of pull-in, the bit that ends the fast
-climb and the bit that marks a run loaded by the handover), the slip word,
-the settle word and the block word below. Words 0 to 3 are read in the
-accepting cycle and the three after it, word 4 in the cycle after those and
-words 5 and 6 in the two cycles after that. Word 5 is written in the cycle
-after the condition stage, once its averages are ready, word 6 in the cycle of
-the decision, and words 0 to 4 in cycles 17 to 21 after acceptance. A stale
-window reads word 2 in its accepting cycle as well, which changes nothing.
-Per-channel flags, ``synced``, restart and the request-sent bit, the last
-generation seen and the load-source bit (see Channel states) are flops.
+climb, the bit that marks a run loaded by the handover, and in word 3 the
+multipath entry count in bits 7:0 and the set of the previous window in bit
+8), the slip word, the settle word, the block word and the magnitude word
+below. The RAM has its output register (``OutReg`` = 1), so a word read in
+one cycle is on ``rdata`` two cycles later, and ``rdata`` feeds only that
+register inside the wrapper. Words 2, 3, 0, 1, 4, 5, 6 and 7 are read in
+that order in the accepting cycle and the seven after it. Word 7 is written
+in the condition stage, word 5 in the cycle after it, once its averages are
+ready, word 6 in the cycle of the decision, and words 0 to 4 in cycles 18 to
+22 after acceptance. A stale window reads word 2 in its accepting cycle as
+well, which changes nothing. Per-channel flags, ``synced``, restart, the
+request-sent bit, the last generation seen, the load-source bit (see Channel
+states), the set state, the pending commit bit and the step of the running
+window are flops.
 
 ===== ========== ====================================================
 Bits  Field      Meaning
@@ -918,6 +1072,18 @@ Bits  Field      Meaning
 47:24 code_avg   code discriminator average, signed, 2^-20 chip
 55:48 span       windows since the fresh window, saturating at 255
 63:56 reserved   written as zero
+===== ========== ====================================================
+
+Magnitude word (word 7), see Multipath tap set. Each field is a signed
+average of (|X| - |P|) in 2^-13 of 2^k:
+
+===== ========== ====================================================
+Bits  Field      Meaning
+===== ========== ====================================================
+15:0  avg_e      E against P
+31:16 avg_ne     NE against P
+47:32 avg_nl     NL against P
+63:48 avg_l      L against P
 ===== ========== ====================================================
 
 Block word (word 6), see Channel states. It is written as zero outside the
@@ -1015,8 +1181,21 @@ and requests after each step:
 * a reset in the middle of a window: outputs low, nothing accepted in the
   first cycle after the release, and the channel's next window (without
   ``first``) starts fresh and reaches kg_loop as ``first``;
-* the window latency (22 cycles) and the verdict latency (17 cycles) on every
-  window, 17 cycles more on a window whose T_I step changed.
+* the window latency (23 cycles) and the verdict latency (18 cycles) on every
+  window, 17 cycles more on a window whose T_I step changed;
+* the multipath set (see Multipath tap set): no entry in standard mode,
+  entry after ``mp_entry_windows`` windows in track with phase lock and its
+  command's fields and apply tick at 4 ms and 100 ms, a T_I step in the
+  entering window deferred to the set's boundary, a slip keeping the set,
+  exit on a coast, a side-peak slew (slew first, then the tap-set command)
+  and ``dll_mode`` set to standard, a host commit sent after the next track
+  window and held through a coast, the code average restarted by the first
+  multipath window, the prompt test passing with the prompt strongest and
+  failing with NE or L above it, and the set state, count and pending commit
+  cleared by a new run;
+* the code fields of an aided job and of an E5a handover request taken from
+  ``lock_cfg.code`` when the request is raised, and kept while it is held
+  across a later change of ``lock_cfg``.
 
 On seed 1 the test makes 7,477 checks and all pass. It is a directed test
 written from this section, not a comparison with an independent model of the

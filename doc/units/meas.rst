@@ -151,11 +151,17 @@ copy of its slot number per 16 header bits, and the validity bits through one
 copy per eight channels, because a single register selecting the header and
 validity of every held slot would drive about a thousand loads. The record formats are given byte by byte in the
 register map (DMA records). The unit leaves ``seq`` zero for the ring writer.
+Byte 56 of a channel record, ``tap_set``, carries in bit 0 the tap set of
+the channel's slot at the snapshot (``snap_nco.tap_set``, 1 for the
+multipath set), and its other bits and bytes 57 to 63 are zero. Together
+with the record's validity it tells the host which code discriminator the
+measurement was taken with, since the two sets can settle a few metres apart
+under multipath. The epoch header leaves the byte zero.
 
 Snapshot RAM
 ------------
 
-The RAM has ``Cfg.snap_epochs`` × channels entries of 250 bits, 24 × 64 in
+The RAM has ``Cfg.snap_epochs`` × channels entries of 251 bits, 24 × 64 in
 the shipped configuration, addressed by {slot, channel}. It is built from
 ``kg_ram_sp`` banks of at most 512 words by four 64-bit lanes, so the shipped
 RAM is twelve 512 × 64 macros (``kg_meas_snap``). A macro's output takes
