@@ -1037,8 +1037,8 @@ counts, the previous T_I step, the stress and retry counts, the jump-test
 enable, the window SNR level, the hold times of the coast and saturation
 flags, the bit that ends the FLL part of pull-in, the bit that ends the fast
 climb, the bit that marks a run loaded by the handover, and in word 3 the
-multipath entry count in bits 7:0 and the set of the previous window in bit
-8), the slip word, the settle word, the block word and the magnitude word
+multipath entry count in bits 59:52 and the set of the previous window in
+bit 60), the slip word, the settle word, the block word and the magnitude word
 below. The RAM has its output register (``OutReg`` = 1), so a word read in
 one cycle is on ``rdata`` two cycles later, and ``rdata`` feeds only that
 register inside the wrapper. Words 2, 3, 0, 1, 4, 5, 6 and 7 are read in

@@ -57,6 +57,7 @@ module kg_meas
     kg_band_e band;
     logic [GenW-1:0] gen;
     logic slip_suspect;
+    kg_tap_set_e tap_set;
     kg_nco_state_t nco;
     kg_lock_flags_t flags;
   } snap_entry_t;
@@ -337,6 +338,7 @@ module kg_meas
     rsp_entry.gen = snap_nco.gen;
     rsp_entry.slip_suspect = snap_nco.active && active_seen[rsp_chan] && !rsp_restart &&
         coast_last[rsp_chan] && !rsp_coast;
+    rsp_entry.tap_set = snap_nco.tap_set;
     rsp_entry.nco = snap_nco.nco;
     rsp_entry.flags = flags_copy[rsp_chan];
   end
@@ -607,6 +609,7 @@ module kg_meas
     chan_record.ti_step = 8'(entry.flags.ti_step);
     chan_record.epoch = release_epoch;
     chan_record.pps_stamp = release_pps;
+    chan_record.tap_set = {7'd0, entry.tap_set};
   endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -4,8 +4,9 @@
 // (pull-in, secondary sync, track, coast, reacquisition), steps T_I, and then
 // passes the window on with a loop mode and a verdict. Slews for secondary
 // sync and side peaks, aided acquisition jobs and E5a handover requests also
-// leave from here. One window is processed at a time and reaches kg_loop 22
-// cycles after acceptance, or 39 when its T_I step changed.
+// leave from here, and so do the tap-set commands that move a channel into
+// and out of the multipath set. One window is processed at a time and
+// reaches kg_loop 23 cycles after acceptance, or 40 when its T_I step changed.
 module kg_lock
   import kg_pkg::*;
   import kg_lock_table_pkg::*;
@@ -21,6 +22,7 @@ module kg_lock
     input kg_word_t param[TrkParamWords],
     input logic [NumChan-1:0] chan_active,
     input logic [GenW-1:0] chan_gen[NumChan],
+    input logic [NumChan-1:0] taps_commit,
 
     input  kg_disc_txn_t disc_txn,
     input  logic         disc_txn_valid,
@@ -99,8 +101,9 @@ module kg_lock
   // Sequencer
   // ---------------------------------------------------------------------------
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     StIdle,
+    StPre,
     StRead1,
     StRead2,
     StRead3,
@@ -148,7 +151,8 @@ module kg_lock
       stage_q <= StIdle;
     end else begin
       unique case (stage_q)
-        StIdle: if (accept && !stale) stage_q <= StRead1;
+        StIdle: if (accept && !stale) stage_q <= StPre;
+        StPre: stage_q <= StRead1;
         StRead1: stage_q <= StRead2;
         StRead2: stage_q <= StRead3;
         StRead3: stage_q <= StStart;
@@ -230,7 +234,9 @@ module kg_lock
   // ---------------------------------------------------------------------------
   // State RAM: word 0 prompt power average, word 1 noise power average,
   // words 2 and 3 counters, word 4 slip test, word 5 code and phase
-  // averages (see the field layouts)
+  // averages, word 6 the E5a FLL blocks, word 7 tap magnitudes (see the
+  // field layouts). The macro's output register makes a read two cycles
+  // long, so each word is read one stage before the stage that takes it.
   // ---------------------------------------------------------------------------
 
   logic ram_en;
@@ -251,6 +257,8 @@ module kg_lock
   logic wait_first_q;
   logic wait_second_q;
   logic wait_third_q;
+  logic wait_fourth_q;
+  kg_lock_mag_t mag_word_new;
   kg_lock_misc_e_t fll_word_new;
   logic settle_load;
   logic [63:0] p_avg_q;
@@ -270,17 +278,21 @@ module kg_lock
         ram_en   = accept;
         ram_chan = disc_txn.chan;
       end
-      StRead1: begin
+      StPre: begin
         ram_en   = 1'b1;
         ram_word = 3'd3;
       end
-      StRead2: begin
+      StRead1: begin
         ram_en   = 1'b1;
         ram_word = 3'd0;
       end
-      StRead3: begin
+      StRead2: begin
         ram_en   = 1'b1;
         ram_word = 3'd1;
+      end
+      StRead3: begin
+        ram_en   = 1'b1;
+        ram_word = 3'd4;
       end
       StWrite0: begin
         ram_en   = 1'b1;
@@ -306,7 +318,7 @@ module kg_lock
       end
       StStart: begin
         ram_en   = 1'b1;
-        ram_word = 3'd4;
+        ram_word = 3'd5;
       end
       StWrite4: begin
         ram_en = 1'b1;
@@ -316,7 +328,13 @@ module kg_lock
       end
       StWait: begin
         ram_en   = wait_first_q || wait_second_q;
-        ram_word = wait_first_q ? 3'd5 : 3'd6;
+        ram_word = wait_first_q ? 3'd6 : 3'd7;
+      end
+      StCond: begin
+        ram_en = 1'b1;
+        ram_we = 1'b1;
+        ram_word = 3'd7;
+        ram_wdata = mag_word_new;
       end
       StDecide: begin
         ram_en = 1'b1;
@@ -336,8 +354,9 @@ module kg_lock
   end
 
   kg_ram_sp #(
-      .Depth(Cfg.trk_ram_depth),
-      .Width(64)
+      .Depth (Cfg.trk_ram_depth),
+      .Width (64),
+      .OutReg(1'b1)
   ) u_state_ram (
       .clk  (clk),
       .en   (ram_en),
@@ -364,18 +383,21 @@ module kg_lock
     end
   end
 
-  // Word 4 is read in StStart and words 5 and 6 in the first two cycles of
-  // StWait, so each is taken in the cycle after its read. Word 5 is written
-  // back in StEarly and word 6 in StDecide, when the RAM is free.
+  // Words 4 to 7 are read from StRead3 to the second cycle of StWait, so
+  // each is taken from the output register two cycles after its read. Word
+  // 7 is written back in StCond, word 5 in StEarly and word 6 in StDecide,
+  // when the RAM is free.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wait_first_q  <= 1'b0;
       wait_second_q <= 1'b0;
       wait_third_q  <= 1'b0;
+      wait_fourth_q <= 1'b0;
     end else begin
       wait_first_q  <= stage_q == StStart;
       wait_second_q <= wait_first_q;
       wait_third_q  <= wait_second_q;
+      wait_fourth_q <= wait_third_q;
     end
   end
 
@@ -477,12 +499,18 @@ module kg_lock
   logic signed [LockShortW-1:0] short_im_q;
   logic code_off_q;
   logic unsettled_q;
+  logic set_change;
+  logic [3:0] code_shift;
+  logic code_judged;
+  logic prompt_weak_q;
   kg_lock_misc_c_t slip_word;
   kg_band_e cfg_band;
   logic [ChanW-1:0] cfg_partner;
   logic [TiStepW-1:0] cfg_ti_target;
   logic [7:0] cfg_coast_limit;
   logic cfg_handover;
+  kg_dll_mode_e cfg_dll_mode;
+  logic [7:0] cfg_mp_entry;
   logic [TiStepW-1:0] ti_now;
   logic [TiStepW-1:0] ti_next;
 
@@ -506,7 +534,7 @@ module kg_lock
       .misc_b        (misc_b_q),
       .misc_c        (misc_c_q),
       .settle_load   (settle_load),
-      .settle_restart(fresh_q),
+      .settle_restart(fresh_q || set_change),
       .settle_hold   (!fresh_q && (chan_state == ChCoast || chan_state == ChReacq)),
       .settle_word   (kg_lock_misc_d_t'(ram_rdata)),
       .avg_shift     (avg_shift),
@@ -535,7 +563,36 @@ module kg_lock
       .short_im      (short_im_q),
       .settle_new    (settle_new),
       .code_off      (code_off_q),
-      .unsettled     (unsettled_q)
+      .unsettled     (unsettled_q),
+      .code_shift    (code_shift),
+      .code_judged   (code_judged)
+  );
+
+  // Prompt test of multipath windows. The first window taken with a new set
+  // restarts it and the settle averages, as a fresh window does.
+
+  assign set_change = !fresh_q && (t_q.tap_set != misc_b_q.last_set);
+
+  kg_lock_mag u_mag (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .mag_e      (t_q.mag_e),
+      .mag_ne     (t_q.mag_ne),
+      .mag_p      (t_q.mag_p),
+      .mag_nl     (t_q.mag_nl),
+      .mag_l      (t_q.mag_l),
+      .power_p    (t_q.power_p),
+      .p_avg      (p_avg_q),
+      .restart_avg(restart_avg),
+      .load       (stage_q == StWait && wait_fourth_q),
+      .restart    (fresh_q || set_change),
+      .hold       (!fresh_q && (chan_state == ChCoast || chan_state == ChReacq)),
+      .word       (kg_lock_mag_t'(ram_rdata)),
+      .shift      (code_shift),
+      .judged     (code_judged),
+      .cond       (stage_q == StCond),
+      .word_new   (mag_word_new),
+      .prompt_weak(prompt_weak_q)
   );
 
   // The state machine sees the short phasor after this window's update
@@ -684,11 +741,19 @@ module kg_lock
   logic handover_attempt_q;
   logic reacq_entry_q;
 
+  kg_nco_cmd_t tap_cmd_q;
+  logic tap_pending_q;
+  logic cmd_last;
+  logic [7:0] entry_count_new;
+
+  // One command output: the slew goes first and a tap-set command after it
   assign txn = out_txn_q;
   assign txn_valid = txn_pending_q && (stage_q == StOut);
-  assign cmd = cmd_q;
-  assign cmd_valid = cmd_pending_q && (stage_q == StOut);
-  assign out_done = (!txn_pending_q || txn_ready) && (!cmd_pending_q || cmd_ready);
+  assign cmd = cmd_pending_q ? cmd_q : tap_cmd_q;
+  assign cmd_valid = (cmd_pending_q || tap_pending_q) && (stage_q == StOut);
+  assign cmd_last = !(cmd_pending_q && tap_pending_q);
+  assign out_done = (!txn_pending_q || txn_ready)
+      && (!(cmd_pending_q || tap_pending_q) || (cmd_ready && cmd_last));
 
   logic decide;
   logic write_back;
@@ -726,12 +791,14 @@ module kg_lock
         misc_a_new_q <= misc_a_new;
         misc_b_new_q <= misc_b_new;
         misc_c_new_q <= misc_c_new;
+        misc_b_new_q.last_set <= t_q.tap_set;
         verdict_pending_q <= write_back;
         verdict.chan <= t_q.chan;
         verdict.gen <= t_q.gen;
         verdict.tick <= t_q.tick;
         verdict.slip <= slip;
-        verdict.good <= good && !t_q.sat && !code_off_q && !unsettled_q;
+        verdict.good <= good && !t_q.sat && !unsettled_q
+            && !((t_q.tap_set == TapSetMultipath) ? prompt_weak_q : code_off_q);
         cmd_q <= '0;
         cmd_q.op <= CmdSlew;
         cmd_q.src <= SrcLock;
@@ -748,10 +815,97 @@ module kg_lock
         job_attempt_q <= write_back && want_job;
         handover_attempt_q <= write_back && want_handover;
         reacq_entry_q <= write_back && (state_new == ChReacq) && (state_now != ChReacq);
+      end else if (stage_q == StWrite0) begin
+        misc_b_new_q.entry_count <= entry_count_new;
       end else if (stage_q == StOut) begin
         if (txn_ready) txn_pending_q <= 1'b0;
         if (cmd_ready) cmd_pending_q <= 1'b0;
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Multipath tap set. The decision's outcome is registered, and the set
+  // change, the host commit and the running T_I step are worked out in the
+  // cycle after it, StWrite0, well before the commands are offered.
+  // ---------------------------------------------------------------------------
+
+  logic dec_track_q;
+  logic dec_stays_q;
+  logic dec_in_track_q;
+  logic dec_side_q;
+  logic [TiStepW-1:0] dec_ti_new_q;
+  logic [TiStepW-1:0] dec_ti_old_q;
+  logic write_back_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_track_q <= 1'b0;
+      dec_stays_q <= 1'b0;
+      dec_in_track_q <= 1'b0;
+      dec_side_q <= 1'b0;
+      dec_ti_new_q <= '0;
+      dec_ti_old_q <= '0;
+      write_back_q <= 1'b0;
+    end else if (decide) begin
+      dec_track_q <= !fresh_q && (chan_state == ChTrack);
+      dec_stays_q <= (state_new == ChTrack) && phase_lock_new;
+      dec_in_track_q <= state_new == ChTrack;
+      dec_side_q <= slew_side;
+      dec_ti_new_q <= ti_new;
+      dec_ti_old_q <= ti_now;
+      write_back_q <= write_back;
+    end
+  end
+
+  logic [NumChan-1:0] multipath;
+  logic [NumChan-1:0] commit_pending;
+  logic set_now;
+  logic commit_now;
+  logic mode_multipath;
+  logic entry_counts;
+  logic [7:0] entry_next;
+  logic enter;
+  logic leave;
+  logic tap_send;
+  logic set_update;
+  kg_tap_set_e set_after;
+  logic [TiStepW-1:0] ti_run_new;
+
+  assign set_now = |(multipath & chan_sel_q);
+  assign commit_now = |(commit_pending & chan_sel_q);
+  assign mode_multipath = (cfg_dll_mode == DllNarrow) || (cfg_dll_mode == DllDoubleDelta);
+
+  // Entry after mp_entry_windows windows in track with phase lock, taken with
+  // the standard set; zero counts as one
+  assign entry_counts = dec_track_q && dec_stays_q && (t_q.tap_set == TapSetStandard)
+      && !set_now && mode_multipath;
+  assign entry_next = !entry_counts ? '0
+      : (misc_b_q.entry_count == '1) ? '1 : misc_b_q.entry_count + 8'd1;
+  assign enter = entry_counts && (entry_next >= cfg_mp_entry) && (entry_next != '0);
+  assign leave = set_now && (!dec_in_track_q || dec_side_q || !mode_multipath);
+  assign entry_count_new = enter ? '0 : entry_next;
+
+  assign set_after = enter ? TapSetMultipath : (leave ? TapSetStandard : kg_tap_set_e'(set_now));
+  assign tap_send = dec_track_q && (enter || leave || commit_now);
+  assign set_update = (stage_q == StWrite0) && write_back_q && chan_live;
+  assign ti_run_new = tap_send ? dec_ti_old_q : dec_ti_new_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tap_cmd_q <= '0;
+      tap_pending_q <= 1'b0;
+    end else if (set_update) begin
+      tap_cmd_q <= '0;
+      tap_cmd_q.op <= CmdTapSet;
+      tap_cmd_q.src <= SrcLock;
+      tap_cmd_q.chan <= t_q.chan;
+      tap_cmd_q.gen <= t_q.gen;
+      tap_cmd_q.tap_set <= set_after;
+      tap_cmd_q.apply_tick <= t_q.tick + kg_lock_tap_set_lead(t_q.band, dec_ti_old_q);
+      tap_pending_q <= tap_send;
+    end else if (stage_q == StOut && cmd_ready && !cmd_pending_q) begin
+      tap_pending_q <= 1'b0;
     end
   end
 
@@ -805,12 +959,16 @@ module kg_lock
       cfg_ti_target <= '0;
       cfg_coast_limit <= '0;
       cfg_handover <= 1'b0;
+      cfg_dll_mode <= DllStandard;
+      cfg_mp_entry <= '0;
     end else begin
       cfg_band <= chan_cfg_now.code.band;
       cfg_partner <= chan_cfg_now.partner;
       cfg_ti_target <= chan_cfg_now.ti_target;
       cfg_coast_limit <= chan_cfg_now.coast_limit;
       cfg_handover <= |(handover_load_q & chan_sel_q);
+      cfg_dll_mode <= chan_cfg_now.dll_mode;
+      cfg_mp_entry <= chan_cfg_now.mp_entry_windows;
     end
   end
 
@@ -862,12 +1020,19 @@ module kg_lock
       .leave_reacq   (fresh_q || state_new != ChReacq),
       .request_sent  (request_sent),
       .request_sel   (out_sel_q),
+      .taps_commit   (taps_commit),
+      .set_update    (set_update),
+      .set_new       (set_after),
+      .commit_taken  (tap_send),
+      .ti_run_new    (ti_run_new),
       .state         (state_q),
       .synced        (synced_q),
       .ti_step       (ti_q),
       .issued        (issued_q),
       .coh_ctrl      (coh_ctrl),
-      .flags         (flags)
+      .flags         (flags),
+      .multipath     (multipath),
+      .commit_pending(commit_pending)
   );
 
   // ---------------------------------------------------------------------------
@@ -884,7 +1049,7 @@ module kg_lock
       .tick            (out_txn_q.disc.tick),
       .carr_rate       (out_txn_q.disc.carr_rate),
       .code_rate       (out_txn_q.disc.code_rate),
-      .code_slot       (out_cfg.code.code_slot),
+      .code            (out_cfg.code),
       .partner         (out_cfg.partner),
       .job_word        (param[6][29:0]),
       .job_busy        (job_busy),
@@ -947,6 +1112,35 @@ module kg_lock
   ))) == '0);
   assert property (@(posedge clk) disable iff (!rst_n)
                    decide |-> misc_c_new.turn < LockTurnSlip && misc_c_new.turn > -LockTurnSlip);
+  // Tap-set commands go only to channels that were in track, one per window,
+  // and the multipath set only to a channel that stays there
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   set_update && tap_send |-> !tap_pending_q && !fresh_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cmd_valid && cmd.op == CmdTapSet && chan_live
+                   |-> state_q[cmd.chan] == ChTrack || state_q[cmd.chan] == ChCoast);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cmd_valid && cmd.op == CmdTapSet && cmd.tap_set == TapSetMultipath && chan_live
+                   |-> state_q[cmd.chan] == ChTrack && multipath[cmd.chan]);
+  // The command lands at least half an epoch after the judged window ends
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cmd_valid && cmd.op == CmdTapSet |-> cmd.apply_tick - t_q.tick >= TickW'(12_000));
+  // The slew comes before the tap-set command
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cmd_valid && cmd_pending_q |-> cmd.op == CmdSlew);
+  // A fresh window never changes the set, since a new run starts standard
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   decide && fresh_q |-> !(|(multipath & chan_sel_q)) || !chan_live);
+  // Word 7 arrives at least five cycles before the prompt test
+  assert property (@(posedge clk) disable iff (!rst_n) stage_q == StCond |-> !$past(
+      stage_q == StWait && wait_fourth_q, 1
+  ) && !$past(
+      stage_q == StWait && wait_fourth_q, 2
+  ) && !$past(
+      stage_q == StWait && wait_fourth_q, 3
+  ) && !$past(
+      stage_q == StWait && wait_fourth_q, 4
+  ));
   // The settle averages take five cycles after word 5 arrives
   assert property (@(posedge clk) disable iff (!rst_n) stage_q == StCond |-> !$past(
       settle_load, 1

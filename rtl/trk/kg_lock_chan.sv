@@ -33,12 +33,21 @@ module kg_lock_chan
     input logic               request_sent,
     input logic [NumChan-1:0] request_sel,
 
-    output kg_chan_state_e               state   [NumChan],
+    // Tap set and running T_I step, in the cycle after the decision
+    input logic        [NumChan-1:0] taps_commit,
+    input logic                      set_update,
+    input kg_tap_set_e               set_new,
+    input logic                      commit_taken,
+    input logic        [TiStepW-1:0] ti_run_new,
+
+    output kg_chan_state_e               state         [NumChan],
     output logic           [NumChan-1:0] synced,
-    output logic           [TiStepW-1:0] ti_step [NumChan],
+    output logic           [TiStepW-1:0] ti_step       [NumChan],
     output logic           [NumChan-1:0] issued,
-    output kg_coh_ctrl_t                 coh_ctrl[NumChan],
-    output kg_lock_flags_t               flags   [NumChan]
+    output kg_coh_ctrl_t                 coh_ctrl      [NumChan],
+    output kg_lock_flags_t               flags         [NumChan],
+    output logic           [NumChan-1:0] multipath,
+    output logic           [NumChan-1:0] commit_pending
 );
 
   kg_chan_state_e state_q[NumChan];
@@ -53,6 +62,7 @@ module kg_lock_chan
   logic [TiStepW-1:0] ti_q[NumChan];
   logic [GenW-1:0] gen_seen_q[NumChan];
   logic [NumChan-1:0] new_run;
+  logic [TiStepW-1:0] ti_run_q[NumChan];
 
   always_comb begin
     for (int index = 0; index < NumChan; index++) begin
@@ -66,8 +76,8 @@ module kg_lock_chan
       flags[index].sat_seen = sat_seen_q[index];
       flags[index].slip_count = slip_count_q[index];
       flags[index].cn0 = cn0_q[index];
-      flags[index].ti_step = ti_q[index];
-      coh_ctrl[index].ti_step = ti_q[index];
+      flags[index].ti_step = ti_run_q[index];
+      coh_ctrl[index].ti_step = ti_run_q[index];
       coh_ctrl[index].synced = synced_q[index];
       coh_ctrl[index].restart = restart_q[index];
     end
@@ -85,6 +95,39 @@ module kg_lock_chan
 
   assign synced = synced_q;
   assign issued = issued_q;
+
+  // Tap set state, pending host commits and the T_I step of the running
+  // window. A decision that sends a tap-set command leaves the running step
+  // alone until the channel's next decision, so that a T_I step starts at the
+  // set's boundary. A stop or a new run clears all three, and that wins over
+  // an update in the same cycle.
+  logic [NumChan-1:0] multipath_q;
+  logic [NumChan-1:0] commit_q;
+
+  assign multipath = multipath_q;
+  assign commit_pending = commit_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      multipath_q <= '0;
+      commit_q <= '0;
+      for (int index = 0; index < NumChan; index++) ti_run_q[index] <= '0;
+    end else begin
+      for (int index = 0; index < NumChan; index++) begin
+        if (set_update && chan_sel[index]) begin
+          multipath_q[index] <= set_new == TapSetMultipath;
+          ti_run_q[index] <= ti_run_new;
+          if (commit_taken) commit_q[index] <= 1'b0;
+        end
+        if (taps_commit[index]) commit_q[index] <= 1'b1;
+        if (!chan_active[index] || new_run[index]) begin
+          multipath_q[index] <= 1'b0;
+          commit_q[index] <= 1'b0;
+          ti_run_q[index] <= '0;
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -148,6 +191,20 @@ module kg_lock_chan
 
   // Assertions
   for (genvar index = 0; index < NumChan; index++) begin : g_check
+    // The multipath set is a tracking state. The set follows a decision one
+    // cycle later.
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     multipath_q[index] && state_q[index] != ChTrack |-> $past(
+        write_back && chan_sel[index]
+    ));
+    // A start, load or stop puts the channel back in the standard set
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     new_run[index] || !chan_active[index]
+                     |=> !multipath_q[index] && !commit_q[index] && ti_run_q[index] == '0);
+    // The running step trails the decided one by at most one step
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     ti_run_q[index] == ti_q[index] || ti_run_q[index] + 3'd1 == ti_q[index]
+                     || ti_run_q[index] == ti_q[index] + 3'd1 || state_q[index] != ChTrack);
     assert property (@(posedge clk) disable iff (!rst_n)
                      !chan_active[index] |=> state_q[index] == ChIdle || chan_active[index]);
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -60,7 +60,9 @@ module kg_lock_cond
     output logic signed [LockShortW-1:0] short_im,
     output kg_lock_misc_d_t settle_new,
     output logic code_off,
-    output logic unsettled
+    output logic unsettled,
+    output logic [3:0] code_shift,
+    output logic code_judged
 );
 
   function automatic logic [15:0] magnitude(input logic signed [15:0] value);
@@ -553,6 +555,9 @@ module kg_lock_cond
       settle_new.phase_avg = phase_avg_q;
     end
   end
+
+  assign code_shift  = code_shift_q;
+  assign code_judged = code_judged_q;
 
   // Below 6 dB a window's own phase is not tested against 60 degrees (see
   // doubt above), so the average keeps a wider margin there

@@ -54,7 +54,9 @@ package kg_lock_pkg;
   } kg_lock_misc_a_t;
 
   typedef struct packed {
-    logic [11:0] reserved;
+    logic [2:0] reserved;
+    kg_tap_set_e last_set;
+    logic [7:0] entry_count;
     logic handover;
     logic signed [15:0] pli_sin;
     logic fll_done;
@@ -99,6 +101,18 @@ package kg_lock_pkg;
     logic signed [LockAvgW-1:0] code_avg;
     logic signed [LockAvgW-1:0] phase_avg;
   } kg_lock_misc_d_t;
+
+  // Magnitude word of the state RAM, word 7 of a channel: averages of each
+  // multipath-set tap against the prompt, (|X| - |P|) in 2^-13 of the
+  // prompt's power-of-two scale
+  localparam int unsigned LockMagW = 16;
+
+  typedef struct packed {
+    logic signed [LockMagW-1:0] l;
+    logic signed [LockMagW-1:0] nl;
+    logic signed [LockMagW-1:0] ne;
+    logic signed [LockMagW-1:0] e;
+  } kg_lock_mag_t;
 
   // Block word of the state RAM, word 6 of a channel: the squared-phasor sums
   // of the low-SNR E5a FLL in 2^-4 per unit, the windows in the current
@@ -387,6 +401,35 @@ package kg_lock_pkg;
     p.quiet_snr = kg_lock_pick(word7[15:0], 16'd3328);
     p.fll_snr = kg_lock_pick(word7[31:16], 16'd3840);
     kg_lock_decode = p;
+  endfunction
+
+  // Apply tick of a tap-set command after the window's end: the running
+  // window's length less half an epoch, (L - 1/2) E, in ticks
+  function automatic logic [TickW-1:0] kg_lock_tap_set_lead(input kg_band_e band,
+                                                            input logic [TiStepW-1:0] step);
+    logic [TickW-1:0] e1_lead [8];
+    logic [TickW-1:0] e5a_lead[8];
+    e1_lead = '{
+        32'd48_000,
+        32'd48_000,
+        32'd240_000,
+        32'd432_000,
+        32'd912_000,
+        32'd1_392_000,
+        32'd1_872_000,
+        32'd2_352_000
+    };
+    e5a_lead = '{
+        32'd12_000,
+        32'd84_000,
+        32'd228_000,
+        32'd468_000,
+        32'd948_000,
+        32'd1_428_000,
+        32'd1_908_000,
+        32'd2_388_000
+    };
+    kg_lock_tap_set_lead = (band == BandE1) ? e1_lead[step] : e5a_lead[step];
   endfunction
 
 endpackage

@@ -10,16 +10,16 @@ module kg_lock_req
     input logic clk,
     input logic rst_n,
 
-    input logic                        job_attempt,
-    input logic                        handover_attempt,
-    input logic        [    ChanW-1:0] chan,
-    input logic        [     GenW-1:0] gen,
-    input logic        [    TickW-1:0] tick,
-    input logic signed [    RateW-1:0] carr_rate,
-    input logic        [    RateW-1:0] code_rate,
-    input logic        [CodeSlotW-1:0] code_slot,
-    input logic        [    ChanW-1:0] partner,
-    input logic        [         29:0] job_word,
+    input logic                     job_attempt,
+    input logic                     handover_attempt,
+    input logic         [ChanW-1:0] chan,
+    input logic         [ GenW-1:0] gen,
+    input logic         [TickW-1:0] tick,
+    input logic signed  [RateW-1:0] carr_rate,
+    input logic         [RateW-1:0] code_rate,
+    input kg_code_cfg_t             code,
+    input logic         [ChanW-1:0] partner,
+    input logic         [     29:0] job_word,
 
     output logic        job_busy,
     output kg_acq_job_t reacq_job,
@@ -103,7 +103,7 @@ module kg_lock_req
             reacq_job.load <= 1'b1;
             reacq_job.chan <= chan;
             reacq_job.gen <= gen;
-            reacq_job.code.code_slot <= code_slot;
+            reacq_job.code <= code;
             reacq_job.carr_rate <= carr_rate;
             reacq_job.dwell_ms_m1 <= job_word[1:0];
             reacq_job.rounds_m1 <= job_word[5:2];
@@ -154,6 +154,7 @@ module kg_lock_req
         ho_req.target <= chan;
         ho_req.source <= partner;
         ho_req.from_host <= 1'b0;
+        ho_req.code <= code;
       end
     end
   end

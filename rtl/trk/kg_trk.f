@@ -8,5 +8,6 @@ rtl/trk/kg_lock_cond.sv
 rtl/trk/kg_lock_fsm.sv
 rtl/trk/kg_lock_fll.sv
 rtl/trk/kg_lock_chan.sv
+rtl/trk/kg_lock_mag.sv
 rtl/trk/kg_lock.sv
 rtl/trk/kg_handover.sv

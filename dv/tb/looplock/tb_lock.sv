@@ -54,6 +54,7 @@ module tb_lock;
   logic handover_cmd_taken;
   kg_nco_cmd_t host_cmd;
   logic host_cmd_taken;
+  logic [NumChan-1:0] taps_commit;
 
   kg_lock #(
       .Cfg(Cfg)
@@ -64,6 +65,7 @@ module tb_lock;
       .param             (param),
       .chan_active       (chan_active),
       .chan_gen          (chan_gen),
+      .taps_commit       (taps_commit),
       .disc_txn          (disc_txn),
       .disc_txn_valid    (disc_txn_valid),
       .disc_txn_ready    (disc_txn_ready),
@@ -110,7 +112,13 @@ module tb_lock;
     end
   endtask
 
-  // Output monitors
+  // Output monitors. Tap-set commands also drive the slot model that sets
+  // each window's tap_set.
+  kg_tap_set_e slot_set[NumChan];
+  kg_tap_set_e set_next[NumChan];
+  logic [TickW-1:0] set_tick[NumChan];
+  logic set_pending[NumChan];
+  int tap_cmds = 0;
   kg_nco_cmd_t cmd_seen[$];
   kg_verdict_t verdict_seen[$];
   int stale_events = 0;
@@ -124,26 +132,32 @@ module tb_lock;
   // Monitors sample at the falling edge, where every output is settled
   always @(negedge clk) begin
     if (cmd_valid && cmd_ready) cmd_seen.push_back(cmd);
+    if (cmd_valid && cmd_ready && cmd.op == CmdTapSet) begin
+      tap_cmds++;
+      set_next[cmd.chan] = cmd.tap_set;
+      set_tick[cmd.chan] = cmd.apply_tick;
+      set_pending[cmd.chan] = 1'b1;
+    end
     if (verdict_valid) verdict_seen.push_back(verdict);
     if (rst_n && events.stale_drop) stale_events++;
     if (rst_n && events.slip) slip_events++;
   end
 
-  // Latency: the window is offered to kg_loop 22 cycles after its accepting
-  // edge and its verdict pulses 17 cycles after it, both 17 cycles later when
+  // Latency: the window is offered to kg_loop 23 cycles after its accepting
+  // edge and its verdict pulses 18 cycles after it, both 17 cycles later when
   // the noise average is scaled for a change of T_I step
-  int   accept_cycle = 0;
-  int   scale_cycles = 0;
+  int accept_cycle = 0;
+  int scale_cycles = 0;
   logic [TiStepW-1:0] last_ti_sent[NumChan];
   logic offered = 1'b1;
   always @(negedge clk) begin
     if (rst_n && txn_valid && !offered) begin
       offered <= 1'b1;
-      check(cycles - accept_cycle - 1 == 22 + scale_cycles, $sformatf(
+      check(cycles - accept_cycle - 1 == 23 + scale_cycles, $sformatf(
             "window offered after %0d cycles", cycles - accept_cycle - 1));
     end
     if (rst_n && verdict_valid) begin
-      check(cycles - accept_cycle - 1 == 17 + scale_cycles, $sformatf(
+      check(cycles - accept_cycle - 1 == 18 + scale_cycles, $sformatf(
             "verdict after %0d cycles", cycles - accept_cycle - 1));
     end
   end
@@ -163,6 +177,8 @@ module tb_lock;
   // Channel stimulus state
   logic [TickW-1:0] tick[NumChan];
   kg_loop_mode_e last_mode;
+  kg_tap_set_e last_tap_set;
+  logic [TiStepW-1:0] last_ti;
   logic last_first;
   logic signed [15:0] last_freq;
   kg_verdict_t last_verdict;
@@ -178,7 +194,7 @@ module tb_lock;
                         input logic sync_found = 1'b0, input logic complement = 1'b0,
                         input int rotation = 0, input int side = 0,
                         input logic [GenW-1:0] gen_override = '0, input logic use_gen = 1'b0,
-                        input logic sat = 1'b0, input real code_chips = 0.0);
+                        input logic sat = 1'b0, input real code_chips = 0.0, input int taps = 0);
     kg_disc_txn_t t;
     real ti;
     real noise;
@@ -211,6 +227,21 @@ module tb_lock;
     // side peak and the main peak
     t.mag_ve = (side > 0) ? 32'd130000 : (side == -2) ? 32'd120000 : 32'd50000;
     t.mag_vl = (side < 0) ? 32'd130000 : 32'd50000;
+    // taps 1: NE above the prompt, 2: L above it
+    t.mag_e = 32'd60000;
+    t.mag_ne = (taps == 1) ? 32'd130000 : 32'd90000;
+    t.mag_nl = 32'd90000;
+    t.mag_l = (taps == 2) ? 32'd130000 : 32'd60000;
+    // The slot switches at the first window start at or after the apply tick
+    if (set_pending[chan] && $signed(
+            tick[chan] - TickW'(int'(ti * 24e6)) - set_tick[chan]
+        ) >= 0) begin
+      slot_set[chan] = set_next[chan];
+      set_pending[chan] = 1'b0;
+    end
+    t.tap_set = slot_set[chan];
+    last_tap_set = t.tap_set;
+    last_ti = t.ti_step;
     sent_cmds = cmd_seen.size();
     step();
     scale_cycles = (!first && flags[chan].state != ChIdle && t.ti_step != last_ti_sent[chan]
@@ -264,7 +295,8 @@ module tb_lock;
     int table_value;
     phase_err = 16'(int'(phase_deg / 360.0 * 65536.0));
     index = (int'(phase_err[14:9]) - quarter + 64) % 64;
-    table_value = int'($floor($cos(2.0 * 3.14159265358979 * (real'(index) + 0.5) / 64.0) * 16384.0 + 0.5));
+    table_value =
+        int'($floor($cos(2.0 * 3.14159265358979 * (real'(index) + 0.5) / 64.0) * 16384.0 + 0.5));
     unit_part = int'($floor((real'(table_value) + 512.0) / 1024.0));
   endfunction
 
@@ -276,8 +308,8 @@ module tb_lock;
     int first_im;
     int second_re;
     int second_im;
-    first_re = 0;
-    first_im = 0;
+    first_re  = 0;
+    first_im  = 0;
     second_re = 0;
     second_im = 0;
     for (int w = 0; w < 4; w++) begin
@@ -311,6 +343,36 @@ module tb_lock;
     chan_cfg[chan].band = band;
     chan_gen[chan] = gen;
     chan_active[chan] = 1'b1;
+    slot_set[chan] = TapSetStandard;
+    set_pending[chan] = 1'b0;
+  endtask
+
+  // Expected apply tick of a tap-set command: half an epoch before the end of
+  // the window that kg_coh opens at the judged window's end
+  function automatic logic [TickW-1:0] tap_apply(
+      input logic [TickW-1:0] end_tick, input kg_band_e band, input logic [TiStepW-1:0] step);
+    real epoch_ticks;
+    epoch_ticks = (band == BandE1) ? 96000.0 : 24000.0;
+    tap_apply   = end_tick + TickW'(int'((real'(kg_ti_epochs(band, step)) - 0.5) * epoch_ticks));
+  endfunction
+
+  // Last tap-set command, after the window that should have sent it
+  task automatic check_tap_cmd(input int chan, input kg_tap_set_e set, input string what);
+    kg_nco_cmd_t last;
+    last = cmd_seen[$];
+    check(
+        last.op == CmdTapSet && last.src == SrcLock && last.chan == ChanW'(chan)
+          && last.gen == chan_gen[chan] && last.tap_set == set,
+        {what, ": tap-set command"});
+    check(last.apply_tick == tap_apply(tick[chan], chan_cfg[chan].band, coh_ctrl[chan].ti_step),
+          $sformatf(
+          "%s: apply tick %0d, expected %0d",
+          what,
+          last.apply_tick,
+          tap_apply(
+              tick[chan], chan_cfg[chan].band, coh_ctrl[chan].ti_step
+          )
+          ));
   endtask
 
   initial begin
@@ -319,12 +381,17 @@ module tb_lock;
     int count_before;
     int events_before;
     logic [TiStepW-1:0] ti_before;
+    kg_code_cfg_t code_held;
+    logic deferred;
+    logic [TiStepW-1:0] ti_decided;
 
     for (int ch = 0; ch < NumChan; ch++) begin
       chan_cfg[ch] = '0;
       chan_gen[ch] = '0;
       tick[ch] = 32'(ch * 1000);
       last_ti_sent[ch] = '0;
+      slot_set[ch] = TapSetStandard;
+      set_pending[ch] = 1'b0;
     end
     for (int w = 0; w < TrkParamWords; w++) param[w] = '0;
     param[6] = {2'b00, 16'h0400, 4'd3, 4'd2, 4'd3, 2'd1};
@@ -333,6 +400,7 @@ module tb_lock;
     handover_cmd_taken = 1'b0;
     host_cmd = '0;
     host_cmd_taken = 1'b0;
+    taps_commit = '0;
     disc_txn = '0;
     disc_txn_valid = 1'b0;
     reacq_job_ready = 1'b0;
@@ -343,8 +411,11 @@ module tb_lock;
 
     // Pull-in, secondary sync and track on E1 channel 0
     chan_cfg[0].ti_target = 3'd4;
-    chan_cfg[0].partner   = '0;
+    chan_cfg[0].partner = '0;
     chan_cfg[0].code_slot = 5'd9;
+    chan_cfg[0].lfsr_set = 4'd5;
+    chan_cfg[0].seed_pilot_a = 14'h1234;
+    chan_cfg[0].sec_len_pilot = 7'd25;
     start(0, BandE1, 8'd5);
     window(0, 1'b1, 40.0, 2.0);
     check(last_mode == LoopPullIn, "first window pulls in");
@@ -365,7 +436,8 @@ module tb_lock;
     window(0, 1'b0, 40.0, 2.0, 1'b1, 1'b1, 17);
     check(flags[0].state == ChTrack && flags[0].synced, "sync moves the channel to track");
     check(coh_ctrl[0].synced && coh_ctrl[0].restart, "kg_coh told to restart synced");
-    check(last_verdict_ok && !last_verdict.good, "the window that orders the sync slew is not good");
+    check(last_verdict_ok && !last_verdict.good,
+          "the window that orders the sync slew is not good");
     check(cmd_seen.size() == count_before + 1, "one slew for the sync");
     if (cmd_seen.size() == count_before + 1) begin
       c = cmd_seen.pop_back();
@@ -401,7 +473,8 @@ module tb_lock;
     check(last_verdict_ok && last_verdict.good, "one window 0.15 chip off is still good");
     for (int w = 0; w < 19; w++) window(0, 1'b0, 40.0, 2.0, .code_chips(0.15));
     check(last_verdict_ok && !last_verdict.good, "twenty windows 0.15 chip off are not good");
-    check(flags[0].state == ChTrack && flags[0].phase_lock, "a code offset keeps track and phase lock");
+    check(flags[0].state == ChTrack && flags[0].phase_lock,
+          "a code offset keeps track and phase lock");
     for (int w = 0; w < 40; w++) window(0, 1'b0, 40.0, 2.0);
     check(last_verdict_ok && last_verdict.good, "good again once the code average is back");
 
@@ -476,15 +549,24 @@ module tb_lock;
     for (int wait_cycles = 0; wait_cycles < 60 && !reacq_job_valid; wait_cycles++) step();
     check(reacq_job_valid, "aided job raised");
     check(int'(reacq_job.code_half_chip) == expected_half_chip(tick[0], 32'd183073014), $sformatf(
-          "aided job code phase %0d half chips, expected %0d", reacq_job.code_half_chip,
-          expected_half_chip(tick[0], 32'd183073014)));
+          "aided job code phase %0d half chips, expected %0d",
+          reacq_job.code_half_chip,
+          expected_half_chip(
+              tick[0], 32'd183073014
+          )
+          ));
     check(
         reacq_job.chan == 0 && reacq_job.gen == 8'd5 && reacq_job.mode == AcqAided
           && reacq_job.from_channel && reacq_job.load && reacq_job.code.code_slot == 5'd9
           && reacq_job.carr_rate == 32'sd1000,
         "aided job fields");
+    check(reacq_job.code == kg_code_of(chan_cfg[0]), "aided job code fields from lock_cfg.code");
+    code_held = kg_code_of(chan_cfg[0]);
+    chan_cfg[0].code_slot = 5'd7;
+    chan_cfg[0].seed_pilot_a = 14'h0777;
     repeat (50) step();
     check(reacq_job_valid, "job held until accepted");
+    check(reacq_job.code == code_held, "held job keeps the code fields it was raised with");
     window(0, 1'b0, 5.0, 2.0);
     check(last_mode == LoopHold, "reacquisition holds the NCO");
     reacq_job_ready = 1'b1;
@@ -525,8 +607,14 @@ module tb_lock;
     repeat (3) step();
     check(ho_req_valid && ho_req.target == 1 && ho_req.source == 0 && !ho_req.from_host,
           "handover request to the partner");
+    check(ho_req.code == kg_code_of(chan_cfg[1]) && ho_req.code.band == BandE5a,
+          "handover request code fields from the target's lock_cfg.code");
+    code_held = kg_code_of(chan_cfg[1]);
+    chan_cfg[1].seed_data_b = 14'h2aaa;
+    chan_cfg[1].lfsr_set = 4'd3;
     repeat (40) step();
     check(ho_req_valid, "handover request held until accepted");
+    check(ho_req.code == code_held, "held handover request keeps its code fields");
     ho_req_ready = 1'b1;
     step();
     ho_req_ready = 1'b0;
@@ -556,12 +644,14 @@ module tb_lock;
     count_before = cmd_seen.size();
     for (int w = 0; w < 8; w++) begin
       window(2, 1'b0, 40.0, 1.0, 1'b0, 1'b0, 0, -2);
-      if (w > 0) check(last_verdict_ok && !last_verdict.good, "a window on a side peak is not good");
+      if (w > 0)
+        check(last_verdict_ok && !last_verdict.good, "a window on a side peak is not good");
     end
     check(cmd_seen.size() == count_before + 1, "both outer taps above the prompt: one slew");
     if (cmd_seen.size() == count_before + 1) begin
       c = cmd_seen.pop_back();
-      check(c.op == CmdSlew && c.code_slew == 32'sh8000_0000, "half chip toward the larger, late tap");
+      check(c.op == CmdSlew && c.code_slew == 32'sh8000_0000,
+            "half chip toward the larger, late tap");
     end
 
     // Phase jumps are judged only when the window's SNR is high: at 30 dB-Hz
@@ -596,7 +686,8 @@ module tb_lock;
     chan_gen[5] = 8'd3;
     step();
     window(5, 1'b1, 50.0, 50.0);
-    check(flags[5].state == ChPullIn && last_mode == LoopPullIn, "FLL on an E5a host start at 50 dB-Hz");
+    check(flags[5].state == ChPullIn && last_mode == LoopPullIn,
+          "FLL on an E5a host start at 50 dB-Hz");
     check(last_freq == 16'sd0, "no frequency on the run's first window");
     window(5, 1'b0, 50.0, 50.0);
     check(flags[5].state == ChPullIn && last_mode == LoopPullIn, "FLL on the next window too");
@@ -611,7 +702,8 @@ module tb_lock;
     step();
     for (int w = 0; w < 8; w++) begin
       window(5, w == 0, 50.0, 10.0 * w);
-      if (w < 7) check(last_mode == LoopPullIn && last_freq == 16'sd0, "no frequency inside a block");
+      if (w < 7)
+        check(last_mode == LoopPullIn && last_freq == 16'sd0, "no frequency inside a block");
     end
     check(last_mode == LoopPullIn && last_freq == expected_block_freq(0.0, 10.0),
           "E5a frequency from the cross product of two blocks");
@@ -622,9 +714,11 @@ module tb_lock;
     chan_gen[5] = 8'd7;
     step();
     for (int w = 0; w < 587; w++) window(5, w == 0, 15.0, 5.0);
-    check(flags[5].state == ChPullIn && last_mode == LoopPullIn, "FLL on through the block schedule");
+    check(flags[5].state == ChPullIn && last_mode == LoopPullIn,
+          "FLL on through the block schedule");
     window(5, 1'b0, 15.0, 5.0);
-    check(flags[5].state == ChPullIn && last_mode == LoopTrack, "FLL part over with the block schedule");
+    check(flags[5].state == ChPullIn && last_mode == LoopTrack,
+          "FLL part over with the block schedule");
 
     // A handover load cancelled by its stop, then a start: the FLL runs
     command_taken(5, CmdLoad, 1'b1);
@@ -655,9 +749,11 @@ module tb_lock;
     step();
     check(!coh_ctrl[3].synced && !coh_ctrl[3].restart && coh_ctrl[3].ti_step == '0,
           "new run: kg_coh control fresh before the first dump");
-    check(flags[3].state == ChIdle && !flags[3].synced && !flags[3].phase_lock
+    check(
+        flags[3].state == ChIdle && !flags[3].synced && !flags[3].phase_lock
             && !flags[3].coast_seen && !flags[3].sat_seen && flags[3].slip_count == '0
-            && flags[3].cn0 == '0 && flags[3].ti_step == '0, "new run: flags fresh");
+            && flags[3].cn0 == '0 && flags[3].ti_step == '0,
+        "new run: flags fresh");
     count_before = cmd_seen.size();
     window(3, 1'b1, 45.0, 2.0, 1'b1, 1'b0, 0);
     check(flags[3].state == ChPullIn && !flags[3].synced && !coh_ctrl[3].synced,
@@ -696,7 +792,8 @@ module tb_lock;
     window(4, 1'b0, 45.0, 2.0);
     check(last_verdict_ok && !last_verdict.slip, "turn: back home, no slip");
     window(4, 1'b0, 45.0, 2.0);
-    check(last_verdict_ok && !last_verdict.slip && flags[4].state == ChTrack, "turn: still tracking");
+    check(last_verdict_ok && !last_verdict.slip && flags[4].state == ChTrack,
+          "turn: still tracking");
     for (int w = 0; w < 40; w++) window(4, 1'b0, 41.0, 1.0);
     window(4, 1'b0, 10.0, 1.0);
     window(4, 1'b0, 10.0, 1.0);
@@ -803,6 +900,144 @@ module tb_lock;
     check(flags[7].state == ChSecSync, "still in secondary sync after 996 ms");
     window(7, 1'b0, 40.0, 2.0);
     check(flags[7].state == ChReacq, "secondary sync ends in reacquisition at 1 s");
+
+    // Multipath tap set on E1 channel 0, double-delta, entry after four
+    // windows, with T_I climbing toward 12 ms from the sync
+    check(tap_cmds == 0, "no tap-set command from channels in standard mode");
+    chan_active[0] = 1'b0;
+    repeat (4) step();
+    chan_cfg[0].ti_target = 3'd2;
+    chan_cfg[0].coast_limit = 8'd100;
+    chan_cfg[0].dll_mode = DllDoubleDelta;
+    chan_cfg[0].mp_entry_windows = 8'd4;
+    start(0, BandE1, 8'd20);
+    window(0, 1'b1, 40.0, 2.0);
+    for (int w = 2; w <= 25; w++) window(0, 1'b0, 40.0, 2.0);
+    window(0, 1'b0, 40.0, 2.0, 1'b1, 1'b0, 3);
+    check(flags[0].state == ChTrack && tap_cmds == 0, "in track on the standard set");
+    deferred = 1'b0;
+    for (windows = 1; windows <= 10 && tap_cmds == 0; windows++) begin
+      ti_before = coh_ctrl[0].ti_step;
+      window(0, 1'b0, 40.0, 2.0);
+    end
+    check(windows - 1 == 4 && tap_cmds == 1, $sformatf(
+          "multipath set entered after %0d windows in track", windows - 1));
+    check_tap_cmd(0, TapSetMultipath, "entry");
+    ti_decided = dut.u_chan.ti_q[0];
+    check(ti_decided != ti_before && coh_ctrl[0].ti_step == ti_before,
+          "T_I step of the entering window held for the set's boundary");
+    check(flags[0].ti_step == coh_ctrl[0].ti_step, "flags show the running step");
+    window(0, 1'b0, 40.0, 2.0);
+    check(last_tap_set == TapSetStandard && last_ti == ti_before,
+          "window after the entry still standard at the old T_I");
+    check(coh_ctrl[0].ti_step == ti_decided, "T_I step released at the next decision");
+    window(0, 1'b0, 40.0, 2.0);
+    check(last_tap_set == TapSetMultipath && last_ti == ti_decided,
+          "set and T_I change at one boundary");
+    check(last_verdict_ok && !last_verdict.good,
+          "first multipath window not good (code restarted)");
+    for (windows = 1; windows <= 10 && !(last_verdict_ok && last_verdict.good); windows++) begin
+      window(0, 1'b0, 40.0, 2.0);
+    end
+    check(last_verdict.good && windows <= 5, $sformatf(
+          "multipath windows good after %0d more windows with the prompt strongest", windows - 1));
+
+    // Prompt test: NE, then L above the prompt
+    for (int w = 0; w < 6; w++) window(0, 1'b0, 40.0, 2.0, .taps(1));
+    check(last_verdict_ok && !last_verdict.good && flags[0].state == ChTrack,
+          "NE above the prompt fails the code test in track");
+    for (windows = 1; windows <= 10 && !(last_verdict_ok && last_verdict.good); windows++) begin
+      window(0, 1'b0, 40.0, 2.0);
+    end
+    check(last_verdict.good, "good again once the prompt is strongest");
+    for (windows = 1; windows <= 12 && last_verdict.good; windows++) begin
+      window(0, 1'b0, 40.0, 2.0, .taps(2));
+    end
+    check(last_verdict_ok && !last_verdict.good && flags[0].state == ChTrack, $sformatf(
+          "L above the prompt fails the code test after %0d windows", windows - 1));
+    for (windows = 1; windows <= 10 && !(last_verdict_ok && last_verdict.good); windows++) begin
+      window(0, 1'b0, 40.0, 2.0);
+    end
+    check(last_verdict.good && tap_cmds == 1, "good again, and the set never left");
+
+    // A slip keeps the set
+    count_before = slip_events;
+    window(0, 1'b0, 40.0, 70.0);
+    check(slip_events == count_before + 1 && tap_cmds == 1, "slip flagged, no tap-set command");
+    for (int w = 0; w < 3; w++) window(0, 1'b0, 40.0, 2.0);
+    check(last_tap_set == TapSetMultipath && tap_cmds == 1, "multipath set kept through the slip");
+
+    // Host commit: one command for the current set after the next window
+    step();
+    taps_commit[0] = 1'b1;
+    step();
+    taps_commit[0] = 1'b0;
+    window(0, 1'b0, 40.0, 2.0);
+    check(tap_cmds == 2, "host commit sent after the next window");
+    check_tap_cmd(0, TapSetMultipath, "commit in the multipath set");
+    window(0, 1'b0, 40.0, 2.0);
+    check(tap_cmds == 2, "one command per commit");
+
+    // Side peak: the slew first, then the command back to standard
+    for (windows = 1; windows <= 10 && tap_cmds == 2; windows++) begin
+      window(0, 1'b0, 40.0, 2.0, .side(1));
+    end
+    check(tap_cmds == 3 && cmd_seen.size() >= 2, "side-peak slew leaves the set");
+    check(cmd_seen[$-1].op == CmdSlew && cmd_seen[$-1].code_slew != 0,
+          "slew before the tap-set command");
+    check_tap_cmd(0, TapSetStandard, "side-peak exit");
+    window(0, 1'b0, 40.0, 2.0);
+    check(last_tap_set == TapSetMultipath, "window after the exit still multipath");
+    for (windows = 1; windows <= 10 && tap_cmds == 3; windows++) window(0, 1'b0, 40.0, 2.0);
+    check(windows - 1 == 4 && tap_cmds == 4, $sformatf(
+          "set entered again after %0d standard windows", windows - 1));
+    check_tap_cmd(0, TapSetMultipath, "entry after the side peak");
+    for (int w = 0; w < 2; w++) window(0, 1'b0, 40.0, 2.0);
+
+    // The host sets the standard mode: back to standard, no entry in it
+    chan_cfg[0].dll_mode = DllStandard;
+    window(0, 1'b0, 40.0, 2.0);
+    check(tap_cmds == 5, "standard mode leaves the set");
+    check_tap_cmd(0, TapSetStandard, "mode exit");
+    for (int w = 0; w < 8; w++) window(0, 1'b0, 40.0, 2.0);
+    check(tap_cmds == 5 && last_tap_set == TapSetStandard, "no entry in standard mode");
+    chan_cfg[0].dll_mode = DllNarrow;
+    for (windows = 1; windows <= 10 && tap_cmds == 5; windows++) window(0, 1'b0, 40.0, 2.0);
+    check(windows - 1 == 4 && tap_cmds == 6, "narrow mode enters after four windows");
+    for (int w = 0; w < 2; w++) window(0, 1'b0, 40.0, 2.0);
+
+    // A coast leaves the set, and a commit made in the coast waits for track
+    for (windows = 1; windows <= 10 && flags[0].state == ChTrack; windows++) begin
+      window(0, 1'b0, 5.0, 2.0);
+    end
+    check(flags[0].state == ChCoast && tap_cmds == 7, "coast leaves the set");
+    check_tap_cmd(0, TapSetStandard, "coast exit");
+    step();
+    taps_commit[0] = 1'b1;
+    step();
+    taps_commit[0] = 1'b0;
+    for (int w = 0; w < 3; w++) window(0, 1'b0, 5.0, 2.0);
+    check(flags[0].state == ChCoast && tap_cmds == 7, "commit held in the coast");
+    window(0, 1'b0, 40.0, 2.0);
+    check(flags[0].state == ChTrack && tap_cmds == 7, "coast exit window sends nothing");
+    window(0, 1'b0, 40.0, 2.0);
+    check(tap_cmds == 8, "commit sent after the first window judged in track");
+    check_tap_cmd(0, TapSetStandard, "commit in the standard set");
+
+    // A new run clears the set state and a pending commit
+    for (windows = 1; windows <= 10 && tap_cmds == 8; windows++) window(0, 1'b0, 40.0, 2.0);
+    check(tap_cmds == 9 && dut.multipath[0], "in the multipath set again");
+    step();
+    taps_commit[0] = 1'b1;
+    step();
+    taps_commit[0] = 1'b0;
+    check(dut.commit_pending[0], "commit pending");
+    start(0, BandE1, 8'd21);
+    repeat (2) step();
+    check(!dut.multipath[0] && !dut.commit_pending[0] && coh_ctrl[0].ti_step == '0,
+          "start clears the set state, the commit and the running step");
+    window(0, 1'b0, 40.0, 2.0);
+    check(tap_cmds == 9 && last_first, "new run starts fresh on the standard set");
 
     if (checks < 40) begin
       $display("tb_lock: FAIL only %0d checks ran", checks);

@@ -136,6 +136,7 @@ module tb_trk #(
       .param             (trk_param),
       .chan_active       (chan_active),
       .chan_gen          (chan_gen),
+      .taps_commit       ('0),
       .disc_txn          (disc_txn),
       .disc_txn_valid    (disc_txn_valid),
       .disc_txn_ready    (disc_txn_ready),
