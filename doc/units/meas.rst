@@ -151,9 +151,10 @@ copy of its slot number per 16 header bits, and the validity bits through one
 copy per eight channels, because a single register selecting the header and
 validity of every held slot would drive about a thousand loads. The record formats are given byte by byte in the
 register map (DMA records). The unit leaves ``seq`` zero for the ring writer.
-Byte 56 of a channel record, ``tap_set``, carries in bit 0 the tap set of
-the channel's slot at the snapshot (``snap_nco.tap_set``, 1 for the
-multipath set), and its other bits and bytes 57 to 63 are zero. Together
+Byte 63 of a channel record, ``tap_set`` (bits 63:56 of the last beat),
+carries in bit 0 the tap set of the channel's slot at the snapshot
+(``snap_nco.tap_set``, 1 for the multipath set). Its other bits and bytes 56
+to 62 are zero. Together
 with the record's validity it tells the host which code discriminator the
 measurement was taken with, since the two sets can settle a few metres apart
 under multipath. The epoch header leaves the byte zero.
