@@ -687,9 +687,9 @@ the decision of the channel's next window that was judged in track, it sends
 a tap-set command for the set state after that decision, and the engine
 latches the committed offsets of that set at the window boundary. A window
 that also changes the set sends one command, which serves both. The bit
-waits through pull-in, sync and coast. A pulse in the cycle of a decision
-that sends the command is kept for the next window, which sends the command
-once more.
+waits through pull-in, sync and coast. A pulse that arrives after the command
+has been decided (in the cycle after the window's decision or later) is kept
+for the next window, which sends the command once more.
 
 Apply tick
 ~~~~~~~~~~
@@ -1197,7 +1197,10 @@ and requests after each step:
   ``lock_cfg.code`` when the request is raised, and kept while it is held
   across a later change of ``lock_cfg``.
 
-On seed 1 the test makes 7,477 checks and all pass. It is a directed test
+On seed 1 the test makes 8,043 checks and all pass. The multipath cases
+drive each window's ``tap_set`` from a model of the slot that switches at the
+first window start at or after a command's apply tick, and compute the
+expected apply tick as (L - 1/2) E in real arithmetic. It is a directed test
 written from this section, not a comparison with an independent model of the
 whole state machine.
 

@@ -122,6 +122,11 @@ module tb_meas
     end
   end
 
+  // Tap set of a slot at a snapshot, varied over channels and epochs
+  function automatic kg_tap_set_e tap_for(input int chan, input longint tick);
+    tap_for = kg_tap_set_e'(((tick / 16) + longint'(chan)) % 3 == 0);
+  endfunction
+
   function automatic kg_nco_state_t nco_for(input int chan, input longint tick);
     kg_nco_state_t nco;
     nco.carr_cycles = 32'(tick >> 4) + 32'(chan * 1000);
@@ -152,7 +157,7 @@ module tb_meas
               gen: chan_gen_tb[c],
               active: chan_on[c],
               band: (c % 2 == 1) ? BandE5a : BandE1,
-              tap_set: TapSetStandard,
+              tap_set: tap_for(c, longint'(target)),
               tick: target,
               nco: nco_for(c, longint'(target))
           };
@@ -265,6 +270,7 @@ module tb_meas
   int valid_seen = 0;
   int invalid_seen = 0;
   int suspect_seen = 0;
+  int mp_records = 0;
   int dropped_reported = 0;
 
   always @(posedge clk) begin
@@ -293,6 +299,7 @@ module tb_meas
         chan_expected = int'(rec.chan);
         chan_seen_in_epoch = 0;
         epochs_seen++;
+        if (rec.tap_set != '0 || rec.reserved != '0) fail("header tap set or reserved bytes set");
         if (rec.time_tick != 64'(snap_ticks[cur_epoch])) begin
           fail($sformatf(
                "epoch %0d header tick %0d, snapshot at %0d",
@@ -325,6 +332,10 @@ module tb_meas
                                nco.code_frac[31:8]}) begin
           fail($sformatf("epoch %0d chan %0d code phase", cur_epoch, c));
         end
+        if (rec.tap_set != {7'd0, tap_for(c, snap_ticks[cur_epoch])} || rec.reserved != '0) begin
+          fail($sformatf("epoch %0d chan %0d tap set %0d", cur_epoch, c, rec.tap_set));
+        end
+        if (rec.tap_set[0]) mp_records++;
         if (rec.carr_rate != nco.carr_rate || rec.code_rate != nco.code_rate) begin
           fail($sformatf("epoch %0d chan %0d rates", cur_epoch, c));
         end
@@ -476,6 +487,7 @@ module tb_meas
     end
     if (invalid_seen == 0 || valid_seen == 0) fail("validity rule not exercised both ways");
     if (suspect_seen == 0) fail("no slip-after-coast flag seen");
+    if (mp_records == 0) fail("no record taken with the multipath set");
 
     $display("epochs %0d, records valid %0d invalid %0d, overflows %0d", epochs_seen, valid_seen,
              invalid_seen, overflow_count);
