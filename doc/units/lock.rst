@@ -79,8 +79,13 @@ kg_disc's 32. A handover request is raised one cycle after the verdict, and an
 acquisition job 35 cycles after it, once its code phase is computed (see
 Reacquisition).
 
-Before placement the unit meets 96 MHz with 1.07 ns to spare (``make
-synth-kg_lock``, worst path within the PLI sine average of kg_lock_cond).
+Before placement the unit meets 96 MHz with 1.00 ns to spare (``make
+synth-kg_lock``, with the port budgets of kg_top), on the path from
+``chan_gen`` through the new-run compare of kg_lock_chan into its flags.
+The state RAM's output register added one cycle to every window, and the
+tap-set logic, the prompt test and word 7 did not reach the worst paths. The
+release before them met the clock with 1.07 ns, its worst path within the
+PLI sine average of kg_lock_cond.
 Its first pipelined form missed by 2.11 ns. To close that,
 the noise scaling adds the 80-bit product in 40-bit halves, the state
 machine's phasor tests take the two cycles before the decision, the window
@@ -1213,6 +1218,21 @@ and, in ``make test-long``, ``trk_slip_rate`` and ``trk_scint_full``.
 
 Known limitations
 -----------------
+
+* The prompt test of the multipath set has no margin and no designed false
+  rate. It averages with the code average's shift, whose floor was designed
+  for the standard discriminator average, and its rate of rejecting windows
+  of a correctly tracking channel at low window SNR has not been computed or
+  simulated. ``make test-lock_unit`` runs it on directed E1 windows at 40
+  dB-Hz only, and no E5a case is run at unit level.
+* A host commit of a channel's offsets made during pull-in, sync or coast
+  reaches the slot only after the first window judged in track, so the
+  channel runs on its old offsets until then.
+* The apply tick of a tap-set command assumes that the verdict leaves kg_lock
+  before the first dump of the window now running (about 550 ticks against
+  at least 24,000 on the loop latency budget) and that kg_coh opened that
+  window at the judged window's end, which holds in track because kg_coh
+  restarts a window only after a sync slew.
 
 * The fade test is designed for independent windows and a known level. The
   level comes from the channel's own noisy estimate, so a channel can sit one
