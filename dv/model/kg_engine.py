@@ -2,22 +2,31 @@
 
 import numpy as np
 
-from kg_types import (BAND_E1, CMD_LOAD, CMD_RATE, CMD_SLEW, CMD_START, CMD_STOP, DUMP_MAX,
-                      TAP_DP, TAP_E, TAP_L, TAP_N, TAP_P, TAP_VE, TAP_VL, TICK_MASK, code_length,
-                      COS_TABLE, SIN_TABLE)
+from kg_types import (BAND_E1, CMD_LOAD, CMD_RATE, CMD_SLEW, CMD_START, CMD_STOP, CMD_TAPSET,
+                      DUMP_MAX, NUM_TAPS, OFFSET_ONE_CHIP, TAP_DP, TAP_E, TAP_L, TAP_N, TAP_NE,
+                      TAP_NL, TAP_P, TAP_SET_MULTIPATH, TAP_SET_STANDARD, TAP_VE, TAP_VL, TICK_MASK,
+                      code_length, corr_cfg_of, COS_TABLE, SIN_TABLE)
 from kg_codes import noise_cycle
 
 MASK32 = (1 << 32) - 1
 MASK64 = (1 << 64) - 1
 COS = np.array(COS_TABLE, dtype=np.int64)
 SIN = np.array(SIN_TABLE, dtype=np.int64)
-NUM_ACC = 16  # seven taps and the half prompt, I and Q
+NUM_ACC = 2 * NUM_TAPS + 2  # nine taps and the half prompt, I and Q
+HALF_I = 2 * NUM_TAPS
 BLANK_MAX = (1 << 17) - 1
+OFFSET_TAPS = {TAP_VE: "ve", TAP_E: "e", TAP_NE: "ne", TAP_NL: "nl", TAP_L: "l", TAP_VL: "vl"}
 
 
 def clamp_offset(offset):
     """Tap offsets beyond one chip either way act as one chip."""
-    return max(-16, min(16, offset))
+    return max(-OFFSET_ONE_CHIP, min(OFFSET_ONE_CHIP, offset))
+
+
+def tap_shift(offset):
+    """Position of a tap from the prompt in 2^-32 chip. A negative offset is early, so its
+    replica sits ahead of the prompt."""
+    return -clamp_offset(offset) << 26
 
 
 def tick_reached(a_stamp, b_stamp):
@@ -47,6 +56,11 @@ class Slot:
         self.period = 0
         self.noise_count = 0
         self.pending = {}      # kind -> (cmd, apply tick absolute)
+        self.code = None       # code fields latched at the last start or load
+        self.tap_set = TAP_SET_STANDARD
+        self.offsets = None    # tap offsets latched at the last start, load or set change
+        self.tap_pending = None  # (cmd, absolute tick from which an epoch boundary applies it)
+        self.boundary_at = None  # epoch boundary at the end of the last processed block
         self.clear_acc()
 
     def clear_acc(self):
@@ -93,17 +107,17 @@ class EngineModel:
     def arrive(self, tick, cmd):
         """cmd reaches its slot before sample tick is processed."""
         op = cmd["op"]
-        if cmd["chan"] >= self.num_chan or op > CMD_STOP:
+        if cmd["chan"] >= self.num_chan or op > CMD_TAPSET:
             self.stale_count += 1
             return None
         slot = self.slots[cmd["chan"]]
         kind = {CMD_RATE: "rate", CMD_SLEW: "slew", CMD_LOAD: "load", CMD_START: "load",
-                CMD_STOP: "stop"}[op]
+                CMD_STOP: "stop", CMD_TAPSET: "tapset"}[op]
         # Stale commands are dropped as they land, so they never replace a pending one. A load
         # needs its generation alone, so it can start an idle slot, but never replaces a pending
         # host start, which retires that generation.
         pending_load = slot.pending.get("load")
-        if op in (CMD_RATE, CMD_SLEW) and (not slot.active or cmd["gen"] != slot.gen):
+        if op in (CMD_RATE, CMD_SLEW, CMD_TAPSET) and (not slot.active or cmd["gen"] != slot.gen):
             self.stale_count += 1
             return None
         if op == CMD_LOAD and (cmd["gen"] != slot.gen
@@ -116,11 +130,19 @@ class EngineModel:
             apply_at = tick
         else:
             apply_at = tick + ((cmd["apply_tick"] - stamp) & TICK_MASK)
+        # A set change waits in its own register for an epoch boundary, never in the
+        # pending registers of the NCO commands
+        if kind == "tapset":
+            slot.tap_pending = (cmd, apply_at)
+            return None
         slot.pending[kind] = (cmd, apply_at)
         return apply_at
 
     def apply_due(self, tick):
         for slot in self.slots:
+            if slot.boundary_at == tick and slot.tap_pending and tick >= slot.tap_pending[1]:
+                self._switch_set(slot, tick)
+            slot.boundary_at = None
             due = {kind: entry[0] for kind, entry in slot.pending.items() if entry[1] == tick}
             if not due:
                 continue
@@ -128,6 +150,8 @@ class EngineModel:
                 del slot.pending[kind]
             if "stop" in due:
                 slot.pending.clear()
+                slot.tap_pending = None
+                slot.tap_set = TAP_SET_STANDARD
                 if slot.active:
                     slot.active = False
                     slot.gen = (slot.gen + 1) & 0xFF
@@ -136,7 +160,7 @@ class EngineModel:
             if "load" in due:
                 cmd = due["load"]
                 if cmd["op"] == CMD_START or cmd["gen"] == slot.gen:
-                    self._load(slot, cmd["nco"])
+                    self._load(slot, cmd)
                     self.applied.append((tick, slot.chan, "load", cmd))
                     continue
                 self.stale_count += 1
@@ -154,9 +178,13 @@ class EngineModel:
                     slot.code_rate = cmd["code_rate"]
                 self.applied.append((tick, slot.chan, kind, cmd))
 
-    def _load(self, slot, nco):
-        cfg = self.cfg[slot.chan]
-        length = code_length(cfg["band"])
+    def _load(self, slot, cmd):
+        nco = cmd["nco"]
+        slot.code = dict(cmd["code"])
+        length = code_length(slot.code["band"])
+        slot.tap_set = TAP_SET_STANDARD
+        slot.tap_pending = None
+        slot.offsets = self._offsets_of(slot.chan, TAP_SET_STANDARD)
         slot.active = True
         slot.loaded = True
         slot.gen = (slot.gen + 1) & 0xFF
@@ -171,10 +199,13 @@ class EngineModel:
         slot.noise_count = 0
         slot.clear_acc()
 
+    def _offsets_of(self, chan, tap_set):
+        taps = corr_cfg_of(self.cfg[chan])
+        return dict(taps["taps_mp"] if tap_set == TAP_SET_MULTIPATH else taps["taps_std"])
+
     def _slew(self, slot, cmd):
-        cfg = self.cfg[slot.chan]
-        length = code_length(cfg["band"])
-        sec_len = cfg["sec_len_pilot"]
+        length = code_length(slot.code["band"])
+        sec_len = slot.code["sec_len_pilot"]
         slot.carr = (slot.carr + cmd["carr_slew"]) & MASK64
         position = slot.code_pos + cmd["code_slew"]
         if position < 0:
@@ -188,7 +219,7 @@ class EngineModel:
             slot.sec = (slot.sec + cmd["sec_slew"]) % sec_len
 
     def _sec_step(self, slot, direction):
-        sec_len = self.cfg[slot.chan]["sec_len_pilot"]
+        sec_len = slot.code["sec_len_pilot"]
         if sec_len == 0:
             slot.period = (slot.period + direction) & 0xFFFF
             return
@@ -211,7 +242,8 @@ class EngineModel:
             "chan": chan,
             "gen": slot.gen,
             "active": int(slot.active),
-            "band": self.cfg[chan]["band"] if self.cfg[chan] else 0,
+            "band": slot.code["band"] if slot.code else 0,
+            "tap_set": slot.tap_set,
             "tick": self.stamp(tick),
             "nco": slot.nco_state(),
             "kept": int(slot.loaded),
@@ -227,11 +259,11 @@ class EngineModel:
             if slot.active:
                 self._process_slot(slot, start, count, samples)
 
-    def _process_slot(self, slot, start, count, samples):
-        cfg = self.cfg[slot.chan]
-        band = cfg["band"]
+    def _process_slot(self, slot, start, count, samples, set_check=True):
+        code = slot.code
+        band = code["band"]
         length = code_length(band)
-        pilot_bits, data_bits = self.memory.chan_codes(cfg)
+        pilot_bits, data_bits = self.memory.chan_codes(code)
         pilot_sign = 1 - 2 * pilot_bits.astype(np.int64)
         data_sign = 1 - 2 * data_bits.astype(np.int64)
 
@@ -239,23 +271,43 @@ class EngineModel:
         position = slot.code_pos + steps * slot.code_rate
         chip_abs = position >> 32
         epoch = chip_abs // length
-        prompt_chip = chip_abs - epoch * length
         next_epoch = ((position + slot.code_rate) >> 32) // length
+        ends = np.nonzero(next_epoch != epoch)[0]
+
+        # A pending set change takes the first epoch boundary at or after its tick, so the
+        # block is cut there and the rest is taken with the new offsets
+        if set_check and slot.tap_pending is not None:
+            apply_at = slot.tap_pending[1]
+            for end in ends:
+                boundary = start + int(end) + 1
+                if boundary >= apply_at:
+                    head = int(end) + 1
+                    self._process_slot(slot, start, head, samples, set_check=False)
+                    # At the end of the block the switch waits for that tick's configuration
+                    # writes and is made by apply_due
+                    if head == count:
+                        slot.boundary_at = boundary
+                        return
+                    self._switch_set(slot, boundary)
+                    self._process_slot(slot, start + head, count - head, samples)
+                    return
+
+        prompt_chip = chip_abs - epoch * length
         phase_low = ((slot.carr & MASK32) + steps * slot.carr_rate) & MASK32
         index = phase_low >> 27
 
         # Replica of each tap
-        def replica(offset, sign_table):
-            tap = position + (offset << 28)
+        def replica(shift, sign_table):
+            tap = position + shift
             chip = (tap >> 32) % length
             value = sign_table[chip]
             if band == BAND_E1:
                 value = value * np.where((tap & MASK32) < (1 << 31), 1, -1)
             return value
 
-        offsets = {TAP_VE: clamp_offset(cfg["off_ve"]), TAP_E: clamp_offset(cfg["off_e"]), TAP_P: 0,
-                   TAP_L: clamp_offset(cfg["off_l"]), TAP_VL: clamp_offset(cfg["off_vl"])}
-        replicas = {tap: replica(offset, pilot_sign) for tap, offset in offsets.items()}
+        replicas = {tap: replica(tap_shift(slot.offsets[name]), pilot_sign)
+                    for tap, name in OFFSET_TAPS.items()}
+        replicas[TAP_P] = replica(0, pilot_sign)
         replicas[TAP_DP] = replica(0, data_sign)
         noise = self.noise[slot.chan]
         noise_index = (slot.noise_count + steps) % len(noise)
@@ -272,16 +324,16 @@ class EngineModel:
         mixed_q = sample_q * cos - sample_i * sin
 
         products = np.empty((NUM_ACC, count), dtype=np.int64)
-        for tap in range(7):
+        for tap in range(NUM_TAPS):
             products[2 * tap] = replicas[tap] * mixed_i
             products[2 * tap + 1] = replicas[tap] * mixed_q
         first_half = prompt_chip < (length // 2)
-        products[14] = np.where(first_half, products[2 * TAP_P], 0)
-        products[15] = np.where(first_half, products[2 * TAP_P + 1], 0)
+        products[HALF_I] = np.where(first_half, products[2 * TAP_P], 0)
+        products[HALF_I + 1] = np.where(first_half, products[2 * TAP_P + 1], 0)
 
         # Epoch segments
         segment_start = 0
-        for end in np.nonzero(next_epoch != epoch)[0]:
+        for end in ends:
             segment = slice(segment_start, end + 1)
             self._accumulate(slot, products[:, segment])
             slot.blank_count += int(blank[segment].sum())
@@ -295,6 +347,13 @@ class EngineModel:
         slot.code_pos = end_position - ((end_position >> 32) // length) * (length << 32)
         slot.carr = (slot.carr + count * slot.carr_rate) & MASK64
         slot.noise_count += count
+
+    def _switch_set(self, slot, tick):
+        cmd = slot.tap_pending[0]
+        slot.tap_pending = None
+        slot.tap_set = cmd["tap_set"]
+        slot.offsets = self._offsets_of(slot.chan, slot.tap_set)
+        self.applied.append((tick, slot.chan, "tapset", cmd))
 
     def _accumulate(self, slot, block):
         if block.shape[1] == 0:
@@ -316,25 +375,27 @@ class EngineModel:
             slot.acc[row] = total
 
     def _dump(self, slot, tick):
-        cfg = self.cfg[slot.chan]
-        sec_len = cfg["sec_len_pilot"]
-        sec_chip = self.memory.sec_bit(cfg["code_slot"], False, slot.sec) if sec_len else 0
-        taps = [{"i": int(slot.acc[2 * t]), "q": int(slot.acc[2 * t + 1])} for t in range(7)]
+        code = slot.code
+        sec_len = code["sec_len_pilot"]
+        sec_chip = self.memory.sec_bit(code["code_slot"], False, slot.sec) if sec_len else 0
+        taps = [{"i": int(slot.acc[2 * t]), "q": int(slot.acc[2 * t + 1])}
+                for t in range(NUM_TAPS)]
         self.dumps.append({
             "chan": slot.chan,
             "gen": slot.gen,
             "first": int(slot.first),
-            "band": cfg["band"],
+            "band": code["band"],
             "tick": self.stamp(tick),
             "abs_tick": tick,
             "sec_chip": sec_chip,
             "sec_index": slot.sec,
             "blank_count": min(slot.blank_count, BLANK_MAX),
             "sat": int(slot.sat),
+            "tap_set": slot.tap_set,
             "carr_rate": slot.carr_rate,
             "code_rate": slot.code_rate,
             "taps": taps,
-            "half_prompt": {"i": int(slot.acc[14]), "q": int(slot.acc[15])},
+            "half_prompt": {"i": int(slot.acc[HALF_I]), "q": int(slot.acc[HALF_I + 1])},
         })
         slot.first = False
         slot.clear_acc()

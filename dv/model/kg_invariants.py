@@ -69,9 +69,6 @@ def check(model, cfgs, end_tick):
     resets = sorted(t for t, what in model.log if what == "reset")
 
     for chan, events in runs.items():
-        cfg = cfgs[chan]
-        length = code_length(cfg["band"])
-        sec_len = cfg["sec_len_pilot"]
         dumps = [d for d in model.dumps if d["chan"] == chan]
         snaps = [(s[chan]["tick"], s[chan]) for s in model.snapshots if s[chan]["active"]]
         snaps += [(p["tick"], p) for p in model.probes if p["chan"] == chan and p["active"]]
@@ -94,6 +91,10 @@ def check(model, cfgs, end_tick):
                 if begin < reset <= finish:
                     finish = reset
                     ended_by_reset = True
+            # Code fields are those the start or load installed
+            code = run_events[0][2]["code"]
+            length = code_length(code["band"])
+            sec_len = code["sec_len_pilot"]
             phase = ChannelPhase(begin, run_events[0][2]["nco"], length, sec_len)
             timeline = [(t, k, c) for t, k, c in run_events[1:] if k in ("rate", "slew") and t < finish]
             run_dumps = [d for d in dumps if begin < d["abs_tick"] <= finish]

@@ -6,8 +6,8 @@ import numpy as np
 
 from kg_codes import CodeMemory, e1_word_address, sec_word_address, bits_to_words
 from kg_engine import EngineModel
-from kg_types import (CMD_PORTS, CMD_START, CMD_STOP, ChanCfg, NcoCmd, Sample, TICK_MASK,
-                      ApplyDelay)
+from kg_types import (CMD_PORTS, CMD_START, CMD_STOP, CMD_TAPSET, CorrCfg, NcoCmd, Sample,
+                      TICK_MASK, ApplyDelay, corr_cfg_of)
 
 # Host port of kg_code_mem: word addresses of the three tables
 CODE_BASE = 0x0000
@@ -77,17 +77,24 @@ class Scenario:
     def command(self, tick, port, cmd):
         full = {field[0]: 0 for field in NcoCmd.fields}
         full["nco"] = {}
+        full["code"] = {}
         full.update(cmd)
         # The model sees each field exactly as the bus carries it (signed slews wrap)
         full = NcoCmd.unpack(NcoCmd.pack(full))
         self.commands.append((tick, CMD_PORTS.index(port), full))
         return full
 
-    def start(self, tick, chan, nco, apply_tick=None):
+    def start(self, tick, chan, nco, code, apply_tick=None):
         if apply_tick is None:
             apply_tick = self.stamp(tick + ApplyDelay)
         return self.command(tick, "host", {"op": CMD_START, "src": 3, "chan": chan,
-                                           "apply_tick": apply_tick, "nco": dict(nco)})
+                                           "apply_tick": apply_tick, "nco": dict(nco),
+                                           "code": dict(code)})
+
+    def tap_set(self, tick, chan, gen, tap_set, apply_tick, port="lock"):
+        return self.command(tick, port, {"op": CMD_TAPSET, "src": 1, "chan": chan, "gen": gen,
+                                         "apply_tick": apply_tick & TICK_MASK,
+                                         "tap_set": tap_set})
 
     def stop(self, tick, chan, apply_tick=None):
         if apply_tick is None:
@@ -132,7 +139,7 @@ class Scenario:
         for tick, addr, data in self.mem_writes:
             lines.append((tick, 0, "M %x %x" % (addr, data)))
         for tick, chan, cfg in self.cfg_writes:
-            lines.append((tick, 1, "F %d %x" % (chan, ChanCfg.pack(cfg))))
+            lines.append((tick, 1, "F %d %x" % (chan, CorrCfg.pack(corr_cfg_of(cfg)))))
         for tick, percent in self.ready_percent:
             lines.append((tick, 2, "B %d" % percent))
         for tick, port, cmd in self.commands:

@@ -11,10 +11,17 @@ BAND_E5A = 1
 DUMP_MAX = (1 << 23) - 1
 SAMPLE_MAX = 7
 
-TAP_VE, TAP_E, TAP_P, TAP_L, TAP_VL, TAP_DP, TAP_N = range(7)
-TAP_NAMES = ("ve", "e", "p", "l", "vl", "dp", "n")
+TAP_VE, TAP_E, TAP_P, TAP_L, TAP_VL, TAP_DP, TAP_N, TAP_NE, TAP_NL = range(9)
+TAP_NAMES = ("ve", "e", "p", "l", "vl", "dp", "n", "ne", "nl")
+NUM_TAPS = 9
 
-CMD_RATE, CMD_SLEW, CMD_LOAD, CMD_START, CMD_STOP = range(5)
+# Tap offsets in sixty-fourths of a chip, negative toward early
+OFFSET_ONE_CHIP = 64
+TAP_SET_STANDARD = 0
+TAP_SET_MULTIPATH = 1
+DLL_STANDARD, DLL_NARROW, DLL_DOUBLE_DELTA = range(3)
+
+CMD_RATE, CMD_SLEW, CMD_LOAD, CMD_START, CMD_STOP, CMD_TAPSET = range(6)
 SRC_LOOP, SRC_LOCK, SRC_LOAD, SRC_HOST = range(4)
 
 # Command ports of kg_corr in the order the testbench numbers them
@@ -110,6 +117,29 @@ NcoState = Struct("kg_nco_state_t", [
     ("code_rate", 32),
 ])
 
+CodeCfg = Struct("kg_code_cfg_t", [
+    ("band", 1),
+    ("code_slot", 5),
+    ("lfsr_set", 3),
+    ("seed_pilot_a", 14),
+    ("seed_pilot_b", 14),
+    ("seed_data_a", 14),
+    ("seed_data_b", 14),
+    ("sec_len_pilot", 7),
+    ("sec_len_data", 7),
+])
+
+TapOffsets = Struct("kg_tap_offsets_t", [
+    ("ve", 8, True),
+    ("e", 8, True),
+    ("ne", 8, True),
+    ("nl", 8, True),
+    ("l", 8, True),
+    ("vl", 8, True),
+])
+
+CorrCfg = Struct("kg_corr_cfg_t", [("taps_std", TapOffsets), ("taps_mp", TapOffsets)])
+
 NcoCmd = Struct("kg_nco_cmd_t", [
     ("op", 3),
     ("src", 2),
@@ -121,6 +151,8 @@ NcoCmd = Struct("kg_nco_cmd_t", [
     ("carr_slew", 32, True),
     ("code_slew", 32, True),
     ("sec_slew", 7, True),
+    ("tap_set", 1),
+    ("code", CodeCfg),
     ("nco", NcoState),
 ])
 
@@ -132,10 +164,10 @@ ChanCfg = Struct("kg_chan_cfg_t", [
     ("seed_pilot_b", 14),
     ("seed_data_a", 14),
     ("seed_data_b", 14),
-    ("off_ve", 6, True),
-    ("off_e", 6, True),
-    ("off_l", 6, True),
-    ("off_vl", 6, True),
+    ("off_ve", 8, True),
+    ("off_e", 8, True),
+    ("off_l", 8, True),
+    ("off_vl", 8, True),
     ("sec_len_pilot", 7),
     ("sec_len_data", 7),
     ("partner", 6),
@@ -145,6 +177,13 @@ ChanCfg = Struct("kg_chan_cfg_t", [
     ("pll_third_order", 1),
     ("dll_second_order", 1),
     ("sync_max_errors", 5),
+    ("mp_off_e", 8, True),
+    ("mp_off_ne", 8, True),
+    ("mp_off_nl", 8, True),
+    ("mp_off_l", 8, True),
+    ("dll_mode", 2),
+    ("dll_gain", 16),
+    ("mp_entry_windows", 8),
 ])
 
 Cplx24 = Struct("kg_cplx24_t", [("i", 24, True), ("q", 24, True)])
@@ -159,9 +198,10 @@ Dump = Struct("kg_dump_t", [
     ("sec_index", 7),
     ("blank_count", 17),
     ("sat", 1),
+    ("tap_set", 1),
     ("carr_rate", 32, True),
     ("code_rate", 32),
-    ("taps", Cplx24, 7),
+    ("taps", Cplx24, NUM_TAPS),
     ("half_prompt", Cplx24),
 ])
 
@@ -170,6 +210,7 @@ ProbeRsp = Struct("kg_probe_rsp_t", [
     ("gen", 8),
     ("active", 1),
     ("band", 1),
+    ("tap_set", 1),
     ("tick", 32),
     ("nco", NcoState),
 ])
@@ -193,7 +234,25 @@ def default_cfg(band=BAND_E1, code_slot=0):
     cfg["band"] = band
     cfg["code_slot"] = code_slot
     if band == BAND_E1:
-        cfg.update(off_ve=8, off_e=4, off_l=-4, off_vl=-8, sec_len_pilot=25, sec_len_data=0)
+        cfg.update(off_ve=-32, off_e=-16, off_l=16, off_vl=32, sec_len_pilot=25, sec_len_data=0,
+                   mp_off_e=-6, mp_off_ne=-3, mp_off_nl=3, mp_off_l=6)
     else:
-        cfg.update(off_ve=0, off_e=8, off_l=-8, off_vl=0, sec_len_pilot=100, sec_len_data=20)
+        cfg.update(off_ve=0, off_e=-32, off_l=32, off_vl=0, sec_len_pilot=100, sec_len_data=20,
+                   mp_off_e=-12, mp_off_ne=-6, mp_off_nl=6, mp_off_l=12)
     return cfg
+
+
+def code_of(cfg):
+    """The code fields of a channel configuration, as a start or load carries them."""
+    return {field[0]: cfg[field[0]] for field in CodeCfg.fields}
+
+
+def corr_cfg_of(cfg):
+    """The engine's view of a channel configuration. The standard set takes NE and NL from the
+    multipath set, and both sets keep the standard VE and VL."""
+    return {
+        "taps_std": {"ve": cfg["off_ve"], "e": cfg["off_e"], "ne": cfg["mp_off_ne"],
+                     "nl": cfg["mp_off_nl"], "l": cfg["off_l"], "vl": cfg["off_vl"]},
+        "taps_mp": {"ve": cfg["off_ve"], "e": cfg["mp_off_e"], "ne": cfg["mp_off_ne"],
+                    "nl": cfg["mp_off_nl"], "l": cfg["mp_off_l"], "vl": cfg["off_vl"]},
+    }

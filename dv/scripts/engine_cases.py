@@ -8,7 +8,8 @@ from kg_codes import find_maximal_masks
 from kg_scenario import Scenario
 from kg_signal import Signal, blank_bursts, make_samples
 from kg_types import (ApplyDelay, BAND_E1, BAND_E5A, CMD_LOAD, CMD_RATE, CMD_SLEW, SRC_LOAD,
-                      SRC_LOCK, SRC_LOOP, code_length, default_cfg)
+                      SRC_LOCK, SRC_LOOP, TAP_SET_MULTIPATH, TAP_SET_STANDARD, code_length, code_of,
+                      default_cfg)
 
 E1_RATE = round(1.023e6 / 24e6 * 2**32)
 E5_RATE = round(10.23e6 / 24e6 * 2**32)
@@ -51,12 +52,21 @@ class Builder:
         self.sc.configure(0, chan, cfg)
         return cfg
 
+    def commit(self, tick, chan, **fields):
+        """A host commit of changed fields. Offsets reach a running slot only at a set change and
+        code fields only at its next start or load."""
+        cfg = dict(self.cfgs[chan])
+        cfg.update(fields)
+        self.cfgs[chan] = cfg
+        self.sc.configure(tick, chan, cfg)
+        return cfg
+
     def codes_of(self, chan):
         cfg = self.cfgs[chan]
         return self.sc.memory.chan_codes(cfg)
 
     def start(self, tick, chan, chip, frac=0, code_rate=None, carr_rate=0, carr=0, sec=0,
-              period=0, apply_tick=None):
+              period=0, apply_tick=None, code=None):
         cfg = self.cfgs[chan]
         nco = {
             "carr_cycles": (carr >> 32) - ((1 << 32) if (carr >> 63) & 1 else 0),
@@ -70,7 +80,8 @@ class Builder:
         }
         self.gens[chan] = (self.gens[chan] + 1) & 0xFF
         self.last_apply = tick + ApplyDelay if apply_tick is None else apply_tick
-        self.sc.start(tick, chan, nco, None if apply_tick is None else self.sc.stamp(apply_tick))
+        self.sc.start(tick, chan, nco, code_of(cfg) if code is None else code,
+                      None if apply_tick is None else self.sc.stamp(apply_tick))
         return nco
 
     def stop(self, tick, chan, apply_tick=None):
@@ -94,13 +105,18 @@ class Builder:
             "apply_tick": self.sc.stamp(apply_tick), "carr_slew": int(carr_slew),
             "code_slew": int(code_slew), "sec_slew": int(sec_slew)})
 
-    def load(self, tick, chan, apply_tick, nco, port="acq", gen=None, counts=True):
+    def load(self, tick, chan, apply_tick, nco, port="acq", gen=None, counts=True, code=None):
         if counts:
             self.gens[chan] = (self.gens[chan] + 1) & 0xFF
         return self.sc.command(tick, port, {
             "op": CMD_LOAD, "src": SRC_LOAD, "chan": chan,
             "gen": (self.gens[chan] - 1) & 0xFF if gen is None else gen,
-            "apply_tick": self.sc.stamp(apply_tick), "nco": dict(nco)})
+            "apply_tick": self.sc.stamp(apply_tick), "nco": dict(nco),
+            "code": code_of(self.cfgs[chan]) if code is None else dict(code)})
+
+    def tap_set(self, tick, chan, tap_set, apply_tick, gen=None):
+        return self.sc.tap_set(tick, chan, self.gens[chan] if gen is None else gen, tap_set,
+                               self.sc.stamp(apply_tick))
 
     def signal(self, chan, chip, frac, code_rate, carr_rate, cn0):
         """A satellite aligned with the channel's last start at its apply tick."""
@@ -166,7 +182,7 @@ def case_taps_wrap(seed):
     rng = b.rng
     b.sc.backpressure(0, 70)
     # Taps one chip either side, half and quarter chip late
-    offsets = dict(off_ve=16, off_e=-4, off_l=-8, off_vl=-16)
+    offsets = dict(off_ve=-64, off_e=16, off_l=32, off_vl=64)
     setups = [
         (BAND_E1, 31, 0.05), (BAND_E1, 4091, 0.043), (BAND_E1, 4060, 0.21), (BAND_E1, 95, 0.5),
         (BAND_E1, 4089, 0.7), (BAND_E5A, 10228, 0.43), (BAND_E5A, 10200, 0.9),
@@ -498,7 +514,7 @@ def case_fast_code(seed):
     b = Builder("engine_fast_code", seed, 60000)
     rng = b.rng
     b.sc.backpressure(0, 100)
-    offsets = dict(off_ve=16, off_e=4, off_l=-4, off_vl=-16)
+    offsets = dict(off_ve=-64, off_e=-16, off_l=16, off_vl=64)
     for chan, speed in enumerate([0.5, 0.74, 0.76, 0.8, 0.85, 0.9, 0.95, 0.6]):
         b.channel(chan, BAND_E1, chan % 4, **offsets)
         chip = int(rng.integers(0, 4092))
@@ -656,6 +672,323 @@ def case_cmd_meet(seed):
     return b.samples()
 
 
+def dump_ticks(model, chan):
+    return [d["abs_tick"] for d in model.dumps if d["chan"] == chan]
+
+
+def nco_state(rng, band, code_rate, carr_rate, chip=None):
+    length = code_length(band)
+    return dict(carr_cycles=int(rng.integers(-100, 100)), carr_phase=int(rng.integers(0, 1 << 32)),
+                carr_rate=int(carr_rate), code_period=int(rng.integers(0, 5)), code_sec=0,
+                code_chip=int(rng.integers(0, length)) if chip is None else chip,
+                code_frac=int(rng.integers(0, 1 << 32)), code_rate=int(code_rate))
+
+
+def case_tap_limit(seed):
+    """Taps at the one-chip limit in both sets, near code word boundaries and the epoch wrap, with
+    set changes and slews back over both. Channel 7 has offsets beyond the limit."""
+    b = Builder("engine_tap_limit", seed, 200000)
+    rng = b.rng
+    b.sc.backpressure(0, 70)
+    limit = dict(off_ve=-64, off_e=-64, off_l=64, off_vl=64, mp_off_e=64, mp_off_ne=-64,
+                 mp_off_nl=64, mp_off_l=-64)
+    beyond = dict(off_ve=-128, off_e=-65, off_l=65, off_vl=127, mp_off_e=-100, mp_off_ne=-65,
+                  mp_off_nl=100, mp_off_l=127)
+    setups = [
+        (BAND_E1, 31, 0.1), (BAND_E1, 4091, 0.09), (BAND_E1, 4063, 0.21), (BAND_E1, 95, 0.5),
+        (BAND_E5A, 10229, 0.43), (BAND_E5A, 10198, 0.9), (BAND_E1, 0, 0.33), (BAND_E5A, 1, 0.6),
+    ]
+    for chan, (band, chip, speed) in enumerate(setups):
+        b.channel(chan, band, chan % 4, **(beyond if chan == 7 else limit))
+        code_rate = int(speed * 2**32)
+        start_tick = 3000 + 11 * chan
+        frac = int(rng.integers(0, 1 << 32))
+        doppler = rng.uniform(-2000, 2000) * HZ
+        b.start(start_tick, chan, chip, frac, code_rate, doppler)
+        b.signal(chan, chip, frac, code_rate, doppler, 50.0)
+    sc = b.samples()
+    model = sc.run_model()
+    for chan in range(8):
+        ticks = dump_ticks(model, chan)
+        # Multipath set from the second epoch boundary, standard again from the fourth
+        if len(ticks) >= 2:
+            b.tap_set(ticks[0] + 100, chan, TAP_SET_MULTIPATH, max(ticks[1] - 2000, ticks[0] + 300))
+        if len(ticks) >= 4:
+            b.tap_set(ticks[2] + 500, chan, TAP_SET_STANDARD, ticks[3] - 1000)
+        # Slews back over a word boundary and the epoch wrap, in either set
+        apply = b.last_apply
+        for _ in range(3):
+            issue = apply + int(rng.integers(2000, sc.num_ticks - apply - 4000))
+            if any(abs(issue + ApplyDelay - t) < 4 for t in ticks):
+                continue
+            b.slew(issue, chan, issue + ApplyDelay, 0, -int(rng.integers(1, 1 << 31)))
+    for snap in range(5):
+        tick = 5000 + snap * 38000
+        sc.snapshot(tick - 200, tick)
+    return sc
+
+
+def case_nine_taps(seed):
+    """All nine taps at distinct offsets in both sets, with a set change every few epochs."""
+    b = Builder("engine_nine_taps", seed, 150000)
+    rng = b.rng
+    b.sc.backpressure(0, 60)
+    for chan in range(8):
+        band = BAND_E1 if chan % 2 == 0 else BAND_E5A
+        offsets = sorted(rng.choice(np.arange(-60, 61), 10, replace=False))
+        offsets = [int(o) for o in offsets if o != 0][:9]
+        # Standard VE, E, NE, NL, L, VL and multipath E, L, all different and none at the prompt
+        ve, e, mp_e, ne, nl, mp_l, late, vl = (offsets[0], offsets[1], offsets[2], offsets[3],
+                                               offsets[5], offsets[6], offsets[7], offsets[8])
+        b.channel(chan, band, chan % 4, off_ve=ve, off_e=e, off_l=late, off_vl=vl, mp_off_e=mp_e,
+                  mp_off_ne=ne, mp_off_nl=nl, mp_off_l=mp_l)
+        rate = int(rng.uniform(0.5, 0.9) * 2**32)
+        chip = int(rng.integers(0, code_length(band)))
+        doppler = rng.uniform(-2000, 2000) * HZ
+        b.start(3000 + chan, chan, chip, int(rng.integers(0, 1 << 32)), rate, doppler)
+        b.signal(chan, chip, 0, rate, doppler, 55.0)
+    sc = b.samples()
+    model = sc.run_model()
+    for chan in range(8):
+        ticks = dump_ticks(model, chan)
+        tap_set = TAP_SET_MULTIPATH
+        for index in range(1, len(ticks) - 1, 2):
+            b.tap_set(ticks[index - 1] + 200, chan, tap_set, ticks[index] - int(rng.integers(1, 600)))
+            tap_set ^= 1
+    for snap in range(4):
+        tick = 20000 + snap * 31000
+        sc.snapshot(tick - 300, tick)
+
+    # The seven pilot taps must read seven different sums, or a tap wired to the wrong offset
+    # could pass unseen
+    model = sc.run_model()
+    pilot = (0, 1, 2, 3, 4, 7, 8)
+    distinct = sum(1 for d in model.dumps if not d["first"]
+                   and len({d["taps"][t]["i"] for t in pilot}) == len(pilot))
+    later = sum(1 for d in model.dumps if not d["first"])
+    if later == 0 or distinct < 0.9 * later:
+        raise RuntimeError("engine_nine_taps: only %d of %d dumps have seven distinct pilot sums"
+                           % (distinct, later))
+    if not any(d["tap_set"] for d in model.dumps):
+        raise RuntimeError("engine_nine_taps: no dump in the multipath set")
+    return sc
+
+
+def case_tapset_slew(seed):
+    """Set changes meeting slews and rates: a slew on the first and on the last sample of the
+    epoch that a set change starts, a slew back over the wrap just after it, a forward slew over
+    the wrap before the apply tick (no boundary of its own), and a rate at the boundary."""
+    b = Builder("engine_tapset_slew", seed, 150000)
+    rng = b.rng
+    b.sc.backpressure(0, 80)
+    kinds = ["slew_first", "slew_last", "slew_back_wrap", "slew_fwd_wrap", "rate_first",
+             "rate_slew_first", "slew_back_wrap_apply", "slew_first"]
+    plan = []
+    for chan, kind in enumerate(kinds):
+        band = BAND_E5A if chan % 2 else BAND_E1
+        b.channel(chan, band, chan % 4)
+        code_rate = int(rng.uniform(0.4, 0.8) * 2**32)
+        if kind.startswith("slew_back_wrap"):
+            # Slow enough that half a chip back from the second sample crosses the wrap
+            code_rate = int(0.2 * 2**32)
+        chip = int(rng.integers(0, code_length(band)))
+        frac = int(rng.integers(0, 1 << 32))
+        doppler = rng.uniform(-1500, 1500) * HZ
+        b.start(3000 + 3 * chan, chan, chip, frac, code_rate, doppler)
+        b.signal(chan, chip, frac, code_rate, doppler, 50.0)
+        plan.append((chan, kind, code_rate, doppler))
+    sc = b.samples()
+    model = sc.run_model()
+    for chan, kind, code_rate, doppler in plan:
+        ticks = dump_ticks(model, chan)
+        boundary = ticks[1]
+        issue = ticks[0] + 300
+        if kind == "slew_back_wrap_apply":
+            # Set change due just after the boundary and a slew back over the wrap at that
+            # tick: the wrap that follows is the change's boundary
+            b.tap_set(issue, chan, TAP_SET_MULTIPATH, boundary + 1)
+            b.slew(issue + 5, chan, boundary + 1, 0, -(1 << 31))
+            continue
+        b.tap_set(issue, chan, TAP_SET_MULTIPATH, boundary - int(rng.integers(1, 800)))
+        if kind == "slew_first":
+            b.slew(issue + 5, chan, boundary, int(rng.integers(-(1 << 31), 1 << 31)),
+                   int(rng.integers(-(1 << 30), 1 << 30)), 3)
+        if kind == "slew_last":
+            b.slew(issue + 5, chan, boundary - 1, int(rng.integers(-(1 << 31), 1 << 31)),
+                   int(rng.integers(-(1 << 30), 1 << 30)), -2)
+        if kind == "slew_back_wrap":
+            b.slew(issue + 5, chan, boundary + 1, 0, -(1 << 31))
+        if kind == "slew_fwd_wrap":
+            # The slew crosses the wrap on the last sample before the boundary, so the epoch
+            # runs on and the set changes at the next natural epoch end
+            b.slew(issue + 5, chan, boundary - 1, 0, (1 << 31) - 1)
+        if kind == "rate_first":
+            b.rate(issue + 5, chan, boundary, doppler + 300 * HZ, code_rate + 20000)
+        if kind == "rate_slew_first":
+            b.rate(issue + 5, chan, boundary, doppler - 300 * HZ, code_rate - 20000)
+            b.slew(issue + 9, chan, boundary, 1 << 30, 1 << 29, 1)
+        # Back to the standard set two epochs on
+        if len(ticks) >= 5:
+            b.tap_set(ticks[3] + 300, chan, TAP_SET_STANDARD, ticks[4] - 300)
+    for chan in range(8):
+        sc.probe(20000 + 1000 * chan, chan, 30000 + 2000 * chan)
+    return sc
+
+
+def case_tapset_meet(seed):
+    """Set changes meeting loads and stops on one slot: a pending change cleared by a load, a load
+    on the boundary sample, a load and a stop and restart in the multipath set, a stop with a
+    change pending and a stop on the boundary sample. Also a late change, a replaced one, and
+    stale ones (old generation, inactive slot)."""
+    b = Builder("engine_tapset_meet", seed, 130000)
+    rng = b.rng
+    b.sc.backpressure(0, 60)
+    rates = []
+    for chan in range(8):
+        band = BAND_E1 if chan in (0, 2, 4, 6) else BAND_E5A
+        b.channel(chan, band, chan % 4)
+        code_rate = int(rng.uniform(0.5, 0.9) * 2**32)
+        chip = int(rng.integers(0, code_length(band)))
+        doppler = rng.uniform(-2000, 2000) * HZ
+        b.start(3000 + chan, chan, chip, int(rng.integers(0, 1 << 32)), code_rate, doppler)
+        b.signal(chan, chip, 0, code_rate, doppler, 50.0)
+        rates.append((band, code_rate, doppler))
+    sc = b.samples()
+    model = sc.run_model()
+    ticks = {chan: dump_ticks(model, chan) for chan in range(8)}
+
+    # 0: pending change cleared by a load that applies before its boundary
+    t = ticks[0]
+    b.tap_set(t[0] + 200, 0, TAP_SET_MULTIPATH, t[2] - 500)
+    b.load(t[0] + 400, 0, t[1] + 700, nco_state(rng, BAND_E1, rates[0][1], rates[0][2]))
+
+    # 1: load on the boundary sample of a due change: the load wins
+    t = ticks[1]
+    b.tap_set(t[0] + 200, 1, TAP_SET_MULTIPATH, t[1] - 300)
+    b.load(t[0] + 400, 1, t[1], nco_state(rng, BAND_E5A, rates[1][1], rates[1][2]))
+
+    # 2: in the multipath set, then an acquisition load and a change of the new generation
+    t = ticks[2]
+    b.tap_set(t[0] + 200, 2, TAP_SET_MULTIPATH, t[1] - 300)
+    b.load(t[1] + 400, 2, t[2] + 900, nco_state(rng, BAND_E1, rates[2][1], rates[2][2]),
+           port="handover")
+    b.tap_set(t[2] + 900 + 100, 2, TAP_SET_MULTIPATH, t[2] + 4000)
+
+    # 3: in the multipath set, stopped and restarted by the host
+    t = ticks[3]
+    b.tap_set(t[0] + 200, 3, TAP_SET_MULTIPATH, t[1] - 300)
+    # A stop clears every pending command, so the restart is issued once it has applied
+    b.stop(t[1] + 400, 3, apply_tick=t[2] + 500)
+    b.start(t[2] + 600, 3, 77, 0, rates[3][1], rates[3][2])
+
+    # 4: a stop while a change waits, then a restart: the change never applies
+    t = ticks[4]
+    b.tap_set(t[0] + 200, 4, TAP_SET_MULTIPATH, t[2] - 300)
+    b.stop(t[0] + 300, 4, apply_tick=t[1] + 500)
+    b.start(t[1] + 600, 4, 1000, 0, rates[4][1], rates[4][2])
+
+    # 5: a stop on the boundary sample of a due change, and a change to the stopped slot
+    t = ticks[5]
+    b.tap_set(t[0] + 200, 5, TAP_SET_MULTIPATH, t[1] - 300)
+    old_gen = b.gens[5]
+    b.stop(t[0] + 300, 5, apply_tick=t[1])
+    b.tap_set(t[1] + 300, 5, TAP_SET_MULTIPATH, t[1] + 2000, gen=old_gen)
+    b.start(t[1] + 1000, 5, 500, 0, rates[5][1], rates[5][2])
+
+    # 6: a late change applies at the next boundary, a second one replaces a pending one
+    t = ticks[6]
+    b.tap_set(t[0] + 500, 6, TAP_SET_MULTIPATH, t[0] + 100)
+    b.tap_set(t[1] + 200, 6, TAP_SET_STANDARD, t[2] - 300)
+    b.tap_set(t[1] + 400, 6, TAP_SET_STANDARD, t[3] - 300)
+
+    # 7: a change of the previous generation after a load is dropped
+    t = ticks[7]
+    old_gen = b.gens[7]
+    b.load(t[0] + 200, 7, t[0] + 2500, nco_state(rng, BAND_E5A, rates[7][1], rates[7][2]))
+    b.tap_set(t[0] + 3000, 7, TAP_SET_MULTIPATH, t[0] + 5000, gen=old_gen)
+    for snap in range(4):
+        tick = 15000 + snap * 28000
+        sc.snapshot(tick - 300, tick)
+    for chan in range(8):
+        sc.probe(ticks[chan][1] - 500, chan, ticks[chan][1])
+    return sc
+
+
+def case_code_commit(seed):
+    """Commits that change the code of running channels: an E1 code slot and an E5a LFSR set and
+    seeds, and new offsets without a set change. The dumps keep the old code and offsets until
+    the next load, which installs the code it carries."""
+    b = Builder("engine_code_commit", seed, 160000)
+    rng = b.rng
+    b.sc.backpressure(0, 80)
+    satellites = {}
+    for chan in range(8):
+        band = BAND_E1 if chan < 4 else BAND_E5A
+        b.channel(chan, band, chan % 4)
+        chip = int(rng.integers(0, code_length(band)))
+        frac = int(rng.integers(0, 1 << 32))
+        # Fast code for short epochs
+        code_rate = int(rng.uniform(0.4, 0.6) * 2**32)
+        doppler = rng.uniform(-2000, 2000) * HZ
+        b.start(3000 + chan, chan, chip, frac, code_rate, doppler)
+        if chan in (0, 4):
+            b.signal(chan, chip, frac, code_rate, doppler, 52.0)
+        satellites[chan] = (chip, frac, code_rate, doppler)
+
+    # The new codes of channels 0 and 4, and a satellite on each, found by the later load
+    load_tick = 90000
+    new_e1 = dict(code_slot=(b.cfgs[0]["code_slot"] + 2) % 4)
+    new_e5 = dict(lfsr_set=(b.cfgs[4]["lfsr_set"] + 3) % 8,
+                  seed_pilot_a=int(rng.integers(1, 1 << 14)), seed_pilot_b=int(rng.integers(1, 1 << 14)),
+                  seed_data_a=int(rng.integers(1, 1 << 14)), seed_data_b=int(rng.integers(1, 1 << 14)))
+    loads = {}
+    for chan, fields in ((0, new_e1), (4, new_e5)):
+        cfg = b.commit(30000 + chan, chan, **fields)
+        band = cfg["band"]
+        chip = int(rng.integers(0, code_length(band)))
+        code_rate = int(rng.uniform(0.4, 0.6) * 2**32)
+        doppler = rng.uniform(-2000, 2000) * HZ
+        pilot, data = b.sc.memory.chan_codes(cfg)
+        apply = load_tick + ApplyDelay
+        b.signals[band].append(Signal(band, pilot, data, chip - apply * code_rate / 2**32,
+                                      code_rate, doppler, 52.0, -apply * doppler / 2**32, 0.7))
+        nco = dict(carr_cycles=0, carr_phase=0, carr_rate=int(doppler), code_period=0,
+                   code_sec=0, code_chip=chip, code_frac=0, code_rate=code_rate)
+        loads[chan] = (nco, apply)
+    # New offsets committed on 1 and 5 without a set change, and a set change on 2 after a commit
+    b.commit(40001, 1, off_e=-20, off_l=20)
+    b.commit(40005, 5, off_e=-40, off_l=40, mp_off_ne=-9, mp_off_nl=9)
+    b.commit(40002, 2, mp_off_e=-10, mp_off_ne=-5, mp_off_nl=5, mp_off_l=10)
+    sc = b.samples()
+    model = sc.run_model()
+    t = dump_ticks(model, 2)
+    later = [x for x in t if x > 41000]
+    b.tap_set(later[0] + 300, 2, TAP_SET_MULTIPATH, later[1] - 300)
+    b.load(load_tick, 0, loads[0][1], loads[0][0])
+    b.load(load_tick + 7, 4, loads[4][1], loads[4][0], port="handover")
+    # A host restart of channel 1 takes its new offsets
+    b.start(load_tick + 20, 1, 200, 0, int(0.5 * 2**32), 0)
+    for snap in range(6):
+        tick = 20000 + snap * 25000
+        sc.snapshot(tick - 300, tick)
+
+    # Each run must correlate with its own satellite, or the test would not tell the codes apart
+    model = sc.run_model()
+    for chan in (0, 4):
+        def ratio(dumps):
+            prompt = np.mean([d["taps"][2]["i"] ** 2 + d["taps"][2]["q"] ** 2 for d in dumps])
+            noise = np.mean([d["taps"][6]["i"] ** 2 + d["taps"][6]["q"] ** 2 for d in dumps])
+            return prompt / max(noise, 1.0)
+        before = [d for d in model.dumps if d["chan"] == chan and 32000 < d["abs_tick"] < load_tick
+                  and not d["first"]]
+        after = [d for d in model.dumps if d["chan"] == chan and d["abs_tick"] > loads[chan][1]
+                 and not d["first"]]
+        if not before or not after or ratio(before) < 10 or ratio(after) < 10:
+            raise RuntimeError("engine_code_commit: channel %d does not correlate with its code "
+                               "before and after the load" % chan)
+    return sc
+
+
 CASES = {
     "engine_cmd_meet": case_cmd_meet,
     "engine_doppler_zero": case_doppler_zero,
@@ -672,4 +1005,9 @@ CASES = {
     "engine_restart": case_restart,
     "engine_reset": case_reset,
     "engine_host_burst": case_host_burst,
+    "engine_tap_limit": case_tap_limit,
+    "engine_nine_taps": case_nine_taps,
+    "engine_tapset_slew": case_tapset_slew,
+    "engine_tapset_meet": case_tapset_meet,
+    "engine_code_commit": case_code_commit,
 }

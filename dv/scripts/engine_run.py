@@ -12,8 +12,8 @@ sys.path.insert(0, HERE)
 
 import kg_invariants  # noqa: E402
 from engine_cases import CASES  # noqa: E402
-from kg_types import (BAND_E1, CMD_LOAD, CMD_START, CMD_PORTS, ChanCfg, Dump, NcoCmd, ProbeRsp, Prompt, TAP_DP, TAP_P,  # noqa: E402
-                      TICK_MASK, code_length)
+from kg_types import (BAND_E1, CMD_LOAD, CMD_START, CMD_PORTS, CorrCfg, Dump, NcoCmd, ProbeRsp,  # noqa: E402
+                      Prompt, TAP_DP, TAP_P, TICK_MASK, code_length)
 
 NUM_CHAN = 8
 RESET_MARGIN = 256
@@ -170,7 +170,7 @@ def check(name, seed, folder):
     errors = []
     notes = []
 
-    widths = [NcoCmd.width, ChanCfg.width, Dump.width, ProbeRsp.width, Prompt.width]
+    widths = [NcoCmd.width, CorrCfg.width, Dump.width, ProbeRsp.width, Prompt.width]
     if log["widths"] != widths:
         errors.append("struct widths in the testbench %s differ from the model's %s"
                       % (log["widths"], widths))
@@ -371,7 +371,7 @@ def check(name, seed, folder):
 
 def compare_probe(want, seen):
     out = []
-    for key in ("chan", "gen", "active", "band", "tick"):
+    for key in ("chan", "gen", "active", "band", "tap_set", "tick"):
         if want[key] != seen[key]:
             out.append("%s expected %s observed %s" % (key, want[key], seen[key]))
     # An inactive slot keeps the state it stopped with, which is defined once it has been loaded

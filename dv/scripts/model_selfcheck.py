@@ -15,7 +15,7 @@ import kg_invariants  # noqa: E402
 from engine_cases import CASES, Builder, E1_RATE, E5_RATE, HZ  # noqa: E402
 from kg_codes import noise_cycle  # noqa: E402
 from kg_types import (BAND_E1, BAND_E5A, CMD_LOAD, CMD_RATE, CMD_SLEW, CMD_START, CMD_STOP,  # noqa: E402
-                      DUMP_MAX, carr_cos, carr_sin, code_length)
+                      CMD_TAPSET, DUMP_MAX, carr_cos, carr_sin, code_length)
 
 
 class ScalarEngine:
@@ -30,7 +30,10 @@ class ScalarEngine:
     def run(self, arrivals):
         sc = self.sc
         chans = {}
-        cfgs = {chan: cfg for _, chan, cfg in sc.cfg_writes}
+        cfg_at = {}
+        for tick, chan, cfg in sc.cfg_writes:
+            cfg_at.setdefault(tick, []).append((chan, cfg))
+        cfgs = {}
         pending = {c: {} for c in range(sc.num_chan)}
         by_tick = {}
         for index, (_, _, cmd) in enumerate(sc.commands):
@@ -38,19 +41,27 @@ class ScalarEngine:
         snap_ticks = {s[1] for s in sc.snaps}
         gens = [0] * sc.num_chan
         for tick in range(sc.num_ticks):
+            for chan, cfg in cfg_at.get(tick, []):
+                cfgs[chan] = cfg
             for cmd in by_tick.get(tick, []):
                 kind = {CMD_RATE: "rate", CMD_SLEW: "slew", CMD_LOAD: "load", CMD_START: "load",
-                        CMD_STOP: "stop"}[cmd["op"]]
-                if cmd["op"] in (CMD_RATE, CMD_SLEW, CMD_LOAD) and (
+                        CMD_STOP: "stop", CMD_TAPSET: "tapset"}[cmd["op"]]
+                if cmd["op"] in (CMD_RATE, CMD_SLEW, CMD_LOAD, CMD_TAPSET) and (
                         cmd["chan"] not in chans or cmd["gen"] != gens[cmd["chan"]]):
                     continue
                 at = cmd["apply_tick"] if cmd["apply_tick"] >= tick else tick
                 pending[cmd["chan"]][kind] = (cmd, at)
             for chan in range(sc.num_chan):
-                due = {k: v[0] for k, v in pending[chan].items() if v[1] == tick}
+                state = chans.get(chan)
+                # A set change waits for the first sample of an epoch at or after its tick
+                change = pending[chan].get("tapset")
+                if state is not None and change and state["epoch_start"] and tick >= change[1]:
+                    del pending[chan]["tapset"]
+                    state["set"] = change[0]["tap_set"]
+                    state["offsets"] = self.offsets(cfgs[chan], state["set"])
+                due = {k: v[0] for k, v in pending[chan].items() if v[1] == tick and k != "tapset"}
                 for k in due:
                     del pending[chan][k]
-                state = chans.get(chan)
                 if "stop" in due:
                     pending[chan].clear()
                     chans.pop(chan, None)
@@ -59,16 +70,19 @@ class ScalarEngine:
                                       (state is not None and due["load"]["gen"] == gens[chan])):
                     gens[chan] = (gens[chan] + 1) & 255
                     nco = due["load"]["nco"]
+                    pending[chan].pop("tapset", None)
                     state = {"carr": ((nco["carr_cycles"] & 0xFFFFFFFF) << 32) | nco["carr_phase"],
                              "carr_rate": nco["carr_rate"], "chip": nco["code_chip"],
                              "frac": nco["code_frac"], "code_rate": nco["code_rate"],
                              "sec": nco["code_sec"], "period": nco["code_period"],
-                             "acc": [0] * 16, "sat": 0, "blank": 0, "first": 1, "noise": 0}
+                             "acc": [0] * 20, "sat": 0, "blank": 0, "first": 1, "noise": 0,
+                             "code": dict(due["load"]["code"]), "set": 0,
+                             "offsets": self.offsets(cfgs[chan], 0), "epoch_start": False}
                     chans[chan] = state
                     continue
                 if state is None:
                     continue
-                cfg = cfgs[chan]
+                cfg = state["code"]
                 length = code_length(cfg["band"])
                 if "slew" in due and due["slew"]["gen"] == gens[chan]:
                     cmd = due["slew"]
@@ -89,8 +103,17 @@ class ScalarEngine:
             for chan, state in chans.items():
                 if tick in snap_ticks:
                     self.snaps.setdefault(tick, {})[chan] = (state["carr"], state["chip"],
-                                                             state["frac"], state["sec"])
-                self.correlate(chan, state, cfgs[chan], tick, gens[chan])
+                                                             state["frac"], state["sec"],
+                                                             state["set"])
+                self.correlate(chan, state, state["code"], tick, gens[chan])
+
+    @staticmethod
+    def offsets(cfg, tap_set):
+        if tap_set:
+            return [cfg["off_ve"], cfg["mp_off_e"], cfg["mp_off_l"], cfg["off_vl"],
+                    cfg["mp_off_ne"], cfg["mp_off_nl"]]
+        return [cfg["off_ve"], cfg["off_e"], cfg["off_l"], cfg["off_vl"], cfg["mp_off_ne"],
+                cfg["mp_off_nl"]]
 
     def sec_move(self, state, cfg, step):
         length = cfg["sec_len_pilot"]
@@ -120,22 +143,26 @@ class ScalarEngine:
         position = state["chip"] * 2**32 + state["frac"]
 
         def chip_value(offset, bits):
-            tap = position + offset * 2**28
+            # Sixty-fourths of a chip, negative early, clamped at one chip
+            offset = min(64, max(-64, offset))
+            tap = position - offset * 2**26
             value = 1 - 2 * int(bits[(tap // 2**32) % length])
             if band == BAND_E1 and tap % 2**32 >= 2**31:
                 value = -value
             return value
 
-        taps = [chip_value(cfg["off_ve"], pilot), chip_value(cfg["off_e"], pilot),
-                chip_value(0, pilot), chip_value(cfg["off_l"], pilot),
-                chip_value(cfg["off_vl"], pilot), chip_value(0, data)]
+        ve, e, late, vl, ne, nl = state["offsets"]
+        taps = [chip_value(ve, pilot), chip_value(e, pilot), chip_value(0, pilot),
+                chip_value(late, pilot), chip_value(vl, pilot), chip_value(0, data)]
         noise = self.noise[chan]
         taps.append(taps[2] * (1 - 2 * int(noise[state["noise"] % len(noise)])))
+        taps += [chip_value(ne, pilot), chip_value(nl, pilot)]
         state["noise"] += 1
         products = []
         for value in taps:
             products += [value * mixed[0], value * mixed[1]]
         products += [products[4], products[5]] if state["chip"] < length // 2 else [0, 0]
+        state["epoch_start"] = False
         for index, value in enumerate(products):
             total = state["acc"][index] + value
             if abs(total) > DUMP_MAX:
@@ -156,8 +183,9 @@ class ScalarEngine:
                 self.dumps.append({"chan": chan, "gen": gen, "first": state["first"],
                                    "tick": tick + 1, "sec_index": state["sec"],
                                    "sec_chip": sec_chip, "blank_count": state["blank"],
-                                   "sat": state["sat"], "acc": list(state["acc"])})
-                state.update(acc=[0] * 16, sat=0, blank=0, first=0)
+                                   "sat": state["sat"], "tap_set": state["set"],
+                                   "acc": list(state["acc"])})
+                state.update(acc=[0] * 20, sat=0, blank=0, first=0, epoch_start=True)
                 self.sec_move(state, cfg, 1)
 
 
@@ -167,7 +195,8 @@ def fast_case(seed):
     rng = b.rng
     setups = [(BAND_E1, 0.6), (BAND_E5A, 0.9), (BAND_E1, 0.45), (BAND_E5A, 0.7)]
     for chan, (band, speed) in enumerate(setups):
-        b.channel(chan, band, chan, off_ve=16, off_vl=-16, off_e=5, off_l=-3)
+        b.channel(chan, band, chan, off_ve=-64, off_vl=64, off_e=-20, off_l=12, mp_off_e=-40,
+                  mp_off_ne=-7, mp_off_nl=9, mp_off_l=33)
         chip = int(rng.integers(0, code_length(band)))
         rate = int(speed * 2**32)
         b.start(3000 + chan, chan, chip, int(rng.integers(0, 1 << 32)), rate,
@@ -184,6 +213,15 @@ def fast_case(seed):
     b.load(30000, 3, 33000, dict(carr_cycles=-1, carr_phase=5, carr_rate=int(50 * HZ),
                                  code_period=1, code_sec=99, code_chip=10229, code_frac=1 << 31,
                                  code_rate=int(0.8 * 2**32)))
+    # Set changes: one re-latched after an offset commit, one ended by a stop, one that a
+    # load clears while it waits
+    b.tap_set(6000, 0, 1, 9000)
+    b.commit(15000, 0, mp_off_ne=-2, mp_off_nl=2)
+    b.tap_set(15500, 0, 1, 16000)
+    b.tap_set(23000, 0, 0, 30000)
+    b.tap_set(10000, 1, 1, 12000)
+    b.tap_set(7000, 2, 1, 14000, gen=1)
+    b.tap_set(31000, 3, 1, 33500, gen=(b.gens[3] - 1) & 0xFF)
     for tick in (5000, 18000, 27000, 39000):
         b.sc.snapshot(tick - 100, tick)
     sc = b.samples()
@@ -212,7 +250,7 @@ def check_scalar():
         fields = {"chan": dump["chan"], "gen": dump["gen"], "first": dump["first"],
                   "tick": dump["abs_tick"], "sec_index": dump["sec_index"],
                   "sec_chip": dump["sec_chip"], "blank_count": dump["blank_count"],
-                  "sat": dump["sat"], "acc": acc}
+                  "sat": dump["sat"], "tap_set": dump["tap_set"], "acc": acc}
         for key, value in ref.items():
             if fields[key] != value:
                 errors.append("dump chan %d tick %d: %s model %s scalar %s"
@@ -224,7 +262,7 @@ def check_scalar():
             tick = rec["tick"]
             nco = rec["nco"]
             carr = ((nco["carr_cycles"] & 0xFFFFFFFF) << 32) | nco["carr_phase"]
-            mine = (carr, nco["code_chip"], nco["code_frac"], nco["code_sec"])
+            mine = (carr, nco["code_chip"], nco["code_frac"], nco["code_sec"], rec["tap_set"])
             if reference.snaps.get(tick, {}).get(rec["chan"]) != mine:
                 errors.append("snapshot chan %d tick %d differs from the scalar engine" % (rec["chan"], tick))
     return errors, "scalar engine: %d dumps compared" % len(want)

@@ -10,7 +10,7 @@ module engine_tb;
   localparam int unsigned SecReaderIdW = $clog2(NumSecReaders);
   localparam int unsigned NumPorts = 5;
   localparam int unsigned CmdW = $bits(kg_nco_cmd_t);
-  localparam int unsigned CfgW = $bits(kg_chan_cfg_t);
+  localparam int unsigned CfgW = $bits(kg_corr_cfg_t);
 
   typedef logic [CmdW-1:0] cmd_bits_t;
 
@@ -27,7 +27,7 @@ module engine_tb;
   logic [1:0] tick_phase;
   kg_tick_sample_t sample;
   logic sample_valid;
-  kg_chan_cfg_t chan_cfg[NumChan];
+  kg_corr_cfg_t corr_cfg[NumChan];
   logic [LfsrW-1:0] lfsr_taps_a[8];
   logic [LfsrW-1:0] lfsr_taps_b[8];
 
@@ -84,7 +84,7 @@ module engine_tb;
       .tick_phase(tick_phase),
       .sample(sample),
       .sample_valid(sample_valid),
-      .chan_cfg(chan_cfg),
+      .corr_cfg(corr_cfg),
       .lfsr_taps_a(lfsr_taps_a),
       .lfsr_taps_b(lfsr_taps_b),
       .code_rd_valid(code_rd_valid),
@@ -227,7 +227,7 @@ module engine_tb;
         end
         "F": begin
           code = $fscanf(events_fd, "%d %h", chan, cfg_bits);
-          chan_cfg[chan] = kg_chan_cfg_t'(cfg_bits);
+          corr_cfg[chan] = kg_corr_cfg_t'(cfg_bits);
         end
         "B": code = $fscanf(events_fd, "%d", ready_percent);
         "C": begin
@@ -280,7 +280,7 @@ module engine_tb;
       $display("engine_tb: malformed case header");
       $fatal(1);
     end
-    $fdisplay(log_fd, "W %0d %0d %0d %0d %0d", $bits(kg_nco_cmd_t), $bits(kg_chan_cfg_t),
+    $fdisplay(log_fd, "W %0d %0d %0d %0d %0d", $bits(kg_nco_cmd_t), $bits(kg_corr_cfg_t),
               $bits(kg_dump_t), $bits(kg_probe_rsp_t), $bits(kg_prompt_t));
     read_event_head();
   end
@@ -318,7 +318,7 @@ module engine_tb;
     sample_valid = 1'b0;
     sample_gate = 1'b0;
     rst_n = 1'b1;
-    for (int c = 0; c < NumChan; c++) chan_cfg[c] = '0;
+    for (int c = 0; c < NumChan; c++) corr_cfg[c] = '0;
     cmd_valid = '0;
     for (int p = 0; p < NumPorts; p++) begin
       cmd[p] = '0;
