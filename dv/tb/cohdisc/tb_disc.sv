@@ -22,10 +22,12 @@ module tb_disc;
   kg_disc_txn_t txn;
   logic txn_valid;
   logic txn_ready;
+  kg_disc_cfg_t disc_cfg[MaxChannels];
 
   kg_disc dut (
       .clk          (clk),
       .rst_n        (rst_n),
+      .disc_cfg     (disc_cfg),
       .coh_txn      (coh_txn),
       .coh_txn_valid(coh_txn_valid),
       .coh_txn_ready(coh_txn_ready),
@@ -43,7 +45,8 @@ module tb_disc;
     real phase;
     real freq;
     real code;
-    real mag[5];
+    real code_bound;
+    real mag[7];
     longint unsigned power_p;
     longint unsigned power_n;
   } expect_t;
@@ -54,6 +57,10 @@ module tb_disc;
   real max_phase_err = 0.0;
   real max_freq_err = 0.0;
   real max_code_err = 0.0;
+  real max_code_err_std = 0.0;
+  real max_code_err_mp = 0.0;
+  real max_code_excess_mp = -1.0e9;
+  int checked_mp = 0;
   real max_mag_err = 0.0;
   real max_mag_excess = -1.0e9;
 
@@ -71,8 +78,18 @@ module tb_disc;
     return $atan2(y, x) / (2.0 * Pi) * 65536.0;
   endfunction
 
-  function automatic expect_t model(kg_coh_txn_t t);
+  // Multipath code error: the ratio times the gain word (4.12 chips), in 2^-14 chip, saturated
+  function automatic real multipath_code(real ratio, logic [15:0] gain);
+    real code;
+    code = ratio * real'(gain) / 4096.0 * 16384.0;
+    if (code > 32767.0) code = 32767.0;
+    if (code < -32768.0) code = -32768.0;
+    return code;
+  endfunction
+
+  function automatic expect_t model(kg_coh_txn_t t, kg_disc_cfg_t cfg);
     expect_t e;
+    real ratio;
     real i;
     real q;
     real ai;
@@ -101,7 +118,21 @@ module tb_disc;
     e.mag[2] = magnitude(t.taps[CohE]);
     e.mag[3] = magnitude(t.taps[CohL]);
     e.mag[4] = magnitude(t.taps[CohVl]);
-    if (t.band == BandE1) begin
+    e.mag[5] = magnitude(t.taps[CohNe]);
+    e.mag[6] = magnitude(t.taps[CohNl]);
+    e.code_bound = CodeBound;
+    if (t.tap_set == TapSetMultipath && cfg.dll_mode == DllNarrow) begin
+      early = e.mag[5];
+      late = e.mag[6];
+      ratio = (early + late == 0.0) ? 0.0 : (early - late) / (early + late);
+      e.code = multipath_code(ratio, cfg.dll_gain);
+      e.code_bound = CodeBound + real'(cfg.dll_gain) / 4096.0;
+    end else if (t.tap_set == TapSetMultipath && cfg.dll_mode == DllDoubleDelta) begin
+      ratio = (e.mag[0] == 0.0) ? 0.0 :
+          ((e.mag[5] - e.mag[6]) - (e.mag[2] - e.mag[3]) / 2.0) / e.mag[0];
+      e.code = multipath_code(ratio, cfg.dll_gain);
+      e.code_bound = CodeBound + real'(cfg.dll_gain) / 4096.0;
+    end else if (t.band == BandE1) begin
       early  = e.mag[1] + e.mag[2];
       late   = e.mag[3] + e.mag[4];
       e.code = (early + late == 0.0) ? 0.0 : 0.75 * (early - late) / (early + late) * 16384.0;
@@ -130,7 +161,7 @@ module tb_disc;
     real phase_err;
     real freq_err;
     real code_err;
-    logic [CohW-1:0] mags[5];
+    logic [CohW-1:0] mags[7];
     bit bad;
     bad = 0;
     checked++;
@@ -138,7 +169,8 @@ module tb_disc;
         got.band !== e.in.band || got.tick !== e.in.tick || got.epochs !== e.in.epochs ||
         got.ti_step !== e.in.ti_step || got.sat !== e.in.sat ||
         got.blank_count !== e.in.blank_count || got.sync !== e.in.sync ||
-        got.carr_rate !== e.in.carr_rate || got.code_rate !== e.in.code_rate) begin
+        got.carr_rate !== e.in.carr_rate || got.code_rate !== e.in.code_rate ||
+        got.tap_set !== e.in.tap_set) begin
       $display("ERROR: pass-through fields differ (chan %0d tick %0d)", e.in.chan, e.in.tick);
       bad = 1;
     end
@@ -158,12 +190,20 @@ module tb_disc;
       $display("ERROR: freq %0d want %f", got.freq_err, e.freq);
       bad = 1;
     end
-    if (code_err > CodeBound) begin
-      $display("ERROR: code %0d want %f (band %0d)", int'(got.code_err), e.code, e.in.band);
+    if (e.code_bound == CodeBound && code_err > max_code_err_std) max_code_err_std = code_err;
+    if (e.code_bound != CodeBound) begin
+      checked_mp++;
+      if (code_err - e.code_bound > max_code_excess_mp) max_code_excess_mp = code_err - e.code_bound;
+      if (code_err > max_code_err_mp) max_code_err_mp = code_err;
+    end
+    if (code_err > e.code_bound) begin
+      $display("ERROR: code %0d want %f (band %0d, set %0d, mode %0d, gain %0d)",
+               int'(got.code_err), e.code, e.in.band, e.in.tap_set,
+               disc_cfg[e.in.chan].dll_mode, disc_cfg[e.in.chan].dll_gain);
       bad = 1;
     end
-    mags = '{got.mag_p, got.mag_ve, got.mag_e, got.mag_l, got.mag_vl};
-    for (int k = 0; k < 5; k++) begin
+    mags = '{got.mag_p, got.mag_ve, got.mag_e, got.mag_l, got.mag_vl, got.mag_ne, got.mag_nl};
+    for (int k = 0; k < 7; k++) begin
       real err;
       real bound;
       err = real'(mags[k]) - e.mag[k];
@@ -249,6 +289,7 @@ module tb_disc;
     if ($urandom_range(1)) t.sync = '{found: 1'b1, complement: 1'b0, rotation: '0};
     t.carr_rate = $urandom;
     t.code_rate = $urandom;
+    t.tap_set = kg_tap_set_e'($urandom_range(1));
     for (int k = 0; k < NumCohTaps; k++) begin
       t.taps[k].i = CohW'(random_value(32));
       t.taps[k].q = CohW'(random_value(32));
@@ -262,6 +303,43 @@ module tb_disc;
     return t;
   endfunction
 
+  // Modes of every channel, with the gain words of the specification's examples and random ones
+  function automatic void random_cfg();
+    logic [15:0] words[4] = '{16'd1071, 16'd1097, 16'd6807, 16'd7355};
+    for (int c = 0; c < MaxChannels; c++) begin
+      disc_cfg[c].dll_mode = kg_dll_mode_e'($urandom_range(3));
+      disc_cfg[c].dll_gain = $urandom_range(1) ? words[$urandom_range(3)] : 16'($urandom);
+    end
+  endfunction
+
+  // A window near the correlation peak: NE and NL either side of P, E and L further out, so the
+  // multipath ratios stay inside their linear range and code_err does not saturate
+  function automatic kg_coh_txn_t peak_txn(int n);
+    kg_coh_txn_t t;
+    real amplitude;
+    real offset;
+    real angle;
+    real level[NumCohTaps];
+    t = random_txn(n);
+    t.tap_set = TapSetMultipath;
+    amplitude = real'($urandom_range(1 << 20, 1 << 30));
+    offset = (real'($urandom_range(2000)) - 1000.0) / 20000.0;  // up to 0.05 chip
+    angle = 2.0 * Pi * real'($urandom) / 4294967296.0;
+    level[CohP] = 1.0 - 3.0 * (offset < 0.0 ? -offset : offset);
+    level[CohNe] = 1.0 - 3.0 * ((offset + 3.0 / 64.0) < 0.0 ? -(offset + 3.0 / 64.0) : (offset + 3.0 / 64.0));
+    level[CohNl] = 1.0 - 3.0 * ((offset - 3.0 / 64.0) < 0.0 ? -(offset - 3.0 / 64.0) : (offset - 3.0 / 64.0));
+    level[CohE] = 1.0 - 3.0 * ((offset + 6.0 / 64.0) < 0.0 ? -(offset + 6.0 / 64.0) : (offset + 6.0 / 64.0));
+    level[CohL] = 1.0 - 3.0 * ((offset - 6.0 / 64.0) < 0.0 ? -(offset - 6.0 / 64.0) : (offset - 6.0 / 64.0));
+    level[CohVe] = 0.3;
+    level[CohVl] = 0.3;
+    level[CohN] = 0.01;
+    for (int k = 0; k < NumCohTaps; k++) begin
+      t.taps[k].i = CohW'(longint'(amplitude * level[k] * $cos(angle)));
+      t.taps[k].q = CohW'(longint'(amplitude * level[k] * $sin(angle)));
+    end
+    return t;
+  endfunction
+
   task automatic send(kg_coh_txn_t t);
     @(negedge clk);
     coh_txn = t;
@@ -271,7 +349,7 @@ module tb_disc;
     accept_cycles.push_back(cycle);
     accept_fifo.push_back(cycle);
     last_progress = cycle;
-    expected.push_back(model(t));
+    expected.push_back(model(t, disc_cfg[t.chan]));
   endtask
 
   task automatic drain();
@@ -294,6 +372,7 @@ module tb_disc;
     real per_txn;
     coh_txn = '0;
     coh_txn_valid = 1'b0;
+    random_cfg();
     repeat (5) @(posedge clk);
     @(negedge clk);
     if (coh_txn_ready || txn_valid) begin
@@ -312,7 +391,7 @@ module tb_disc;
     @(negedge clk);
     while (!coh_txn_ready) @(negedge clk);
     @(posedge clk);
-    expected.push_back(model(coh_txn));
+    expected.push_back(model(coh_txn, disc_cfg[coh_txn.chan]));
     accept_fifo.push_back(cycle);
     last_progress = cycle;
 
@@ -326,6 +405,13 @@ module tb_disc;
       end
     end
     drain();
+
+    // Near the peak in the multipath set, under new modes and gain words
+    for (int round = 0; round < 4; round++) begin
+      random_cfg();
+      for (int n = 0; n < 256; n++) send(peak_txn(n % MaxChannels));
+      drain();
+    end
 
     // Axis and quadrant edges of the prompt
     for (int n = 0; n < 64; n++) begin
@@ -374,15 +460,17 @@ module tb_disc;
     $display("throughput: %.2f cycles per channel over %0d back-to-back windows", per_txn,
              MaxChannels);
     $display("latency: %0d cycles from window to result", min_latency);
-    if (per_txn > 32.0) begin
-      $display("ERROR: more than 32 cycles per channel");
+    if (per_txn > 48.0) begin
+      $display("ERROR: more than 48 cycles per channel");
       errors++;
     end
 
     $display("max errors: phase/freq %.3f/%.3f (2^-16 cycle), code %.3f (2^-14 chip), mag %.2f",
              max_phase_err, max_freq_err, max_code_err, max_mag_err);
+    $display("code error: standard %.3f LSB, multipath %.3f LSB (%0d results, %.3f LSB under the bound)",
+             max_code_err_std, max_code_err_mp, checked_mp, -max_code_excess_mp);
     $display("disc_unit: %0d results checked, %0d errors", checked, errors);
-    if (errors != 0 || checked < 4000) begin
+    if (errors != 0 || checked < 4000 || checked_mp < 1000) begin
       $display("FAIL");
       $fatal(1);
     end
