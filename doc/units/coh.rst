@@ -1,10 +1,11 @@
 kg_coh: coherent extension and secondary sync
 =============================================
 
-kg_coh takes every epoch dump from the collector, multiplies the six pilot
-taps (VE, E, P, L, VL and noise) by the dump's secondary chip and adds them
-into the channel's 32-bit coherent sums. When the window of T_I epochs is
-complete it hands one ``kg_coh_txn_t`` to kg_disc. Before secondary sync the
+kg_coh takes every epoch dump from the collector, multiplies the eight pilot
+taps (VE, E, NE, P, NL, L, VL and noise) by the dump's secondary chip and adds
+them into the channel's 32-bit coherent sums. When the window of T_I epochs
+is complete it hands one ``kg_coh_txn_t`` to kg_disc. A window keeps the tap
+set of its first dump and is never restarted for a set change. Before secondary sync the
 window is a single epoch, and kg_coh also keeps the sign of every prompt and
 the chip the sequencer used for it, so it can find the secondary phase and
 the carrier's half-cycle ambiguity.
@@ -28,23 +29,25 @@ The port list is the one of ``u_coh`` in ``kg_top``.
 ============== ========= ================ =====================================
 Port           Direction Type             Meaning
 ============== ========= ================ =====================================
-chan_cfg       in        kg_chan_cfg_t[]  only ``sync_max_errors`` is used
+coh_cfg        in        kg_coh_cfg_t[]   per channel: ``sync_max_errors``
 ctrl           in        kg_coh_ctrl_t[]  per channel from kg_lock: T_I step,
                                           synced, restart
 dump           in        kg_dump_t        epoch dump, valid/ready
 txn            out       kg_coh_txn_t     completed window, valid/ready
 stale_drop     out       logic            one-cycle pulse per dropped stale
                                           dump
+set_mix        out       logic            one-cycle pulse per dump whose tap
+                                          set differs from its window's
 ============== ========= ================ =====================================
 
-``ctrl[c]`` and ``chan_cfg[c]`` are sampled in the cycle the dump of channel
+``ctrl[c]`` and ``coh_cfg[c]`` are sampled in the cycle the dump of channel
 *c* is accepted. ``dump_ready`` is low during reset and in the first cycle
 after it.
 
 Coherent sums
 -------------
 
-Each dump's VE, E, P, L, VL and noise taps are negated when ``sec_chip`` is 1
+Each dump's VE, E, NE, P, NL, L, VL and noise taps are negated when ``sec_chip`` is 1
 and added into the window's sums, each component saturating at
 ±(2^31 - 1). The noise tap is wiped as well, because its replica is the
 pilot chip times the noise sequence and we keep it on the same footing as the
@@ -74,11 +77,33 @@ ti_step          ``ctrl.ti_step`` latched at the window start
 sat              OR of the dumps' ``sat`` and of any sum saturation
 blank_count      sum of the dumps' blank counts, saturating at 2^17 - 1
 sync             see below
-taps             the six coherent sums (``kg_coh_tap_e`` order)
+tap_set          the window's tap set (that of its opening dump)
+taps             the eight coherent sums (``kg_coh_tap_e`` order)
 half_first       ``half_prompt`` of the closing dump, not wiped
 half_second      prompt minus ``half_prompt`` of the closing dump, not wiped,
                  saturating at ±(2^23 - 1)
 ================ ==============================================================
+
+Tap sets
+--------
+
+Every dump carries the tap set its epoch was taken with (``tap_set``, standard
+or multipath). A window takes the set of the dump that opens it and reports
+it in ``txn.tap_set``. kg_lock and the engine change a channel's set only at
+a window boundary, so a dump of another set inside an open window is an
+error. Such a dump is still added into the window, which keeps its set and
+its length, and ``set_mix`` pulses for one cycle in the cycle after the
+dump's last step. kg_top makes it bit 5 of ``STATUS_EXT``, which is sticky
+and has its own counter. The assertion ``a_no_set_mix`` fails on the pulse.
+A window is never restarted or dropped for a set change, because a dropped
+window would leave the snapshots it covers unjudged. A stale dump is
+dropped before the check and never pulses ``set_mix``.
+
+Example (E1, 100 ms). The window opens on a standard-set dump, and kg_lock
+sent the switch to the multipath set for the end of this window. If the
+engine applied it one epoch early, the 25th dump carries the multipath set.
+It is added, ``set_mix`` pulses once, and the window closes with
+``tap_set`` standard. The next dump opens a multipath window.
 
 Restarts, fresh starts and stale dumps
 --------------------------------------
@@ -148,38 +173,63 @@ all use the found phase.
 State RAM
 ---------
 
-Each channel owns eight 64-bit words of the 512 x 64 single-port RAM at
-address {chan, word}.
+The state sits in two 512 x 64 single-port RAMs side by side (``u_state_ram``
+bank A and ``u_state_ram_b`` bank B, ``kg_ram_sp`` with the output register
+on). Both banks share the address, enable and write enable, so each access
+moves a pair of 64-bit words. Channel *c* owns pairs 0 to 4 at address
+{c, pair}, and pairs 5 to 7 of each channel are not used.
 
-====== ========================================================================
-Word   Contents
-====== ========================================================================
-0      window state: [7:0] generation, [14:8] epoch count of the open window
-       (0 when none is open), [21:15] latched length, [24:22] latched T_I step,
-       [25] saturation, [42:26] blank count, [43] opened by ``first``,
-       [50:44] recorded history length, [51] history live, [63:52] zero
-1 to 6 synced: sums of VE, E, P, L, VL, N as {I[63:32], Q[31:0]}.
-       Before sync: words 1 and 2 hold sign map bits 0-63 and 64-99, words 3
-       and 4 the code map
-7      unused
-====== ========================================================================
+====== ================================= =====================================
+Pair   Bank A                            Bank B
+====== ================================= =====================================
+0      window state                      zero
+1      sum VE (sign map bits 0-63)       sum E (sign map bits 64-99)
+2      sum P (code map bits 0-63)        sum L (code map bits 64-99)
+3      sum VL                            sum N
+4      sum NE                            sum NL
+====== ================================= =====================================
 
-The maps can share the sum words because a window before sync is one epoch
-long, so no sum has to survive between dumps.
+A sum is stored as {I[63:32], Q[31:0]}. The maps in parentheses replace the
+sums of pairs 1 and 2 while the channel is not synchronized. They can share
+the sum words because a window before sync is one epoch long, so no sum has
+to survive between dumps. The window state word holds:
 
-One dump at a time owns the RAM port. It reads word 0 in the cycle it is
-accepted and words 1 to 6 in the next six cycles, then writes only what the
-next dump needs, word 0 last. The read data is registered before any logic
-uses it, because a macro read takes most of the clock period, so each word
-is used two cycles after its read:
+======== ==================================================================
+Bits     Field
+======== ==================================================================
+7:0      generation
+14:8     epoch count of the open window (0 when none is open)
+21:15    latched length
+24:22    latched T_I step
+25       saturation
+42:26    blank count
+43       opened by ``first``
+50:44    recorded history length
+51       history live
+52       the window's tap set
+63:53    zero
+======== ==================================================================
+
+Eight sums and the state need nine words per channel, which no longer fit
+the eight that one 512 x 64 macro gives each of 64 channels, and reading and
+writing nine words through one port would take about 20 cycles per dump. Two
+banks at the same address keep the sequence short and use macros of the
+wrapper's list.
+
+One dump at a time owns the RAM port. It reads pair 0 in the cycle it is
+accepted and pairs 1 to 4 in the next four cycles, then writes only what the
+next dump needs, pair 0 last. The read data of a macro goes into the
+wrapper's output register before any logic uses it, because a macro read
+takes most of the clock period, so each pair is used two cycles after its
+read. Counting the accept cycle as step 0:
 
 ========================= ======================== =================
-Case                      Writes                   Cycles per dump
+Case                      Writes (step)            Cycles per dump
 ========================= ======================== =================
-window closes, synced     word 0                   10
-before sync               words 1-4, word 0        12
-window stays open         words 1-6, word 0        14
-stale dump                none                     8
+window stays open         pairs 1-4 (5-8), 0 (9)   10
+before sync               pairs 1-2 (5-6), 0 (7)   8
+window closes, synced     pair 0 (7)               8
+stale dump                none                     6
 ========================= ======================== =================
 
 The next dump is accepted in the cycle after the last write, so a dump always
@@ -192,18 +242,19 @@ Timing
 
 The output stage holds one window. A window that needs the matcher spends
 ten cycles (E5a) or three (E1) issuing ten rotations per cycle, plus three
-pipeline cycles, in the matcher before it is offered. Measured by
+pipeline cycles, in the matcher before it is offered. The loop latency
+budget allows kg_coh about 14 cycles per channel. Measured by
 ``make test-coh_unit`` with the output always ready:
 
 ================================================ ==========================
 Measurement                                      Result
 ================================================ ==========================
-dumps back to back, synced, window stays open    14 cycles per dump
-dumps back to back, before sync, E1 match         12 cycles per dump
-dumps back to back, before sync, E5a match        14 cycles per dump
-accept to output transfer, synced window close   10 cycles
-accept to output transfer, E1 match              18 cycles
-accept to output transfer, E5a match             27 cycles
+dumps back to back, synced, window stays open    10 cycles per dump
+dumps back to back, before sync, E1 match        8 cycles per dump
+dumps back to back, before sync, E5a match       14 cycles per dump
+accept to output transfer, synced window close   8 cycles
+accept to output transfer, E1 match              16 cycles
+accept to output transfer, E5a match             25 cycles
 ================================================ ==========================
 
 Verification
@@ -219,8 +270,12 @@ polarities of a random E1 and E5a code with up to ``sync_max_errors`` injected
 sign errors (3 for E1, 10 for E5a), plus twenty cases per band with more errors
 than that, and compares the model's found, complement and rotation. The
 number of ``stale_drop`` pulses must equal the number of stale dumps the
-model dropped (164 on seed 1). A reset in
-mid-traffic follows, then the throughput runs above. The 32-bit saturation is
+model dropped. Every dump carries a random tap set, so most windows of more
+than one epoch hold dumps of both sets, and the number of ``set_mix`` pulses
+must equal the number of mixed dumps the model counted (``a_no_set_mix`` is
+switched off for this part). A run with the set changing only at window
+boundaries must give no pulse. A reset in mid-traffic follows, then the
+throughput runs above. The 32-bit saturation is
 not exercised, because legal dumps cannot reach it.
 
 Known limits
