@@ -253,8 +253,8 @@ dumps back to back, synced, window stays open    10 cycles per dump
 dumps back to back, before sync, E1 match        8 cycles per dump
 dumps back to back, before sync, E5a match       14 cycles per dump
 accept to output transfer, synced window close   8 cycles
-accept to output transfer, E1 match              16 cycles
-accept to output transfer, E5a match             25 cycles
+accept to output transfer, E1 match              14 cycles
+accept to output transfer, E5a match             27 cycles
 ================================================ ==========================
 
 Verification

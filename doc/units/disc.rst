@@ -337,17 +337,23 @@ the gain words of the table and with random words.
 ================ ============================ ===============================
 Result           Bound                        Largest error seen
 ================ ============================ ===============================
-phase_err,       2 LSB (2^-16 cycle)          see the test log
+phase_err,       2 LSB (2^-16 cycle)          0.90 and 0.89 LSB
 freq_err
-code_err,        2 LSB (2^-14 chip)           see the test log
+code_err,        2 LSB (2^-14 chip)           0.75 LSB
 standard
-code_err, N, DD  2 + G / 4096 LSB             see the test log
-magnitudes       2 + 2^-26 of the magnitude   see the test log
+code_err, N, DD  2 + G / 4096 LSB             6.78 LSB, 1.63 LSB inside its
+                                              bound
+magnitudes       2 + 2^-26 of the magnitude   2.60
 power_p, power_n exact                        exact
 ================ ============================ ===============================
 
 The test also runs the integer steps of the bit-exact definition on every
-window and compares code_err and every magnitude bit for bit.
+window and compares code_err, phase_err, freq_err and every magnitude bit for
+bit (5,265 windows on seed 1, none differ). Directed windows check a zero
+denominator in both multipath modes (code_err 0), a double-delta quotient
+beyond 2 (G = 2048 gives 16,384), a saturated gain (G = 65,535 gives
+32,767), and that EMLE, narrow and double-delta give the same sign for 16
+code errors of ±1/128 to ±1/16 chip on a triangle correlation.
 
 Timing
 ------

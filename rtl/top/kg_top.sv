@@ -64,6 +64,7 @@ module kg_top
   kg_loop_cfg_t loop_cfg[NumChan];
   kg_lock_cfg_t lock_cfg[NumChan];
   kg_handover_cfg_t handover_cfg[NumChan];
+  kg_disc_cfg_t disc_cfg[NumChan];
   kg_word_t fe_param_e1[FeParamWords];
   kg_word_t fe_param_e5a[FeParamWords];
   kg_word_t trk_param[TrkParamWords];
@@ -85,6 +86,7 @@ module kg_top
   kg_fe_ext_events_t fe_e1_ext_events;
   kg_fe_ext_events_t fe_e5a_ext_events;
   logic coh_stale_drop;
+  logic coh_set_mix;
   logic [ExtEvents-1:0] ext_events;
   kg_acq_sample_t acq_sample;
   logic acq_sample_valid;
@@ -365,16 +367,26 @@ module kg_top
       .txn        (coh_txn),
       .txn_valid  (coh_txn_valid),
       .txn_ready  (coh_txn_ready),
-      .stale_drop (coh_stale_drop)
+      .stale_drop (coh_stale_drop),
+      .set_mix    (coh_set_mix)
   );
 
   kg_disc_txn_t disc_txn;
   logic disc_txn_valid;
   logic disc_txn_ready;
 
-  kg_disc u_disc (
+  always_comb begin
+    for (int c = 0; c < NumChan; c++) begin
+      disc_cfg[c] = kg_disc_cfg_of(chan_cfg[c]);
+    end
+  end
+
+  kg_disc #(
+      .Cfg(Cfg)
+  ) u_disc (
       .clk          (clk),
       .rst_n        (rst_sync_n),
+      .disc_cfg     (disc_cfg),
       .coh_txn      (coh_txn),
       .coh_txn_valid(coh_txn_valid),
       .coh_txn_ready(coh_txn_ready),
@@ -500,7 +512,7 @@ module kg_top
   end
 
   // Events of the extended status word
-  assign ext_events = {3'b000, coh_stale_drop, fe_e5a_ext_events, fe_e1_ext_events};
+  assign ext_events = {2'b00, coh_set_mix, coh_stale_drop, fe_e5a_ext_events, fe_e1_ext_events};
 
   // ---------------------------------------------------------------------------
   // Acquisition

@@ -3,9 +3,11 @@
 // single-port RAM, until the window of T_I epochs is complete. Before
 // secondary sync every window is one epoch, and the prompt signs and the
 // sequencer's chips are kept in maps indexed by secondary index for the
-// matcher. The RAM is read and written for one dump at a time, so the next
-// dump always reads what the previous one wrote. The RAM's read data is
-// registered before any logic, so each word arrives two steps after its read.
+// matcher. The state sits in two RAM banks at one address, so each access
+// moves two words. The RAMs are read and written for one dump at a time, so
+// the next dump always reads what the previous one wrote, and their read data
+// is registered inside the wrapper, so each pair arrives two steps after its
+// read. A window keeps the tap set of its first dump.
 module kg_coh
   import kg_pkg::*;
 #(
@@ -13,8 +15,8 @@ module kg_coh
 ) (
     input logic         clk,
     input logic         rst_n,
-    input kg_coh_cfg_t coh_cfg[Cfg.num_engines * SlotsPerEngine],
-    input kg_coh_ctrl_t ctrl    [Cfg.num_engines * SlotsPerEngine],
+    input kg_coh_cfg_t  coh_cfg[Cfg.num_engines * SlotsPerEngine],
+    input kg_coh_ctrl_t ctrl   [Cfg.num_engines * SlotsPerEngine],
 
     input  kg_dump_t dump,
     input  logic     dump_valid,
@@ -23,24 +25,27 @@ module kg_coh
     output kg_coh_txn_t txn,
     output logic        txn_valid,
     input  logic        txn_ready,
-    output logic        stale_drop
+    output logic        stale_drop,
+    output logic        set_mix
 );
 
   localparam int unsigned NumChan = Cfg.num_engines * SlotsPerEngine;
   localparam int unsigned RamDepth = Cfg.trk_ram_depth;
   localparam int unsigned RamAddrW = $clog2(RamDepth);
-  localparam int unsigned WordSelW = 3;
+  localparam int unsigned PairSelW = 3;
+  localparam int unsigned NumPairs = 5;
   localparam int unsigned StepW = 4;
   localparam int unsigned MapW = E5SecLen;
   localparam int unsigned BlankMax = (1 << BlankW) - 1;
   localparam int signed CohMax = 32'sh7FFF_FFFF;
   localparam int signed HalfMax = (1 << (DumpW - 1)) - 1;
 
-  // Word 0 of each channel. Words 1 to 6 hold the sums of VE, E, P, L, VL
-  // and N, or the sign map (words 1, 2) and the code map (words 3, 4) while
-  // the channel is not synchronized.
+  // Bank A of pair 0 of each channel. Pairs 1 to 4 hold the sums in
+  // kg_coh_tap_e order, bank A the even tap, or the sign map (pair 1) and
+  // the code map (pair 2) while the channel is not synchronized.
   typedef struct packed {
-    logic [11:0] spare;
+    logic [10:0] spare;
+    kg_tap_set_e tap_set;
     logic hist_live;
     logic [SecW-1:0] hist_count;
     logic first;
@@ -54,14 +59,17 @@ module kg_coh
 
   typedef logic [MapW-1:0] map_t;
 
-  // RAM sequencer steps: read word 0 on accept, words 1..6 in steps 1..6,
-  // word 0 decided in step 2, write from step 7 on
+  // RAM sequencer steps: read pair 0 on accept, pairs 1..4 in steps 1..4,
+  // the state decided in step 2, pairs 1..4 arriving in steps 3..6, writes
+  // from step 5 on
   localparam logic [StepW-1:0] StepDecide = StepW'(2);
-  localparam logic [StepW-1:0] StepLastRead = StepW'(6);
-  localparam logic [StepW-1:0] StepFirstWrite = StepW'(7);
-  localparam logic [StepW-1:0] StepStateOnly = StepW'(9);
-  localparam logic [StepW-1:0] StepStateMaps = StepW'(11);
-  localparam logic [StepW-1:0] StepStateSums = StepW'(13);
+  localparam logic [StepW-1:0] StepLastRead = StepW'(NumPairs - 1);
+  localparam logic [StepW-1:0] StepFirstArrival = StepW'(3);
+  localparam logic [StepW-1:0] StepLastArrival = StepW'(NumPairs + 1);
+  localparam logic [StepW-1:0] StepFirstWrite = StepW'(NumPairs);
+  localparam logic [StepW-1:0] StepStateOnly = StepW'(NumPairs + 2);
+  localparam logic [StepW-1:0] StepStateMaps = StepW'(NumPairs + 2);
+  localparam logic [StepW-1:0] StepStateSums = StepW'(2 * NumPairs - 1);
 
   function automatic logic signed [CohW-1:0] widen(input logic signed [DumpW-1:0] value,
                                                    input logic negate);
@@ -130,16 +138,12 @@ module kg_coh
   // Window decision from word 0 (step 2)
   // ---------------------------------------------------------------------------
 
-  // A macro read takes most of the clock period, so its data is registered
-  // before the sums and the window decision
-  logic [63:0] ram_rdata;
-  logic [63:0] rdata_q;
-  always_ff @(posedge clk) begin
-    rdata_q <= ram_rdata;
-  end
+  // Both banks register their read data behind the array
+  logic [63:0] rdata_a;
+  logic [63:0] rdata_b;
 
   coh_state_t old_state;
-  assign old_state = coh_state_t'(rdata_q);
+  assign old_state = coh_state_t'(rdata_a);
 
   logic sec_length_e1;
   logic [SecW-1:0] sec_length;
@@ -147,6 +151,7 @@ module kg_coh
   assign sec_length = sec_length_e1 ? SecW'(E1SecLen) : SecW'(E5SecLen);
 
   logic stale_q;
+  logic mix_q;
   logic fresh_q;
   logic close_q;
   logic hist_clear_q;
@@ -158,6 +163,7 @@ module kg_coh
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stale_q <= 1'b0;
+      mix_q <= 1'b0;
       close_q <= 1'b0;
       write_sums_q <= 1'b0;
       write_maps_q <= 1'b0;
@@ -180,6 +186,7 @@ module kg_coh
       count = (fresh ? '0 : old_state.count) + 1'b1;
       close = !ctrl_q.synced || (count >= length);
       stale_q <= stale;
+      mix_q <= !stale && !fresh && (dump_q.tap_set != old_state.tap_set);
       close_q <= close;
       write_sums_q <= !stale && ctrl_q.synced && !close;
       write_maps_q <= !stale && !ctrl_q.synced;
@@ -213,6 +220,7 @@ module kg_coh
       match_q <= !ctrl_q.synced && (hist_count >= sec_length);
 
       new_state_q.spare <= '0;
+      new_state_q.tap_set <= fresh ? dump_q.tap_set : old_state.tap_set;
       new_state_q.hist_live <= !ctrl_q.synced;
       new_state_q.hist_count <= ctrl_q.synced ? '0 : hist_count;
       new_state_q.first <= dump_q.first || (!fresh && old_state.first);
@@ -242,88 +250,106 @@ module kg_coh
   end
 
   // ---------------------------------------------------------------------------
-  // Sums and maps (words 1..6 arrive in steps 3..8)
+  // Sums and maps (pairs 1..4 arrive in steps 3..6)
   // ---------------------------------------------------------------------------
 
-  logic word_arrives;
-  logic [2:0] word_index;
-  assign word_arrives = busy && step >= StepW'(3) && step <= StepW'(8);
-  assign word_index   = 3'(step - StepW'(3));
+  logic pair_arrives;
+  logic [1:0] pair_index;
+  assign pair_arrives = busy && step >= StepFirstArrival && step <= StepLastArrival;
+  assign pair_index   = 2'(step - StepFirstArrival);
 
-  logic signed [DumpW-1:0] tap_i;
-  logic signed [DumpW-1:0] tap_q;
-
-  always_comb begin
-    unique case (word_index)
-      3'd0: {tap_i, tap_q} = dump_q.taps[TapVe];
-      3'd1: {tap_i, tap_q} = dump_q.taps[TapE];
-      3'd2: {tap_i, tap_q} = dump_q.taps[TapP];
-      3'd3: {tap_i, tap_q} = dump_q.taps[TapL];
-      3'd4: {tap_i, tap_q} = dump_q.taps[TapVl];
-      default: {tap_i, tap_q} = dump_q.taps[TapN];
+  function automatic kg_tap_e dump_tap(input logic [2:0] coh_tap);
+    unique case (coh_tap)
+      CohVe: return TapVe;
+      CohE: return TapE;
+      CohP: return TapP;
+      CohL: return TapL;
+      CohVl: return TapVl;
+      CohN: return TapN;
+      CohNe: return TapNe;
+      default: return TapNl;
     endcase
-  end
+  endfunction
 
-  kg_cplx32_t old_sum;
-  logic signed [CohW:0] sum_i_wide;
-  logic signed [CohW:0] sum_q_wide;
-  kg_cplx32_t new_sum;
-  logic new_sum_sat;
+  function automatic kg_cplx32_t add_epoch(input kg_cplx32_t old_sum, input logic restart,
+                                           input kg_cplx24_t tap, input logic negate,
+                                           output logic hit);
+    logic signed [CohW:0] wide_i;
+    logic signed [CohW:0] wide_q;
+    kg_cplx32_t sum;
+    wide_i = add_wide(restart ? '0 : old_sum.i, widen(tap.i, negate));
+    wide_q = add_wide(restart ? '0 : old_sum.q, widen(tap.q, negate));
+    hit = 1'b0;
+    sum.i = wide_i[CohW-1:0];
+    sum.q = wide_q[CohW-1:0];
+    if (wide_i > (CohW + 1)'(CohMax)) begin
+      sum.i = CohW'(CohMax);
+      hit   = 1'b1;
+    end else if (wide_i < -(CohW + 1)'(CohMax)) begin
+      sum.i = -CohW'(CohMax);
+      hit   = 1'b1;
+    end
+    if (wide_q > (CohW + 1)'(CohMax)) begin
+      sum.q = CohW'(CohMax);
+      hit   = 1'b1;
+    end else if (wide_q < -(CohW + 1)'(CohMax)) begin
+      sum.q = -CohW'(CohMax);
+      hit   = 1'b1;
+    end
+    return sum;
+  endfunction
 
-  assign old_sum = kg_cplx32_t'(rdata_q);
+  kg_cplx32_t new_sum_a;
+  kg_cplx32_t new_sum_b;
+  logic sat_a;
+  logic sat_b;
+
+  kg_cplx24_t tap_a;
+  kg_cplx24_t tap_b;
+  assign tap_a = dump_q.taps[dump_tap({pair_index, 1'b0})];
+  assign tap_b = dump_q.taps[dump_tap({pair_index, 1'b1})];
 
   always_comb begin
-    sum_i_wide  = add_wide(fresh_q ? '0 : old_sum.i, widen(tap_i, dump_q.sec_chip));
-    sum_q_wide  = add_wide(fresh_q ? '0 : old_sum.q, widen(tap_q, dump_q.sec_chip));
-    new_sum_sat = 1'b0;
-    new_sum.i   = sum_i_wide[CohW-1:0];
-    new_sum.q   = sum_q_wide[CohW-1:0];
-    if (sum_i_wide > (CohW + 1)'(CohMax)) begin
-      new_sum.i   = CohW'(CohMax);
-      new_sum_sat = 1'b1;
-    end else if (sum_i_wide < -(CohW + 1)'(CohMax)) begin
-      new_sum.i   = -CohW'(CohMax);
-      new_sum_sat = 1'b1;
-    end
-    if (sum_q_wide > (CohW + 1)'(CohMax)) begin
-      new_sum.q   = CohW'(CohMax);
-      new_sum_sat = 1'b1;
-    end else if (sum_q_wide < -(CohW + 1)'(CohMax)) begin
-      new_sum.q   = -CohW'(CohMax);
-      new_sum_sat = 1'b1;
-    end
+    new_sum_a = add_epoch(kg_cplx32_t'(rdata_a), fresh_q, tap_a, dump_q.sec_chip, sat_a);
+    new_sum_b = add_epoch(kg_cplx32_t'(rdata_b), fresh_q, tap_b, dump_q.sec_chip, sat_b);
   end
 
   // Sign of the raw prompt's real part, 1 for negative like a code bit
   logic prompt_sign;
   assign prompt_sign = dump_q.taps[TapP].i[DumpW-1];
 
-  logic [63:0] map_bit;
-  logic [63:0] new_map_word;
-  always_comb begin
-    logic [6:0] bit_index;
-    logic value;
-    bit_index = dump_q.sec_index;
-    value = word_index[1] ? dump_q.sec_chip : prompt_sign;
-    map_bit = '0;
-    if ((word_index[0] == bit_index[6]) && (32'(bit_index) < MapW)) begin
-      map_bit[bit_index[5:0]] = 1'b1;
+  // Pair 1 holds the sign map and pair 2 the code map, bits 0-63 in bank A
+  function automatic logic [63:0] map_word(input logic [63:0] old_word, input logic clear,
+                                           input logic high, input logic [SecW-1:0] bit_index,
+                                           input logic value);
+    logic [63:0] mask;
+    logic [63:0] word;
+    mask = '0;
+    if ((high == bit_index[6]) && (32'(bit_index) < MapW)) begin
+      mask[bit_index[5:0]] = 1'b1;
     end
-    new_map_word = (hist_clear_q ? '0 : rdata_q) & ~map_bit;
-    if (value) begin
-      new_map_word = new_map_word | map_bit;
-    end
-  end
+    word = (clear ? '0 : old_word) & ~mask;
+    return value ? (word | mask) : word;
+  endfunction
+
+  logic map_value;
+  logic [63:0] new_map_a;
+  logic [63:0] new_map_b;
+  assign map_value = pair_index[0] ? dump_q.sec_chip : prompt_sign;
+  assign new_map_a = map_word(rdata_a, hist_clear_q, 1'b0, dump_q.sec_index, map_value);
+  assign new_map_b = map_word(rdata_b, hist_clear_q, 1'b1, dump_q.sec_index, map_value);
 
   kg_cplx32_t sums_q[NumCohTaps];
   logic [63:0] map_words_q[4];
   logic sums_sat_q;
 
   always_ff @(posedge clk) begin
-    if (word_arrives) begin
-      sums_q[word_index] <= new_sum;
-      if (word_index < 3'd4) begin
-        map_words_q[word_index[1:0]] <= new_map_word;
+    if (pair_arrives) begin
+      sums_q[{pair_index, 1'b0}] <= new_sum_a;
+      sums_q[{pair_index, 1'b1}] <= new_sum_b;
+      if (!pair_index[1]) begin
+        map_words_q[{pair_index[0], 1'b0}] <= new_map_a;
+        map_words_q[{pair_index[0], 1'b1}] <= new_map_b;
       end
     end
   end
@@ -333,7 +359,7 @@ module kg_coh
       sums_sat_q <= 1'b0;
     end else if (accept) begin
       sums_sat_q <= 1'b0;
-    end else if (word_arrives && new_sum_sat) begin
+    end else if (pair_arrives && (sat_a || sat_b)) begin
       sums_sat_q <= 1'b1;
     end
   end
@@ -344,11 +370,11 @@ module kg_coh
 
   logic handoff;
   logic state_write;
-  logic word_write;
-  logic [2:0] write_index;
+  logic pair_write;
+  logic [1:0] write_index;
 
-  assign write_index = 3'(step - StepFirstWrite);
-  assign word_write = busy && !stale_q && step >= StepFirstWrite &&
+  assign write_index = 2'(step - StepFirstWrite);
+  assign pair_write = busy && !stale_q && step >= StepFirstWrite &&
       ((write_sums_q && step < StepStateSums) || (write_maps_q && step < StepStateMaps));
   assign state_write = busy && !stale_q && step == last_step_q && last_step_ok;
 
@@ -364,24 +390,32 @@ module kg_coh
   logic ram_en;
   logic ram_we;
   logic [RamAddrW-1:0] ram_addr;
-  logic [63:0] ram_wdata;
+  logic [63:0] wdata_a;
+  logic [63:0] wdata_b;
 
   always_comb begin
-    ram_en = 1'b0;
-    ram_we = 1'b0;
+    ram_en   = 1'b0;
+    ram_we   = 1'b0;
     ram_addr = RamAddrW'({dump_q.chan, 3'd0});
-    ram_wdata = 64'(state_word);
+    wdata_a  = 64'(state_word);
+    wdata_b  = '0;
     if (accept) begin
       ram_en   = 1'b1;
       ram_addr = RamAddrW'({dump.chan, 3'd0});
     end else if (busy && step >= StepW'(1) && step <= StepLastRead) begin
       ram_en   = 1'b1;
-      ram_addr = RamAddrW'({dump_q.chan, step[WordSelW-1:0]});
-    end else if (word_write) begin
-      ram_en = 1'b1;
-      ram_we = 1'b1;
-      ram_addr = RamAddrW'({dump_q.chan, write_index + 3'd1});
-      ram_wdata = write_maps_q ? map_words_q[write_index[1:0]] : 64'(sums_q[write_index]);
+      ram_addr = RamAddrW'({dump_q.chan, step[PairSelW-1:0]});
+    end else if (pair_write) begin
+      ram_en   = 1'b1;
+      ram_we   = 1'b1;
+      ram_addr = RamAddrW'({dump_q.chan, 3'(write_index) + 3'd1});
+      if (write_maps_q) begin
+        wdata_a = map_words_q[{write_index[0], 1'b0}];
+        wdata_b = map_words_q[{write_index[0], 1'b1}];
+      end else begin
+        wdata_a = 64'(sums_q[{write_index, 1'b0}]);
+        wdata_b = 64'(sums_q[{write_index, 1'b1}]);
+      end
     end else if (state_write) begin
       ram_en = 1'b1;
       ram_we = 1'b1;
@@ -389,15 +423,29 @@ module kg_coh
   end
 
   kg_ram_sp #(
-      .Depth(RamDepth),
-      .Width(64)
+      .Depth (RamDepth),
+      .Width (64),
+      .OutReg(1'b1)
   ) u_state_ram (
       .clk  (clk),
       .en   (ram_en),
       .we   (ram_we),
       .addr (ram_addr),
-      .wdata(ram_wdata),
-      .rdata(ram_rdata)
+      .wdata(wdata_a),
+      .rdata(rdata_a)
+  );
+
+  kg_ram_sp #(
+      .Depth (RamDepth),
+      .Width (64),
+      .OutReg(1'b1)
+  ) u_state_ram_b (
+      .clk  (clk),
+      .en   (ram_en),
+      .we   (ram_we),
+      .addr (ram_addr),
+      .wdata(wdata_b),
+      .rdata(rdata_b)
   );
 
   // ---------------------------------------------------------------------------
@@ -487,6 +535,7 @@ module kg_coh
       txn.sat <= new_state_q.sat || sums_sat_q;
       txn.blank_count <= new_state_q.blank;
       txn.sync <= ctrl_q.synced ? '{found: 1'b1, complement: 1'b0, rotation: '0} : '0;
+      txn.tap_set <= new_state_q.tap_set;
       txn.carr_rate <= dump_q.carr_rate;
       txn.code_rate <= dump_q.code_rate;
       for (int unsigned k = 0; k < NumCohTaps; k++) begin
@@ -501,12 +550,15 @@ module kg_coh
 
   assign txn_valid = (job_state == JobFull);
 
-  // One pulse per dump dropped for a stale generation
+  // One pulse per dump dropped for a stale generation, and per dump whose
+  // tap set differs from its window's
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stale_drop <= 1'b0;
+      set_mix <= 1'b0;
     end else begin
       stale_drop <= finish && stale_q;
+      set_mix <= finish && mix_q;
     end
   end
 
@@ -534,6 +586,11 @@ module kg_coh
       txn_valid && !txn_ready |=> txn_valid && $stable(
       txn
   ));
+
+  // A window never holds two tap sets, because sets change only at window
+  // boundaries
+  a_no_set_mix :
+  assert property (@(posedge clk) disable iff (!rst_n) !set_mix);
 
   a_step_bound :
   assert property (@(posedge clk) disable iff (!rst_n) busy |-> step <= StepStateSums);

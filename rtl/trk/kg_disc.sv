@@ -1,15 +1,19 @@
-// Discriminators of the tracking pipeline. Every window runs a fixed 80-cycle
-// schedule, and a new one can start every 32 cycles, through one pipelined
-// CORDIC (the prompt angle and magnitude, the four side-tap magnitudes, the
+// Discriminators of the tracking pipeline. Every window runs a fixed 84-cycle
+// schedule, and a new one can start every 38 cycles, through one pipelined
+// CORDIC (the prompt angle and magnitude, the six side-tap magnitudes, the
 // FLL angle and the code-error division) and one pipelined multiplier (prompt
 // and noise powers, the FLL dot and cross products, the CORDIC gain
 // correction). Each CORDIC input is first shifted so its larger component has
 // its top bit at a fixed position, and magnitudes are shifted back afterwards.
+// The window's tap set and the channel's DLL mode choose the code error.
 module kg_disc
   import kg_pkg::*;
-(
+#(
+    parameter kg_cfg_t Cfg = KgCfgShipped
+) (
     input logic clk,
     input logic rst_n,
+    input kg_disc_cfg_t disc_cfg[Cfg.num_engines * SlotsPerEngine],
 
     input  kg_coh_txn_t coh_txn,
     input  logic        coh_txn_valid,
@@ -20,7 +24,8 @@ module kg_disc
     input  logic         txn_ready
 );
 
-  localparam int unsigned FrameLen = 32;
+  localparam int unsigned NumChan = Cfg.num_engines * SlotsPerEngine;
+  localparam int unsigned FrameLen = 38;
   localparam int unsigned OutDepth = 3;
   localparam int unsigned CordicW = 37;
   localparam int unsigned AngleW = 22;
@@ -41,30 +46,60 @@ module kg_disc
   localparam int unsigned CycE = 2;
   localparam int unsigned CycL = 3;
   localparam int unsigned CycVl = 4;
+  localparam int unsigned CycNe = 5;
+  localparam int unsigned CycNl = 6;
+  localparam int unsigned CycLastTap = CycNl;
   localparam int unsigned MulDelay = 6;
   localparam int unsigned CycMulDot = 9;
   localparam int unsigned CycMulCross = 11;
   localparam int unsigned CycMulPower = 14;
   localparam int unsigned CycFll = CycMulCross + MulDelay + 3;
   localparam int unsigned CycMeta = 28;
-  localparam int unsigned CycSums = 41;
-  localparam int unsigned CycDiv = 42;
   localparam int unsigned ResultDelay = 4 + CordicLatency;
+  localparam int unsigned CycSums = CycLastTap + ResultDelay + 1;
+  localparam int unsigned CycDiv = CycSums + 2;
   localparam int unsigned CycFields = CycFll + ResultDelay + 1;
-  localparam int unsigned CycOut = CycDiv + ResultDelay + 1;
+  localparam int unsigned CycQuot = CycDiv + ResultDelay;
+  localparam int unsigned CycOut = CycQuot + 2;
   localparam int unsigned SchedLen = CycOut + 1;
 
-  typedef enum logic [2:0] {
-    OpP   = 3'd0,
-    OpVe  = 3'd1,
-    OpE   = 3'd2,
-    OpL   = 3'd3,
-    OpVl  = 3'd4,
-    OpFll = 3'd5,
-    OpDiv = 3'd6
+  typedef enum logic [3:0] {
+    OpP   = 4'd0,
+    OpVe  = 4'd1,
+    OpE   = 4'd2,
+    OpL   = 4'd3,
+    OpVl  = 4'd4,
+    OpNe  = 4'd5,
+    OpNl  = 4'd6,
+    OpFll = 4'd7,
+    OpDiv = 4'd8
   } op_e;
 
-  localparam int unsigned NumMagOps = 5;
+  localparam int unsigned NumMagOps = 7;
+
+  // Tap magnitudes, in the order of their operations
+  typedef enum logic [2:0] {
+    MagP  = 3'd0,
+    MagVe = 3'd1,
+    MagE  = 3'd2,
+    MagL  = 3'd3,
+    MagVl = 3'd4,
+    MagNe = 3'd5,
+    MagNl = 3'd6
+  } mag_e;
+
+  // Code error of the window
+  typedef enum logic [1:0] {
+    CodeVemle  = 2'd0,
+    CodeEmle   = 2'd1,
+    CodeNarrow = 2'd2,
+    CodeDouble = 2'd3
+  } code_mode_e;
+
+  localparam int unsigned DllGainW = 16;
+  localparam int unsigned ScaledW = AngleW + DllGainW + 1;
+  localparam int signed CodeMax = 32767;
+  localparam int signed CodeMin = -32768;
 
   // ---------------------------------------------------------------------------
   // Frame schedule and credits
@@ -81,11 +116,12 @@ module kg_disc
   logic out_write;
   logic out_pop;
 
-  // The division enters the CORDIC 42 cycles after the start, so a window
-  // that starts 38 to 42 cycles after the previous one would put one of its
-  // tap operations in the same cycle. Such a window waits until the gap is 43.
+  // The division enters the input stage 45 cycles after the start, so a
+  // window that starts 39 to 45 cycles after the previous one would put one
+  // of its tap operations in the same cycle. Such a window waits until the
+  // gap is 46.
   assign frame_busy = |sched[FrameLen-2:0];
-  assign div_clash = |sched[CycDiv-1:CycDiv-1-CycVl];
+  assign div_clash = |sched[CycDiv-1:CycDiv-1-CycLastTap];
   assign coh_txn_ready = run && !frame_busy && !div_clash
       && (3'(inflight) + 3'(out_count) < 3'(OutDepth));
   assign accept = coh_txn_valid && coh_txn_ready;
@@ -105,11 +141,25 @@ module kg_disc
     end
   end
 
-  kg_coh_txn_t in_q;
+  kg_coh_txn_t  in_q;
+  kg_disc_cfg_t cfg_q;
 
   always_ff @(posedge clk) begin
     if (accept) begin
-      in_q <= coh_txn;
+      in_q  <= coh_txn;
+      cfg_q <= disc_cfg[coh_txn.chan];
+    end
+  end
+
+  // Mode reserved (3) reads as standard
+  code_mode_e in_mode;
+  always_comb begin
+    if (in_q.tap_set == TapSetMultipath && cfg_q.dll_mode == DllNarrow) begin
+      in_mode = CodeNarrow;
+    end else if (in_q.tap_set == TapSetMultipath && cfg_q.dll_mode == DllDoubleDelta) begin
+      in_mode = CodeDouble;
+    end else begin
+      in_mode = (in_q.band == BandE1) ? CodeVemle : CodeEmle;
     end
   end
 
@@ -166,7 +216,8 @@ module kg_disc
         mul_b = 33'(in_q.half_second.i);
       end
       sched[CycP+ResultDelay], sched[CycVe+ResultDelay], sched[CycE+ResultDelay],
-          sched[CycL+ResultDelay], sched[CycVl+ResultDelay]: begin
+          sched[CycL+ResultDelay], sched[CycVl+ResultDelay], sched[CycNe+ResultDelay],
+          sched[CycNl+ResultDelay]: begin
         mul_a = {1'b0, 32'(cordic_x >>> 4)};
         mul_b = InvGain;
       end
@@ -217,8 +268,7 @@ module kg_disc
   logic select_quad;
 
   logic signed [NormW-1:0] early_q;
-  logic signed [NormW-1:0] early_minus_q;
-  logic signed [NormW-1:0] early_plus_q;
+  logic signed [NormW-1:0] late_q;
   logic signed [NormW-1:0] num_q;
   logic signed [NormW-1:0] den_q;
 
@@ -254,6 +304,16 @@ module kg_disc
         select_op = OpVl;
         select_x  = NormW'(in_q.taps[CohVl].i);
         select_y  = NormW'(in_q.taps[CohVl].q);
+      end
+      sched[CycNe]: begin
+        select_op = OpNe;
+        select_x  = NormW'(in_q.taps[CohNe].i);
+        select_y  = NormW'(in_q.taps[CohNe].q);
+      end
+      sched[CycNl]: begin
+        select_op = OpNl;
+        select_x  = NormW'(in_q.taps[CohNl].i);
+        select_y  = NormW'(in_q.taps[CohNl].q);
       end
       sched[CycFll]: begin
         select_op = OpFll;
@@ -445,12 +505,16 @@ module kg_disc
     return 16'((angle + AngleW'(8)) >>> 4);
   endfunction
 
-  // Window fields passed through
+  // Window fields and configuration, passed through
   kg_coh_txn_t meta_q;
+  code_mode_e meta_mode_q;
+  logic [DllGainW-1:0] meta_gain_q;
 
   always_ff @(posedge clk) begin
     if (sched[CycMeta]) begin
       meta_q <= in_q;
+      meta_mode_q <= in_mode;
+      meta_gain_q <= cfg_q.dll_gain;
     end
   end
 
@@ -462,7 +526,8 @@ module kg_disc
   logic signed [15:0] freq_q;
   logic signed [15:0] code_q;
   logic den_zero_q;
-  kg_band_e div_band_q;
+  code_mode_e div_mode_q;
+  logic [DllGainW-1:0] div_gain_q;
 
   always_ff @(posedge clk) begin
     for (int unsigned k = 0; k < NumMagOps; k++) begin
@@ -487,36 +552,87 @@ module kg_disc
     if (sched[CycFll+ResultDelay]) begin
       freq_q <= cordic_zero ? '0 : round_angle(cordic_z);
     end
-    // Code-error sums, one addition a cycle as each magnitude arrives. The
-    // last magnitude (VL) lands the cycle before CycSums.
-    if (sched[CycSums-2]) begin
-      early_q <= (meta_q.band == BandE1) ? raw_mag_q[OpVe] + raw_mag_q[OpE] : raw_mag_q[OpE];
-    end
-    if (sched[CycSums-1]) begin
-      early_minus_q <= early_q - raw_mag_q[OpL];
-      early_plus_q  <= early_q + raw_mag_q[OpL];
-    end
+    // Early and late sums of the mode, then their difference and sum. The
+    // double-delta ratio is taken over 2|P| so that no halving truncates.
     if (sched[CycSums]) begin
-      logic signed [NormW-1:0] very_late;
-      very_late = (meta_q.band == BandE1) ? raw_mag_q[OpVl] : '0;
-      num_q <= early_minus_q - very_late;
-      den_q <= early_plus_q + very_late;
+      unique case (meta_mode_q)
+        CodeVemle: begin
+          early_q <= raw_mag_q[MagVe] + raw_mag_q[MagE];
+          late_q  <= raw_mag_q[MagL] + raw_mag_q[MagVl];
+        end
+        CodeEmle: begin
+          early_q <= raw_mag_q[MagE];
+          late_q  <= raw_mag_q[MagL];
+        end
+        CodeNarrow: begin
+          early_q <= raw_mag_q[MagNe];
+          late_q  <= raw_mag_q[MagNl];
+        end
+        default: begin
+          early_q <= (raw_mag_q[MagNe] <<< 1) - raw_mag_q[MagE];
+          late_q  <= (raw_mag_q[MagNl] <<< 1) - raw_mag_q[MagL];
+        end
+      endcase
+    end
+    if (sched[CycSums+1]) begin
+      num_q <= early_q - late_q;
+      den_q <= (meta_mode_q == CodeDouble) ? raw_mag_q[MagP] <<< 1 : early_q + late_q;
     end
     // Copied late enough to hold until the quotient comes out
     if (sched[CycFields]) begin
       den_zero_q <= (den_q == '0);
-      div_band_q <= meta_q.band;
+      div_mode_q <= meta_mode_q;
+      div_gain_q <= meta_gain_q;
     end
-    if (sched[CycDiv+ResultDelay]) begin
-      logic signed [15:0] code;
-      if (div_band_q == BandE1) begin
+  end
+
+  // ---------------------------------------------------------------------------
+  // Code error from the quotient
+  // ---------------------------------------------------------------------------
+
+  // The multipath gain is a 22 x 16 product in two stages: the partial
+  // products of the gain's bytes, then their sum with rounding and
+  // saturation. The standard scaling waits a cycle to match.
+  logic signed [AngleW+8:0] part_low_q;
+  logic signed [AngleW+8:0] part_high_q;
+  logic signed [15:0] code_std_q;
+
+  always_ff @(posedge clk) begin
+    if (sched[CycQuot]) begin
+      part_low_q  <= (AngleW + 9)'(cordic_z) * $signed({1'b0, div_gain_q[7:0]});
+      part_high_q <= (AngleW + 9)'(cordic_z) * $signed({1'b0, div_gain_q[15:8]});
+      if (div_mode_q == CodeVemle) begin
         // 0.75 chip per unit of the four-tap ratio
-        code = 16'(((AngleW + 2)'(cordic_z) * (AngleW + 2)'(3) + (AngleW + 2)'(128)) >>> 8);
+        code_std_q <= 16'(((AngleW + 2)'(cordic_z) * (AngleW + 2)'(3) + (AngleW + 2)'(128)) >>> 8);
       end else begin
         // 0.5 chip per unit of the early-late ratio
-        code = 16'(((AngleW + 2)'(cordic_z) + (AngleW + 2)'(64)) >>> 7);
+        code_std_q <= 16'(((AngleW + 2)'(cordic_z) + (AngleW + 2)'(64)) >>> 7);
       end
-      code_q <= den_zero_q ? '0 : code;
+    end
+  end
+
+  logic signed [ScaledW-1:0] scaled_code;
+  logic signed [15:0] code_mp;
+  always_comb begin
+    scaled_code = ((ScaledW'(part_high_q) <<< 8) + ScaledW'(part_low_q) + ScaledW'(1 << 17)) >>> 18;
+    if (scaled_code > ScaledW'(CodeMax)) begin
+      code_mp = 16'(CodeMax);
+    end else if (scaled_code < ScaledW'(CodeMin)) begin
+      code_mp = 16'(CodeMin);
+    end else begin
+      code_mp = 16'(scaled_code);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sched[CycQuot+1]) begin
+      if (den_zero_q) begin
+        code_q <= '0;
+      end else if (div_mode_q == CodeNarrow || div_mode_q == CodeDouble) begin
+        code_q <= code_mp;
+      end else begin
+        code_q <= code_std_q;
+      end
     end
   end
 
@@ -540,16 +656,19 @@ module kg_disc
     result.sat = meta_q.sat;
     result.blank_count = meta_q.blank_count;
     result.sync = meta_q.sync;
+    result.tap_set = meta_q.tap_set;
     result.carr_rate = meta_q.carr_rate;
     result.code_rate = meta_q.code_rate;
     result.phase_err = phase_q;
     result.freq_err = freq_q;
     result.code_err = '0;
-    result.mag_ve = mag_q[OpVe];
-    result.mag_e = mag_q[OpE];
-    result.mag_p = mag_q[OpP];
-    result.mag_l = mag_q[OpL];
-    result.mag_vl = mag_q[OpVl];
+    result.mag_ve = mag_q[MagVe];
+    result.mag_e = mag_q[MagE];
+    result.mag_ne = mag_q[MagNe];
+    result.mag_p = mag_q[MagP];
+    result.mag_nl = mag_q[MagNl];
+    result.mag_l = mag_q[MagL];
+    result.mag_vl = mag_q[MagVl];
     result.power_p = power_p_out_q;
     result.power_n = power_n_out_q;
   end
@@ -591,7 +710,12 @@ module kg_disc
 
   // Fields that only feed assertions or are never needed
   logic unused;
-  assign unused = ^{cordic_y, meta_q.half_first, meta_q.half_second, meta_q.taps};
+  always_comb begin
+    unused = ^{cordic_y, meta_q.half_first, meta_q.half_second, meta_q.taps};
+    for (int unsigned c = 0; c < NumChan; c++) begin
+      unused = unused ^ (^disc_cfg[c]);
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -622,8 +746,7 @@ module kg_disc
 
   a_cordic_result :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sched[CycP+ResultDelay] || sched[CycFll+ResultDelay] || sched[CycDiv+ResultDelay]
-      |-> cordic_done);
+      sched[CycP+ResultDelay] || sched[CycFll+ResultDelay] || sched[CycQuot] |-> cordic_done);
 
   a_mul_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
@@ -635,7 +758,9 @@ module kg_disc
         sched[CycVe+ResultDelay],
         sched[CycE+ResultDelay],
         sched[CycL+ResultDelay],
-        sched[CycVl+ResultDelay]
+        sched[CycVl+ResultDelay],
+        sched[CycNe+ResultDelay],
+        sched[CycNl+ResultDelay]
       }
   ));
 
@@ -644,6 +769,8 @@ module kg_disc
       {
         sched[CycDiv],
         sched[CycFll],
+        sched[CycNl],
+        sched[CycNe],
         sched[CycVl],
         sched[CycL],
         sched[CycE],
@@ -651,6 +778,9 @@ module kg_disc
         sched[CycP]
       }
   ));
+
+  a_chan_range :
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> 32'(coh_txn.chan) < NumChan);
 
   a_mag_shift_left :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -31,6 +31,7 @@ module tb_coh;
   logic txn_valid;
   logic txn_ready;
   logic stale_drop;
+  logic set_mix;
 
   kg_coh #(
       .Cfg(Cfg)
@@ -45,13 +46,16 @@ module tb_coh;
       .txn       (txn),
       .txn_valid (txn_valid),
       .txn_ready (txn_ready),
-      .stale_drop(stale_drop)
+      .stale_drop(stale_drop),
+      .set_mix   (set_mix)
   );
 
-  // Stale drop events, one pulse per dropped dump
+  // Stale drop and set-mix events, one pulse per dump
   int stale_events = 0;
+  int mix_events = 0;
   always @(posedge clk) begin
     if (rst_n && stale_drop) stale_events <= stale_events + 1;
+    if (rst_n && set_mix) mix_events <= mix_events + 1;
   end
 
   // ---------------------------------------------------------------------------
@@ -66,8 +70,9 @@ module tb_coh;
     bit sat;
     int blank;
     bit first;
-    longint sum_i[6];
-    longint sum_q[6];
+    kg_tap_set_e tap_set;
+    longint sum_i[NumCohTaps];
+    longint sum_q[NumCohTaps];
     bit hist_live;
     int hist_count;
     bit sign_map[128];
@@ -80,6 +85,9 @@ module tb_coh;
   int checked = 0;
   int found_count = 0;
   int dropped = 0;
+  int mixed = 0;
+  int mixed_windows = 0;
+  bit window_mixed[NumChan];
   int pending_fresh_sync[$];
 
   function automatic int ti_epochs(kg_band_e band, int step);
@@ -143,7 +151,7 @@ module tb_coh;
     bit close;
     bit sat_hit;
     int sec_length;
-    int tap_index  [6] = '{TapVe, TapE, TapP, TapL, TapVl, TapN};
+    int tap_index  [NumCohTaps] = '{TapVe, TapE, TapP, TapL, TapVl, TapN, TapNe, TapNl};
     c = d.chan;
     sec_length = d.band == BandE1 ? E1SecLen : E5SecLen;
     stale = !d.first && d.gen != model[c].gen;
@@ -166,15 +174,22 @@ module tb_coh;
       model[c].count = 0;
       model[c].sat   = 0;
       model[c].blank = 0;
-      for (int t = 0; t < 6; t++) begin
+      model[c].tap_set = d.tap_set;
+      window_mixed[c] = 0;
+      for (int t = 0; t < NumCohTaps; t++) begin
         model[c].sum_i[t] = 0;
         model[c].sum_q[t] = 0;
       end
     end
+    if (!fresh && d.tap_set != model[c].tap_set) begin
+      mixed++;
+      if (!window_mixed[c]) mixed_windows++;
+      window_mixed[c] = 1;
+    end
     model[c].count++;
     close   = !k.synced || model[c].count >= model[c].length;
     sat_hit = 0;
-    for (int t = 0; t < 6; t++) begin
+    for (int t = 0; t < NumCohTaps; t++) begin
       longint ti;
       longint tq;
       ti = longint'(d.taps[tap_index[t]].i);
@@ -228,9 +243,10 @@ module tb_coh;
       end else if (model[c].hist_count >= sec_length) begin
         t.sync = match(c, sec_length, max_errors);
       end
+      t.tap_set = model[c].tap_set;
       t.carr_rate = d.carr_rate;
       t.code_rate = d.code_rate;
-      for (int x = 0; x < 6; x++) begin
+      for (int x = 0; x < NumCohTaps; x++) begin
         t.taps[x].i = CohW'(model[c].sum_i[x]);
         t.taps[x].q = CohW'(model[c].sum_q[x]);
       end
@@ -290,7 +306,9 @@ module tb_coh;
             $display("  want gen %0d first %0d epochs %0d ti %0d sat %0d blank %0d sync %b/%b/%0d",
                      e.gen, e.first, e.epochs, e.ti_step, e.sat, e.blank_count, e.sync.found,
                      e.sync.complement, e.sync.rotation);
-            for (int x = 0; x < 6; x++) begin
+            if (txn.tap_set !== e.tap_set)
+              $display("  tap set got %0d want %0d", txn.tap_set, e.tap_set);
+            for (int x = 0; x < NumCohTaps; x++) begin
               if (txn.taps[x] !== e.taps[x])
                 $display(
                     "  tap %0d got %0d,%0d want %0d,%0d",
@@ -311,7 +329,14 @@ module tb_coh;
   longint last_accept[NumChan];
   longint min_latency = 1000000;
 
+  // Tap sets of the random dumps: 0 a random set on every dump, 1 a random
+  // set only on dumps that open a window, as kg_lock and the engine do
+  int set_policy = 0;
+
   task automatic send(kg_dump_t d, kg_coh_ctrl_t k, int max_errors);
+    if (set_policy == 1 && !(d.first || k.restart || model[d.chan].count == 0)) begin
+      d.tap_set = model[d.chan].tap_set;
+    end
     @(negedge clk);
     dump = d;
     dump_valid = 1'b1;
@@ -347,6 +372,7 @@ module tb_coh;
     d.sat = ($urandom_range(99) < 3);
     d.carr_rate = $urandom;
     d.code_rate = $urandom;
+    d.tap_set = kg_tap_set_e'($urandom_range(1));
     for (int t = 0; t < NumTaps; t++) begin
       d.taps[t].i = DumpW'($signed($urandom_range(0, 2 * DumpMax)) - DumpMax);
       d.taps[t].q = DumpW'($signed($urandom_range(0, 2 * DumpMax)) - DumpMax);
@@ -530,14 +556,25 @@ module tb_coh;
     repeat (3) @(posedge clk);
     last_progress = cycle;
 
+    // Random sets on every dump: most windows mix, which the design asserts
+    // against, so the assertion is off for this run
+    $assertoff(0, tb_coh.dut.a_no_set_mix);
     run_sums(6000);
     $display("sums: %0d windows checked, %0d stale dumps dropped", checked, dropped);
     repeat (20) @(posedge clk);
+    $asserton(0, tb_coh.dut.a_no_set_mix);
     $display("stale: %0d drop events for %0d dropped dumps", stale_events, dropped);
     if (stale_events != dropped || dropped == 0) begin
       $display("ERROR: stale drop events do not match the dropped dumps");
       errors++;
     end
+    $display("set mix: %0d events for %0d mixed dumps in %0d windows", mix_events, mixed,
+             mixed_windows);
+    if (mix_events != mixed || mixed < 100) begin
+      $display("ERROR: set-mix events do not match the mixed dumps");
+      errors++;
+    end
+    set_policy = 1;
 
     synced_windows = sync_found_seen;
     run_sync(BandE1, 3);
@@ -573,7 +610,15 @@ module tb_coh;
     checking = 1;
     last_progress = cycle;
     foreach (model[c]) model[c].count = 0;
+    mixed = 0;
+    mix_events = 0;
     run_sums(1000);
+    repeat (20) @(posedge clk);
+    $display("set mix: %0d events with sets changed at window boundaries only", mix_events);
+    if (mix_events != 0 || mixed != 0) begin
+      $display("ERROR: set-mix event without a mixed window");
+      errors++;
+    end
 
     run_throughput(BandE1, 1, 1, per_dump);
     $display("throughput: %.2f cycles per dump (synced, mid-window, E1)", per_dump);

@@ -55,10 +55,12 @@ module tb_trk #(
   kg_coh_cfg_t coh_cfg[NumChan];
   kg_lock_cfg_t lock_cfg[NumChan];
   kg_loop_cfg_t loop_cfg[NumChan];
+  kg_disc_cfg_t disc_cfg[NumChan];
 
   always_comb begin
     for (int c = 0; c < NumChan; c++) begin
       coh_cfg[c] = kg_coh_cfg_of(chan_cfg[c]);
+      disc_cfg[c] = kg_disc_cfg_of(chan_cfg[c]);
       lock_cfg[c] = kg_lock_cfg_of(chan_cfg[c]);
       loop_cfg[c] = kg_loop_cfg_of(chan_cfg[c]);
     end
@@ -116,9 +118,12 @@ module tb_trk #(
       .txn_ready (coh_txn_ready)
   );
 
-  kg_disc u_disc (
+  kg_disc #(
+      .Cfg(Cfg)
+  ) u_disc (
       .clk          (clk),
       .rst_n        (rst_n),
+      .disc_cfg     (disc_cfg),
       .coh_txn      (coh_txn),
       .coh_txn_valid(coh_txn_valid),
       .coh_txn_ready(coh_txn_ready),
