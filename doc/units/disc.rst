@@ -120,8 +120,8 @@ For E5a, 0.5 D is the code error exactly within ±0.5 chip for the ideal BPSK
 correlation.
 
 The multipath discriminators are normalized the same way and then scaled by
-the channel's ``dll_gain`` G, an unsigned 4.12 number of chips per unit of
-the ratio:
+the channel's ``dll_gain`` G, an unsigned 4.12 factor (see Slopes and gain
+words):
 
 * narrow: N = (|NE| - |NL|) / (|NE| + |NL|), code_err = N G / 4096
 * double-delta: DD = ((|NE| - |NL|) - (|E| - |L|) / 2) / |P|,
@@ -142,12 +142,15 @@ The division runs in the CORDIC's linear mode and resolves the ratio to
 Slopes and gain words
 ~~~~~~~~~~~~~~~~~~~~~
 
-The slope of a discriminator at zero code error depends on its spacing and on
-the front-end band, so the host sets G to 4096 over the ratio's slope. The
-table gives the slopes on the band-limited correlation function (sine-phased
-BOC(1,1) through an ideal 16 MHz band for E1, BPSK through 20 MHz for E5a,
-normalized to R(0) = 1) and the words that give code_err a slope of exactly
-1 chip per chip. They are computed by ``python3 dv/model/kg_multipath.py
+kg_loop's coefficients assume the slope of the band's standard code_err on
+the ideal correlation function, S = 2 per chip on E1 and S = 1 per chip on
+E5a. The slope of a multipath ratio at zero code error depends on its spacing
+and on the front-end band, so the host sets G = round(4096 S / slope), and
+code_err then has the slope S in every mode, so the code loop keeps the
+schedule's bandwidth. The table gives the slopes on the band-limited
+correlation function (sine-phased BOC(1,1) through an ideal 16 MHz band for
+E1, BPSK through 20 MHz for E5a, normalized to R(0) = 1) and the words that
+follow. The slopes are computed by ``python3 dv/model/kg_multipath.py
 --slopes``, the float model of the correlation function. Offsets are in
 sixty-fourths of a chip, negative early.
 
@@ -156,22 +159,22 @@ Band   Mode           Taps                         Ratio slope  dll_gain
                                                    (1/chip)
 ====== ============== ============================ ============ ============
 E1     VEMLE          VE -32, E -16, L +16, VL +32 2.524        none
-E1     narrow 3/32    NE -3, NL +3                 3.823        1071
-E1     double-delta   NE -3, NL +3, E -6, L +6     3.734        1097
+E1     narrow 3/32    NE -3, NL +3                 3.823        2142
+E1     double-delta   NE -3, NL +3, E -6, L +6     3.734        2194
 E5a    EMLE           E -32, L +32                 2.447        none
 E5a    narrow 1/4     NE -8, NL +8                 0.557        7355
 E5a    double-delta   NE -16, NL +16, E -32, L +32 0.602        6807
 ====== ============== ============================ ============ ============
 
-On the same function the standard code_err has a slope of 0.75 x 2.524 =
-1.893 on E1 and 0.5 x 2.447 = 1.223 on E5a. kg_loop's DLL gains assume the
-ideal correlation's 2.0 and 1.0, so a channel that switches to a multipath
-mode with the words above sees a different loop gain unless kg_loop allows
-for it (see the kg_loop section).
+On the same band-limited function the standard code_err has a slope of
+0.75 x 2.524 = 1.893 on E1 and 0.5 x 2.447 = 1.223 on E5a, 5 % below and 22 %
+above the S that kg_loop assumes. This is the behaviour of release 1.0 and is
+left as it is.
 
-Example. An E1 channel in the narrow mode at 3/32 chip with G = 1071 and the
+Example. An E1 channel in the narrow mode at 3/32 chip with G = 2142 and the
 incoming code 0.01 chip ahead has N of about 0.0382, so code_err is about
-0.0382 x 1071 / 4096 = 0.0100 chip, or 164 in units of 2^-14 chip.
+0.0382 x 2142 / 4096 = 0.0200, or 328 in units of 2^-14 chip, which is S
+times the code error.
 
 Bit-exact definition
 ~~~~~~~~~~~~~~~~~~~~

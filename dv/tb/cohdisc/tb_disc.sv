@@ -489,7 +489,7 @@ module tb_disc;
 
   // Modes of every channel, with the gain words of the specification's examples and random ones
   function automatic void random_cfg();
-    logic [15:0] words[4] = '{16'd1071, 16'd1097, 16'd6807, 16'd7355};
+    logic [15:0] words[4] = '{16'd2142, 16'd2194, 16'd6807, 16'd7355};
     for (int c = 0; c < MaxChannels; c++) begin
       disc_cfg[c].dll_mode = kg_dll_mode_e'($urandom_range(3));
       disc_cfg[c].dll_gain = $urandom_range(1) ? words[$urandom_range(3)] : 16'($urandom);
@@ -601,8 +601,8 @@ module tb_disc;
     end
 
     // Zero denominators, a double-delta quotient beyond 2 and a saturated gain
-    disc_cfg[0] = '{dll_mode: DllNarrow, dll_gain: 16'd1071};
-    disc_cfg[1] = '{dll_mode: DllDoubleDelta, dll_gain: 16'd1097};
+    disc_cfg[0] = '{dll_mode: DllNarrow, dll_gain: 16'd2142};
+    disc_cfg[1] = '{dll_mode: DllDoubleDelta, dll_gain: 16'd2194};
     disc_cfg[2] = '{dll_mode: DllNarrow, dll_gain: 16'hFFFF};
     disc_cfg[3] = '{dll_mode: DllDoubleDelta, dll_gain: 16'd2048};
     for (int n = 0; n < 64; n++) begin
