@@ -6,7 +6,7 @@ the FLL frequency error, the code error, the seven tap magnitudes and the
 prompt and noise powers. Every window runs through the same schedule on one
 pipelined CORDIC of 16 micro-rotations, two register stages each, and one
 pipelined multiplier. A new window can start every 38 cycles. The last result
-of a window is written 83 cycles after it starts, so up to three windows
+of a window is written 84 cycles after it starts, so up to three windows
 overlap, and every register that a window writes is read before the next
 window can overwrite it.
 
@@ -281,8 +281,8 @@ Cycle   Input stage                             CORDIC start   Multiplier
                                                                NL
 43-45   sums (43, 44), division (45)            49
 57      fields written to the output buffer
-81-82   quotient scaled
-83      code error written, entry valid
+81-83   quotient scaled
+84      code error written, entry valid
 ======= ======================================= ============== ===============
 
 The numerator and denominator are formed from the raw magnitudes, before the
@@ -290,9 +290,10 @@ gain correction, which cancels in every ratio. The early and late sums of the
 mode take one 52-bit addition each at cycle 43 and their difference and sum
 (or 2|P|) one more at 44. The tap results come out of the CORDIC at cycles 36
 to 42, the FLL angle at 56 and the quotient at 81. The multipath scaling is a
-22 x 16 product in two stages (two partial products at 81, their sum,
-rounding and saturation at 82). The standard scaling is done at 81 and
-waits a cycle, so every mode has the same latency.
+22 x 16 product in three stages (the partial products of the four nibbles of
+G at 81, their sums in pairs at 82, the last sum, rounding and saturation at
+83). The standard scaling is done at 81 and waits, so every mode has the same
+latency.
 
 Windows are at least 38 cycles apart, and each register is read before the
 next window writes it: the window's fields and configuration are copied from
@@ -308,7 +309,7 @@ put one of its tap operations on the CORDIC in the cycle of the previous
 division, so ``coh_txn_ready`` stays low then, and such a window starts 46
 cycles after the previous one. Back to back, windows are 38 cycles apart. An
 entry of the output buffer takes the window's fields at cycle 57 and its code
-error at 83, when it becomes valid. The buffer's three entries and a credit
+error at 84, when it becomes valid. The buffer's three entries and a credit
 count make sure that every window in flight has room, so the schedule never
 stalls once started.
 
@@ -322,7 +323,7 @@ Measured by ``make test-disc_unit``:
 Measurement                                     Result
 =============================================== ==========================
 64 windows back to back, output always ready    38 cycles per channel
-accept to output transfer                       85 cycles
+accept to output transfer                       86 cycles
 =============================================== ==========================
 
 Accuracy

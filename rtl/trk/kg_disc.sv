@@ -1,4 +1,4 @@
-// Discriminators of the tracking pipeline. Every window runs a fixed 84-cycle
+// Discriminators of the tracking pipeline. Every window runs a fixed 85-cycle
 // schedule, and a new one can start every 38 cycles, through one pipelined
 // CORDIC (the prompt angle and magnitude, the six side-tap magnitudes, the
 // FLL angle and the code-error division) and one pipelined multiplier (prompt
@@ -60,7 +60,7 @@ module kg_disc
   localparam int unsigned CycDiv = CycSums + 2;
   localparam int unsigned CycFields = CycFll + ResultDelay + 1;
   localparam int unsigned CycQuot = CycDiv + ResultDelay;
-  localparam int unsigned CycOut = CycQuot + 2;
+  localparam int unsigned CycOut = CycQuot + 3;
   localparam int unsigned SchedLen = CycOut + 1;
 
   typedef enum logic [3:0] {
@@ -590,17 +590,19 @@ module kg_disc
   // Code error from the quotient
   // ---------------------------------------------------------------------------
 
-  // The multipath gain is a 22 x 16 product in two stages: the partial
-  // products of the gain's bytes, then their sum with rounding and
-  // saturation. The standard scaling waits a cycle to match.
-  logic signed [AngleW+8:0] part_low_q;
-  logic signed [AngleW+8:0] part_high_q;
+  // The multipath gain is a 22 x 16 product in three stages: the partial
+  // products of the gain's four nibbles, their sums in pairs, then the last
+  // sum with rounding and saturation. The standard scaling is done in the
+  // first stage and waits.
+  logic signed [AngleW+4:0] part_q[4];
+  logic signed [ScaledW-1:0] pair_q[2];
   logic signed [15:0] code_std_q;
 
   always_ff @(posedge clk) begin
     if (sched[CycQuot]) begin
-      part_low_q  <= (AngleW + 9)'(cordic_z) * $signed({1'b0, div_gain_q[7:0]});
-      part_high_q <= (AngleW + 9)'(cordic_z) * $signed({1'b0, div_gain_q[15:8]});
+      for (int unsigned j = 0; j < 4; j++) begin
+        part_q[j] <= (AngleW + 5)'(cordic_z) * $signed({1'b0, div_gain_q[4*j+:4]});
+      end
       if (div_mode_q == CodeVemle) begin
         // 0.75 chip per unit of the four-tap ratio
         code_std_q <= 16'(((AngleW + 2)'(cordic_z) * (AngleW + 2)'(3) + (AngleW + 2)'(128)) >>> 8);
@@ -609,12 +611,16 @@ module kg_disc
         code_std_q <= 16'(((AngleW + 2)'(cordic_z) + (AngleW + 2)'(64)) >>> 7);
       end
     end
+    if (sched[CycQuot+1]) begin
+      pair_q[0] <= ScaledW'(part_q[0]) + (ScaledW'(part_q[1]) <<< 4);
+      pair_q[1] <= ScaledW'(part_q[2]) + (ScaledW'(part_q[3]) <<< 4);
+    end
   end
 
   logic signed [ScaledW-1:0] scaled_code;
   logic signed [15:0] code_mp;
   always_comb begin
-    scaled_code = ((ScaledW'(part_high_q) <<< 8) + ScaledW'(part_low_q) + ScaledW'(1 << 17)) >>> 18;
+    scaled_code = (pair_q[0] + (pair_q[1] <<< 8) + ScaledW'(1 << 17)) >>> 18;
     if (scaled_code > ScaledW'(CodeMax)) begin
       code_mp = 16'(CodeMax);
     end else if (scaled_code < ScaledW'(CodeMin)) begin
@@ -625,7 +631,7 @@ module kg_disc
   end
 
   always_ff @(posedge clk) begin
-    if (sched[CycQuot+1]) begin
+    if (sched[CycQuot+2]) begin
       if (den_zero_q) begin
         code_q <= '0;
       end else if (div_mode_q == CodeNarrow || div_mode_q == CodeDouble) begin
