@@ -257,6 +257,11 @@ accept to output transfer, E1 match              14 cycles
 accept to output transfer, E5a match             27 cycles
 ================================================ ==========================
 
+``make synth-kg_coh`` meets 96 MHz at the slow corner with the kg_top port
+budgets and 2.81 ns to spare (28,523 cells including the two macros, 2,811
+flops). Its worst path runs from ``txn_ready``, with its budgeted input
+delay, into the matcher's job registers.
+
 Verification
 ------------
 

@@ -378,5 +378,10 @@ paths. The multiplier now forms its partial products from eight 16 x 8 ones
 and negates in two halves, low half first. The sums of the code error were
 then the last miss (-0.05 ns, two endpoints, 30 levels), with the early and
 late sums and their difference in one cycle, so they take one addition a
-cycle. The figures of the current RTL are in the synthesis results of
-``make synth-kg_disc``.
+cycle. The gain product of the multipath code error missed by 1.17 ns (seven
+endpoints) with two 22 x 8 partial products in one cycle, so it now takes the
+four nibbles of G in one cycle and their sums in the next two. With that the
+unit meets 96 MHz at the slow corner with the kg_top port budgets, 0.84 ns
+to spare, and its worst path is the half-turn negation of the input stage
+(``make synth-kg_disc``: 119,764 cells, 8,470 flops, 1.51 mm2 before
+placement).
