@@ -1,13 +1,11 @@
 // Coherent extension of the tracking pipeline. Each dump is wiped with its
-// secondary chip and added into the channel's 32-bit sums, kept in a
-// single-port RAM, until the window of T_I epochs is complete. Before
-// secondary sync every window is one epoch, and the prompt signs and the
-// sequencer's chips are kept in maps indexed by secondary index for the
-// matcher. The state sits in two RAM banks at one address, so each access
-// moves two words. The RAMs are read and written for one dump at a time, so
-// the next dump always reads what the previous one wrote, and their read data
-// is registered inside the wrapper, so each pair arrives two steps after its
-// read. A window keeps the tap set of its first dump.
+// secondary chip and added into the channel's 32-bit sums until the window
+// of T_I epochs is complete, and a window keeps the tap set of its first
+// dump. Before secondary sync every window is one epoch, and the prompt
+// signs and the sequencer's chips are kept in maps indexed by secondary
+// index for the matcher. The state sits in two single-port RAM banks at one
+// address, used by one dump at a time, so the next dump always reads what
+// the previous one wrote.
 module kg_coh
   import kg_pkg::*;
 #(
