@@ -616,9 +616,12 @@ module tb_disc;
           t.taps[CohNl] = '0;
         end
         1: t.taps[CohP] = '0;
-        2: t.taps[CohNl] = '{i: CohW'(n), q: 0};
+        2: begin
+          t.taps[CohNe] = '{i: CohW'(random_value(20)), q: 32'sd1500000000};
+          t.taps[CohNl] = '{i: CohW'(n), q: 0};
+        end
         default: begin
-          t.taps[CohP] = '{i: CohW'(random_value(12)), q: CohW'(random_value(12))};
+          t.taps[CohP] = '{i: CohW'($urandom_range(1, 4095)), q: CohW'(random_value(12))};
           t.taps[CohNe] = '{i: 32'sd2000000000, q: CohW'(random_value(20))};
           t.taps[CohNl] = '{i: 0, q: CohW'(random_value(8))};
         end
