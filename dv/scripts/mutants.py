@@ -3,8 +3,9 @@
 
 draw UNIT FILES COUNT TEST [SEED]: shuf draws candidate lines of the unit's
 RTL files (a comma-separated list of .sv files, each optionally limited to a
-line range as FILE:FIRST-LAST), half from control logic and half from
-datapath lines, and the first
+line range as FILE:FIRST-LAST, a file named once per range, or to the lines
+that git diff shows added or changed since a commit as FILE@COMMIT), half
+from control logic and half from datapath lines, and the first
 operator of the fixed list that applies to each line gives the fault. Rows
 are appended to dv/mutants/table.csv and never rewritten.
 run [--ci] [ID ...]: applies each row to a copy of the tree under
@@ -115,16 +116,33 @@ def read_table():
         return [row for row in csv.DictReader(line for line in handle if not line.startswith("#"))]
 
 
+def changed_lines(path, commit):
+    """Line ranges of the file that git diff shows added or changed since the commit."""
+    diff = subprocess.run(["git", "diff", "-U0", commit, "--", path], cwd=ROOT, capture_output=True,
+                          text=True, check=True).stdout
+    spans = []
+    for hunk in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.MULTILINE):
+        first = int(hunk.group(1))
+        count = 1 if hunk.group(2) is None else int(hunk.group(2))
+        if count:
+            spans.append((first, first + count - 1))
+    return spans
+
+
 def draw(unit, files, count, test, seed):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
     ranges = {}
     for spec in files:
+        if "@" in spec:
+            path, _, commit = spec.partition("@")
+            ranges.setdefault(path, []).extend(changed_lines(path, commit))
+            continue
         path, _, span = spec.partition(":")
         first, _, last = span.partition("-")
-        ranges[path] = (int(first), int(last)) if span else (1, 1 << 30)
+        ranges.setdefault(path, []).append((int(first), int(last)) if span else (1, 1 << 30))
     pool = [c for c in candidates(list(ranges)) if (c[0], str(c[1])) not in taken
-            and ranges[c[0]][0] <= c[1] <= ranges[c[0]][1]]
+            and any(first <= c[1] <= last for first, last in ranges[c[0]])]
     control = shuffled([c for c in pool if c[2] == "control"], seed)
     data = shuffled([c for c in pool if c[2] == "data"], seed)
     picked = control[: (count + 1) // 2] + data[: count // 2]
