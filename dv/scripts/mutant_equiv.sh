@@ -84,6 +84,7 @@ cat >"$dir/ram_bb.sv" <<'SV'
 module kg_ram_sp #(
     parameter int unsigned Depth = 512,
     parameter int unsigned Width = 64,
+    parameter bit OutReg = 1'b0,
     localparam int unsigned AddrW = $clog2(Depth)
 ) (
     input  logic             clk,
