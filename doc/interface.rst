@@ -90,8 +90,12 @@ C/N0                unsigned 16-bit, 2^-8 dB-Hz
 Channel datapath
 ----------------
 
-Channel *c* lives in engine *c*/4, slot *c* mod 4, and runs on the band of its
-configuration. The following defines the correlator bit-exactly. The model
+Channel *c* lives in engine *c*/4, slot *c* mod 4, and runs on the code fields
+(``kg_code_cfg_t``: band, code slot, LFSR set, seeds and secondary lengths)
+that its last start or load carried in ``cmd.code``. The slot keeps its own
+copy of them, and no configuration commit reaches a running slot's code
+before its next start or load. The following defines the correlator
+bit-exactly. The model
 in ``dv/model`` follows it, and the engine must match it at every dump.
 
 NCO update
@@ -108,7 +112,7 @@ and the code rate to the code fraction. A carry out of the fraction moves the
 chip index on by one. When the chip index reaches the code length *L* (4,092
 for E1, 10,230 for E5a) it returns to 0 and the epoch ends. The secondary
 index then moves on by one, modulo the pilot secondary length of the
-channel's configuration, and the period count increments when the secondary
+slot's code fields, and the period count increments when the secondary
 index returns to 0 (or at every epoch when the secondary length is zero).
 The code rate is below one chip per tick, so at most one chip boundary is
 crossed per tick.
@@ -116,24 +120,59 @@ crossed per tick.
 Replica
 ~~~~~~~
 
-The prompt position is X = K·2^32 + F for chip index K and fraction F. Tap *t*
-with offset *o* (VE, E, L and VL from the configuration, 0 for P, the data
-prompt and the noise tap) sits at X_t = X + o·2^28. Its chip index is
-floor(X_t / 2^32) reduced modulo *L* into 0 to *L*-1, and its fraction
-f_t is X_t mod 2^32. A code bit of 0 gives chip +1 and a bit of 1 gives -1.
+The prompt position is X = K·2^32 + F for chip index K and fraction F. A slot
+has nine correlators: VE, E, NE, P, NL, L and VL on the pilot code, the data
+prompt, and the noise correlator, plus the first-half prompt. Tap *t* with
+offset *o* sits at X_t = X - o·2^26, so *o* counts sixty-fourths of a chip
+and a negative offset is early (its replica leads the prompt). P, the data
+prompt, the noise tap and the half prompt have *o* = 0. The other six take
+their offset from the slot's offset registers (see Tap sets). An offset
+beyond one chip either way acts as -64 or +64. The chip index of the tap is
+floor(X_t / 2^32) reduced modulo *L* into 0 to *L*-1, and its fraction f_t is
+X_t mod 2^32. A code bit of 0 gives chip +1 and a bit of 1 gives -1. For
+example, VE at -32 sits half a chip ahead of the prompt, and with F at
+0.8 chip it reads chip K+1 with f_t at 0.3 chip.
+
+Because *o* is a whole number of sixty-fourths, only the top six bits of F
+matter: with F6 = floor(F / 2^26), the tap reads chip K + floor((F6 - o) /
+64) and its subcarrier sign is bit 5 of F6 - o. Spacings are therefore
+multiples of 1/32 chip. The narrow spacing of 3/32 chip puts NE at -3 and NL
+at +3.
 
 * E1 taps take their chip from the code RAM: the pilot taps from E1-C and the
-  data prompt from E1-B of the channel's code slot. Each is multiplied by the
+  data prompt from E1-B of the slot's code slot. Each is multiplied by the
   sine-phased BOC(1,1) subcarrier of its own fraction: +1 when
   f_t < 2^31 and -1 otherwise.
 * E5a taps take their chip from the slot's LFSR pairs (pilot pair for VE, E,
-  P, L, VL and noise, data pair for the data prompt), with no subcarrier.
+  NE, P, NL, L, VL and noise, data pair for the data prompt), with no
+  subcarrier.
 * The noise tap is the prompt pilot replica times the output of the slot's
   noise sequence (see below).
 
 The late taps of the first samples of an epoch read chips of the previous
 epoch through the modulo, and the early taps of the last samples read the next
 epoch's first chips. Secondary chips are not applied in the engine.
+
+Tap sets
+~~~~~~~~
+
+Every slot has two tap sets, standard and multipath, and six offset
+registers (VE, E, NE, NL, L, VL) that hold the offsets of the set it
+correlates with. The offsets of both sets come from the channel's
+``kg_corr_cfg_t`` (``taps_std`` and ``taps_mp``) on the ``corr_cfg`` port.
+The slot copies one set into its registers at exactly these samples:
+
+* the sample at which a start or load applies, which copies ``taps_std`` and
+  puts the slot in the standard set;
+* the epoch boundary at which a tap-set command applies (see Commands), which
+  copies ``taps_std`` or ``taps_mp`` as the command's ``tap_set`` names.
+
+The copy is taken from ``corr_cfg`` as it stands at that sample. Between
+these samples the registers do not change, so a commit of new offsets
+reaches a running slot only through a start, a load or a tap-set command.
+An epoch boundary is the first sample after an epoch end of the advance,
+which is the sample whose tick the dump of the ended epoch carries. A code
+slew that carries the position across the epoch wrap makes no boundary.
 
 Carrier wipe-off and accumulation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -160,7 +199,9 @@ ended (the secondary code bit at the index before the increment, as ±1 coded
 0/1 like the code bits; a zero-length secondary code gives bit 0), the
 secondary index before the increment, the count of blanked samples and the
 saturation flag of the epoch, the carrier and code rates in force at its last
-sample, and the channel's generation. The first dump after a start or load
+sample, the tap set of the epoch (``tap_set``) and the channel's generation.
+The band is that of the slot's code fields. Every sample of one epoch uses
+the same tap set, so the dump's ``tap_set`` is exact. The first dump after a start or load
 has ``first`` set. An epoch begun by a load is partial and is dumped as any
 other.
 
@@ -180,7 +221,8 @@ data, word (2 bits)}, and secondary chip *j* is bit *j* mod 32 of word *j*/32.
 
 An E5a code is the exclusive OR of two 14-stage registers A and B. Each steps
 as x' = {parity(x & taps), x[13:1]} and outputs x[0]. The tap masks come from
-the LFSR tap table entry named by the channel's ``lfsr_set``. At chip 0 of
+the LFSR tap table entry named by the slot's ``lfsr_set``, read as the table
+stands (a table write reaches running slots). At chip 0 of
 every epoch both registers hold their seeds (``seed_pilot_a`` and
 ``seed_pilot_b`` for the pilot pair, ``seed_data_a`` and ``seed_data_b`` for
 the data pair), and each chip step steps both once.
@@ -193,16 +235,21 @@ processed sample.
 Commands
 --------
 
-Every change to a channel's NCO is a ``kg_nco_cmd_t`` with an apply tick.
-Each slot has four pending registers, one each for rate updates, slews, loads
-(a host start is a load) and stops, so a timed host stop never blocks the
-loop's updates. A new command replaces a pending command of its own kind.
+Every change to a channel's NCO, code or tap set is a ``kg_nco_cmd_t`` with
+an apply tick. Each slot has five pending registers, one each for rate
+updates, slews, loads (a host start is a load), stops and tap-set commands,
+so a timed host stop never blocks the loop's updates and a set change never
+blocks a rate or a slew. A new command replaces a pending command of its own
+kind.
 
 ======================= ========================== =============================
 Source                  Operation                  Apply tick
 ======================= ========================== =============================
 kg_loop                 rate                       dump tick + 2,048
 kg_lock                 slew                       dump tick + 2,048
+kg_lock                 tap set                    end tick of the window
+                                                   after the judged one, less
+                                                   half a primary epoch
 handover                load                       request tick + 2,048
 kg_acq                  load                       result tick + 2,048
 host                    start, stop                tick written by the host, or
@@ -234,8 +281,9 @@ When commands meet:
   load that lands while a host start is pending is dropped as stale. The
   host start wins either way.
 * Every applied load or start increments the slot's 8-bit generation, tags
-  the next dump ``first``, clears the accumulators and reloads the noise
-  sequence. A stop that applies to an active slot increments the generation
+  the next dump ``first``, clears the accumulators, reloads the noise
+  sequence, installs ``cmd.code`` as the slot's code fields and puts the slot
+  in the standard set with the offsets of ``taps_std``. A stop that applies to an active slot increments the generation
   too, so a load made for the stopped run is stale.
 
 The generation of a slot is 0 after reset and counts, modulo 256, its applied
@@ -259,9 +307,54 @@ E5a channel needs no generation from the host.
 * A host write to a channel's configuration registers never touches the NCO.
   It lands in the shadow copy and takes effect at commit (see the register
   map), so it cannot meet an apply on the slot.
+  A commit does not touch the slot either. The slot reads the committed
+  offsets only at a start, a load or a tap-set boundary, and takes its code
+  fields only from start and load commands.
 * A host write to a code RAM slot that a running channel reads is served in
   arbiter order, so the channel sees old and new words in an unspecified mix.
   Software must stop the channels of a code slot before rewriting it.
+
+Tap-set commands
+~~~~~~~~~~~~~~~~
+
+A tap-set command (``CmdTapSet``, with ``chan``, ``gen``, ``apply_tick`` and
+``tap_set``) waits in the slot's tap-set register until the first epoch
+boundary *s* with *s* at or after its apply tick (``kg_tick_reached``). At
+*s* the slot takes the set named by ``tap_set`` and copies its offsets from
+``corr_cfg``, so the epoch that begins with sample *s* is the first one
+correlated with the new set, and its dump carries the new ``tap_set``. A
+command naming the set already in use still copies the offsets again, which
+is how a commit of new offsets reaches a running channel. The apply tick
+half an epoch before the end of a window makes the boundary the end of that
+window, whatever the Doppler.
+
+=========================================== ===================================
+Case                                        Result
+=========================================== ===================================
+tap set lands, slot active, generation      armed, replacing any armed tap-set
+current                                     command
+tap set to an inactive slot or with a       dropped with one stale-generation
+stale generation                            event when it lands
+tap set that lands after its apply tick     counts one late-command event
+                                            when it lands and applies at the
+                                            next epoch boundary
+rate, slew or both at the boundary          all apply. The slew is added to the
+sample                                      state of that sample and never
+                                            moves the boundary, which the
+                                            previous sample's advance decided
+load or start at the boundary sample, or    the load or start wins: the slot
+at any sample while a tap set is armed      ends in the standard set with the
+                                            ``taps_std`` offsets and the armed
+                                            command is cleared
+stop while a tap set is armed               the armed command is cleared and
+                                            the slot returns to the standard
+                                            set
+second tap set before the boundary          replaces the first
+=========================================== ===================================
+
+The armed command is not checked again at the boundary, because the
+generation changes only by a start, load or stop, and each of these clears
+it.
 
 A slew adds carr_slew (2^-32 cycle, signed) to the 64-bit carrier phase,
 code_slew (2^-32 chip, signed, less than one chip) to the code position, and
@@ -278,4 +371,6 @@ as used for that sample (after the tick's commands, before the advance), and
 the array then delivers one ``kg_probe_rsp_t`` per channel in channel order.
 A probe names one channel and a tick, and returns the same copy for that
 channel alone. A probe whose tick has already passed is taken at the next
-processed tick, and the response carries the tick actually used.
+processed tick, and the response carries the tick actually used. Both carry
+the slot's band and tap set for that sample, so a copy taken at an epoch
+boundary where a tap-set command applies shows the new set.

@@ -138,11 +138,14 @@ The slot's ports follow its instances in the correlator engines.
 ============================ ===== ================================================
 Port                         Dir   Use
 ============================ ===== ================================================
-``cfg``                      in    channel configuration: band, code slot, seeds,
-                                   secondary length
-``taps_a``, ``taps_b``       in    tap masks of the entry ``cfg.lfsr_set``
+``prep_code``                in    code fields of the pending load or start
+                                   (``kg_code_cfg_t``), taken with ``prep_valid``
+``prepared``                 out   code fields of the last preparation
+``running``                  out   code fields of the last load, which the slot
+                                   runs on
+``taps_a``, ``taps_b``       in    tap masks of the entry ``running.lfsr_set``
 ``prep_valid``               in    one-cycle pulse, a load to ``prep_chip`` and
-                                   ``prep_sec`` is pending
+                                   ``prep_sec`` with ``prep_code`` is pending
 ``seek_rsp``                 in    this slot's result from the shared seek:
                                    done flag, registers at the prepared chip and
                                    at the last chip
@@ -171,6 +174,12 @@ applies the load first, so the slot ends one chip after or before the prepared
 chip. ``prep_valid`` and ``load`` never come together, and a ``load`` must
 find ``prep_done`` high (an assertion checks both).
 
+The slot copies ``prep_code`` into ``prepared`` with ``prep_valid`` and
+``prepared`` into ``running`` with ``load``. Nothing else changes either, so a
+configuration commit never reaches a running slot's code. The engine takes
+the seek's seeds and tap masks from ``prepared`` and the running tap masks
+from ``running``.
+
 ``prep_done`` is low from the cycle after ``prep_valid`` until the prepared
 words, the seek and the secondary words are all in, and then stays high
 through the load until the next ``prep_valid``. Before the first preparation
@@ -183,7 +192,10 @@ The reader has four entries, each holding one code-RAM word of E1-C (pilot)
 and the matching word of E1-B (data), named by code slot and word number. Two
 entries serve the running position and two hold the words of a pending load,
 so a load never disturbs the running channel and a loaded channel starts with
-its words in place. A response fills every entry that names its word.
+its words in place. The running entries are named with the running code
+slot and the prepared ones with the prepared code slot, so a load to another
+satellite reads the new code while the old run still correlates with the
+old one. A response fills every entry that names its word.
 
 The running pair holds the word of chip K-2 and the word after it. It moves on
 only when K-2 enters a new word, and the freed entry is then filled with the
@@ -200,14 +212,10 @@ reads that word again. The window stays valid, because K-1 to K+1 are still in
 the kept word. Only a second step back before that read completes would lower
 ``window_ok``, and steps back come from code slews, at least one dump apart.
 
-A change of ``cfg.code_slot`` under a running slot renames both entries at
-once, and the reader then holds ``window_ok`` low until both words of the new
-pair are in, not just the first. Otherwise the window would rise on the first
-word and fall again if K+1 reached the second word before its reads were
-done. For example, with K at 1,854 the pair is words 57 and 58, and four
-reads of up to 75 cycles each take longer than the 94 cycles of one chip at
-the nominal rate, so K can reach 1,855, whose K+1 is in word 58, before word
-58 is in.
+The running code slot changes only with a load, which takes over the
+prepared pair whole, and K moves by at most one chip per tick, so the running
+pair always keeps at least one of its two words. An assertion
+(``a_pair_kept``) checks this.
 
 The reader makes one read at a time, running entries before prepared ones and
 pilot before data. A word pair takes two reads, at most 2 x (72 + 3) cycles at
@@ -216,9 +224,9 @@ chip per tick, far above the E1 rate of about 0.043 chip per tick. A
 preparation takes four reads. ``make test-code_slot`` measured at most 569
 cycles from ``prep_valid`` to ``prep_done`` with both arbiters fully loaded
 (535 in ``make test-code_slot_random``).
-That figure includes a refill of the running pair, because a slot that has
-been stopped and given a new code slot still counts as running and reads the
-words of its old position for the new slot.
+That figure was measured when the running pair was still named with the
+configuration's code slot, so it includes a refill of the running pair; with
+the running code slot latched a stopped slot keeps its old words.
 
 E5a LFSR pairs
 ~~~~~~~~~~~~~~
@@ -243,9 +251,11 @@ therefore takes the same 1,279 cycles (10,229 steps at eight per cycle). The
 running registers keep stepping during a seek.
 
 One seek serves the four slots of an engine. ``kg_code_seek_share`` sets a
-pending flag for a slot whose ``prep_valid`` comes with ``cfg.band`` E5a, and
+pending flag for a slot whose ``prep_valid`` comes with ``prep_code.band``
+E5a, and
 whenever the seek is idle it starts the next pending slot in round-robin
-order, with that slot's seeds, tap masks and prepared chip. The tap masks are
+order, with the seeds and tap masks of that slot's ``prepared`` code fields
+and its prepared chip. The tap masks are
 registered when the seek starts and held for the whole seek, because the
 eight chained steps leave no time for the slot and tap-set selection in the
 same cycle. A tap table write during a seek therefore reaches only the next
@@ -277,12 +287,14 @@ Secondary sequencer
 
 A pilot secondary code has at most 127 chips, so ``kg_code_sec`` keeps all of
 it, up to four words, in flops. Any secondary index then reads its chip at
-once, whether it changed at an epoch, by a slew or by a load. The words are
-read at every ``prep_valid``, starting with the word of ``prep_sec``, and
-whenever the code slot or the secondary length in ``cfg`` changes. A read at
-``prep_valid`` keeps the old words valid, because a channel that is loaded
-while it runs keeps reading them until the new ones arrive. A read already
-under way when a new preparation arrives is discarded and made again.
+once, whether it changed at an epoch, by a slew or by a load. There are two
+banks. The prepared bank is read at every ``prep_valid`` from the prepared
+code slot and pilot secondary length, starting with the word of
+``prep_sec``, and ``load`` copies it whole into the running bank, which the
+chip output reads. A channel that is loaded while it runs therefore keeps its
+old secondary code until the load, even when the load names another code
+slot. A read already under way when a new preparation arrives is discarded
+and made again.
 
 Window validity
 ~~~~~~~~~~~~~~~
@@ -290,17 +302,13 @@ Window validity
 ``window_ok`` is low after reset until the first load. After that it is low
 whenever any of the following holds:
 
-* ``cfg.band`` differs from the band of the last load,
 * an E1 slot lacks the word of K-1, K or K+1 in its running pair,
-* an E1 slot's ``cfg.code_slot`` changed and the two words of the new pair
-  are not both read,
-* an E5a slot was loaded before its seek had finished,
-* the secondary words do not match the ``cfg`` code slot and length, or are
-  not all read.
+* an E5a slot was loaded before its seek had finished.
 
-A change of seeds or of the tap table while a slot runs is not detected, and
-neither is a rewrite of the code RAM under a running channel. Both must be
-followed by a new preparation and load.
+A rewrite of the code RAM, the secondary RAM or the tap table under a
+running channel is not detected. The first two must be followed by a new
+preparation and load, and a tap table write changes the masks of every
+running slot that names the entry.
 
 Verification
 ------------

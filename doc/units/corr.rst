@@ -12,16 +12,20 @@ Design
 ------
 
 Channel *c* is slot *c* mod 4 of engine *c*/4. Each slot has its own NCO
-state, its own code slot (``kg_code_slot``), seven complex 24-bit
+state, its own code slot (``kg_code_slot``), nine complex 24-bit
 accumulators plus the first-half prompt, a blank counter, a saturation flag
-and one holding register. The four slots of an engine share one datapath. Slot
+and one holding register. It also keeps the code fields of its last start or
+load, its tap set and the six offsets of that set, so the only configuration
+input of the array is ``corr_cfg`` (one ``kg_corr_cfg_t`` per channel), which
+is read when a slot copies a set. The four slots of an engine share one datapath. Slot
 *s* enters it in the cycle with ``tick_phase`` equal to *s*, so every stage of
 the pipeline works on a different slot in each cycle and no slot waits for
 another.
 
 The NCO arithmetic is shared the same way. One ``kg_nco`` per engine holds the
-per-slot registers (pending commands, generation, used and advanced states,
-noise sequence), and its single datapath decides, applies and advances slot
+per-slot registers (pending commands, generation, code fields, used and
+advanced states, noise sequence, and in ``kg_nco_tapset`` the tap-set
+registers), and its single datapath decides, applies and advances slot
 *s* in the cycles c0 to c4 counted from the slot's own phase. The probe and
 snapshot tick compares are shared too, because the used state of only one
 slot completes in each cycle.
@@ -47,20 +51,24 @@ c0    The pending registers are compared with the sample tick *n* and the
       winners chosen. Consumed pending registers are freed.
 c1    Apply, low halves: a load replaces the state, a rate replaces the
       rates, the carrier slew is added to the low 32 bits of the carrier
-      phase and the code slew to the code fraction (34-bit signed sum).
+      phase and the code slew to the code fraction (34-bit signed sum). A
+      load installs its code fields. The tap-set decision is made (see
+      below).
 c2    Apply, high halves: carrier cycle count, chip index and epoch
       crossings of a code slew. The state used for sample *n* is complete
-      except for the secondary index.
+      except for the secondary index. A slot that changed its set in c1
+      copies the set's offsets from ``corr_cfg``.
 c3    The code slot gets its step, step back or load. The secondary slew
       is reduced modulo the secondary length. Advance,
       low halves: carrier phase plus rate and code fraction plus rate, with
       their carries. The datapath mixes sample *n* with the carrier of the
-      used state and forms the tap positions.
+      used state and forms the tap positions from the top six fraction bits
+      and the slot's offset registers.
 c4    Advance, high halves: cycle count, chip index, epoch end, secondary
       index and period count. Probe and snapshot copies are taken from the
       complete used state.
 c7    The code slot window (chips K-1, K and K+1 of both codes and the
-      secondary chip) is read and the seven replica signs are formed.
+      secondary chip) is read and the nine replica signs are formed.
 c8    Saturating accumulation. At an epoch end the sums move to the
       holding register and the accumulators restart.
 ===== ==================================================================
@@ -91,9 +99,11 @@ Commands
 The router merges the five command inputs (loop, lock, handover, acquisition,
 host) round robin into one bus register. The turn moves to the source after
 the one last served. The bus holds a command until its slot lands it, then
-takes the next. Each slot lands rate, slew and stop commands in the two cycles
-of the tick in which it does not read its pending registers (c2 and c3), and
-loads and starts in c3 only, so a ``prep_valid`` never meets a code-slot load.
+takes the next. Each slot lands rate, slew, stop and tap-set commands in the
+two cycles of the tick in which it does not read its pending registers (c2
+and c3), and loads and starts in c3 only, so a ``prep_valid`` never meets a
+code-slot load. A load or start also stores ``cmd.code`` with its NCO state,
+and the code slot takes that copy with ``prep_valid`` for the preparation.
 
 The turn is decided among the sources that were already waiting in the
 previous cycle, so ``*_cmd_ready`` never depends on a ``*_cmd_valid`` of the
@@ -144,6 +154,29 @@ new command of a kind already     Replaces the pending one.
 pending
 ================================= ============================================
 
+Tap sets
+~~~~~~~~
+
+A tap-set command waits in ``kg_nco_tapset``, which holds one register per
+slot (apply tick, generation, target set and a fresh flag) beside the four
+NCO pending registers. It is decided in c1, after the load and stop
+decisions of c0, from three facts about the sample: the command is armed,
+the slot's previous sample ended an epoch in its advance (``epoch_end``),
+and the sample tick has reached the apply tick. A load or stop decided for
+the same sample wins and clears the register. The register is never compared
+in c0, so a set change cannot delay a rate or a slew, and those apply in the
+same sample as usual.
+
+The fresh flag marks a command that has not been through a c1 yet. At its
+first c1 the command counts a late-command event if that sample's tick is
+past its apply tick, which is the same as arriving late, and the flag clears.
+A decision in c1 sets the slot's ``tap_set`` and pulses the copy, so in c2
+the engine loads the six offset registers from ``taps_std`` or ``taps_mp`` of
+``corr_cfg``, and the tap positions of c3 already use them. A load pulses the
+copy of ``taps_std`` the same way. The band and tap set of each sample travel
+with it down the pipeline, so the dump formed in c8 of an epoch's last sample
+carries that epoch's values even when the next sample has already switched.
+
 Slews
 ~~~~~
 
@@ -169,7 +202,8 @@ violation.
 Edge rules
 ~~~~~~~~~~
 
-* Tap offsets beyond 16 sixteenths of a chip either way are clamped to 16.
+* Tap offsets beyond 64 sixty-fourths of a chip either way are clamped to 64
+  when the tap position is formed, not when they are copied.
 * A loaded chip index at or above *L* - 1 ends the epoch at its next carry,
   and a secondary index at or above the secondary length returns to 0 at the
   next epoch end.
@@ -187,8 +221,9 @@ Dumps and prompts
 The dump of an epoch that ends after sample *n* carries the tick *n* + 1, the
 generation and first tag of sample *n*, the secondary index of sample *n*
 (before the increment) and the secondary chip read with the window of sample
-*n*, the rates of the used state of sample *n*, the blank count and saturation
-flag of the epoch, the seven sums and the half prompt.
+*n*, the rates of the used state of sample *n*, the band and tap set with which
+sample *n* was correlated, the blank count and saturation flag of the
+epoch, the nine sums and the half prompt.
 
 The collector picks a full holding register in every cycle in which its FIFO
 (six entries) has room, round robin from the channel after the last one
@@ -278,6 +313,10 @@ a_move_in_c3        always in c3
 a_single_chip       no tick moves the chip index by two
 a_sample_taken      every slot has taken a sample before the next one is
                     captured
+a_one_set_epoch     every sample of an epoch is correlated with the tap set
+                    of its first sample
+a_tapset_cleared    a load or stop leaves no tap-set command armed
+a_tapset_gen        an armed tap-set command carries the slot's generation
 =================== ========================================================
 
 Verilator evaluates concurrent assertions with combinational nets as they are
