@@ -9,7 +9,7 @@ smtbmc bitwuzla
 # One read, so that the harness can name kg_nco's registers in its helper
 # invariants. The properties are wires of the harness, added here as
 # assumptions and assertions, because the read leaves out every SVA.
-read_slang --ignore-assertions --top kg_nco_formal kg_pkg.sv kg_nco.sv kg_nco_formal.sv
+read_slang --ignore-assertions --top kg_nco_formal kg_pkg.sv kg_nco_tapset.sv kg_nco.sv kg_nco_formal.sv
 add -assume q_reset_first kg_nco_formal
 add -assume q_config_fixed kg_nco_formal
 add -assume q_load_legal kg_nco_formal
@@ -37,9 +37,11 @@ add -assert h_stage -if rst_n kg_nco_formal
 add -assert h_pending -if rst_n kg_nco_formal
 add -assert h_load_ready -if rst_n kg_nco_formal
 add -assert h_advanced -if rst_n kg_nco_formal
+add -assert h_code -if rst_n kg_nco_formal
 prep -top kg_nco_formal
 
 [files]
 ../../rtl/pkg/kg_pkg.sv
+../../rtl/corr/kg_nco_tapset.sv
 ../../rtl/corr/kg_nco.sv
 kg_nco_formal.sv

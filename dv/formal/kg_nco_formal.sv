@@ -44,8 +44,10 @@ module kg_nco_formal
   logic [2:0] stale_count;
 
   // One slot, so the shared datapath serves it in phase 0 of every tick
-  kg_band_e band_slots[1];
-  logic [SecW-1:0] sec_len_slots[1];
+  kg_code_cfg_t code_slots[1];
+  kg_code_cfg_t prep_code_slots[1];
+  kg_tap_set_e tap_set_slots[1];
+  logic tap_copy;
   kg_nco_state_t u_state_slots[1];
   logic [TickW-1:0] u_tick_slots[1];
   logic [GenW-1:0] u_gen_slots[1];
@@ -53,8 +55,6 @@ module kg_nco_formal
   logic [ChipW-1:0] prep_chip_slots[1];
   logic [SecW-1:0] prep_sec_slots[1];
 
-  assign band_slots[0] = band;
-  assign sec_len_slots[0] = sec_len;
   assign u_state = u_state_slots[0];
   assign u_tick = u_tick_slots[0];
   assign u_gen = u_gen_slots[0];
@@ -70,8 +70,6 @@ module kg_nco_formal
       .tick_phase    (phase),
       .sample_valid  (sample_valid),
       .sample_tick   (sample_tick),
-      .band          (band_slots),
-      .sec_len       (sec_len_slots),
       .cmd_valid     (cmd_valid),
       .cmd           (cmd),
       .cmd_accept    (cmd_accept),
@@ -86,6 +84,10 @@ module kg_nco_formal
       .epoch_end     (epoch_end),
       .active        (active),
       .gen           (gen_slots),
+      .code          (code_slots),
+      .prep_code     (prep_code_slots),
+      .tap_set       (tap_set_slots),
+      .tap_copy      (tap_copy),
       .code_step     (code_step),
       .code_step_back(code_step_back),
       .code_load     (code_load),
@@ -123,6 +125,9 @@ module kg_nco_formal
   endfunction
 
   // Configuration fixed for the run, loads with a secondary index in range
+  // and with the run's band and secondary length as their code fields. The
+  // proof leaves tap-set commands out, which the engine cases and the
+  // assertions of kg_nco_tapset cover.
   kg_band_e band_q;
   logic [SecW-1:0] sec_len_q;
   always_ff @(posedge clk) begin
@@ -133,8 +138,9 @@ module kg_nco_formal
   (* keep *)logic q_load_legal;
   (* keep *)logic q_slew_legal;
   assign q_config_fixed = first || (band == band_q && sec_len == sec_len_q);
-  assign q_load_legal = !cmd_valid || !(cmd.op == CmdLoad || cmd.op == CmdStart) || sec_len == '0
-      || cmd.nco.code_sec < sec_len;
+  assign q_load_legal = !cmd_valid || cmd.op != CmdTapSet && (!(cmd.op == CmdLoad || cmd.op == CmdStart)
+      || (cmd.code.band == band && cmd.code.sec_len_pilot == sec_len
+      && (sec_len == '0 || cmd.nco.code_sec < sec_len)));
   assign q_slew_legal = !cmd_valid || cmd.op != CmdSlew || sec_slew_legal(cmd.sec_slew);
   m_config_fixed :
   assume property (@(posedge clk) q_config_fixed);
@@ -540,7 +546,14 @@ module kg_nco_formal
   (* keep *)logic h_pending;
   (* keep *)logic h_load_ready;
   (* keep *)logic h_advanced;
+  (* keep *)logic h_code;
   assign h_stage = dut.stage == go_delay;
+  assign h_code = !dut.u_tapset.armed[0]
+      && ((dut.code[0].band == band && dut.code[0].sec_len_pilot == sec_len)
+      || (dut.code[0].sec_len_pilot == '0 && !(dut.active[0] || dut.u_active[0]
+      || (prev_known && prev_active))))
+      && (!dut.dec_load || (dut.load_q[0].code.band == band
+                            && dut.load_q[0].code.sec_len_pilot == sec_len));
   assign h_pending = dut.rate_valid[0] == s_rate_valid && dut.slew_valid[0] == s_slew_valid
       && dut.load_valid[0] == s_load_valid && dut.stop_valid[0] == s_stop_valid
       && (!s_rate_valid || (dut.rate_q[0].tick == s_rate_tick && dut.rate_q[0].gen == s_rate_gen
@@ -552,6 +565,8 @@ module kg_nco_formal
                             && dut.load_q[0].start == s_load_start && dut.load_q[0].nco == s_load_nco))
       && (!s_stop_valid || dut.stop_tick[0] == s_stop_tick)
       && (!s_load_valid || sec_len == '0 || s_load_nco.code_sec < sec_len)
+      && (!s_load_valid || (dut.load_q[0].code.band == band
+                            && dut.load_q[0].code.sec_len_pilot == sec_len))
       && (!s_slew_valid || sec_slew_legal(
       s_sec_slew
   ));
@@ -572,5 +587,7 @@ module kg_nco_formal
   assert property (@(posedge clk) disable iff (!rst_n) h_load_ready);
   a_advanced :
   assert property (@(posedge clk) disable iff (!rst_n) h_advanced);
+  a_code :
+  assert property (@(posedge clk) disable iff (!rst_n) h_code);
 
 endmodule

@@ -4,6 +4,8 @@
 // word. An entry is named by its code-RAM word, so a response fills every
 // entry that names its word. The running pair moves on only when chip K-2
 // enters a new word, which keeps the late taps and one step back in reach.
+// The running entries are named with the running code slot and the prepared
+// ones with the code slot of the pending load.
 module kg_code_e1_reader
   import kg_pkg::*;
 #(
@@ -14,6 +16,7 @@ module kg_code_e1_reader
     input logic rst_n,
 
     input logic [CodeSlotW-1:0] code_slot,
+    input logic [CodeSlotW-1:0] prep_slot,
     input logic                 running,
     input logic [    ChipW-1:0] chip,
     input logic                 prep_start,
@@ -104,8 +107,8 @@ module kg_code_e1_reader
   assign prep_word = word_of(chip_back(prep_chip, ChipW'(2)));
   assign run_first = {code_slot, run_word};
   assign run_second = {code_slot, word_after(run_word)};
-  assign prep_first = {code_slot, prep_word};
-  assign prep_second = {code_slot, word_after(prep_word)};
+  assign prep_first = {prep_slot, prep_word};
+  assign prep_second = {prep_slot, word_after(prep_word)};
 
   assign rsp_hit = (fetch_state == FetchWait) && rsp_valid && (rsp_id == ReaderIdW'(ReaderId));
 
@@ -229,31 +232,16 @@ module kg_code_e1_reader
     end
   end
 
-  // Whole-pair refill after a change of code slot. The window stays invalid
-  // until both new words are in, because the first word alone would let it
-  // rise and then fall again when K+1 reaches the second.
-  logic run_refill;
-  logic run_renamed;
-  logic run_complete;
+  // The running code slot changes only with a load, which brings its own
+  // pair, and K moves by at most one chip, so a retag keeps one word
+  logic pair_kept;
 
   always_comb begin
     logic has_first;
     logic has_second;
-    has_first = (entries[0].tag == run_first) || (entries[1].tag == run_first);
+    has_first  = (entries[0].tag == run_first) || (entries[1].tag == run_first);
     has_second = (entries[0].tag == run_second) || (entries[1].tag == run_second);
-    run_renamed = running && !load && !has_first && !has_second;
-    run_complete = next_entries[0].pilot_ok && next_entries[0].data_ok
-        && next_entries[1].pilot_ok && next_entries[1].data_ok;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      run_refill <= 1'b0;
-    end else if (run_renamed) begin
-      run_refill <= 1'b1;
-    end else if (load || run_complete) begin
-      run_refill <= 1'b0;
-    end
+    pair_kept  = !running || load || has_first || has_second;
   end
 
   // Fetch, one read at a time, running entries first
@@ -341,7 +329,7 @@ module kg_code_e1_reader
     end
   end
 
-  assign window_ok = running && !run_refill && (&window_hit);
+  assign window_ok = running && (&window_hit);
 
   // Prepared pair complete
   always_comb begin
@@ -369,6 +357,10 @@ module kg_code_e1_reader
   a_no_stray_grant :
   assert property (@(posedge clk) disable iff (!rst_n) rd_grant |-> rd_valid)
   else $error("code grant without request");
+
+  a_pair_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(running) |-> pair_kept)
+  else $error("running pair renamed whole");
 
   a_chip_in_code :
   assert property (@(posedge clk) disable iff (!rst_n) running |-> chip < CodeLen)

@@ -1,8 +1,9 @@
 // Secondary-code sequencer of one slot. The whole pilot secondary code (at
 // most four words) is kept in flops, so any secondary index, after an epoch,
-// a slew or a load, reads its chip at once. The words are fetched again at
-// every load preparation and whenever the code slot or length changes, one
-// read at a time, starting with the word of the prepared index.
+// a slew or a load, reads its chip at once. A load preparation fetches the
+// code of the pending load into a second bank, one read at a time and
+// starting with the word of the prepared index, and the load moves that bank
+// into the one the chip is read from.
 module kg_code_sec
   import kg_pkg::*;
 #(
@@ -12,14 +13,14 @@ module kg_code_sec
     input logic clk,
     input logic rst_n,
 
-    input logic [CodeSlotW-1:0] code_slot,
-    input logic [     SecW-1:0] sec_len,
+    input logic [CodeSlotW-1:0] prep_slot,
+    input logic [     SecW-1:0] prep_len,
     input logic                 refresh,
     input logic [     SecW-1:0] refresh_index,
+    input logic                 load,
     input logic [     SecW-1:0] sec_index,
 
     output logic sec_chip,
-    output logic sec_ok,
     output logic sec_ready,
 
     output logic                 rd_valid,
@@ -43,29 +44,28 @@ module kg_code_sec
   logic [CodeSlotW-1:0] tag_slot;
   logic [SecW-1:0] tag_len;
   logic [31:0] words[NumWords];
-  logic [NumWords-1:0] word_ok;
   logic [NumWords-1:0] need;
   logic [WordW-1:0] first_word;
   logic [WordW-1:0] fetch_word;
   logic [CodeSlotW-1:0] fetch_slot;
   logic stale;
 
-  logic mismatch;
+  logic [SecW-1:0] run_len;
+  logic [31:0] run_words[NumWords];
+
   logic [NumWords-1:0] in_code;
   logic [SecW-1:0] last_chip;
   logic pick_found;
   logic [WordW-1:0] pick_word;
   logic rsp_hit;
 
-  // Words that hold the code
+  // Words that hold the prepared code
   always_comb begin
-    last_chip = sec_len - SecW'(1);
+    last_chip = prep_len - SecW'(1);
     for (int word = 0; word < NumWords; word++) begin
-      in_code[word] = (sec_len != '0) && ((last_chip >> 5) >= SecW'(word));
+      in_code[word] = (prep_len != '0) && ((last_chip >> 5) >= SecW'(word));
     end
   end
-
-  assign mismatch = (tag_slot != code_slot) || (tag_len != sec_len);
 
   // Next word to fetch, from first_word upward
   always_comb begin
@@ -88,17 +88,17 @@ module kg_code_sec
       fetch_state <= FetchIdle;
       tag_slot <= '0;
       tag_len <= '0;
-      word_ok <= '0;
       need <= '0;
       first_word <= '0;
       fetch_word <= '0;
       fetch_slot <= '0;
       stale <= 1'b0;
+      run_len <= '0;
     end else begin
       unique case (fetch_state)
         FetchIdle: begin
           stale <= 1'b0;
-          if (pick_found && !mismatch && !refresh) begin
+          if (pick_found && !refresh) begin
             fetch_state <= FetchReq;
             fetch_word  <= pick_word;
             fetch_slot  <= tag_slot;
@@ -112,44 +112,45 @@ module kg_code_sec
         default: begin
           if (rsp_hit) begin
             fetch_state <= FetchIdle;
-            if (!stale && !mismatch && !refresh) begin
-              word_ok[fetch_word] <= 1'b1;
+            if (!stale && !refresh) begin
               need[fetch_word] <= 1'b0;
             end
           end
         end
       endcase
 
-      // A read already under way may return data older than the refresh
-      if (mismatch || refresh) begin
+      // A read already under way may return data of an older preparation
+      if (refresh) begin
         need <= in_code;
         first_word <= WordW'(refresh_index >> 5);
+        tag_slot <= prep_slot;
+        tag_len <= prep_len;
         if (fetch_state != FetchIdle) begin
           stale <= 1'b1;
         end
       end
 
-      if (mismatch) begin
-        tag_slot <= code_slot;
-        tag_len  <= sec_len;
-        word_ok  <= '0;
+      if (load) begin
+        run_len <= tag_len;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (rsp_hit && !stale && !mismatch && !refresh) begin
+    if (rsp_hit && !stale && !refresh) begin
       words[fetch_word] <= rsp_data;
+    end
+    if (load) begin
+      run_words <= words;
     end
   end
 
-  assign rd_valid = (fetch_state == FetchReq);
-  assign rd_addr = {fetch_slot, 1'b0, fetch_word};
+  assign rd_valid  = (fetch_state == FetchReq);
+  assign rd_addr   = {fetch_slot, 1'b0, fetch_word};
 
   // Chip and status
-  assign sec_chip = (sec_len != '0) && words[sec_index[SecW-1:5]][sec_index[4:0]];
-  assign sec_ok = (sec_len == '0) || (!mismatch && ((word_ok & in_code) == in_code));
-  assign sec_ready = sec_ok && (need == '0) && !refresh;
+  assign sec_chip  = (run_len != '0) && run_words[sec_index[SecW-1:5]][sec_index[4:0]];
+  assign sec_ready = (need == '0) && !refresh;
 
   // Assertions
   a_req_held :
@@ -162,6 +163,10 @@ module kg_code_sec
   a_no_stray_grant :
   assert property (@(posedge clk) disable iff (!rst_n) rd_grant |-> rd_valid)
   else $error("secondary grant without request");
+
+  a_load_complete :
+  assert property (@(posedge clk) disable iff (!rst_n) load |-> sec_ready)
+  else $error("secondary bank moved before its words were in");
 
   initial begin
     assert (SecW == 7 && SecAddrW == CodeSlotW + 1 + WordW)

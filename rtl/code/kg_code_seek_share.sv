@@ -16,7 +16,7 @@ module kg_code_seek_share
     input logic         [   ChipW-1:0] target_chip[NumSlots],
     input logic         [   LfsrW-1:0] taps_a     [NumSlots],
     input logic         [   LfsrW-1:0] taps_b     [NumSlots],
-    input kg_chan_cfg_t                cfg        [NumSlots],
+    input kg_code_cfg_t                code       [NumSlots],
 
     output kg_seek_rsp_t rsp[NumSlots]
 );
@@ -71,10 +71,10 @@ module kg_code_seek_share
   end
 
   always_comb begin
-    seeds[0] = cfg[pick].seed_pilot_a;
-    seeds[1] = cfg[pick].seed_pilot_b;
-    seeds[2] = cfg[pick].seed_data_a;
-    seeds[3] = cfg[pick].seed_data_b;
+    seeds[0] = code[pick].seed_pilot_a;
+    seeds[1] = code[pick].seed_pilot_b;
+    seeds[2] = code[pick].seed_data_a;
+    seeds[3] = code[pick].seed_data_b;
   end
 
   kg_code_seek u_seek (

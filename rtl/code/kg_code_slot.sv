@@ -2,7 +2,9 @@
 // steps, steps back and loads, and shows the pilot and data chips at K-1, K
 // and K+1 with the pilot secondary chip. E1 chips come from the code-RAM
 // reader, E5a chips from two LFSR pairs that the engine's shared seek sets to
-// the prepared chip. Outputs follow a step or load two cycles later.
+// the prepared chip. The code fields of a pending load are kept apart from
+// those the slot runs on until the load. Outputs follow a step or load two
+// cycles later.
 module kg_code_slot
   import kg_pkg::*;
 #(
@@ -11,11 +13,15 @@ module kg_code_slot
     parameter int unsigned SecReaderId = 0,
     parameter int unsigned SecReaderIdW = 6
 ) (
-    input logic                     clk,
-    input logic                     rst_n,
-    input kg_chan_cfg_t             cfg,
-    input logic         [LfsrW-1:0] taps_a,
-    input logic         [LfsrW-1:0] taps_b,
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  kg_code_cfg_t             prep_code,
+    output kg_code_cfg_t             prepared,
+    output kg_code_cfg_t             running,
+    input  logic         [LfsrW-1:0] taps_a,
+    input  logic         [LfsrW-1:0] taps_b,
+    input  logic         [LfsrW-1:0] prep_taps_a,
+    input  logic         [LfsrW-1:0] prep_taps_b,
 
     // Load preparation
     input  logic                     prep_valid,
@@ -87,12 +93,15 @@ module kg_code_slot
   logic prep_seen;
   kg_band_e prep_band;
   logic [ChipW-1:0] prep_position;
+
+  assign live_band = running.band;
+  assign prep_band = prepared.band;
   logic [ChipW-1:0] chip;
   logic [LfsrW-1:0] lfsr[4];
   logic [LfsrW-1:0] wrap[4];
 
-  logic unused_cfg;
   logic [LfsrW-1:0] seeds[4];
+  logic [LfsrW-1:0] base_seeds[4];
   logic [LfsrW-1:0] lfsr_taps[4];
   logic seek_done;
   logic [LfsrW-1:0] seek_target[4];
@@ -114,18 +123,19 @@ module kg_code_slot
   logic [ChipW-1:0] next_chip;
   logic [LfsrW-1:0] next_lfsr[4];
 
-  // Tap offsets and loop settings of the configuration belong to other units
-  assign unused_cfg = ^cfg;
-
   always_comb begin
-    seeds[PilotA] = cfg.seed_pilot_a;
-    seeds[PilotB] = cfg.seed_pilot_b;
-    seeds[DataA] = cfg.seed_data_a;
-    seeds[DataB] = cfg.seed_data_b;
-    lfsr_taps[PilotA] = taps_a;
-    lfsr_taps[PilotB] = taps_b;
-    lfsr_taps[DataA] = taps_a;
-    lfsr_taps[DataB] = taps_b;
+    seeds[PilotA] = running.seed_pilot_a;
+    seeds[PilotB] = running.seed_pilot_b;
+    seeds[DataA] = running.seed_data_a;
+    seeds[DataB] = running.seed_data_b;
+    base_seeds[PilotA] = load ? prepared.seed_pilot_a : running.seed_pilot_a;
+    base_seeds[PilotB] = load ? prepared.seed_pilot_b : running.seed_pilot_b;
+    base_seeds[DataA] = load ? prepared.seed_data_a : running.seed_data_a;
+    base_seeds[DataB] = load ? prepared.seed_data_b : running.seed_data_b;
+    lfsr_taps[PilotA] = load ? prep_taps_a : taps_a;
+    lfsr_taps[PilotB] = load ? prep_taps_b : taps_b;
+    lfsr_taps[DataA] = load ? prep_taps_a : taps_a;
+    lfsr_taps[DataB] = load ? prep_taps_b : taps_b;
   end
 
   // A load and a step in one cycle move from the loaded position
@@ -143,7 +153,7 @@ module kg_code_slot
     if (step) begin
       if (base_chip == base_last) begin
         next_chip = '0;
-        next_lfsr = seeds;
+        next_lfsr = base_seeds;
       end else begin
         next_chip = base_chip + ChipW'(1);
         for (int index = 0; index < 4; index++) begin
@@ -166,22 +176,22 @@ module kg_code_slot
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       loaded <= 1'b0;
-      live_band <= BandE1;
       lfsr_ok <= 1'b0;
       prep_seen <= 1'b0;
-      prep_band <= BandE1;
+      prepared <= '0;
+      running <= '0;
       prep_position <= '0;
       chip <= '0;
     end else begin
       chip <= next_chip;
       if (prep_valid) begin
         prep_seen <= 1'b1;
-        prep_band <= cfg.band;
+        prepared <= prep_code;
         prep_position <= prep_chip;
       end
       if (load) begin
-        loaded <= 1'b1;
-        live_band <= prep_band;
+        loaded  <= 1'b1;
+        running <= prepared;
         lfsr_ok <= (prep_band == BandE5a) && seek_done;
       end
     end
@@ -213,10 +223,11 @@ module kg_code_slot
   ) u_e1_reader (
       .clk        (clk),
       .rst_n      (rst_n),
-      .code_slot  (cfg.code_slot),
+      .code_slot  (running.code_slot),
+      .prep_slot  (prepared.code_slot),
       .running    (e1_running),
       .chip       (chip),
-      .prep_start (prep_valid && cfg.band == BandE1),
+      .prep_start (prep_valid && prep_code.band == BandE1),
       .prep_active(prep_seen && prep_band == BandE1),
       .prep_chip  (prep_position),
       .load       (load),
@@ -233,7 +244,6 @@ module kg_code_slot
   );
 
   logic sec_chip_now;
-  logic sec_ok;
   logic sec_ready;
 
   kg_code_sec #(
@@ -242,13 +252,13 @@ module kg_code_slot
   ) u_sec (
       .clk          (clk),
       .rst_n        (rst_n),
-      .code_slot    (cfg.code_slot),
-      .sec_len      (cfg.sec_len_pilot),
+      .prep_slot    (prep_code.code_slot),
+      .prep_len     (prep_code.sec_len_pilot),
       .refresh      (prep_valid),
       .refresh_index(prep_sec),
+      .load         (load),
       .sec_index    (sec_index),
       .sec_chip     (sec_chip_now),
-      .sec_ok       (sec_ok),
       .sec_ready    (sec_ready),
       .rd_valid     (sec_rd_valid),
       .rd_addr      (sec_rd_addr),
@@ -309,7 +319,7 @@ module kg_code_slot
       pilot_chips <= (live_band == BandE1) ? e1_pilot : e5_pilot;
       data_chips <= (live_band == BandE1) ? e1_data : e5_data;
       sec_chip <= sec_chip_now;
-      window_ok <= loaded && (cfg.band == live_band) && source_ok && sec_ok;
+      window_ok <= loaded && source_ok;
       prep_done <= prep_seen && !prep_valid && sec_ready
           && ((prep_band == BandE1) ? e1_prep_ready : seek_done);
     end
@@ -329,7 +339,7 @@ module kg_code_slot
 
   a_prep_chip_in_code :
   assert property (@(posedge clk) disable iff (!rst_n)
-      prep_valid |-> prep_chip <= ((cfg.band == BandE1) ? E1Last : E5Last))
+      prep_valid |-> prep_chip <= ((prep_code.band == BandE1) ? E1Last : E5Last))
   else $error("prepared chip %0d beyond the code", prep_chip);
 
   a_load_prepared :
@@ -338,7 +348,7 @@ module kg_code_slot
 
   a_back_taps :
   assert property (@(posedge clk) disable iff (!rst_n)
-      step_back && base_band == BandE5a |-> taps_a[0] && taps_b[0])
+      step_back && base_band == BandE5a |-> lfsr_taps[PilotA][0] && lfsr_taps[PilotB][0])
   else $error("step back with a tap mask whose bit 0 is clear");
 
 endmodule

@@ -1,3 +1,4 @@
+rtl/corr/kg_nco_tapset.sv
 rtl/corr/kg_nco.sv
 rtl/corr/kg_corr_engine.sv
 rtl/corr/kg_corr_cmd.sv

@@ -15,7 +15,7 @@ module kg_corr
     input logic [1:0] tick_phase,
     input kg_tick_sample_t sample,
     input logic sample_valid,
-    input kg_chan_cfg_t chan_cfg[NumChan],
+    input kg_corr_cfg_t corr_cfg[NumChan],
     input logic [LfsrW-1:0] lfsr_taps_a[1 << LfsrSetW],
     input logic [LfsrW-1:0] lfsr_taps_b[1 << LfsrSetW],
 
@@ -213,7 +213,7 @@ module kg_corr
   for (genvar e = 0; e < NumEngines; e++) begin : g_engine
     localparam int unsigned Base = e * SlotsPerEngine;
 
-    kg_chan_cfg_t engine_cfg[SlotsPerEngine];
+    kg_corr_cfg_t engine_cfg[SlotsPerEngine];
     logic [CodeAddrW-1:0] engine_code_addr[SlotsPerEngine];
     logic [SecAddrW-1:0] engine_sec_addr[SlotsPerEngine];
     kg_dump_t engine_hold[SlotsPerEngine];
@@ -221,7 +221,7 @@ module kg_corr
     logic [GenW-1:0] engine_gen[SlotsPerEngine];
 
     for (genvar s = 0; s < SlotsPerEngine; s++) begin : g_map
-      assign engine_cfg[s] = chan_cfg[Base+s];
+      assign engine_cfg[s] = corr_cfg[Base+s];
       assign code_rd_addr[Base+s] = engine_code_addr[s];
       assign sec_rd_addr[Base+s] = engine_sec_addr[s];
       assign hold[Base+s] = engine_hold[s];

@@ -17,7 +17,7 @@ module kg_corr_engine
     input logic [1:0] tick_phase,
     input kg_tick_sample_t sample,
     input logic sample_valid,
-    input kg_chan_cfg_t cfg[SlotsPerEngine],
+    input kg_corr_cfg_t cfg[SlotsPerEngine],
     input logic [LfsrW-1:0] lfsr_taps_a[1 << LfsrSetW],
     input logic [LfsrW-1:0] lfsr_taps_b[1 << LfsrSetW],
 
@@ -65,7 +65,10 @@ module kg_corr_engine
     output logic sat_dump
 );
 
-  localparam int unsigned NumAcc = NumTaps + 1;  // seven taps and the half prompt
+  localparam int unsigned NumAcc = NumTaps + 1;  // nine taps and the half prompt
+  localparam int unsigned FracW = 6;  // fraction bits that meet a sixty-fourth offset
+  localparam int unsigned PosW = TapOffsetW + 1;
+  localparam logic signed [TapOffsetW-1:0] OffsetMax = TapOffsetW'(64);
   localparam int unsigned HalfAcc = NumTaps;
   localparam int unsigned MixW = 9;
   localparam int unsigned AccSumW = DumpW + 1;
@@ -102,17 +105,14 @@ module kg_corr_engine
   logic cmd_here;
   assign cmd_here = cmd_valid && (cmd.chan[ChanW-1:2] == (ChanW - 2)'(Engine));
 
-  kg_band_e slot_band[SlotsPerEngine];
-  logic [SecW-1:0] slot_sec_len[SlotsPerEngine];
+  kg_code_cfg_t slot_code[SlotsPerEngine];
+  kg_code_cfg_t pending_code[SlotsPerEngine];
+  kg_code_cfg_t prepared_code[SlotsPerEngine];
+  kg_code_cfg_t running_code[SlotsPerEngine];
+  kg_tap_set_e slot_tap_set[SlotsPerEngine];
+  logic [SlotsPerEngine-1:0] tap_copy;
   logic [2:0] nco_late;
   logic [2:0] nco_stale;
-
-  always_comb begin
-    for (int s = 0; s < SlotsPerEngine; s++) begin
-      slot_band[s] = cfg[s].band;
-      slot_sec_len[s] = cfg[s].sec_len_pilot;
-    end
-  end
 
   kg_nco #(
       .FirstChan(Engine * SlotsPerEngine)
@@ -122,8 +122,6 @@ module kg_corr_engine
       .tick_phase    (tick_phase),
       .sample_valid  (sample_valid),
       .sample_tick   (sample.tick),
-      .band          (slot_band),
-      .sec_len       (slot_sec_len),
       .cmd_valid     (cmd_here),
       .cmd           (cmd),
       .cmd_accept    (cmd_accept),
@@ -138,6 +136,10 @@ module kg_corr_engine
       .epoch_end     (epoch_end),
       .active        (chan_active),
       .gen           (chan_gen),
+      .code          (slot_code),
+      .prep_code     (pending_code),
+      .tap_set       (slot_tap_set),
+      .tap_copy      (tap_copy),
       .code_step     (code_step),
       .code_step_back(code_step_back),
       .code_load     (code_load),
@@ -163,9 +165,13 @@ module kg_corr_engine
     ) u_code_slot (
         .clk          (clk),
         .rst_n        (rst_n),
-        .cfg          (cfg[s]),
-        .taps_a       (lfsr_taps_a[cfg[s].lfsr_set]),
-        .taps_b       (lfsr_taps_b[cfg[s].lfsr_set]),
+        .prep_code    (pending_code[s]),
+        .prepared     (prepared_code[s]),
+        .running      (running_code[s]),
+        .taps_a       (lfsr_taps_a[running_code[s].lfsr_set]),
+        .taps_b       (lfsr_taps_b[running_code[s].lfsr_set]),
+        .prep_taps_a  (lfsr_taps_a[prepared_code[s].lfsr_set]),
+        .prep_taps_b  (lfsr_taps_b[prepared_code[s].lfsr_set]),
         .prep_valid   (prep_valid[s]),
         .prep_chip    (prep_chip[s]),
         .prep_sec     (prep_sec[s]),
@@ -194,6 +200,17 @@ module kg_corr_engine
     );
   end
 
+
+  // Offsets of the slot's tap set, copied in c2 of a set change or load
+  kg_tap_offsets_t offsets[SlotsPerEngine];
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < SlotsPerEngine; s++) begin
+      if (tap_copy[s]) begin
+        offsets[s] <= (slot_tap_set[s] == TapSetMultipath) ? cfg[s].taps_mp : cfg[s].taps_std;
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // c0 to c3: sample pipeline
@@ -232,6 +249,7 @@ module kg_corr_engine
   typedef struct packed {
     slot_t slot;
     logic e1;
+    kg_tap_set_e tap_set;
     logic [NumTaps-1:0][1:0] chip_sel;  // window bit of each tap: K-1, K, K+1
     logic [NumTaps-1:0] boc;
     logic signed [MixW-1:0] mix_i;
@@ -244,13 +262,13 @@ module kg_corr_engine
 
   slot_t mix_slot;
   kg_band_e mix_band;
-  logic [3:0] mix_frac;
+  logic [FracW-1:0] mix_frac;
   logic [CarrIndexW-1:0] mix_carr;
   logic [ChipW-1:0] mix_chip;
   kg_sample_t mix_sample;
   logic [ChipW-1:0] mix_half_len;
   logic signed [TapOffsetW-1:0] tap_offset[NumTaps];
-  logic signed [TapOffsetW:0] tap_pos[NumTaps];
+  logic signed [PosW-1:0] tap_pos[NumTaps];
   carr_val_t carr_c;
   carr_val_t carr_s;
   mix_stage_t mix_next;
@@ -258,37 +276,40 @@ module kg_corr_engine
 
   function automatic logic signed [TapOffsetW-1:0] clamp_offset(
       input logic signed [TapOffsetW-1:0] offset);
-    if (offset > 16) clamp_offset = TapOffsetW'(16);
-    else if (offset < -16) clamp_offset = -TapOffsetW'(16);
+    if (offset > OffsetMax) clamp_offset = OffsetMax;
+    else if (offset < -OffsetMax) clamp_offset = -OffsetMax;
     else clamp_offset = offset;
   endfunction
 
   always_comb begin
     mix_slot = sample_pipe[3].slot;
-    mix_band = cfg[mix_slot].band;
-    mix_frac = u_state[mix_slot].code_frac[PhaseW-1-:4];
+    mix_band = slot_code[mix_slot].band;
+    mix_frac = u_state[mix_slot].code_frac[PhaseW-1-:FracW];
     mix_carr = u_state[mix_slot].carr_phase[PhaseW-1-:CarrIndexW];
     mix_chip = u_state[mix_slot].code_chip;
     mix_sample = (mix_band == BandE1) ? sample_pipe[3].e1 : sample_pipe[3].e5a;
     mix_half_len = (mix_band == BandE1) ? ChipW'(E1CodeLen / 2) : ChipW'(E5CodeLen / 2);
 
-    tap_offset[TapVe] = clamp_offset(cfg[mix_slot].off_ve);
-    tap_offset[TapE] = clamp_offset(cfg[mix_slot].off_e);
+    tap_offset[TapVe] = clamp_offset(offsets[mix_slot].ve);
+    tap_offset[TapE] = clamp_offset(offsets[mix_slot].e);
+    tap_offset[TapNe] = clamp_offset(offsets[mix_slot].ne);
     tap_offset[TapP] = '0;
-    tap_offset[TapL] = clamp_offset(cfg[mix_slot].off_l);
-    tap_offset[TapVl] = clamp_offset(cfg[mix_slot].off_vl);
+    tap_offset[TapNl] = clamp_offset(offsets[mix_slot].nl);
+    tap_offset[TapL] = clamp_offset(offsets[mix_slot].l);
+    tap_offset[TapVl] = clamp_offset(offsets[mix_slot].vl);
     tap_offset[TapDp] = '0;
     tap_offset[TapN] = '0;
 
     mix_next_valid = sample_pipe_valid[3] && u_active[mix_slot];
     mix_next.slot = mix_slot;
     mix_next.e1 = (mix_band == BandE1);
+    mix_next.tap_set = slot_tap_set[mix_slot];
 
-    // Tap position in sixteenths of a chip from the top fraction bits
+    // Tap position in sixty-fourths of a chip, early taps ahead of the prompt
     for (int t = 0; t < NumTaps; t++) begin
-      tap_pos[t] = (TapOffsetW + 1)'({3'b000, mix_frac}) + (TapOffsetW + 1)'(tap_offset[t]);
-      mix_next.chip_sel[t] = 2'(tap_pos[t][TapOffsetW:4] + 2'sd1);
-      mix_next.boc[t] = tap_pos[t][3];
+      tap_pos[t] = PosW'({{(PosW - FracW) {1'b0}}, mix_frac}) - PosW'(tap_offset[t]);
+      mix_next.chip_sel[t] = 2'(tap_pos[t][PosW-1:FracW] + 3'sd1);
+      mix_next.boc[t] = tap_pos[t][FracW-1];
     end
 
     carr_c = kg_carr_cos(mix_carr);
@@ -359,6 +380,8 @@ module kg_corr_engine
 
   typedef struct packed {
     slot_t slot;
+    logic e1;
+    kg_tap_set_e tap_set;
     logic restart;
     logic blank;
     logic half;
@@ -384,6 +407,8 @@ module kg_corr_engine
     tap_neg[TapN] = tap_neg[TapP] ^ code_in.noise;
 
     prod_next.slot = code_in.slot;
+    prod_next.e1 = code_in.e1;
+    prod_next.tap_set = code_in.tap_set;
     prod_next.restart = code_in.restart;
     prod_next.blank = code_in.blank;
     prod_next.half = code_in.half;
@@ -461,7 +486,8 @@ module kg_corr_engine
     dump_next.chan = ChanW'(Engine * SlotsPerEngine) + ChanW'(acc_slot);
     dump_next.gen = meta_pipe[8].gen;
     dump_next.first = meta_pipe[8].first;
-    dump_next.band = cfg[acc_slot].band;
+    dump_next.band = prod_q.e1 ? BandE1 : BandE5a;
+    dump_next.tap_set = prod_q.tap_set;
     dump_next.tick = meta_pipe[8].tick;
     dump_next.sec_chip = prod_q.sec_chip;
     dump_next.sec_index = meta_pipe[8].sec_index;
@@ -534,7 +560,8 @@ module kg_corr_engine
       copy[s].chan = ChanW'(Engine * SlotsPerEngine + s);
       copy[s].gen = u_gen[s];
       copy[s].active = u_active[s];
-      copy[s].band = cfg[s].band;
+      copy[s].band = slot_code[s].band;
+      copy[s].tap_set = slot_tap_set[s];
       copy[s].tick = u_tick[s];
       copy[s].nco = u_state[s];
     end
@@ -593,9 +620,9 @@ module kg_corr_engine
 
   always_comb begin
     for (int s = 0; s < SlotsPerEngine; s++) begin
-      seek_start[s]  = prep_valid[s] && (cfg[s].band == BandE5a);
-      seek_taps_a[s] = lfsr_taps_a[cfg[s].lfsr_set];
-      seek_taps_b[s] = lfsr_taps_b[cfg[s].lfsr_set];
+      seek_start[s]  = prep_valid[s] && (pending_code[s].band == BandE5a);
+      seek_taps_a[s] = lfsr_taps_a[prepared_code[s].lfsr_set];
+      seek_taps_b[s] = lfsr_taps_b[prepared_code[s].lfsr_set];
     end
   end
 
@@ -606,7 +633,7 @@ module kg_corr_engine
       .target_chip(prep_chip),
       .taps_a     (seek_taps_a),
       .taps_b     (seek_taps_b),
-      .cfg        (cfg),
+      .code       (prepared_code),
       .rsp        (seek_rsp)
   );
 
@@ -614,6 +641,26 @@ module kg_corr_engine
   // Assertions
   // ---------------------------------------------------------------------------
 
+  // Tap set of each slot's open epoch, for the check below
+  logic [SlotsPerEngine-1:0] epoch_open;
+  kg_tap_set_e epoch_set[SlotsPerEngine];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch_open <= '0;
+      epoch_set  <= '{default: TapSetStandard};
+    end else if (prod_valid) begin
+      epoch_open[acc_slot] <= !dump_now;
+      if (prod_q.restart || !epoch_open[acc_slot]) begin
+        epoch_set[acc_slot] <= prod_q.tap_set;
+      end
+    end
+  end
+
+  a_one_set_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    prod_valid && epoch_open[prod_q.slot] && !prod_q.restart
+    |-> prod_q.tap_set == epoch_set[prod_q.slot]);
   a_no_overrun :
   assert property (@(posedge clk) disable iff (!rst_n)
     prod_valid && meta_pipe[8].epoch_end |-> !hold_full[prod_q.slot]);

@@ -16,8 +16,6 @@ module kg_nco
     input logic [1:0] tick_phase,
     input logic sample_valid,
     input logic [TickW-1:0] sample_tick,
-    input kg_band_e band[Slots],
-    input logic [SecW-1:0] sec_len[Slots],
 
     // Command landing, slot from the low channel bits
     input  logic        cmd_valid,
@@ -37,6 +35,14 @@ module kg_nco
 
     output logic [Slots-1:0] active,
     output logic [GenW-1:0] gen[Slots],
+
+    // Code fields of the last applied load, and of the pending one
+    output kg_code_cfg_t code[Slots],
+    output kg_code_cfg_t prep_code[Slots],
+
+    // Tap set in force, and a pulse in c2 to copy its offsets
+    output kg_tap_set_e tap_set[Slots],
+    output logic [Slots-1:0] tap_copy,
 
     // Code slot control
     output logic [Slots-1:0] code_step,
@@ -76,6 +82,7 @@ module kg_nco
     logic [TickW-1:0] tick;
     logic [GenW-1:0] gen;
     logic start;
+    kg_code_cfg_t code;
     kg_nco_state_t nco;
   } load_cmd_t;
 
@@ -111,12 +118,15 @@ module kg_nco
     end
   end
 
-  // Code length of each band
+  // Code length and secondary length of each slot's code
   logic [ChipW-1:0] code_last[Slots];
+  logic [ SecW-1:0] sec_len  [Slots];
 
   always_comb begin
     for (int s = 0; s < Slots; s++) begin
-      code_last[s] = (band[s] == BandE1) ? ChipW'(E1CodeLen - 1) : ChipW'(E5CodeLen - 1);
+      code_last[s] = (code[s].band == BandE1) ? ChipW'(E1CodeLen - 1) : ChipW'(E5CodeLen - 1);
+      sec_len[s]   = code[s].sec_len_pilot;
+      prep_code[s] = load_q[s].code;
     end
   end
 
@@ -198,9 +208,9 @@ module kg_nco
     cmd_phase = tick_phase - 2'(cmd_slot);
     cmd_is_load = (cmd.op == CmdLoad) || (cmd.op == CmdStart);
     cmd_accept = cmd_valid && (cmd_is_load ? (cmd_phase == 2'd3) : cmd_phase[1]);
-    land_conditional = (cmd.op == CmdRate) || (cmd.op == CmdSlew);
+    land_conditional = (cmd.op == CmdRate) || (cmd.op == CmdSlew) || (cmd.op == CmdTapSet);
     load_over_start = (cmd.op == CmdLoad) && load_valid[cmd_slot] && load_q[cmd_slot].start;
-    land_ok = (cmd.op <= CmdStop)
+    land_ok = (cmd.op <= CmdTapSet)
         && (!land_conditional || (active[cmd_slot] && (cmd.gen == gen[cmd_slot])))
         && ((cmd.op != CmdLoad) || ((cmd.gen == gen[cmd_slot]) && !load_over_start));
     land = cmd_accept && land_ok;
@@ -243,7 +253,8 @@ module kg_nco
               load_ready[s] <= 1'b0;
               prep_valid[s] <= 1'b1;
             end
-            default: stop_valid[s] <= 1'b1;
+            CmdStop: stop_valid[s] <= 1'b1;
+            default: ;
           endcase
         end
       end
@@ -271,11 +282,13 @@ module kg_nco
             load_q[s].tick <= cmd.apply_tick;
             load_q[s].gen <= cmd.gen;
             load_q[s].start <= (cmd.op == CmdStart);
+            load_q[s].code <= cmd.code;
             load_q[s].nco <= cmd.nco;
             prep_chip[s] <= cmd.nco.code_chip;
             prep_sec[s] <= cmd.nco.code_sec;
           end
-          default: stop_tick[s] <= cmd.apply_tick;
+          CmdStop: stop_tick[s] <= cmd.apply_tick;
+          default: ;
         endcase
       end
     end
@@ -289,8 +302,9 @@ module kg_nco
   logic dec_load;
   logic dec_stop;
   logic [TickW-1:0] dec_tick;
-  logic [3:0] late_flags;
+  logic [4:0] late_flags;
   logic [3:0] stale_flags;
+  logic tapset_late;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -307,9 +321,10 @@ module kg_nco
       dec_slew <= take_slew;
       dec_load <= take_load;
       dec_stop <= take_stop;
-      late_flags <= late_now;
+      late_flags <= {tapset_late, late_now};
       stale_flags <= {stale_decide, stale_land};
-      late_count <= 3'(late_flags[0]) + 3'(late_flags[1]) + 3'(late_flags[2]) + 3'(late_flags[3]);
+      late_count <= 3'(late_flags[0]) + 3'(late_flags[1]) + 3'(late_flags[2]) + 3'(late_flags[3])
+          + 3'(late_flags[4]);
       stale_count <= 3'(stale_flags[0]) + 3'(stale_flags[1]) + 3'(stale_flags[2])
           + 3'(stale_flags[3]);
     end
@@ -386,6 +401,7 @@ module kg_nco
       active <= '0;
       gen <= '{default: '0};
       first_q <= '0;
+      code <= '{default: kg_code_cfg_t'(0)};
     end else begin
       for (int s = 0; s < Slots; s++) begin
         if (stage[1] && (slot1 == slot_t'(s))) begin
@@ -397,6 +413,7 @@ module kg_nco
             active[s] <= 1'b1;
             gen[s] <= gen[s] + 1'b1;
             first_q[s] <= 1'b1;
+            code[s] <= load_q[s].code;
           end
         end
         if (stage[4] && (stage_slot[4] == slot_t'(s)) && u_active[s] && epoch_next) begin
@@ -405,6 +422,35 @@ module kg_nco
       end
     end
   end
+
+  // Tap-set command, decided in c1 after the load and stop of c0
+  logic due_tapset;
+  logic tapset_land;
+
+  assign tapset_land = land && (cmd.op == CmdTapSet);
+
+  kg_nco_tapset #(
+      .Slots(Slots)
+  ) u_tapset (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .land       (tapset_land),
+      .land_slot  (cmd_slot),
+      .land_tick  (cmd.apply_tick),
+      .land_gen   (cmd.gen),
+      .land_set   (cmd.tap_set),
+      .decide     (stage[1]),
+      .decide_slot(slot1),
+      .decide_tick(dec_tick),
+      .epoch_end  (epoch_end),
+      .load       (dec_load),
+      .stop       (dec_stop),
+      .gen        (gen),
+      .tap_set    (tap_set),
+      .copy       (tap_copy),
+      .due        (due_tapset),
+      .late       (tapset_late)
+  );
 
   // ---------------------------------------------------------------------------
   // c2: apply, high halves and epoch crossings of a code slew
@@ -698,5 +744,9 @@ module kg_nco
   a_stage_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
     stage[1] |-> slot1 == ((tick_phase - 2'd1) & SlotMask));
+  a_tapset_active :
+  assert property (@(posedge clk) disable iff (!rst_n) due_tapset |-> stage[1] && active[slot1]);
+  a_tapset_landing :
+  assert property (@(posedge clk) disable iff (!rst_n) tapset_land |-> cmd_phase[1]);
 
 endmodule

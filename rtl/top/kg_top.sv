@@ -64,6 +64,7 @@ module kg_top
   kg_loop_cfg_t loop_cfg[NumChan];
   kg_lock_cfg_t lock_cfg[NumChan];
   kg_handover_cfg_t handover_cfg[NumChan];
+  kg_corr_cfg_t corr_cfg[NumChan];
   kg_word_t fe_param_e1[FeParamWords];
   kg_word_t fe_param_e5a[FeParamWords];
   kg_word_t trk_param[TrkParamWords];
@@ -286,6 +287,32 @@ module kg_top
   logic [GenW-1:0] chan_gen[NumChan];
   kg_corr_events_t corr_events;
 
+  always_comb begin
+    for (int c = 0; c < NumChan; c++) begin
+      corr_cfg[c] = kg_corr_cfg_of(chan_cfg[c]);
+    end
+  end
+
+  // Starts and loads take their code fields from the named channel's active
+  // configuration here, because the host, the acquisition engine and the
+  // handover do not fill cmd.code yet.
+  function automatic kg_nco_cmd_t with_code(input kg_nco_cmd_t cmd);
+    with_code = cmd;
+    for (int c = 0; c < NumChan; c++) begin
+      if (cmd.chan == ChanW'(c)) begin
+        with_code.code = kg_code_of(chan_cfg[c]);
+      end
+    end
+  endfunction
+
+  kg_nco_cmd_t handover_cmd_coded;
+  kg_nco_cmd_t acq_cmd_coded;
+  kg_nco_cmd_t host_cmd_coded;
+
+  assign handover_cmd_coded = with_code(handover_cmd);
+  assign acq_cmd_coded = with_code(acq_cmd);
+  assign host_cmd_coded = with_code(host_cmd);
+
   kg_corr #(
       .Cfg(Cfg)
   ) u_corr (
@@ -294,7 +321,7 @@ module kg_top
       .tick_phase        (tick_phase),
       .sample            (tick_sample),
       .sample_valid      (tick_sample_valid),
-      .chan_cfg          (chan_cfg),
+      .corr_cfg          (corr_cfg),
       .lfsr_taps_a       (lfsr_taps_a),
       .lfsr_taps_b       (lfsr_taps_b),
       .code_rd_valid     (corr_code_rd_valid),
@@ -315,13 +342,13 @@ module kg_top
       .lock_cmd          (lock_cmd),
       .lock_cmd_valid    (lock_cmd_valid),
       .lock_cmd_ready    (lock_cmd_ready),
-      .handover_cmd      (handover_cmd),
+      .handover_cmd      (handover_cmd_coded),
       .handover_cmd_valid(handover_cmd_valid),
       .handover_cmd_ready(handover_cmd_ready),
-      .acq_cmd           (acq_cmd),
+      .acq_cmd           (acq_cmd_coded),
       .acq_cmd_valid     (acq_cmd_valid),
       .acq_cmd_ready     (acq_cmd_ready),
-      .host_cmd          (host_cmd),
+      .host_cmd          (host_cmd_coded),
       .host_cmd_valid    (host_cmd_valid),
       .host_cmd_ready    (host_cmd_ready),
       .dump              (dump),

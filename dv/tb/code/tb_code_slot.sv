@@ -93,7 +93,12 @@ module tb_code_slot;
   // Slots
   // ---------------------------------------------------------------------------
 
+  // Code fields the slot runs on (as the reference sees them) and those of
+  // the preparation under way
   kg_chan_cfg_t cfg[NumSlots];
+  kg_chan_cfg_t prep_cfg[NumSlots];
+  kg_code_cfg_t prepared_code[NumSlots];
+  kg_code_cfg_t running_code[NumSlots];
   logic [NumSlots-1:0] prep_valid;
   logic [ChipW-1:0] prep_chip[NumSlots];
   logic [SecW-1:0] prep_sec[NumSlots];
@@ -121,9 +126,13 @@ module tb_code_slot;
     ) u_slot (
         .clk          (clk),
         .rst_n        (rst_n),
-        .cfg          (cfg[slot]),
-        .taps_a       (lfsr_taps_a[cfg[slot].lfsr_set]),
-        .taps_b       (lfsr_taps_b[cfg[slot].lfsr_set]),
+        .prep_code    (kg_code_of(prep_cfg[slot])),
+        .prepared     (prepared_code[slot]),
+        .running      (running_code[slot]),
+        .taps_a       (lfsr_taps_a[running_code[slot].lfsr_set]),
+        .taps_b       (lfsr_taps_b[running_code[slot].lfsr_set]),
+        .prep_taps_a  (lfsr_taps_a[prepared_code[slot].lfsr_set]),
+        .prep_taps_b  (lfsr_taps_b[prepared_code[slot].lfsr_set]),
         .prep_valid   (prep_valid[slot]),
         .prep_chip    (prep_chip[slot]),
         .prep_sec     (prep_sec[slot]),
@@ -158,18 +167,18 @@ module tb_code_slot;
     logic [ChipW-1:0] chip[SlotsPerEngine];
     logic [LfsrW-1:0] taps_a[SlotsPerEngine];
     logic [LfsrW-1:0] taps_b[SlotsPerEngine];
-    kg_chan_cfg_t group_cfg[SlotsPerEngine];
+    kg_code_cfg_t group_code[SlotsPerEngine];
     kg_seek_rsp_t rsp[SlotsPerEngine];
 
     always_comb begin
       for (int member = 0; member < SlotsPerEngine; member++) begin
         int slot;
         slot = group * SlotsPerEngine + member;
-        start[member] = prep_valid[slot] && (cfg[slot].band == BandE5a);
+        start[member] = prep_valid[slot] && (prep_cfg[slot].band == BandE5a);
         chip[member] = prep_chip[slot];
-        taps_a[member] = lfsr_taps_a[cfg[slot].lfsr_set];
-        taps_b[member] = lfsr_taps_b[cfg[slot].lfsr_set];
-        group_cfg[member] = cfg[slot];
+        taps_a[member] = lfsr_taps_a[prepared_code[slot].lfsr_set];
+        taps_b[member] = lfsr_taps_b[prepared_code[slot].lfsr_set];
+        group_code[member] = prepared_code[slot];
         seek_rsp[slot] = rsp[member];
       end
     end
@@ -181,7 +190,7 @@ module tb_code_slot;
         .target_chip(chip),
         .taps_a     (taps_a),
         .taps_b     (taps_b),
-        .cfg        (group_cfg),
+        .code       (group_code),
         .rsp        (rsp)
     );
   end
@@ -362,7 +371,7 @@ module tb_code_slot;
   bit settling[NumSlots];
   bit settle_back[NumSlots];
   longint settle_start[NumSlots];
-  longint slot_changes_settled;
+  longint slot_changes_loaded;
   longint backs_settled;
 
   function automatic int pick_chip(input kg_band_e band);
@@ -433,6 +442,7 @@ module tb_code_slot;
   endfunction
 
   function automatic void start_prep(input int slot);
+    prep_cfg[slot] = cfg[slot];
     pending_chip[slot] = pick_chip(cfg[slot].band);
     pending_sec[slot] = (cfg[slot].sec_len_pilot == 0) ? 0 :
         $urandom_range(cfg[slot].sec_len_pilot - 1);
@@ -457,15 +467,14 @@ module tb_code_slot;
           fail($sformatf(
                "slot %0d window still invalid 20,000 cycles after a %s",
                slot,
-               settle_back[slot] ? "second step back" : "code slot change"
+               "second step back"
                ));
           settling[slot] = 1'b0;
         end
         return;
       end
       settling[slot] = 1'b0;
-      if (settle_back[slot]) backs_settled++;
-      else slot_changes_settled++;
+      backs_settled++;
     end
     if (!window_ok[slot]) begin
       fail($sformatf("slot %0d window_ok low while active at chip %0d", slot, ref_chip_index[slot]
@@ -501,6 +510,10 @@ module tb_code_slot;
                slot, ref_sec_index[slot]
            )
            ));
+    end
+    if (running_code[slot] != kg_code_of(cfg[slot])) begin
+      fail($sformatf("slot %0d runs on code fields %p, loaded %p", slot, running_code[slot],
+                     kg_code_of(cfg[slot])));
     end
     window_checks++;
     sec_checks++;
@@ -558,6 +571,8 @@ module tb_code_slot;
                 if (!prep_done[slot]) fail($sformatf("slot %0d load before prep_done", slot));
                 load[slot] = 1'b1;
                 prep_pending[slot] = 1'b0;
+                if (prep_cfg[slot] != cfg[slot]) slot_changes_loaded++;
+                cfg[slot] = prep_cfg[slot];
                 if (mode[slot] == SlotActive) loads_while_active++;
                 if (keep_config) kept_config_loads++;
                 ref_chip_index[slot] = pending_chip[slot];
@@ -622,12 +637,11 @@ module tb_code_slot;
                   idle_until[slot] = cycle + 4 * $urandom_range(20, 1);
                 end else if (!prep_pending[slot] && $urandom_range(15_000) == 0) begin
                   start_prep(slot);
-                end else if (!prep_pending[slot] && !settling[slot] && cfg[slot].band == BandE1
+                end else if (!prep_pending[slot] && cfg[slot].band == BandE1
                              && $urandom_range(20_000) == 0) begin
-                  cfg[slot].code_slot = cfg[slot].code_slot + CodeSlotW'($urandom_range(31, 1));
-                  settling[slot] = 1'b1;
-                  settle_back[slot] = 1'b0;
-                  settle_start[slot] = cycle;
+                  // A new code slot reaches the running slot only with its load
+                  start_prep(slot);
+                  prep_cfg[slot].code_slot = cfg[slot].code_slot + CodeSlotW'($urandom_range(31, 1));
                 end
               end
             end
@@ -681,6 +695,7 @@ module tb_code_slot;
     for (int id = 0; id < NumSecReaders; id++) flood_sec_addr[id] = '0;
     for (int slot = 0; slot < NumSlots; slot++) begin
       cfg[slot] = '0;
+      prep_cfg[slot] = '0;
       prep_chip[slot] = '0;
       prep_sec[slot] = '0;
       sec_index[slot] = '0;
@@ -704,7 +719,7 @@ module tb_code_slot;
     sec_jumps = 0;
     keep_config = 1'b0;
     kept_config_loads = 0;
-    slot_changes_settled = 0;
+    slot_changes_loaded = 0;
     backs_settled = 0;
     quick_backs = 0;
     quick_backs_boundary = 0;
@@ -791,7 +806,7 @@ module tb_code_slot;
     $display("longest preparation: E1 %0d cycles, E5a %0d cycles", prep_cycles_max[0],
              prep_cycles_max[1]);
     $display("loads after the secondary RAM rewrite, configuration kept %0d", kept_config_loads);
-    $display("code slot changes under a running E1 slot, settled %0d", slot_changes_settled);
+    $display("loads of another code slot over a running E1 slot %0d", slot_changes_loaded);
     $display("second steps back soon after the first %0d (E1 across a word %0d), settled %0d",
              quick_backs, quick_backs_boundary, backs_settled);
 
@@ -800,7 +815,7 @@ module tb_code_slot;
         || wraps_back[0] == 0 || wraps_back[1] == 0 || loads_at_first[0] == 0
         || loads_at_first[1] == 0 || loads_at_last[0] == 0 || loads_at_last[1] == 0
         || loads_with_move == 0 || loads_while_active == 0 || sec_jumps == 0
-        || kept_config_loads == 0 || slot_changes_settled == 0 || quick_backs_boundary == 0
+        || kept_config_loads == 0 || slot_changes_loaded == 0 || quick_backs_boundary == 0
         || backs_settled == 0) begin
       fail("a required case was not reached");
     end

@@ -58,7 +58,7 @@ module tb_corr_unit;
   logic [LfsrW-1:0] seed_db;
 
   // Samples as sent, for the reference correlator
-  localparam int unsigned MaxTicks = 140000;
+  localparam int unsigned MaxTicks = 260000;
   kg_sample_t sent_e1[MaxTicks];
   kg_sample_t sent_e5a[MaxTicks];
 
@@ -162,7 +162,14 @@ module tb_corr_unit;
   // ---------------------------------------------------------------------------
 
   kg_chan_cfg_t chan_cfg[NumChan];
+  kg_corr_cfg_t corr_cfg[NumChan];
   logic [LfsrW-1:0] lfsr_taps_a[1 << LfsrSetW];
+
+  always_comb begin
+    for (int c = 0; c < NumChan; c++) begin
+      corr_cfg[c] = kg_corr_cfg_of(chan_cfg[c]);
+    end
+  end
   logic [LfsrW-1:0] lfsr_taps_b[1 << LfsrSetW];
 
   logic [NumCodeReaders-1:0] code_rd_valid;
@@ -250,7 +257,7 @@ module tb_corr_unit;
       .tick_phase        (tick_phase),
       .sample            (sample),
       .sample_valid      (sample_valid),
-      .chan_cfg          (chan_cfg),
+      .corr_cfg          (corr_cfg),
       .lfsr_taps_a       (lfsr_taps_a),
       .lfsr_taps_b       (lfsr_taps_b),
       .code_rd_valid     (code_rd_valid[NumChan-1:0]),
@@ -426,6 +433,7 @@ module tb_corr_unit;
     blank_cmd.chan = ChanW'(chan);
     blank_cmd.gen = gen;
     blank_cmd.apply_tick = apply_tick;
+    blank_cmd.code = kg_code_of(chan_cfg[chan]);
   endfunction
 
   // Expected NCO state of an untouched channel at tick n
@@ -475,7 +483,8 @@ module tb_corr_unit;
   function automatic ref_sums_t ref_epoch(input int chan, input bit e1, input longint unsigned pos0,
                                           input logic [31:0] rate, input longint unsigned carr0,
                                           input logic signed [31:0] carr_rate, input longint first,
-                                          input longint last);
+                                          input longint last, input bit multipath = 1'b0);
+    kg_tap_offsets_t set;
     int unsigned len;
     longint unsigned pos;
     longint unsigned tap_pos;
@@ -492,11 +501,14 @@ module tb_corr_unit;
     longint limit;
     len = e1 ? E1CodeLen : E5CodeLen;
     limit = (longint'(1) << 23) - 1;
-    offsets[TapVe] = chan_cfg[chan].off_ve;
-    offsets[TapE] = chan_cfg[chan].off_e;
+    set = multipath ? corr_cfg[chan].taps_mp : corr_cfg[chan].taps_std;
+    offsets[TapVe] = set.ve;
+    offsets[TapE] = set.e;
+    offsets[TapNe] = set.ne;
     offsets[TapP] = 0;
-    offsets[TapL] = chan_cfg[chan].off_l;
-    offsets[TapVl] = chan_cfg[chan].off_vl;
+    offsets[TapNl] = set.nl;
+    offsets[TapL] = set.l;
+    offsets[TapVl] = set.vl;
     offsets[TapDp] = 0;
     offsets[TapN] = 0;
     for (int t = 0; t <= NumTaps; t++) begin
@@ -515,7 +527,7 @@ module tb_corr_unit;
         mix_i = smp.blank ? 0 : int'(smp.i) * c + int'(smp.q) * s;
         mix_q = smp.blank ? 0 : int'(smp.q) * c - int'(smp.i) * s;
         for (int t = 0; t < NumTaps; t++) begin
-          tap_pos = (pos + code_span(len) + (longint'(offsets[t]) <<< 28)) % code_span(len);
+          tap_pos = (pos + code_span(len) - (longint'(offsets[t]) <<< 26)) % code_span(len);
           chip = int'(tap_pos >> 32);
           sign[t] = code_bit(e1, t != TapDp, chip) ? -1 : 1;
           if (e1 && tap_pos[31]) sign[t] = -sign[t];
@@ -616,10 +628,10 @@ module tb_corr_unit;
                       expected_tick - 1
                       ));
       end
-      if (k > 0) begin
-        // Full epoch: the prompt dominates every other tap
+      if (k > 0 && d.tap_set == TapSetStandard) begin
+        // Full epoch: the prompt dominates every tap but the near pair
         for (int t = 0; t < NumTaps; t++) begin
-          if (t == TapP) continue;
+          if (t == TapP || t == TapNe || t == TapNl) continue;
           if (power(d.taps[TapP]) < 3 * power(d.taps[t])) begin
             fail($sformatf(
                  "ch%0d dump %0d prompt power %0d vs tap %0d power %0d",
@@ -755,10 +767,14 @@ module tb_corr_unit;
     end
     chan_cfg[ChE1].band = BandE1;
     chan_cfg[ChE1].code_slot = E1Slot;
-    chan_cfg[ChE1].off_ve = 6'sd8;
-    chan_cfg[ChE1].off_e = 6'sd4;
-    chan_cfg[ChE1].off_l = -6'sd4;
-    chan_cfg[ChE1].off_vl = -6'sd8;
+    chan_cfg[ChE1].off_ve = -8'sd32;
+    chan_cfg[ChE1].off_e = -8'sd16;
+    chan_cfg[ChE1].off_l = 8'sd16;
+    chan_cfg[ChE1].off_vl = 8'sd32;
+    chan_cfg[ChE1].mp_off_e = -8'sd6;
+    chan_cfg[ChE1].mp_off_ne = -8'sd3;
+    chan_cfg[ChE1].mp_off_nl = 8'sd3;
+    chan_cfg[ChE1].mp_off_l = 8'sd6;
     chan_cfg[ChE1].sec_len_pilot = SecW'(E1SecLen);
     chan_cfg[ChE1].sec_len_data = '0;
     chan_cfg[ChE5].band = BandE5a;
@@ -768,10 +784,14 @@ module tb_corr_unit;
     chan_cfg[ChE5].seed_pilot_b = seed_pb;
     chan_cfg[ChE5].seed_data_a = seed_da;
     chan_cfg[ChE5].seed_data_b = seed_db;
-    chan_cfg[ChE5].off_ve = 6'sd16;
-    chan_cfg[ChE5].off_e = 6'sd8;
-    chan_cfg[ChE5].off_l = -6'sd8;
-    chan_cfg[ChE5].off_vl = -6'sd16;
+    chan_cfg[ChE5].off_ve = -8'sd64;
+    chan_cfg[ChE5].off_e = -8'sd32;
+    chan_cfg[ChE5].off_l = 8'sd32;
+    chan_cfg[ChE5].off_vl = 8'sd64;
+    chan_cfg[ChE5].mp_off_e = -8'sd16;
+    chan_cfg[ChE5].mp_off_ne = -8'sd8;
+    chan_cfg[ChE5].mp_off_nl = 8'sd8;
+    chan_cfg[ChE5].mp_off_l = 8'sd16;
     chan_cfg[ChE5].sec_len_pilot = SecW'(E5SecLen);
     chan_cfg[ChSlew] = chan_cfg[ChE5];
 
@@ -1174,6 +1194,61 @@ module tb_corr_unit;
         fail($sformatf("start over a pending load: gen %0d then %0d", rsp_a.gen, rsp_b.gen));
       end
       if (stale_events != stale_before + 2) fail("replaced load counted stale");
+    end
+
+    // Tap sets on the E1 channel: the multipath set from the first epoch
+    // boundary at or after the apply tick, a stale command dropped, and a late
+    // one back to the standard set at the next boundary
+    begin
+      longint boundary[$];
+      int first_mp;
+      int e1_dumps;
+      late_before = late_events;
+      stale_before = stale_events;
+      at = tick + 700;
+      cmd = blank_cmd(CmdTapSet, ChE1, 8'd1, at);
+      cmd.src = SrcLock;
+      cmd.tap_set = TapSetMultipath;
+      send(1, cmd);
+      cmd.gen = 8'd9;
+      cmd.tap_set = TapSetStandard;
+      send(1, cmd);
+      e1_dumps = dumps[ChE1].size();
+      while (dumps[ChE1].size() < e1_dumps + 3) wait_tick(tick + 100);
+      first_mp = -1;
+      for (int k = e1_dumps - 1; k < dumps[ChE1].size(); k++) begin
+        if (first_mp < 0 && kg_tick_reached(dumps[ChE1][k].tick, at)) first_mp = k + 1;
+      end
+      if (first_mp < 0 || first_mp + 1 >= dumps[ChE1].size()) begin
+        fail("no epoch boundary after the tap-set tick");
+      end else begin
+        for (int k = e1_dumps; k <= first_mp; k++) begin
+          if (dumps[ChE1][k].tap_set != ((k == first_mp) ? TapSetMultipath : TapSetStandard)) begin
+            fail($sformatf("E1 dump %0d tap set %0d, first multipath dump %0d", k,
+                           dumps[ChE1][k].tap_set, first_mp));
+          end
+        end
+        compare_epoch(ChE1, first_mp, dumps[ChE1][first_mp], ref_epoch(
+                      ChE1, 1'b1, e1_pos0, E1CodeRate, e1_carr0, E1CarrRate,
+                      longint'(dumps[ChE1][first_mp-1].tick), longint'(dumps[ChE1][first_mp].tick) - 1,
+                      1'b1));
+      end
+      if (stale_events != stale_before + 1) fail("stale tap-set command not dropped");
+      if (late_events != late_before) fail("timely tap-set command counted late");
+
+      // Late command back to the standard set
+      cmd = blank_cmd(CmdTapSet, ChE1, 8'd1, tick - 50);
+      cmd.src = SrcLock;
+      cmd.tap_set = TapSetStandard;
+      e1_dumps = dumps[ChE1].size();
+      send(1, cmd);
+      repeat (40) @(posedge clk);
+      if (late_events != late_before + 1) fail("late tap-set command not counted");
+      while (dumps[ChE1].size() < e1_dumps + 2) wait_tick(tick + 100);
+      if (dumps[ChE1][e1_dumps].tap_set != TapSetMultipath
+          || dumps[ChE1][e1_dumps+1].tap_set != TapSetStandard) begin
+        fail("late tap-set command not applied at the next boundary");
+      end
     end
 
     // E1 kept running through all of it, one dump per epoch

@@ -9,7 +9,7 @@ formal:
 TESTS += formal_sim
 
 FORMAL_SIM_SRC := rtl/pkg/kg_pkg.sv rtl/common/kg_ram_dp.sv rtl/common/kg_fifo.sv rtl/host/kg_host_axil.sv \
-	rtl/code/kg_code_arb.sv rtl/corr/kg_nco.sv rtl/host/kg_host_ring.sv rtl/corr/kg_corr_cmd.sv dv/formal/kg_fifo_formal.sv \
+	rtl/code/kg_code_arb.sv rtl/corr/kg_nco_tapset.sv rtl/corr/kg_nco.sv rtl/host/kg_host_ring.sv rtl/corr/kg_corr_cmd.sv dv/formal/kg_fifo_formal.sv \
 	dv/formal/kg_host_axil_formal.sv dv/formal/kg_code_arb_formal.sv dv/formal/kg_nco_formal.sv \
 	dv/formal/kg_host_ring_formal.sv dv/formal/kg_corr_cmd_formal.sv dv/formal/tb_formal_sim.sv
 
