@@ -343,11 +343,11 @@ class Audit:
                        f"{count} after the phase step at tick {tick}, observed {after[0]['slip_count']}")
 
     def accuracy(self, by_chan):
-        cn0_truth = self.cn0_truth()
         for chan, history in sorted(by_chan.items()):
             band = self.band(chan)
             if band is None:
                 continue
+            cn0_truth = self.cn0_truth(band)
             sec_len = self.sec_length(chan)
             period_chips = LENGTH[band] * max(sec_len, 1)
             worst = {"code": 0.0, "carrier": 0.0, "doppler": 0.0, "cn0": 0.0, "advance": 0.0,
@@ -424,8 +424,8 @@ class Audit:
                      f"advance {worst['advance']:.3f} cycles, Doppler {worst['doppler']:.3f} Hz, "
                      f"C/N0 {worst['cn0']:.2f} dB, code rate {worst['code_rate']:.4f} chip/s (not checked)")
 
-    def cn0_truth(self):
-        return 10 * math.log10(self.sat.amp ** 2 * FS / (2 * 2.0 ** 2))
+    def cn0_truth(self, band):
+        return top_gen.in_band_cn0(self.sat, band)
 
     # Prompt ring
 
@@ -489,7 +489,7 @@ class Audit:
             epoch = (g1 + r * tick + period // 2) // period
             end = -(-(epoch * period - g1) // r)
             offset = tick - end
-            limit = code_limit(band, self.cn0_truth(), TI_MS[band][span[0][3]]) * TWO32 / r + 1
+            limit = code_limit(band, self.cn0_truth(band), TI_MS[band][span[0][3]]) * TWO32 / r + 1
             self.check(abs(offset) <= limit,
                        f"{tag}: dump expected within {limit:.1f} ticks of the truth's epoch end "
                        f"{end}, observed {offset:+d}")

@@ -7,6 +7,7 @@ import os
 import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
 import top_gen  # noqa: E402
 import record_audit  # noqa: E402
 import interference  # noqa: E402
@@ -48,6 +49,7 @@ def meas_fields(words):
         "carr": s64(carr_phase), "code_rate": rates & 0xFFFFFFFF, "carr_rate": s32(rates >> 32),
         "epoch": misc & 0xFFFF, "ti_step": (misc >> 16) & 0xFF, "state": (misc >> 24) & 0xFF,
         "slips": (misc >> 32) & 0xFFFF, "cn0": (misc >> 48) / 256.0, "pps": words[6],
+        "tap_set": (words[7] >> 56) & 0xFF if len(words) > 7 else 0,
     }
 
 
@@ -248,19 +250,20 @@ def doppler_bound_hz(band, ti_step):
     return min(DOPPLER_HZ, CARRIER_BOUND / (record_audit.TI_MS[band][ti_step] * 1e-3))
 
 
-def generator_cn0(sat):
-    return 10 * math.log10(sat.amp ** 2 * top_gen.FS / (2 * 2.0 ** 2))
+def generator_cn0(sat, band=0):
+    return top_gen.in_band_cn0(sat, band)
 
 
-def check_valid_truth(chk, name, recs, prompts, sat, band):
-    """Every valid record against the truth, and the prompts between valid records.
+def check_valid_truth(chk, name, recs, prompts, sat, band, code_extra=None):
+    """Every valid record against the truth, and the prompts between valid records. code_extra
+    gives a record's allowance beyond the code bound in chips (a multipath envelope).
 
     Returns the number of valid records."""
     length, nsec = (top_gen.E1_LEN, top_gen.E1_SEC) if band == 0 else (top_gen.E5_LEN,
                                                                         top_gen.E5_SEC)
     freq, theta = (sat.f1, sat.theta1) if band == 0 else (sat.f5, sat.theta5)
     rate = sat.r1 if band == 0 else sat.r5
-    cn0 = generator_cn0(sat)
+    cn0 = generator_cn0(sat, band)
     valid = [m for m in recs if m["flags"] & FLAG_VALID]
     worst = {"code": 0.0, "code_share": 0.0, "carrier": 0.0, "doppler": 0.0}
     cycles = {}
@@ -273,6 +276,8 @@ def check_valid_truth(chk, name, recs, prompts, sat, band):
 
         # Code phase with its secondary index, modulo the secondary period
         code_bound = record_audit.code_limit(band, cn0, record_audit.TI_MS[band][m["ti_step"]])
+        if code_extra is not None:
+            code_bound += code_extra(m)
         chips = ((m["period"] * nsec + m["sec"]) * length + m["chip"]) + m["frac24"] / (1 << 24)
         code = wrap(chips - sat.position(band, m["time"]) / TWO32, length * nsec)
         chk.check(abs(code) <= code_bound, f"{tag}: code phase {code:+.4f} chips from the truth, "
@@ -301,7 +306,7 @@ def check_valid_truth(chk, name, recs, prompts, sat, band):
     # snapshot (the kg_meas validity rule), so the dumps from the previous
     # record of the run up to a valid one must lie on the truth's epoch end
     # within the code bound and carry the secondary chip of the epoch that ended
-    spans = [(a["time"], b["time"], b["gen"], b["ti_step"]) for a, b in zip(recs, recs[1:])
+    spans = [(a["time"], b["time"], b["gen"], b["ti_step"], b) for a, b in zip(recs, recs[1:])
              if b["flags"] & FLAG_VALID and a["gen"] == b["gen"]
              and b["time"] - a["time"] == record_audit.EPOCH_TICKS]
     sec = sat.sec1 if band == 0 else sat.sec5p
@@ -314,8 +319,10 @@ def check_valid_truth(chk, name, recs, prompts, sat, band):
             continue
         epoch = (g0 + rate * p["tick"] + period // 2) // period
         end = -(-(epoch * period - g0) // rate)
-        slack = record_audit.code_limit(band, cn0, record_audit.TI_MS[band][span[0][3]]) \
-            * TWO32 / rate + 1
+        allowance = record_audit.code_limit(band, cn0, record_audit.TI_MS[band][span[0][3]])
+        if code_extra is not None:
+            allowance += code_extra(span[0][4])
+        slack = allowance * TWO32 / rate + 1
         tag = f"{name} prompt gen {p['gen']} tick {p['tick']}"
         chk.check(abs(p["tick"] - end) <= slack, f"{tag}: {p['tick'] - end:+d} ticks from the "
                                                  f"truth's epoch end, bound {slack:.1f}")
@@ -649,6 +656,131 @@ def acq_queue(args, chk, reacq):
             chk.check(r[0] & 3 == 0, f"reacquisition result {r[0]:08x} detected on noise")
 
 
+def multipath_envelope(sat, band, mode):
+    """Settled code error (chips, truth minus replica) of a DLL mode under the satellite's ray,
+    from the float model on the band-limited correlation function. With a fading ray it is the
+    largest over the ray's phase."""
+    import kg_multipath
+    if not sat.rays:
+        return 0.0
+    ray = sat.rays[0]
+    name = "e1" if band == 0 else "e5a"
+    corr = kg_multipath.Correlation(name)
+    delay = ray.delay * (1.0 if band == 0 else 10.0)
+    scale = 1.0 if band == 0 else 115.0 / 154.0
+    phases = ([2 * math.pi * k / 16 for k in range(16)] if ray.fading
+              else [2 * math.pi * scale * ray.phase])
+    errors = [kg_multipath.settled_error(corr, name, mode, delay, ray.amplitude, phase)
+              for phase in phases]
+    return max(abs(e) for e in errors)
+
+
+def mp_flow(args, chk):
+    """E1 in double-delta under a ray: the multipath set in the records, every valid record
+    within the code bound plus the envelope of the set it was taken with, and the E5a channel
+    handed over from it valid against the truth."""
+    kv = load_setup(os.path.join(args.dir, "setup.txt"))
+    _, sats, _, _ = top_gen.build(args.scenario, args.seed)
+    sat = sats[0]
+    meas = [meas_fields(w) for w in read_records(os.path.join(args.dir, "meas.txt"))]
+    prompts = [prompt_fields(w) for w in read_records(os.path.join(args.dir, "prompt.txt"))]
+    e1, e5 = kv[("e1_chan", 0)], kv[("e5_chan", 0)]
+    envelope = {(0, "standard"): multipath_envelope(sat, 0, "standard"),
+                (0, "double_delta"): multipath_envelope(sat, 0, "double_delta"),
+                (1, "standard"): multipath_envelope(sat, 1, "standard")}
+    print("envelopes under the ray (chips): " + ", ".join(
+        f"{'E1' if b == 0 else 'E5a'} {mode} {value:.4f}" for (b, mode), value in envelope.items()))
+
+    recs = [m for m in meas if m["kind"] == 1 and m["chan"] == e1]
+    multipath = [m for m in recs if m["tap_set"] & 1]
+    chk.check(len(multipath) > 0, f"E1 channel {e1}: no record in the multipath set")
+    if multipath:
+        first = recs.index(multipath[0])
+        later = recs[first:]
+        back = [m for m in later if not m["tap_set"] & 1 and m["gen"] == multipath[0]["gen"]]
+        chk.check(not back, f"E1 channel {e1}: {len(back)} records back in the standard set after "
+                            f"t={multipath[0]['time']} without a coast, pull-in or reload")
+        for m in multipath:
+            chk.check(m["state"] == TRACK, f"E1 t={m['time']}: multipath set in state {m['state']}")
+    valid_mp = [m for m in multipath if m["flags"] & FLAG_VALID]
+    chk.check(len(valid_mp) >= 5, f"E1 channel {e1}: {len(valid_mp)} valid records in the "
+                                  f"multipath set, expected at least 5")
+
+    def e1_extra(m):
+        return envelope[(0, "double_delta" if m["tap_set"] & 1 else "standard")]
+
+    check_valid_truth(chk, f"E1 channel {e1}", recs, [p for p in prompts if p["chan"] == e1],
+                      sat, 0, code_extra=e1_extra)
+    for tap_set, label in ((0, "standard"), (1, "multipath")):
+        chosen = [m for m in recs if m["flags"] & FLAG_VALID and (m["tap_set"] & 1) == tap_set]
+        if chosen:
+            codes = [wrap(((m["period"] * top_gen.E1_SEC + m["sec"]) * top_gen.E1_LEN + m["chip"]
+                           + m["frac24"] / (1 << 24)) - sat.position(0, m["time"]) / TWO32,
+                          top_gen.E1_LEN * top_gen.E1_SEC) for m in chosen]
+            print(f"E1 {label} set: {len(chosen)} valid records, mean code error "
+                  f"{sum(codes) / len(codes):+.4f} chips (truth minus replica envelope "
+                  f"{envelope[(0, 'double_delta' if tap_set else 'standard')]:.4f})")
+
+    recs5 = [m for m in meas if m["kind"] == 1 and m["chan"] == e5]
+    chk.check(any(m["gen"] == 1 for m in recs5), f"E5a channel {e5}: no record after the handover")
+    valid5 = check_valid_truth(chk, f"E5a channel {e5}", recs5,
+                               [p for p in prompts if p["chan"] == e5], sat, 1,
+                               code_extra=lambda m: envelope[(1, "standard")])
+    chk.check(valid5 > 0, f"E5a channel {e5}: no valid record after the handover")
+    chk.check(all(not m["tap_set"] & 1 for m in recs5),
+              f"E5a channel {e5} in standard mode shows the multipath set")
+
+
+def acq_half_truth(sat, tick):
+    """Half-chip code phase of the acquisition's search grid, as acq_cold defines it."""
+    chips = ((sat.g1 + sat.r1 * tick) % (top_gen.E1_LEN * TWO32)) / TWO32
+    return (2 * chips - (tick % 96_000) * 8184 / 96_000) % 8184
+
+
+def code_commit(args, chk):
+    """The channel's reacquisition job, queued before the commit of a new code slot, searched
+    and loaded the old slot's satellite A: its result on A's code phase and Doppler, and the
+    records of the loaded run valid against A."""
+    kv = load_setup(os.path.join(args.dir, "setup.txt"))
+    _, sats, _, _ = top_gen.build(args.scenario, args.seed)
+    sat, other = sats
+    e1 = kv[("e1_chan", 0)]
+    path = os.path.join(args.dir, "acq_results.txt")
+    if not os.path.exists(path):
+        chk.check(False, "no acq_results.txt")
+        return
+    with open(path) as f:
+        results = [[int(w, 16) for w in line.split()] for line in f if line.strip()]
+    ids = [r[0] >> 24 for r in results]
+    print(f"code_commit: result ids {[hex(i) for i in ids]}")
+    chk.check(ids == [1, 2, 0x40 | e1], f"result ids {ids}, expected [1, 2, {0x40 | e1}]")
+    mine = [r for r in results if r[0] >> 24 == (0x40 | e1)]
+    if mine:
+        r = mine[0]
+        chk.check(r[0] & 3 == 3, f"reacquisition result {r[0]:08x}: not detected and verified")
+        chk.check((r[0] >> 8) & 0x3F == e1 and (r[0] >> 16) & 0xFF == 1,
+                  f"reacquisition result {r[0]:08x}: channel or generation")
+        tick = r[5]
+        half = r[1] & 0x3FFF
+        error = (half - acq_half_truth(sat, tick) + 4092) % 8184 - 4092
+        wrong = (half - acq_half_truth(other, tick) + 4092) % 8184 - 4092
+        rate_error = s32(r[2] - sat.f1)
+        print(f"code_commit: reacquisition result half chip {half}, {error:+.2f} from satellite A "
+              f"(slot {sat.slot}) and {wrong:+.2f} from B (slot {other.slot}), rate error "
+              f"{rate_error} ({rate_error * top_gen.FS / TWO32:+.1f} Hz)")
+        chk.check(abs(error) <= 2, f"reacquisition code phase {error:+.2f} half chips from A")
+        chk.check(abs(rate_error) <= 7_500, f"reacquisition Doppler {rate_error} units from A")
+    meas = [meas_fields(w) for w in read_records(os.path.join(args.dir, "meas.txt"))]
+    prompts = [prompt_fields(w) for w in read_records(os.path.join(args.dir, "prompt.txt"))]
+    recs = [m for m in meas if m["kind"] == 1 and m["chan"] == e1]
+    loaded = [m for m in recs if m["gen"] == 2]
+    chk.check(len(loaded) > 0, f"channel {e1}: no record of the run the load started")
+    valid = check_valid_truth(chk, f"channel {e1}", recs, [p for p in prompts if p["chan"] == e1],
+                              sat, 0)
+    later = [m for m in loaded if m["flags"] & FLAG_VALID]
+    chk.check(len(later) > 0, f"channel {e1}: no valid record after the load, {valid} in all")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("scenario")
@@ -674,6 +806,10 @@ def main():
         acq_cold_full(args, chk)
     elif args.scenario in ("acq_queue", "acq_refuse"):
         acq_queue(args, chk, args.scenario == "acq_queue")
+    elif args.scenario == "mp_flow":
+        mp_flow(args, chk)
+    elif args.scenario == "code_commit":
+        code_commit(args, chk)
     elif args.scenario.startswith("dme"):
         interference.check_dme(args.dir, load_setup(os.path.join(args.dir, "setup.txt")), chk,
                                args.seed)

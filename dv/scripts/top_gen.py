@@ -1,9 +1,13 @@
 #!/usr/bin/env python3
 """Sample streams and set-up files for the top-level tests."""
 import argparse
+import math
 import os
+import sys
 
 import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
 
 import interference
 import cw_tones
@@ -13,6 +17,56 @@ E1_LEN, E5_LEN = 4092, 10230
 E1_SEC, E5_SEC = 25, 100
 TWO32 = 1 << 32
 E1_NOMINAL = 1.023e6 / FS
+
+# Front-end band limit (two-sided) of each band. The signal is formed at four times the tick
+# rate, filtered and taken at every fourth sample, so its correlation with the replica is the
+# band-limited function of the specification. The noise stays white.
+BAND_LIMIT_HZ = (16.0e6, 20.0e6)
+OVERSAMPLE = 4
+FILTER_HALF = 384
+FILTER_BLOCK = 1 << 18
+
+
+_BAND_LOSS_DB = {}
+
+
+def band_loss_db(band):
+    """Signal power outside the band limit, from the ideal band-pass of the float model."""
+    if band not in _BAND_LOSS_DB:
+        import kg_multipath
+        _BAND_LOSS_DB[band] = kg_multipath.Correlation("e1" if band == 0 else "e5a").loss_db
+    return _BAND_LOSS_DB[band]
+
+
+def in_band_cn0(sat, band):
+    """C/N0 of a satellite's direct signal as the correlators see it, in dB-Hz."""
+    cn0 = 10 * math.log10(sat.amp ** 2 * FS / (2 * 2.0 ** 2))
+    return cn0 - band_loss_db(band) if sat.band_limit else cn0
+
+
+def band_filter(band):
+    """Linear-phase low-pass at 96 MHz, cut at half the band, unit gain at DC."""
+    cutoff = BAND_LIMIT_HZ[band] / 2.0 / (FS * OVERSAMPLE)
+    k = np.arange(-FILTER_HALF, FILTER_HALF + 1)
+    h = 2.0 * cutoff * np.sinc(2.0 * cutoff * k) * np.kaiser(2 * FILTER_HALF + 1, 8.0)
+    return h / h.sum()
+
+
+class Ray:
+    """One reflection: delay in E1 chips behind the direct signal, amplitude relative to it, and
+    phase (cycles) and fading rate (Hz) on E1. On E5a the same delay in time, and phase and
+    fading rate scaled by the carrier ratio 115/154."""
+
+    def __init__(self, delay_chips, amplitude, phase_cycles=0.0, fading_hz=0.0):
+        self.delay = delay_chips
+        self.amplitude = amplitude
+        self.phase = phase_cycles
+        self.fading = fading_hz
+
+    def factor(self, band, t):
+        scale = 1.0 if band == 0 else 115.0 / 154.0
+        cycles = scale * (self.phase + self.fading * t / FS)
+        return self.amplitude * np.exp(2j * np.pi * cycles)
 
 
 def lfsr_period(mask):
@@ -99,6 +153,9 @@ class Satellite:
         self.bits1 = rng.integers(0, 2, 4096).astype(np.uint8)
         self.bits5 = rng.integers(0, 2, 4096).astype(np.uint8)
         self.slip = None  # (band, tick, carrier step in cycles from that tick on)
+        self.rays = []
+        self.band_limit = True
+        self.fade = None  # (first tick, last tick) without signal on both bands
 
     def e5_codes(self, rng, masks, lfsr_set):
         self.lfsr_set = lfsr_set
@@ -124,19 +181,21 @@ class Satellite:
         phase = (theta + f * tick) % TWO32
         return period, sec, chip, frac, phase
 
-    def samples(self, band, first, count):
-        n = np.arange(first, first + count, dtype=np.int64)
+    def wave(self, band, t, delay_chips=0.0):
+        """Unfiltered signal at ticks t (float), the code delay_chips of this band late."""
         length, nsec = (E1_LEN, E1_SEC) if band == 0 else (E5_LEN, E5_SEC)
-        g = np.int64(self.g1) + np.int64(self.r1) * n
+        g = (float(self.g1) + float(self.r1) * t) / TWO32
         if band == 1:
-            g = g * 10
-        chips = g >> 32
-        frac = g & (TWO32 - 1)
+            g = 10.0 * g
+        g = g - delay_chips
+        whole = np.floor(g)
+        frac = g - whole
+        chips = whole.astype(np.int64)
         epoch = chips // length
         chip = chips % length
         sec = epoch % nsec
         if band == 0:
-            boc = np.where(frac < (1 << 31), 1.0, -1.0)
+            boc = np.where(frac < 0.5, 1.0, -1.0)
             pilot = (1 - 2.0 * self.e1c[chip]) * (1 - 2.0 * self.sec1[sec]) * boc
             data = (1 - 2.0 * self.e1b[chip]) * (1 - 2.0 * self.bits1[epoch % 4096]) * boc
             f, theta = self.f1, self.theta1
@@ -145,12 +204,37 @@ class Satellite:
             data = ((1 - 2.0 * self.code5d[chip]) * (1 - 2.0 * self.sec5d[epoch % 20])
                     * (1 - 2.0 * self.bits5[(epoch // 20) % 4096]))
             f, theta = self.f5, self.theta5
-        phase = ((np.int64(theta) + np.int64(f) * n) % TWO32) / TWO32
-        amp = np.full(count, self.amp)
+        phase = np.mod(float(theta) + float(f) * t, float(TWO32)) / TWO32
         if self.slip is not None and self.slip[0] == band:
-            phase = phase + np.where(n >= self.slip[1], self.slip[2], 0.0)
-        carrier = np.exp(2j * np.pi * phase)
-        return amp * carrier * (pilot + 1j * data)
+            phase = phase + np.where(t >= self.slip[1], self.slip[2], 0.0)
+        return np.exp(2j * np.pi * phase) * (pilot + 1j * data)
+
+    def with_rays(self, band, t):
+        x = self.wave(band, t)
+        for ray in self.rays:
+            delay = ray.delay * (1.0 if band == 0 else 10.0)
+            x = x + ray.factor(band, t) * self.wave(band, t, delay)
+        return x
+
+    def samples(self, band, first, count):
+        if not self.band_limit:
+            x = self.with_rays(band, np.arange(first, first + count, dtype=np.float64))
+        else:
+            h = band_filter(band)
+            x = np.empty(count, dtype=np.complex128)
+            for start in range(0, count, FILTER_BLOCK):
+                n = min(FILTER_BLOCK, count - start)
+                span = n * OVERSAMPLE + 2 * FILTER_HALF
+                t = first + start + (np.arange(span) - FILTER_HALF) / OVERSAMPLE
+                wide = self.with_rays(band, t)
+                size = 1 << int(np.ceil(np.log2(span + len(h))))
+                y = np.fft.ifft(np.fft.fft(wide, size) * np.fft.fft(h, size))
+                x[start:start + n] = y[2 * FILTER_HALF:2 * FILTER_HALF + n * OVERSAMPLE:OVERSAMPLE]
+        amp = np.full(count, self.amp)
+        if self.fade is not None:
+            n = np.arange(first, first + count)
+            amp = np.where((n >= self.fade[0]) & (n < self.fade[1]), 0.0, amp)
+        return amp * x
 
     def memory(self, setup, e5_slot=None):
         words_c = pack_words(self.e1c)
@@ -186,23 +270,40 @@ def write_band(path, sats, band, ticks, sigma, rng, chunk=1 << 20, low=-7, pulse
         f.close()
 
 
+# Tap offsets in sixty-fourths of a chip, negative toward early: the standard set (VE, E, L, VL)
+# and the multipath set (E, NE, NL, L) of each band
+STANDARD_TAPS = ((-32, -16, 16, 32), (-64, -32, 32, 64))
+MULTIPATH_TAPS = ((-6, -3, 3, 6), (-32, -16, 16, 32))
+DLL_STANDARD, DLL_NARROW, DLL_DOUBLE_DELTA = 0, 1, 2
+
+# Multipath flow: the ray (delay in E1 chips, amplitude, phase in cycles, fading in Hz), the
+# windows in track before the multipath set and the E1 double-delta gain word (4.12 chips per
+# unit of the ratio, the inverse of its slope at zero on the band-limited function)
+MP_RAY = (0.2, 0.5, 0.0, 0.0)
+MP_ENTRY_WINDOWS = 4
+MP_GAIN_E1_DD = 1097
+
+
+def pack_offsets(offsets):
+    word = 0
+    for k, o in enumerate(offsets):
+        word |= (o & 0xFF) << (8 * k)
+    return word
+
+
 def chan_cfg(setup, chan, band, slot, lfsr_set=0, seeds=(0, 0, 0, 0), partner=0,
-             offset=0, ti_target=0, sync_errors=3, coast=0):
+             offset=0, ti_target=0, sync_errors=3, coast=0, dll_mode=DLL_STANDARD,
+             mp_taps=None, mp_entry=4, dll_gain=0):
     word0 = band | (slot << 8) | (lfsr_set << 16) | (partner << 24)
     word1 = seeds[0] | (seeds[1] << 16)
     word2 = seeds[2] | (seeds[3] << 16)
-    if band == 0:
-        offs = (8, 4, -4, -8)
-        word4 = E1_SEC
-    else:
-        offs = (16, 8, -8, -16)
-        word4 = E5_SEC | (20 << 8)
-    word3 = 0
-    for k, o in enumerate(offs):
-        word3 |= (o & 0x3F) << (8 * k)
+    word4 = E1_SEC if band == 0 else E5_SEC | (20 << 8)
+    word3 = pack_offsets(STANDARD_TAPS[band])
     word4 |= (offset & 0xFFFF) << 16
     word5 = ti_target | (coast << 8) | (sync_errors << 24)
-    for w, value in enumerate((word0, word1, word2, word3, word4, word5)):
+    word6 = pack_offsets(MULTIPATH_TAPS[band] if mp_taps is None else mp_taps)
+    word7 = dll_mode | (mp_entry << 8) | ((dll_gain & 0xFFFF) << 16)
+    for w, value in enumerate((word0, word1, word2, word3, word4, word5, word6, word7)):
         setup.add("cfg", chan * 8 + w, value)
 
 
@@ -465,6 +566,49 @@ def build(scenario, seed, ms=0.0):
             start_state(setup, chan, sat, 0, 48_000, period_base=0, cycles=0)
         chan_cfg(setup, 7, 1, 10, lfsr_set=2, seeds=sat.seeds, partner=7)
         default_ms = 140.0
+    elif scenario == "mp_flow":
+        # One E1 satellite at 45 dB-Hz with a ray at half amplitude 0.2 chip late, in phase.
+        # E1 channel 2 starts on the truth in double-delta mode and enters the multipath set in
+        # track. E5a channel 6 is handed over from it in the standard mode.
+        masks = maximal_masks(rng, 2)
+        sat = Satellite(rng, slot=9, doppler_hz=-2210.0,
+                        start_chip_e1=float(rng.uniform(0, 102300)), cn0_db=45.0)
+        sat.e5_codes(rng, tuple(masks), lfsr_set=2)
+        sat.rays.append(Ray(MP_RAY[0], MP_RAY[1], MP_RAY[2], MP_RAY[3]))
+        sats.append(sat)
+        sat.memory(setup)
+        sat.memory(setup, e5_slot=10)
+        setup.add("mem", 0x2100 + 2, masks[0] | (masks[1] << 16))
+        chan_cfg(setup, 2, 0, 9, ti_target=3, coast=5, dll_mode=DLL_DOUBLE_DELTA,
+                 mp_entry=MP_ENTRY_WINDOWS, dll_gain=MP_GAIN_E1_DD)
+        chan_cfg(setup, 6, 1, 10, lfsr_set=2, seeds=sat.seeds, partner=2, ti_target=3,
+                 sync_errors=10, coast=5)
+        start_state(setup, 2, sat, 0, 48_000, period_base=0, cycles=0)
+        setup.add("e1_chan", 0, 2)
+        setup.add("e5_chan", 0, 6)
+        default_ms = 650.0
+    elif scenario == "code_commit":
+        # Satellite A on code slot 9 fades out from 160 to 260 ms, long enough for E1 channel 2
+        # to coast and drop to reacquisition. Satellite B on code slot 7 sits elsewhere in code
+        # and Doppler, so a search with slot 7 at A's phase finds nothing.
+        masks = maximal_masks(rng, 2)
+        sat = Satellite(rng, slot=9, doppler_hz=-1210.0,
+                        start_chip_e1=float(rng.uniform(0, 102300)), cn0_db=45.0)
+        sat.e5_codes(rng, tuple(masks), lfsr_set=2)
+        other = Satellite(rng, slot=7, doppler_hz=1530.0,
+                          start_chip_e1=float(rng.uniform(0, 102300)), cn0_db=45.0)
+        other.e5_codes(rng, tuple(masks), lfsr_set=2)
+        sats += [sat, other]
+        sat.memory(setup)
+        other.memory(setup)
+        sat.fade = (160 * 24_000, 260 * 24_000)
+        chan_cfg(setup, 2, 0, 9, ti_target=1, coast=2)
+        start_state(setup, 2, sat, 0, 48_000, period_base=0, cycles=0)
+        setup.add("e1_chan", 0, 2)
+        setup.add("new_slot", 0, 7)
+        setup.add("fade", 0, sat.fade[0])
+        setup.add("fade", 1, sat.fade[1])
+        default_ms = 560.0
     else:
         raise SystemExit(f"unknown scenario {scenario}")
 

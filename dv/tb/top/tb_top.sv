@@ -104,6 +104,7 @@ module tb_top
   `include "top_tests_notch.svh"
   `include "top_tests_events.svh"
   `include "top_tests_snoop.svh"
+  `include "top_tests_mp.svh"
 
   // One initial block per scenario, so that each is compiled as a coroutine
   // of its own. A single block dispatching by name inlines every test into
@@ -209,6 +210,18 @@ module tb_top
   initial
     if (selected("top_ho_snoop") || selected("top_ho_snoop_wait")) begin
       test_ho_snoop(test_name == "top_ho_snoop_wait");
+      finish_test(test_name);
+    end
+
+  initial
+    if (selected("top_mp_flow")) begin
+      test_mp_flow();
+      finish_test(test_name);
+    end
+
+  initial
+    if (selected("top_code_commit")) begin
+      test_code_commit();
       finish_test(test_name);
     end
 
