@@ -277,11 +277,12 @@ MULTIPATH_TAPS = ((-6, -3, 3, 6), (-32, -16, 16, 32))
 DLL_STANDARD, DLL_NARROW, DLL_DOUBLE_DELTA = 0, 1, 2
 
 # Multipath flow: the ray (delay in E1 chips, amplitude, phase in cycles, fading in Hz), the
-# windows in track before the multipath set and the E1 double-delta gain word (4.12 chips per
-# unit of the ratio, the inverse of its slope at zero on the band-limited function)
+# windows in track before the multipath set and the E1 double-delta gain word. The word scales
+# the ratio to the standard discriminator's 2 units per chip on E1, which kg_loop's table
+# assumes: 4096 * 2 over the ratio's slope at zero on the band-limited function.
 MP_RAY = (0.2, 0.5, 0.0, 0.0)
 MP_ENTRY_WINDOWS = 4
-MP_GAIN_E1_DD = 1097
+MP_GAIN_E1_DD = 2194
 
 
 def pack_offsets(offsets):
@@ -293,7 +294,7 @@ def pack_offsets(offsets):
 
 def chan_cfg(setup, chan, band, slot, lfsr_set=0, seeds=(0, 0, 0, 0), partner=0,
              offset=0, ti_target=0, sync_errors=3, coast=0, dll_mode=DLL_STANDARD,
-             mp_taps=None, mp_entry=4, dll_gain=0):
+             mp_taps=None, mp_entry=0, dll_gain=0):
     word0 = band | (slot << 8) | (lfsr_set << 16) | (partner << 24)
     word1 = seeds[0] | (seeds[1] << 16)
     word2 = seeds[2] | (seeds[3] << 16)
