@@ -129,9 +129,9 @@
 #define KG_RING_STATUS_BUSY       (1u << 4)
 
 /* Channel configuration: shadow at 0x1000, active copy and state at 0x2000 */
-#define KG_CHAN_SHADOW(c, w)      (0x1000u + 0x40u * (c) + 4u * (w)) /* w = 0..5 */
+#define KG_CHAN_SHADOW(c, w)      (0x1000u + 0x40u * (c) + 4u * (w)) /* w = 0..7 */
 #define KG_CHAN_COMMIT(c)         (0x1000u + 0x40u * (c) + 0x3Cu)
-#define KG_CHAN_ACTIVE(c, w)      (0x2000u + 0x40u * (c) + 4u * (w)) /* w = 0..5 */
+#define KG_CHAN_ACTIVE(c, w)      (0x2000u + 0x40u * (c) + 4u * (w)) /* w = 0..7 */
 #define KG_CHAN_STATE(c)          (0x2000u + 0x40u * (c) + 0x20u)
 #define KG_CHAN_CN0_SLIPS(c)      (0x2000u + 0x40u * (c) + 0x24u)
 
@@ -156,10 +156,10 @@
 #define KG_CFG0_PARTNER(x)        (((uint32_t)(x) & 0x3Fu) << 24)
 /* Words 1 and 2: seeds A in bits 13:0, B in bits 29:16 */
 #define KG_CFG_SEEDS(a, b)        (((uint32_t)(a) & 0x3FFFu) | (((uint32_t)(b) & 0x3FFFu) << 16))
-/* Word 3: tap offsets VE, E, L, VL, signed sixteenths of a chip */
+/* Word 3: standard tap set VE, E, L, VL, signed sixty-fourths of a chip, negative toward early */
 #define KG_CFG3_OFFSETS(ve, e, l, vl)                                                        \
-  (((uint32_t)(ve) & 0x3Fu) | (((uint32_t)(e) & 0x3Fu) << 8) | (((uint32_t)(l) & 0x3Fu) << 16) | \
-   (((uint32_t)(vl) & 0x3Fu) << 24))
+  (((uint32_t)(ve) & 0xFFu) | (((uint32_t)(e) & 0xFFu) << 8) | (((uint32_t)(l) & 0xFFu) << 16) | \
+   (((uint32_t)(vl) & 0xFFu) << 24))
 /* Word 4 */
 #define KG_CFG4_SEC_LEN_PILOT(x)  ((uint32_t)(x) & 0x7Fu)
 #define KG_CFG4_SEC_LEN_DATA(x)   (((uint32_t)(x) & 0x7Fu) << 8)
@@ -170,6 +170,17 @@
 #define KG_CFG5_PLL_THIRD_ORDER   (1u << 16)
 #define KG_CFG5_DLL_SECOND_ORDER  (1u << 17)
 #define KG_CFG5_SYNC_MAX_ERRORS(x) (((uint32_t)(x) & 0x1Fu) << 24)
+/* Word 6: multipath tap set E, NE, NL, L, signed sixty-fourths of a chip */
+#define KG_CFG6_OFFSETS(e, ne, nl, l)                                                        \
+  (((uint32_t)(e) & 0xFFu) | (((uint32_t)(ne) & 0xFFu) << 8) | (((uint32_t)(nl) & 0xFFu) << 16) | \
+   (((uint32_t)(l) & 0xFFu) << 24))
+/* Word 7 */
+#define KG_CFG7_DLL_MODE(x)       ((uint32_t)(x) & 0x3u)
+#define KG_CFG7_MP_ENTRY_WINDOWS(x) (((uint32_t)(x) & 0xFFu) << 8)
+#define KG_CFG7_DLL_GAIN(x)       (((uint32_t)(x) & 0xFFFFu) << 16) /* 4.12 chips */
+#define KG_DLL_STANDARD           0u
+#define KG_DLL_NARROW             1u
+#define KG_DLL_DOUBLE_DELTA       2u
 
 /* Commands, handover and acquisition */
 #define KG_CMD_CARR_CYCLES        0x3000u
@@ -315,7 +326,10 @@ typedef struct {
   uint16_t slip_count;
   uint16_t cn0;
   uint64_t pps_stamp;
-  uint64_t reserved;
+  uint32_t reserved0;
+  uint16_t reserved1;
+  uint8_t reserved2;
+  uint8_t tap_set;
 } kg_meas_rec_t;
 
 #define KG_REC_KIND_HEADER        0u
@@ -330,6 +344,7 @@ typedef struct {
 #define KG_MEAS_FLAG_E5A          (1u << 5)
 #define KG_MEAS_FLAG_SLIP_SUSPECT (1u << 6)
 #define KG_MEAS_FLAG_UNRESOLVED   (1u << 7)
+#define KG_MEAS_TAP_SET_MULTIPATH (1u << 0)
 #define KG_HDR_FLAG_PPS_PHASE(f)  ((f) & 0x3u)
 #define KG_HDR_FLAG_PPS_SEEN      (1u << 2)
 

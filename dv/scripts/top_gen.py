@@ -191,18 +191,26 @@ def chan_cfg(setup, chan, band, slot, lfsr_set=0, seeds=(0, 0, 0, 0), partner=0,
     word0 = band | (slot << 8) | (lfsr_set << 16) | (partner << 24)
     word1 = seeds[0] | (seeds[1] << 16)
     word2 = seeds[2] | (seeds[3] << 16)
+    # Tap offsets in sixty-fourths of a chip, negative toward early: VE, E,
+    # L, VL, then the multipath set's E, NE, NL, L (narrow at 3/32 chip on E1)
     if band == 0:
-        offs = (8, 4, -4, -8)
+        offs = (-32, -16, 16, 32)
+        mp_offs = (-6, -3, 3, 6)
         word4 = E1_SEC
     else:
-        offs = (16, 8, -8, -16)
+        offs = (-64, -32, 32, 64)
+        mp_offs = (-32, -16, 16, 32)
         word4 = E5_SEC | (20 << 8)
     word3 = 0
+    word6 = 0
     for k, o in enumerate(offs):
-        word3 |= (o & 0x3F) << (8 * k)
+        word3 |= (o & 0xFF) << (8 * k)
+    for k, o in enumerate(mp_offs):
+        word6 |= (o & 0xFF) << (8 * k)
     word4 |= (offset & 0xFFFF) << 16
     word5 = ti_target | (coast << 8) | (sync_errors << 24)
-    for w, value in enumerate((word0, word1, word2, word3, word4, word5)):
+    word7 = 0
+    for w, value in enumerate((word0, word1, word2, word3, word4, word5, word6, word7)):
         setup.add("cfg", chan * 8 + w, value)
 
 

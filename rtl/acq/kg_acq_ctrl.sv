@@ -619,6 +619,7 @@ module kg_acq_ctrl
     cmd.src = SrcLoad;
     cmd.chan = job_reg.chan;
     cmd.gen = job_reg.gen;
+    cmd.code = job_reg.code;
     cmd.apply_tick = apply_tick;
     cmd.carr_rate = found_rate;
     cmd.code_rate = code_rate;

@@ -24,11 +24,14 @@ module kg_host
     input logic [TimeW-1:0] time_now,
 
     // Configuration and parameter words
-    output kg_chan_cfg_t chan_cfg    [       NumChan],
-    output kg_coh_cfg_t coh_cfg[NumChan],
-    output kg_loop_cfg_t loop_cfg[NumChan],
-    output kg_lock_cfg_t lock_cfg[NumChan],
+    output kg_chan_cfg_t     chan_cfg    [NumChan],
+    output kg_corr_cfg_t     corr_cfg    [NumChan],
+    output kg_coh_cfg_t      coh_cfg     [NumChan],
+    output kg_disc_cfg_t     disc_cfg    [NumChan],
+    output kg_loop_cfg_t     loop_cfg    [NumChan],
+    output kg_lock_cfg_t     lock_cfg    [NumChan],
     output kg_handover_cfg_t handover_cfg[NumChan],
+    output logic             taps_commit [NumChan],
     output kg_word_t     fe_param_e1 [  FeParamWords],
     output kg_word_t     fe_param_e5a[  FeParamWords],
     output kg_word_t     trk_param   [ TrkParamWords],
@@ -314,6 +317,7 @@ module kg_host
       .rsp_data   (chan_rsp_data),
       .rsp_err    (chan_rsp_err),
       .chan_cfg   (chan_cfg),
+      .taps_commit(taps_commit),
       .chan_active(chan_active),
       .chan_gen   (chan_gen),
       .lock_flags (lock_flags),
@@ -324,6 +328,7 @@ module kg_host
   logic cmd_rsp_valid;
   logic [AxilDataW-1:0] cmd_rsp_data;
   logic cmd_rsp_err;
+  kg_code_cfg_t chan_code[NumChan];
 
   kg_host_cmd #(
       .NumChan(NumChan)
@@ -340,6 +345,7 @@ module kg_host
       .rsp_err         (cmd_rsp_err),
       .time_now        (time_now[TickW-1:0]),
       .chan_gen        (chan_gen),
+      .chan_code       (chan_code),
       .host_cmd        (host_cmd),
       .host_cmd_valid  (host_cmd_valid),
       .host_cmd_ready  (host_cmd_ready),
@@ -631,7 +637,10 @@ module kg_host
   // Per-unit views of the active configuration
   always_comb begin
     for (int c = 0; c < NumChan; c++) begin
+      chan_code[c] = kg_code_of(chan_cfg[c]);
+      corr_cfg[c] = kg_corr_cfg_of(chan_cfg[c]);
       coh_cfg[c] = kg_coh_cfg_of(chan_cfg[c]);
+      disc_cfg[c] = kg_disc_cfg_of(chan_cfg[c]);
       loop_cfg[c] = kg_loop_cfg_of(chan_cfg[c]);
       lock_cfg[c] = kg_lock_cfg_of(chan_cfg[c]);
       handover_cfg[c] = kg_handover_cfg_of(chan_cfg[c]);

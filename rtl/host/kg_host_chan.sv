@@ -1,13 +1,15 @@
-// Channel configuration registers. Host writes land in a shadow RAM of six
+// Channel configuration registers. Host writes land in a shadow RAM of eight
 // words per channel, and a write to the channel's commit register copies the
-// six words into the active configuration: at once for an inactive channel,
+// eight words into the active configuration: at once for an inactive channel,
 // at the channel's next window verdict for an active one. The active copy and
-// the channel's live flags can be read back in a second window.
+// the channel's live flags can be read back in a second window. A commit that
+// changes a running channel's tap offsets or DLL mode pulses taps_commit in
+// the cycle the new configuration appears.
 module kg_host_chan
   import kg_pkg::*;
 #(
     parameter  int unsigned NumChan  = 64,
-    localparam int unsigned CfgWords = 6
+    localparam int unsigned CfgWords = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -23,6 +25,7 @@ module kg_host_chan
     output logic                   rsp_err,
 
     output kg_chan_cfg_t                 chan_cfg     [NumChan],
+    output logic                         taps_commit  [NumChan],
     input  logic           [NumChan-1:0] chan_active,
     input  logic           [   GenW-1:0] chan_gen     [NumChan],
     input  kg_lock_flags_t               lock_flags   [NumChan],
@@ -34,10 +37,16 @@ module kg_host_chan
   localparam int unsigned RamDepth = NumChan * 8;
   localparam int unsigned RamAddrW = $clog2(RamDepth);
   localparam logic [3:0] CommitWord = 4'hF;
+  localparam int unsigned WordW = 3;
+  localparam int unsigned IndexW = 4;
+
+  // Shadow words to the read data register, then to the commit capture
+  localparam int unsigned ReadLatency = 2;
 
   typedef enum logic [2:0] {
     StIdle,
     StRead,
+    StWait,
     StMerge,
     StCommit,
     StApply,
@@ -53,10 +62,10 @@ module kg_host_chan
     words_to_cfg.seed_pilot_b = word[1][29:16];
     words_to_cfg.seed_data_a = word[2][13:0];
     words_to_cfg.seed_data_b = word[2][29:16];
-    words_to_cfg.off_ve = TapOffsetW'($signed(word[3][5:0]));
-    words_to_cfg.off_e = TapOffsetW'($signed(word[3][13:8]));
-    words_to_cfg.off_l = TapOffsetW'($signed(word[3][21:16]));
-    words_to_cfg.off_vl = TapOffsetW'($signed(word[3][29:24]));
+    words_to_cfg.off_ve = word[3][7:0];
+    words_to_cfg.off_e = word[3][15:8];
+    words_to_cfg.off_l = word[3][23:16];
+    words_to_cfg.off_vl = word[3][31:24];
     words_to_cfg.sec_len_pilot = word[4][6:0];
     words_to_cfg.sec_len_data = word[4][14:8];
     words_to_cfg.band_offset = word[4][31:16];
@@ -65,9 +74,23 @@ module kg_host_chan
     words_to_cfg.pll_third_order = word[5][16];
     words_to_cfg.dll_second_order = word[5][17];
     words_to_cfg.sync_max_errors = word[5][28:24];
+    words_to_cfg.mp_off_e = word[6][7:0];
+    words_to_cfg.mp_off_ne = word[6][15:8];
+    words_to_cfg.mp_off_nl = word[6][23:16];
+    words_to_cfg.mp_off_l = word[6][31:24];
+    // The reserved mode 3 runs as standard
+    words_to_cfg.dll_mode = (word[7][1:0] == 2'd3) ? DllStandard : kg_dll_mode_e'(word[7][1:0]);
+    words_to_cfg.mp_entry_windows = word[7][15:8];
+    words_to_cfg.dll_gain = word[7][31:16];
   endfunction
 
-  function automatic logic [31:0] cfg_word(input kg_chan_cfg_t cfg, input logic [2:0] index);
+  // What a running slot and its discriminator see of a commit
+  function automatic logic taps_differ(input kg_chan_cfg_t old_cfg, input kg_chan_cfg_t new_cfg);
+    taps_differ = (kg_corr_cfg_of(old_cfg) != kg_corr_cfg_of(new_cfg))
+        || (old_cfg.dll_mode != new_cfg.dll_mode);
+  endfunction
+
+  function automatic logic [31:0] cfg_word(input kg_chan_cfg_t cfg, input logic [WordW-1:0] index);
     cfg_word = '0;
     unique case (index)
       3'd0: begin
@@ -78,7 +101,7 @@ module kg_host_chan
       end
       3'd1: cfg_word = {2'b00, cfg.seed_pilot_b, 2'b00, cfg.seed_pilot_a};
       3'd2: cfg_word = {2'b00, cfg.seed_data_b, 2'b00, cfg.seed_data_a};
-      3'd3: cfg_word = {2'b00, cfg.off_vl[5:0], 2'b00, cfg.off_l[5:0], 2'b00, cfg.off_e[5:0], 2'b00, cfg.off_ve[5:0]};
+      3'd3: cfg_word = {cfg.off_vl, cfg.off_l, cfg.off_e, cfg.off_ve};
       3'd4: cfg_word = {cfg.band_offset, 1'b0, cfg.sec_len_data, 1'b0, cfg.sec_len_pilot};
       3'd5: begin
         cfg_word[2:0] = cfg.ti_target;
@@ -87,6 +110,8 @@ module kg_host_chan
         cfg_word[17] = cfg.dll_second_order;
         cfg_word[28:24] = cfg.sync_max_errors;
       end
+      3'd6: cfg_word = {cfg.mp_off_l, cfg.mp_off_nl, cfg.mp_off_ne, cfg.mp_off_e};
+      3'd7: cfg_word = {cfg.dll_gain, cfg.mp_entry_windows, 6'd0, cfg.dll_mode};
       default: ;
     endcase
   endfunction
@@ -120,8 +145,9 @@ module kg_host_chan
   logic [CfgWords-1:0] written[NumChan];
 
   kg_ram_sp #(
-      .Depth(RamDepth),
-      .Width(32)
+      .Depth (RamDepth),
+      .Width (32),
+      .OutReg(1'b1)
   ) u_shadow (
       .clk  (clk),
       .en   (ram_en),
@@ -133,11 +159,12 @@ module kg_host_chan
 
   state_e state;
   logic [ChanAddrW-1:0] op_chan;
-  logic [2:0] op_word;
+  logic [WordW-1:0] op_word;
   logic op_write;
   logic [31:0] op_wdata;
   logic [3:0] op_wstrb;
-  logic [2:0] commit_index;
+  logic [IndexW-1:0] commit_index;
+  logic [WordW-1:0] capture_index;
   logic [31:0] commit_word[CfgWords];
   logic read_was_written;
 
@@ -153,6 +180,15 @@ module kg_host_chan
 
   assign staged_apply = staged_q && (boundary_q || !chan_active[staged_chan_q])
       && (state != StCommit) && (state != StApply);
+  assign capture_index = WordW'(commit_index - IndexW'(ReadLatency));
+
+  kg_chan_cfg_t commit_cfg;
+  kg_chan_cfg_t staged_old_cfg;
+  logic staged_taps_change;
+
+  assign commit_cfg = words_to_cfg(commit_word);
+  assign staged_old_cfg = chan_cfg[staged_chan_q];
+  assign staged_taps_change = chan_active[staged_chan_q] && taps_differ(staged_old_cfg, commit_cfg);
 
   always_comb begin
     ram_en = 1'b0;
@@ -167,8 +203,8 @@ module kg_host_chan
         ram_wdata = merge(read_was_written ? ram_rdata : '0, op_wdata, op_wstrb);
       end
       StCommit: begin
-        ram_en   = (commit_index < 3'(CfgWords));
-        ram_addr = RamAddrW'({op_chan, commit_index});
+        ram_en   = (commit_index < IndexW'(CfgWords));
+        ram_addr = RamAddrW'({op_chan, commit_index[WordW-1:0]});
       end
       default: ;
     endcase
@@ -192,8 +228,9 @@ module kg_host_chan
         commit_word[w] <= '0;
       end
       for (int c = 0; c < NumChan; c++) begin
-        written[c]  <= '0;
+        written[c] <= '0;
         chan_cfg[c] <= '0;
+        taps_commit[c] <= 1'b0;
       end
       staged_q <= 1'b0;
       staged_chan_q <= '0;
@@ -202,11 +239,15 @@ module kg_host_chan
       rsp_valid <= 1'b0;
       rsp_data  <= '0;
       rsp_err   <= 1'b0;
+      for (int c = 0; c < NumChan; c++) begin
+        taps_commit[c] <= 1'b0;
+      end
 
       // Staged commit, applied after the channel's next window verdict
       if (staged_q && verdict_valid && verdict.chan == ChanW'(staged_chan_q)) boundary_q <= 1'b1;
       if (staged_apply) begin
-        chan_cfg[staged_chan_q] <= words_to_cfg(commit_word);
+        chan_cfg[staged_chan_q] <= commit_cfg;
+        taps_commit[staged_chan_q] <= staged_taps_change;
         staged_q <= 1'b0;
         boundary_q <= 1'b0;
       end
@@ -215,11 +256,11 @@ module kg_host_chan
         StIdle: begin
           if (sel) begin
             op_chan <= chan;
-            op_word <= word_field[2:0];
+            op_word <= word_field[WordW-1:0];
             op_write <= write;
             op_wdata <= wdata;
             op_wstrb <= wstrb;
-            read_was_written <= written[chan][word_field[2:0]];
+            read_was_written <= written[chan][word_field[WordW-1:0]];
             if (!chan_present) begin
               rsp_valid <= 1'b1;
               rsp_err   <= 1'b1;
@@ -229,7 +270,7 @@ module kg_host_chan
               if (write) begin
                 rsp_err <= 1'b1;
               end else if (word_field < 4'(CfgWords)) begin
-                rsp_data <= cfg_word(chan_cfg[chan], word_field[2:0]);
+                rsp_data <= cfg_word(chan_cfg[chan], word_field[WordW-1:0]);
               end else if (word_field == 4'd8) begin
                 rsp_data <= {
                   8'd0,
@@ -266,7 +307,8 @@ module kg_host_chan
             end
           end
         end
-        StRead: begin
+        StRead: state <= StWait;
+        StWait: begin
           if (op_write) begin
             state <= StMerge;
           end else begin
@@ -279,12 +321,13 @@ module kg_host_chan
           state <= StIdle;
         end
         StCommit: begin
-          // One word read per cycle, each landing a cycle later
-          commit_index <= commit_index + 3'd1;
-          if (commit_index != '0) begin
-            commit_word[commit_index-3'd1] <= written[op_chan][commit_index-3'd1] ? ram_rdata : '0;
+          // One word read per cycle, each landing two cycles later behind the
+          // RAM's output register
+          commit_index <= commit_index + IndexW'(1);
+          if (commit_index >= IndexW'(ReadLatency)) begin
+            commit_word[capture_index] <= written[op_chan][capture_index] ? ram_rdata : '0;
           end
-          if (commit_index == 3'(CfgWords)) begin
+          if (commit_index == IndexW'(CfgWords + ReadLatency - 1)) begin
             state <= StApply;
           end
         end
@@ -302,7 +345,7 @@ module kg_host_chan
             staged_q <= 1'b1;
             staged_chan_q <= op_chan;
           end else if (op_write) begin
-            chan_cfg[op_chan] <= words_to_cfg(commit_word);
+            chan_cfg[op_chan] <= commit_cfg;
           end else begin
             rsp_data <= read_was_written ? ram_rdata : '0;
           end
@@ -314,6 +357,12 @@ module kg_host_chan
   end
 
   // Assertions
+  logic [NumChan-1:0] taps_commit_bits;
+
+  always_comb begin
+    for (int c = 0; c < NumChan; c++) taps_commit_bits[c] = taps_commit[c];
+  end
+
   a_sel_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) sel |-> state == StIdle);
   a_staged_one_channel :
@@ -321,6 +370,8 @@ module kg_host_chan
     state == StApply && op_write && staged_q |-> staged_chan_q == op_chan);
   a_commit_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-    state == StCommit |-> commit_index <= 3'(CfgWords));
+    state == StCommit |-> commit_index <= IndexW'(CfgWords + ReadLatency - 1));
+  a_taps_commit_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(taps_commit_bits));
 
 endmodule

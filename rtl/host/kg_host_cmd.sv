@@ -3,6 +3,8 @@
 // taken. A job submit is offered to kg_acq for one cycle from a register and
 // never waits: it is refused with a status bit when the acquisition queue is
 // not ready. Results queue in a small FIFO whose head is visible in registers.
+// A start, a handover request and a job carry the code fields of the named
+// channel's active configuration as they stand when the request is formed.
 module kg_host_cmd
   import kg_pkg::*;
 #(
@@ -23,6 +25,7 @@ module kg_host_cmd
 
     input logic [TickW-1:0] time_now,
     input logic [ GenW-1:0] chan_gen[NumChan],
+    input kg_code_cfg_t chan_code[NumChan],
 
     output kg_nco_cmd_t host_cmd,
     output logic        host_cmd_valid,
@@ -99,6 +102,7 @@ module kg_host_cmd
       acq_job_valid <= submit;
       if (submit) begin
         acq_job <= '0;
+        acq_job.code <= chan_code[job_word[0][10+:ChanAddrW]];
         acq_job.id <= job_word[0][7:0];
         acq_job.mode <= kg_acq_mode_e'(job_word[0][8]);
         acq_job.load <= job_word[0][9];
@@ -199,6 +203,7 @@ module kg_host_cmd
         host_cmd.src <= SrcHost;
         host_cmd.chan <= wdata[5:0];
         host_cmd.gen <= chan_gen[wdata[ChanAddrW-1:0]];
+        host_cmd.code <= chan_code[wdata[ChanAddrW-1:0]];
         host_cmd.apply_tick <= wdata[9] ? apply_tick : time_now + TickW'(ApplyDelay);
         host_cmd.carr_rate <= carr_rate;
         host_cmd.code_rate <= code_rate;
@@ -224,7 +229,12 @@ module kg_host_cmd
 
       // Handover
       if (ho_write) begin
-        ho_req <= '{target: wdata[5:0], source: wdata[13:8], from_host: 1'b1, code: '0};
+        ho_req <= '{
+            target: wdata[5:0],
+            source: wdata[13:8],
+            from_host: 1'b1,
+            code: chan_code[wdata[ChanAddrW-1:0]]
+        };
         ho_req_valid <= 1'b1;
         ho_wait <= 1'b1;
         ho_status[31] <= 1'b0;

@@ -65,7 +65,7 @@ module kg_host_regs
 );
 
   localparam logic [31:0] IdValue = 32'h4B47_4E53;
-  localparam logic [31:0] VersionValue = {8'd1, 8'd0, 8'(NumEngines), 8'(NumChan)};
+  localparam logic [31:0] VersionValue = {8'd1, 8'd1, 8'(NumEngines), 8'(NumChan)};
 
   // Status bit positions above the event bits
   localparam int unsigned StMeasRing = 25;

@@ -60,10 +60,13 @@ module kg_top
   // ---------------------------------------------------------------------------
 
   kg_chan_cfg_t chan_cfg[NumChan];
+  kg_corr_cfg_t corr_cfg[NumChan];
   kg_coh_cfg_t coh_cfg[NumChan];
+  kg_disc_cfg_t disc_cfg[NumChan];
   kg_loop_cfg_t loop_cfg[NumChan];
   kg_lock_cfg_t lock_cfg[NumChan];
   kg_handover_cfg_t handover_cfg[NumChan];
+  logic taps_commit[NumChan];
   kg_word_t fe_param_e1[FeParamWords];
   kg_word_t fe_param_e5a[FeParamWords];
   kg_word_t trk_param[TrkParamWords];
@@ -286,6 +289,38 @@ module kg_top
   logic [GenW-1:0] chan_gen[NumChan];
   kg_corr_events_t corr_events;
 
+  // The engines still read the whole configuration with offsets in signed
+  // sixteenths of a chip, positive toward early. We convert the standard set
+  // from the registers' sixty-fourths, negative toward early, until kg_corr
+  // takes corr_cfg.
+  kg_chan_cfg_t corr_chan_cfg[NumChan];
+
+  function automatic logic signed [TapOffsetW-1:0] sixteenths_early(
+      input logic signed [TapOffsetW-1:0] offset);
+    sixteenths_early = -(offset >>> 2);
+  endfunction
+
+  always_comb begin
+    for (int c = 0; c < NumChan; c++) begin
+      corr_chan_cfg[c] = chan_cfg[c];
+      corr_chan_cfg[c].off_ve = sixteenths_early(corr_cfg[c].taps_std.ve);
+      corr_chan_cfg[c].off_e = sixteenths_early(corr_cfg[c].taps_std.e);
+      corr_chan_cfg[c].off_l = sixteenths_early(corr_cfg[c].taps_std.l);
+      corr_chan_cfg[c].off_vl = sixteenths_early(corr_cfg[c].taps_std.vl);
+    end
+  end
+
+  // Views whose units do not take them yet
+  logic unused_views;
+
+  always_comb begin
+    unused_views = 1'b0;
+    for (int c = 0; c < NumChan; c++) begin
+      unused_views ^= ^{corr_cfg[c].taps_mp, corr_cfg[c].taps_std.ne, corr_cfg[c].taps_std.nl,
+                        disc_cfg[c], taps_commit[c]};
+    end
+  end
+
   kg_corr #(
       .Cfg(Cfg)
   ) u_corr (
@@ -294,7 +329,7 @@ module kg_top
       .tick_phase        (tick_phase),
       .sample            (tick_sample),
       .sample_valid      (tick_sample_valid),
-      .chan_cfg          (chan_cfg),
+      .chan_cfg          (corr_chan_cfg),
       .lfsr_taps_a       (lfsr_taps_a),
       .lfsr_taps_b       (lfsr_taps_b),
       .code_rd_valid     (corr_code_rd_valid),
@@ -611,10 +646,13 @@ module kg_top
       .irq                (irq),
       .time_now           (time_now),
       .chan_cfg           (chan_cfg),
+      .corr_cfg           (corr_cfg),
       .coh_cfg            (coh_cfg),
+      .disc_cfg           (disc_cfg),
       .loop_cfg           (loop_cfg),
       .lock_cfg           (lock_cfg),
       .handover_cfg       (handover_cfg),
+      .taps_commit        (taps_commit),
       .fe_param_e1        (fe_param_e1),
       .fe_param_e5a       (fe_param_e5a),
       .trk_param          (trk_param),

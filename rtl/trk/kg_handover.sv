@@ -109,6 +109,7 @@ module kg_handover
   struct packed {
     logic [ChanW-1:0] target;
     logic [ChanW-1:0] source;
+    kg_code_cfg_t code;
   } req_q;
 
   assign take_host = (stage_q == StIdle) && live_q && host_req_valid && (host_first_q || !lock_req_valid);
@@ -124,10 +125,12 @@ module kg_handover
       if (take_host) begin
         req_q.target <= host_req.target;
         req_q.source <= host_req.source;
+        req_q.code <= host_req.code;
         host_first_q <= 1'b0;
       end else if (take_lock) begin
         req_q.target <= lock_req.target;
         req_q.source <= lock_req.source;
+        req_q.code <= lock_req.code;
         host_first_q <= 1'b1;
       end
     end
@@ -461,6 +464,7 @@ module kg_handover
         cmd_q.src <= SrcLoad;
         cmd_q.chan <= req_q.target;
         cmd_q.gen <= target_gen_q;
+        cmd_q.code <= req_q.code;
         cmd_q.apply_tick <= source_q.tick + TickW'(ApplyDelay);
         cmd_q.carr_rate <= carr_rate_q;
         cmd_q.code_rate <= code_rate_q;

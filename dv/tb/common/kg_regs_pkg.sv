@@ -224,7 +224,7 @@ package kg_regs_pkg;
     return 32'(((32'(arg_a) & 32'h3FFF) | ((32'(arg_b) & 32'h3FFF) << 16)));
   endfunction
   function automatic logic [31:0] KG_CFG3_OFFSETS(input logic [63:0] arg_ve, input logic [63:0] arg_e, input logic [63:0] arg_l, input logic [63:0] arg_vl);
-    return 32'(((32'(arg_ve) & 32'h3F) | ((32'(arg_e) & 32'h3F) << 8) | ((32'(arg_l) & 32'h3F) << 16) | ((32'(arg_vl) & 32'h3F) << 24)));
+    return 32'(((32'(arg_ve) & 32'hFF) | ((32'(arg_e) & 32'hFF) << 8) | ((32'(arg_l) & 32'hFF) << 16) | ((32'(arg_vl) & 32'hFF) << 24)));
   endfunction
   function automatic logic [31:0] KG_CFG4_SEC_LEN_PILOT(input logic [63:0] arg_x);
     return 32'((32'(arg_x) & 32'h7F));
@@ -246,6 +246,21 @@ package kg_regs_pkg;
   function automatic logic [31:0] KG_CFG5_SYNC_MAX_ERRORS(input logic [63:0] arg_x);
     return 32'(((32'(arg_x) & 32'h1F) << 24));
   endfunction
+  function automatic logic [31:0] KG_CFG6_OFFSETS(input logic [63:0] arg_e, input logic [63:0] arg_ne, input logic [63:0] arg_nl, input logic [63:0] arg_l);
+    return 32'(((32'(arg_e) & 32'hFF) | ((32'(arg_ne) & 32'hFF) << 8) | ((32'(arg_nl) & 32'hFF) << 16) | ((32'(arg_l) & 32'hFF) << 24)));
+  endfunction
+  function automatic logic [31:0] KG_CFG7_DLL_MODE(input logic [63:0] arg_x);
+    return 32'((32'(arg_x) & 32'h3));
+  endfunction
+  function automatic logic [31:0] KG_CFG7_MP_ENTRY_WINDOWS(input logic [63:0] arg_x);
+    return 32'(((32'(arg_x) & 32'hFF) << 8));
+  endfunction
+  function automatic logic [31:0] KG_CFG7_DLL_GAIN(input logic [63:0] arg_x);
+    return 32'(((32'(arg_x) & 32'hFFFF) << 16));
+  endfunction
+  localparam logic [31:0] KG_DLL_STANDARD = 32'(32'd0);
+  localparam logic [31:0] KG_DLL_NARROW = 32'(32'd1);
+  localparam logic [31:0] KG_DLL_DOUBLE_DELTA = 32'(32'd2);
   localparam logic [31:0] KG_CMD_CARR_CYCLES = 32'h3000;
   localparam logic [31:0] KG_CMD_CARR_PHASE = 32'h3004;
   localparam logic [31:0] KG_CMD_CARR_RATE = 32'h3008;
@@ -453,7 +468,10 @@ package kg_regs_pkg;
   endfunction
 
   typedef struct packed {
-    logic [63:0] reserved;
+    logic [7:0] tap_set;
+    logic [7:0] reserved2;
+    logic [15:0] reserved1;
+    logic [31:0] reserved0;
     logic [63:0] pps_stamp;
     logic [15:0] cn0;
     logic [15:0] slip_count;
@@ -483,6 +501,7 @@ package kg_regs_pkg;
   localparam logic [31:0] KG_MEAS_FLAG_E5A = 32'((32'd1 << 5));
   localparam logic [31:0] KG_MEAS_FLAG_SLIP_SUSPECT = 32'((32'd1 << 6));
   localparam logic [31:0] KG_MEAS_FLAG_UNRESOLVED = 32'((32'd1 << 7));
+  localparam logic [31:0] KG_MEAS_TAP_SET_MULTIPATH = 32'((32'd1 << 0));
   function automatic logic [31:0] KG_HDR_FLAG_PPS_PHASE(input logic [63:0] arg_f);
     return 32'(((arg_f) & 32'h3));
   endfunction

@@ -306,7 +306,7 @@ module tb_host;
         meas_rec.kind <= 8'd1;
         meas_rec.chan <= 8'(meas_offered % NumChan);
         meas_rec.time_tick <= 64'(meas_offered);
-        meas_rec.reserved <= {32'(meas_offered), 32'hC0DE_0000};
+        {meas_rec.tap_set, meas_rec.reserved} <= {32'(meas_offered), 32'hC0DE_0000};
         meas_rec_valid <= 1'b1;
         meas_offered++;
       end

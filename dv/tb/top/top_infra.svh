@@ -230,9 +230,9 @@ endfunction
 
 // Channel configuration from "cfg" lines (index = channel * 8 + word)
 task automatic configure_channel(input int unsigned chan);
-  for (int w = 0; w < 6; w++) wr(KG_CHAN_SHADOW(chan, w), 32'(kv("cfg", chan * 8 + w)));
+  for (int w = 0; w < 8; w++) wr(KG_CHAN_SHADOW(chan, w), 32'(kv("cfg", chan * 8 + w)));
   wr(KG_CHAN_COMMIT(chan), 32'd1);
-  for (int w = 0; w < 6; w++) rd_expect(KG_CHAN_ACTIVE(chan, w), 32'(kv("cfg", chan * 8 + w)));
+  for (int w = 0; w < 8; w++) rd_expect(KG_CHAN_ACTIVE(chan, w), 32'(kv("cfg", chan * 8 + w)));
 endtask
 
 // ---------------------------------------------------------------------------

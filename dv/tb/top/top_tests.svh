@@ -145,7 +145,7 @@ task automatic check_registers();
   logic [1:0] resp;
   rd_expect(KG_ID, KG_ID_VALUE);
   rd(KG_VERSION, data);
-  check(KG_VERSION_MAJOR(data) == 1 && KG_VERSION_MINOR(data) == 0 && KG_VERSION_ENGINES(data
+  check(KG_VERSION_MAJOR(data) == 1 && KG_VERSION_MINOR(data) == 1 && KG_VERSION_ENGINES(data
         ) == Cfg.num_engines && KG_VERSION_CHANNELS(data) == NumChan, $sformatf("VERSION %h", data
         ));
   u_host.read_timed(KG_ID, data, resp, latency);
