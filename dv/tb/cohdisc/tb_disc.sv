@@ -40,18 +40,6 @@ module tb_disc;
   // Model
   // ---------------------------------------------------------------------------
 
-  typedef struct {
-    kg_coh_txn_t in;
-    real phase;
-    real freq;
-    real code;
-    real code_bound;
-    real mag[7];
-    longint unsigned power_p;
-    longint unsigned power_n;
-  } expect_t;
-
-  expect_t expected[$];
   int errors = 0;
   int checked = 0;
   real max_phase_err = 0.0;
@@ -61,6 +49,7 @@ module tb_disc;
   real max_code_err_mp = 0.0;
   real max_code_excess_mp = -1.0e9;
   int checked_mp = 0;
+  int exact_checked = 0;
   real max_mag_err = 0.0;
   real max_mag_excess = -1.0e9;
 
@@ -78,14 +67,165 @@ module tb_disc;
     return $atan2(y, x) / (2.0 * Pi) * 65536.0;
   endfunction
 
-  // Multipath code error: the ratio times the gain word (4.12 chips), in 2^-14 chip, saturated
+  // ---------------------------------------------------------------------------
+  // Integer steps of the specification's bit-exact definition
+  // ---------------------------------------------------------------------------
+
+  localparam longint CordicAngle[16] = '{
+      131072, 77376, 40884, 20753, 10417, 5213, 2607, 1304, 652, 326, 163, 81, 41, 20, 10, 5
+  };
+  localparam longint InverseGain = 64'd2608131497;
+
+  typedef struct {
+    longint raw;
+    longint mag;
+    longint z;
+    bit zero;
+  } vector_t;
+
+  function automatic int msb(longint value);
+    for (int k = 63; k >= 0; k--) if (value[k]) return k;
+    return -1;
+  endfunction
+
+  function automatic vector_t exact_vector(longint i, longint q, bit four_quadrant);
+    vector_t v;
+    longint x, y, z, b, nx, ny;
+    int s;
+    x = i;
+    y = q;
+    z = 0;
+    if (x < 0) begin
+      x = -x;
+      y = -y;
+      z = four_quadrant ? ((q < 0) ? -(64'sd1 <<< 19) : (64'sd1 <<< 19)) : 0;
+    end
+    b = x | ((y >= 0) ? y : ~y) | ((y < 0) ? 64'sd1 : 64'sd0);
+    v.zero = (b == 0);
+    s = v.zero ? 0 : 33 - msb(b);
+    if (s >= 0) begin
+      x = x <<< s;
+      y = y <<< s;
+    end else begin
+      x = x >>> -s;
+      y = y >>> -s;
+    end
+    for (int k = 0; k < 16; k++) begin
+      if (y >= 0) begin
+        nx = x + (y >>> k);
+        ny = y - (x >>> k);
+        z  = z + CordicAngle[k];
+      end else begin
+        nx = x - (y >>> k);
+        ny = y + (x >>> k);
+        z  = z - CordicAngle[k];
+      end
+      x = nx;
+      y = ny;
+    end
+    v.raw = (s >= 16) ? (x >>> (s - 16)) : (x <<< (16 - s));
+    v.mag = ((x >>> 4) * InverseGain) >>> (28 + s);
+    if (v.mag > 64'sd4294967295) v.mag = 64'sd4294967295;
+    v.z = z;
+    return v;
+  endfunction
+
+  // Quotient num / den in 2^-20 by the linear-mode steps
+  function automatic longint exact_divide(longint num, longint den);
+    longint x, y, z, b;
+    int s;
+    b = den | ((num >= 0) ? num : ~num) | ((num < 0) ? 64'sd1 : 64'sd0);
+    s = 33 - msb(b);
+    if (s >= 0) begin
+      x = den <<< s;
+      y = num <<< s;
+    end else begin
+      x = den >>> -s;
+      y = num >>> -s;
+    end
+    z = 0;
+    for (int k = 0; k < 16; k++) begin
+      if (y >= 0) begin
+        y = y - (x >>> k);
+        z = z + (64'sd1 <<< (20 - k));
+      end else begin
+        y = y + (x >>> k);
+        z = z - (64'sd1 <<< (20 - k));
+      end
+    end
+    return z;
+  endfunction
+
+  typedef struct {
+    longint code;
+    longint mag[7];  // P, VE, E, L, VL, NE, NL
+  } exact_t;
+
+  function automatic exact_t exact_model(kg_coh_txn_t t, kg_disc_cfg_t cfg);
+    exact_t e;
+    vector_t v[7];
+    kg_coh_tap_e taps[7] = '{CohP, CohVe, CohE, CohL, CohVl, CohNe, CohNl};
+    longint num, den, z;
+    for (int k = 0; k < 7; k++) begin
+      v[k] = exact_vector(longint'(t.taps[taps[k]].i), longint'(t.taps[taps[k]].q), 1'b0);
+      e.mag[k] = v[k].mag;
+    end
+    if (t.tap_set == TapSetMultipath && cfg.dll_mode == DllNarrow) begin
+      num = v[5].raw - v[6].raw;
+      den = v[5].raw + v[6].raw;
+    end else if (t.tap_set == TapSetMultipath && cfg.dll_mode == DllDoubleDelta) begin
+      num = (2 * v[5].raw - v[2].raw) - (2 * v[6].raw - v[3].raw);
+      den = 2 * v[0].raw;
+    end else if (t.band == BandE1) begin
+      num = (v[1].raw + v[2].raw) - (v[3].raw + v[4].raw);
+      den = (v[1].raw + v[2].raw) + (v[3].raw + v[4].raw);
+    end else begin
+      num = v[2].raw - v[3].raw;
+      den = v[2].raw + v[3].raw;
+    end
+    if (den == 0) begin
+      e.code = 0;
+    end else begin
+      z = exact_divide(num, den);
+      if (t.tap_set == TapSetMultipath &&
+          (cfg.dll_mode == DllNarrow || cfg.dll_mode == DllDoubleDelta)) begin
+        e.code = (z * longint'(cfg.dll_gain) + (64'sd1 <<< 17)) >>> 18;
+        if (e.code > 32767) e.code = 32767;
+        if (e.code < -32768) e.code = -32768;
+      end else if (t.band == BandE1) begin
+        e.code = (3 * z + 128) >>> 8;
+      end else begin
+        e.code = (z + 64) >>> 7;
+      end
+    end
+    return e;
+  endfunction
+
+  // Multipath code error: the ratio, limited to +-2, times the gain word (4.12 chips), in
+  // 2^-14 chip, saturated
   function automatic real multipath_code(real ratio, logic [15:0] gain);
     real code;
+    if (ratio > 2.0) ratio = 2.0;
+    if (ratio < -2.0) ratio = -2.0;
     code = ratio * real'(gain) / 4096.0 * 16384.0;
     if (code > 32767.0) code = 32767.0;
     if (code < -32768.0) code = -32768.0;
     return code;
   endfunction
+
+  typedef struct {
+    kg_coh_txn_t in;
+    real phase;
+    real freq;
+    real code;
+    real code_bound;
+    real mag[7];
+    exact_t exact;
+    longint unsigned power_p;
+    longint unsigned power_n;
+  } expect_t;
+
+  expect_t expected[$];
 
   function automatic expect_t model(kg_coh_txn_t t, kg_disc_cfg_t cfg);
     expect_t e;
@@ -141,6 +281,7 @@ module tb_disc;
       late   = e.mag[3];
       e.code = (early + late == 0.0) ? 0.0 : 0.5 * (early - late) / (early + late) * 16384.0;
     end
+    e.exact = exact_model(t, cfg);
     e.power_p = longint'(t.taps[CohP].i) * longint'(t.taps[CohP].i) +
         longint'(t.taps[CohP].q) * longint'(t.taps[CohP].q);
     e.power_n = longint'(t.taps[CohN].i) * longint'(t.taps[CohN].i) +
@@ -216,6 +357,21 @@ module tb_disc;
         bad = 1;
       end
     end
+    // Bit for bit against the integer steps
+    if (longint'(got.code_err) != e.exact.code) begin
+      $display("ERROR: code %0d, integer steps give %0d (band %0d, set %0d, mode %0d, gain %0d)",
+               int'(got.code_err), e.exact.code, e.in.band, e.in.tap_set,
+               disc_cfg[e.in.chan].dll_mode, disc_cfg[e.in.chan].dll_gain);
+      bad = 1;
+    end
+    for (int k = 0; k < 7; k++) begin
+      if (longint'(mags[k]) != e.exact.mag[k]) begin
+        $display("ERROR: magnitude %0d is %0d, integer steps give %0d", k, mags[k],
+                 e.exact.mag[k]);
+        bad = 1;
+      end
+    end
+    exact_checked++;
     if (got.power_p !== e.power_p || got.power_n !== e.power_n) begin
       $display("ERROR: powers %0d %0d want %0d %0d", got.power_p, got.power_n, e.power_p,
                e.power_n);
@@ -469,7 +625,8 @@ module tb_disc;
              max_phase_err, max_freq_err, max_code_err, max_mag_err);
     $display("code error: standard %.3f LSB, multipath %.3f LSB (%0d results, %.3f LSB under the bound)",
              max_code_err_std, max_code_err_mp, checked_mp, -max_code_excess_mp);
-    $display("disc_unit: %0d results checked, %0d errors", checked, errors);
+    $display("disc_unit: %0d results checked (%0d bit for bit), %0d errors", checked,
+             exact_checked, errors);
     if (errors != 0 || checked < 4000 || checked_mp < 1000) begin
       $display("FAIL");
       $fatal(1);
