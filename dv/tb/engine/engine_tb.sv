@@ -477,6 +477,19 @@ module engine_tb;
 
   cg_cmd_meet cmd_meet = new();
 
+  // A tap-set boundary and the commands due on the same sample, as {stop, load, rate, slew}
+  covergroup cg_tapset_meet with function sample (logic [3:0] due);
+    coverpoint due {
+      bins tapset_alone = {4'b0000};
+      bins tapset_slew = {4'b0001, 4'b0011};
+      bins tapset_rate = {4'b0010, 4'b0011};
+      bins tapset_load = {[4'b0100 : 4'b0111]};
+      bins tapset_stop = {[4'b1000 : 4'b1111]};
+    }
+  endgroup
+
+  cg_tapset_meet tapset_meet = new();
+
   // The engine's NCO datapath decides one slot per cycle
   for (genvar e = 0; e < Cfg.num_engines; e++) begin : g_cov_engine
     logic [3:0] due;
@@ -491,6 +504,16 @@ module engine_tb;
     always @(posedge clk)
       if (rst_n && u_corr.g_engine[e].u_engine.u_nco.go && (due != '0))
         cmd_meet.sample(due);
+
+    // The tap-set decision comes one cycle after the other commands of its slot
+    logic go_q;
+    logic [3:0] due_q;
+
+    always @(posedge clk) begin
+      go_q  <= u_corr.g_engine[e].u_engine.u_nco.go;
+      due_q <= due;
+      if (rst_n && go_q && u_corr.g_engine[e].u_engine.u_nco.due_tapset) tapset_meet.sample(due_q);
+    end
   end
 
 endmodule
