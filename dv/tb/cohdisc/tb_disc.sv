@@ -1,5 +1,6 @@
 // Unit testbench of kg_disc against a floating-point model of the
-// discriminators, with random vectors over the whole input range
+// discriminators and the integer steps of the specification, with random
+// vectors over the whole input range
 module tb_disc;
   import kg_pkg::*;
 
@@ -40,6 +41,18 @@ module tb_disc;
   // Model
   // ---------------------------------------------------------------------------
 
+  typedef struct {
+    kg_coh_txn_t in;
+    real phase;
+    real freq;
+    real code;
+    real code_bound;
+    real mag[7];
+    longint unsigned power_p;
+    longint unsigned power_n;
+  } expect_t;
+
+  expect_t expected[$];
   int errors = 0;
   int checked = 0;
   real max_phase_err = 0.0;
@@ -49,7 +62,6 @@ module tb_disc;
   real max_code_err_mp = 0.0;
   real max_code_excess_mp = -1.0e9;
   int checked_mp = 0;
-  int exact_checked = 0;
   real max_mag_err = 0.0;
   real max_mag_excess = -1.0e9;
 
@@ -67,140 +79,6 @@ module tb_disc;
     return $atan2(y, x) / (2.0 * Pi) * 65536.0;
   endfunction
 
-  // ---------------------------------------------------------------------------
-  // Integer steps of the specification's bit-exact definition
-  // ---------------------------------------------------------------------------
-
-  localparam longint CordicAngle[16] = '{
-      131072, 77376, 40884, 20753, 10417, 5213, 2607, 1304, 652, 326, 163, 81, 41, 20, 10, 5
-  };
-  localparam longint InverseGain = 64'd2608131497;
-
-  typedef struct {
-    longint raw;
-    longint mag;
-    longint z;
-    bit zero;
-  } vector_t;
-
-  function automatic int msb(longint value);
-    for (int k = 63; k >= 0; k--) if (value[k]) return k;
-    return -1;
-  endfunction
-
-  function automatic vector_t exact_vector(longint i, longint q, bit four_quadrant);
-    vector_t v;
-    longint x, y, z, b, nx, ny;
-    int s;
-    x = i;
-    y = q;
-    z = 0;
-    if (x < 0) begin
-      x = -x;
-      y = -y;
-      z = four_quadrant ? ((q < 0) ? -(64'sd1 <<< 19) : (64'sd1 <<< 19)) : 0;
-    end
-    b = x | ((y >= 0) ? y : ~y) | ((y < 0) ? 64'sd1 : 64'sd0);
-    v.zero = (b == 0);
-    s = v.zero ? 0 : 33 - msb(b);
-    if (s >= 0) begin
-      x = x <<< s;
-      y = y <<< s;
-    end else begin
-      x = x >>> -s;
-      y = y >>> -s;
-    end
-    for (int k = 0; k < 16; k++) begin
-      if (y >= 0) begin
-        nx = x + (y >>> k);
-        ny = y - (x >>> k);
-        z  = z + CordicAngle[k];
-      end else begin
-        nx = x - (y >>> k);
-        ny = y + (x >>> k);
-        z  = z - CordicAngle[k];
-      end
-      x = nx;
-      y = ny;
-    end
-    v.raw = (s >= 16) ? (x >>> (s - 16)) : (x <<< (16 - s));
-    v.mag = ((x >>> 4) * InverseGain) >>> (28 + s);
-    if (v.mag > 64'sd4294967295) v.mag = 64'sd4294967295;
-    v.z = z;
-    return v;
-  endfunction
-
-  // Quotient num / den in 2^-20 by the linear-mode steps
-  function automatic longint exact_divide(longint num, longint den);
-    longint x, y, z, b;
-    int s;
-    b = den | ((num >= 0) ? num : ~num) | ((num < 0) ? 64'sd1 : 64'sd0);
-    s = 33 - msb(b);
-    if (s >= 0) begin
-      x = den <<< s;
-      y = num <<< s;
-    end else begin
-      x = den >>> -s;
-      y = num >>> -s;
-    end
-    z = 0;
-    for (int k = 0; k < 16; k++) begin
-      if (y >= 0) begin
-        y = y - (x >>> k);
-        z = z + (64'sd1 <<< (20 - k));
-      end else begin
-        y = y + (x >>> k);
-        z = z - (64'sd1 <<< (20 - k));
-      end
-    end
-    return z;
-  endfunction
-
-  typedef struct {
-    longint code;
-    longint mag[7];  // P, VE, E, L, VL, NE, NL
-  } exact_t;
-
-  function automatic exact_t exact_model(kg_coh_txn_t t, kg_disc_cfg_t cfg);
-    exact_t e;
-    vector_t v[7];
-    kg_coh_tap_e taps[7] = '{CohP, CohVe, CohE, CohL, CohVl, CohNe, CohNl};
-    longint num, den, z;
-    for (int k = 0; k < 7; k++) begin
-      v[k] = exact_vector(longint'(t.taps[taps[k]].i), longint'(t.taps[taps[k]].q), 1'b0);
-      e.mag[k] = v[k].mag;
-    end
-    if (t.tap_set == TapSetMultipath && cfg.dll_mode == DllNarrow) begin
-      num = v[5].raw - v[6].raw;
-      den = v[5].raw + v[6].raw;
-    end else if (t.tap_set == TapSetMultipath && cfg.dll_mode == DllDoubleDelta) begin
-      num = (2 * v[5].raw - v[2].raw) - (2 * v[6].raw - v[3].raw);
-      den = 2 * v[0].raw;
-    end else if (t.band == BandE1) begin
-      num = (v[1].raw + v[2].raw) - (v[3].raw + v[4].raw);
-      den = (v[1].raw + v[2].raw) + (v[3].raw + v[4].raw);
-    end else begin
-      num = v[2].raw - v[3].raw;
-      den = v[2].raw + v[3].raw;
-    end
-    if (den == 0) begin
-      e.code = 0;
-    end else begin
-      z = exact_divide(num, den);
-      if (t.tap_set == TapSetMultipath &&
-          (cfg.dll_mode == DllNarrow || cfg.dll_mode == DllDoubleDelta)) begin
-        e.code = (z * longint'(cfg.dll_gain) + (64'sd1 <<< 17)) >>> 18;
-        if (e.code > 32767) e.code = 32767;
-        if (e.code < -32768) e.code = -32768;
-      end else if (t.band == BandE1) begin
-        e.code = (3 * z + 128) >>> 8;
-      end else begin
-        e.code = (z + 64) >>> 7;
-      end
-    end
-    return e;
-  endfunction
-
   // Multipath code error: the ratio, limited to +-2, times the gain word (4.12 chips), in
   // 2^-14 chip, saturated
   function automatic real multipath_code(real ratio, logic [15:0] gain);
@@ -212,20 +90,6 @@ module tb_disc;
     if (code < -32768.0) code = -32768.0;
     return code;
   endfunction
-
-  typedef struct {
-    kg_coh_txn_t in;
-    real phase;
-    real freq;
-    real code;
-    real code_bound;
-    real mag[7];
-    exact_t exact;
-    longint unsigned power_p;
-    longint unsigned power_n;
-  } expect_t;
-
-  expect_t expected[$];
 
   function automatic expect_t model(kg_coh_txn_t t, kg_disc_cfg_t cfg);
     expect_t e;
@@ -281,13 +145,190 @@ module tb_disc;
       late   = e.mag[3];
       e.code = (early + late == 0.0) ? 0.0 : 0.5 * (early - late) / (early + late) * 16384.0;
     end
-    e.exact = exact_model(t, cfg);
     e.power_p = longint'(t.taps[CohP].i) * longint'(t.taps[CohP].i) +
         longint'(t.taps[CohP].q) * longint'(t.taps[CohP].q);
     e.power_n = longint'(t.taps[CohN].i) * longint'(t.taps[CohN].i) +
         longint'(t.taps[CohN].q) * longint'(t.taps[CohN].q);
     return e;
   endfunction
+
+
+  // ---------------------------------------------------------------------------
+  // Integer steps of the specification's bit-exact definition
+  // ---------------------------------------------------------------------------
+
+  localparam longint AtanSteps[16] = '{
+      131072, 77376, 40884, 20753, 10417, 5213, 2607, 1304, 652, 326, 163, 81, 41, 20, 10, 5
+  };
+  localparam longint unsigned InvGainWord = 64'd2608131497;
+
+  typedef struct {
+    int phase;
+    int freq;
+    int code;
+    longint unsigned mag[7];
+  } exact_t;
+
+  function automatic int top_bit(longint unsigned b);
+    for (int i = 63; i >= 0; i--) if (b[i]) return i;
+    return -1;
+  endfunction
+
+  function automatic longint shift_by(longint v, int s);
+    return s >= 0 ? v <<< s : v >>> (-s);
+  endfunction
+
+  function automatic longint unsigned fold(longint v);
+    return longint'(v >= 0 ? v : ~v) | longint'(v < 0);
+  endfunction
+
+  // Vectoring: magnitude word x, normalization s, zero flag and angle z
+  function automatic void exact_vector(longint i_in, longint q_in, bit four_quadrant,
+                                       output longint x, output int s, output bit zero,
+                                       output longint z);
+    longint y;
+    longint b;
+    x = i_in;
+    y = q_in;
+    z = 0;
+    if (x < 0) begin
+      x = -x;
+      y = -y;
+      if (four_quadrant) z = (q_in < 0) ? -(64'sd1 <<< 19) : (64'sd1 <<< 19);
+    end
+    b = x | fold(y);
+    zero = (b == 0);
+    s = zero ? 0 : 33 - top_bit(b);
+    x = shift_by(x, s);
+    y = shift_by(y, s);
+    for (int i = 0; i < 16; i++) begin
+      longint x_next;
+      if (y >= 0) begin
+        x_next = x + (y >>> i);
+        y = y - (x >>> i);
+        z = z + AtanSteps[i];
+      end else begin
+        x_next = x - (y >>> i);
+        y = y + (x >>> i);
+        z = z - AtanSteps[i];
+      end
+      x = x_next;
+    end
+  endfunction
+
+  function automatic longint exact_divide(longint num, longint den);
+    longint x;
+    longint y;
+    longint z;
+    int s;
+    s = 33 - top_bit(den | fold(num));
+    x = shift_by(den, s);
+    y = shift_by(num, s);
+    z = 0;
+    for (int i = 0; i < 16; i++) begin
+      if (y >= 0) begin
+        y = y - (x >>> i);
+        z = z + (64'sd1 <<< (20 - i));
+      end else begin
+        y = y + (x >>> i);
+        z = z - (64'sd1 <<< (20 - i));
+      end
+    end
+    return z;
+  endfunction
+
+  function automatic int wrap16(longint v);
+    logic signed [15:0] low;
+    low = 16'(v);
+    return int'(low);
+  endfunction
+
+  function automatic exact_t exact_model(kg_coh_txn_t t, kg_disc_cfg_t cfg);
+    exact_t e;
+    longint raw[7];
+    longint x;
+    longint z;
+    int s;
+    bit zero;
+    longint num;
+    longint den;
+    longint dot;
+    longint cross_product;
+    kg_coh_tap_e taps[7] = '{CohP, CohVe, CohE, CohL, CohVl, CohNe, CohNl};
+    for (int k = 0; k < 7; k++) begin
+      longint unsigned product;
+      exact_vector(longint'(t.taps[taps[k]].i), longint'(t.taps[taps[k]].q),
+                   k == 0 && t.sync.found && !t.sync.complement && t.sync.rotation == 0, x, s,
+                   zero, z);
+      raw[k] = s >= 16 ? x >>> (s - 16) : x <<< (16 - s);
+      product = (longint'(x >>> 4) & 64'hFFFF_FFFF) * InvGainWord;
+      product = product >> (28 + s);
+      e.mag[k] = product > 64'hFFFF_FFFF ? 64'hFFFF_FFFF : product;
+      if (k == 0) e.phase = zero ? 0 : wrap16((z + 8) >>> 4);
+    end
+    dot = longint'(t.half_first.i) * longint'(t.half_second.i)
+        + longint'(t.half_first.q) * longint'(t.half_second.q);
+    cross_product = longint'(t.half_first.i) * longint'(t.half_second.q)
+        - longint'(t.half_first.q) * longint'(t.half_second.i);
+    exact_vector(dot, cross_product, 1, x, s, zero, z);
+    e.freq = zero ? 0 : wrap16((z + 8) >>> 4);
+
+    // raw: 0 P, 1 VE, 2 E, 3 L, 4 VL, 5 NE, 6 NL
+    if (t.tap_set == TapSetMultipath && cfg.dll_mode == DllNarrow) begin
+      num = raw[5] - raw[6];
+      den = raw[5] + raw[6];
+    end else if (t.tap_set == TapSetMultipath && cfg.dll_mode == DllDoubleDelta) begin
+      num = (2 * raw[5] - raw[2]) - (2 * raw[6] - raw[3]);
+      den = 2 * raw[0];
+    end else if (t.band == BandE1) begin
+      num = (raw[1] + raw[2]) - (raw[3] + raw[4]);
+      den = (raw[1] + raw[2]) + (raw[3] + raw[4]);
+    end else begin
+      num = raw[2] - raw[3];
+      den = raw[2] + raw[3];
+    end
+    if (den == 0) begin
+      e.code = 0;
+    end else begin
+      z = exact_divide(num, den);
+      if (t.tap_set == TapSetMultipath &&
+          (cfg.dll_mode == DllNarrow || cfg.dll_mode == DllDoubleDelta)) begin
+        longint c;
+        c = (z * longint'(cfg.dll_gain) + (64'sd1 <<< 17)) >>> 18;
+        e.code = c > 32767 ? 32767 : (c < -32768 ? -32768 : int'(c));
+      end else if (t.band == BandE1) begin
+        e.code = int'((3 * z + 128) >>> 8);
+      end else begin
+        e.code = int'((z + 64) >>> 7);
+      end
+    end
+    return e;
+  endfunction
+
+  exact_t exact_expected[$];
+  int code_by_tick[int unsigned];
+  int exact_errors = 0;
+  int exact_checked = 0;
+
+  task automatic check_exact(kg_disc_txn_t got, exact_t e);
+    logic [CohW-1:0] mags[7];
+    bit bad;
+    mags = '{got.mag_p, got.mag_ve, got.mag_e, got.mag_l, got.mag_vl, got.mag_ne, got.mag_nl};
+    bad = (int'(got.code_err) != e.code) || (int'(got.phase_err) != e.phase)
+        || (int'(got.freq_err) != e.freq);
+    for (int k = 0; k < 7; k++) if (longint'(mags[k]) != e.mag[k]) bad = 1;
+    exact_checked++;
+    if (bad) begin
+      exact_errors++;
+      if (exact_errors < 10) begin
+        $display("ERROR: integer steps differ at tick %h: code %0d/%0d phase %0d/%0d freq %0d/%0d",
+                 got.tick, int'(got.code_err), e.code, int'(got.phase_err), e.phase,
+                 int'(got.freq_err), e.freq);
+        for (int k = 0; k < 7; k++)
+          if (longint'(mags[k]) != e.mag[k]) $display("  magnitude %0d: %0d/%0d", k, mags[k], e.mag[k]);
+      end
+    end
+  endtask
 
   // Distance of a 16-bit angle from a real one, modulo a cycle
   function automatic real angle_error(logic signed [15:0] got, real want);
@@ -357,21 +398,6 @@ module tb_disc;
         bad = 1;
       end
     end
-    // Bit for bit against the integer steps
-    if (longint'(got.code_err) != e.exact.code) begin
-      $display("ERROR: code %0d, integer steps give %0d (band %0d, set %0d, mode %0d, gain %0d)",
-               int'(got.code_err), e.exact.code, e.in.band, e.in.tap_set,
-               disc_cfg[e.in.chan].dll_mode, disc_cfg[e.in.chan].dll_gain);
-      bad = 1;
-    end
-    for (int k = 0; k < 7; k++) begin
-      if (longint'(mags[k]) != e.exact.mag[k]) begin
-        $display("ERROR: magnitude %0d is %0d, integer steps give %0d", k, mags[k],
-                 e.exact.mag[k]);
-        bad = 1;
-      end
-    end
-    exact_checked++;
     if (got.power_p !== e.power_p || got.power_n !== e.power_n) begin
       $display("ERROR: powers %0d %0d want %0d %0d", got.power_p, got.power_n, e.power_p,
                e.power_n);
@@ -410,6 +436,8 @@ module tb_disc;
         errors++;
       end else begin
         check(txn, expected.pop_front());
+        check_exact(txn, exact_expected.pop_front());
+        code_by_tick[txn.tick] = int'(txn.code_err);
         if (accept_fifo.size() != 0) begin
           longint latency;
           latency = cycle - accept_fifo.pop_front();
@@ -506,6 +534,7 @@ module tb_disc;
     accept_fifo.push_back(cycle);
     last_progress = cycle;
     expected.push_back(model(t, disc_cfg[t.chan]));
+    exact_expected.push_back(exact_model(t, disc_cfg[t.chan]));
   endtask
 
   task automatic drain();
@@ -521,6 +550,7 @@ module tb_disc;
       $display("ERROR: %0d results missing", expected.size());
       errors++;
       expected.delete();
+      exact_expected.delete();
     end
   endtask
 
@@ -548,6 +578,7 @@ module tb_disc;
     while (!coh_txn_ready) @(negedge clk);
     @(posedge clk);
     expected.push_back(model(coh_txn, disc_cfg[coh_txn.chan]));
+    exact_expected.push_back(exact_model(coh_txn, disc_cfg[coh_txn.chan]));
     accept_fifo.push_back(cycle);
     last_progress = cycle;
 
@@ -568,6 +599,93 @@ module tb_disc;
       for (int n = 0; n < 256; n++) send(peak_txn(n % MaxChannels));
       drain();
     end
+
+    // Zero denominators, a double-delta quotient beyond 2 and a saturated gain
+    disc_cfg[0] = '{dll_mode: DllNarrow, dll_gain: 16'd1071};
+    disc_cfg[1] = '{dll_mode: DllDoubleDelta, dll_gain: 16'd1097};
+    disc_cfg[2] = '{dll_mode: DllNarrow, dll_gain: 16'hFFFF};
+    disc_cfg[3] = '{dll_mode: DllDoubleDelta, dll_gain: 16'd2048};
+    for (int n = 0; n < 64; n++) begin
+      kg_coh_txn_t t;
+      t = random_txn(n % 4);
+      t.tap_set = TapSetMultipath;
+      t.tick = 32'h1000_0000 + n;
+      unique case (n % 4)
+        0: begin
+          t.taps[CohNe] = '0;
+          t.taps[CohNl] = '0;
+        end
+        1: t.taps[CohP] = '0;
+        2: t.taps[CohNl] = '{i: CohW'(n), q: 0};
+        default: begin
+          t.taps[CohP] = '{i: CohW'(random_value(12)), q: CohW'(random_value(12))};
+          t.taps[CohNe] = '{i: 32'sd2000000000, q: CohW'(random_value(20))};
+          t.taps[CohNl] = '{i: 0, q: CohW'(random_value(8))};
+        end
+      endcase
+      send(t);
+    end
+    drain();
+    for (int n = 0; n < 64; n++) begin
+      int want;
+      // A quotient beyond 2 stops at 2 - 2^-15, which G = 2048 scales to
+      // (2^21 - 2^5) * 2048 / 2^18 = 16383.75, rounded to 16384
+      want = (n % 4 == 0 || n % 4 == 1) ? 0 : (n % 4 == 2 ? 32767 : 16384);
+      if (n % 4 == 2 || n % 4 == 0 || n % 4 == 1) begin
+        if (code_by_tick[32'h1000_0000+n] != want) begin
+          $display("ERROR: directed case %0d gives code %0d, want %0d", n,
+                   code_by_tick[32'h1000_0000+n], want);
+          errors++;
+        end
+      end else if (code_by_tick[32'h1000_0000+n] != want) begin
+        $display("ERROR: double-delta beyond 2 gives code %0d, want %0d",
+                 code_by_tick[32'h1000_0000+n], want);
+        errors++;
+      end
+    end
+
+    // Sign convention: one window from a BPSK triangle shifted by a code
+    // error, through the standard, narrow and double-delta discriminators
+    disc_cfg[0] = '{dll_mode: DllStandard, dll_gain: 16'd0};
+    disc_cfg[1] = '{dll_mode: DllNarrow, dll_gain: 16'd7355};
+    disc_cfg[2] = '{dll_mode: DllDoubleDelta, dll_gain: 16'd6807};
+    for (int n = 0; n < 16; n++) begin
+      real error_chips;
+      real offsets[NumCohTaps];
+      kg_coh_txn_t t;
+      error_chips = (n < 8 ? 1.0 : -1.0) * real'(1 + n % 8) / 128.0;
+      offsets = '{-0.5, -0.25, 0.0, 0.25, 0.5, 0.0, -0.125, 0.125};
+      t = random_txn(0);
+      t.band = BandE5a;
+      for (int k = 0; k < NumCohTaps; k++) begin
+        real level;
+        level = 1.0 - (offsets[k] - error_chips < 0.0 ? error_chips - offsets[k] :
+                       offsets[k] - error_chips);
+        t.taps[k] = '{i: CohW'(longint'(1.0e8 * level)), q: CohW'(longint'(3.0e7 * level))};
+      end
+      t.taps[CohN] = '{i: 1000, q: -1000};
+      for (int mode = 0; mode < 3; mode++) begin
+        t.chan = ChanW'(mode);
+        t.tap_set = mode == 0 ? TapSetStandard : TapSetMultipath;
+        t.tick = 32'h2000_0000 + 32'(4 * n + mode);
+        send(t);
+      end
+    end
+    drain();
+    for (int n = 0; n < 16; n++) begin
+      int standard;
+      standard = code_by_tick[32'h2000_0000+4*n];
+      for (int mode = 1; mode < 3; mode++) begin
+        int code;
+        code = code_by_tick[32'h2000_0000+32'(4*n+mode)];
+        if (standard == 0 || code == 0 || (standard < 0) != (code < 0)) begin
+          $display("ERROR: sign of mode %0d code %0d against EMLE %0d at case %0d", mode, code,
+                   standard, n);
+          errors++;
+        end
+      end
+    end
+    $display("sign convention: EMLE, narrow and double-delta agree on 16 code errors");
 
     // Axis and quadrant edges of the prompt
     for (int n = 0; n < 64; n++) begin
@@ -599,6 +717,7 @@ module tb_disc;
     rst_n = 1'b0;
     coh_txn_valid = 1'b0;
     expected.delete();
+    exact_expected.delete();
     accept_fifo.delete();
     repeat (3) @(posedge clk);
     @(negedge clk);
@@ -625,9 +744,11 @@ module tb_disc;
              max_phase_err, max_freq_err, max_code_err, max_mag_err);
     $display("code error: standard %.3f LSB, multipath %.3f LSB (%0d results, %.3f LSB under the bound)",
              max_code_err_std, max_code_err_mp, checked_mp, -max_code_excess_mp);
-    $display("disc_unit: %0d results checked (%0d bit for bit), %0d errors", checked,
-             exact_checked, errors);
-    if (errors != 0 || checked < 4000 || checked_mp < 1000) begin
+    $display("integer steps: %0d results compared bit for bit, %0d differ", exact_checked,
+             exact_errors);
+    $display("disc_unit: %0d results checked, %0d errors", checked, errors);
+    if (errors != 0 || exact_errors != 0 || checked < 4000 || checked_mp < 1000
+        || exact_checked != checked) begin
       $display("FAIL");
       $fatal(1);
     end
