@@ -22,9 +22,11 @@ Module               Contents
                      unpacking of bus words), carrier table
 ``kg_codes``         code RAM image and its word addressing, E5a LFSR pairs,
                      secondary codes, the per-slot noise sequence
-``kg_engine``        NCO advance, replica of every tap, carrier wipe-off,
-                     24-bit clamped accumulation, half prompt, dumps, the four
-                     pending registers per slot with their meeting rules,
+``kg_engine``        NCO advance, replica of each of the nine correlators,
+                     carrier wipe-off, 24-bit clamped accumulation, half
+                     prompt, dumps, the four pending registers per slot with
+                     their meeting rules, the tap-set register and the two
+                     tap sets, the code fields and offsets latched per slot,
                      generations, snapshots and probes
 ``kg_invariants``    closed-form phase of every channel run from its load and
                      the applied rates and slews, used to check the model
@@ -58,8 +60,19 @@ last three in the same way.
 * Rates, slews and loads are checked against the slot's generation when they
   land in the pending register and again when they apply. A host start is
   taken unconditionally, and the generation is 0 after reset.
-* Tap offsets beyond one chip act as one chip, and the blank count saturates
-  at 2^17 - 1.
+* Tap offsets beyond one chip (±64 sixty-fourths) act as one chip, and the
+  blank count saturates at 2^17 - 1.
+
+The engine's specification settles the tap sets and the code fields, and the
+model follows it. A start or load installs the command's code fields and
+copies the standard set's offsets from ``corr_cfg`` at the sample it
+applies. A tap-set command waits in its own register and applies at the
+first epoch boundary at or after its apply tick, where the offsets of the
+named set are copied from ``corr_cfg`` as it stands at that sample. A
+configuration write in the boundary's own tick is seen there. A code slew
+across the epoch wrap makes no boundary. Starts, loads and stops clear an
+armed set change and return the slot to the standard set, and a set change
+that lands after its apply tick counts one late-command event when it lands.
 
 Only a command that reaches its slot after its apply tick depends on the
 command latency. The check takes it from the testbench's log of each
@@ -75,9 +88,12 @@ Model self-checks
 ``make test-engine_model`` runs four checks on the model alone.
 
 * A second implementation, one tick at a time in plain Python, runs a short
-  case with fast code rates (four channels, rate and slew commands on and
-  next to epoch boundaries, a stop and restart, a load, a blanking burst).
-  Every dump and every snapshot must match the NumPy model exactly.
+  case with fast code rates (four channels with nine distinct offsets, rate
+  and slew commands on and next to epoch boundaries, a stop and restart, a
+  load, a blanking burst, set changes into and out of the multipath set, one
+  after an offset commit, one ended by a stop and one cleared by a load).
+  Every dump and every snapshot, tap set included, must match the NumPy
+  model exactly.
 * A strong signal at a known code phase is tracked by seven channels offset
   by -1 to +1 chip. The prompt power must peak at offset 0, the E5a power at
   half a chip must be near a quarter of the peak, the E1 power at a quarter
@@ -102,7 +118,8 @@ as in ``kg_top``. It replays a case written by
 sample stream (both bands, one sample per tick, held for the four cycles of
 its tick) and a list of events stamped with
 the tick in which they are presented: host writes of code, secondary and
-tap-table words, channel configurations, commands on each of the five
+tap-table words, channel configurations (``corr_cfg``, the engine's view of
+them), commands on each of the five
 command ports, snapshot and probe requests, resets and the probability of
 ``dump_ready`` in each cycle.
 
@@ -253,7 +270,49 @@ Test                        Case
                             one slot: a load and a slew, a stop and a load, a
                             stop and a slew (two channels each), a load with a
                             rate and a slew, and all four kinds.
+``engine_tapset_meet``      Set changes meeting loads and stops on one slot: a
+                            change cleared by a load before its boundary, a load
+                            on the boundary sample (the load wins), a handover
+                            load in the multipath set followed by a change of the
+                            new generation, a stop and host restart in the
+                            multipath set, a stop with a change armed, a stop on
+                            the boundary sample and a change sent to the stopped
+                            slot (stale), a change landing after its apply tick
+                            (late), one replaced by a second, and one of the
+                            generation before a load (stale).
+``engine_tap_limit``        Both sets with taps at -64 and +64 sixty-fourths.
+                            Channels start at code word boundaries and the epoch
+                            wrap on E1 (chips 31, 95, 4063, 4091, 0) and E5a
+                            (10229, 10198, 1), at 0.09 to 0.9 chip per tick,
+                            switch to the multipath set at their second epoch
+                            boundary and back at the fourth, with backward code
+                            slews over the boundaries in either set. One channel
+                            has offsets beyond the limit (-128 to +127), which
+                            act as one chip.
+``engine_nine_taps``        All nine correlators at distinct offsets in both sets
+                            (drawn from ±60 sixty-fourths), the set changed every
+                            two epochs on every channel. The case requires seven
+                            distinct pilot sums in at least nine dumps in ten.
+``engine_tapset_slew``      A set change meeting a slew on the first and on the
+                            last sample of the epoch it starts, a slew back over
+                            the wrap just after the boundary (a three-tick epoch
+                            in the new set), a change due one sample after the
+                            boundary with such a slew (the wrap that follows is
+                            its boundary), a forward slew over the wrap before
+                            the boundary (no boundary of its own), a rate, and
+                            a rate with a slew on the boundary sample.
+``engine_code_commit``      Commits that change the code of running channels (an
+                            E1 code slot, an E5a LFSR set and seeds) and offsets
+                            without a set change. The dumps keep the old code and
+                            offsets until an acquisition load and a handover load
+                            install new code fields, each on a satellite of its
+                            own code, and a host restart takes the new offsets.
+                            The case requires each run to correlate with its own
+                            satellite (prompt over noise power above 10).
 =========================== =======================================================
+
+``engine_tapset_meet`` runs in ``make test``, the other four in
+``make test-long``.
 
 Results
 ~~~~~~~
@@ -1709,8 +1768,9 @@ Part                         Job
 ``dv/scripts/top_gen.py``    draws E1 codes, secondary codes, LFSR tap masks
                              (maximal length) and seeds, then writes one byte
                              per sample and band (4-bit I and Q, Gaussian noise
-                             of 2 LSB per component plus the satellite) and a
-                             set-up file of memory words, channel words and
+                             of 2 LSB per component plus the satellite through
+                             the band limit, with an optional reflected ray) and
+                             a set-up file of memory words, channel words and
                              start states
 ``top_adc_src``              replays one band's file, one strobe per tick, E1
                              at phase 0 and E5a two cycles later
@@ -1741,6 +1801,28 @@ code position is ten times the E1 one and its Doppler is 115/154 of the E1
 Doppler. A channel started on the state of the truth with its rates runs
 exactly on the signal, so where the loops are held the checker asks for
 equality, bit for bit.
+
+The satellite's signal passes the front-end band limit of its band, 16 MHz
+on E1 and 20 MHz on E5a (two-sided), as it would at the RF front end. The
+generator forms it at four times the tick rate, filters it with a 769-tap
+linear-phase low-pass (windowed sinc, Kaiser β = 8, unit gain at DC) and
+takes every fourth sample. The filter has no delay, so the code truth is
+unchanged, and the correlation with the ideal replica is the band-limited
+function of the float model (``dv/model/kg_multipath.py``). ``make
+test-top_gen_band`` (in ``make test-long``) measures it over 200,000 ticks:
+at 0, ±0.05 and ±0.1 chip it reads 0.963, 0.860 and 0.693 of the unfiltered
+peak on E1 (model 0.962, 0.861 and 0.693, tolerance 0.004) and 0.906, 0.895
+and 0.884 on E5a (model 0.903, 0.898 and 0.883, tolerance 0.006), and with a
+ray at half amplitude 0.2 chip late the E1 reading at 0 and 0.2 chip is the
+model's sum of the two paths within 0.004. The noise stays white. The
+checkers take the C/N0 in the band (0.17 dB below the generator's on E1 and
+0.44 dB on E5a) for their bounds.
+
+A reflected ray is a copy of the satellite's signal, code, secondary and data
+bits included, a given delay behind it (in E1 chips, the same time on E5a),
+scaled by its amplitude ratio and turned by its phase plus its fading rate
+times the time (both given on E1 and scaled by 115/154 on E5a). It passes the
+band limit with the direct signal.
 
 Each test is run by ``make test-<name>``, which generates the samples into
 ``build/top/<name>/``, runs the scenario and then the checker. The sample
@@ -1946,6 +2028,36 @@ Test                   What it does and checks
                        waits at the command bus, due n1 + 256 in four cases
                        and due n1 in two. ``top_ho_snoop`` runs in ``make
                        test-long`` and this one in ``make test``.
+``top_mp_flow``        One E1 satellite at 45 dB-Hz with a reflected ray at
+                       half amplitude, 0.2 chip late and in phase. E1 channel
+                       2 is started on the truth in the double-delta mode (NE
+                       and NL at -3 and +3, E and L at -6 and +6
+                       sixty-fourths, gain word 2194, four windows before the
+                       set, T_I target 20 ms). It must sync, reach the
+                       multipath set in track (seen in the records' tap-set
+                       byte) and stay in track there for 120 ms. E5a channel
+                       6 is then handed over from it and must sync and track.
+                       The checker requires at least five valid records in
+                       the multipath set, no return to the standard set
+                       within the run, every valid record within the code
+                       bound plus the multipath envelope of the set it was
+                       taken with, and valid E5a records against the truth.
+                       In ``make test-long``.
+``top_code_commit``    Design review finding 21 at the top level. E1 channel
+                       2 tracks satellite A on code slot 9, which fades out
+                       from 160 to 260 ms. Two aided host jobs of 16 rounds
+                       of 4 ms are submitted at the fade, so that the
+                       channel's reacquisition job waits behind them. Once
+                       the channel is in reacquisition and its job waits in
+                       the queue (checked in the acquisition status word),
+                       the host commits code slot 7, on which satellite B
+                       sits at another code phase and Doppler. The job must
+                       be detected and verified on A's code phase (within two
+                       half chips) and Doppler (within 7,500 rate units),
+                       its load must start generation 2, the channel must
+                       sync and track, and its valid records must hold A's
+                       truth, while the active configuration reads code slot
+                       7. In ``make test-long``.
 ``top_notch``          The smoke scenario's E5a signal at 50 dB-Hz with a CW
                        tone 40 dB over the noise (full 24 MHz band) at
                        2.7183 MHz, scaled as an AGC would, to 6.5 steps RMS.

@@ -359,13 +359,49 @@ def check_frontend():
     return errors, "front end: DC removal, blanking and capture windows"
 
 
+def check_band_limit():
+    """The top-level generator's band-limited signal against the float model's correlation
+    function, and the ray added on its delay."""
+    import kg_multipath
+    import top_gen
+    errors = []
+    rng = np.random.default_rng(11)
+    sat = top_gen.Satellite(rng, slot=9, doppler_hz=300.0, start_chip_e1=100.3, cn0_db=45.0)
+    sat.e5_codes(rng, tuple(top_gen.maximal_masks(rng, 2)), lfsr_set=2)
+    sat.amp = 1.0
+    count = 200_000
+    ticks = np.arange(1000, 1000 + count, dtype=np.float64)
+    readings = []
+    for band, name, tolerance in ((0, "e1", 0.004), (1, "e5a", 0.006)):
+        corr = kg_multipath.Correlation(name)
+        filtered = sat.samples(band, 1000, count)
+        for offset in (-0.1, -0.05, 0.0, 0.05, 0.1):
+            # The signal carries pilot and data in quadrature, so the replica of both reads 2 R
+            value = np.real(np.vdot(sat.wave(band, ticks, offset), filtered)) / count / 2.0
+            model = float(corr(offset)) * corr.peak
+            readings.append("%s %+.2f: %.3f (model %.3f)" % (name, offset, value, model))
+            if abs(value - model) > tolerance:
+                errors.append("%s correlation at %+.2f chip %.4f, model %.4f" % (name, offset,
+                                                                                 value, model))
+    sat.rays.append(top_gen.Ray(0.2, 0.5, 0.0, 0.0))
+    corr = kg_multipath.Correlation("e1")
+    filtered = sat.samples(0, 1000, count)
+    for offset in (0.0, 0.2):
+        value = np.real(np.vdot(sat.wave(0, ticks, offset), filtered)) / count / 2.0
+        model = (float(corr(offset)) + 0.5 * float(corr(offset - 0.2))) * corr.peak
+        if abs(value - model) > 0.004:
+            errors.append("e1 with the ray at %+.1f chip %.4f, model %.4f" % (offset, value, model))
+    return errors, "band limit: " + ", ".join(readings)
+
+
 def main():
     which = sys.argv[1] if len(sys.argv) > 1 else "all"
     checks = {"scalar": check_scalar, "peaks": check_peaks, "invariants": check_invariants,
-              "frontend": check_frontend}
+              "frontend": check_frontend, "band": check_band_limit}
     failed = False
     for name, function in checks.items():
-        if which not in ("all", name):
+        # The band-limit check belongs to the top-level generator and runs on its own
+        if which != name and (which != "all" or name == "band"):
             continue
         errors, note = function()
         print(note)
