@@ -60,11 +60,13 @@ module kg_top
   // ---------------------------------------------------------------------------
 
   kg_chan_cfg_t chan_cfg[NumChan];
+  kg_corr_cfg_t corr_cfg[NumChan];
   kg_coh_cfg_t coh_cfg[NumChan];
+  kg_disc_cfg_t disc_cfg[NumChan];
   kg_loop_cfg_t loop_cfg[NumChan];
   kg_lock_cfg_t lock_cfg[NumChan];
   kg_handover_cfg_t handover_cfg[NumChan];
-  kg_corr_cfg_t corr_cfg[NumChan];
+  logic taps_commit[NumChan];
   kg_word_t fe_param_e1[FeParamWords];
   kg_word_t fe_param_e5a[FeParamWords];
   kg_word_t trk_param[TrkParamWords];
@@ -287,31 +289,17 @@ module kg_top
   logic [GenW-1:0] chan_gen[NumChan];
   kg_corr_events_t corr_events;
 
+  // Views whose units do not take them yet. The whole configuration has no
+  // reader left since kg_corr takes corr_cfg.
+  logic unused_views;
+
   always_comb begin
+    unused_views = 1'b0;
     for (int c = 0; c < NumChan; c++) begin
-      corr_cfg[c] = kg_corr_cfg_of(chan_cfg[c]);
+      unused_views ^= ^{chan_cfg[c], disc_cfg[c], taps_commit[c]};
     end
   end
 
-  // Starts and loads take their code fields from the named channel's active
-  // configuration here, because the host, the acquisition engine and the
-  // handover do not fill cmd.code yet.
-  function automatic kg_nco_cmd_t with_code(input kg_nco_cmd_t cmd);
-    with_code = cmd;
-    for (int c = 0; c < NumChan; c++) begin
-      if (cmd.chan == ChanW'(c)) begin
-        with_code.code = kg_code_of(chan_cfg[c]);
-      end
-    end
-  endfunction
-
-  kg_nco_cmd_t handover_cmd_coded;
-  kg_nco_cmd_t acq_cmd_coded;
-  kg_nco_cmd_t host_cmd_coded;
-
-  assign handover_cmd_coded = with_code(handover_cmd);
-  assign acq_cmd_coded = with_code(acq_cmd);
-  assign host_cmd_coded = with_code(host_cmd);
 
   kg_corr #(
       .Cfg(Cfg)
@@ -342,13 +330,13 @@ module kg_top
       .lock_cmd          (lock_cmd),
       .lock_cmd_valid    (lock_cmd_valid),
       .lock_cmd_ready    (lock_cmd_ready),
-      .handover_cmd      (handover_cmd_coded),
+      .handover_cmd      (handover_cmd),
       .handover_cmd_valid(handover_cmd_valid),
       .handover_cmd_ready(handover_cmd_ready),
-      .acq_cmd           (acq_cmd_coded),
+      .acq_cmd           (acq_cmd),
       .acq_cmd_valid     (acq_cmd_valid),
       .acq_cmd_ready     (acq_cmd_ready),
-      .host_cmd          (host_cmd_coded),
+      .host_cmd          (host_cmd),
       .host_cmd_valid    (host_cmd_valid),
       .host_cmd_ready    (host_cmd_ready),
       .dump              (dump),
@@ -638,10 +626,13 @@ module kg_top
       .irq                (irq),
       .time_now           (time_now),
       .chan_cfg           (chan_cfg),
+      .corr_cfg           (corr_cfg),
       .coh_cfg            (coh_cfg),
+      .disc_cfg           (disc_cfg),
       .loop_cfg           (loop_cfg),
       .lock_cfg           (lock_cfg),
       .handover_cfg       (handover_cfg),
+      .taps_commit        (taps_commit),
       .fe_param_e1        (fe_param_e1),
       .fe_param_e5a       (fe_param_e5a),
       .trk_param          (trk_param),
