@@ -80,8 +80,8 @@ carrier rate        signed 32-bit, 2^-32 cycle per tick (5.59 mHz per step)
 code phase          unsigned 32-bit chip fraction, chip index, secondary index
                     and a 16-bit count of secondary periods
 code rate           unsigned 32-bit, 2^-32 chip per tick
-tap offset          signed six bits, sixteenths of a chip, at most one chip
-                    either way, positive toward early
+tap offset          signed eight bits, sixty-fourths of a chip, at most one chip
+                    either way, negative toward early
 angles              signed 16-bit, 2^-16 cycle
 code error          signed 16-bit, 2^-14 chip
 C/N0                unsigned 16-bit, 2^-8 dB-Hz

@@ -329,14 +329,16 @@ Test                 What it checks
                      steps back (a quarter of them followed by a second one in
                      the next tick), secondary index jumps, loads at chip 0, L-1,
                      near the end and near word boundaries, loads over running
-                     channels, loads with a step; the other 57 readers idle for half
+                     channels (some of them to another code slot), loads with a
+                     step; the other 57 readers idle for half
                      the run and flooding both arbiters for the other half; a reset
                      in mid-run.
-                     In every slot cycle of an active slot, ``window_ok`` must be high
-                     and all seven outputs must equal the testbench's reference.
-                     After a code slot change or a second step back within 1,000
-                     cycles of the first, ``window_ok`` may be low until it first
-                     rises again, which must come within 20,000 cycles.
+                     In every slot cycle of an active slot, ``window_ok`` must be high,
+                     all seven outputs must equal the testbench's reference for the
+                     code fields of the last load, and ``running`` must equal those
+                     fields. After a second step back within 1,000 cycles of the
+                     first, ``window_ok`` may be low until it first rises again,
+                     which must come within 20,000 cycles.
 ``code_mem_random``  ``code_mem`` at the shipped size with random grant latency
 ``code_slot_random`` ``code_slot`` with random grant latency
 ==================== ==================================================================
@@ -369,5 +371,4 @@ longest preparation (E1, E5a)               569 and 3,842     535 and 3,843
 =========================================== ================= ====================
 
 Not covered here: the slots inside a correlator engine, the acquisition
-reader, and a configuration change under a running channel (the slot does
-not claim to detect seeds or taps changing).
+reader, and a tap table write under a running E5a channel.

@@ -338,11 +338,16 @@ the real chip rates to keep the run short. It checks:
   and the first tag;
 * the sums of three epochs per channel against a reference correlator in the
   testbench written from the specification's arithmetic, and the prompt's
-  power against every other tap;
+  power against every tap but NE and NL in the standard set;
 * a probe and a snapshot of the E1 channel against its true NCO state;
 * a rate update applied exactly at its tick, a late rate, two stale drops, a
   load that wins over a rate of its tick, a rate and slew of one tick, and a
   stop that wins over a rate and clears a later slew;
+* on the E1 channel, a tap-set command to the multipath set that takes the
+  first epoch boundary at or after its tick (the dumps before it carry the
+  standard set, and the first multipath epoch's nine sums match the reference
+  with the ``taps_mp`` offsets), a stale one that is dropped, and a late one
+  back to the standard set that is counted and takes the next boundary;
 * six slews on a third channel parked at rate zero next to the epoch
   boundary, with forward and backward crossings, secondary wraps in both
   directions with their period counts, a carrier borrow and a secondary slew
