@@ -221,12 +221,9 @@ The reader makes one read at a time, running entries before prepared ones and
 pilot before data. A word pair takes two reads, at most 2 x (72 + 3) cycles at
 the shipped size, so the running pair keeps up with any code rate below 0.75
 chip per tick, far above the E1 rate of about 0.043 chip per tick. A
-preparation takes four reads. ``make test-code_slot`` measured at most 569
+preparation takes four reads. ``make test-code_slot`` measured at most 496
 cycles from ``prep_valid`` to ``prep_done`` with both arbiters fully loaded
-(535 in ``make test-code_slot_random``).
-That figure was measured when the running pair was still named with the
-configuration's code slot, so it includes a refill of the running pair; with
-the running code slot latched a stopped slot keeps its old words.
+(615 in ``make test-code_slot_random``).
 
 E5a LFSR pairs
 ~~~~~~~~~~~~~~
@@ -358,15 +355,16 @@ checked against a plain forward sequence.
 =========================================== ================= ====================
 Result (seed 1)                             ``code_slot``     ``code_slot_random``
 =========================================== ================= ====================
-window checks (E1, E5a)                     2,636,686 and     1,984,414 and
-                                            1,760,035         2,414,593
-epoch wraps forward (E1, E5a)               915 and 104       868 and 162
-epoch wraps backward (E1, E5a)              851 and 16        814 and 36
-loads at chip 0 (E1, E5a)                   37 and 23         26 and 16
-loads at chip L-1 (E1, E5a)                 35 and 18         23 and 24
-code slot changes under a running E1 slot   113               99
-E1 second steps back at a word edge         6                 7
-longest preparation (E1, E5a)               569 and 3,842     535 and 3,843
+window checks (E1, E5a)                     2,807,791 and     1,919,570 and
+                                            1,604,120         2,478,376
+epoch wraps forward (E1, E5a)               1,720 and 101     1,335 and 150
+epoch wraps backward (E1, E5a)              1,600 and 17      1,245 and 36
+loads at chip 0 (E1, E5a)                   43 and 18         35 and 33
+loads at chip L-1 (E1, E5a)                 53 and 20         40 and 32
+loads of another code slot over a running   128               107
+E1 slot
+E1 second steps back at a word edge         8                 8
+longest preparation (E1, E5a)               496 and 3,842     615 and 3,843
                                             cycles            cycles
 =========================================== ================= ====================
 
