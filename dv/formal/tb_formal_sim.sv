@@ -327,8 +327,17 @@ module tb_formal_sim;
     nco_tick_gap <= ($urandom_range(7) == 0) ? 4'($urandom) : 4'd0;
     nco_prep_done <= $urandom_range(1) == 0;
     nco_cmd_valid <= $urandom_range(2) == 0;
-    nco_cmd <= random_nco_cmd(u_nco.sample_tick, u_nco.gen);
+    nco_cmd <= nco_harness_cmd(random_nco_cmd(u_nco.sample_tick, u_nco.gen));
   end
+
+  // The NCO harness leaves tap-set commands out, and its loads carry the
+  // run's band and secondary length
+  function automatic kg_nco_cmd_t nco_harness_cmd(input kg_nco_cmd_t cmd);
+    nco_harness_cmd = cmd;
+    if (cmd.op == CmdTapSet) nco_harness_cmd.op = kg_cmd_op_e'(3'd6);
+    nco_harness_cmd.code.band = BandE1;
+    nco_harness_cmd.code.sec_len_pilot = NcoSecLen;
+  endfunction
 
   function automatic kg_nco_cmd_t random_nco_cmd(input logic [TickW-1:0] tick,
                                                  input logic [GenW-1:0] gen);
