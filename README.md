@@ -636,6 +636,13 @@ Front end:
 
 Implementation and flow:
 
+* The slot selects of the correlator engine's shared datapath (`u_nco.slot1`
+  and `acc_slot` above all) each drive about a thousand loads. The engine
+  synthesized alone meets 96 MHz (+1.505 ns, `make synth-kg_corr_engine`)
+  because its netlist comes out buffered, but kg_corr flat at two engines,
+  whose netlist does not, misses by 47 ns on those nets before placement. The
+  selects need about ten kept copies each, or a registered one-hot select per
+  64-bit slice as the dump and snapshot read-outs have.
 * Every unit now meets 96 MHz before placement, timed with the budgets from
   kg_top (`make synth-MODULE`, or `make sta-MODULE` on an existing netlist).
   No unit but the two of the layout section has been timed after placement.
