@@ -640,7 +640,9 @@ Implementation and flow:
   and `acc_slot` above all) each drive about a thousand loads. The engine
   synthesized alone meets 96 MHz (+1.505 ns, `make synth-kg_corr_engine`)
   because its netlist comes out buffered, but kg_corr flat at two engines,
-  whose netlist does not, misses by 47 ns on those nets before placement. The
+  whose netlist does not, missed by 47 ns on those nets before placement
+  (`synth-kg_corr_small`, a target not yet in this tree, run on the release
+  RTL of the engine). The
   selects need about ten kept copies each, or a registered one-hot select per
   64-bit slice as the dump and snapshot read-outs have.
 * Every unit now meets 96 MHz before placement, timed with the budgets from
