@@ -72,7 +72,10 @@ module tb_host;
   logic irq;
   logic [TimeW-1:0] time_now;
   kg_chan_cfg_t chan_cfg[NumChan];
+  kg_corr_cfg_t corr_cfg[NumChan];
   kg_coh_cfg_t coh_cfg[NumChan];
+  kg_disc_cfg_t disc_cfg[NumChan];
+  logic taps_commit[NumChan];
   kg_handover_cfg_t handover_cfg[NumChan];
   kg_lock_cfg_t lock_cfg[NumChan];
   kg_loop_cfg_t loop_cfg[NumChan];
@@ -131,10 +134,13 @@ module tb_host;
       .irq                (irq),
       .time_now           (time_now),
       .chan_cfg           (chan_cfg),
+      .corr_cfg           (corr_cfg),
       .coh_cfg            (coh_cfg),
+      .disc_cfg           (disc_cfg),
       .loop_cfg           (loop_cfg),
       .lock_cfg           (lock_cfg),
       .handover_cfg       (handover_cfg),
+      .taps_commit        (taps_commit),
       .fe_param_e1        (fe_param_e1),
       .fe_param_e5a       (fe_param_e5a),
       .trk_param          (trk_param),
@@ -228,6 +234,9 @@ module tb_host;
   kg_nco_cmd_t last_cmd;
   longint last_cmd_time;
   int jobs_seen = 0;
+  kg_acq_job_t last_job;
+  kg_handover_req_t last_ho_req;
+  bit ho_hold = 1'b0;
 
   initial begin
     time_now = '0;
@@ -239,12 +248,74 @@ module tb_host;
 
   always @(posedge clk) begin
     host_cmd_ready <= ($urandom_range(3) == 0);
-    ho_req_ready   <= ($urandom_range(3) == 0);
+    ho_req_ready   <= ($urandom_range(3) == 0) && !ho_hold;
     if (rst_n && host_cmd_valid && host_cmd_ready) begin
       cmds_seen++;
       last_cmd = host_cmd;
     end
-    if (rst_n && acq_job_valid && acq_job_ready) jobs_seen++;
+    if (rst_n && ho_req_valid && ho_req_ready) last_ho_req = ho_req;
+    if (rst_n && acq_job_valid && acq_job_ready) begin
+      jobs_seen++;
+      last_job = acq_job;
+    end
+  end
+
+  // Tap commits: a pulse exactly in the cycle where a running channel's
+  // offsets of either set or its DLL mode change, and never otherwise
+  int taps_pulses[NumChan];
+  kg_chan_cfg_t cfg_before[NumChan];
+  logic active_before[NumChan];
+
+  initial begin
+    for (int c = 0; c < NumChan; c++) begin
+      taps_pulses[c] = 0;
+      cfg_before[c] = '0;
+      active_before[c] = 1'b0;
+    end
+    forever begin
+      @(negedge clk);
+      for (int c = 0; c < NumChan; c++) begin
+        bit changed;
+        changed = (kg_corr_cfg_of(cfg_before[c]) != kg_corr_cfg_of(chan_cfg[c]))
+            || (cfg_before[c].dll_mode != chan_cfg[c].dll_mode);
+        if (rst_n && taps_commit[c]) taps_pulses[c]++;
+        if (rst_n && (taps_commit[c] !== (changed && active_before[c]))) begin
+          fail($sformatf("channel %0d: taps_commit %b with offsets or mode %s (%h to %h), channel %s",
+                         c, taps_commit[c], changed ? "changed" : "unchanged",
+                         kg_corr_cfg_of(cfg_before[c]), kg_corr_cfg_of(chan_cfg[c]),
+                         active_before[c] ? "active" : "idle"));
+        end
+        cfg_before[c] = chan_cfg[c];
+      end
+    end
+  end
+
+  // The activity the host saw at the edge that applied a commit. Tests change
+  // chan_active only away from rising edges.
+  always @(posedge clk) begin
+    for (int c = 0; c < NumChan; c++) active_before[c] = chan_active[c];
+  end
+
+  // Per-unit views follow the active configuration
+  always @(negedge clk) begin
+    if (rst_n) begin
+      for (int c = 0; c < NumChan; c++) begin
+        if (corr_cfg[c].taps_std != '{ve: chan_cfg[c].off_ve, e: chan_cfg[c].off_e,
+                                      ne: chan_cfg[c].mp_off_ne, nl: chan_cfg[c].mp_off_nl,
+                                      l: chan_cfg[c].off_l, vl: chan_cfg[c].off_vl}
+            || corr_cfg[c].taps_mp != '{ve: chan_cfg[c].off_ve, e: chan_cfg[c].mp_off_e,
+                                        ne: chan_cfg[c].mp_off_ne, nl: chan_cfg[c].mp_off_nl,
+                                        l: chan_cfg[c].mp_off_l, vl: chan_cfg[c].off_vl}
+            || disc_cfg[c].dll_mode != chan_cfg[c].dll_mode
+            || disc_cfg[c].dll_gain != chan_cfg[c].dll_gain
+            || lock_cfg[c].dll_mode != chan_cfg[c].dll_mode
+            || lock_cfg[c].mp_entry_windows != chan_cfg[c].mp_entry_windows
+            || lock_cfg[c].code.code_slot != chan_cfg[c].code_slot
+            || handover_cfg[c].code.band != chan_cfg[c].band) begin
+          fail($sformatf("channel %0d: a unit view differs from the active configuration", c));
+        end
+      end
+    end
   end
 
   // Windows answer reads two cycles after the request with a word made from
@@ -454,6 +525,14 @@ module tb_host;
     if (resp != RespOkay) fail($sformatf("write %h answered %0d", addr, resp));
   endtask
 
+  task automatic send_verdict(input int chan);
+    @(negedge clk);
+    verdict.chan = ChanW'(chan);
+    verdict_valid = 1'b1;
+    @(negedge clk);
+    verdict_valid = 1'b0;
+  endtask
+
   task automatic expect_reg(input logic [31:0] addr, input logic [31:0] want, input string what);
     logic [31:0] data;
     read_reg(addr, data);
@@ -567,7 +646,7 @@ module tb_host;
 
     // Identification, parameter words and strobes
     expect_reg(RegId, 32'h4B47_4E53, "ID");
-    expect_reg(RegVersion, {8'd1, 8'd0, 8'(Cfg.num_engines), 8'(NumChan)}, "version");
+    expect_reg(RegVersion, {8'd1, 8'd1, 8'(Cfg.num_engines), 8'(NumChan)}, "version");
     write_reg(RegTrkParam + 32'd60, 32'hA5A5_0F0F);
     u_bfm.write(RegTrkParam + 32'd60, 32'h1122_3344, 4'b0101, resp);
     expect_reg(RegTrkParam + 32'd60, 32'hA522_0F44, "byte strobes");
@@ -586,10 +665,10 @@ module tb_host;
           32'h1C0000,
           32'h002,
           32'h1000 + 32'(NumChan * 64),
-          32'h1018,
-          32'h101C,
-          32'h2018,
-          32'h201C,
+          32'h1020,
+          32'h1038,
+          32'h2028,
+          32'h2038,
           32'h2028,
           32'h30FC,
           32'h0264
@@ -607,20 +686,45 @@ module tb_host;
     // Channel configuration: shadow, then commit
     write_reg(RegChan + 32'h0C0 + 32'h00, 32'h0503_0701);
     write_reg(RegChan + 32'h0C0 + 32'h04, 32'h1234_0567);
-    write_reg(RegChan + 32'h0C0 + 32'h0C, 32'h3808_08F8);
+    write_reg(RegChan + 32'h0C0 + 32'h0C, 32'h4010_F0C0);
     write_reg(RegChan + 32'h0C0 + 32'h14, 32'h1203_1407);
+    write_reg(RegChan + 32'h0C0 + 32'h18, 32'h0603_FDFA);
+    write_reg(RegChan + 32'h0C0 + 32'h1C, 32'h042F_0C02);
     expect_reg(RegChan + 32'h0C0 + 32'h04, 32'h1234_0567, "shadow word");
     expect_reg(RegChan + 32'h0C0 + 32'h08, 32'h0, "unwritten shadow word");
     if (chan_cfg[3] != '0) fail("configuration applied before commit");
     write_reg(RegChan + 32'h0C0 + 32'h3C, 32'd1);
     if (chan_cfg[3].band != BandE5a || chan_cfg[3].code_slot != 5'd7 || chan_cfg[3].lfsr_set != 3'd3 ||
         chan_cfg[3].partner != 6'd5 || chan_cfg[3].seed_pilot_a != 14'h0567 ||
-        chan_cfg[3].seed_pilot_b != 14'h1234 || chan_cfg[3].off_ve != -6'sd8 ||
-        chan_cfg[3].off_e != 6'sd8 || chan_cfg[3].off_vl != -6'sd8 || chan_cfg[3].ti_target != 3'd7 ||
-        chan_cfg[3].coast_limit != 8'h14 || !chan_cfg[3].pll_third_order ||
-        chan_cfg[3].sync_max_errors != 5'd18) begin
+        chan_cfg[3].seed_pilot_b != 14'h1234 || chan_cfg[3].off_ve != -8'sd64 ||
+        chan_cfg[3].off_e != -8'sd16 || chan_cfg[3].off_l != 8'sd16 || chan_cfg[3].off_vl != 8'sd64 ||
+        chan_cfg[3].ti_target != 3'd7 || chan_cfg[3].coast_limit != 8'h14 ||
+        !chan_cfg[3].pll_third_order || chan_cfg[3].sync_max_errors != 5'd18 ||
+        chan_cfg[3].mp_off_e != -8'sd6 || chan_cfg[3].mp_off_ne != -8'sd3 ||
+        chan_cfg[3].mp_off_nl != 8'sd3 || chan_cfg[3].mp_off_l != 8'sd6 ||
+        chan_cfg[3].dll_mode != DllDoubleDelta || chan_cfg[3].mp_entry_windows != 8'd12 ||
+        chan_cfg[3].dll_gain != 16'd1071) begin
       fail("committed configuration");
     end
+    if (corr_cfg[3].taps_std != '{ve: -8'sd64, e: -8'sd16, ne: -8'sd3, nl: 8'sd3, l: 8'sd16, vl: 8'sd64}
+        || corr_cfg[3].taps_mp != '{ve: -8'sd64, e: -8'sd6, ne: -8'sd3, nl: 8'sd3, l: 8'sd6, vl: 8'sd64}
+        || disc_cfg[3] != '{dll_mode: DllDoubleDelta, dll_gain: 16'd1071}) begin
+      fail("correlator and discriminator views of the committed configuration");
+    end
+    expect_reg(RegChanActive + 32'h0C0 + 32'h0C, 32'h4010_F0C0, "active view word 3");
+    expect_reg(RegChanActive + 32'h0C0 + 32'h18, 32'h0603_FDFA, "active view word 6");
+    expect_reg(RegChanActive + 32'h0C0 + 32'h1C, 32'h042F_0C02, "active view word 7");
+    expect_reg(RegChan + 32'h0C0 + 32'h1C, 32'h042F_0C02, "shadow word 7");
+
+    // The reserved DLL mode 3 runs as standard and reads back as 0
+    write_reg(RegChan + 32'h040 + 32'h1C, 32'h0100_0003);
+    write_reg(RegChan + 32'h040 + 32'h3C, 32'd1);
+    if (chan_cfg[1].dll_mode != DllStandard || disc_cfg[1].dll_mode != DllStandard
+        || chan_cfg[1].dll_gain != 16'h0100) begin
+      fail("reserved DLL mode");
+    end
+    expect_reg(RegChanActive + 32'h040 + 32'h1C, 32'h0100_0000, "active view of DLL mode 3");
+    expect_reg(RegChan + 32'h040 + 32'h1C, 32'h0100_0003, "shadow of DLL mode 3");
     if (chan_cfg[2] != '0) fail("commit touched another channel");
     expect_reg(RegChanActive + 32'h0C0 + 32'h00, 32'h0503_0701, "active view word 0");
     expect_reg(RegChanActive + 32'h080 + 32'h20, {8'd0, 8'd12, 1'b1, 4'd0, 3'd0, 5'd0, 3'(ChTrack)},
@@ -686,6 +790,64 @@ module tb_host;
       chan_active[4] = 1'b0;
     end
 
+    // Commits to a running channel (2): a change of either tap set or of the
+    // DLL mode pulses taps_commit once, at the verdict, and other fields do
+    // not. The monitor above checks every cycle of every channel.
+    begin
+      int pulses;
+      logic [31:0] steps[6][2];
+      int expect_pulse[6];
+      steps = '{
+          '{32'h0C, 32'h2010_F0E0},  // standard set
+          '{32'h0C, 32'h2010_F0E0},  // the same words again
+          '{32'h18, 32'h0603_FDFA},  // multipath set
+          '{32'h1C, 32'h042F_0000},  // gain and entry windows only
+          '{32'h1C, 32'h042F_0001},  // DLL mode
+          '{32'h00, 32'h0000_0B00}  // code slot
+      };
+      expect_pulse = '{1, 0, 1, 0, 1, 0};
+      foreach (steps[k]) begin
+        pulses = taps_pulses[2];
+        write_reg(RegChan + 32'h080 + steps[k][0], steps[k][1]);
+        write_reg(RegChan + 32'h080 + 32'h3C, 32'd1);
+        repeat (10) @(posedge clk);
+        if (taps_pulses[2] != pulses) fail($sformatf("tap commit step %0d: pulse before the verdict", k));
+        send_verdict(2);
+        repeat (4) @(posedge clk);
+        if (taps_pulses[2] != pulses + expect_pulse[k]) begin
+          fail($sformatf("tap commit step %0d: %0d pulses, %0d expected", k, taps_pulses[2] - pulses,
+                         expect_pulse[k]));
+        end
+        expect_reg(RegChanActive + 32'h080 + steps[k][0], steps[k][1], "active word after a tap commit");
+      end
+      if (chan_cfg[2].code_slot != 5'd11 || corr_cfg[2].taps_std.ve != -8'sd32
+          || disc_cfg[2].dll_mode != DllNarrow) begin
+        fail("running channel's configuration after the tap commits");
+      end
+
+      // A channel that stops before its verdict takes the commit at once and
+      // without a pulse
+      pulses = taps_pulses[2];
+      write_reg(RegChan + 32'h080 + 32'h0C, 32'h1008_F8F0);
+      write_reg(RegChan + 32'h080 + 32'h3C, 32'd1);
+      repeat (4) @(posedge clk);
+      @(negedge clk);
+      chan_active[2] = 1'b0;
+      repeat (4) @(posedge clk);
+      if (taps_pulses[2] != pulses || corr_cfg[2].taps_std.ve != -8'sd16) begin
+        fail("commit of a channel that stopped before its verdict");
+      end
+      @(negedge clk);
+      chan_active[2] = 1'b1;
+    end
+
+    // Code fields of a start come from the channel's active configuration
+    write_reg(RegChan + 32'h180 + 32'h00, 32'h0002_0900);
+    write_reg(RegChan + 32'h180 + 32'h04, 32'h2ABC_1DEF);
+    write_reg(RegChan + 32'h180 + 32'h08, 32'h0123_0456);
+    write_reg(RegChan + 32'h180 + 32'h10, 32'h0000_0019);
+    write_reg(RegChan + 32'h180 + 32'h3C, 32'd1);
+
     // Host start at write tick plus 2,048, and a timed stop
     write_reg(RegCmd + 32'h000, 32'hFFFF_FFFE);
     write_reg(RegCmd + 32'h008, 32'h0123_4567);
@@ -698,6 +860,19 @@ module tb_host;
         last_cmd.nco.carr_rate != 32'h0123_4567 || last_cmd.code_rate != 32'h0800_0000 ||
         last_cmd.nco.code_chip != 14'h0ABC || last_cmd.nco.code_sec != 7'h11) begin
       fail("host start command");
+    end
+    if (last_cmd.code != '{
+            band: BandE1,
+            code_slot: 5'd9,
+            lfsr_set: 3'd2,
+            seed_pilot_a: 14'h1DEF,
+            seed_pilot_b: 14'h2ABC,
+            seed_data_a: 14'h0456,
+            seed_data_b: 14'h0123,
+            sec_len_pilot: 7'd25,
+            sec_len_data: 7'd0
+        }) begin
+      fail("code fields of the host start");
     end
     if (longint'(last_cmd.apply_tick) < t0 + 2048 || longint'(last_cmd.apply_tick) > t0 + 2048 + 40) begin
       fail($sformatf("default apply tick %0d for a write near tick %0d", last_cmd.apply_tick, t0));
@@ -712,10 +887,62 @@ module tb_host;
     u_bfm.write(RegCmd + 32'h020, 32'(NumChan + 1), 4'hF, resp);
     if (resp != RespSlvErr || cmds_seen != 2) fail("command to a channel beyond the configuration");
 
-    // Handover request and its status
+    // Handover request and its status. The request carries the target's code
+    // fields as they stood at the write.
+    write_reg(RegChan + 32'h140 + 32'h00, 32'h0100_0401);
+    write_reg(RegChan + 32'h140 + 32'h04, 32'h0001_0002);
+    write_reg(RegChan + 32'h140 + 32'h08, 32'h0003_0004);
+    write_reg(RegChan + 32'h140 + 32'h10, 32'h0000_1464);
+    write_reg(RegChan + 32'h140 + 32'h3C, 32'd1);
     write_reg(RegCmd + 32'h040, 32'h0000_0105);
     if (!(ho_req.target == 6'd5 && ho_req.source == 6'd1 && ho_req.from_host))
       fail("handover request");
+    if (last_ho_req.code != '{
+            band: BandE5a,
+            code_slot: 5'd4,
+            lfsr_set: 3'd0,
+            seed_pilot_a: 14'h0002,
+            seed_pilot_b: 14'h0001,
+            seed_data_a: 14'h0004,
+            seed_data_b: 14'h0003,
+            sec_len_pilot: 7'd100,
+            sec_len_data: 7'd20
+        }) begin
+      fail("code fields of the handover request");
+    end
+
+    // A request held at the handover unit keeps its code fields when a staged
+    // commit to its running target lands meanwhile
+    begin
+      bit taken;
+      logic [1:0] ho_resp;
+      taken = 1'b0;
+      @(negedge clk);
+      chan_active[5] = 1'b1;
+      write_reg(RegChan + 32'h140 + 32'h00, 32'h0100_0B01);
+      write_reg(RegChan + 32'h140 + 32'h3C, 32'd1);
+      ho_hold = 1'b1;
+      fork
+        begin
+          u_bfm.write(RegCmd + 32'h040, 32'h0000_0105, 4'hF, ho_resp);
+          taken = 1'b1;
+        end
+      join_none
+      wait (ho_req_valid);
+      send_verdict(5);
+      repeat (4) @(posedge clk);
+      if (chan_cfg[5].code_slot != 5'd11) fail("staged code commit of the handover target");
+      if (ho_req.code.code_slot != 5'd4) fail("held handover request changed its code fields");
+      ho_hold = 1'b0;
+      wait (taken);
+      if (ho_resp != RespOkay || last_ho_req.code.code_slot != 5'd4) begin
+        fail("held handover request taken with new code fields");
+      end
+      write_reg(RegCmd + 32'h040, 32'h0000_0105);
+      if (last_ho_req.code.code_slot != 5'd11) fail("next handover request after the commit");
+      @(negedge clk);
+      chan_active[5] = 1'b0;
+    end
     @(posedge clk);
     ho_rsp <= '{target: 6'd5, status: HoNotSynced};
     ho_rsp_valid <= 1'b1;
@@ -724,7 +951,7 @@ module tb_host;
     expect_reg(RegCmd + 32'h044, 32'h8000_0501, "handover status");
 
     // Acquisition submit: refused while the queue is not ready
-    write_reg(RegCmd + 32'h080, 32'h0700_0042);
+    write_reg(RegCmd + 32'h080, 32'h0900_0C42);
     write_reg(RegCmd + 32'h090, 32'd1);
     if (jobs_seen != 0) fail("job taken while the queue was not ready");
     expect_reg(RegCmd + 32'h094, 32'h0000_0001, "submit refused status");
@@ -732,6 +959,23 @@ module tb_host;
     write_reg(RegCmd + 32'h090, 32'd1);
     acq_job_ready = 1'b0;
     if (jobs_seen != 1) fail("job not taken with the queue ready");
+
+    // The job's code slot comes from the job registers and its other code
+    // fields from the named channel (3)
+    if (last_job.id != 8'h42 || last_job.chan != 6'd3 || last_job.code != '{
+            band: BandE5a,
+            code_slot: 5'd9,
+            lfsr_set: 3'd3,
+            seed_pilot_a: 14'h0567,
+            seed_pilot_b: 14'h1234,
+            seed_data_a: 14'h0000,
+            seed_data_b: 14'h0000,
+            sec_len_pilot: 7'd0,
+            sec_len_data: 7'd0
+        }) begin
+      fail($sformatf("code fields of the acquisition job: id %h chan %0d code %h", last_job.id,
+                     last_job.chan, last_job.code));
+    end
     expect_reg(RegCmd + 32'h094, 32'h0000_0000, "submit accepted status");
     for (int i = 0; i < 10; i++) begin
       @(posedge clk);
@@ -1090,7 +1334,7 @@ module tb_host;
       write_reg(RegChan + 32'h048, 32'h0A0B_0C0D);
       u_bfm.read_timed(RegChan + 32'h048, data, rresp, edges);
       $display("latency: channel shadow word read %0d edges", edges);
-      if (data != 32'h0A0B_0C0D || rresp != RespOkay || edges != 5) begin
+      if (data != 32'h0A0B_0C0D || rresp != RespOkay || edges != 6) begin
         fail($sformatf("channel shadow word read: %h, response %0d, %0d edges", data, rresp, edges
              ));
       end
