@@ -68,6 +68,62 @@ Tick stamps on the internal buses are the low 32 bits of the tick count.
 Two stamps are ordered modulo 2^32 (``kg_tick_reached``), so an apply tick may
 lie at most 2^31 ticks (89 s) ahead.
 
+Configuration views
+-------------------
+
+kg_host keeps the active configuration of every channel (``kg_chan_cfg_t``)
+and gives each unit, per channel, only the fields that unit reads. The views
+are combinational functions of the active configuration (``kg_*_cfg_of`` in
+``kg_pkg``), so every unit sees a commit in the same cycle.
+
+============ ===================== ============================================
+Port         Type                  Fields
+============ ===================== ============================================
+corr_cfg     ``kg_corr_cfg_t``     offsets of the standard and multipath sets
+coh_cfg      ``kg_coh_cfg_t``      secondary sync error limit
+disc_cfg     ``kg_disc_cfg_t``     DLL mode and gain
+loop_cfg     ``kg_loop_cfg_t``     PLL and DLL orders
+lock_cfg     ``kg_lock_cfg_t``     code fields, E1 partner, T_I target, coast
+                                   limit, DLL mode, windows before the
+                                   multipath set
+handover_cfg ``kg_handover_cfg_t`` code fields, inter-band offset
+taps_commit  one bit per channel   pulse to kg_lock in the cycle a commit
+                                   changes a running channel's offsets of
+                                   either set or its DLL mode
+============ ===================== ============================================
+
+kg_meas and kg_acq take no configuration. The standard set places NE and NL
+at the multipath set's NE and NL offsets, and both sets keep VE and VL at the
+standard set's offsets. A channel is running for ``taps_commit`` when
+``chan_active`` is high in the cycle the commit lands, and a commit that
+lands because the channel stopped raises no pulse.
+
+The code fields (``kg_code_cfg_t``: band, code slot, LFSR tap set, seeds and
+secondary lengths) reach a slot only with a start or a load, in the
+command's ``code`` field, and the slot keeps them until its next start or
+load. Whoever issues the start or queues the job or request fills the field:
+
+================================ =============================================
+Command or request               Code fields
+================================ =============================================
+host start (``CMD_ISSUE``)       the channel's active configuration at the
+                                 write
+host acquisition job             code slot from ``ACQ_JOB0``, the rest from
+                                 the named channel's active configuration at
+                                 the submit
+host handover request            the target's active configuration at the
+                                 write
+reacquisition job, E5a           ``lock_cfg`` of the channel when kg_lock
+reacquisition handover request   raises the request, kept while it is held
+load from kg_acq                 ``job.code`` of the job it answers
+load from kg_handover            ``req.code`` of the request it answers
+================================ =============================================
+
+So a commit to a running channel's code fields changes nothing in its slot,
+and a load that answers a job or request queued before the commit installs
+the old code, with the phase and Doppler found for it. The new code takes
+effect at the channel's next start or load.
+
 Numeric conventions
 -------------------
 
@@ -80,8 +136,8 @@ carrier rate        signed 32-bit, 2^-32 cycle per tick (5.59 mHz per step)
 code phase          unsigned 32-bit chip fraction, chip index, secondary index
                     and a 16-bit count of secondary periods
 code rate           unsigned 32-bit, 2^-32 chip per tick
-tap offset          signed six bits, sixteenths of a chip, at most one chip
-                    either way, positive toward early
+tap offset          signed eight bits, sixty-fourths of a chip, at most one
+                    chip either way, negative toward early
 angles              signed 16-bit, 2^-16 cycle
 code error          signed 16-bit, 2^-14 chip
 C/N0                unsigned 16-bit, 2^-8 dB-Hz

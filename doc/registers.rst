@@ -23,7 +23,7 @@ Offset     Block                     Contents
 ========== ========================= ==========================================
 0x000000   global                    identification, status, interrupt,
                                      parameters, counters, rings
-0x001000   channel shadow            six configuration words and a commit
+0x001000   channel shadow            eight configuration words and a commit
                                      register per channel
 0x002000   channel active            the configuration in force and the
                                      channel's state, read only
@@ -43,7 +43,7 @@ Offset      Name              Access Reset      Meaning
 =========== ================= ====== ========== ===============================
 0x000       ``ID``            RO     0x4B474E53 "KGNS"
 0x004       ``VERSION``       RO     see text   31:24 major (1), 23:16 minor
-                                                (0), 15:8 engines, 7:0
+                                                (1), 15:8 engines, 7:0
                                                 channels
 0x008       ``CONTROL``       RW     0          bit 0 ``IRQ_EN``, the master
                                                 interrupt enable
@@ -212,9 +212,9 @@ Offset Shadow       Active                  Contents
                                             pilot seed B
 +0x08  RW           RO                      word 2: 13:0 data seed A, 29:16 data
                                             seed B
-+0x0C  RW           RO                      word 3: tap offsets in signed
-                                            sixteenths of a chip, 5:0 VE, 13:8 E,
-                                            21:16 L, 29:24 VL
++0x0C  RW           RO                      word 3: standard tap set, 7:0 VE,
+                                            15:8 E, 23:16 L, 31:24 VL
+                                            (offsets, see below)
 +0x10  RW           RO                      word 4: 6:0 pilot secondary length,
                                             14:8 data secondary length, 31:16
                                             inter-band offset (signed E5a chips)
@@ -222,25 +222,69 @@ Offset Shadow       Active                  Contents
                                             coast limit (10 ms units), 16
                                             third-order PLL, 17 second-order DLL,
                                             28:24 sync error limit
++0x18  RW           RO                      word 6: multipath tap set, 7:0 E,
+                                            15:8 NE, 23:16 NL, 31:24 L
++0x1C  RW           RO                      word 7: 1:0 DLL mode (0 standard,
+                                            1 narrow, 2 double-delta, 3 runs
+                                            and reads back as 0), 15:8 windows
+                                            before the multipath set, 31:16
+                                            DLL gain (unsigned 4.12)
 +0x20  (SLVERR)     RO                      state: 2:0 channel state, 3 synced, 4
                                             phase lock, 5 coast seen, 6
                                             saturation seen, 10:8 T_I step, 15
                                             active, 23:16 generation
 +0x24  (SLVERR)     RO                      31:16 slip count, 15:0 C/N0 in 2^-8
                                             dB-Hz
-+0x3C  W (commit)   (SLVERR)                any write applies the six shadow
++0x3C  W (commit)   (SLVERR)                any write applies the eight shadow
                                             words, reads as zero
 ====== ============ ======================= ======================================
 
 A shadow word that has not been written since reset reads as zero and
-commits as zero. A commit copies all six words into the channel's active
-configuration. For a channel that is not active the copy is made about eight
+commits as zero. A commit copies all eight words into the channel's active
+configuration. For a channel that is not active the copy is made about eleven
 cycles after the write is accepted. For an active channel it is made at the
 channel's next T_I boundary, two cycles after kg_lock's verdict of its next
 window. The write response follows the read of the six words and does not
 wait for the boundary. While one active channel's commit waits, a commit to
 another channel holds its write response until the first has been applied.
 Other offsets in the block answer SLVERR.
+
+Tap offsets are signed counts of sixty-fourths of a chip, from -64 to +64,
+and a negative offset is early (its replica leads the prompt). Software
+must keep every offset within one chip, and spacings are multiples of 1/32
+chip. The reset value of every word is zero, so software writes the offsets
+before the first start. The usual standard set is VE -32, E -16, L +16 and
+VL +32 on E1, and VE -64, E -32, L +32, VL +64 on E5a. A narrow correlator
+of 3/32 chip puts NE at -3 and NL at +3, and double-delta at 3/32 and 3/16
+chip adds E at -6 and L at +6. The NE and NL offsets of word 6 serve both
+sets, and VE and VL of word 3 serve both sets too. The DLL gain scales the
+normalized multipath discriminator to chips, and the kg_disc document gives
+its value for each mode and band.
+
+A commit to an active channel lands at its next T_I boundary as above. The
+offsets of the running slot then change only at a later window boundary,
+because kg_lock sends the new offsets to the engine as a tap-set command
+after the channel's next verdict (see the kg_lock document). A commit that
+changes neither set's offsets nor the DLL mode sends nothing.
+
+The code fields (band, code slot, LFSR tap set, the four seeds and the two
+secondary lengths) choose the code a slot correlates with. A commit changes
+them in the active configuration, but a running slot keeps the code it was
+started or loaded with until its next start or load. Each start, acquisition
+job and handover request takes a copy of the code fields when it is issued,
+and its load installs that copy:
+
+* ``CMD_ISSUE``: the channel's active code fields at the write.
+* ``ACQ_SUBMIT``: the code slot of ``ACQ_JOB0`` and the other code fields of
+  the channel named in ``ACQ_JOB0``, active at the write.
+* ``HO_REQ``: the target's active code fields at the write.
+* A request that kg_lock raises for a channel in reacquisition: the channel's
+  active code fields when the request is raised. A request that waits for
+  its turn keeps them.
+
+For example, a channel in reacquisition on code slot 3 whose host commits
+code slot 7 during the search is loaded with slot 3 at the phase and Doppler
+that slot 3 was found at, and it changes to slot 7 only at its next start.
 
 Commands, handover and acquisition
 ----------------------------------
@@ -287,8 +331,8 @@ Offset Name                Access Reset Meaning
 ====== =================== ====== ===== =======================================
 
 A write to ``CMD_ISSUE`` sends one ``kg_nco_cmd_t`` with source ``SrcHost``.
-A start carries the staged NCO state, and a stop carries the channel's
-current generation. The apply tick is ``CMD_APPLY_TICK`` for a timed command
+A start carries the staged NCO state and the channel's active code fields,
+and a stop carries the channel's current generation. The apply tick is ``CMD_APPLY_TICK`` for a timed command
 and otherwise the low 32 bits of receiver time in the cycle the write is
 decoded, plus 2,048. The write response is held until the command bus has
 taken the command. ``HO_REQ`` works the same way for a handover request.
@@ -349,7 +393,9 @@ Offset Bytes Field            Meaning
 44     2     ``slip_count``   slips since the channel started
 46     2     ``cn0``          C/N0 in 2^-8 dB-Hz
 48     8     ``pps_stamp``    last PPS stamp before the snapshot, ticks
-56     8     ``reserved``     zero
+56     7     ``reserved``     zero
+63     1     ``tap_set``      bit 0 set for a snapshot taken with the multipath
+                              tap set
 ====== ===== ================ ===================================================
 
 Epoch header (64 bytes, ``kind`` 0) has the same layout. Its ``chan`` holds

@@ -17,16 +17,16 @@ Ports
 =================== ===== =====================================================
 Port                Dir   Meaning
 =================== ===== =====================================================
-chan_cfg            in    band of source and target, ``band_offset`` of the
+handover_cfg        in    band of source and target, ``band_offset`` of the
                           target (E5a chips, signed)
 lock_flags          in    state and ``synced`` of the source
 time_now            in    low 32 bits of the tick count
 host_cmd,           in    every host command as the command bus takes it
 host_cmd_valid
-host_req, _valid,   in,   request from the host (``from_host`` set)
-host_req_ready      out
-lock_req, _valid,   in,   request from kg_lock (``from_host`` clear)
-lock_req_ready      out
+host_req, _valid,   in,   request from the host (``from_host`` set), with the
+host_req_ready      out   target's code fields
+lock_req, _valid,   in,   request from kg_lock (``from_host`` clear), with the
+lock_req_ready      out   target's code fields
 probe_req, _valid,  out,  probe of one channel's NCO at a tick
 probe_req_ready     in
 probe_rsp,          in    probe answer, matched by channel
@@ -196,7 +196,15 @@ nco.code_*     period, index, chip and fraction from the arithmetic above
 nco.code_rate  E5a code rate
 nco.carr_rate  E5a carrier rate
 nco.carr_phase zero, with zero cycle count
+code           the request's code fields
 ============== ===============================================================
+
+The load installs the code fields that came with the request, which are the
+target's active ones when kg_host or kg_lock formed it. A commit to the
+target's code fields while the request waits or runs changes nothing in
+this handover, and the target takes the new code at its next start or load.
+The band check reads the active configurations of source and target when
+the request is taken.
 
 The carrier phase of the target starts at zero, because the two carriers have
 no defined phase relation. The PLL pulls it in on its own, because kg_lock
@@ -229,7 +237,9 @@ handover waits for its probes (no load or response from it, nothing accepted
 in the first cycle after the release, a correct handover after it). Every
 load is checked for position, period, rates (carrier within one unit of
 115/154 and code rate within one unit of the nominal E5a rate plus 1/154 of
-the E1 carrier rate, both in real arithmetic), generation and apply tick. One
+the E1 carrier rate, both in real arithmetic), generation, apply tick and
+code fields, which must be the request's (random, and never the target's
+active ones). One
 case gives the source a code rate 59 units over its aided rate, as an E1 DLL
 update can. The probe model
 moves a channel probed twice in one handover on by its code rate over the

@@ -46,7 +46,7 @@ Access                              Response handshake
 =================================== ==========================================
 global register, unmapped address,  third edge (``r_valid`` or ``b_valid``
 channel view word                   rises at the second)
-channel shadow word                 fifth edge
+channel shadow word                 sixth edge
 window access                       second edge after the window completes
 kg_fe window read                   sixth edge
 =================================== ==========================================
@@ -54,7 +54,7 @@ kg_fe window read                   sixth edge
 A window completes at the edge where its unit takes a write, or where its
 unit's ``rsp_valid`` is seen for a read. Its request is offered from the first
 edge, and kg_fe takes it at once and answers two cycles later, which gives the
-sixth edge. A commit needs about eight cycles more than a shadow write, and a
+sixth edge. A commit needs about eleven cycles more than a shadow write, and a
 command or handover write answers once the unit has taken the request. A
 request that waits behind an access in the other direction is offered to the
 register bus in the cycle after that access's block has answered.
@@ -65,11 +65,15 @@ The struct types of the bus are parameters (``axil_req_t``, ``axil_rsp_t``,
 Channel configuration
 ---------------------
 
-Writes to a channel's six configuration words go to a shadow RAM
+Writes to a channel's eight configuration words go to a shadow RAM
 (``kg_ram_sp``, 8 words per channel) with a written flag per word, so words
-never written since reset read and commit as zero. A write to the commit
-register reads the six words in seven cycles. For an inactive channel they
-load its ``chan_cfg`` in the next cycle. For an active channel they are held
+never written since reset read and commit as zero. The RAM has its output
+register (``OutReg``), so its read data reach a flop before any logic, and
+every read of the shadow takes two cycles. A byte-strobed write reads the
+word, merges it and writes it back, and a shadow read answers a cycle after
+the data arrive. A write to the commit register reads the eight words in ten
+cycles. For an inactive channel they load its ``chan_cfg`` in the next
+cycle. For an active channel they are held
 and load ``chan_cfg`` two cycles after the channel's next window verdict from
 kg_lock (``verdict_valid`` with ``verdict.chan``), which is its next T_I
 boundary, or at once if the channel stops first. The write response does not
@@ -78,18 +82,30 @@ channel while one is held keeps its write response until the held one has
 loaded, at most one T_I of the held channel (100 ms). A host write to the
 shadow never meets a unit's use of the configuration.
 
+kg_host gives every unit its own view of the active configuration (see the
+interface specification). When a held commit loads into a channel that is
+still active and changes either tap set's offsets or the DLL mode,
+``taps_commit`` of that channel pulses for one cycle, the cycle in which the
+new ``chan_cfg`` first shows, so kg_lock can send the new offsets to the
+engine at a window boundary. A commit to an inactive channel, or one that
+loads because its channel stopped, does not pulse, since the next start
+loads the offsets anyway. The reserved DLL mode 3 is stored as standard.
+
 Commands
 --------
 
 ``CMD_ISSUE`` builds one ``kg_nco_cmd_t``: ``CmdStart`` with the staged NCO
 state (rates also in ``carr_rate`` and ``code_rate``) or ``CmdStop``, source
-``SrcHost``, the channel, its current generation, zero slews and the apply
-tick. An untimed command applies at the low 32 bits of ``time_now`` in the
+``SrcHost``, the channel, its current generation, the code fields of its
+active configuration, zero slews and the apply tick. An untimed command applies at the low 32 bits of ``time_now`` in the
 cycle the write is decoded, plus 2,048 ticks. ``host_cmd_valid`` rises in the
 next cycle and holds with a stable payload until ``host_cmd_ready``. A
 command to a channel at or above the configuration's count answers SLVERR and
 is not sent. ``HO_REQ`` sends a ``kg_handover_req_t`` with ``from_host`` set
-in the same way. Every ``ho_rsp_valid``, from a host or a channel request,
+and the target's active code fields in the same way. A job takes the code
+slot of ``ACQ_JOB0`` and the other code fields of the channel it names. All
+three copy the code fields in the cycle the write is decoded, so a staged
+commit that lands while a request waits for its unit does not change it. Every ``ho_rsp_valid``, from a host or a channel request,
 updates ``HO_STATUS`` and sets status bit 31.
 
 A job submit is registered and drives ``acq_job_valid`` from a flop for one
@@ -213,9 +229,19 @@ test checks:
 
 * an access waiting across reset is not taken in the first cycle after it and
   completes correctly later, both at power-up and after a reset in mid-burst,
-* ID, version, parameter words and byte strobes, SLVERR for eleven unmapped
+* ID, version, parameter words and byte strobes, SLVERR for fourteen unmapped
   addresses, for the read-only view and for a command to a missing channel,
-* shadow, commit and the active view, channel state words,
+* shadow, commit and the active view of all eight words, channel state words,
+  the reserved DLL mode, and the correlator, discriminator, kg_lock and
+  handover views against the active configuration in every cycle,
+* ``taps_commit`` against a monitor that expects a pulse exactly in the cycle
+  a running channel's offsets or DLL mode change: a standard-set change, the
+  same words again, a multipath-set change, a gain-only change, a mode change
+  and a code-slot change at the verdict, and a commit loaded because its
+  channel stopped,
+* the code fields of a start, of a handover request (also one held at the
+  handover unit while a staged code commit to its target lands) and of an
+  acquisition job,
 * start and timed stop commands (fields and apply tick), handover request and
   status, refused and accepted job submits, result FIFO and its overflow,
 * window reads and writes with the word address, and the window timeout,
@@ -241,4 +267,4 @@ test checks:
   with no gap,
 * the response edge of a global register read and write, a channel shadow
   word read, a channel view word read and a front-end window read, each
-  exactly as in the table under Register access (3, 3, 5, 3 and 6 edges).
+  exactly as in the table under Register access (3, 3, 6, 3 and 6 edges).

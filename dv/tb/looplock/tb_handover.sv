@@ -215,11 +215,19 @@ module tb_handover;
     period = s.code_period + PeriodW'(periods);
   endtask
 
+  // The code fields of the last request: random, and never the target's
+  // active ones, so a load that took them from the configuration shows
+  kg_code_cfg_t last_req_code;
+
   task automatic request(input int source, input int target, input logic by_lock);
     kg_handover_req_t r;
     r.source = ChanW'(source);
     r.target = ChanW'(target);
     r.from_host = !by_lock;
+    r.code = kg_code_cfg_t'({$urandom, $urandom, $urandom});
+    r.code.band = BandE5a;
+    r.code.code_slot = chan_cfg[target].code_slot + 5'd1;
+    last_req_code = r.code;
     step();
     if (by_lock) begin
       lock_req = r;
@@ -279,6 +287,7 @@ module tb_handover;
     expected_load(s, offset, sec, chip, frac, period);
     check(c.op == CmdLoad && c.src == SrcLoad && c.chan == 1 && c.gen == gen_of[1], {
           name, ": header and target generation"});
+    check(c.code == last_req_code, {name, ": code fields of the request"});
     check(probe_count != 0 && c.apply_tick == probe_tick_seen[probe_count-1] + 32'd2048, {
           name, ": applies 2048 ticks after the last source probe"});
     check(
