@@ -85,7 +85,8 @@ def decode_meas(words):
         "slip_count": words[5] >> 32 & 0xFFFF,
         "cn0": words[5] >> 48,
         "pps_stamp": words[6],
-        "reserved": words[7],
+        "reserved": words[7] & 0x00FFFFFFFFFFFFFF,
+        "tap_set": words[7] >> 56,
     }
     code = rec["code_phase"]
     rec["period"] = code >> 48

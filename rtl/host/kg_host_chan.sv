@@ -86,8 +86,8 @@ module kg_host_chan
 
   // What a running slot and its discriminator see of a commit
   function automatic logic taps_differ(input kg_chan_cfg_t old_cfg, input kg_chan_cfg_t new_cfg);
-    taps_differ = (kg_corr_cfg_of(old_cfg) != kg_corr_cfg_of(new_cfg))
-        || (old_cfg.dll_mode != new_cfg.dll_mode);
+    taps_differ = (kg_corr_cfg_of(old_cfg) != kg_corr_cfg_of(new_cfg)) ||
+        (old_cfg.dll_mode != new_cfg.dll_mode);
   endfunction
 
   function automatic logic [31:0] cfg_word(input kg_chan_cfg_t cfg, input logic [WordW-1:0] index);
@@ -307,7 +307,7 @@ module kg_host_chan
             end
           end
         end
-        StRead: state <= StWait;
+        StRead:  state <= StWait;
         StWait: begin
           if (op_write) begin
             state <= StMerge;

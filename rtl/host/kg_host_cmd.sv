@@ -24,7 +24,7 @@ module kg_host_cmd
     output logic                   rsp_err,
 
     input logic [TickW-1:0] time_now,
-    input logic [ GenW-1:0] chan_gen[NumChan],
+    input logic [GenW-1:0] chan_gen[NumChan],
     input kg_code_cfg_t chan_code[NumChan],
 
     output kg_nco_cmd_t host_cmd,

@@ -125,12 +125,12 @@ module kg_handover
       if (take_host) begin
         req_q.target <= host_req.target;
         req_q.source <= host_req.source;
-        req_q.code <= host_req.code;
+        req_q.code   <= host_req.code;
         host_first_q <= 1'b0;
       end else if (take_lock) begin
         req_q.target <= lock_req.target;
         req_q.source <= lock_req.source;
-        req_q.code <= lock_req.code;
+        req_q.code   <= lock_req.code;
         host_first_q <= 1'b1;
       end
     end
