@@ -85,9 +85,14 @@ module kg_host_chan
   endfunction
 
   // What a running slot and its discriminator see of a commit
-  function automatic logic taps_differ(input kg_chan_cfg_t old_cfg, input kg_chan_cfg_t new_cfg);
-    taps_differ = (kg_corr_cfg_of(old_cfg) != kg_corr_cfg_of(new_cfg)) ||
-        (old_cfg.dll_mode != new_cfg.dll_mode);
+  typedef struct packed {
+    kg_corr_cfg_t corr;
+    kg_dll_mode_e dll_mode;
+  } taps_view_t;
+
+  function automatic taps_view_t taps_of(input kg_chan_cfg_t cfg);
+    taps_of.corr = kg_corr_cfg_of(cfg);
+    taps_of.dll_mode = cfg.dll_mode;
   endfunction
 
   function automatic logic [31:0] cfg_word(input kg_chan_cfg_t cfg, input logic [WordW-1:0] index);
@@ -183,12 +188,34 @@ module kg_host_chan
   assign capture_index = WordW'(commit_index - IndexW'(ReadLatency));
 
   kg_chan_cfg_t commit_cfg;
-  kg_chan_cfg_t staged_old_cfg;
   logic staged_taps_change;
 
   assign commit_cfg = words_to_cfg(commit_word);
-  assign staged_old_cfg = chan_cfg[staged_chan_q];
-  assign staged_taps_change = chan_active[staged_chan_q] && taps_differ(staged_old_cfg, commit_cfg);
+
+  // The staged channel's present taps, read through a one-hot AND-OR and
+  // registered, to keep a wide mux off the apply path. A staged commit lands
+  // on a verdict at least two cycles after it was staged, and its channel's
+  // taps change only by that commit, so the register is current by then.
+  logic [NumChan-1:0] staged_select_q;
+  taps_view_t staged_taps_read;
+  taps_view_t staged_taps_q;
+
+  always_comb begin
+    staged_taps_read = '0;
+    for (int c = 0; c < NumChan; c++) begin
+      staged_taps_read |= taps_of(chan_cfg[c]) & {$bits(taps_view_t) {staged_select_q[c]}};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      staged_taps_q <= '0;
+    end else begin
+      staged_taps_q <= staged_taps_read;
+    end
+  end
+
+  assign staged_taps_change = chan_active[staged_chan_q] && (staged_taps_q != taps_of(commit_cfg));
 
   always_comb begin
     ram_en = 1'b0;
@@ -234,6 +261,7 @@ module kg_host_chan
       end
       staged_q <= 1'b0;
       staged_chan_q <= '0;
+      staged_select_q <= '0;
       boundary_q <= 1'b0;
     end else begin
       rsp_valid <= 1'b0;
@@ -344,6 +372,9 @@ module kg_host_chan
             if (!staged_q) boundary_q <= 1'b0;
             staged_q <= 1'b1;
             staged_chan_q <= op_chan;
+            for (int c = 0; c < NumChan; c++) begin
+              staged_select_q[c] <= (op_chan == ChanAddrW'(c));
+            end
           end else if (op_write) begin
             chan_cfg[op_chan] <= commit_cfg;
           end else begin
@@ -371,6 +402,9 @@ module kg_host_chan
   a_commit_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
     state == StCommit |-> commit_index <= IndexW'(CfgWords + ReadLatency - 1));
+  a_staged_select :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    staged_q |-> staged_select_q == (NumChan'(1) << staged_chan_q));
   a_taps_commit_one :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(taps_commit_bits));
 

@@ -47,6 +47,7 @@ module kg_host_cmd
 );
 
   localparam int unsigned ChanAddrW = $clog2(NumChan);
+  localparam int unsigned CodeDelay = 2;
   localparam int unsigned ResultDepth = 8;
   localparam int unsigned ResultW = $bits(kg_acq_result_t);
   localparam int unsigned ResultCountW = $clog2(ResultDepth + 2);
@@ -92,6 +93,55 @@ module kg_host_cmd
   assign submit = wr && (addr == 12'h090);
   assign pop_write = wr && (addr == 12'h0B8);
 
+  // Code fields of the channel a request names. The write decodes the
+  // channel to a one-hot select, and the fields are read through an AND-OR in
+  // the next cycle, because a binary select from the write data would fan out
+  // to thousands of mux inputs. Every request leaves CodeDelay cycles after
+  // its write.
+  logic [NumChan-1:0] code_select_q;
+  kg_code_cfg_t code_read;
+  kg_code_cfg_t code_q;
+  kg_code_cfg_t job_code;
+  logic [CodeDelay-1:0] issue_q;
+  logic [CodeDelay-1:0] ho_q;
+  logic [CodeDelay-1:0] submit_q;
+  logic [5:0] request_chan;
+
+  assign request_chan = submit ? job_word[0][15:10] : wdata[5:0];
+
+  always_comb begin
+    code_read = '0;
+    for (int c = 0; c < NumChan; c++) begin
+      code_read |= chan_code[c] & {$bits(kg_code_cfg_t) {code_select_q[c]}};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      code_select_q <= '0;
+      code_q <= '0;
+      issue_q <= '0;
+      ho_q <= '0;
+      submit_q <= '0;
+    end else begin
+      if (issue_write || ho_write || submit) begin
+        for (int c = 0; c < NumChan; c++) begin
+          code_select_q[c] <= (request_chan == 6'(c));
+        end
+      end
+      code_q   <= code_read;
+      issue_q  <= {issue_q[CodeDelay-2:0], issue_write};
+      ho_q     <= {ho_q[CodeDelay-2:0], ho_write};
+      submit_q <= {submit_q[CodeDelay-2:0], submit};
+    end
+  end
+
+  // The job's code slot is its own, the rest is the channel's
+  always_comb begin
+    job_code = code_q;
+    job_code.code_slot = acq_job.code.code_slot;
+  end
+
   // Job offer. The submit is registered before it leaves, because the write
   // decode arrives late and kg_acq's queue compare would follow it.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -99,10 +149,12 @@ module kg_host_cmd
       acq_job <= '0;
       acq_job_valid <= 1'b0;
     end else begin
-      acq_job_valid <= submit;
+      acq_job_valid <= submit_q[CodeDelay-1];
+      if (submit_q[CodeDelay-1]) begin
+        acq_job.code <= job_code;
+      end
       if (submit) begin
         acq_job <= '0;
-        acq_job.code <= chan_code[job_word[0][10+:ChanAddrW]];
         acq_job.id <= job_word[0][7:0];
         acq_job.mode <= kg_acq_mode_e'(job_word[0][8]);
         acq_job.load <= job_word[0][9];
@@ -203,7 +255,6 @@ module kg_host_cmd
         host_cmd.src <= SrcHost;
         host_cmd.chan <= wdata[5:0];
         host_cmd.gen <= chan_gen[wdata[ChanAddrW-1:0]];
-        host_cmd.code <= chan_code[wdata[ChanAddrW-1:0]];
         host_cmd.apply_tick <= wdata[9] ? apply_tick : time_now + TickW'(ApplyDelay);
         host_cmd.carr_rate <= carr_rate;
         host_cmd.code_rate <= code_rate;
@@ -218,30 +269,29 @@ module kg_host_cmd
             code_rate: code_rate
         };
         last_tick <= wdata[9] ? apply_tick : time_now + TickW'(ApplyDelay);
-        host_cmd_valid <= 1'b1;
         cmd_wait <= 1'b1;
+      end else if (issue_q[CodeDelay-1]) begin
+        host_cmd.code  <= code_q;
+        host_cmd_valid <= 1'b1;
       end else if (host_cmd_valid && host_cmd_ready) begin
         host_cmd_valid <= 1'b0;
       end
-      if (cmd_wait && !host_cmd_valid) begin
+      if (cmd_wait && !host_cmd_valid && !(|issue_q)) begin
         cmd_wait <= 1'b0;
       end
 
       // Handover
       if (ho_write) begin
-        ho_req <= '{
-            target: wdata[5:0],
-            source: wdata[13:8],
-            from_host: 1'b1,
-            code: chan_code[wdata[ChanAddrW-1:0]]
-        };
-        ho_req_valid <= 1'b1;
+        ho_req <= '{target: wdata[5:0], source: wdata[13:8], from_host: 1'b1, code: '0};
         ho_wait <= 1'b1;
         ho_status[31] <= 1'b0;
+      end else if (ho_q[CodeDelay-1]) begin
+        ho_req.code  <= code_q;
+        ho_req_valid <= 1'b1;
       end else if (ho_req_valid && ho_req_ready) begin
         ho_req_valid <= 1'b0;
       end
-      if (ho_wait && !ho_req_valid) begin
+      if (ho_wait && !ho_req_valid && !(|ho_q)) begin
         ho_wait <= 1'b0;
       end
       if (ho_rsp_valid) begin
@@ -318,7 +368,7 @@ module kg_host_cmd
         rsp_err   <= !mapped;
         rsp_data  <= (rd && mapped) ? read_value : '0;
       end
-      if (pending_rsp && !cmd_wait && !ho_wait && !host_cmd_valid && !ho_req_valid) begin
+      if (pending_rsp && !cmd_wait && !ho_wait && !host_cmd_valid && !ho_req_valid && !(|submit_q)) begin
         pending_rsp <= 1'b0;
         rsp_valid   <= 1'b1;
       end
