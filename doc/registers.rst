@@ -337,8 +337,8 @@ and otherwise the low 32 bits of receiver time in the cycle the write is
 decoded, plus 2,048. The write response is held until the command bus has
 taken the command. ``HO_REQ`` works the same way for a handover request.
 
-``ACQ_SUBMIT`` never waits for queue space. The job is offered in the cycle
-after the write is decoded. If the acquisition queue is not ready then, the
+``ACQ_SUBMIT`` never waits for queue space. The job is offered in the third
+cycle after the write is decoded. If the acquisition queue is not ready then, the
 job is not sent and ``ACQ_STATUS`` bit 0 is set, otherwise the job is sent and
 the bit is cleared. The write response comes after the offer, so a later read
 of ``ACQ_STATUS`` shows its outcome. Results
