@@ -141,7 +141,9 @@ Bit   Event                            Source
 2     blanking pulse, E5a              ``fe_e5a_ext_events.blank_pulse``
 3     notch event, E5a                 ``fe_e5a_ext_events.notch``
 4     stale dump dropped in kg_coh     ``u_coh.stale_drop``
-5-7   reserved, read as zero
+5     dump of another tap set inside   ``u_coh.set_mix``
+      a window, in kg_coh
+6-7   reserved, read as zero
 ===== ================================ =====================================
 
 Ring registers

@@ -103,6 +103,7 @@
 #define KG_STX_FE_E5A_BLANK_PULSE (1u << 2)
 #define KG_STX_FE_E5A_NOTCH       (1u << 3)
 #define KG_STX_COH_STALE          (1u << 4)
+#define KG_STX_COH_SET_MIX        (1u << 5)
 #define KG_EXT_COUNT(bit)         (0x0280u + 4u * (bit))
 
 /* DMA rings: 0 measurements, 1 prompts */

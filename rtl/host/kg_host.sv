@@ -31,7 +31,7 @@ module kg_host
     output kg_loop_cfg_t     loop_cfg    [NumChan],
     output kg_lock_cfg_t     lock_cfg    [NumChan],
     output kg_handover_cfg_t handover_cfg[NumChan],
-    output logic             taps_commit [NumChan],
+    output logic [NumChan-1:0] taps_commit,
     output kg_word_t     fe_param_e1 [  FeParamWords],
     output kg_word_t     fe_param_e5a[  FeParamWords],
     output kg_word_t     trk_param   [ TrkParamWords],

@@ -25,7 +25,7 @@ module kg_host_chan
     output logic                   rsp_err,
 
     output kg_chan_cfg_t                 chan_cfg     [NumChan],
-    output logic                         taps_commit  [NumChan],
+    output logic           [NumChan-1:0] taps_commit,
     input  logic           [NumChan-1:0] chan_active,
     input  logic           [   GenW-1:0] chan_gen     [NumChan],
     input  kg_lock_flags_t               lock_flags   [NumChan],
@@ -255,21 +255,19 @@ module kg_host_chan
         commit_word[w] <= '0;
       end
       for (int c = 0; c < NumChan; c++) begin
-        written[c] <= '0;
+        written[c]  <= '0;
         chan_cfg[c] <= '0;
-        taps_commit[c] <= 1'b0;
       end
+      taps_commit <= '0;
       staged_q <= 1'b0;
       staged_chan_q <= '0;
       staged_select_q <= '0;
       boundary_q <= 1'b0;
     end else begin
       rsp_valid <= 1'b0;
-      rsp_data  <= '0;
-      rsp_err   <= 1'b0;
-      for (int c = 0; c < NumChan; c++) begin
-        taps_commit[c] <= 1'b0;
-      end
+      rsp_data <= '0;
+      rsp_err <= 1'b0;
+      taps_commit <= '0;
 
       // Staged commit, applied after the channel's next window verdict
       if (staged_q && verdict_valid && verdict.chan == ChanW'(staged_chan_q)) boundary_q <= 1'b1;
@@ -388,12 +386,6 @@ module kg_host_chan
   end
 
   // Assertions
-  logic [NumChan-1:0] taps_commit_bits;
-
-  always_comb begin
-    for (int c = 0; c < NumChan; c++) taps_commit_bits[c] = taps_commit[c];
-  end
-
   a_sel_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) sel |-> state == StIdle);
   a_staged_one_channel :
@@ -406,6 +398,6 @@ module kg_host_chan
   assert property (@(posedge clk) disable iff (!rst_n)
     staged_q |-> staged_select_q == (NumChan'(1) << staged_chan_q));
   a_taps_commit_one :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(taps_commit_bits));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(taps_commit));
 
 endmodule

@@ -66,7 +66,7 @@ module kg_top
   kg_loop_cfg_t loop_cfg[NumChan];
   kg_lock_cfg_t lock_cfg[NumChan];
   kg_handover_cfg_t handover_cfg[NumChan];
-  logic taps_commit[NumChan];
+  logic [NumChan-1:0] taps_commit;
   kg_word_t fe_param_e1[FeParamWords];
   kg_word_t fe_param_e5a[FeParamWords];
   kg_word_t trk_param[TrkParamWords];
@@ -317,8 +317,9 @@ module kg_top
     unused_views = 1'b0;
     for (int c = 0; c < NumChan; c++) begin
       unused_views ^= ^{corr_cfg[c].taps_mp, corr_cfg[c].taps_std.ne, corr_cfg[c].taps_std.nl,
-                        disc_cfg[c], taps_commit[c]};
+                        disc_cfg[c]};
     end
+    unused_views ^= ^taps_commit;
   end
 
   kg_corr #(

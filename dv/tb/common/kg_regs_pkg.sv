@@ -124,6 +124,7 @@ package kg_regs_pkg;
   localparam logic [31:0] KG_STX_FE_E5A_BLANK_PULSE = 32'((32'd1 << 2));
   localparam logic [31:0] KG_STX_FE_E5A_NOTCH = 32'((32'd1 << 3));
   localparam logic [31:0] KG_STX_COH_STALE = 32'((32'd1 << 4));
+  localparam logic [31:0] KG_STX_COH_SET_MIX = 32'((32'd1 << 5));
   function automatic logic [31:0] KG_EXT_COUNT(input logic [63:0] arg_bit);
     return 32'((32'h0280 + 32'd4 * (arg_bit)));
   endfunction

@@ -75,7 +75,7 @@ module tb_host;
   kg_corr_cfg_t corr_cfg[NumChan];
   kg_coh_cfg_t coh_cfg[NumChan];
   kg_disc_cfg_t disc_cfg[NumChan];
-  logic taps_commit[NumChan];
+  logic [NumChan-1:0] taps_commit;
   kg_handover_cfg_t handover_cfg[NumChan];
   kg_lock_cfg_t lock_cfg[NumChan];
   kg_loop_cfg_t loop_cfg[NumChan];
