@@ -172,6 +172,24 @@ module kg_host_chan
   logic [WordW-1:0] capture_index;
   logic [31:0] commit_word[CfgWords];
   logic read_was_written;
+  logic [CfgWords-1:0] op_written_q;
+  logic [RamAddrW-1:0] ram_addr_q;
+
+  // The per-channel writes and selects decode a copy of op_chan, taken a
+  // cycle after it, so op_chan itself drives only the RAM address and a few
+  // compares. Every state that decodes it is at least two cycles after the
+  // access was taken.
+  logic [ChanAddrW-1:0] op_chan_copy_q;
+  logic [NumChan-1:0] op_select;
+  logic op_active;
+
+  always_comb begin
+    for (int c = 0; c < NumChan; c++) begin
+      op_select[c] = (op_chan_copy_q == ChanAddrW'(c));
+    end
+  end
+
+  assign op_active = |(op_select & chan_active);
 
   // One commit of an active channel waits here for the channel's next
   // window verdict. The words stay in commit_word until then.
@@ -183,7 +201,11 @@ module kg_host_chan
 
   assign unused_verdict = ^{verdict.gen, verdict.tick, verdict.slip, verdict.good};
 
-  assign staged_apply = staged_q && (boundary_q || !chan_active[staged_chan_q])
+  logic [NumChan-1:0] staged_select_q;
+  logic staged_active;
+
+  assign staged_active = |(staged_select_q & chan_active);
+  assign staged_apply = staged_q && (boundary_q || !staged_active)
       && (state != StCommit) && (state != StApply);
   assign capture_index = WordW'(commit_index - IndexW'(ReadLatency));
 
@@ -196,7 +218,6 @@ module kg_host_chan
   // registered, to keep a wide mux off the apply path. A staged commit lands
   // on a verdict at least two cycles after it was staged, and its channel's
   // taps change only by that commit, so the register is current by then.
-  logic [NumChan-1:0] staged_select_q;
   taps_view_t staged_taps_read;
   taps_view_t staged_taps_q;
 
@@ -215,25 +236,22 @@ module kg_host_chan
     end
   end
 
-  assign staged_taps_change = chan_active[staged_chan_q] && (staged_taps_q != taps_of(commit_cfg));
+  assign staged_taps_change = staged_active && (staged_taps_q != taps_of(commit_cfg));
 
   always_comb begin
     ram_en = 1'b0;
     ram_we = 1'b0;
-    ram_addr = RamAddrW'({op_chan, op_word});
+    ram_addr = ram_addr_q;
     ram_wdata = '0;
     unique case (state)
-      StRead:  ram_en = 1'b1;
+      StRead:   ram_en = 1'b1;
       StMerge: begin
         ram_en = 1'b1;
         ram_we = 1'b1;
         ram_wdata = merge(read_was_written ? ram_rdata : '0, op_wdata, op_wstrb);
       end
-      StCommit: begin
-        ram_en   = (commit_index < IndexW'(CfgWords));
-        ram_addr = RamAddrW'({op_chan, commit_index[WordW-1:0]});
-      end
-      default: ;
+      StCommit: ram_en = (commit_index < IndexW'(CfgWords));
+      default:  ;
     endcase
   end
 
@@ -242,6 +260,9 @@ module kg_host_chan
     if (!rst_n) begin
       state <= StIdle;
       op_chan <= '0;
+      op_chan_copy_q <= '0;
+      op_written_q <= '0;
+      ram_addr_q <= '0;
       op_word <= '0;
       op_write <= 1'b0;
       op_wdata <= '0;
@@ -268,12 +289,15 @@ module kg_host_chan
       rsp_data <= '0;
       rsp_err <= 1'b0;
       taps_commit <= '0;
+      op_chan_copy_q <= op_chan;
 
       // Staged commit, applied after the channel's next window verdict
       if (staged_q && verdict_valid && verdict.chan == ChanW'(staged_chan_q)) boundary_q <= 1'b1;
       if (staged_apply) begin
-        chan_cfg[staged_chan_q] <= commit_cfg;
-        taps_commit[staged_chan_q] <= staged_taps_change;
+        for (int c = 0; c < NumChan; c++) begin
+          if (staged_select_q[c]) chan_cfg[c] <= commit_cfg;
+        end
+        taps_commit <= staged_select_q & {NumChan{staged_taps_change}};
         staged_q <= 1'b0;
         boundary_q <= 1'b0;
       end
@@ -282,6 +306,10 @@ module kg_host_chan
         StIdle: begin
           if (sel) begin
             op_chan <= chan;
+            op_written_q <= written[chan];
+            ram_addr_q <= RamAddrW'({
+              chan, (word_field == CommitWord) ? WordW'(0) : word_field[WordW-1:0]
+            });
             op_word <= word_field[WordW-1:0];
             op_write <= write;
             op_wdata <= wdata;
@@ -342,7 +370,9 @@ module kg_host_chan
           end
         end
         StMerge: begin
-          written[op_chan][op_word] <= 1'b1;
+          for (int c = 0; c < NumChan; c++) begin
+            if (op_select[c]) written[c][op_word] <= 1'b1;
+          end
           rsp_valid <= 1'b1;
           state <= StIdle;
         end
@@ -350,8 +380,9 @@ module kg_host_chan
           // One word read per cycle, each landing two cycles later behind the
           // RAM's output register
           commit_index <= commit_index + IndexW'(1);
+          ram_addr_q   <= RamAddrW'({op_chan, commit_index[WordW-1:0] + WordW'(1)});
           if (commit_index >= IndexW'(ReadLatency)) begin
-            commit_word[capture_index] <= written[op_chan][capture_index] ? ram_rdata : '0;
+            commit_word[capture_index] <= op_written_q[capture_index] ? ram_rdata : '0;
           end
           if (commit_index == IndexW'(CfgWords + ReadLatency - 1)) begin
             state <= StApply;
@@ -361,20 +392,21 @@ module kg_host_chan
           // A second active channel's commit waits for the staged one
           if (!staged_q) begin
             commit_index <= '0;
+            ram_addr_q <= RamAddrW'({op_chan, WordW'(0)});
             state <= StCommit;
           end
         end
         StApply: begin
           rsp_valid <= 1'b1;
-          if (op_write && chan_active[op_chan]) begin
+          if (op_write && op_active) begin
             if (!staged_q) boundary_q <= 1'b0;
             staged_q <= 1'b1;
             staged_chan_q <= op_chan;
-            for (int c = 0; c < NumChan; c++) begin
-              staged_select_q[c] <= (op_chan == ChanAddrW'(c));
-            end
+            staged_select_q <= op_select;
           end else if (op_write) begin
-            chan_cfg[op_chan] <= commit_cfg;
+            for (int c = 0; c < NumChan; c++) begin
+              if (op_select[c]) chan_cfg[c] <= commit_cfg;
+            end
           end else begin
             rsp_data <= read_was_written ? ram_rdata : '0;
           end
@@ -394,6 +426,9 @@ module kg_host_chan
   a_commit_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
     state == StCommit |-> commit_index <= IndexW'(CfgWords + ReadLatency - 1));
+  a_copy_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    state inside {StMerge, StApply} |-> op_chan_copy_q == op_chan);
   a_staged_select :
   assert property (@(posedge clk) disable iff (!rst_n)
     staged_q |-> staged_select_q == (NumChan'(1) << staged_chan_q));
