@@ -88,6 +88,7 @@ module kg_top
   kg_fe_ext_events_t fe_e1_ext_events;
   kg_fe_ext_events_t fe_e5a_ext_events;
   logic coh_stale_drop;
+  logic coh_set_mix;
   logic [ExtEvents-1:0] ext_events;
   kg_acq_sample_t acq_sample;
   logic acq_sample_valid;
@@ -310,16 +311,14 @@ module kg_top
     end
   end
 
-  // Views whose units do not take them yet
+  // Parts of the correlator view that kg_corr does not take yet
   logic unused_views;
 
   always_comb begin
     unused_views = 1'b0;
     for (int c = 0; c < NumChan; c++) begin
-      unused_views ^= ^{corr_cfg[c].taps_mp, corr_cfg[c].taps_std.ne, corr_cfg[c].taps_std.nl,
-                        disc_cfg[c]};
+      unused_views ^= ^{corr_cfg[c].taps_mp, corr_cfg[c].taps_std.ne, corr_cfg[c].taps_std.nl};
     end
-    unused_views ^= ^taps_commit;
   end
 
   kg_corr #(
@@ -401,16 +400,20 @@ module kg_top
       .txn        (coh_txn),
       .txn_valid  (coh_txn_valid),
       .txn_ready  (coh_txn_ready),
-      .stale_drop (coh_stale_drop)
+      .stale_drop (coh_stale_drop),
+      .set_mix    (coh_set_mix)
   );
 
   kg_disc_txn_t disc_txn;
   logic disc_txn_valid;
   logic disc_txn_ready;
 
-  kg_disc u_disc (
+  kg_disc #(
+      .Cfg(Cfg)
+  ) u_disc (
       .clk          (clk),
       .rst_n        (rst_sync_n),
+      .disc_cfg     (disc_cfg),
       .coh_txn      (coh_txn),
       .coh_txn_valid(coh_txn_valid),
       .coh_txn_ready(coh_txn_ready),
@@ -442,6 +445,7 @@ module kg_top
       .param             (trk_param),
       .chan_active       (chan_active),
       .chan_gen          (chan_gen),
+      .taps_commit       (taps_commit),
       .disc_txn          (disc_txn),
       .disc_txn_valid    (disc_txn_valid),
       .disc_txn_ready    (disc_txn_ready),
@@ -536,7 +540,7 @@ module kg_top
   end
 
   // Events of the extended status word
-  assign ext_events = {3'b000, coh_stale_drop, fe_e5a_ext_events, fe_e1_ext_events};
+  assign ext_events = {2'b00, coh_set_mix, coh_stale_drop, fe_e5a_ext_events, fe_e1_ext_events};
 
   // ---------------------------------------------------------------------------
   // Acquisition
