@@ -60,11 +60,13 @@ module kg_top
   // ---------------------------------------------------------------------------
 
   kg_chan_cfg_t chan_cfg[NumChan];
+  kg_corr_cfg_t corr_cfg[NumChan];
   kg_coh_cfg_t coh_cfg[NumChan];
+  kg_disc_cfg_t disc_cfg[NumChan];
   kg_loop_cfg_t loop_cfg[NumChan];
   kg_lock_cfg_t lock_cfg[NumChan];
   kg_handover_cfg_t handover_cfg[NumChan];
-  kg_disc_cfg_t disc_cfg[NumChan];
+  logic [NumChan-1:0] taps_commit;
   kg_word_t fe_param_e1[FeParamWords];
   kg_word_t fe_param_e5a[FeParamWords];
   kg_word_t trk_param[TrkParamWords];
@@ -288,6 +290,17 @@ module kg_top
   logic [GenW-1:0] chan_gen[NumChan];
   kg_corr_events_t corr_events;
 
+  // Every unit takes its own view, so the whole configuration has no reader
+  logic unused_chan_cfg;
+
+  always_comb begin
+    unused_chan_cfg = 1'b0;
+    for (int c = 0; c < NumChan; c++) begin
+      unused_chan_cfg ^= ^chan_cfg[c];
+    end
+  end
+
+
   kg_corr #(
       .Cfg(Cfg)
   ) u_corr (
@@ -296,7 +309,7 @@ module kg_top
       .tick_phase        (tick_phase),
       .sample            (tick_sample),
       .sample_valid      (tick_sample_valid),
-      .chan_cfg          (chan_cfg),
+      .corr_cfg          (corr_cfg),
       .lfsr_taps_a       (lfsr_taps_a),
       .lfsr_taps_b       (lfsr_taps_b),
       .code_rd_valid     (corr_code_rd_valid),
@@ -375,12 +388,6 @@ module kg_top
   logic disc_txn_valid;
   logic disc_txn_ready;
 
-  always_comb begin
-    for (int c = 0; c < NumChan; c++) begin
-      disc_cfg[c] = kg_disc_cfg_of(chan_cfg[c]);
-    end
-  end
-
   kg_disc #(
       .Cfg(Cfg)
   ) u_disc (
@@ -418,7 +425,7 @@ module kg_top
       .param             (trk_param),
       .chan_active       (chan_active),
       .chan_gen          (chan_gen),
-      .taps_commit       ('0),
+      .taps_commit       (taps_commit),
       .disc_txn          (disc_txn),
       .disc_txn_valid    (disc_txn_valid),
       .disc_txn_ready    (disc_txn_ready),
@@ -624,10 +631,13 @@ module kg_top
       .irq                (irq),
       .time_now           (time_now),
       .chan_cfg           (chan_cfg),
+      .corr_cfg           (corr_cfg),
       .coh_cfg            (coh_cfg),
+      .disc_cfg           (disc_cfg),
       .loop_cfg           (loop_cfg),
       .lock_cfg           (lock_cfg),
       .handover_cfg       (handover_cfg),
+      .taps_commit        (taps_commit),
       .fe_param_e1        (fe_param_e1),
       .fe_param_e5a       (fe_param_e5a),
       .trk_param          (trk_param),
