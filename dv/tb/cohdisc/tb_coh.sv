@@ -538,6 +538,50 @@ module tb_coh;
     ready_percent = saved_ready;
   endtask
 
+  // Clamp bound. Legal dumps cannot reach it (100 epochs of 24-bit taps stay
+  // below 2^30), so the sum words of a running window are written into both
+  // RAM banks and the model, and the next dump lands exactly on CohMax (over
+  // 0) or one past it (over 1) in the I of E and the Q of L.
+  task automatic run_clamp(int c, int over);
+    kg_coh_ctrl_t k;
+    kg_dump_t d;
+    kg_cplx32_t word;
+    longint preload;
+    preload = CohMax - DumpMax + over;
+    chan_gen[c] = (chan_gen[c] + 1) % 256;
+    k = '{ti_step: 3'd2, synced: 1'b1, restart: 1'b0};
+    d = random_dump(c, chan_gen[c], 1, BandE1, 0, 0);
+    d.sat = 0;
+    send(d, k, 3);
+    d = random_dump(c, chan_gen[c], 0, BandE1, 1, 0);
+    d.sat = 0;
+    send(d, k, 3);
+    @(negedge clk);
+    dump_valid = 1'b0;
+    repeat (100) @(posedge clk);
+    word.i = CohW'(preload);
+    word.q = CohW'(preload);
+    for (int pair = 0; pair < NumCohTaps / 2; pair++) begin
+      dut.u_state_ram.g_model.mem[c*8+pair+1] = 64'(word);
+      dut.u_state_ram_b.g_model.mem[c*8+pair+1] = 64'(word);
+    end
+    for (int t = 0; t < NumCohTaps; t++) begin
+      model[c].sum_i[t] = preload;
+      model[c].sum_q[t] = preload;
+    end
+    for (int n = 2; n < 4; n++) begin
+      d = random_dump(c, chan_gen[c], 0, BandE1, n, 0);
+      d.sat = 0;
+      foreach (d.taps[x]) d.taps[x] = '0;
+      if (n == 2) begin
+        d.taps[TapE].i = DumpW'(DumpMax);
+        d.taps[TapL].q = DumpW'(DumpMax);
+      end
+      send(d, k, 3);
+    end
+    drain();
+  endtask
+
   int sync_found_seen = 0;
   always @(posedge clk) begin
     if (rst_n && txn_valid && txn_ready && txn.sync.found && !txn.first) sync_found_seen++;
@@ -546,6 +590,7 @@ module tb_coh;
   initial begin
     real per_dump;
     int  synced_windows;
+    int  checked_before;
     dump = '0;
     dump_valid = 1'b0;
     foreach (ctrl[c]) ctrl[c] = '0;
@@ -580,6 +625,11 @@ module tb_coh;
     run_sync(BandE1, 3);
     run_sync(BandE5a, 10);
     $display("sync: %0d windows reported found", sync_found_seen - synced_windows);
+
+    checked_before = checked;
+    run_clamp(3, 0);
+    run_clamp(3, 1);
+    $display("clamp: %0d windows at and one past the bound", checked - checked_before);
 
     // Reset in mid-traffic, then fresh starts
     checking = 0;

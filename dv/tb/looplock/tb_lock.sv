@@ -942,8 +942,11 @@ module tb_lock;
     check(last_verdict.good && windows <= 5, $sformatf(
           "multipath windows good after %0d more windows with the prompt strongest", windows - 1));
 
-    // Prompt test: NE, then L above the prompt
-    for (int w = 0; w < 6; w++) window(0, 1'b0, 40.0, 2.0, .taps(1));
+    // Prompt test: NE, then L above the prompt. The test averages over the
+    // windows, so a single window with NE above the prompt still passes.
+    window(0, 1'b0, 40.0, 2.0, .taps(1));
+    check(last_verdict_ok && last_verdict.good, "one window with NE above the prompt still good");
+    for (int w = 1; w < 6; w++) window(0, 1'b0, 40.0, 2.0, .taps(1));
     check(last_verdict_ok && !last_verdict.good && flags[0].state == ChTrack,
           "NE above the prompt fails the code test in track");
     for (windows = 1; windows <= 10 && !(last_verdict_ok && last_verdict.good); windows++) begin
