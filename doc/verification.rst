@@ -2689,7 +2689,13 @@ were drawn per unit. From row 43 on, every module gets at least three rows of
 its own, drawn from its file alone and run against the unit test that builds
 it. Rows 184 to 188 come from kg_top and kg_rst_sync, which only the
 top-level build contains, and name ``top_smoke_small``. kg_rst_sync has just
-two lines that an operator of the list applies to, so it has two rows. A
+two lines that an operator of the list applies to, so it has two rows.
+Rows 198 to 240 were drawn from the lines that the multipath correlators
+added or changed since release 1.0 (the draw takes ``FILE@COMMIT`` and keeps
+to the lines that ``git diff`` shows), three or four per changed module. A
+module whose new lines hold fewer candidates gets all of them: kg_handover
+two, and kg_meas and kg_corr_cmd none, because no operator of the list
+applies to the four new lines of kg_meas and kg_corr_cmd did not change. A
 row leaves the table only when it no longer builds or its line is gone, and
 later draws only add rows. A failing test is a kill, while a build error or a
 wall-clock time-out is reported as such and is not a kill.
@@ -2858,6 +2864,43 @@ Row   Disposition             Reason
                               failure of ``a_src_stable`` per break and no
                               other error (3,648 breaks in 40,000 cycles, 6
                               CPU seconds). The mutant fires none.
+199   killed by a new test    ``>=`` for ``>`` at kg_coh's 32-bit clamp of the
+                              sums raises ``sat`` for a sum exactly at the
+                              bound. Legal dumps never reach the clamp, so
+                              ``coh_unit`` now writes the sum words of a
+                              running window into both RAM banks and its
+                              model and sends a dump that lands exactly on
+                              2^31 - 1 and one that lands one past it.
+203   proven equivalent       ``>=`` for ``>`` at kg_disc's clamp of the
+                              multipath code error, which gives the same
+                              value at the bound.
+205   waived                  kg_disc's gain product loop writes
+                              ``part_q[4]``, one past the array. The language
+                              standard and Verilator ignore the write, but
+                              the synthesis front end wraps the index to
+                              ``part_q[0]``, so the proof fails on that
+                              element.
+208   proven equivalent       The reset value of ``wait_fourth_q`` in kg_lock,
+                              loaded from ``wait_third_q`` on every clock and
+                              read only in ``StWait`` (flop left unpaired).
+209   waived                  The reset value of ``dec_in_track_q`` in
+                              kg_lock. It is read only while the channel's
+                              multipath bit is set, and only a decision, which
+                              writes the register, can set that bit. The
+                              register holds between decisions, so the
+                              induction fails with the flop unpaired.
+211   killed by a new test    kg_lock_mag's stored averages held in reset, so
+                              the prompt test sees only the window itself.
+                              ``lock_unit`` now requires one window with NE
+                              above the prompt to leave the verdict good.
+217   proven equivalent       kg_lock_chan's reset loop runs one channel past
+                              the last.
+219   proven equivalent       ``>=`` for ``>`` at the engine's tap offset
+                              clamp, which gives the same offset at the bound
+                              (kg_nco and the code slots as black boxes).
+235,  proven equivalent       Loops of kg_host_chan and kg_host_cmd that
+238                           build a channel select one past the last
+                              channel.
 ===== ======================= =================================================
 
 Row 7, a redundant clear of ``hit`` in kg_acq_ctrl, left the table with its
@@ -2895,6 +2938,28 @@ kinds of fault on the new lines: the rotation's direction, the reset of the
 valid pipeline, the sign of y's high-half step and the FLL dot product. All
 four are killed by ``disc_unit``, and row 183 takes row 109's place in
 ``dv/mutants/ci.txt``.
+
+Rows 2 (a clear of kg_coh's saturation flag) and 4 (the E1 code error of
+kg_disc) left the table with their lines when kg_coh's sums moved to two RAM
+banks and kg_disc's code error to its registered stage. Rows 85 and 86 (the
+ready and refresh conditions of kg_code_sec) left with theirs when the
+secondary fetch took the latched code fields, and row 97 (the load mark of
+kg_code_slot) when its line was realigned (row 229 now holds that line). In
+``dv/mutants/ci.txt``, row 201 (kg_coh's map word) takes row 2's place and
+row 230 (kg_code_sec's response guard) row 85's, both killed by their own
+unit test.
+
+Rows 222, 227 and 231 survive their unit tests and are open: none is proven
+equivalent or waived, and ``make mutants-all`` reports them as survivors.
+Row 222 subtracts the late-load flag in kg_nco's late count, and
+``corr_unit`` checks the late count of rates, slews and tap-set commands but
+of no load. Row 227 starts the E1 reader's preparation on E5a loads instead
+of E1 ones. By our reading of the reader it shows only when a slot is
+prepared again at the same words after the host rewrote the code RAM. Row
+231 lets kg_code_sec's idle fetcher start a read without a needed word and
+in the cycle of a new preparation. By our reading it shows only when a
+preparation meets a fetch of the previous one still under way, or in a count
+of the secondary reads.
 
 Rows 12, 28 and 29 first named a test that does not build the mutated module
 (kg_timebase in ``meas_unit``, kg_handover in ``lock_unit``). Those rows now
@@ -2935,7 +3000,7 @@ pool. ``mutant_equiv.sh`` merges the
 cells that gold and gate share (Yosys ``equiv_struct``) before it proves,
 which cut the proof of row 1 from about 150 to 55 CPU seconds. Every
 ``$equiv`` cell, those added by the merge included, must still be proven, and
-the proof of a killed row (row 2, row 88) still fails. Each result line gives
+the proof of a killed row (row 88) still fails. Each result line gives
 the row's wall and CPU seconds. Once a row has run, only its log and times
 stay in its copy, because the copies of a full run with their top-level
 builds filled the disk (23 GB).
@@ -2953,6 +3018,33 @@ box, so the marks are removed from the copy it reads, together with the
 two-port model's real-valued time stamps, which nothing reads. The proofs of
 the killed rows 136 and 156 and of the top-level rows 184 and 185 fail under
 the same options, and so do the BIST enable pins tied high on both models.
+
+After the merges of the multipath correlators (kg_coh, kg_disc, kg_lock,
+kg_lock_mag, kg_meas, the engine, the code slots and the host), 96 rows ran
+with ``mutants.py run`` (``MUTANT_JOBS=2``, one compile job per row, no
+compiler cache, 4,905 CPU seconds in the test runs): the 43 new rows 198 to
+240 and 53 older rows on the changed files, among them every moved row of
+``ci.txt`` (28, 52, 58, 70, 87, 96, 189 and 191). The 53 older rows ended
+with 50 killed by their own test and rows 1, 17 and 178 proven equivalent.
+Row 1's proof failed at first, because the RAM black box of
+``mutant_equiv.sh`` lacked kg_ram_sp's new ``OutReg`` parameter, and passes
+since the box takes it. Of the new rows, 30 were killed by their own test,
+and 13 survived it:
+
+* rows 199 and 211 are killed by the new cases of ``coh_unit`` and
+  ``lock_unit`` (``mutants.py run 199 211``, 77 CPU seconds);
+* rows 203, 208, 217, 219, 235 and 238 are proven equivalent by
+  ``mutant_equiv.sh``, run on its own with the options that
+  ``survivors.csv`` gives (3 to 41 CPU seconds each);
+* rows 205 and 209 are waived, the two waivers the table allows, because
+  their proofs fail for the reasons in the table above;
+* rows 222, 227 and 231 are open.
+
+The older rows on the files that the multipath merges did not change, the
+kg_top rows 184 to 186 and the other rows of the acquisition and front-end
+files were not run again on this design. The RAM output registers of
+kg_code_mem, kg_acq_map, kg_meas_snap and kg_loop had not landed when these
+runs were made.
 
 The latest run of ``make mutants-all`` (``MUTANT_JOBS=2``, one compile job
 per row, on a machine loaded about four times over) covered rows 1 to 183,
