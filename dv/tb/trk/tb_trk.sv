@@ -34,6 +34,9 @@ module tb_trk #(
                                         input int carr_slew, input int code_slew, input int sec_slew);
   import "DPI-C" function void trk_epoch(input int chan, input int off_ve, input int off_e, input int off_l,
                                          input int off_vl, output int out[21]);
+  import "DPI-C" function void trk_epoch_taps(input int chan, output int out[26]);
+  import "DPI-C" function void trk_taps(input int chan, input int std_set[6], input int mp_set[6]);
+  import "DPI-C" function void trk_tapset(input int chan, input longint apply_tick, input int gen, input int set);
   import "DPI-C" function real trk_phase_err(input int chan);
   import "DPI-C" function real trk_code_err(input int chan);
   import "DPI-C" function real trk_freq_err(input int chan);
@@ -274,6 +277,8 @@ module tb_trk #(
   // Carrier rate held by the testbench in place of the loop's, per channel
   bit hold_rate[NumChan];
   int hold_word[NumChan];
+  bit hold_code[NumChan];
+  int hold_code_word[NumChan];
   int event_slips;
   int event_stale;
 
@@ -309,29 +314,34 @@ module tb_trk #(
           have_first_rate[chan] <= 1'b1;
         end
         trk_rate(chan, extend_tick(chan, loop_cmd.apply_tick), int'(loop_cmd.gen),
-                 hold_rate[chan] ? hold_word[chan] : int'(loop_cmd.carr_rate), int'(loop_cmd.code_rate));
+                 hold_rate[chan] ? hold_word[chan] : int'(loop_cmd.carr_rate),
+                 hold_code[chan] ? hold_code_word[chan] : int'(loop_cmd.code_rate));
         rate_count[chan] <= rate_count[chan] + 1;
       end
       if (lock_cmd_valid) begin
         automatic int chan = int'(lock_cmd.chan);
         automatic longint latency = cycle - offer_cycle[chan];
-        if (lock_cmd.op != CmdSlew) begin
+        if (lock_cmd.op != CmdSlew && lock_cmd.op != CmdTapSet) begin
           $display("ERROR lock command of op %0d on channel %0d", lock_cmd.op, chan);
           errors++;
         end
         if (lock_cmd.gen != chan_gen[chan]) old_gen_cmds[chan]++;
-        if (lock_cmd.apply_tick != TickW'(last_dump_tick[chan] + longint'(ApplyDelay))) bad_apply[chan]++;
-        if (latency > LatencyBudget) late_cmds[chan]++;
-        if (latency > worst_latency) worst_latency <= latency;
-        if (latency > worst_latency_chan[chan]) worst_latency_chan[chan] <= latency;
-        last_carr_slew[chan] <= lock_cmd.carr_slew;
-        last_code_slew[chan] <= lock_cmd.code_slew;
-        last_sec_slew[chan] <= lock_cmd.sec_slew;
-        expect_sec[chan] <= trk_sec_offset(chan);
-        phase_at_slew[chan] <= trk_phase_err(chan);
-        trk_slew(chan, extend_tick(chan, lock_cmd.apply_tick), int'(lock_cmd.gen), int'(lock_cmd.carr_slew),
-                 int'(lock_cmd.code_slew), int'(lock_cmd.sec_slew));
-        slew_count[chan] <= slew_count[chan] + 1;
+        if (lock_cmd.op == CmdTapSet) begin
+          tapset_cmd(chan, lock_cmd);
+        end else begin
+          if (lock_cmd.apply_tick != TickW'(last_dump_tick[chan] + longint'(ApplyDelay))) bad_apply[chan]++;
+          if (latency > LatencyBudget) late_cmds[chan]++;
+          if (latency > worst_latency) worst_latency <= latency;
+          if (latency > worst_latency_chan[chan]) worst_latency_chan[chan] <= latency;
+          last_carr_slew[chan] <= lock_cmd.carr_slew;
+          last_code_slew[chan] <= lock_cmd.code_slew;
+          last_sec_slew[chan] <= lock_cmd.sec_slew;
+          expect_sec[chan] <= trk_sec_offset(chan);
+          phase_at_slew[chan] <= trk_phase_err(chan);
+          trk_slew(chan, extend_tick(chan, lock_cmd.apply_tick), int'(lock_cmd.gen), int'(lock_cmd.carr_slew),
+                   int'(lock_cmd.code_slew), int'(lock_cmd.sec_slew));
+          slew_count[chan] <= slew_count[chan] + 1;
+        end
       end
       if (reacq_job_valid) reacq_requests <= reacq_requests + 1;
       if (ho_req_valid) begin
@@ -360,10 +370,10 @@ module tb_trk #(
     now = start_tick[chan];
     chan_cfg[chan] = '0;
     chan_cfg[chan].band = is_e1 ? BandE1 : BandE5a;
-    chan_cfg[chan].off_ve = is_e1 ? 6'sd8 : 6'sd16;
-    chan_cfg[chan].off_e = is_e1 ? 6'sd4 : 6'sd8;
-    chan_cfg[chan].off_l = is_e1 ? -6'sd4 : -6'sd8;
-    chan_cfg[chan].off_vl = is_e1 ? -6'sd8 : -6'sd16;
+    chan_cfg[chan].off_ve = is_e1 ? -8'sd32 : -8'sd64;
+    chan_cfg[chan].off_e = is_e1 ? -8'sd16 : -8'sd32;
+    chan_cfg[chan].off_l = is_e1 ? 8'sd16 : 8'sd32;
+    chan_cfg[chan].off_vl = is_e1 ? 8'sd32 : 8'sd64;
     chan_cfg[chan].sec_len_pilot = is_e1 ? SecW'(E1SecLen) : SecW'(E5SecLen);
     chan_cfg[chan].ti_target = TiStepW'(ti_target);
     chan_cfg[chan].partner = ChanW'(chan ^ 1);
@@ -384,10 +394,14 @@ module tb_trk #(
     host_cmd_taken = 1'b0;
     chan_gen[chan] = chan_gen[chan] + 8'd1;
 
+    mp_setup(chan, is_e1);
+    send_taps(chan);
+
     // Correlation loss of the reference thesis at the front-end bandwidth
     // (16 MHz for E1, 20 MHz for E5a)
     trk_init(chan, int'(is_e1), cn0, is_e1 ? 0.5 : 1.0, doppler, doppler_rate, init_err, code_err, phase_deg,
              sec_offset, seed, now, int'(chan_gen[chan]));
+    mp_after_init(chan);
     end_tick[chan] = now + longint'(seconds * TickHz);
     settle_tick[chan] = now + longint'(settle_s * TickHz);
     last_dump_tick[chan] = now;
@@ -442,25 +456,26 @@ module tb_trk #(
 
   function automatic kg_dump_t make_dump(input int chan);
     kg_dump_t d;
-    int words[21];
-    trk_epoch(chan, int'(chan_cfg[chan].off_ve), int'(chan_cfg[chan].off_e), int'(chan_cfg[chan].off_l),
-              int'(chan_cfg[chan].off_vl), words);
+    int words[26];
+    trk_epoch_taps(chan, words);
     d = '0;
     d.chan = ChanW'(chan);
     d.gen = chan_gen[chan];
     d.first = first_pending[chan];
     d.band = chan_cfg[chan].band;
     d.tick = TickW'(trk_tick(chan));
-    d.sec_chip = words[17][0];
-    d.sec_index = SecW'(words[18]);
-    d.carr_rate = words[19];
-    d.code_rate = words[20];
+    d.sec_chip = words[21][0];
+    d.sec_index = SecW'(words[22]);
+    d.carr_rate = words[23];
+    d.code_rate = words[24];
+    d.tap_set = kg_tap_set_e'(words[25][0]);
     for (int tap = 0; tap < NumTaps; tap++) begin
       d.taps[tap].i = DumpW'(words[2*tap]);
       d.taps[tap].q = DumpW'(words[2*tap+1]);
     end
-    d.half_prompt.i = DumpW'(words[14]);
-    d.half_prompt.q = DumpW'(words[15]);
+    d.half_prompt.i = DumpW'(words[18]);
+    d.half_prompt.q = DumpW'(words[19]);
+    dump_seen(d);
     return d;
   endfunction
 
@@ -652,6 +667,7 @@ module tb_trk #(
 
   `include "trk_tests_integrity.svh"
   `include "trk_tests_verdict.svh"
+  `include "trk_tests_multipath.svh"
 
   // Use case 1 acceptance on E5a-Q: one channel per T_I step
   task automatic test_e5a_ti(input int seed, input real seconds);
@@ -995,6 +1011,8 @@ module tb_trk #(
       last_dump_tick[chan] = 0;
       hold_rate[chan] = 1'b0;
       hold_word[chan] = 0;
+      hold_code[chan] = 1'b0;
+      hold_code_word[chan] = 0;
       handover_asked[chan] = 1'b0;
     end
     handover_cmd = '0;
@@ -1046,6 +1064,11 @@ module tb_trk #(
       "e1_ti": test_e1_ti(seed, seconds, runs);
       "jitter_sweep": test_jitter_sweep(seed);
       "bias": test_bias(seed, seconds);
+      "mp_envelope": test_mp_envelope(seed);
+      "mp_jitter": test_mp_jitter(seed, seconds);
+      "mp_switch": test_mp_switch(seed);
+      "mp_integrity": test_mp_integrity(seed);
+      "mp_avail": test_mp_avail(seed, seconds);
       default: begin
         $display("ERROR unknown test %s", test);
         errors++;

@@ -36,7 +36,7 @@ always @(posedge clk) begin
       verdict_slip[chan].push_back(verdict.slip);
     end
   end
-  if (rst_n && lock_cmd_valid && lock_cmd.gen == chan_gen[int'(lock_cmd.chan)]) begin
+  if (rst_n && lock_cmd_valid && lock_cmd.op == CmdSlew && lock_cmd.gen == chan_gen[int'(lock_cmd.chan)]) begin
     automatic int chan = int'(lock_cmd.chan);
     if (lock_cmd.code_slew != 0) begin
       side_slews[chan] <= side_slews[chan] + 1;
@@ -83,6 +83,7 @@ task automatic integrity_run();
     end
     run_batch(done);
     if (done) break;
+    mp_after_batch();
     for (int chan = 0; chan < NumChan; chan++) begin
       longint tick_after;
       longint snap;

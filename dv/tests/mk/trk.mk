@@ -191,3 +191,39 @@ test-trk_e5a_host_start: trk-build-shipped
 
 test-trk_sync_limit: trk-build-small
 	$(call trk_run,small,sync_limit,)
+
+# Multipath correlators: tap set changes (findings 16, 17 and 22) in CI; the
+# error envelope, code jitter, verdict and availability in the multipath set
+# outside it, each against dv/model/kg_multipath.py through the cases file
+TESTS += trk_mp_switch
+LONG_TESTS += trk_mp_envelope trk_mp_jitter trk_mp_integrity trk_mp_avail
+.PHONY: test-trk_mp_switch test-trk_mp_envelope test-trk_mp_jitter test-trk_mp_integrity test-trk_mp_avail \
+	trk-mp-cases
+
+TRK_MP_CASES := dv/tests/cases/trk_multipath.txt
+
+trk-mp-cases:
+	python3 dv/model/kg_multipath.py --check $(TRK_MP_CASES)
+
+test-trk_mp_switch: trk-build-small
+	$(call trk_run,small,mp_switch,)
+
+# 206 cases in four simulations of up to 64 channels, two at a time
+test-trk_mp_envelope: trk-build-shipped trk-mp-cases
+	for pair in "0 1" "2 3"; do \
+		for part in $$pair; do \
+			$(TRK_BUILD)/shipped/tb_trk $(VL_RUN_FLAGS) +test=mp_envelope +seed=$(SEED) +part=$$part \
+				> $(TRK_BUILD)/mp_envelope_$$part.log 2>&1 & \
+		done; wait; \
+	done
+	grep -h '^TRK envelope\|^ERROR' $(TRK_BUILD)/mp_envelope_[0-3].log
+	for part in 0 1 2 3; do grep -q '^TEST PASSED' $(TRK_BUILD)/mp_envelope_$$part.log || exit 1; done
+
+test-trk_mp_jitter: trk-build-shipped
+	$(call trk_run,shipped,mp_jitter,+seconds=13)
+
+test-trk_mp_integrity: trk-build-shipped
+	$(call trk_run,shipped,mp_integrity,)
+
+test-trk_mp_avail: trk-build-shipped
+	$(call trk_run,shipped,mp_avail,+seconds=4)
