@@ -124,9 +124,14 @@ def disc_slope(corr, band, mode, h=1e-4):
     return (up - down) / (2.0 * h)
 
 
-def gain_word(slope):
-    """Unsigned 4.12 word that turns the ratio into chips."""
-    return int(round(4096.0 / slope))
+# Units of code_err per chip that kg_loop's coefficients assume on each band
+# (the standard discriminator's slope on the ideal correlation)
+LOOP_SCALE = {"e1": 2.0, "e5a": 1.0}
+
+
+def gain_word(band, slope):
+    """Unsigned 4.12 word that gives the ratio the band's loop scale."""
+    return int(round(4096.0 * LOOP_SCALE[band] / slope))
 
 
 def steady_error(corr, band, mode, delay, amp, phase, start=0.0):
@@ -208,14 +213,14 @@ def code_bn(ti_s):
 
 
 def print_slopes(out):
-    out.write("band mode taps slope_per_chip gain_word_4.12 gain_chips jitter_K loss_db\n")
+    out.write("band mode taps slope_per_chip gain_word_4.12 word_for_slope_1 jitter_K loss_db\n")
     for band in ("e1", "e5a"):
         corr = Correlation(band)
         for mode in ("standard", "narrow", "double_delta"):
             s = disc_slope(corr, band, mode)
             taps = " ".join(f"{k}={v}" for k, v in TAPS[(band, mode)].items())
             k = jitter_factor(corr, band, mode)
-            word = gain_word(s) if mode != "standard" else -1
+            word = gain_word(band, s) if mode != "standard" else -1
             out.write(f"{band} {mode} [{taps}] {s:.4f} {word} {4096.0 / s:.1f} {k:.5f} {corr.loss_db:.3f}\n")
 
 
@@ -244,7 +249,7 @@ def write_cases(path):
             lines.append(f"table {band} {x:.9f} {float(corr(x)):.9f}")
         for mode in ("standard", "narrow", "double_delta"):
             s = disc_slope(corr, band, mode)
-            word = gain_word(s) if mode != "standard" else 0
+            word = gain_word(band, s) if mode != "standard" else 0
             lines.append(f"gain {band} {mode} {word} {s:.6f}")
             lines.append(f"jitter {band} {mode} {jitter_factor(corr, band, mode):.6f} {corr.loss_db:.6f}")
             for phase_index, phase in enumerate((0.0, math.pi)):
