@@ -59,8 +59,20 @@ bit force_hold[NumChan];
 bit forced[NumChan];
 longint main_after_force[NumChan];
 
+// Names as strings, because a conditional of literals pads the shorter one
 function automatic string mp_mode_name(input int mode);
-  return mode == 1 ? "narrow" : (mode == 2 ? "double_delta" : "standard");
+  string name;
+  if (mode == 1) name = "narrow";
+  else if (mode == 2) name = "double_delta";
+  else name = "standard";
+  return name;
+endfunction
+
+function automatic string band_name(input bit is_e1);
+  string name;
+  if (is_e1) name = "e1";
+  else name = "e5a";
+  return name;
 endfunction
 
 task automatic mp_load_cases();
@@ -133,7 +145,7 @@ task automatic mp_config(input int chan, input bit is_e1, input int mode);
   mp_entry[chan] = 8;
   if (is_e1) mp_taps[chan] = mode == 2 ? '{-6, -3, 3, 6} : '{-16, -3, 3, 16};
   else mp_taps[chan] = mode == 2 ? '{-32, -16, 16, 32} : '{-32, -8, 8, 32};
-  key = {is_e1 ? "e1" : "e5a", " ", mp_mode_name(mode == 0 ? 2 : mode)};
+  key = {band_name(is_e1), " ", mp_mode_name(mode == 0 ? 2 : mode)};
   mp_gain[chan] = model_gain.exists(key) ? model_gain[key] : 0;
 endtask
 
@@ -465,7 +477,12 @@ task automatic test_mp_envelope(input int seed);
   int count;
   int misses;
   real e5a_delays[6] = '{0.1, 0.25, 0.5, 0.75, 1.0, 1.25};
+  real cn0;
+  real ramp;
   if (!$value$plusargs("part=%d", part)) part = 0;
+  // Other levels and ramps for diagnosis only; the make target uses the defaults
+  if (!$value$plusargs("cn0=%f", cn0)) cn0 = 45.0;
+  if (!$value$plusargs("ramp=%f", ramp)) ramp = -0.8;
   mp_load_cases();
   for (int mode = 0; mode < 3; mode++)
     for (int phase = 0; phase < 2; phase++)
@@ -506,12 +523,12 @@ task automatic test_mp_envelope(input int seed);
     ray_ramp_s[chan] = 1.0;
     integrity_clear(chan);
     start_tick[chan] = 0;
-    setup_channel(chan, is_e1, 3, 45.0, 2000.0, -0.8, 3.0, 0.0, 0, 0, 4.5, 1.0, seed * 53 + index);
+    setup_channel(chan, is_e1, 3, cn0, 2000.0, ramp, 3.0, 0.0, 0, 0, 4.5, 1.0, seed * 53 + index);
     stat_clear(chan, 3.5, 4.5, case_mode[index] == 0 ? 0 : 1);
   end
   stat_run();
   misses = 0;
-  $display("TRK envelope band mode phase delay_chip model_chip measured_chip miss_chip limit_chip epochs off_track wrong_set result");
+  $display("TRK envelope band mode phase delay_chip model_chip measured_chip miss_chip limit_chip epochs off_track wrong_set slews result");
   for (int chan = 0; chan < count; chan++) begin
     int index;
     string key;
@@ -521,7 +538,7 @@ task automatic test_mp_envelope(input int seed);
     real limit;
     bit ok;
     index = first + chan;
-    key = $sformatf("%s %s %0d %0.2f", case_band[index] == 1 ? "e1" : "e5a", mp_mode_name(case_mode[index]),
+    key = $sformatf("%s %s %0d %0.2f", band_name(case_band[index] == 1), mp_mode_name(case_mode[index]),
                     case_phase[index], case_delay[index]);
     expected = model_value(key);
     measured = stat_mean(chan);
@@ -531,10 +548,10 @@ task automatic test_mp_envelope(input int seed);
     if (limit < EnvelopeFloor) limit = EnvelopeFloor;
     ok = stat_count[chan] > 0 && miss <= limit && stat_off_track[chan] == 0 && stat_wrong_set[chan] == 0
         && reacq_seen[chan] == 0;
-    $display("TRK envelope %4s %12s %5s %10.2f %10.4f %13.4f %9.4f %10.4f %6d %9d %9d %s",
-             case_band[index] == 1 ? "e1" : "e5a", mp_mode_name(case_mode[index]),
-             case_phase[index] == 0 ? "in" : "anti", case_delay[index], expected, measured, miss, limit,
-             stat_count[chan], stat_off_track[chan], stat_wrong_set[chan], ok ? "pass" : "MISS");
+    $display("TRK envelope %4s %12s %5s %10.2f %10.4f %13.4f %9.4f %10.4f %6d %9d %9d %5d %s",
+             band_name(case_band[index] == 1), mp_mode_name(case_mode[index]),
+             case_phase[index] == 0 ? "  in" : "anti", case_delay[index], expected, measured, miss, limit,
+             stat_count[chan], stat_off_track[chan], stat_wrong_set[chan], slew_count[chan], ok ? "pass" : "MISS");
     if (!ok) misses++;
   end
   $display("TRK envelope part=%0d cases=%0d misses=%0d", part, count, misses);
@@ -757,7 +774,7 @@ task automatic test_mp_switch(input int seed);
                int'(view.taps_mp.l));
     end
     $display("TRK switch %4d %4s %7d %12s %7d %4d %5d %8d %13.1f %7d %12d %8d %4d %5d %8d %5d %s", chan,
-             is_e1[chan] ? "e1" : "e5a", ti[chan], mp_mode_name(mode[chan]), st.windows, st.gaps, st.mixed,
+             band_name(is_e1[chan]), ti[chan], mp_mode_name(mode[chan]), st.windows, st.gaps, st.mixed,
              st.unjudged, real'(st.worst_hold) / TickHz * 1000.0, st.changes, st.off_boundary, st.commands,
              trk_tapset_late(chan), trk_tapset_stale(chan), disc_set_mismatch[chan], reacq_seen[chan],
              ok ? "pass" : "FAIL");
@@ -876,7 +893,7 @@ task automatic test_mp_integrity(input int seed);
       share = judged > 0 ? real'(valid) / real'(judged) : 0.0;
       ok = judged > 0 && (caught ? valid == 0 : share >= 0.99) && trk_tap_set(chan) == 1;
     end else if (kind[chan] == 1) begin
-      settled = model_value($sformatf("%s double_delta %0d 0.25", is_e1[chan] ? "e1" : "e5a",
+      settled = model_value($sformatf("%s double_delta %0d 0.25", band_name(is_e1[chan]),
                                       ray_phase[chan] == 0.0 ? 0 : 1));
       caught = !prompt_strongest(is_e1[chan], mp_taps[chan], settled, 0.25, 0.5, ray_phase[chan]);
       count_valid(chan, longint'(3.0 * TickHz), judged, valid);
@@ -911,7 +928,7 @@ task automatic test_mp_integrity(input int seed);
       detail = $sformatf(" relock_after_s=%0.3f", after);
     end
     $display("TRK integrity %4d %4d %4s %12s %11.4f %7.0f %13d %5d %6d %5.3f %10d %s%s", chan, kind[chan],
-             is_e1[chan] ? "e1" : "e5a", mp_mode_name(mode[chan]), offset[chan], kind[chan] == 1 ? ray_phase[chan] : 0.0,
+             band_name(is_e1[chan]), mp_mode_name(mode[chan]), offset[chan], kind[chan] == 1 ? ray_phase[chan] : 0.0,
              caught, valid, judged, share, trk_tap_set(chan), ok ? "pass" : "FAIL", detail);
     if (!ok) errors++;
   end
@@ -964,7 +981,7 @@ task automatic test_mp_avail(input int seed, input real seconds);
       share[side] = judged[side] > 0 ? real'(valid[side]) / real'(judged[side]) : 0.0;
     end
     ok = judged[0] > 0 && judged[1] > 0 && share[1] >= share[0] && trk_tap_set(2 * pair + 1) == 1;
-    $display("TRK avail %4s %5d %4.0f %10d %9d %9.4f %9d %8d %8.4f %10d %s", (pair % 2) == 0 ? "e1" : "e5a",
+    $display("TRK avail %4s %5d %4.0f %10d %9d %9.4f %9d %8d %8.4f %10d %s", band_name((pair % 2) == 0),
              ((pair / 2) % 2) == 0 ? 4 : 20, cn0[pair / 4], judged[0], valid[0], share[0], judged[1], valid[1], share[1],
              trk_tap_set(2 * pair + 1), ok ? "pass" : "MISS");
     if (!ok) misses++;
