@@ -59,6 +59,7 @@ module tb_trk #(
   kg_lock_cfg_t lock_cfg[NumChan];
   kg_loop_cfg_t loop_cfg[NumChan];
   kg_disc_cfg_t disc_cfg[NumChan];
+  logic [NumChan-1:0] offset_commit;
 
   always_comb begin
     for (int c = 0; c < NumChan; c++) begin
@@ -144,7 +145,7 @@ module tb_trk #(
       .param             (trk_param),
       .chan_active       (chan_active),
       .chan_gen          (chan_gen),
-      .taps_commit       ('0),
+      .taps_commit       (offset_commit),
       .disc_txn          (disc_txn),
       .disc_txn_valid    (disc_txn_valid),
       .disc_txn_ready    (disc_txn_ready),
@@ -1031,6 +1032,7 @@ module tb_trk #(
     event_slips = 0;
     event_stale = 0;
     chan_active = '0;
+    offset_commit = '0;
     dump_valid = 1'b0;
     dump = '0;
     tbl_req = '0;

@@ -576,13 +576,16 @@ void trk_taps(int chan, const int *std_set, const int *mp_set) {
   }
 }
 
-// A tap set command; a second one replaces a pending one
+// A tap set command; a second one replaces a pending one. The model's tick
+// is the boundary of the last epoch it computed, which the engine has
+// already passed, so a pending command due there is applied first.
 void trk_tapset(int chan, long long apply_tick, int gen, int set) {
   Channel &ch = channels[chan];
   if (gen != ch.gen) {
     ch.tapset_stale++;
     return;
   }
+  apply_tapset(ch);
   if (apply_tick < ch.tick) ch.tapset_late++;
   ch.tapset = TapSetCmd{apply_tick, gen, set};
   ch.have_tapset = true;

@@ -42,6 +42,7 @@ bit model_loaded = 1'b0;
 // Dumps, windows and tap set commands of the current generation
 longint dump_log_tick[NumChan][$];
 bit dump_log_set[NumChan][$];
+longint dump_log_taps[NumChan][$];  // the six offsets the epoch was taken with
 longint coh_log_tick[NumChan][$];
 int coh_log_epochs[NumChan][$];
 bit coh_log_set[NumChan][$];
@@ -173,6 +174,7 @@ task automatic mp_setup(input int chan, input bit is_e1);
   chan_cfg[chan].mp_entry_windows = 8'(mp_entry[chan]);
   dump_log_tick[chan].delete();
   dump_log_set[chan].delete();
+  dump_log_taps[chan].delete();
   coh_log_tick[chan].delete();
   coh_log_epochs[chan].delete();
   coh_log_set[chan].delete();
@@ -214,6 +216,12 @@ function automatic void dump_seen(input kg_dump_t d);
   chan = int'(d.chan);
   dump_log_tick[chan].push_back(trk_tick(chan));
   dump_log_set[chan].push_back(d.tap_set);
+  begin
+    longint taps;
+    taps = 0;
+    for (int k = 0; k < 6; k++) taps = (taps << 8) | longint'(trk_active_offset(chan, k) & 8'hff);
+    dump_log_taps[chan].push_back(taps);
+  end
 endfunction
 
 function automatic void tapset_cmd(input int chan, input kg_nco_cmd_t cmd);
@@ -249,10 +257,10 @@ end
 typedef struct {
   int windows;
   int gaps;         // windows whose epochs do not match the dumps since the previous one
-  int mixed;        // windows holding a dump of another set than the window's
+  int mixed;        // windows holding a dump of another set than the window's, or two sets of offsets
   int unjudged;     // windows without a verdict
   longint worst_hold;  // ticks from a 10 ms snapshot to the first verdict at or after it
-  int changes;      // set changes in the dumps
+  int changes;      // changes of set or offsets in the dumps
   int off_boundary; // changes not at the end of the window after the command's judged window
   int commands;
 } mp_window_stats_t;
@@ -264,6 +272,14 @@ function automatic int dumps_between(input int chan, input longint after, input 
     if (dump_log_tick[chan][k] > after && dump_log_tick[chan][k] <= upto) n++;
   end
   return n;
+endfunction
+
+// Index of the last dump at or before a tick
+function automatic int dumps_upto(input int chan, input longint upto);
+  int last;
+  last = 0;
+  foreach (dump_log_tick[chan][k]) if (dump_log_tick[chan][k] <= upto) last = k;
+  return last;
 endfunction
 
 function automatic mp_window_stats_t mp_windows(input int chan, input longint from_tick);
@@ -278,7 +294,8 @@ function automatic mp_window_stats_t mp_windows(input int chan, input longint fr
     if (dumps_between(chan, coh_log_tick[chan][k-1], coh_log_tick[chan][k]) != coh_log_epochs[chan][k]) st.gaps++;
     foreach (dump_log_tick[chan][j]) begin
       if (dump_log_tick[chan][j] > coh_log_tick[chan][k-1] && dump_log_tick[chan][j] <= coh_log_tick[chan][k]
-          && dump_log_set[chan][j] != coh_log_set[chan][k]) begin
+          && (dump_log_set[chan][j] != coh_log_set[chan][k]
+              || dump_log_taps[chan][j] != dump_log_taps[chan][dumps_upto(chan, coh_log_tick[chan][k])])) begin
         st.mixed++;
         break;
       end
@@ -312,7 +329,8 @@ function automatic mp_window_stats_t mp_windows(input int chan, input longint fr
     longint boundary;
     int cmd;
     longint expected;
-    if (dump_log_set[chan][j] == dump_log_set[chan][j-1] || dump_log_tick[chan][j-1] < from_tick) continue;
+    if ((dump_log_set[chan][j] == dump_log_set[chan][j-1] && dump_log_taps[chan][j] == dump_log_taps[chan][j-1])
+        || dump_log_tick[chan][j-1] < from_tick) continue;
     st.changes++;
     boundary = dump_log_tick[chan][j-1];
     cmd = -1;
@@ -649,10 +667,8 @@ task automatic host_dll_mode(input int chan, input int mode);
   chan_cfg[chan].dll_mode = kg_dll_mode_e'(mode[1:0]);
 endtask
 
-// Per-channel pulse of a host commit that changes a running channel's
-// offsets, as kg_host gives it to kg_lock
-logic [NumChan-1:0] offset_commit = '0;
-
+// Pulse of a host commit that changes a running channel's offsets, as
+// kg_host gives it to kg_lock
 task automatic offsets_committed(input int chan);
   @(negedge clk);
   offset_commit[chan] = 1'b1;
@@ -696,6 +712,8 @@ task automatic test_mp_switch(input int seed);
   for (int chan = 0; chan < Cases; chan++) begin
     mp_clear(chan);
     mp_config(chan, is_e1[chan], mode[chan]);
+    // Two windows to enter at 100 ms, so that the set is entered between toggles
+    if (ti[chan] == 7) mp_entry[chan] = 2;
     integrity_clear(chan);
     start_tick[chan] = 0;
     setup_channel(chan, is_e1[chan], ti[chan], 45.0, 2000.0, -0.8, 3.0, 0.02, 0, 0, RunS, 1.5, seed * 61 + chan);
@@ -760,6 +778,7 @@ task automatic test_mp_switch(input int seed);
         && commands_clean(chan) && st.windows > 0;
     // Channels that switch must have switched, the others must be in the set
     if (chan <= 3) ok = ok && st.changes >= 2;
+    if (chan == 2) ok = ok && st.commands >= 2;
     if (chan >= 6) ok = ok && trk_tap_set(chan) == 1;
     // The last commit has reached the slot by the end
     if (chan == 2) begin
@@ -768,6 +787,14 @@ task automatic test_mp_switch(input int seed);
       ok = ok && trk_tap_set(chan) == 1 && trk_active_offset(chan, 1) == int'(view.taps_mp.e)
           && trk_active_offset(chan, 2) == int'(view.taps_mp.ne) && trk_active_offset(chan, 3) == int'(view.taps_mp.nl)
           && trk_active_offset(chan, 4) == int'(view.taps_mp.l);
+      begin
+        int distinct;
+        distinct = 0;
+        for (int j = 1; j < dump_log_taps[chan].size(); j++)
+          if (dump_log_taps[chan][j] != dump_log_taps[chan][j-1]) distinct++;
+        $display("TRK chan=2 offset changes in the dumps=%0d applied=%0d first=%h last=%h", distinct, trk_tapset_applied(chan),
+                 dump_log_taps[chan][0], dump_log_taps[chan][dump_log_taps[chan].size()-1]);
+      end
       $display("TRK commits chan=2 commits=%0d slot_offsets=%0d,%0d,%0d,%0d configured=%0d,%0d,%0d,%0d", commits,
                trk_active_offset(chan, 1), trk_active_offset(chan, 2), trk_active_offset(chan, 3),
                trk_active_offset(chan, 4), int'(view.taps_mp.e), int'(view.taps_mp.ne), int'(view.taps_mp.nl),
