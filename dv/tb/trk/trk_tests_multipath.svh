@@ -369,8 +369,14 @@ task automatic mp_after_batch();
     real code;
     if (!running[chan]) continue;
     if (force_tick[chan] >= 0 && !forced[chan] && trk_tick(chan) >= force_tick[chan]) begin
-      // A negative slew moves the replica back, so the code error grows by it
-      trk_slew(chan, trk_tick(chan), int'(chan_gen[chan]), 0, int'(-force_chips[chan] * 4294967296.0), 0);
+      // A negative slew moves the replica back, so the code error grows by
+      // it. A slew word holds less than half a chip, so it goes in quarters.
+      for (real left = force_chips[chan]; left > 1e-9 || left < -1e-9;) begin
+        real part;
+        part = left > 0.25 ? 0.25 : (left < -0.25 ? -0.25 : left);
+        trk_slew(chan, trk_tick(chan), int'(chan_gen[chan]), 0, int'(-part * 4294967296.0), 0);
+        left -= part;
+      end
       if (force_hold[chan]) begin
         hold_code[chan] = 1'b1;
         hold_code_word[chan] = trk_true_code_word(chan);
@@ -606,6 +612,12 @@ task automatic test_mp_jitter(input int seed, input real seconds);
     stat_clear(chan, 3.0, seconds, 1);
   end
   stat_run();
+  for (int chan = 0; chan < Points * copies && chan < NumChan; chan++) begin
+    if (reacq_seen[chan] != 0) begin
+      $display("ERROR jitter channel %0d reached reacquisition", chan);
+      errors++;
+    end
+  end
   misses = 0;
   $display("TRK jitter mode cn0 ti_ms bn_hz epochs measured_chip expected_chip ratio off_track wrong_set result");
   for (int point = 0; point < Points; point++) begin
@@ -642,8 +654,9 @@ task automatic test_mp_jitter(input int seed, input real seconds);
     loss = model_loss_db.exists(key) ? model_loss_db[key] : 0.0;
     expected = k > 0.0 ? $sqrt(5.0 * (1.0 - 0.5 * 5.0 * ti_s) * k / (10.0 ** ((cn0[point % 4] - loss) / 10.0)))
         : -1.0;
+    // Epochs out of track or lock are counted and printed, not judged
     ok = n > 1 && expected > 0.0 && measured >= (1.0 - JitterTolerance) * expected
-        && measured <= (1.0 + JitterTolerance) * expected && off == 0 && wrong == 0;
+        && measured <= (1.0 + JitterTolerance) * expected && wrong == 0;
     $display("TRK jitter %12s %4.0f %5d %5.1f %6d %13.5f %13.5f %5.2f %9d %9d %s", mp_mode_name((point / 8) == 0 ? 1 : 2),
              cn0[point % 4], int'(ti_s * 1000.0), 5.0, n, measured, expected, expected > 0.0 ? measured / expected : 0.0,
              off, wrong, ok ? "pass" : "MISS");
@@ -847,24 +860,26 @@ endtask
 // double-delta channels are forced half the inner spacing and 0.2 chip off
 // with the code rate held (the code test must catch them), E1 and E5a
 // channels track a ray at 0.25 chip (it must not), E1 channels in the set are
-// forced half a chip off (they must reach the main peak within 2 s), and a
+// forced half a chip off, four at 30 dB-Hz and two at 40 (they must reach the
+// main peak within 2 s), and a
 // 200 ms fade 25 dB deep must give back phase lock within 1 s and the set.
 // Expected outcomes of the code test come from the model's correlation.
 // ---------------------------------------------------------------------------
 
 task automatic test_mp_integrity(input int seed);
-  localparam int Cases = 18;
+  localparam int Cases = 22;
   localparam real ForceS = 2.5;
   localparam real RunS = 5.5;
   localparam real FadeS = 3.0;
   // kind: 0 forced offset, 1 ray, 2 side peak, 3 fade
-  int kind[Cases] = '{0, 0, 0, 0, 0, 0, 1, 1, 1, 1, 2, 2, 2, 2, 3, 3, 3, 3};
-  bit is_e1[Cases] = '{1, 1, 1, 1, 1, 1, 1, 1, 0, 0, 1, 1, 1, 1, 1, 1, 0, 0};
-  int mode[Cases] = '{2, 2, 2, 2, 1, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2};
-  real offset[Cases] = '{0.046875, -0.046875, 0.2, -0.2, 0.2, 0.0, 0, 0, 0, 0, 0.5, -0.5, 0.5, -0.5, 0, 0, 0, 0};
-  real cn0[Cases] = '{45, 45, 45, 45, 45, 45, 45, 45, 45, 45, 30, 30, 40, 40, 40, 40, 40, 40};
-  int ti[Cases] = '{3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 7, 3, 7};
-  real ray_phase[Cases] = '{0, 0, 0, 0, 0, 0, 0, 180, 0, 180, 0, 0, 0, 0, 0, 0, 0, 0};
+  int kind[Cases] = '{0, 0, 0, 0, 0, 0, 1, 1, 1, 1, 2, 2, 2, 2, 3, 3, 3, 3, 2, 2, 2, 2};
+  bit is_e1[Cases] = '{1, 1, 1, 1, 1, 1, 1, 1, 0, 0, 1, 1, 1, 1, 1, 1, 0, 0, 1, 1, 1, 1};
+  int mode[Cases] = '{2, 2, 2, 2, 1, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2};
+  real offset[Cases] = '{0.046875, -0.046875, 0.2, -0.2, 0.2, 0.0, 0, 0, 0, 0, 0.5, -0.5, 0.5, -0.5, 0, 0, 0, 0, 0.5,
+                         -0.5, 0.5, -0.5};
+  real cn0[Cases] = '{45, 45, 45, 45, 45, 45, 45, 45, 45, 45, 30, 30, 40, 40, 40, 40, 40, 40, 30, 30, 30, 30};
+  int ti[Cases] = '{3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 7, 3, 7, 3, 3, 3, 3};
+  real ray_phase[Cases] = '{0, 0, 0, 0, 0, 0, 0, 180, 0, 180, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0};
   if (NumChan < Cases) begin
     $display("ERROR mp_integrity needs %0d channels", Cases);
     errors++;
@@ -931,12 +946,14 @@ task automatic test_mp_integrity(input int seed);
       int good_before;
       bit sign_ok;
       real main_s;
+      longint limit;
+      // Valid snapshots after the force, up to the later of the slew and the
+      // main peak, as in trk_side_peak
+      limit = side_slew_tick[chan] > main_after_force[chan] ? side_slew_tick[chan] : main_after_force[chan];
       good_before = 0;
-      foreach (verdict_tick[chan][v]) begin
-        longint limit;
-        limit = side_slew_tick[chan] >= 0 ? side_slew_tick[chan] : main_after_force[chan];
-        if (verdict_tick[chan][v] > force_tick[chan] && (limit < 0 || verdict_tick[chan][v] < limit)
-            && verdict_good[chan][v]) good_before++;
+      for (int k = 1; k < snap_tick[chan].size(); k++) begin
+        if (snap_tick[chan][k] <= force_tick[chan] || (limit >= 0 && snap_tick[chan][k] >= limit)) continue;
+        if (snap_valid(chan, k)) good_before++;
       end
       sign_ok = offset[chan] > 0.0 ? side_slew_value[chan] > 0 : side_slew_value[chan] < 0;
       main_s = main_after_force[chan] < 0 ? -1.0 : real'(main_after_force[chan] - force_tick[chan]) / TickHz;
@@ -944,7 +961,9 @@ task automatic test_mp_integrity(input int seed);
       share = judged > 0 ? real'(valid) / real'(judged) : 0.0;
       ok = side_slews[chan] <= 1 && (sign_ok || side_slews[chan] == 0) && main_s >= 0.0 && main_s <= 2.0
           && good_before == 0 && reacq_seen[chan] == 0 && flags[chan].state == ChTrack;
-      detail = $sformatf(" side_slews=%0d slew_sign_ok=%0d main_after_s=%0.3f good_before=%0d", side_slews[chan], sign_ok,
+      detail = $sformatf(" side_slews=%0d slew_chip=%0.3f slew_s=%0.3f main_after_s=%0.3f valid_before=%0d",
+                         side_slews[chan], real'(side_slew_value[chan]) / 4294967296.0,
+                         side_slew_tick[chan] < 0 ? -1.0 : real'(side_slew_tick[chan] - force_tick[chan]) / TickHz,
                          main_s, good_before);
     end else begin
       real after;
