@@ -815,7 +815,9 @@ An epoch is integrated in up to 16 spans, also cut at every apply tick and at
 the half epoch. Over each span the model takes the true carrier phase error at
 the span's middle and gives each tap the code correlation at its offset t
 in chips, ``1 - |t|`` for E5a and the BOC(1,1) shape ``1 - 3|t|`` (then
-``|t| - 1`` out to one chip) for E1. The true code phase follows the carrier Doppler scaled by the
+``|t| - 1`` out to one chip) for E1. The multipath tests switch a channel to
+the band-limited correlation instead (see Multipath correlators), and every
+other test keeps these shapes. The true code phase follows the carrier Doppler scaled by the
 ratio of chip rate to carrier frequency, and the signal's secondary code can
 start ahead of the sequencer. Secondary codes are random, 25 or 100 chips
 long, but a code is only used when every other rotation, and every
@@ -825,7 +827,7 @@ could make secondary sync ambiguous.
 
 Noise has a standard deviation of 2 per component at the sample, scaled by
 the carrier table's rms gain of 6.03, as after the 4-bit front end. The noise
-of the five pilot taps is correlated as the code correlation of their offsets,
+of the seven pilot taps is correlated as the code correlation of their offsets,
 the half prompt shares the prompt's noise in proportion to its ticks, and the
 data prompt and the noise tap carry noise alone. The signal amplitude is set
 from C/N0 less the correlation loss of the reference thesis, section 3.6.1, at
@@ -861,8 +863,11 @@ keeps its reset contents. Each channel is configured as follows.
 Field                 Value
 ===================== =========================================================
 band                  as the test case
-off_ve, off_e,        E1: +8, +4, -4, -8 sixteenths of a chip. E5a: +16, +8,
-off_l, off_vl         -8, -16 (only E and L are used)
+off_ve, off_e,        E1: -32, -16, +16, +32 sixty-fourths of a chip (negative
+off_l, off_vl         is early). E5a: -64, -32, +32, +64 (only E and L are used)
+mp_off_e, mp_off_ne,  0 and standard, so NE and NL sit on the prompt, except in
+mp_off_nl, mp_off_l,  the multipath tests
+dll_mode
 sec_len_pilot         25 for E1, 100 for E5a
 ti_target             as the test case
 partner               the neighbouring channel (never used, no reacquisition
@@ -1203,7 +1208,8 @@ Each test prints its figures on lines starting with ``TRK`` and passes on
 experiments, and no make target uses it. ``make test-NAME`` builds and runs it. The small size
 (eight channels) is used for all tests but ``trk_latency``, ``trk_jitter``,
 ``trk_e1_ti``, ``trk_acq_start``, ``trk_e5a_host_start``, ``trk_slip_rate``,
-``trk_scint_full`` and ``trk_verdict_settled``, which need more channels.
+``trk_scint_full``, ``trk_verdict_settled`` and the multipath tests other than
+``trk_mp_switch``, which need more channels.
 
 Scintillation and measurement validity
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1668,6 +1674,263 @@ two thirds of the misses for about 0.4% of availability. The realized S4 of
 the severe scenario is 0.81 against 0.9 set, because 3 s holds only a few
 decorrelation times.
 
+Multipath correlators
+~~~~~~~~~~~~~~~~~~~~~
+
+The multipath tests run the same testbench with the channel's nine
+correlators and both tap sets in the model. The model keeps the slot's
+offsets in sixty-fourths of a chip, loads them from the standard set at
+every start and load, and follows the ``CmdTapSet`` commands that kg_lock
+sends as the engine section specifies: a command waits in its own register,
+a second one replaces it, one of another generation is dropped, and it
+applies at the first epoch boundary at or after its apply tick, latching
+that set's offsets from the configuration port there. Every dump carries the
+set of its epoch. A host commit changes the model's configuration port and
+pulses ``taps_commit`` of kg_lock, and the slot takes the new offsets only
+when a command applies.
+
+In these tests every tap uses the band-limited correlation function. We
+compute it once per band as a table, by integrating the unit-area PSD of the
+ideal waveform (sine-phased BOC(1,1) for E1, BPSK for E5a) through an ideal
+band pass of 16 MHz (E1) or 20 MHz (E5a), two-sided, with Simpson's rule over
+16,384 intervals, at delays of ±2.5 chips in steps of 1/512 chip, and
+interpolate linearly. The table is normalized to one at zero, and the C/N0
+loss is the band's power share, 0.168 dB on E1 and 0.444 dB on E5a, in place
+of the thesis's loss that the other tests use. The noise of the taps is
+correlated by the same table. One reflected ray per channel adds, at every
+tap, the correlation at the tap's offset less the ray's delay, times the
+amplitude ratio and the ray's phase, which can turn at a fading rate. The ray
+can grow linearly from zero over a given time. It shares the direct path's
+secondary chip, so near each primary epoch boundary it is wrong for the ray's
+delay, which the tests accept. The NE and NL taps draw their own share of the
+noise from a second generator, so the ideal-shape tests keep the noise
+sequence of release 1.0 exactly (``trk_verdict``, ``trk_fade``,
+``trk_side_peak`` and ``trk_slip`` print the same lines before and after).
+
+Float model
+^^^^^^^^^^^
+
+``dv/model/kg_multipath.py`` computes the same table with NumPy and, from it,
+each mode's discriminator on tap magnitudes with the kg_disc definitions.
+``--cases`` writes ``dv/tests/cases/trk_multipath.txt`` (generated, do not
+edit), which the tests read, and ``make trk-mp-cases`` checks the committed
+file against the model. Each test also checks 194 points of the C++ table
+against the file to within 1e-6. The tap sets of the tests are:
+
+====== ============== ============================== ========== ==========
+Band   Mode           Taps (sixty-fourths)           Slope      dll_gain
+                                                     (1/chip)   (4.12)
+====== ============== ============================== ========== ==========
+E1     standard       VE -32, E -16, L +16, VL +32   2.524      (0.75 D)
+E1     narrow         NE -3, NL +3 (E, L at ±16)     3.823      2143
+E1     double-delta   NE -3, NL +3, E -6, L +6       3.734      2194
+E5a    standard       E -32, L +32                   2.447      (0.5 D)
+E5a    narrow         NE -8, NL +8                   0.557      7355
+E5a    double-delta   NE -16, NL +16, E -32, L +32   0.602      6807
+====== ============== ============================== ========== ==========
+
+The slope is that of the ratio at zero code error. The gain word is
+round(4096 S / slope), with S the units of ``code_err`` per chip that the
+loop's coefficients assume on the band (2 on E1, 1 on E5a), as the kg_disc
+section specifies. On this function the standard discriminators' own slopes
+(1.893 and 1.223 in ``code_err`` units) are 5 % below and 22 % above what the
+loop assumes. At 20 MHz the E5a peak is rounded over about half a chip, so
+the E5a modes barely improve on EMLE.
+
+The multipath error of a mode is the code error at which its discriminator
+is zero. The model grows the ray's amplitude from zero to one half in 20
+steps and follows the zero from the direct path, because the tests grow the
+ray the same way and the VEMLE has more than one stable zero under a strong
+ray. It does this for delays of 0 to 1.5 chip every 0.05 chip, in phase and
+in anti-phase.
+
+The thermal code jitter is the coherent early-minus-late expression of the
+reference thesis (section 3.6.3, equation 3.169), generalized to the taps and
+weights of each mode and linearized at zero error:
+
+.. code-block:: text
+
+   sigma^2 = B_N (1 - B_N T_I / 2) K / (eta C/N0)          [chip^2]
+   K = sum_jk w_j w_k s_j s_k R(o_j - o_k) / (sum_k w_k s_k R'(o_k))^2
+
+R is the normalized band-limited function, o_k the tap offsets, w_k the
+numerator weights (narrow: +1 NE, -1 NL; double-delta: +1 NE, -1 NL, -1/2 E,
++1/2 L), s_k the sign of R(o_k) and eta the band's power share. For two taps
+at spacing d this is the thesis's expression with the (2 pi)^2 of its
+derivation in the denominator, which reduces to B_N d / (2 C/N0) for an
+ideal BPSK code. K is 0.01087 for E1 narrow and 0.01365 for E1 double-delta,
+so at 30 dB-Hz, 20 ms and 5 Hz the expected jitter is 0.0073 and 0.0082 chip.
+
+Multipath tests
+^^^^^^^^^^^^^^^
+
+Every expected value below comes from the float model or from the model's
+table, never from the RTL.
+
+========================= =====================================================
+Test                      Case and pass condition
+========================= =====================================================
+``trk_mp_switch``         Eight channels at 45 dB-Hz (small size, in CI). E1
+                          at T_I 4 and 100 ms and E5a at 4 ms in double-delta,
+                          with the host turning the DLL mode off and on every
+                          0.29 to 0.53 s; E1 at 100 ms with an offset commit
+                          every 90 ms; E1 narrow at 4 and 100 ms. Every window
+                          from 1.5 s must hold dumps of one set and one set of
+                          offsets, have as many epochs as dumps since the
+                          previous window and get a verdict, no 10 ms
+                          snapshot may wait more than 11 epochs for its
+                          verdict, and every change of set or offsets must
+                          fall at the end of the window that was running when
+                          the last command before it arrived. The last
+                          commit must have reached the slot. A channel
+                          stopped in the multipath set and started 0.2 chip
+                          off must reach track before the first multipath
+                          epoch and be within 0.05 chip from 1 s on. A
+                          half-cycle phase step in the multipath set must be
+                          flagged as a slip and no command to the standard
+                          set may follow (findings 16, 17 and 22).
+``trk_mp_envelope``       Multipath error envelope (outside CI). A ray at half
+                          amplitude, in phase and in anti-phase, grown from
+                          2 s to 3 s, at 45 dB-Hz and T_I 20 ms: E1 standard,
+                          narrow and double-delta at every 0.05 chip from 0
+                          to 1.5 chip, E5a standard and double-delta at 0.1,
+                          0.25, 0.5, 0.75, 1.0 and 1.25 chip, 206 channels in
+                          four runs. The mean true code error from 3.5 s to
+                          4.5 s must be within 0.005 chip or 10 % of the
+                          model's, whichever is larger, with every epoch in
+                          track with phase lock and in the wanted set.
+``trk_mp_jitter``         Code jitter without a ray (outside CI): E1 narrow
+                          and double-delta at 30, 35, 40 and 45 dB-Hz and T_I
+                          4 and 20 ms, four channels a point on their own
+                          noise, pulled in at 45 dB-Hz and dropped to the
+                          level at 2 s. The rms true code error from 3 s to
+                          13 s, about each channel's mean, must be within
+                          20 % of the expression.
+``trk_mp_integrity``      Verdict in the multipath set (outside CI). E1
+                          double-delta at 45 dB-Hz forced ±3/64 chip (half the
+                          inner spacing) and ±0.2 chip off, and narrow forced
+                          0.2 chip off, with the code rate held at the
+                          signal's: no snapshot from 0.5 s after the force may
+                          be valid where the model's prompt is not the
+                          strongest of E, NE, P, NL and L. A ray at 0.25 chip
+                          in and against phase on E1 and E5a: at least 99 %
+                          of the snapshots from 3 s valid where the model's
+                          prompt is the strongest at the model's settled
+                          error (findings 18 and 19). E1 double-delta at 30 and
+                          40 dB-Hz forced ±0.5 chip off: at most one slew of
+                          the right sign, the main peak within 2 s and no
+                          good verdict before it. A 200 ms fade 25 dB deep at
+                          3 s on E1 and E5a at 20 and 100 ms: phase lock in
+                          track within 1 s of its end, no reacquisition, back
+                          in the multipath set at the end.
+``trk_mp_avail``          Settled availability (outside CI): pairs of
+                          channels on the same noise, one with the DLL mode
+                          standard and one double-delta, E1 and E5a at T_I 4
+                          and 20 ms and 35, 40, 45 and 48 dB-Hz, 4 s. The
+                          share of valid snapshots from 1 s after sync in the
+                          multipath set must not be lower than in the
+                          standard set.
+========================= =====================================================
+
+Multipath results
+^^^^^^^^^^^^^^^^^
+
+Seed 1, against kg_coh and kg_disc of the cohdisc landing and kg_lock of the
+lock landing merged into this branch. ``make test-trk_mp_envelope`` (206
+cases, four runs of about 30 s) gives the following, in chips.
+
+========================== ====== =========================================
+Mode                       Misses Largest miss of the passing points
+========================== ====== =========================================
+E1 narrow, 62 points       0      0.0014 (0.45 chip in phase)
+E1 double-delta, 62 points 0      0.0010
+E1 standard, 62 points     8      0.0029
+E5a double-delta, 12       0      0.0043 (1.0 chip in phase, limit 0.005)
+E5a standard, 12           1      0.0029
+========================== ====== =========================================
+
+The envelopes, model against measured, at a few delays (the first column is
+0.1 chip on E5a):
+
+============ ===== ================= ================= ================= =================
+Mode         Ray   0.05 chip         0.25 chip         0.5 chip          1.0 chip
+============ ===== ================= ================= ================= =================
+E1 standard  in    0.0170, 0.0168    0.0816, 0.0824    -0.0407, -0.0432  0.0224, 0.0228
+E1 standard  anti  -0.0530, -0.0552  -0.0708, -0.0687  0.1989, 0.2409    -0.0337, -0.0333
+E1 narrow    in    0.0156, 0.0153    0.0220, 0.0223    0.0106, 0.0115    -0.0032, -0.0035
+E1 narrow    anti  -0.0233, -0.0243  -0.0220, -0.0230  -0.0052, -0.0053  0.0038, 0.0035
+E1 d-delta   in    0.0143, 0.0139    -0.0014, -0.0013  -0.0004, -0.0001  0.0002, 0.0003
+E1 d-delta   anti  -0.0133, -0.0134  0.0014, 0.0016    0.0002, -0.0003   -0.0002, 0.0005
+E5a d-delta  in    0.0331, 0.0329    0.0802, 0.0830    0.1347, 0.1373    -0.0317, -0.0274
+E5a d-delta  anti  -0.0874, -0.0876  -0.1365, -0.1394  -0.1065, -0.1092  0.0195, 0.0212
+============ ===== ================= ================= ================= =================
+
+The E1 standard misses are at 0.70 and 1.05 chip in phase (0.0089 and 0.0067
+off), where the VEMLE's zero is close to a fold, and at 0.40 to 0.65 chip
+against phase, where the side-peak test of kg_lock orders two to four
+half-chip slews and the channel loses phase lock (0.12 to 0.27 chip
+measured, against 0.2 or less in the model). The E5a miss is EMLE at 0.1
+chip against phase, -0.0830 against -0.0923 (limit 0.0092). At 60 dB-Hz
+(``+cn0=60``, for diagnosis) the points at 0.70 and 1.05 chip and the E5a
+point agree within 0.002, so their misses come from the noise at 45 dB-Hz,
+which the noise-free float model leaves out. The anti-phase points at 0.45
+to 0.60 chip still miss at 60 dB-Hz.
+
+``make test-trk_mp_jitter`` (64 channels, 13 s, four channels a point):
+
+============= ====== ====== ========== =========== ======= ======================
+Mode          C/N0   T_I    Measured   Expression  Ratio   Epochs out of lock
+              dB-Hz  (ms)   (chip)     (chip)              (of 10,000)
+============= ====== ====== ========== =========== ======= ======================
+narrow        30     4      0.00873    0.00748     1.17    12
+narrow        35     4      0.00435    0.00420     1.03    5
+narrow        40     4      0.00237    0.00236     1.00    0
+narrow        45     4      0.00133    0.00133     1.00    0
+narrow        30     20     0.00780    0.00732     1.07    0
+narrow        35     20     0.00418    0.00412     1.02    0
+narrow        40     20     0.00230    0.00232     0.99    0
+narrow        45     20     0.00129    0.00130     0.99    0
+double-delta  30     4      0.01126    0.00838     1.34    13
+double-delta  35     4      0.00511    0.00471     1.08    4
+double-delta  40     4      0.00274    0.00265     1.03    0
+double-delta  45     4      0.00148    0.00149     1.00    0
+double-delta  30     20     0.00868    0.00821     1.06    0
+double-delta  35     20     0.00488    0.00462     1.06    0
+double-delta  40     20     0.00267    0.00260     1.03    0
+double-delta  45     20     0.00150    0.00146     1.03    0
+============= ====== ====== ========== =========== ======= ======================
+
+Only double-delta at 30 dB-Hz and 4 ms misses. Its window SNR (C/N0 T_I) is
+6 dB, where the magnitudes of NE, NL, E and L are no longer linear in the
+noise and the coherent expression no longer holds (the thesis's noncoherent
+form, equation 3.170, adds the squaring loss). Epochs out of track or lock
+are printed and not judged.
+
+``make test-trk_mp_switch`` (in CI, about 8 s of simulation) passes: the
+channels that switch change set or offsets 5 to 14 times, every change falls
+at the window end that the command names, no window mixes sets or offsets,
+every window is judged, the worst hold of a 10 ms snapshot is 100 ms at T_I
+100 ms (bound 110 ms), the last of 20 offset commits at 90 ms intervals
+reaches the slot, the channel stopped in the multipath set and started 0.2
+chip off tracks at 0.10 s, enters the set at 0.20 s and stays within 0.003
+chip from 1 s, and the slip channel flags three slips with no command to the
+standard set.
+
+``make test-trk_mp_integrity``: every forced code offset (±3/64 and ±0.2
+chip, double-delta and narrow) gives no valid snapshot, every channel with a
+ray at 0.25 chip (E1 and E5a, in and against phase) keeps 1.000 of its
+snapshots valid, all four fades return phase lock within 0.001 to 0.072 s
+and end in the multipath set, and the four channels forced half a chip off
+at 40 dB-Hz and at -0.5 chip at 30 dB-Hz reach the main peak within 0.14 to
+0.43 s with no valid snapshot before. Two of the three channels forced +0.5
+chip off at 30 dB-Hz coast at once and drop to reacquisition (see Known
+issues).
+
+``make test-trk_mp_avail`` (4 s, 32 channels): the multipath set keeps
+1.0000 of the settled snapshots valid at 45 and 48 dB-Hz and at T_I 20 ms on
+both bands, the same as the standard set. E1 at 4 ms misses at 35 dB-Hz
+(0.9931 against 1.0000) and 40 dB-Hz (0.9894 against 0.9931), by one and two
+windows that the doubt rule judges not good, none by the code test.
 Known issues
 ~~~~~~~~~~~~
 
@@ -1689,6 +1952,24 @@ Known issues
   100 ms), which uses up part of the 60-degree margin.
 * The model leaves out quantization, data bits, the collector and command-bus
   back-pressure, so these tests say nothing about them.
+* ``trk_mp_envelope`` misses 9 of 206 points. E1 standard against phase at
+  0.40 to 0.65 chip (six points): the side-peak test slews the channel two to
+  four times and it loses phase lock. E1 standard in phase at 0.70 and 1.05
+  chip, 0.0089 and 0.0067 chip off (limits 0.0079 and 0.005), and E5a
+  standard against phase at 0.1 chip, 0.0092 off (limit 0.0092): the noise
+  at 45 dB-Hz, as they agree within 0.002 at 60 dB-Hz.
+* ``trk_mp_jitter`` misses for double-delta at 30 dB-Hz and 4 ms, 1.34 times
+  the coherent expression (limit 1.2), at a window SNR of 6 dB.
+* ``trk_mp_integrity``: two of the three E1 double-delta channels forced
+  +0.5 chip off at 30 dB-Hz coast in the next window, never order a side-peak
+  slew (the test does not run in coast) and drop to reacquisition. The force
+  is a jump of the testbench's replica with no physical cause.
+* ``trk_mp_avail``: E1 at 4 ms in the multipath set keeps 0.9931 and 0.9894
+  of its settled snapshots valid at 35 and 40 dB-Hz against 1.0000 and 0.9931
+  in the standard set on the same noise, by one and two windows of the doubt
+  rule.
+* The dump-level tests show the tap set of dumps, windows and discriminator
+  transactions only. The record's tap-set byte is for the top-level tests.
 
 Top level
 ---------

@@ -1009,10 +1009,11 @@ task automatic test_mp_avail(input int seed, input real seconds);
     start_tick[chan] = 0;
     setup_channel(chan, is_e1, ((pair / 2) % 2) == 0 ? 1 : 3, cn0[pair / 4], 2000.0, -0.8, 3.0, 0.05, 0, 0, seconds,
                   1.2, seed * 43 + pair);
+    clear_causes(chan);
   end
   integrity_run();
   misses = 0;
-  $display("TRK avail band ti_ms cn0 judged_std valid_std share_std judged_mp valid_mp share_mp set_at_end result");
+  $display("TRK avail band ti_ms cn0 judged_std valid_std share_std judged_mp valid_mp share_mp set_at_end result not_good_from_1.2s_std/mp: code phase doubt turn unlocked slip side");
   for (int pair = 0; pair < cases / 2; pair++) begin
     int judged[2];
     int valid[2];
@@ -1027,9 +1028,13 @@ task automatic test_mp_avail(input int seed, input real seconds);
       share[side] = judged[side] > 0 ? real'(valid[side]) / real'(judged[side]) : 0.0;
     end
     ok = judged[0] > 0 && judged[1] > 0 && share[1] >= share[0] && trk_tap_set(2 * pair + 1) == 1;
-    $display("TRK avail %4s %5d %4.0f %10d %9d %9.4f %9d %8d %8.4f %10d %s", band_name((pair % 2) == 0),
-             ((pair / 2) % 2) == 0 ? 4 : 20, cn0[pair / 4], judged[0], valid[0], share[0], judged[1], valid[1], share[1],
-             trk_tap_set(2 * pair + 1), ok ? "pass" : "MISS");
+    $display("TRK avail %4s %5d %4.0f %10d %9d %9.4f %9d %8d %8.4f %10d %s %0d/%0d %0d/%0d %0d/%0d %0d/%0d %0d/%0d %0d/%0d %0d/%0d",
+             band_name((pair % 2) == 0), ((pair / 2) % 2) == 0 ? 4 : 20, cn0[pair / 4], judged[0], valid[0], share[0],
+             judged[1], valid[1], share[1], trk_tap_set(2 * pair + 1), ok ? "pass" : "MISS", bad_code[2 * pair],
+             bad_code[2 * pair + 1], bad_phase[2 * pair], bad_phase[2 * pair + 1], bad_doubt[2 * pair],
+             bad_doubt[2 * pair + 1], bad_turn[2 * pair], bad_turn[2 * pair + 1], bad_lock[2 * pair],
+             bad_lock[2 * pair + 1], bad_slip[2 * pair], bad_slip[2 * pair + 1], bad_side[2 * pair],
+             bad_side[2 * pair + 1]);
     if (!ok) misses++;
   end
   if (misses != 0) errors++;

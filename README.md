@@ -46,7 +46,9 @@ seconds at dump level, are in `make test-long`, outside CI: `top_e2e`,
 `top_acq_cold`, `top_acq_cold_full`, `top_acq_queue`, `top_dme_long`,
 `top_ho_snoop`, `top_cw_sweep`, `top_cw_agc`, `top_cw_agc_sweep`, `trk_slip_rate`,
 `trk_slip_detect`, `trk_fade_seeds`, `trk_scint_full`, `trk_jitter_full`,
-`trk_bias_sweep` and `ram_macro` (which needs the PDK's SRAM models).
+`trk_bias_sweep`, the multipath tests `trk_mp_envelope`, `trk_mp_jitter`,
+`trk_mp_integrity` and `trk_mp_avail`, and `ram_macro` (which needs the PDK's
+SRAM models).
 
 ## Layout
 
@@ -136,6 +138,11 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | First valid snapshot after secondary sync, 40 to 48 dB-Hz, 3 Hz off, E1 at 4 ms (code 0.2 chip off) and E5a at 10 ms (limit 100 ms) | E1 34 to 50 ms, E5a 10 ms | `make test-trk_verdict_first` |
 | Valid snapshots in settled track (from 1 s after sync), every T_I of both bands, 35 to 48 dB-Hz (limit 99 %) | 58 of 64 channels pass, every channel from 45 dB-Hz at 1.000 but E5a at 1 ms and 48 dB-Hz (0.990). Misses: E5a at 1 ms 0.938 (35 dB-Hz) and 0.972 (40 dB-Hz); at 35 dB-Hz E5a at 4 ms 0.986, E5a at 20 ms 0.983 and E1 at 4 ms 0.986. No settled window fails on the code or phase average: the windows not good come from the doubt (8), turn (5) and phase-lock (23) rules, see Known issues. Printed: 30 dB-Hz 0.788 to 1.000 and 0.230 for E5a at 1 ms, 25 dB-Hz 0.000 to 0.869 with two E5a channels never synced (147 CPU-s for both runs) | `make test-trk_verdict_settled` |
 | Dump to command, 64 channels dumping in one tick | 2,158 cycles worst against 8,192 to the apply tick (100 us requirement: 9,600 cycles) | `make test-trk_latency` |
+| Multipath error envelope, one ray at half amplitude in and against phase, 0 to 1.5 chip every 0.05 chip, 45 dB-Hz, against the float model (limit 0.005 chip or 10 %) | E1 narrow (3/32) and double-delta (3/32, 3/16): 124 of 124 points within 0.0014 chip; E5a double-delta: 12 of 12; E1 VEMLE 54 of 62 and E5a EMLE 11 of 12 (see Known issues). Largest double-delta error past 0.1 chip delay: 0.0103 chip (E1) | `make test-trk_mp_envelope` (outside CI) |
+| Code jitter in the multipath set against the coherent early-minus-late expression on the band-limited function, E1 narrow and double-delta, 30 to 45 dB-Hz, 4 and 20 ms (limit 20 %) | 0.99 to 1.08 at 20 ms and from 35 dB-Hz at 4 ms; narrow 1.17 and double-delta 1.34 at 30 dB-Hz and 4 ms (see Known issues) | `make test-trk_mp_jitter` (outside CI) |
+| Tap-set changes and offset commits at T_I 4 and 100 ms on E1 and 4 ms on E5a | every change at the end of the window after its verdict, no window mixing sets or offsets, every epoch judged, worst snapshot hold 100 ms (bound 110 ms); stop in the multipath set and start 0.2 chip off tracks on the standard set (within 0.003 chip from 1 s); a slip keeps the set | `make test-trk_mp_switch` |
+| Verdict in the multipath set, E1 double-delta and narrow | code offsets of ±3/64 and ±0.2 chip: no valid snapshot; ray at 0.25 chip on E1 and E5a: 1.000 valid; fade of 25 dB for 200 ms: lock again within 0.072 s and back in the set; forced half a chip off: main peak within 0.14 to 0.43 s at 40 dB-Hz and at -0.5 chip at 30 dB-Hz, two of three +0.5 chip cases at 30 dB-Hz drop to reacquisition (see Known issues) | `make test-trk_mp_integrity` (outside CI) |
+| Settled valid snapshots, multipath set against standard set on the same noise, both bands, 4 and 20 ms, 35 to 48 dB-Hz | equal (1.0000 or E5a 0.9897) on 14 of 16 pairs; E1 at 4 ms 0.9931 against 1.0000 (35 dB-Hz) and 0.9894 against 0.9931 (40 dB-Hz), see Known issues | `make test-trk_mp_avail` (outside CI) |
 | Mean carrier phase error of settled track windows, E1 at 48 dB-Hz climbing to 100 ms, eight channels | -0.05 degrees (limit 3); before 2 s the pull-in transient, -14.4 degrees on average at 4 ms and -0.6 at 100 ms, up to -27.8 on one channel (see Known issues) | `make test-trk_bias` |
 | The same on both bands at 35 to 48 dB-Hz, targets 10 or 12 ms and 100 ms | mean phase error within 0.08 degrees; C/N0 -0.14 to +0.39 dB from the model's, scatter 1.1 to 1.34 dB a window, one 12-window run in five 1 dB high or more (see Known issues) | `make test-trk_bias_sweep` (outside CI) |
 | PLL jitter against the coherent expression, both bands at 20 to 100 ms, 25 to 40 dB-Hz every 2.5 dB, ±5 % confidence | 0.99 to 1.15 of it at 30 to 40 dB-Hz on both bands; misses at 25 dB-Hz (E1 at 20 to 80 ms, 1.22 to 1.35; E5a at 20 and 100 ms, 1.18 and 1.16) and at 27.5 dB-Hz on E1 (20, 60 and 80 ms, 1.16 to 1.21), see Known issues | `make test-trk_jitter_full` (outside CI), `make test-trk_jitter`, `make test-trk_jitter_e5a` |
@@ -448,6 +455,21 @@ open design or verification work.
 
 Tracking and integrity:
 
+* Multipath at dump level (float model `dv/model/kg_multipath.py`, tests in
+  `doc/verification.rst`): `trk_mp_envelope` misses 9 of 206 points. Under
+  a half-amplitude ray against phase at 0.40 to 0.65 chip the E1 VEMLE
+  channel takes two to four side-peak slews and loses phase lock (0.12 to
+  0.27 chip), and three standard points (E1 at 0.70 and 1.05 chip in phase,
+  E5a at 0.1 chip against phase) miss by up to 0.009 chip from noise at 45
+  dB-Hz (they agree within 0.002 at 60 dB-Hz). `trk_mp_jitter`:
+  double-delta at 30 dB-Hz and 4 ms is 1.34 times the coherent expression
+  (limit 1.2). `trk_mp_integrity`: two of three E1 double-delta channels
+  forced +0.5 chip off at 30 dB-Hz coast at once, never slew (the side-peak
+  test does not run in coast) and drop to reacquisition. `trk_mp_avail`: E1
+  at 4 ms keeps 0.9931 and 0.9894 valid in the multipath set against 1.0000
+  and 0.9931 in the standard set at 35 and 40 dB-Hz, from single windows of
+  the doubt rule. At 20 MHz the E5a narrow and double-delta modes barely
+  improve on EMLE (0.135 against 0.151 chip at 0.5 chip delay).
 * A channel enters track with the transient that pull-in leaves, and a
   strong channel climbs to 100 ms at two windows a step, so its track
   windows hold a phase offset of tens of degrees that takes about a second
