@@ -1681,7 +1681,7 @@ The multipath tests run the same testbench with the channel's nine
 correlators and both tap sets in the model. The model keeps the slot's
 offsets in sixty-fourths of a chip, loads them from the standard set at
 every start and load, and follows the ``CmdTapSet`` commands that kg_lock
-sends as the engine section specifies: a command waits in its own register,
+sends as the kg_corr section specifies: a command waits in its own register,
 a second one replaces it, one of another generation is dropped, and it
 applies at the first epoch boundary at or after its apply tick, latching
 that set's offsets from the configuration port there. Every dump carries the
@@ -1704,8 +1704,11 @@ can grow linearly from zero over a given time. It shares the direct path's
 secondary chip, so near each primary epoch boundary it is wrong for the ray's
 delay, which the tests accept. The NE and NL taps draw their own share of the
 noise from a second generator, so the ideal-shape tests keep the noise
-sequence of release 1.0 exactly (``trk_verdict``, ``trk_fade``,
-``trk_side_peak`` and ``trk_slip`` print the same lines before and after).
+sequence of release 1.0 exactly: ``trk_verdict``, ``trk_fade``,
+``trk_side_peak`` and ``trk_slip`` print the same figures with the old model
+and the new one, and again with the multipath RTL merged, where only the
+worst dump-to-command latency grows, by up to 43 cycles (the longer kg_disc
+schedule and kg_lock's registered state RAM).
 
 Float model
 ^^^^^^^^^^^
@@ -1832,6 +1835,11 @@ Test                      Case and pass condition
                           standard set.
 ========================= =====================================================
 
+The checks of ``trk_mp_switch`` were tried against a copy of the signal model
+that applies each tap-set command one epoch after its boundary (not in the
+repository): kg_coh's set-mix assertion stops the run at the first switch,
+so the test fails. The copy was not tried with that assertion off.
+
 Multipath results
 ^^^^^^^^^^^^^^^^^
 
@@ -1906,7 +1914,9 @@ noise and the coherent expression no longer holds (the thesis's noncoherent
 form, equation 3.170, adds the squaring loss). Epochs out of track or lock
 are printed and not judged.
 
-``make test-trk_mp_switch`` (in CI, about 8 s of simulation) passes: the
+``make test-trk_mp_switch`` is the only multipath test in ``make test``. It
+uses the small trk build that the other dump-level tests already make and
+adds about 8 s of simulation (8 CPU-s) to the suite. It passes: the
 channels that switch change set or offsets 5 to 14 times, every change falls
 at the window end that the command names, no window mixes sets or offsets,
 every window is judged, the worst hold of a 10 ms snapshot is 100 ms at T_I
