@@ -159,7 +159,7 @@ Band   Mode           Taps                         Ratio slope  dll_gain
                                                    (1/chip)
 ====== ============== ============================ ============ ============
 E1     VEMLE          VE -32, E -16, L +16, VL +32 2.524        none
-E1     narrow 3/32    NE -3, NL +3                 3.823        2142
+E1     narrow 3/32    NE -3, NL +3                 3.823        2143
 E1     double-delta   NE -3, NL +3, E -6, L +6     3.734        2194
 E5a    EMLE           E -32, L +32                 2.447        none
 E5a    narrow 1/4     NE -8, NL +8                 0.557        7355
@@ -171,9 +171,9 @@ On the same band-limited function the standard code_err has a slope of
 above the S that kg_loop assumes. This is the behaviour of release 1.0 and is
 left as it is.
 
-Example. An E1 channel in the narrow mode at 3/32 chip with G = 2142 and the
+Example. An E1 channel in the narrow mode at 3/32 chip with G = 2143 and the
 incoming code 0.01 chip ahead has N of about 0.0382, so code_err is about
-0.0382 x 2142 / 4096 = 0.0200, or 328 in units of 2^-14 chip, which is S
+0.0382 x 2143 / 4096 = 0.0200, or 328 in units of 2^-14 chip, which is S
 times the code error.
 
 Bit-exact definition
