@@ -318,7 +318,7 @@ module tb_acq
     job.load = 1'b1;
     job.chan = 6'd9;
     job.gen = 8'd77;
-    job.code_slot = 5'(CodeSlot);
+    job.code.code_slot = 5'(CodeSlot);
     job.code_half_chip = 14'(half_chip);
     job.carr_rate = rate;
     job.dwell_ms_m1 = 2'd0;
