@@ -2501,6 +2501,14 @@ C/N0       1 dB                            requirement 4, with the generator's
                                            C/N0 in place of the clean run
 ========== =============================== =====================================
 
+The DME tests run only the measurement ring, once for each blanking set-up
+and each time from its own reset, and write one file per run
+(``meas_on.txt`` for ``top_dme``, and ``meas_clean.txt``, ``meas_on.txt``
+and ``meas_off.txt`` for ``top_dme_long``). The audit reads every file as a
+run of its own, with the same truth, and makes no prompt checks. C/N0 is
+checked on the clean run only, because the pulses change the signal's C/N0
+and ``top_check.py`` already compares the blanked run with the clean one.
+
 The verdict windows themselves are not in the records, so the three-window
 rule of kg_meas is checked only through the cases in the table. The
 channel-state numbers are taken from the order of the state table in the

@@ -35,6 +35,13 @@ CN0_LIMIT_DB = 1.0
 SIGMAS = 6.0
 SPACING = (0.5, 1.0)
 
+# The DME tests run the measurement ring alone, once per blanking set-up and
+# each run from its own reset, into meas_RUN.txt. In a run with pulses the
+# generator's C/N0 is not the signal's, so C/N0 is checked on the clean run
+# only (top_check.py compares the blanked run with the clean one).
+RUNS = {"dme": ("on",), "dme_long": ("clean", "on", "off")}
+PULSED_RUNS = ("on", "off")
+
 
 def code_limit(band, cn0_db, ti_ms):
     cn0 = 10 ** (cn0_db / 10)
@@ -135,14 +142,21 @@ class Audit:
         self.errors = []
         self.checks = 0
         self.lines = []
+        self.run = None
+        self.check_cn0 = True
+
+    def start_run(self, run):
+        """Records of one run of a test that makes several, each from its own reset."""
+        self.run = run
+        self.check_cn0 = run not in PULSED_RUNS
 
     def check(self, ok, case):
         self.checks += 1
         if not ok:
-            self.errors.append(case)
+            self.errors.append(f"{self.run} run: {case}" if self.run else case)
 
     def say(self, text):
-        self.lines.append(text)
+        self.lines.append(f"{self.run} run: {text}" if self.run else text)
 
     def band(self, chan):
         return self.cfg[chan][0] & 1 if chan in self.cfg else None
@@ -384,9 +398,10 @@ class Audit:
                            f"observed {doppler_error:+.3f} Hz")
 
                 cn0 = rec["cn0"] / 256
-                self.check(abs(cn0 - cn0_truth) <= CN0_LIMIT_DB,
-                           f"{tag}: C/N0 expected within 1 dB of {cn0_truth:.2f} dB-Hz, "
-                           f"observed {cn0:.2f} dB-Hz")
+                if self.check_cn0:
+                    self.check(abs(cn0 - cn0_truth) <= CN0_LIMIT_DB,
+                               f"{tag}: C/N0 expected within 1 dB of {cn0_truth:.2f} dB-Hz, "
+                               f"observed {cn0:.2f} dB-Hz")
 
                 if last is not None and last["gen"] == rec["gen"] \
                         and last["slip_count"] == rec["slip_count"]:
@@ -422,7 +437,8 @@ class Audit:
             self.say(f"{name}; "
                      f"worst code {worst['code']:.4f} chip, carrier {worst['carrier'] * 360:.1f} deg, "
                      f"advance {worst['advance']:.3f} cycles, Doppler {worst['doppler']:.3f} Hz, "
-                     f"C/N0 {worst['cn0']:.2f} dB, code rate {worst['code_rate']:.4f} chip/s (not checked)")
+                     f"C/N0 {worst['cn0']:.2f} dB{'' if self.check_cn0 else ' (not checked, pulsed run)'}, "
+                     f"code rate {worst['code_rate']:.4f} chip/s (not checked)")
 
     def cn0_truth(self):
         return 10 * math.log10(self.sat.amp ** 2 * FS / (2 * 2.0 ** 2))
@@ -515,24 +531,39 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
     audit = Audit(args.scenario, args.seed, args.directory)
-    for name in ("meas.txt", "prompt.txt"):
+    runs = RUNS.get(args.scenario, (None,))
+    names = [f"meas_{run}.txt" if run else "meas.txt" for run in runs]
+    # Only the runs with the single meas.txt also keep a prompt ring
+    if runs == (None,):
+        names.append("prompt.txt")
+    for name in names:
         if not os.path.exists(os.path.join(args.directory, name)):
             print(f"ERROR {name} missing in {args.directory}")
             print(f"FAIL record_audit {args.scenario}")
             sys.exit(1)
-    meas = read_words(os.path.join(args.directory, "meas.txt"), 8)
-    prompt = read_words(os.path.join(args.directory, "prompt.txt"), 4)
-    epochs = audit.meas(meas)
-    by_chan = audit.validity(epochs)
-    audit.truth_slip(epochs)
-    audit.accuracy(by_chan)
-    audit.prompts(prompt, by_chan)
-    audit.check(len(epochs) > 0, "no epoch header in the measurement ring")
+    total_epochs = 0
+    for run, name in zip(runs, names):
+        audit.start_run(run)
+        meas = read_words(os.path.join(args.directory, name), 8)
+        epochs = audit.meas(meas)
+        by_chan = audit.validity(epochs)
+        audit.truth_slip(epochs)
+        audit.accuracy(by_chan)
+        if run is None:
+            prompt = read_words(os.path.join(args.directory, "prompt.txt"), 4)
+            audit.prompts(prompt, by_chan)
+        else:
+            audit.say("no prompt ring in this test, so no prompt checks")
+            if not audit.check_cn0:
+                audit.say("C/N0 not checked, because the pulses change the signal's")
+        audit.check(len(epochs) > 0, "no epoch header in the measurement ring")
+        total_epochs += len(epochs)
     for line in audit.lines:
         print(line)
     for case in audit.errors:
         print(f"ERROR {case}")
-    print(f"record_audit {args.scenario}: {len(epochs)} epochs, {audit.checks} checks, "
+    count = f"{len(runs)} runs, " if runs != (None,) else ""
+    print(f"record_audit {args.scenario}: {count}{total_epochs} epochs, {audit.checks} checks, "
           f"{len(audit.errors)} disagreements")
     print(f"{'PASS' if not audit.errors else 'FAIL'} record_audit {args.scenario}")
     sys.exit(1 if audit.errors else 0)

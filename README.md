@@ -528,11 +528,8 @@ Top level:
   the slip of `top_slip_validity` no record is valid again in the 330 ms
   left of the run at T_I 100 ms, which is safe but has not been measured
   against a recovery time, since the specification gives none.
-* Two gaps in the long top-level checks: the checker of `top_slip_validity`
-  does not hold its valid records to the truth (only `make
-  audit-top_slip_validity` does), and `make audit-top_dme_long` cannot run,
-  because it reads `meas.txt` while the test writes `meas_clean.txt`,
-  `meas_on.txt` and `meas_off.txt`.
+* The checker of `top_slip_validity` does not hold its valid records to the
+  truth (only `make audit-top_slip_validity` does).
 * `trk_verdict_settled` misses 99 % valid snapshots in settled track on 6 of
   its 64 channels (E5a at 1 ms at 35, 40 and 48 dB-Hz, E5a at 4 and 20 ms
   and E1 at 4 ms at 35 dB-Hz, 0.938 to 0.990). Every window judged not good
