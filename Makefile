@@ -102,7 +102,13 @@ SYN_FLOW_ARGS_kg_acq := SYN_BLACKBOXES=kg_acq_lane
 # and its lanes, which the two runs above leave untimed
 SYN_TOP_kg_acq_small := kg_acq
 SYN_PARAMS_kg_acq_small := Cfg kg_pkg::KgCfgSmall
+# At 32 lanes the two halves of the map RAM (512 x 16 and 512 x 8) have no
+# macro, so they are built from flops, above the flow's usual memory limit
+SYN_FLOW_ARGS_kg_acq_small := SYNTH_MEMORY_MAX_BITS=16384
 SYN_FLOW_ARGS_kg_corr := SYN_BLACKBOXES=kg_corr_engine
+# kg_corr flat at two engines, for the paths between the unit and its engines
+SYN_TOP_kg_corr_small := kg_corr
+SYN_PARAMS_kg_corr_small := Cfg kg_pkg::KgCfgSmall
 # kg_fe's notch sine tables are case ROMs of 512 x 17 bits (8,704), above the flow's memory check
 SYN_FLOW_ARGS_kg_fe := SYNTH_MEMORY_MAX_BITS=16384
 SYN_FLOW_ARGS_kg_fe_e5a := SYNTH_MEMORY_MAX_BITS=16384

@@ -49,8 +49,10 @@ BLOCK = [
     ("kg_host", "kg_host", None),
 ]
 MODULE_OF = {variant: module for variant, module, _ in BLOCK}
-# kg_acq flat at 32 lanes, named on the command line only
+# kg_acq flat at 32 lanes and kg_corr flat at two engines, named on the
+# command line only
 MODULE_OF["kg_acq_small"] = "kg_acq"
+MODULE_OF["kg_corr_small"] = "kg_corr"
 # Port budgets each run must have been timed with: kg_top's, except for the
 # parts, whose ports connect inside their unit
 BUDGETS_OF = {"kg_acq_lane": "kg_acq", "kg_corr_engine": "part"}
