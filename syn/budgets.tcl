@@ -58,7 +58,7 @@ dict set unit_budgets kg_handover logic {lock_flags host_cmd_valid probe_req_rea
 dict set unit_budgets kg_acq pins {}
 dict set unit_budgets kg_acq logic {
   sample sample_valid chan_job_valid code_rd_grant 0.38
-  cmd_ready rd_req 0.27 rd_req_valid 0.24
+  cmd_ready rd_req 0.24 rd_req_valid 0.24
 }
 
 dict set unit_budgets kg_meas pins {e1_valid}
