@@ -93,7 +93,13 @@ module tb_top
       .pps(pps)
   );
 
+  // A netlist keeps no hierarchy, so its builds (KG_GATES) count no corner
+  // cases and leave out the handover snoop, which reads kg_top's inner ports
+`ifdef KG_GATES
+  top_corner_off u_corner ();
+`else
   top_corner_mon #(.NumEngines(Cfg.num_engines)) u_corner ();
+`endif
 
   `include "top_infra.svh"
   `include "top_tests.svh"
@@ -103,7 +109,9 @@ module tb_top
   `include "top_tests_blank.svh"
   `include "top_tests_notch.svh"
   `include "top_tests_events.svh"
+`ifndef KG_GATES
   `include "top_tests_snoop.svh"
+`endif
 
   // One initial block per scenario, so that each is compiled as a coroutine
   // of its own. A single block dispatching by name inlines every test into
@@ -206,11 +214,13 @@ module tb_top
       finish_test(test_name);
     end
 
+`ifndef KG_GATES
   initial
     if (selected("top_ho_snoop") || selected("top_ho_snoop_wait")) begin
       test_ho_snoop(test_name == "top_ho_snoop_wait");
       finish_test(test_name);
     end
+`endif
 
   // Unknown name
   initial begin
