@@ -56,6 +56,9 @@ def dut_instance(text, module):
             pins.append(f"    .{name}({width}'b0)")
     lines.append(",\n".join(pins))
     lines.append(");")
+    for direction, _, _, name in ports:
+        if direction == "output":
+            lines.append(f"`define GATES_HAS_{name.upper()}")
     for required in ("clk", "rst_n"):
         if required not in names:
             raise PrepError(f"{module} has no port {required}")

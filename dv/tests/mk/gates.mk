@@ -9,6 +9,10 @@ GATES_FLOW := $(BUILD)/flow/results/ihp-sg13g2/kirkcaldy/kg_top_small
 GATES_CELLS := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
 GATES_RTL := $(wildcard rtl/*/*.sv rtl/*/*.f rtl/*.f) syn/config.mk
 GATES_TIME = /usr/bin/time -a -o $(GATES_BUILD)/times.txt -f "$(1) %e s wall, %U s user, %M KB"
+# Memory limit of the Verilator and Icarus builds of the block, so that a
+# build too large for the machine fails instead of starving other work
+GATES_MEM_GB ?= 16
+GATES_LIMIT = ulimit -v $$(( $(GATES_MEM_GB) * 1024 * 1024 )) &&
 # kg_fe's notch ROMs and, at this size, kg_acq's map RAM and kg_meas's
 # snapshot RAMs have no macro and are built from flops, above the flow's usual
 # memory limit
@@ -19,9 +23,9 @@ GATES_RAMS := rtl/common/kg_ram_sp.sv rtl/common/kg_ram_dp.sv
 GATES_TB = dv/tb/gates/kg_top_gates.sv dv/tb/gates/top_corner_off.sv \
 	$(filter-out dv/tb/top/top_corner_mon.sv,$(TOP_TB))
 
-.PHONY: gates gates-netlist gates-smoke gates-reset
+.PHONY: gates gates-netlist gates-smoke gates-reset gates-units
 
-gates: gates-smoke gates-reset
+gates: gates-reset gates-smoke
 	@cat $(GATES_BUILD)/times.txt
 	@grep -E "^\s+[0-9]+ +[0-9.E+]+ +cells$$" $(GATES_BUILD)/synth_stat.txt | head -n 1
 
@@ -42,7 +46,7 @@ $(GATES_BUILD)/netlist.v: $(GATES_FLOW)/1_2_yosys.v dv/scripts/gates_prep.py
 
 # top_smoke_small on the netlist
 $(GATES_BUILD)/smoke/Vtb_top: $(GATES_BUILD)/netlist.v $(GATES_TB) $(wildcard dv/tb/top/*.svh)
-	$(call GATES_TIME,smoke build) $(VERILATOR) $(VL_TEST_FLAGS) $(VL_TOP_SPLIT) -DKG_GATES \
+	$(GATES_LIMIT) $(call GATES_TIME,smoke build) $(VERILATOR) $(VL_TEST_FLAGS) $(VL_TOP_SPLIT) -DKG_GATES \
 		--top-module tb_top --Mdir $(GATES_BUILD)/smoke -o Vtb_top -Idv/tb/top rtl/pkg/kg_pkg.sv $(GATES_RAMS) \
 		$(GATES_BUILD)/cells_vl.v $(GATES_CELLS)/sg13g2_udp.v $(GATES_BUILD)/sram_models.sv \
 		$(GATES_BUILD)/netlist.v $(GATES_TB) > $(GATES_BUILD)/smoke.build.log 2>&1 || \
@@ -67,7 +71,7 @@ $(GATES_BUILD)/gates_fields.vh: rtl/pkg/kg_pkg.sv dv/tb/gates/gates_fields.sv
 
 # Reset from X in Icarus, first with one output made unknown, which must fail
 $(GATES_BUILD)/reset.vvp: $(GATES_BUILD)/netlist.v $(GATES_BUILD)/gates_fields.vh dv/tb/gates/tb_gates_reset.v
-	$(call GATES_TIME,reset build) iverilog -g2012 -gno-specify -I$(GATES_BUILD) -s tb_gates_reset -o $@ \
+	$(GATES_LIMIT) $(call GATES_TIME,reset build) iverilog -g2012 -gno-specify -DGATES_BLOCK -I$(GATES_BUILD) -s tb_gates_reset -o $@ \
 		$(GATES_CELLS)/sg13g2_stdcell.v $(GATES_CELLS)/sg13g2_udp.v $(GATES_RAMS) \
 		$(GATES_BUILD)/sram_models.sv $(GATES_BUILD)/netlist.v dv/tb/gates/tb_gates_reset.v \
 		> $(GATES_BUILD)/reset.build.log 2>&1 || { grep -v sorry $(GATES_BUILD)/reset.build.log | tail -n 20; exit 1; }
@@ -75,7 +79,30 @@ $(GATES_BUILD)/reset.vvp: $(GATES_BUILD)/netlist.v $(GATES_BUILD)/gates_fields.v
 gates-reset: $(GATES_BUILD)/reset.vvp
 	vvp -n $< +inject_x > $(GATES_BUILD)/reset_inject.log 2>&1 || true
 	grep -q "^FAIL gates_reset" $(GATES_BUILD)/reset_inject.log
-	grep -q "irq is unknown" $(GATES_BUILD)/reset_inject.log
+	grep -q "injected bit is unknown" $(GATES_BUILD)/reset_inject.log
 	$(call GATES_TIME,reset run) vvp -n $< > $(GATES_BUILD)/reset.log 2>&1 || true
 	cat $(GATES_BUILD)/reset.log
 	grep -q "^PASS gates_reset" $(GATES_BUILD)/reset.log
+
+# The reset check on one unit's netlist from an earlier make synth-UNIT, on
+# the checked outputs that the unit has (kg_host's bus ports and irq, kg_fe's
+# gain). Every other input of the unit is held at 0.
+GATES_UNIT_NETLIST = $(BUILD)/flow/results/ihp-sg13g2/kirkcaldy/$*/1_2_yosys.v
+
+.PHONY: gates-reset-kg_host gates-reset-kg_fe gates-reset-kg_fe_e5a
+gates-units: gates-reset-kg_host gates-reset-kg_fe gates-reset-kg_fe_e5a
+
+gates-reset-kg_host gates-reset-kg_fe gates-reset-kg_fe_e5a: gates-reset-%: $(GATES_BUILD)/gates_fields.vh
+	test -f $(GATES_UNIT_NETLIST) || { echo "FAIL gates_reset: no netlist, run make synth-$*"; exit 1; }
+	python3 dv/scripts/gates_prep.py $(GATES_UNIT_NETLIST) $(GATES_BUILD)/$* --top $(or $(SYN_TOP_$*),$*)
+	$(call GATES_TIME,reset build $*) iverilog -g2012 -gno-specify -I$(GATES_BUILD)/$* -I$(GATES_BUILD) \
+		-s tb_gates_reset -o $(GATES_BUILD)/$*/reset.vvp $(GATES_CELLS)/sg13g2_stdcell.v \
+		$(GATES_CELLS)/sg13g2_udp.v $(GATES_RAMS) $(GATES_BUILD)/$*/sram_models.sv \
+		$(GATES_BUILD)/$*/netlist.v dv/tb/gates/tb_gates_reset.v > $(GATES_BUILD)/$*/reset.build.log 2>&1 || \
+		{ grep -v sorry $(GATES_BUILD)/$*/reset.build.log | tail -n 20; exit 1; }
+	vvp -n $(GATES_BUILD)/$*/reset.vvp +inject_x > $(GATES_BUILD)/$*/reset_inject.log 2>&1 || true
+	grep -q "^FAIL gates_reset" $(GATES_BUILD)/$*/reset_inject.log
+	grep -q "injected bit is unknown" $(GATES_BUILD)/$*/reset_inject.log
+	$(call GATES_TIME,reset run $*) vvp -n $(GATES_BUILD)/$*/reset.vvp > $(GATES_BUILD)/$*/reset.log 2>&1 || true
+	cat $(GATES_BUILD)/$*/reset.log
+	grep -q "^PASS gates_reset" $(GATES_BUILD)/$*/reset.log

@@ -228,11 +228,13 @@ one flat run either, so one lane (`kg_acq_lane`) and one engine
 unit. Those two units stop after Yosys and OpenSTA alone times their
 netlists, because the layout database needs a LEF view of every instance.
 Their rows add every instance of the part and take the worse slack of the
-two runs. The paths between kg_acq and its lanes are meant to be timed by a
-flat run of kg_acq at 32 lanes (`make synth-kg_acq_small`, not a row of the
-block), in which each group of 16 lanes has the same fan-out register and OR
-tree as at 256 lanes, but that run has not been made yet (see the known
-issues). The paths between kg_corr and its engines are not timed. kg_fe is
+two runs. The paths between each of the two units and its parts are timed
+by a flat run at the reduced size (KgCfgSmall), kg_acq at 32 lanes (`make
+synth-kg_acq_small`) and kg_corr at two engines (`make
+synth-kg_corr_small`), with kg_acq's and kg_corr's budgets from kg_top. A
+group of 16 lanes there has the same fan-out register and OR tree as at 256
+lanes. These two runs are not rows of the block and have a table of their
+own below. kg_fe is
 run twice, as the E1 instance with its decimator (`kg_fe`) and as the E5a
 instance without it (`kg_fe_e5a`), and kg_rst_sync has a row of its own, so
 the rows cover every unit instance of kg_top. Only kg_top's own glue, a few
@@ -284,8 +286,9 @@ arbiter (same figures as before). The other rows keep the netlists of
 earlier runs, whose RTL for those units equals this design's (compared with
 `git diff`). kg_corr, kg_corr_engine, kg_host and kg_lock were timed again
 (`make sta-MODULE`) with the arrivals now in `syn/budgets.tcl`. kg_acq was
-timed with 0.25 ns on `rd_req` from kg_host, which now measures 0.27 ns, and
-its worst path does not start at that port. The block total adds every row.
+timed with 0.25 ns on `rd_req` from kg_host, which now measures 0.24 ns (see
+the known issues), and its worst path does not start at that port. The block
+total adds every row.
 
 | Unit | Cells | Flops | Std area (mm2) | Macros | Macro area (mm2) | WNS (ns) | TNS (ns) | Failing endpoints |
 |---|---:|---:|---:|---:|---:|---:|---:|---:|
@@ -321,6 +324,67 @@ its worst path does not start at that port. The block total adds every row.
 | kg_acq_lane | `bcast[23]` | `dump_i[19]` | 2.38 | 3 |
 | kg_meas | `order[115]$_DFF_PN0_` | `u_valid.row_good[1124]$_DFF_PN0_` | 2.25 | 14 |
 | kg_host | `u_dma.wq_rd[0]$_DFFE_PN0P_` | `u_meas_ring.u_fifo.rd_addr[15]$_DFFE_PN0P_` | 0.43 | 14 |
+
+The flat runs at the reduced size, tabled by `python3 syn/report.py
+build/flow kg_acq_small kg_corr_small`:
+
+| Run | Cells | Flops | Std area (mm2) | WNS (ns) | TNS (ns) | Failing endpoints | Make target |
+|---|---:|---:|---:|---:|---:|---:|---|
+| kg_acq, 32 lanes | 345,754 | 39,571 | 4.769 | -245.12 | -5,952,077.2 | 33,429 | `make synth-kg_acq_small` |
+| kg_corr, two engines | 313,176 | 34,623 | 4.379 | -47.07 | -430,277.0 | 12,068 | `make synth-kg_corr_small` |
+
+| Run | Worst path start | Worst path end | Slack (ns) | Logic levels |
+|---|---|---|---:|---:|
+| kg_acq_small | `u_array.group_bcast[53]$_DFF_PN0_` | `u_array.g_lane[10].u_lane.slot_q[10][19]$_DFFE_PP_` | -245.12 | 23 |
+| kg_corr_small | `g_engine[1].u_engine.u_nco.slot1[0]$_DFF_PN0_` | `g_engine[1].u_engine.u_nco.s1_fwd$_DFFE_PP_` | -47.07 | 19 |
+
+Both miss by far, and nearly every failing path starts at a register that
+drives hundreds or thousands of loads with no buffer, which the part runs
+hid (see the known issues). At 32 lanes the map RAM of kg_acq has no macro
+and is built from flops, whose read and write selects drive up to 3,072
+loads, so part of kg_acq's misses exist only at this size.
+
+## Gate-level simulation
+
+`make gates` runs outside CI. It synthesizes kg_top at KgCfgSmall with the
+synthesis flow above, flat and mapped by ABC to SG13G2 cells, with the SRAM
+macros black-boxed. In simulation every macro is replaced by the RAM
+wrapper's behavioural model of its size, which `dv/scripts/gates_prep.py`
+writes from the macro names in the netlist, so the RAM arrays are the only
+part not simulated as gates. The netlist is not committed. `make gates`
+synthesizes again whenever an RTL file is newer than the netlist, then runs
+two checks on it:
+
+* `top_smoke_small` in Verilator (`make gates-smoke`), on the top-level
+  testbench built with `KG_GATES`, which leaves out the corner monitor and
+  the handover snoop because they read kg_top's inner signals. The PDK's
+  cell models are copied without their timing checks, because the models
+  read their pins through nets that only those checks drive. Verilator has
+  two states, so this run checks function only.
+* a reset check in Icarus (`make gates-reset`, `dv/tb/gates/tb_gates_reset.v`)
+  with the PDK's cell models as they are and `-gno-specify`. Every flop and
+  RAM word starts unknown and every input is held at 0. Reset is held for 8
+  cycles and released between clock edges, and in the middle of each of the
+  4 cycles after it every AXI4-Lite and AXI4 valid and ready, `irq` and both
+  gain words must be known. The check first runs with one injected unknown
+  bit, which must fail.
+
+Both builds are limited to `GATES_MEM_GB` (16 GB), so that a build too
+large for the machine fails rather than starving other work, and each
+step's time goes to `build/gates/times.txt`. `make gates-reset-kg_host` and
+`make gates-reset-kg_fe` (with `make gates-units` for both front ends) run
+the same reset check on a unit's netlist from `make synth-UNIT`, on the
+checked outputs that the unit has, with all its other inputs at 0. kg_host
+drives kg_top's bus ports and `irq`, and each kg_fe drives one gain word.
+The E5a front end's check (`make gates-reset-kg_fe_e5a`) has not been run.
+
+| Step | Result | Time | Make target |
+|---|---|---|---|
+| kg_top netlist at KgCfgSmall | 1,689,532 cells (830,289 of them `sg13g2_buf_1` from ABC), 168,269 flops, 14 macros, 25.04 mm2 with the macros | 72 minutes wall, 49 CPU-minutes, 34 CPU-minutes of it in ABC | `make gates-netlist` |
+| `top_smoke_small` on the netlist | not run: Verilator's front end held 14.4 GB after 251 s on the 1.69 million cell instances and was stopped (the machine has 23 GB, shared) | | `make gates-smoke` |
+| reset check of the kg_top netlist | pass: the five AXI4-Lite and five AXI4 handshakes, `irq` and both gain words known in all 4 cycles (the readies rise in cycle 3, after the two-stage reset synchronizer, and both gains read 0x20), and the run with the injected unknown fails | build 125 s wall, 108 CPU-s, 14.1 GB; each run 79 s, 5.0 GB | `make gates-reset` |
+| reset check of kg_host's netlist (169,909 cells) | pass: the five AXI4-Lite and five AXI4 handshakes and `irq` known in all 4 cycles (ready 1, valid 0, `irq` 0), and the run with the injected unknown fails | build 492 s wall, 342 CPU-s, 1.5 GB; run 12 s | `make gates-reset-kg_host` |
+| reset check of kg_fe's netlist (E1, 148,076 cells) | pass: `gain` known (0x20) in all 4 cycles, and the run with the injected unknown fails | build 18 s wall, 1.2 GB; run 21 s | `make gates-reset-kg_fe` |
 
 ## Place and route
 
@@ -375,7 +439,8 @@ The whole block is not laid out here. At about 4.3 million cells (the
 synthesis table above) it is far beyond the memory and time of the machine
 these runs are made on, where the flow took up to 9 GB for 20,000 cells, and
 the reduced configuration (two engines, 32 lanes) did not finish synthesis
-in 105 minutes. There is no layout target for it.
+in 105 minutes. Its synthesis alone later finished in 72 minutes (`make
+gates-netlist`, 1,689,532 cells). There is no layout target for it.
 
 Neither unit has a clean layout yet. Both runs were made with three cores
 on a machine shared with other work (a load average of about 35 on eight
@@ -633,8 +698,9 @@ Front end:
 
 Implementation and flow:
 
-* Every unit now meets 96 MHz before placement, timed with the budgets from
-  kg_top (`make synth-MODULE`, or `make sta-MODULE` on an existing netlist).
+* Every unit met 96 MHz before placement in the runs of the synthesis
+  table, timed with the budgets from kg_top (`make synth-MODULE`, or `make
+  sta-MODULE` on an existing netlist).
   No unit but the two of the layout section has been timed after placement.
   The last misses and their fixes:
   kg_handover had dropped to -0.32 ns with the held load offer, on the path
@@ -681,11 +747,45 @@ Implementation and flow:
   are selected and registered a cycle ahead of the product, and kg_handover
   (+0.30 ns, from -0.31 ns) since its load command leaves from registers
   filled in the cycle before it is offered.
-* The paths between kg_acq and its lanes (a group's `bcast` register into 16
-  lanes, and their dumps through the group's OR tree into its register) are
-  not timed. `make synth-kg_acq_small` runs kg_acq flat at 32 lanes for them,
-  but it has not been run: the machine, shared with other work, took 70
-  minutes for one run of kg_fe.
+* `top_smoke_small` has not run on the kg_top netlist (`make gates-smoke`).
+  Verilator's build passed 14 GB in its front end on the 1.69 million cell
+  instances, on a machine with 23 GB shared with other work. The reset check
+  of the same netlist passed (`make gates-reset`, 14.1 GB to build).
+* kg_host on this design misses the clock: `make synth-kg_host` gives
+  169,909 cells, 23,565 flops, 2.843 mm2 and -0.46 ns (13,181 failing
+  endpoints), worst from `chan_active[45]` to `u_chan.chan_cfg[3252]` in 12
+  levels, against the +0.43 ns and 147,890 cells of its row, which was not
+  replaced.
+* kg_acq flat at 32 lanes misses by 245.12 ns (`make synth-kg_acq_small`,
+  33,429 failing endpoints). 20,596 of them are the lanes' slot sums, the
+  group OR tree and the dump metadata, reached from the group `bcast`
+  registers, whose slot bits drive 5,128 and 1,288 loads unbuffered (a
+  flop's output costs about 40 ps a load). The lane's own run saw only a
+  flop's delay on `bcast`. 12,335 are the map RAM, which has no macro at 32
+  lanes and is built from flops (up to 3,072 loads on its selects), so they
+  do not exist at 256 lanes. About 370 in the dwell, the replica and the map
+  statistics come from `sample_valid` through an enable of 376 loads (-7.52
+  ns), and 126 in the job queue FIFO from `u_ctrl.state` through nets of 201
+  and 218 loads (-0.61 ns). All of them come from fanout that no buffer
+  takes yet, not from logic depth. An input register per lane with four
+  copies of the slot select did not help: Yosys merges flops with the same
+  input, across lanes as well, and the slang front end passes no `(* keep
+  *)` from an `always_ff` or a declaration to the flops (a four-copy test
+  synthesized to one copy). So the `(* keep *)` on kg_meas_snap's bank
+  selects has no effect either. The copies must differ in their inputs, or
+  the fanout is left to the buffering at placement.
+* kg_corr flat at two engines misses by 47.07 ns (`make
+  synth-kg_corr_small`, 12,068 failing endpoints). Every failing path but
+  four starts inside an engine at a register of 113 to 1,064 loads, the NCO
+  stage selects (`u_nco.slot1` 1,064, `slot3` 300, `slot4` 293), the
+  accumulator's slot select (`acc_slot`, 1,023 loads and 8,908 endpoints),
+  `sample_pipe_valid` (632), the code loads (`u_nco.code_load`, 459) and
+  `probe_hit` (484). The engine's own run did not show these nets, so ABC
+  buffered them there. The other four are kg_corr's command router into its
+  ready outputs (`u_cmd.next_src` to `loop_cmd_ready`, -0.34 ns). No
+  failing path crosses between kg_corr's own logic and an engine. The input
+  `tick_phase` drives 348 loads in two engines, which an input port of a
+  unit's own run drives ideally.
 * The port budgets (`syn/budgets.tcl`) count an input as driven through
   logic whenever its driver in kg_top is more than a register, which was read
   from the driving units' RTL, and give such a port half the period unless
@@ -696,14 +796,19 @@ Implementation and flow:
   from kg_host and kg_handover were refreshed from their last runs, each the
   latest arrival at the output rounded up to 10 ps. From kg_host the
   window requests stay at 0.27 ns, the acquisition read request moves to
-  0.27 ns (from 0.25) and `rec_ready` to 2.03 ns (from 2.91). From
+  0.27 ns (from 0.25) and `rec_ready` to 2.03 ns (from 2.91). kg_host's run
+  on this design (see the kg_host item) has 0.236 ns at `acq_rd_req` and
+  `acq_rd_req_valid`, so kg_acq's read request now gets 0.24 ns (from 0.27),
+  and the other kg_host figures were left as they were. From
   kg_handover, after its probe channel was registered, the load command's
   valid is at 0.99 ns, the probe request at 1.76 ns and its valid at
   0.97 ns, and the request readies at 2.06 ns into kg_host and 1.85 ns into
   kg_lock. kg_corr, kg_corr_engine, kg_host and kg_lock were timed again
   with these values, and kg_meas did not move (+2.25 ns, `make
-  synth-kg_meas`). The row of kg_acq (0.02 ns less than now on its read
-  request) was not timed again, because its netlist was not at hand. The values
+  synth-kg_meas`). The row of kg_acq (0.01 ns more than now on its read
+  request) was not timed again, because its netlist was not at hand. The
+  flat run at 32 lanes was timed with 0.24 ns, and its paths from `rd_req`
+  end in the map RAM built from flops (-139.48 ns). The values
   from kg_coh, kg_loop and kg_code_mem were not measured again here. An
   input port drives its loads ideally in a unit's own run, while in kg_top a
   flop of the neighbour drives them, so a wide fanout behind an input is not
