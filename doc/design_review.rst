@@ -297,3 +297,103 @@ Corrections in the tracking path
      - ``handover_unit`` (commands before the request, between the probe
        and the load, and after the load in the last 512 ticks before n1
        refused, others not)
+
+Review of the multipath correlators and the release fixes
+---------------------------------------------------------
+
+One reviewer with no part in the plan read the requirements and the plan with
+its multipath section. The rows name the tests that ran on the merged design
+(``make test-long`` for the long ones).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 16
+     - An offset commit lands at the epoch boundary 96 ms into a 100 ms E1
+       window. A kg_coh that restarts at the first dump of the new set drops
+       the window unjudged, the snapshot it covered waits past the 11-epoch
+       hold, and every channel's records stall. A host sweeping offsets every
+       90 ms closes no window at all.
+     - high
+     - kg_host lands the commit at the channel's next T_I boundary and pulses
+       ``taps_commit``. kg_lock sends every set change and every such commit
+       as a tap-set command after a verdict, with apply tick T + (L - 1/2) E
+       for the window now running, and the engine switches at the first epoch
+       boundary at or after it, which is that window's end. A T_I step decided
+       by the same verdict starts at the same boundary. kg_coh never restarts
+       a window for a set change, and a dump of another set in a window raises
+       ``set_mix`` (``STATUS_EXT`` bit 5) and fails ``a_no_set_mix``.
+     - ``trk_mp_switch`` (set changes and offset commits at T_I 4 and 100 ms:
+       every change lands at the window end its command names, no window
+       mixes sets, every epoch judged, worst snapshot hold 100 ms against the
+       110 ms bound), ``coh_unit``, ``lock_unit``, ``host_unit``
+   * - 17
+     - An E1 channel tracking in double-delta is stopped and loaded by a cold
+       search 0.2 chip off. The slot keeps the multipath set, all four near
+       taps sit on one flank and double-delta reads zero.
+     - high
+     - Every start and load puts the slot in the standard set, copies the
+       standard offsets and clears a pending set change. A stop clears it
+       too, and kg_lock clears its own set state on every new run.
+     - ``engine_tapset_meet`` (load and start meeting an armed set change),
+       ``corr_unit``, ``lock_unit``, ``trk_mp_switch`` (a channel stopped in
+       the multipath set and started 0.2 chip off pulls in on the standard
+       set)
+   * - 18
+     - Under one ray at half amplitude and 0.25 chip, double-delta locks on
+       the direct path while the VE and VL pair reads 0.11 chip. A code limit
+       on VE and VL either rejects correct tracking or passes errors that
+       double-delta cannot pull back.
+     - high
+     - In the multipath set the code test requires the prompt to be the
+       strongest of E, NE, P, NL and L, from averages of each tap's magnitude
+       over the prompt's with the code average's span. VE and VL serve the
+       side-peak test only. kg_disc gives kg_lock the magnitudes of NE and NL.
+     - ``trk_mp_integrity`` (code offsets of d/2 and 0.2 chip caught, a ray at
+       0.25 chip keeps every settled snapshot valid), ``lock_unit``,
+       ``disc_unit``
+   * - 19
+     - E5a has no wide tap pair in the multipath set for the code test.
+     - low
+     - The fix of finding 18 uses the near taps on both bands.
+     - ``trk_mp_integrity`` (E5a ray at 0.25 chip and E5a code offsets)
+   * - 20
+     - Offsets in sixty-fourths of a chip give spacings in multiples of 1/32
+       chip, so 0.1 chip is not available.
+     - low
+     - The specification states the grid and the clamp at one chip, and
+       names 3/32 chip as the narrow example.
+     - ``engine_taps_wrap``, ``engine_tap_limit`` and ``engine_nine_taps``
+       (offsets at the one-chip limit across word boundaries and the epoch
+       wrap, bit-exact)
+   * - 21
+     - Channel 9 drops to reacquisition on code slot 3 and the host commits
+       code slot 7 while its aided search waits. The load then starts slot 7
+       at slot 3's phase and Doppler, and the next aided search looks in the
+       wrong place.
+     - medium
+     - The code fields reach a slot only with a start or a load. Every start,
+       acquisition job and handover request carries the code fields in force
+       when it was issued (kg_host for the host's, kg_lock for its own), and
+       kg_acq and kg_handover put that copy into their loads.
+     - ``engine_code_commit`` (a code-slot commit to an active E1 channel
+       leaves its dumps bit-exact with the old code until the next load),
+       ``code_slot``, ``code_slot_random``, ``host_unit``, ``handover_unit``,
+       ``lock_unit``, ``top_code_commit`` (code-slot commit while the
+       channel's reacquisition job waits in the queue)
+   * - 22
+     - Under a ray at 0.25 chip each slip returns the channel to VEMLE, which
+       settles 24 m from double-delta, and valid records on both sides of the
+       switch differ with nothing to tell them apart.
+     - medium
+     - A slip alone keeps the multipath set. Every dump, window and record
+       carries the set it was taken with (byte 63 of the record).
+     - ``trk_mp_switch`` (a slip keeps the set), ``lock_unit``,
+       ``meas_unit``, ``engine_tapset_slew``, ``top_mp_flow`` (records show
+       the set)
