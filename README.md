@@ -46,7 +46,9 @@ seconds at dump level, are in `make test-long`, outside CI: `top_e2e`,
 `top_acq_cold`, `top_acq_cold_full`, `top_acq_queue`, `top_dme_long`,
 `top_ho_snoop`, `top_cw_sweep`, `top_cw_agc`, `top_cw_agc_sweep`, `trk_slip_rate`,
 `trk_slip_detect`, `trk_fade_seeds`, `trk_scint_full`, `trk_jitter_full`,
-`trk_bias_sweep` and `ram_macro` (which needs the PDK's SRAM models).
+`trk_bias_sweep`, the multipath tests `trk_mp_envelope`, `trk_mp_jitter`,
+`trk_mp_integrity` and `trk_mp_avail`, and `ram_macro` (which needs the PDK's
+SRAM models).
 
 ## Layout
 
@@ -136,6 +138,11 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | First valid snapshot after secondary sync, 40 to 48 dB-Hz, 3 Hz off, E1 at 4 ms (code 0.2 chip off) and E5a at 10 ms (limit 100 ms) | E1 34 to 50 ms, E5a 10 ms | `make test-trk_verdict_first` |
 | Valid snapshots in settled track (from 1 s after sync), every T_I of both bands, 35 to 48 dB-Hz (limit 99 %) | 58 of 64 channels pass, every channel from 45 dB-Hz at 1.000 but E5a at 1 ms and 48 dB-Hz (0.990). Misses: E5a at 1 ms 0.938 (35 dB-Hz) and 0.972 (40 dB-Hz); at 35 dB-Hz E5a at 4 ms 0.986, E5a at 20 ms 0.983 and E1 at 4 ms 0.986. No settled window fails on the code or phase average: the windows not good come from the doubt (8), turn (5) and phase-lock (23) rules, see Known issues. Printed: 30 dB-Hz 0.788 to 1.000 and 0.230 for E5a at 1 ms, 25 dB-Hz 0.000 to 0.869 with two E5a channels never synced (147 CPU-s for both runs) | `make test-trk_verdict_settled` |
 | Dump to command, 64 channels dumping in one tick | 2,158 cycles worst against 8,192 to the apply tick (100 us requirement: 9,600 cycles) | `make test-trk_latency` |
+| Multipath error envelope, one ray at half amplitude in and against phase, 0 to 1.5 chip every 0.05 chip, 45 dB-Hz, against the float model (limit 0.005 chip or 10 %) | E1 narrow (3/32) and double-delta (3/32, 3/16): 124 of 124 points within 0.0014 chip; E5a double-delta: 12 of 12; E1 VEMLE 54 of 62 and E5a EMLE 11 of 12 (see Known issues). Largest double-delta error past 0.1 chip delay: 0.0103 chip (E1) | `make test-trk_mp_envelope` (outside CI) |
+| Code jitter in the multipath set against the coherent early-minus-late expression on the band-limited function, E1 narrow and double-delta, 30 to 45 dB-Hz, 4 and 20 ms (limit 20 %) | 0.99 to 1.08 at 20 ms and from 35 dB-Hz at 4 ms; narrow 1.17 and double-delta 1.34 at 30 dB-Hz and 4 ms (see Known issues) | `make test-trk_mp_jitter` (outside CI) |
+| Tap-set changes and offset commits at T_I 4 and 100 ms on E1 and 4 ms on E5a | every change at the end of the window after its verdict, no window mixing sets or offsets, every epoch judged, worst snapshot hold 100 ms (bound 110 ms); stop in the multipath set and start 0.2 chip off tracks on the standard set (within 0.003 chip from 1 s); a slip keeps the set | `make test-trk_mp_switch` |
+| Verdict in the multipath set, E1 double-delta and narrow | code offsets of ±3/64 and ±0.2 chip: no valid snapshot; ray at 0.25 chip on E1 and E5a: 1.000 valid; fade of 25 dB for 200 ms: lock again within 0.072 s and back in the set; forced half a chip off: main peak within 0.14 to 0.43 s at 40 dB-Hz and at -0.5 chip at 30 dB-Hz, two of three +0.5 chip cases at 30 dB-Hz drop to reacquisition (see Known issues) | `make test-trk_mp_integrity` (outside CI) |
+| Settled valid snapshots, multipath set against standard set on the same noise, both bands, 4 and 20 ms, 35 to 48 dB-Hz | equal (1.0000 or E5a 0.9897) on 14 of 16 pairs; E1 at 4 ms 0.9931 against 1.0000 (35 dB-Hz) and 0.9894 against 0.9931 (40 dB-Hz), see Known issues | `make test-trk_mp_avail` (outside CI) |
 | Mean carrier phase error of settled track windows, E1 at 48 dB-Hz climbing to 100 ms, eight channels | -0.05 degrees (limit 3); before 2 s the pull-in transient, -14.4 degrees on average at 4 ms and -0.6 at 100 ms, up to -27.8 on one channel (see Known issues) | `make test-trk_bias` |
 | The same on both bands at 35 to 48 dB-Hz, targets 10 or 12 ms and 100 ms | mean phase error within 0.08 degrees; C/N0 -0.14 to +0.39 dB from the model's, scatter 1.1 to 1.34 dB a window, one 12-window run in five 1 dB high or more (see Known issues) | `make test-trk_bias_sweep` (outside CI) |
 | PLL jitter against the coherent expression, both bands at 20 to 100 ms, 25 to 40 dB-Hz every 2.5 dB, ±5 % confidence | 0.99 to 1.15 of it at 30 to 40 dB-Hz on both bands; misses at 25 dB-Hz (E1 at 20 to 80 ms, 1.22 to 1.35; E5a at 20 and 100 ms, 1.18 and 1.16) and at 27.5 dB-Hz on E1 (20, 60 and 80 ms, 1.16 to 1.21), see Known issues | `make test-trk_jitter_full` (outside CI), `make test-trk_jitter`, `make test-trk_jitter_e5a` |
@@ -228,11 +235,13 @@ one flat run either, so one lane (`kg_acq_lane`) and one engine
 unit. Those two units stop after Yosys and OpenSTA alone times their
 netlists, because the layout database needs a LEF view of every instance.
 Their rows add every instance of the part and take the worse slack of the
-two runs. The paths between kg_acq and its lanes are meant to be timed by a
-flat run of kg_acq at 32 lanes (`make synth-kg_acq_small`, not a row of the
-block), in which each group of 16 lanes has the same fan-out register and OR
-tree as at 256 lanes, but that run has not been made yet (see the known
-issues). The paths between kg_corr and its engines are not timed. kg_fe is
+two runs. The paths between each of the two units and its parts are timed
+by a flat run at the reduced size (KgCfgSmall), kg_acq at 32 lanes (`make
+synth-kg_acq_small`) and kg_corr at two engines (`make
+synth-kg_corr_small`), with kg_acq's and kg_corr's budgets from kg_top. A
+group of 16 lanes there has the same fan-out register and OR tree as at 256
+lanes. These two runs are not rows of the block and have a table of their
+own below. kg_fe is
 run twice, as the E1 instance with its decimator (`kg_fe`) and as the E5a
 instance without it (`kg_fe_e5a`), and kg_rst_sync has a row of its own, so
 the rows cover every unit instance of kg_top. Only kg_top's own glue, a few
@@ -284,8 +293,9 @@ arbiter (same figures as before). The other rows keep the netlists of
 earlier runs, whose RTL for those units equals this design's (compared with
 `git diff`). kg_corr, kg_corr_engine, kg_host and kg_lock were timed again
 (`make sta-MODULE`) with the arrivals now in `syn/budgets.tcl`. kg_acq was
-timed with 0.25 ns on `rd_req` from kg_host, which now measures 0.27 ns, and
-its worst path does not start at that port. The block total adds every row.
+timed with 0.25 ns on `rd_req` from kg_host, which now measures 0.24 ns (see
+the known issues), and its worst path does not start at that port. The block
+total adds every row.
 
 | Unit | Cells | Flops | Std area (mm2) | Macros | Macro area (mm2) | WNS (ns) | TNS (ns) | Failing endpoints |
 |---|---:|---:|---:|---:|---:|---:|---:|---:|
@@ -321,6 +331,67 @@ its worst path does not start at that port. The block total adds every row.
 | kg_acq_lane | `bcast[23]` | `dump_i[19]` | 2.38 | 3 |
 | kg_meas | `order[115]$_DFF_PN0_` | `u_valid.row_good[1124]$_DFF_PN0_` | 2.25 | 14 |
 | kg_host | `u_dma.wq_rd[0]$_DFFE_PN0P_` | `u_meas_ring.u_fifo.rd_addr[15]$_DFFE_PN0P_` | 0.43 | 14 |
+
+The flat runs at the reduced size, tabled by `python3 syn/report.py
+build/flow kg_acq_small kg_corr_small`:
+
+| Run | Cells | Flops | Std area (mm2) | WNS (ns) | TNS (ns) | Failing endpoints | Make target |
+|---|---:|---:|---:|---:|---:|---:|---|
+| kg_acq, 32 lanes | 345,754 | 39,571 | 4.769 | -245.12 | -5,952,077.2 | 33,429 | `make synth-kg_acq_small` |
+| kg_corr, two engines | 313,176 | 34,623 | 4.379 | -47.07 | -430,277.0 | 12,068 | `make synth-kg_corr_small` |
+
+| Run | Worst path start | Worst path end | Slack (ns) | Logic levels |
+|---|---|---|---:|---:|
+| kg_acq_small | `u_array.group_bcast[53]$_DFF_PN0_` | `u_array.g_lane[10].u_lane.slot_q[10][19]$_DFFE_PP_` | -245.12 | 23 |
+| kg_corr_small | `g_engine[1].u_engine.u_nco.slot1[0]$_DFF_PN0_` | `g_engine[1].u_engine.u_nco.s1_fwd$_DFFE_PP_` | -47.07 | 19 |
+
+Both miss by far, and nearly every failing path starts at a register that
+drives hundreds or thousands of loads with no buffer, which the part runs
+hid (see the known issues). At 32 lanes the map RAM of kg_acq has no macro
+and is built from flops, whose read and write selects drive up to 3,072
+loads, so part of kg_acq's misses exist only at this size.
+
+## Gate-level simulation
+
+`make gates` runs outside CI. It synthesizes kg_top at KgCfgSmall with the
+synthesis flow above, flat and mapped by ABC to SG13G2 cells, with the SRAM
+macros black-boxed. In simulation every macro is replaced by the RAM
+wrapper's behavioural model of its size, which `dv/scripts/gates_prep.py`
+writes from the macro names in the netlist, so the RAM arrays are the only
+part not simulated as gates. The netlist is not committed. `make gates`
+synthesizes again whenever an RTL file is newer than the netlist, then runs
+two checks on it:
+
+* `top_smoke_small` in Verilator (`make gates-smoke`), on the top-level
+  testbench built with `KG_GATES`, which leaves out the corner monitor and
+  the handover snoop because they read kg_top's inner signals. The PDK's
+  cell models are copied without their timing checks, because the models
+  read their pins through nets that only those checks drive. Verilator has
+  two states, so this run checks function only.
+* a reset check in Icarus (`make gates-reset`, `dv/tb/gates/tb_gates_reset.v`)
+  with the PDK's cell models as they are and `-gno-specify`. Every flop and
+  RAM word starts unknown and every input is held at 0. Reset is held for 8
+  cycles and released between clock edges, and in the middle of each of the
+  4 cycles after it every AXI4-Lite and AXI4 valid and ready, `irq` and both
+  gain words must be known. The check first runs with one injected unknown
+  bit, which must fail.
+
+Both builds are limited to `GATES_MEM_GB` (16 GB), so that a build too
+large for the machine fails rather than starving other work, and each
+step's time goes to `build/gates/times.txt`. `make gates-reset-kg_host` and
+`make gates-reset-kg_fe` (with `make gates-units` for both front ends) run
+the same reset check on a unit's netlist from `make synth-UNIT`, on the
+checked outputs that the unit has, with all its other inputs at 0. kg_host
+drives kg_top's bus ports and `irq`, and each kg_fe drives one gain word.
+The E5a front end's check (`make gates-reset-kg_fe_e5a`) has not been run.
+
+| Step | Result | Time | Make target |
+|---|---|---|---|
+| kg_top netlist at KgCfgSmall | 1,689,532 cells (830,289 of them `sg13g2_buf_1` from ABC), 168,269 flops, 14 macros, 25.04 mm2 with the macros | 72 minutes wall, 49 CPU-minutes, 34 CPU-minutes of it in ABC | `make gates-netlist` |
+| `top_smoke_small` on the netlist | not run: Verilator's front end held 14.4 GB after 251 s on the 1.69 million cell instances and was stopped (the machine has 23 GB, shared) | | `make gates-smoke` |
+| reset check of the kg_top netlist | pass: the five AXI4-Lite and five AXI4 handshakes, `irq` and both gain words known in all 4 cycles (the readies rise in cycle 3, after the two-stage reset synchronizer, and both gains read 0x20), and the run with the injected unknown fails | build 125 s wall, 108 CPU-s, 14.1 GB; each run 79 s, 5.0 GB | `make gates-reset` |
+| reset check of kg_host's netlist (169,909 cells) | pass: the five AXI4-Lite and five AXI4 handshakes and `irq` known in all 4 cycles (ready 1, valid 0, `irq` 0), and the run with the injected unknown fails | build 492 s wall, 342 CPU-s, 1.5 GB; run 12 s | `make gates-reset-kg_host` |
+| reset check of kg_fe's netlist (E1, 148,076 cells) | pass: `gain` known (0x20) in all 4 cycles, and the run with the injected unknown fails | build 18 s wall, 1.2 GB; run 21 s | `make gates-reset-kg_fe` |
 
 ## Place and route
 
@@ -375,7 +446,8 @@ The whole block is not laid out here. At about 4.3 million cells (the
 synthesis table above) it is far beyond the memory and time of the machine
 these runs are made on, where the flow took up to 9 GB for 20,000 cells, and
 the reduced configuration (two engines, 32 lanes) did not finish synthesis
-in 105 minutes. There is no layout target for it.
+in 105 minutes. Its synthesis alone later finished in 72 minutes (`make
+gates-netlist`, 1,689,532 cells). There is no layout target for it.
 
 Neither unit has a clean layout yet. Both runs were made with three cores
 on a machine shared with other work (a load average of about 35 on eight
@@ -448,6 +520,21 @@ open design or verification work.
 
 Tracking and integrity:
 
+* Multipath at dump level (float model `dv/model/kg_multipath.py`, tests in
+  `doc/verification.rst`): `trk_mp_envelope` misses 9 of 206 points. Under
+  a half-amplitude ray against phase at 0.40 to 0.65 chip the E1 VEMLE
+  channel takes two to four side-peak slews and loses phase lock (0.12 to
+  0.27 chip), and three standard points (E1 at 0.70 and 1.05 chip in phase,
+  E5a at 0.1 chip against phase) miss by up to 0.009 chip from noise at 45
+  dB-Hz (they agree within 0.002 at 60 dB-Hz). `trk_mp_jitter`:
+  double-delta at 30 dB-Hz and 4 ms is 1.34 times the coherent expression
+  (limit 1.2). `trk_mp_integrity`: two of three E1 double-delta channels
+  forced +0.5 chip off at 30 dB-Hz coast at once, never slew (the side-peak
+  test does not run in coast) and drop to reacquisition. `trk_mp_avail`: E1
+  at 4 ms keeps 0.9931 and 0.9894 valid in the multipath set against 1.0000
+  and 0.9931 in the standard set at 35 and 40 dB-Hz, from single windows of
+  the doubt rule. At 20 MHz the E5a narrow and double-delta modes barely
+  improve on EMLE (0.135 against 0.151 chip at 0.5 chip delay).
 * A channel enters track with the transient that pull-in leaves, and a
   strong channel climbs to 100 ms at two windows a step, so its track
   windows hold a phase offset of tens of degrees that takes about a second
@@ -528,11 +615,8 @@ Top level:
   the slip of `top_slip_validity` no record is valid again in the 330 ms
   left of the run at T_I 100 ms, which is safe but has not been measured
   against a recovery time, since the specification gives none.
-* Two gaps in the long top-level checks: the checker of `top_slip_validity`
-  does not hold its valid records to the truth (only `make
-  audit-top_slip_validity` does), and `make audit-top_dme_long` cannot run,
-  because it reads `meas.txt` while the test writes `meas_clean.txt`,
-  `meas_on.txt` and `meas_off.txt`.
+* The checker of `top_slip_validity` does not hold its valid records to the
+  truth (only `make audit-top_slip_validity` does).
 * `trk_verdict_settled` misses 99 % valid snapshots in settled track on 6 of
   its 64 channels (E5a at 1 ms at 35, 40 and 48 dB-Hz, E5a at 4 and 20 ms
   and E1 at 4 ms at 35 dB-Hz, 0.938 to 0.990). Every window judged not good
@@ -638,15 +722,15 @@ Implementation and flow:
 
 * The slot selects of the correlator engine's shared datapath (`u_nco.slot1`
   and `acc_slot` above all) each drive about a thousand loads. The engine
-  synthesized alone meets 96 MHz (+1.505 ns, `make synth-kg_corr_engine`)
-  because its netlist comes out buffered, but kg_corr flat at two engines,
-  whose netlist does not, missed by 47 ns on those nets before placement
-  (`synth-kg_corr_small`, a target not yet in this tree, run on the release
-  RTL of the engine). The
-  selects need about ten kept copies each, or a registered one-hot select per
-  64-bit slice as the dump and snapshot read-outs have.
-* Every unit now meets 96 MHz before placement, timed with the budgets from
-  kg_top (`make synth-MODULE`, or `make sta-MODULE` on an existing netlist).
+  synthesized alone meets 96 MHz (+1.505 ns, `make synth-kg_corr_engine`),
+  but kg_corr flat at two engines misses by 47 ns on those nets before
+  placement (`make synth-kg_corr_small`, run on the release RTL of the
+  engine). The selects need about ten copies each that synthesis keeps
+  apart, or a registered one-hot select per 64-bit slice as the dump and
+  snapshot read-outs have.
+* Every unit met 96 MHz before placement in the runs of the synthesis
+  table, timed with the budgets from kg_top (`make synth-MODULE`, or `make
+  sta-MODULE` on an existing netlist).
   No unit but the two of the layout section has been timed after placement.
   The last misses and their fixes:
   kg_handover had dropped to -0.32 ns with the held load offer, on the path
@@ -693,11 +777,45 @@ Implementation and flow:
   are selected and registered a cycle ahead of the product, and kg_handover
   (+0.30 ns, from -0.31 ns) since its load command leaves from registers
   filled in the cycle before it is offered.
-* The paths between kg_acq and its lanes (a group's `bcast` register into 16
-  lanes, and their dumps through the group's OR tree into its register) are
-  not timed. `make synth-kg_acq_small` runs kg_acq flat at 32 lanes for them,
-  but it has not been run: the machine, shared with other work, took 70
-  minutes for one run of kg_fe.
+* `top_smoke_small` has not run on the kg_top netlist (`make gates-smoke`).
+  Verilator's build passed 14 GB in its front end on the 1.69 million cell
+  instances, on a machine with 23 GB shared with other work. The reset check
+  of the same netlist passed (`make gates-reset`, 14.1 GB to build).
+* kg_host on this design misses the clock: `make synth-kg_host` gives
+  169,909 cells, 23,565 flops, 2.843 mm2 and -0.46 ns (13,181 failing
+  endpoints), worst from `chan_active[45]` to `u_chan.chan_cfg[3252]` in 12
+  levels, against the +0.43 ns and 147,890 cells of its row, which was not
+  replaced.
+* kg_acq flat at 32 lanes misses by 245.12 ns (`make synth-kg_acq_small`,
+  33,429 failing endpoints). 20,596 of them are the lanes' slot sums, the
+  group OR tree and the dump metadata, reached from the group `bcast`
+  registers, whose slot bits drive 5,128 and 1,288 loads unbuffered (a
+  flop's output costs about 40 ps a load). The lane's own run saw only a
+  flop's delay on `bcast`. 12,335 are the map RAM, which has no macro at 32
+  lanes and is built from flops (up to 3,072 loads on its selects), so they
+  do not exist at 256 lanes. About 370 in the dwell, the replica and the map
+  statistics come from `sample_valid` through an enable of 376 loads (-7.52
+  ns), and 126 in the job queue FIFO from `u_ctrl.state` through nets of 201
+  and 218 loads (-0.61 ns). All of them come from fanout that no buffer
+  takes yet, not from logic depth. An input register per lane with four
+  copies of the slot select did not help: Yosys merges flops with the same
+  input, across lanes as well, and the slang front end passes no `(* keep
+  *)` from an `always_ff` or a declaration to the flops (a four-copy test
+  synthesized to one copy). So the `(* keep *)` on kg_meas_snap's bank
+  selects has no effect either. The copies must differ in their inputs, or
+  the fanout is left to the buffering at placement.
+* kg_corr flat at two engines misses by 47.07 ns (`make
+  synth-kg_corr_small`, 12,068 failing endpoints). Every failing path but
+  four starts inside an engine at a register of 113 to 1,064 loads, the NCO
+  stage selects (`u_nco.slot1` 1,064, `slot3` 300, `slot4` 293), the
+  accumulator's slot select (`acc_slot`, 1,023 loads and 8,908 endpoints),
+  `sample_pipe_valid` (632), the code loads (`u_nco.code_load`, 459) and
+  `probe_hit` (484). The engine's own run did not show these nets, so ABC
+  buffered them there. The other four are kg_corr's command router into its
+  ready outputs (`u_cmd.next_src` to `loop_cmd_ready`, -0.34 ns). No
+  failing path crosses between kg_corr's own logic and an engine. The input
+  `tick_phase` drives 348 loads in two engines, which an input port of a
+  unit's own run drives ideally.
 * The port budgets (`syn/budgets.tcl`) count an input as driven through
   logic whenever its driver in kg_top is more than a register, which was read
   from the driving units' RTL, and give such a port half the period unless
@@ -708,14 +826,19 @@ Implementation and flow:
   from kg_host and kg_handover were refreshed from their last runs, each the
   latest arrival at the output rounded up to 10 ps. From kg_host the
   window requests stay at 0.27 ns, the acquisition read request moves to
-  0.27 ns (from 0.25) and `rec_ready` to 2.03 ns (from 2.91). From
+  0.27 ns (from 0.25) and `rec_ready` to 2.03 ns (from 2.91). kg_host's run
+  on this design (see the kg_host item) has 0.236 ns at `acq_rd_req` and
+  `acq_rd_req_valid`, so kg_acq's read request now gets 0.24 ns (from 0.27),
+  and the other kg_host figures were left as they were. From
   kg_handover, after its probe channel was registered, the load command's
   valid is at 0.99 ns, the probe request at 1.76 ns and its valid at
   0.97 ns, and the request readies at 2.06 ns into kg_host and 1.85 ns into
   kg_lock. kg_corr, kg_corr_engine, kg_host and kg_lock were timed again
   with these values, and kg_meas did not move (+2.25 ns, `make
-  synth-kg_meas`). The row of kg_acq (0.02 ns less than now on its read
-  request) was not timed again, because its netlist was not at hand. The values
+  synth-kg_meas`). The row of kg_acq (0.01 ns more than now on its read
+  request) was not timed again, because its netlist was not at hand. The
+  flat run at 32 lanes was timed with 0.24 ns, and its paths from `rd_req`
+  end in the map RAM built from flops (-139.48 ns). The values
   from kg_coh, kg_loop and kg_code_mem were not measured again here. An
   input port drives its loads ideally in a unit's own run, while in kg_top a
   flop of the neighbour drives them, so a wide fanout behind an input is not
