@@ -54,6 +54,10 @@ The grant cycle is also the RAM access. The word read in grant cycle g is
 broadcast in cycle g+2 on ``rsp_valid``, ``rsp_id`` and ``rsp_data``, so a
 reader knows its response is exactly two cycles after its grant. At most one
 grant is given per cycle and per RAM, and responses leave in grant order.
+Both RAMs have their output register (``OutReg`` of ``kg_ram_sp``), and
+``rsp_data`` and ``sec_rsp_data`` are driven straight from it. The 8192 x 32
+macro takes 9.26 to 9.66 ns from clock to output at the slow corner, which
+leaves no room for any gate before the next register.
 
 Wait bound
 ~~~~~~~~~~
@@ -73,7 +77,7 @@ there, and the bound would become 8·G + 1.
 ============================ ========== ======= ========== ==========
 Arbiter                      Requesters Groups  Bound      Measured
 ============================ ========== ======= ========== ==========
-code RAM, shipped (64 ch.)   66         9       72 cycles  72 cycles
+code RAM, shipped (64 ch.)   66         9       72 cycles  71 cycles
 secondary RAM, shipped       65         9       72 cycles  71 cycles
 code RAM, 8 channels         10         2       16 cycles  15 cycles
 secondary RAM, 8 channels    9          2       16 cycles  10 cycles
@@ -94,10 +98,12 @@ Host access
 in the first cycle after reset is released. The request joins the arbiter of
 the RAM its address decodes to. Tap-table and unmapped addresses join the
 code-RAM arbiter. A write takes effect in its grant cycle and gives no
-response. A read is answered by ``host_rsp_valid`` with ``host_rsp.data`` two
-cycles after its grant. Since the host is one requester among the readers, its
-wait has the same bound, and a read is answered at most 8·G + 3 cycles after
-it was accepted (19 cycles measured at the shipped size by ``make
+response. A read is answered by ``host_rsp_valid`` with ``host_rsp.data``
+three cycles after its grant, one cycle later than a reader, because the
+selection between the two RAMs and the tap table follows the RAM output
+registers. Since the host is one requester among the readers, its wait has
+the same bound, and a read is answered at most 8·G + 4 cycles after it was
+accepted (20 cycles measured at the shipped size by ``make
 test-code_mem``). The host sees its own accesses in order, because the next
 one is accepted only after the grant of the previous one.
 

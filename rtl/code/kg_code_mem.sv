@@ -2,8 +2,10 @@
 // Each RAM has its own two-level round-robin arbiter. The host holds one
 // request at a time and takes the last arbiter id of the RAM its address
 // decodes to (tap-table and unmapped accesses go through the code arbiter).
-// A grant reads the RAM in its own cycle, and the response leaves a register
-// two cycles after the grant, broadcast to all readers with the reader's id.
+// A grant reads the RAM in its own cycle. Each RAM's read data goes straight
+// into the wrapper's output register, which is broadcast to all readers with
+// the reader's id two cycles after the grant. Host reads leave one cycle later,
+// because the host multiplexer sits behind those registers.
 module kg_code_mem
   import kg_pkg::*;
 #(
@@ -157,8 +159,9 @@ module kg_code_mem
   end
 
   kg_ram_sp #(
-      .Depth(Cfg.code_ram_words),
-      .Width(32)
+      .Depth (Cfg.code_ram_words),
+      .Width (32),
+      .OutReg(1'b1)
   ) u_code_ram (
       .clk  (clk),
       .en   (code_ram_en),
@@ -210,8 +213,9 @@ module kg_code_mem
   end
 
   kg_ram_sp #(
-      .Depth(Cfg.sec_ram_words),
-      .Width(32)
+      .Depth (Cfg.sec_ram_words),
+      .Width (32),
+      .OutReg(1'b1)
   ) u_sec_ram (
       .clk  (clk),
       .en   (sec_grant_valid),
@@ -258,9 +262,12 @@ module kg_code_mem
   logic sec_read_valid;
   logic [SecReaderIdW-1:0] sec_read_id;
   logic host_read_valid;
+  logic host_data_valid;
   host_target_e host_read_target;
+  host_target_e host_data_target;
   logic unused_grant_ids;
   logic [31:0] host_read_tap;
+  logic [31:0] host_data_tap;
 
   // Host ids sit above the reader ids and never reach the response ports
   assign unused_grant_ids = ^{code_grant_id, sec_grant_id};
@@ -273,6 +280,8 @@ module kg_code_mem
       sec_read_id <= '0;
       host_read_valid <= 1'b0;
       host_read_target <= HostNone;
+      host_data_valid <= 1'b0;
+      host_data_target <= HostNone;
       rsp_valid <= 1'b0;
       rsp_id <= '0;
       sec_rsp_valid <= 1'b0;
@@ -290,19 +299,25 @@ module kg_code_mem
       rsp_id <= code_read_id;
       sec_rsp_valid <= sec_read_valid;
       sec_rsp_id <= sec_read_id;
-      host_rsp_valid <= host_read_valid;
+      host_data_valid <= host_read_valid;
+      host_data_target <= host_read_target;
+
+      host_rsp_valid <= host_data_valid;
     end
   end
 
-  // Read data
+  // Reader data straight from the RAM output registers
+  assign rsp_data = code_ram_rdata;
+  assign sec_rsp_data = sec_ram_rdata;
+
+  // Host data, selected behind the RAM output registers
   always_ff @(posedge clk) begin
     host_read_tap <= tap_word;
-    rsp_data <= code_ram_rdata;
-    sec_rsp_data <= sec_ram_rdata;
-    unique case (host_read_target)
+    host_data_tap <= host_read_tap;
+    unique case (host_data_target)
       HostCode: host_rsp.data <= code_ram_rdata;
       HostSec:  host_rsp.data <= sec_ram_rdata;
-      HostTap:  host_rsp.data <= host_read_tap;
+      HostTap:  host_rsp.data <= host_data_tap;
       default:  host_rsp.data <= '0;
     endcase
   end

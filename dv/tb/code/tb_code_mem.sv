@@ -16,6 +16,7 @@ module tb_code_mem
   localparam int unsigned CodeBound = GroupSize * ((NumReaders + 1 + GroupSize - 1) / GroupSize);
   localparam int unsigned SecBound = GroupSize * ((NumSecReaders + 1 + GroupSize - 1) / GroupSize);
   localparam int unsigned RspDelay = 2;
+  localparam int unsigned HostRspDelay = 3;
 
   // Host scratch areas that the readers never read
   localparam int unsigned CodeScratch = 16'h1F00;
@@ -257,7 +258,7 @@ module tb_code_mem
       end
       rdata = host_rsp.data;
       if (int'(cycle - accepted) > host_latency_max) host_latency_max = int'(cycle - accepted);
-      if (int'(cycle - accepted) > int'(CodeBound + RspDelay + 1)) begin
+      if (int'(cycle - accepted) > int'(CodeBound + HostRspDelay + 1)) begin
         fail($sformatf("host read answered after %0d cycles", cycle - accepted));
       end
     end
