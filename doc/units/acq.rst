@@ -53,7 +53,7 @@ Port                Dir   Use
 ``cmd``             out   channel load, valid/ready
 ``result``          out   one ``kg_acq_result_t`` per job, one-cycle valid
 ``rd_req``          in    host read, valid/ready, see Host address map
-``rd_rsp``          out   read data, valid exactly two cycles after acceptance
+``rd_rsp``          out   read data, valid exactly three cycles after acceptance
 ``events``          out   one-cycle pulses, see Events
 =================== ===== ==========================================================
 
@@ -325,8 +325,9 @@ Noncoherent map
 The map holds one 24-bit value per cell, in a 16-bit and an 8-bit single-port
 RAM (4,096 deep at the shipped size, L x 16 at reduced sizes). Round 0 writes
 v. Every later round writes min(2^24 - 1, old + v). The macros take most of
-the clock period from clock to read data, so the read data is registered
-before the addition, and a cell is written two cycles after its read. A read
+the clock period from clock to read data, so both RAMs have their output
+register (``OutReg``), the addition follows it, and a cell is written two
+cycles after its read. A read
 is issued in every cycle without a write, so the port settles into two reads
 followed by two writes and still takes two cycles per cell. Two cells in
 flight together always have different addresses, because a lane's sixteen
@@ -455,11 +456,12 @@ Host address map
 Host reads use ``kg_mem_req_t`` word addresses. Writes are accepted,
 ignored and answered with 0. A map read waits while the read-modify-write port is busy, so
 ``rd_req_ready`` may be low for up to 32 cycles during a dump. Register reads
-are always accepted. The response comes exactly two cycles after the
+are always accepted. The response comes exactly three cycles after the
 accepting cycle. Reads are pipelined, so one can be accepted in every cycle.
-The answer is registered in kg_acq because the map macro drives its read data
-8.9 ns after the clock at the slow corner, which leaves no room for the
-reader. The map can be read at any time, but during a dwell it holds a mix of rounds.
+The map macros drive their read data 8.9 ns after the clock at the slow
+corner, so the map word is taken from the RAM output registers two cycles
+after the read, and the selection between map and registers is registered
+once more in kg_acq before ``rd_rsp``. The map can be read at any time, but during a dwell it holds a mix of rounds.
 
 =============== ==============================================================
 Address         Contents

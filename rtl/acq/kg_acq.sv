@@ -137,6 +137,11 @@ module kg_acq
   logic rsp_write;
   logic [31:0] rsp_reg_data;
   logic rsp_valid;
+  logic data_from_map;
+  logic data_in_map;
+  logic data_write;
+  logic [31:0] data_reg;
+  logic data_valid;
   logic [31:0] rsp_data;
   logic load_dropped;
   logic queue_full_q;
@@ -385,24 +390,41 @@ module kg_acq
     end
   end
 
-  always_comb begin
-    if (rsp_write) begin
-      rsp_data = '0;
-    end else if (rsp_from_map) begin
-      rsp_data = rsp_in_map ? 32'(map_rd_data) : '0;
+  // The map word leaves its RAM output register a cycle after the request
+  // stage, so the request is held for it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      data_valid    <= 1'b0;
+      data_from_map <= 1'b0;
+      data_in_map   <= 1'b0;
+      data_write    <= 1'b0;
+      data_reg      <= '0;
     end else begin
-      rsp_data = rsp_reg_data;
+      data_valid    <= rsp_valid;
+      data_from_map <= rsp_from_map;
+      data_in_map   <= rsp_in_map;
+      data_write    <= rsp_write;
+      data_reg      <= rsp_reg_data;
     end
   end
 
-  // The answer is registered once more, because the map macro's clock to
-  // output leaves no room for the host's input budget
+  always_comb begin
+    if (data_write) begin
+      rsp_data = '0;
+    end else if (data_from_map) begin
+      rsp_data = data_in_map ? 32'(map_rd_data) : '0;
+    end else begin
+      rsp_data = data_reg;
+    end
+  end
+
+  // Registered answer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_rsp_valid <= 1'b0;
       rd_rsp       <= '0;
     end else begin
-      rd_rsp_valid <= rsp_valid;
+      rd_rsp_valid <= data_valid;
       rd_rsp.data  <= rsp_data;
     end
   end
@@ -433,7 +455,7 @@ module kg_acq
       !open |-> !rd_req_ready && !host_job_ready && !chan_job_ready);
   a_response_follows_request :
   assert property (@(posedge clk) disable iff (!rst_n) rd_rsp_valid |-> $past(
-      rd_req_valid && rd_req_ready, 2
+      rd_req_valid && rd_req_ready, 3
   ));
 
 endmodule

@@ -1,9 +1,10 @@
 // Noncoherent map: read-modify-write of every scaled cell power into the
-// 24-bit map RAM on one single-port RAM. The read data is registered before
-// the add, so a cell is written two cycles after its read, and two reads then
-// two writes keep the port at two cycles per cell. In the last round the write
-// side keeps the running sum, the largest cell and the twelve aided-window
-// cells, so the decision never has to search the RAM.
+// 24-bit map RAM on one single-port RAM. The read data is registered straight
+// behind the array, in the RAM wrapper, before the add, so a cell is written
+// two cycles after its read, and two reads then two writes keep the port at
+// two cycles per cell. In the last round the write side keeps the running sum,
+// the largest cell and the twelve aided-window cells, so the decision never
+// has to search the RAM.
 module kg_acq_map
   import kg_acq_pkg::*;
 #(
@@ -53,7 +54,6 @@ module kg_acq_map
   cell_power_t read_cell_q;
   logic data_is_cell;
   cell_power_t data_cell_q;
-  logic [CellW-1:0] rdata_q;
   logic write_now;
   logic ram_en;
   logic ram_we;
@@ -109,12 +109,9 @@ module kg_acq_map
     if (read_is_cell) begin
       data_cell_q <= read_cell_q;
     end
-    if (read_is_cell) begin
-      rdata_q <= ram_rdata;
-    end
   end
 
-  assign added = (CellW + 1)'(rdata_q) + (CellW + 1)'(data_cell_q.power);
+  assign added = (CellW + 1)'(ram_rdata) + (CellW + 1)'(data_cell_q.power);
   assign updated = data_cell_q.first_round ? data_cell_q.power
                                            : (added[CellW] ? '1 : added[CellW-1:0]);
 
@@ -132,8 +129,9 @@ module kg_acq_map
   end
 
   kg_ram_sp #(
-      .Depth(Depth),
-      .Width(HighW)
+      .Depth (Depth),
+      .Width (HighW),
+      .OutReg(1'b1)
   ) u_ram_high (
       .clk  (clk),
       .en   (ram_en),
@@ -144,8 +142,9 @@ module kg_acq_map
   );
 
   kg_ram_sp #(
-      .Depth(Depth),
-      .Width(LowW)
+      .Depth (Depth),
+      .Width (LowW),
+      .OutReg(1'b1)
   ) u_ram_low (
       .clk  (clk),
       .en   (ram_en),
@@ -155,7 +154,7 @@ module kg_acq_map
       .rdata(ram_rdata[LowW-1:0])
   );
 
-  // Host reads take the RAM output directly, one cycle after the read
+  // Host reads take the RAM output register, two cycles after the read
   assign host_rd_data = ram_rdata;
   assign idle = !power_valid && (queued_count == '0) && !read_is_cell && !data_is_cell
       && !written_valid;
