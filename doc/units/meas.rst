@@ -159,8 +159,9 @@ The RAM has ``Cfg.snap_epochs`` × channels entries of 250 bits, 24 × 64 in
 the shipped configuration, addressed by {slot, channel}. It is built from
 ``kg_ram_sp`` banks of at most 512 words by four 64-bit lanes, so the shipped
 RAM is twelve 512 × 64 macros (``kg_meas_snap``). A macro's output takes
-6.4 ns of the period at the slow corner, so the word read is registered after
-the bank multiplexer and the record is built from it in the next cycle. A
+6.4 ns of the period at the slow corner, so every bank has its output register
+(``OutReg``), and the bank multiplexer and the record follow it in the next
+cycle, two cycles after the read. A
 free-slot mask and an order list of the held slots keep the epochs in order.
 The unit's RAM port serves snapshot writes first, and a record read waits for
 a cycle without one.

@@ -1,7 +1,7 @@
 // Snapshot RAM of kg_meas, in banks of 512 x 64 so that it maps onto the SRAM
 // macros. A read returns its word two cycles later, because the macro output
-// takes most of the period and the word is registered before the record is
-// built from it.
+// takes most of the period and each bank's word is registered straight behind
+// the array. The bank multiplexer follows those registers.
 module kg_meas_snap #(
     parameter  int unsigned Depth = 1536,
     parameter  int unsigned Width = 250,
@@ -28,6 +28,7 @@ module kg_meas_snap #(
   logic [Lanes*64-1:0] lane_wdata;
   logic [BankSelW-1:0] bank;
   logic [BankSelW-1:0] read_bank[Lanes];
+  logic [BankSelW-1:0] word_bank[Lanes];
   logic [Lanes*64-1:0] bank_rdata[NumBanks];
   logic [Lanes*64-1:0] word;
   logic read;
@@ -40,8 +41,9 @@ module kg_meas_snap #(
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
     for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
       kg_ram_sp #(
-          .Depth(BankDepth),
-          .Width(64)
+          .Depth (BankDepth),
+          .Width (64),
+          .OutReg(1'b1)
       ) u_snap_ram (
           .clk  (clk),
           .en   (en && (bank == BankSelW'(b))),
@@ -54,27 +56,36 @@ module kg_meas_snap #(
   end
 
   // One copy of the bank select per lane, kept apart in synthesis, so that
-  // none drives the whole read word
+  // none drives the whole read word. The second stage follows the RAM output
+  // registers.
   (* keep *)
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int lane = 0; lane < Lanes; lane++) begin
         read_bank[lane] <= '0;
+        word_bank[lane] <= '0;
       end
-    end else if (read) begin
-      for (int lane = 0; lane < Lanes; lane++) begin
-        read_bank[lane] <= bank;
+    end else begin
+      if (read) begin
+        for (int lane = 0; lane < Lanes; lane++) begin
+          read_bank[lane] <= bank;
+        end
+      end
+      if (read_q) begin
+        for (int lane = 0; lane < Lanes; lane++) begin
+          word_bank[lane] <= read_bank[lane];
+        end
       end
     end
   end
 
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
-      word[64*lane+:64] = bank_rdata[read_bank[lane]][64*lane+:64];
+      word[64*lane+:64] = bank_rdata[word_bank[lane]][64*lane+:64];
     end
   end
 
-  // Read word register
+  // Read valid
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_q <= 1'b0;
@@ -85,11 +96,7 @@ module kg_meas_snap #(
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (read_q) begin
-      rdata <= word[Width-1:0];
-    end
-  end
+  assign rdata = word[Width-1:0];
 
   logic unused_pad;
   assign unused_pad = ^word;
@@ -98,6 +105,7 @@ module kg_meas_snap #(
   a_addr_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) en |-> int'(addr) < Depth);
   a_bank_copies_agree :
-  assert property (@(posedge clk) disable iff (!rst_n) read_bank[Lanes-1] == read_bank[0]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_bank[Lanes-1] == read_bank[0] && word_bank[Lanes-1] == word_bank[0]);
 
 endmodule
