@@ -135,7 +135,9 @@ State RAM
 
 The state RAM is ``kg_ram_sp`` of ``trk_ram_depth`` x 64. Channel *c* uses
 words 8c to 8c+2: F, A and C. The words are read in the accepting cycle and
-the two after it, and written in cycles 22 to 24 after acceptance. Words 8c+3
+the two after it, and written in cycles 22 to 24 after acceptance. The RAM
+has its output register (``OutReg``), so each word is taken two cycles after
+its read, in cycles 2 to 4. Words 8c+3
 to 8c+7 are unused.
 
 Coefficient table

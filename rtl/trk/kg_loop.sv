@@ -96,6 +96,7 @@ module kg_loop
   localparam logic [CycleW-1:0] CycRead1 = CycleW'(1);
   localparam logic [CycleW-1:0] CycRead2 = CycleW'(2);
   localparam logic [CycleW-1:0] CycRead3 = CycleW'(3);
+  localparam logic [CycleW-1:0] CycRead4 = CycleW'(4);
   localparam logic [CycleW-1:0] CycMulFirst = CycleW'(1);
   localparam logic [CycleW-1:0] CycInteg = CycleW'(8);
   localparam logic [CycleW-1:0] CycAccel = CycleW'(9);
@@ -299,8 +300,9 @@ module kg_loop
   end
 
   kg_ram_sp #(
-      .Depth(Cfg.trk_ram_depth),
-      .Width(AccW)
+      .Depth (Cfg.trk_ram_depth),
+      .Width (AccW),
+      .OutReg(1'b1)
   ) u_state_ram (
       .clk  (clk),
       .en   (ram_en),
@@ -320,9 +322,9 @@ module kg_loop
       carr_accel_q <= '0;
       code_integ_q <= '0;
     end else begin
-      if (busy_q && cycle_q == CycRead1) carr_freq_q <= ram_rdata;
-      if (busy_q && cycle_q == CycRead2) carr_accel_q <= ram_rdata;
-      if (busy_q && cycle_q == CycRead3) code_integ_q <= ram_rdata;
+      if (busy_q && cycle_q == CycRead2) carr_freq_q <= ram_rdata;
+      if (busy_q && cycle_q == CycRead3) carr_accel_q <= ram_rdata;
+      if (busy_q && cycle_q == CycRead4) code_integ_q <= ram_rdata;
     end
   end
 
