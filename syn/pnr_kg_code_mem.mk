@@ -5,3 +5,7 @@ export DIE_AREA = 0 0 2040 950
 export CORE_AREA = 20 20 2020 930
 export MACRO_PLACEMENT_TCL = $(REPO_DIR)/syn/pnr_kg_code_mem_macros.tcl
 export PLACE_PINS_ARGS = -exclude top:* -exclude left:300-950 -exclude right:300-950
+# The hold repairs work on estimated parasitics, which at the fast corner put
+# the host data paths into the code RAM about 0.25 ns slower than the routed
+# wires do, so this unit repairs hold with a wider margin
+export HOLD_SLACK_MARGIN = 0.4
