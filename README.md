@@ -271,55 +271,60 @@ buffered at all, and at this corner each load costs it about 40 ps, so no
 register should drive more than about a hundred loads. The logic-level column
 counts the gates of the worst path without buffers and inverters. A macro
 read alone takes 6.4 ns at this corner (RM_IHPSG13_1P_512x64 clock to
-output), so logic behind a macro output must wait for the next register.
+output) and 9.26 to 9.66 ns on the 8192x32 code RAM, so logic behind a macro
+output must wait for the next register. In kg_code_mem, kg_acq, kg_meas and
+kg_loop every macro has a register straight behind it (`OutReg` of
+`kg_ram_sp`), and kg_coh registers its RAM's output with no gate in between.
+kg_lock and kg_host still have logic behind theirs (see Known issues).
 
 Last runs of `make synth-MODULE` and `make sta-MODULE`, tabled by `python3
 syn/report.py build/flow`, which fails unless every unit instance of kg_top
 has its reports and was timed with the budgets from kg_top. Because the
 units changed side by side, not every row was synthesized on this design's
 RTL for its unit. kg_fe, kg_fe_e5a, kg_host, kg_handover, kg_corr,
-kg_corr_engine, kg_meas, kg_disc, kg_lock, kg_acq and kg_acq_lane were,
-except as noted here. kg_code_mem was synthesized on the restored 8G
-arbiter (same figures as before). The other rows keep the netlists of
+kg_corr_engine, kg_disc and kg_lock were, except as noted here, and
+kg_code_mem, kg_acq, kg_acq_lane, kg_loop and kg_meas were synthesized again
+after their RAMs got output registers (`make synth-kg_code_mem`, `make
+synth-kg_acq`, `make synth-kg_acq_lane`, `make synth-kg_loop`, `make
+synth-kg_meas`). The other rows keep the netlists of
 earlier runs, whose RTL for those units equals this design's (compared with
 `git diff`). kg_corr, kg_corr_engine, kg_host and kg_lock were timed again
-(`make sta-MODULE`) with the arrivals now in `syn/budgets.tcl`. kg_acq was
-timed with 0.25 ns on `rd_req` from kg_host, which now measures 0.27 ns, and
-its worst path does not start at that port. The block total adds every row.
+(`make sta-MODULE`) with the arrivals now in `syn/budgets.tcl`. The block
+total adds every row.
 
 | Unit | Cells | Flops | Std area (mm2) | Macros | Macro area (mm2) | WNS (ns) | TNS (ns) | Failing endpoints |
 |---|---:|---:|---:|---:|---:|---:|---:|---:|
 | kg_rst_sync | 3 | 2 | 0.000 | 0 | 0.000 | 4.78 | 0.0 | 0 |
 | kg_fe | 148,076 | 4,520 | 1.451 | 0 | 0.000 | 0.19 | 0.0 | 0 |
 | kg_fe_e5a | 146,649 | 4,426 | 1.433 | 0 | 0.000 | 0.24 | 0.0 | 0 |
-| kg_code_mem | 4,190 | 628 | 0.068 | 2 | 0.990 | 0.35 | 0.0 | 0 |
+| kg_code_mem | 4,203 | 659 | 0.071 | 2 | 0.990 | 0.64 | 0.0 | 0 |
 | kg_corr (16 x kg_corr_engine black-boxed) | 2,076,982 | 213,306 | 30.067 | 0 | 0.000 | 0.12 | 0.0 | 0 |
 | kg_coh | 21,297 | 2,516 | 0.332 | 1 | 0.150 | 3.08 | 0.0 | 0 |
 | kg_disc | 104,113 | 7,731 | 1.362 | 0 | 0.000 | 1.54 | 0.0 | 0 |
 | kg_lock | 101,208 | 7,736 | 1.269 | 1 | 0.150 | 1.07 | 0.0 | 0 |
-| kg_loop | 68,956 | 6,165 | 0.982 | 1 | 0.150 | 1.14 | 0.0 | 0 |
+| kg_loop | 68,233 | 6,229 | 0.972 | 1 | 0.150 | 1.51 | 0.0 | 0 |
 | kg_handover | 31,533 | 3,041 | 0.471 | 0 | 0.000 | 2.93 | 0.0 | 0 |
-| kg_acq (256 x kg_acq_lane black-boxed) | 859,517 | 171,900 | 16.422 | 2 | 0.404 | 0.77 | 0.0 | 0 |
-| kg_meas | 140,388 | 14,127 | 1.955 | 12 | 1.800 | 2.25 | 0.0 | 0 |
+| kg_acq (256 x kg_acq_lane black-boxed) | 860,484 | 171,943 | 16.433 | 2 | 0.404 | 1.12 | 0.0 | 0 |
+| kg_meas | 140,674 | 14,619 | 2.011 | 12 | 1.800 | 2.20 | 0.0 | 0 |
 | kg_host | 147,890 | 19,341 | 2.453 | 10 | 1.440 | 0.43 | 0.0 | 0 |
-| total of the block | 3,843,740 | 455,138 | 58.175 | 29 | 5.084 | 0.12 | | |
+| total of the block | 3,844,283 | 455,768 | 58.235 | 29 | 5.084 | 0.12 | | |
 
 | Module | Worst path start | Worst path end | Slack (ns) | Logic levels |
 |---|---|---|---:|---:|
 | kg_rst_sync | `stages[1]$_DFF_PN0_` | `rst_n` | 4.78 | 0 |
 | kg_fe | `u_notch_first.u_im_copy[6]$_DFF_PN0_` | `u_notch_first.low_ri[25]$_DFF_P_` | 0.19 | 30 |
 | kg_fe_e5a | `u_notch_first.u_re_copy[29]$_DFF_PN0_` | `u_notch_first.high_rr[25]$_DFF_P_` | 0.24 | 32 |
-| kg_code_mem | `u_code_ram.g_macro_8192x32.u_macro` | `host_rsp[10]$_SDFF_PN0_` | 0.35 | 2 |
+| kg_code_mem | `u_code_ram.g_macro_8192x32.u_macro` | `u_code_ram.rdata[0]$_DFF_P_` | 0.64 | 0 |
 | kg_corr | `u_cmd.next_src[1]$_DFFE_PN0P_` | `host_cmd_ready` | 0.65 | 12 |
 | kg_corr_engine | `cfg[48]` | `u_nco.adv_state[2][98]$_DFFE_PP_` | 0.12 | 18 |
 | kg_coh | `txn_ready` | `u_sync.sign_q[25]$_DFFE_PP_` | 3.08 | 4 |
 | kg_disc | `sel_y[3]$_DFF_P_` | `prep0_y[50]$_DFF_P_` | 1.54 | 25 |
 | kg_lock | `u_cond.pli_sin_new[6]$_DFFE_PN0P_` | `u_cond.sin_low_q[24]$_DFF_PN0_` | 1.07 | 28 |
-| kg_loop | `txn_q[452]$_DFFE_PN0P_` | `cmd[363]` | 1.14 | 13 |
+| kg_loop | `txn_q[1]$_DFFE_PN0P_` | `code_integ_new_q[60]$_DFFE_PN0P_` | 1.51 | 11 |
 | kg_handover | `lock_flags[208]` | `stage_q[0]$_DFFE_PN0P_` | 2.93 | 13 |
-| kg_acq | `u_map.u_ram_high.g_macro_4096x16.u_macro` | `u_map.rdata_q[22]$_DFFE_PP_` | 0.77 | 2 |
+| kg_acq | `u_map.u_ram_high.g_macro_4096x16.u_macro` | `u_map.u_ram_high.rdata[0]$_DFF_P_` | 1.12 | 0 |
 | kg_acq_lane | `bcast[23]` | `dump_i[19]` | 2.38 | 3 |
-| kg_meas | `order[115]$_DFF_PN0_` | `u_valid.row_good[1124]$_DFF_PN0_` | 2.25 | 14 |
+| kg_meas | `u_timebase.time_now[26]$_DFFE_PN0P_` | `u_valid.row_star[163]$_DFF_PN0_` | 2.20 | 17 |
 | kg_host | `u_dma.wq_rd[0]$_DFFE_PN0P_` | `u_meas_ring.u_fifo.rd_addr[15]$_DFFE_PN0P_` | 0.43 | 14 |
 
 ## Place and route
@@ -705,9 +710,13 @@ Implementation and flow:
   0.97 ns, and the request readies at 2.06 ns into kg_host and 1.85 ns into
   kg_lock. kg_corr, kg_corr_engine, kg_host and kg_lock were timed again
   with these values, and kg_meas did not move (+2.25 ns, `make
-  synth-kg_meas`). The row of kg_acq (0.02 ns less than now on its read
-  request) was not timed again, because its netlist was not at hand. The values
-  from kg_coh, kg_loop and kg_code_mem were not measured again here. An
+  synth-kg_meas`, +2.20 ns after its snapshot RAM got output registers).
+  kg_acq was timed again with 0.27 ns on its read request. With the RAM
+  output registers kg_code_mem's latest outputs are unchanged (the grants at
+  0.38 ns, `make synth-kg_code_mem`), and kg_loop's command valid now
+  arrives at 2.87 ns and its command at 0.33 ns (`make synth-kg_loop`), below
+  the 3.79 and 3.87 ns that kg_corr was timed with. kg_coh's outputs were not
+  measured again here. An
   input port drives its loads ideally in a unit's own run, while in kg_top a
   flop of the neighbour drives them, so a wide fanout behind an input is not
   timed.
