@@ -38,40 +38,40 @@ Offset     Block                     Contents
 Global registers
 ----------------
 
-=========== ================= ====== ========== ===============================
-Offset      Name              Access Reset      Meaning
-=========== ================= ====== ========== ===============================
-0x000       ``ID``            RO     0x4B474E53 "KGNS"
-0x004       ``VERSION``       RO     see text   31:24 major (1), 23:16 minor
-                                                (1), 15:8 engines, 7:0
-                                                channels
-0x008       ``CONTROL``       RW     0          bit 0 ``IRQ_EN``, the master
-                                                interrupt enable
-0x00C       ``STATUS``        W1C    0          sticky event bits, see below
-0x010       ``IRQ_ENABLE``    RW     0          one enable per ``STATUS`` bit
-0x014       ``IRQ_PENDING``   RO     0          ``STATUS`` AND ``IRQ_ENABLE``
-0x018       ``TIME_LO``       RO     0          receiver time, ticks 31:0.
-                                                Reading it latches
-                                                ``TIME_HI``.
-0x01C       ``TIME_HI``       RO     0          ticks 63:32 as latched
-0x020       ``PPS_LO``        RO     0          last PPS stamp, ticks 31:0
-0x024       ``PPS_HI``        RO     0          last PPS stamp, ticks 63:32
-0x028       ``PPS_PHASE``     RO     0          bits 1:0, cycle phase of the
-                                                last PPS stamp
-0x030       ``CHAN_ACTIVE_LO`` RO    0          active flags of channels 31:0
-0x034       ``CHAN_ACTIVE_HI`` RO    0          active flags of channels 63:32
-0x040       ``STATUS_EXT``    W1C    0          sticky extended event bits 7:0
-0x044       ``IRQ_ENABLE_EXT`` RW    0          one enable per ``STATUS_EXT`` bit
-0x048       ``IRQ_PENDING_EXT`` RO   0          ``STATUS_EXT`` AND
-                                                ``IRQ_ENABLE_EXT``
-0x100-0x11C ``FE_PARAM_E1``   RW     0          eight E1 front-end words
-0x120-0x13C ``FE_PARAM_E5A``  RW     0          eight E5a front-end words
-0x140-0x17C ``TRK_PARAM``     RW     0          sixteen tracking words
-0x180-0x19C ``ACQ_PARAM``     RW     0          eight acquisition words
-0x1A0-0x1AC ``MEAS_PARAM``    RW     0          four measurement words
-0x200-0x260 ``EVENT_COUNT``   RO     0          25 event counters, see below
-0x280-0x29C ``EXT_COUNT``     RO     0          8 extended event counters
-=========== ================= ====== ========== ===============================
+=========== =================== ====== ========== ===============================
+Offset      Name                Access Reset      Meaning
+=========== =================== ====== ========== ===============================
+0x000       ``ID``              RO     0x4B474E53 "KGNS"
+0x004       ``VERSION``         RO     see text   31:24 major (1), 23:16 minor
+                                                  (1), 15:8 engines, 7:0
+                                                  channels
+0x008       ``CONTROL``         RW     0          bit 0 ``IRQ_EN``, the master
+                                                  interrupt enable
+0x00C       ``STATUS``          W1C    0          sticky event bits, see below
+0x010       ``IRQ_ENABLE``      RW     0          one enable per ``STATUS`` bit
+0x014       ``IRQ_PENDING``     RO     0          ``STATUS`` AND ``IRQ_ENABLE``
+0x018       ``TIME_LO``         RO     0          receiver time, ticks 31:0.
+                                                  Reading it latches
+                                                  ``TIME_HI``.
+0x01C       ``TIME_HI``         RO     0          ticks 63:32 as latched
+0x020       ``PPS_LO``          RO     0          last PPS stamp, ticks 31:0
+0x024       ``PPS_HI``          RO     0          last PPS stamp, ticks 63:32
+0x028       ``PPS_PHASE``       RO     0          bits 1:0, cycle phase of the
+                                                  last PPS stamp
+0x030       ``CHAN_ACTIVE_LO``  RO     0          active flags of channels 31:0
+0x034       ``CHAN_ACTIVE_HI``  RO     0          active flags of channels 63:32
+0x040       ``STATUS_EXT``      W1C    0          sticky extended event bits 7:0
+0x044       ``IRQ_ENABLE_EXT``  RW     0          one enable per ``STATUS_EXT`` bit
+0x048       ``IRQ_PENDING_EXT`` RO     0          ``STATUS_EXT`` AND
+                                                  ``IRQ_ENABLE_EXT``
+0x100-0x11C ``FE_PARAM_E1``     RW     0          eight E1 front-end words
+0x120-0x13C ``FE_PARAM_E5A``    RW     0          eight E5a front-end words
+0x140-0x17C ``TRK_PARAM``       RW     0          sixteen tracking words
+0x180-0x19C ``ACQ_PARAM``       RW     0          eight acquisition words
+0x1A0-0x1AC ``MEAS_PARAM``      RW     0          four measurement words
+0x200-0x260 ``EVENT_COUNT``     RO     0          25 event counters, see below
+0x280-0x29C ``EXT_COUNT``       RO     0          8 extended event counters
+=========== =================== ====== ========== ===============================
 
 The parameter words go to their units as they are, and each unit's document
 gives their fields. The measurement words are described in the kg_meas
@@ -339,7 +339,7 @@ and otherwise the low 32 bits of receiver time in the cycle the write is
 decoded, plus 2,048. The write response is held until the command bus has
 taken the command. ``HO_REQ`` works the same way for a handover request.
 
-``ACQ_SUBMIT`` never waits for queue space. The job is offered in the third
+``ACQ_SUBMIT`` never waits for queue space. The job is offered in the fourth
 cycle after the write is decoded. If the acquisition queue is not ready then, the
 job is not sent and ``ACQ_STATUS`` bit 0 is set, otherwise the job is sent and
 the bit is cleared. The write response comes after the offer, so a later read

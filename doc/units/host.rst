@@ -99,24 +99,24 @@ state (rates also in ``carr_rate`` and ``code_rate``) or ``CmdStop``, source
 ``SrcHost``, the channel, its current generation, the code fields of its
 active configuration, zero slews and the apply tick. An untimed command
 applies at the low 32 bits of ``time_now`` in the cycle the write is decoded,
-plus 2,048 ticks. ``host_cmd_valid`` rises in the third cycle after that one
+plus 2,048 ticks. ``host_cmd_valid`` rises in the fourth cycle after that one
 and holds with a stable payload until ``host_cmd_ready``. A command to a
 channel at or above the configuration's count answers SLVERR and is not
 sent. ``HO_REQ`` sends a ``kg_handover_req_t`` with ``from_host`` set and the
 target's active code fields in the same way. A job takes the code slot of
 ``ACQ_JOB0`` and the other code fields of the channel it names.
 
-The code fields are read in the cycle after the write is decoded, from the
-configuration active in that cycle, and then held with the request. We
-decode the channel to a one-hot select in the decode cycle and read the 64
-channels through an AND-OR in the next, because a mux selected by the write
-data would load each data bit with over a thousand inputs. This costs the
-two cycles of delay above. A staged commit that lands while a request waits
+The code fields are read in the second cycle after the write is decoded,
+from the configuration active in that cycle, and then held with the request.
+We register the channel in the decode cycle, decode it to a one-hot select
+in the next and read the 64 channels through an AND-OR in the one after,
+because a mux selected by the write data would load each data bit with over
+a thousand inputs. This costs the three cycles of delay above. A staged commit that lands while a request waits
 for its unit does not change the request. Every ``ho_rsp_valid``, from a host
 or a channel request, updates ``HO_STATUS`` and sets status bit 31.
 
 A job submit is registered and drives ``acq_job_valid`` from a flop for one
-cycle, the third cycle after the write is decoded, and kg_acq takes it only if
+cycle, the fourth cycle after the write is decoded, and kg_acq takes it only if
 ``acq_job_ready`` is high in that cycle. Otherwise the job is refused,
 ``ACQ_STATUS`` bit 0 is set and the acquisition queue-full event (``STATUS``
 bit 19) fires. kg_acq registers its event, and kg_host raises the event itself

@@ -191,6 +191,17 @@ module kg_host_chan
 
   assign op_active = |(op_select & chan_active);
 
+  // Written flags of the access's channel, for the commit capture, which
+  // starts two cycles after the copy is current
+  logic [CfgWords-1:0] op_written;
+
+  always_comb begin
+    op_written = '0;
+    for (int c = 0; c < NumChan; c++) begin
+      op_written |= written[c] & {CfgWords{op_select[c]}};
+    end
+  end
+
   // One commit of an active channel waits here for the channel's next
   // window verdict. The words stay in commit_word until then.
   logic staged_q;
@@ -290,6 +301,7 @@ module kg_host_chan
       rsp_err <= 1'b0;
       taps_commit <= '0;
       op_chan_copy_q <= op_chan;
+      op_written_q <= op_written;
 
       // Staged commit, applied after the channel's next window verdict
       if (staged_q && verdict_valid && verdict.chan == ChanW'(staged_chan_q)) boundary_q <= 1'b1;
@@ -306,7 +318,6 @@ module kg_host_chan
         StIdle: begin
           if (sel) begin
             op_chan <= chan;
-            op_written_q <= written[chan];
             ram_addr_q <= RamAddrW'({
               chan, (word_field == CommitWord) ? WordW'(0) : word_field[WordW-1:0]
             });
@@ -429,6 +440,9 @@ module kg_host_chan
   a_copy_current :
   assert property (@(posedge clk) disable iff (!rst_n)
     state inside {StMerge, StApply} |-> op_chan_copy_q == op_chan);
+  a_written_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    state == StCommit && commit_index >= IndexW'(ReadLatency) |-> op_written_q == written[op_chan]);
   a_staged_select :
   assert property (@(posedge clk) disable iff (!rst_n)
     staged_q |-> staged_select_q == (NumChan'(1) << staged_chan_q));

@@ -47,7 +47,7 @@ module kg_host_cmd
 );
 
   localparam int unsigned ChanAddrW = $clog2(NumChan);
-  localparam int unsigned CodeDelay = 2;
+  localparam int unsigned CodeDelay = 3;
   localparam int unsigned ResultDepth = 8;
   localparam int unsigned ResultW = $bits(kg_acq_result_t);
   localparam int unsigned ResultCountW = $clog2(ResultDepth + 2);
@@ -93,11 +93,13 @@ module kg_host_cmd
   assign submit = wr && (addr == 12'h090);
   assign pop_write = wr && (addr == 12'h0B8);
 
-  // Code fields of the channel a request names. The write decodes the
-  // channel to a one-hot select, and the fields are read through an AND-OR in
-  // the next cycle, because a binary select from the write data would fan out
-  // to thousands of mux inputs. Every request leaves CodeDelay cycles after
-  // its write.
+  // Code fields of the channel a request names. The write registers the
+  // channel, the next cycle decodes it to a one-hot select, and the fields
+  // are read through an AND-OR in the cycle after, because a binary select
+  // from the write data would fan out to thousands of mux inputs. Every
+  // request leaves CodeDelay cycles after its write.
+  logic request_q;
+  logic [5:0] request_chan_q;
   logic [NumChan-1:0] code_select_q;
   kg_code_cfg_t code_read;
   kg_code_cfg_t code_q;
@@ -118,15 +120,19 @@ module kg_host_cmd
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      request_q <= 1'b0;
+      request_chan_q <= '0;
       code_select_q <= '0;
       code_q <= '0;
       issue_q <= '0;
       ho_q <= '0;
       submit_q <= '0;
     end else begin
-      if (issue_write || ho_write || submit) begin
+      request_q <= issue_write || ho_write || submit;
+      if (issue_write || ho_write || submit) request_chan_q <= request_chan;
+      if (request_q) begin
         for (int c = 0; c < NumChan; c++) begin
-          code_select_q[c] <= (request_chan == 6'(c));
+          code_select_q[c] <= (request_chan_q == 6'(c));
         end
       end
       code_q   <= code_read;
