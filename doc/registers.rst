@@ -245,7 +245,7 @@ A shadow word that has not been written since reset reads as zero and
 commits as zero. A commit copies all eight words into the channel's active
 configuration. For a channel that is not active the copy is made about eleven
 cycles after the write is accepted. For an active channel it is made at the
-channel's next T_I boundary, two cycles after kg_lock's verdict of its next
+channel's next T_I boundary, three cycles after kg_lock's verdict of its next
 window. The write response follows the read of the six words and does not
 wait for the boundary. While one active channel's commit waits, a commit to
 another channel holds its write response until the first has been applied.

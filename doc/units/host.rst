@@ -74,17 +74,21 @@ word, merges it and writes it back, and a shadow read answers a cycle after
 the data arrive. A write to the commit register reads the eight words in ten
 cycles. For an inactive channel they load its ``chan_cfg`` in the next
 cycle. For an active channel they are held
-and load ``chan_cfg`` two cycles after the channel's next window verdict from
+and load ``chan_cfg`` three cycles after the channel's next window verdict from
 kg_lock (``verdict_valid`` with ``verdict.chan``), which is its next T_I
-boundary, or at once if the channel stops first. The write response does not
-wait for the verdict. One commit can be held at a time: a commit to another
+boundary, or two cycles after the channel stops, if it stops first. The
+decision to load and the tap comparison below are registered and the load
+follows a cycle later, because ``chan_active`` arrives late and the load
+reaches every flop of the configuration. The write response does not wait
+for the verdict. One commit can be held at a time: a commit to another
 channel while one is held keeps its write response until the held one has
 loaded, at most one T_I of the held channel (100 ms). A host write to the
 shadow never meets a unit's use of the configuration.
 
 kg_host gives every unit its own view of the active configuration (see the
 interface specification). When a held commit loads into a channel that is
-still active and changes either tap set's offsets or the DLL mode,
+still active (in the cycle of the decision) and changes either tap set's
+offsets or the DLL mode,
 ``taps_commit`` of that channel pulses for one cycle, the cycle in which the
 new ``chan_cfg`` first shows, so kg_lock can send the new offsets to the
 engine at a window boundary. A commit to an inactive channel, or one that

@@ -216,7 +216,15 @@ module kg_host_chan
   logic staged_active;
 
   assign staged_active = |(staged_select_q & chan_active);
-  assign staged_apply = staged_q && (boundary_q || !staged_active)
+  // The decision to apply and its tap change are registered, and the copy
+  // follows a cycle later, because chan_active arrives late and the copy
+  // loads thousands of flops. commit_word still holds the staged words then:
+  // a new commit captures its first word three cycles after it starts.
+  logic apply_q;
+  logic apply_taps_q;
+  logic op_active_q;
+
+  assign staged_apply = staged_q && !apply_q && (boundary_q || !staged_active)
       && (state != StCommit) && (state != StApply);
   assign capture_index = WordW'(commit_index - IndexW'(ReadLatency));
 
@@ -291,6 +299,9 @@ module kg_host_chan
         chan_cfg[c] <= '0;
       end
       taps_commit <= '0;
+      apply_q <= 1'b0;
+      apply_taps_q <= 1'b0;
+      op_active_q <= 1'b0;
       staged_q <= 1'b0;
       staged_chan_q <= '0;
       staged_select_q <= '0;
@@ -305,11 +316,14 @@ module kg_host_chan
 
       // Staged commit, applied after the channel's next window verdict
       if (staged_q && verdict_valid && verdict.chan == ChanW'(staged_chan_q)) boundary_q <= 1'b1;
-      if (staged_apply) begin
+      apply_q <= staged_apply;
+      apply_taps_q <= staged_taps_change;
+      op_active_q <= op_active;
+      if (apply_q) begin
         for (int c = 0; c < NumChan; c++) begin
           if (staged_select_q[c]) chan_cfg[c] <= commit_cfg;
         end
-        taps_commit <= staged_select_q & {NumChan{staged_taps_change}};
+        taps_commit <= staged_select_q & {NumChan{apply_taps_q}};
         staged_q <= 1'b0;
         boundary_q <= 1'b0;
       end
@@ -409,7 +423,7 @@ module kg_host_chan
         end
         StApply: begin
           rsp_valid <= 1'b1;
-          if (op_write && op_active) begin
+          if (op_write && op_active_q) begin
             if (!staged_q) boundary_q <= 1'b0;
             staged_q <= 1'b1;
             staged_chan_q <= op_chan;
