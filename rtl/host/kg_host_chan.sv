@@ -216,6 +216,7 @@ module kg_host_chan
   logic staged_active;
 
   assign staged_active = |(staged_select_q & chan_active);
+
   // The decision to apply and its tap change are registered, and the copy
   // follows a cycle later, because chan_active arrives late and the copy
   // loads thousands of flops. commit_word still holds the staged words then:
