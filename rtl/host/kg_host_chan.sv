@@ -191,6 +191,17 @@ module kg_host_chan
 
   assign op_active = |(op_select & chan_active);
 
+  // Written flags of the access's channel, for the commit capture, which
+  // starts two cycles after the copy is current
+  logic [CfgWords-1:0] op_written;
+
+  always_comb begin
+    op_written = '0;
+    for (int c = 0; c < NumChan; c++) begin
+      op_written |= written[c] & {CfgWords{op_select[c]}};
+    end
+  end
+
   // One commit of an active channel waits here for the channel's next
   // window verdict. The words stay in commit_word until then.
   logic staged_q;
@@ -205,7 +216,16 @@ module kg_host_chan
   logic staged_active;
 
   assign staged_active = |(staged_select_q & chan_active);
-  assign staged_apply = staged_q && (boundary_q || !staged_active)
+
+  // The decision to apply and its tap change are registered, and the copy
+  // follows a cycle later, because chan_active arrives late and the copy
+  // loads thousands of flops. commit_word still holds the staged words then:
+  // a new commit captures its first word three cycles after it starts.
+  logic apply_q;
+  logic apply_taps_q;
+  logic op_active_q;
+
+  assign staged_apply = staged_q && !apply_q && (boundary_q || !staged_active)
       && (state != StCommit) && (state != StApply);
   assign capture_index = WordW'(commit_index - IndexW'(ReadLatency));
 
@@ -280,6 +300,9 @@ module kg_host_chan
         chan_cfg[c] <= '0;
       end
       taps_commit <= '0;
+      apply_q <= 1'b0;
+      apply_taps_q <= 1'b0;
+      op_active_q <= 1'b0;
       staged_q <= 1'b0;
       staged_chan_q <= '0;
       staged_select_q <= '0;
@@ -290,14 +313,18 @@ module kg_host_chan
       rsp_err <= 1'b0;
       taps_commit <= '0;
       op_chan_copy_q <= op_chan;
+      op_written_q <= op_written;
 
       // Staged commit, applied after the channel's next window verdict
       if (staged_q && verdict_valid && verdict.chan == ChanW'(staged_chan_q)) boundary_q <= 1'b1;
-      if (staged_apply) begin
+      apply_q <= staged_apply;
+      apply_taps_q <= staged_taps_change;
+      op_active_q <= op_active;
+      if (apply_q) begin
         for (int c = 0; c < NumChan; c++) begin
           if (staged_select_q[c]) chan_cfg[c] <= commit_cfg;
         end
-        taps_commit <= staged_select_q & {NumChan{staged_taps_change}};
+        taps_commit <= staged_select_q & {NumChan{apply_taps_q}};
         staged_q <= 1'b0;
         boundary_q <= 1'b0;
       end
@@ -306,7 +333,6 @@ module kg_host_chan
         StIdle: begin
           if (sel) begin
             op_chan <= chan;
-            op_written_q <= written[chan];
             ram_addr_q <= RamAddrW'({
               chan, (word_field == CommitWord) ? WordW'(0) : word_field[WordW-1:0]
             });
@@ -398,7 +424,7 @@ module kg_host_chan
         end
         StApply: begin
           rsp_valid <= 1'b1;
-          if (op_write && op_active) begin
+          if (op_write && op_active_q) begin
             if (!staged_q) boundary_q <= 1'b0;
             staged_q <= 1'b1;
             staged_chan_q <= op_chan;
@@ -429,6 +455,9 @@ module kg_host_chan
   a_copy_current :
   assert property (@(posedge clk) disable iff (!rst_n)
     state inside {StMerge, StApply} |-> op_chan_copy_q == op_chan);
+  a_written_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    state == StCommit && commit_index >= IndexW'(ReadLatency) |-> op_written_q == written[op_chan]);
   a_staged_select :
   assert property (@(posedge clk) disable iff (!rst_n)
     staged_q |-> staged_select_q == (NumChan'(1) << staged_chan_q));
