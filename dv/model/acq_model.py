@@ -8,7 +8,7 @@ import math
 
 import numpy as np
 
-from kg_types import COS_TABLE, SIN_TABLE, NcoCmd, Struct
+from kg_types import COS_TABLE, SIN_TABLE, CodeCfg, NcoCmd, Struct
 
 MASK32 = (1 << 32) - 1
 QUARTERS = 16368  # quarter chips in one E1 code period, also samples per 4 ms
@@ -35,7 +35,7 @@ AcqJob = Struct("kg_acq_job_t", [
     ("load", 1),
     ("chan", 6),
     ("gen", 8),
-    ("code_slot", 5),
+    ("code", CodeCfg),
     ("code_half_chip", 14),
     ("carr_rate", 32, True),
     ("dwell_ms_m1", 2),
@@ -564,7 +564,7 @@ class AcqModel:
                "code_chip": (position >> 32) % 4092, "code_frac": position & MASK32, "code_rate": code_rate}
         return {"op": CMD_LOAD, "src": SRC_LOAD, "chan": job["chan"], "gen": job["gen"],
                 "apply_tick": apply_tick, "carr_rate": doppler, "code_rate": code_rate, "carr_slew": 0,
-                "code_slew": 0, "sec_slew": 0, "nco": nco}
+                "code_slew": 0, "sec_slew": 0, "tap_set": 0, "code": job["code"], "nco": nco}
 
 
 # ---------------------------------------------------------------------------
@@ -641,8 +641,11 @@ def boc11_correlation_loss_db(bandwidth_hz):
     return -10.0 * math.log10(integrate(psd, f))
 
 
-def pack_job(**fields):
+def pack_job(code_slot=0, **fields):
+    """A job word. The code fields are an E1 code slot's, as the host fills them."""
     job = {field[0]: 0 for field in AcqJob.fields}
+    job["code"] = {field[0]: 0 for field in CodeCfg.fields}
+    job["code"]["code_slot"] = code_slot
     job.update(fields)
     return job, AcqJob.pack(job)
 
