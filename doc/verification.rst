@@ -317,14 +317,16 @@ Test                        Case
 Results
 ~~~~~~~
 
-Measured with ``make test-<name>`` at seed 1.
+Measured with ``make test-<name>`` at seed 1, on the engine with nine
+correlators and two tap sets.
 
 =========================== ====== ==========================================================
 Test                        Result Figures
 =========================== ====== ==========================================================
 ``engine_model``            pass   14 dumps and 4 snapshots equal in both model
-                                   implementations, peaks at offset 0, invariants hold on
-                                   all thirteen cases, front-end checks met
+                                   implementations, four set changes among them, peaks at
+                                   offset 0, invariants hold on all twenty cases, front-end
+                                   checks met
 ``engine_random``           pass   45 of 45 dumps, 8 snapshots, 10 probes
 ``engine_cmd_mix``          pass   77 of 77 dumps, 10 snapshots, 12 probes, 33 stale drops
 ``engine_taps_wrap``        pass   114 of 114 dumps, 5 snapshots
@@ -334,17 +336,28 @@ Test                        Result Figures
 ``engine_restart``          pass   30 of 30 dumps, 4 snapshots, 1 late probe, 8 stale drops
 ``engine_reset``            pass   22 of 22 dumps, 4 snapshots, no transfer in reset
 ``engine_host_burst``       pass   28 of 28 dumps, 2 snapshots, no late command
-``engine_late``             pass   17 of 17 dumps, 27 late commands, 4 snapshots
+``engine_late``             pass   17 of 17 dumps, 29 late commands, 4 snapshots
 ``engine_fast_code``        pass   83 of 83 dumps
 ``engine_hold_valid``       pass   11 of 11 dumps, 1 snapshot
 ``engine_resume_midtick``   pass   4 of 4 dumps, 1 snapshot
+``engine_doppler_zero``     pass   86 of 86 dumps, 3 snapshots
 ``engine_cmd_meet``         pass   19 of 19 dumps, 3 snapshots, no stale or late command
+``engine_tapset_meet``      pass   122 of 122 dumps, 4 snapshots, 8 probes, 1 late and 2
+                                   stale set changes
+``engine_tap_limit``        pass   95 of 95 dumps, 5 snapshots
+``engine_nine_taps``        pass   138 of 138 dumps, 4 snapshots
+``engine_tapset_slew``      pass   98 of 98 dumps, 8 probes
+``engine_code_commit``      pass   104 of 104 dumps, 6 snapshots
 =========================== ====== ==========================================================
 
-Each case simulates 60,000 to 260,000 ticks. With four tests running side by
-side, each case took 7 to 45 seconds including generation and checking, after
-a shared Verilator build of about a minute, and ``engine_model`` took 57 to
-103 seconds.
+Each case simulates 60,000 to 260,000 ticks. Run one at a time after a
+Verilator build of 48 seconds on two jobs, each case took 4 to 21 seconds
+including generation and checking, and ``engine_model`` took 31 seconds.
+
+A model with a deliberate fault (the offsets of the new set not copied at the
+boundary), run in a scratch copy against the logs of ``engine_tapset_meet``
+and ``engine_tap_limit``, fails both checks on the taps of the dumps after a
+set change.
 
 Known issues
 ~~~~~~~~~~~~
@@ -363,6 +376,13 @@ Not covered
 * A code slew that, with the code rate, moves more than one chip in a tick.
   The kg_corr section forbids it (``a_single_chip``), while the interface
   specification bounds the slew and the rate only one by one.
+* A configuration write in the tick of a tap-set boundary, and a tap-set
+  command that lands in the tick of its boundary. The cases keep both a few
+  hundred ticks away, because the specification gives the copy at the sample
+  but not the cycle within the tick that it reads ``corr_cfg``.
+* A commit of code fields reaches the engine only through a start or load
+  command, because ``corr_cfg`` carries offsets alone, so at engine level the
+  code-field rule is checked only as the installation of ``cmd.code``.
 * The acquisition reader of the code memory is tied off, and the code memory
   has the readers of eight channels. E1 code rates near one chip per tick
   pass here, but the code memory section gives 0.75 chip per tick as the
