@@ -44,7 +44,9 @@ Runs that need hundreds of milliseconds of signal at the top level, or many
 seconds at dump level, are in `make test-long`, outside CI: `top_e2e`,
 `top_slip_validity`, `top_side_peak`, `top_loop_latency`,
 `top_acq_cold`, `top_acq_cold_full`, `top_acq_queue`, `top_dme_long`,
-`top_ho_snoop`, `top_cw_sweep`, `top_cw_agc`, `top_cw_agc_sweep`, `trk_slip_rate`,
+`top_ho_snoop`, `top_mp_flow`, `top_code_commit`, `top_gen_band`, `engine_tap_limit`,
+`engine_nine_taps`, `engine_tapset_slew`, `engine_code_commit`,
+`top_cw_sweep`, `top_cw_agc`, `top_cw_agc_sweep`, `trk_slip_rate`,
 `trk_slip_detect`, `trk_fade_seeds`, `trk_scint_full`, `trk_jitter_full`,
 `trk_bias_sweep` and `ram_macro` (which needs the PDK's SRAM models).
 
@@ -106,7 +108,8 @@ Seed 1 unless stated. Each figure names the target that measures it.
 
 | Figure | Result | Target |
 |---|---|---|
-| Correlator dumps, snapshots and probes against the Python model | all bit-exact in 14 engine tests | `make test-engine_random` and the other `engine_*` targets |
+| Correlator dumps, snapshots and probes against the Python model | all bit-exact in 20 engine tests, nine correlators and both tap sets included | `make test-engine_random` and the other `engine_*` targets (`engine_tap_limit`, `engine_nine_taps`, `engine_tapset_slew` and `engine_code_commit` in `make test-long`) |
+| Generator's band-limited signal against the float model's correlation function, 0 to 0.1 chip | within 0.001 (E1) and 0.003 (E5a), ray added on its delay | `make test-top_gen_band` (outside CI) |
 | Coherent sums and rate commands against the Python model | 6,856 windows and 6,852 commands bit-exact | `make test-trkpipe_coh`, `make test-trkpipe_loop` |
 | Discriminator error | at most 0.94 LSB against a 2 LSB bound | `make test-trkpipe_disc` |
 | Float64 loop model against the fixed-point loop | within 0.51 NCO units | `make test-trkpipe_loop` |
