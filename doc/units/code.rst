@@ -221,12 +221,9 @@ The reader makes one read at a time, running entries before prepared ones and
 pilot before data. A word pair takes two reads, at most 2 x (72 + 3) cycles at
 the shipped size, so the running pair keeps up with any code rate below 0.75
 chip per tick, far above the E1 rate of about 0.043 chip per tick. A
-preparation takes four reads. ``make test-code_slot`` measured at most 569
+preparation takes four reads. ``make test-code_slot`` measured at most 496
 cycles from ``prep_valid`` to ``prep_done`` with both arbiters fully loaded
-(535 in ``make test-code_slot_random``).
-That figure was measured when the running pair was still named with the
-configuration's code slot, so it includes a refill of the running pair; with
-the running code slot latched a stopped slot keeps its old words.
+(615 in ``make test-code_slot_random``).
 
 E5a LFSR pairs
 ~~~~~~~~~~~~~~
@@ -329,14 +326,16 @@ Test                 What it checks
                      steps back (a quarter of them followed by a second one in
                      the next tick), secondary index jumps, loads at chip 0, L-1,
                      near the end and near word boundaries, loads over running
-                     channels, loads with a step; the other 57 readers idle for half
+                     channels (some of them to another code slot), loads with a
+                     step; the other 57 readers idle for half
                      the run and flooding both arbiters for the other half; a reset
                      in mid-run.
-                     In every slot cycle of an active slot, ``window_ok`` must be high
-                     and all seven outputs must equal the testbench's reference.
-                     After a code slot change or a second step back within 1,000
-                     cycles of the first, ``window_ok`` may be low until it first
-                     rises again, which must come within 20,000 cycles.
+                     In every slot cycle of an active slot, ``window_ok`` must be high,
+                     all seven outputs must equal the testbench's reference for the
+                     code fields of the last load, and ``running`` must equal those
+                     fields. After a second step back within 1,000 cycles of the
+                     first, ``window_ok`` may be low until it first rises again,
+                     which must come within 20,000 cycles.
 ``code_mem_random``  ``code_mem`` at the shipped size with random grant latency
 ``code_slot_random`` ``code_slot`` with random grant latency
 ==================== ==================================================================
@@ -356,18 +355,18 @@ checked against a plain forward sequence.
 =========================================== ================= ====================
 Result (seed 1)                             ``code_slot``     ``code_slot_random``
 =========================================== ================= ====================
-window checks (E1, E5a)                     2,636,686 and     1,984,414 and
-                                            1,760,035         2,414,593
-epoch wraps forward (E1, E5a)               915 and 104       868 and 162
-epoch wraps backward (E1, E5a)              851 and 16        814 and 36
-loads at chip 0 (E1, E5a)                   37 and 23         26 and 16
-loads at chip L-1 (E1, E5a)                 35 and 18         23 and 24
-code slot changes under a running E1 slot   113               99
-E1 second steps back at a word edge         6                 7
-longest preparation (E1, E5a)               569 and 3,842     535 and 3,843
+window checks (E1, E5a)                     2,807,791 and     1,919,570 and
+                                            1,604,120         2,478,376
+epoch wraps forward (E1, E5a)               1,720 and 101     1,335 and 150
+epoch wraps backward (E1, E5a)              1,600 and 17      1,245 and 36
+loads at chip 0 (E1, E5a)                   43 and 18         35 and 33
+loads at chip L-1 (E1, E5a)                 53 and 20         40 and 32
+loads of another code slot over a running   128               107
+E1 slot
+E1 second steps back at a word edge         8                 8
+longest preparation (E1, E5a)               496 and 3,842     615 and 3,843
                                             cycles            cycles
 =========================================== ================= ====================
 
 Not covered here: the slots inside a correlator engine, the acquisition
-reader, and a configuration change under a running channel (the slot does
-not claim to detect seeds or taps changing).
+reader, and a tap table write under a running E5a channel.
