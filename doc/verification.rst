@@ -3152,8 +3152,9 @@ from runs of each task alone on a heavily loaded machine.
        the grant, no grant in reset, a request raised in cycle t is granted
        by t + 8G (the kg_code bound)
      - other sizes, the RAM and host behind the arbiter
-   * - kg_nco with one slot, either band, fixed secondary length
-     - proven, unbounded (k-induction, depth 8, 451 s on a loaded machine)
+   * - kg_nco with one slot, either band, fixed secondary length, the code
+       fields of every start and load equal to the run's, no tap-set command
+     - proven, unbounded (k-induction, depth 8, 99 s with two simulations beside it)
      - landing in c2 and c3 (loads in c3 only), ``prep_valid`` in the next
        cycle with the load's chip and secondary index, ``active`` and
        ``gen`` as the command rules give, one stale-drop event for each
@@ -3170,7 +3171,8 @@ from runs of each task alone on a heavily loaded machine.
        loads with a secondary index at or above the secondary length,
        secondary slews of three secondary lengths or more, a net move of
        two chips in one tick (over the specification's one-chip limit), a
-       configuration that changes during the run
+       configuration that changes during the run, tap-set commands (left
+       to the engine tests and the assertions of kg_nco_tapset)
 
 The arbiter meets 8G because its top round robin takes each group's winner
 in the same cycle, with no register between the two levels. With a candidate
@@ -3209,11 +3211,17 @@ by the new rate. Between two processed samples the harness lets up to 15
 ticks pass without a sample.
 
 The harness builds kg_nco with one slot (``Slots`` of 1), so the shared
-datapath serves that slot in phase 0 of every tick. The induction needs four
-helper invariants on kg_nco's own registers: the stage strobes follow the
-harness's sample strobe, the pending registers equal the shadow ones, the
-load readiness matches, and the advanced state equals the last used state
-advanced, with the rates of the used state unchanged until it is rewritten. They are proven like every other property, so
+datapath serves that slot in phase 0 of every tick. kg_nco now latches the
+code fields of each start and load, so the harness keeps its band and
+secondary-length inputs and assumes that every start and load carries them
+in ``cmd.code`` and that no tap-set command arrives. The induction needs
+five helper invariants on kg_nco's own registers: the stage strobes follow
+the harness's sample strobe, the pending registers equal the shadow ones,
+the load readiness matches, the advanced state equals the last used state
+advanced, with the rates of the used state unchanged until it is rewritten,
+and no tap-set command is armed while the slot's code fields equal the run's
+(or have zero length before anything was active) and the load register's
+code equals them while a load applies. They are proven like every other property, so
 they add nothing that has to be trusted. To name those registers, the proof
 reads kg_nco and the harness in one read, which leaves out every SVA.
 The harness therefore gives each property as a wire (``p_`` for properties,
