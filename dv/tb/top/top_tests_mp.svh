@@ -173,14 +173,27 @@ task automatic test_code_commit();
     step_fail($sformatf("channel state %h, expected reacquisition", state));
   if (step_failed) return;
 
-  // The commit changes only the code slot of word 0
+  // The commit changes only the code slot of word 0. It reaches the active configuration of a
+  // running channel at its next T_I boundary, which must come while the job still waits.
   step_begin("commit while queued");
   word0 = 32'(kv("cfg", e1 * 8));
   word0 = (word0 & ~32'h0000_1F00) | (32'(new_slot) << 8);
   wr(KG_CHAN_SHADOW(e1, 0), word0);
   wr(KG_CHAN_COMMIT(e1), 32'd1);
-  rd_expect(KG_CHAN_ACTIVE(e1, 0), word0);
-  note($sformatf("tick %0d: code slot %0d committed", tb_time, new_slot));
+  limit = tb_time + 40 * 24_000;
+  do begin
+    run_ticks(1_200);
+    rd(KG_CHAN_ACTIVE(e1, 0), data);
+  end while (data != word0 && tb_time < limit);
+  if (data != word0) step_fail($sformatf("active word 0 still %h 40 ms after the commit", data));
+  rd(acq_window(KG_ACQ_WIN_STATUS), status);
+  note($sformatf("tick %0d: code slot %0d active, acquisition status word %h", tb_time, new_slot,
+                 status));
+  if (!((status & KG_ACQ_WIN_JOB_RUNNING) != 0 && KG_ACQ_WIN_JOB_ID(status) <= 2 &&
+        KG_ACQ_WIN_QUEUE_COUNT(status) >= 1))
+    step_fail($sformatf("the channel's job no longer waits once the commit is active: %h",
+                        status));
+  if (step_failed) return;
 
   // Every result in queue order: the two host jobs, then the channel's
   step_begin("results");
