@@ -66,7 +66,7 @@ module kg_top
   kg_loop_cfg_t loop_cfg[NumChan];
   kg_lock_cfg_t lock_cfg[NumChan];
   kg_handover_cfg_t handover_cfg[NumChan];
-  logic taps_commit[NumChan];
+  logic [NumChan-1:0] taps_commit;
   kg_word_t fe_param_e1[FeParamWords];
   kg_word_t fe_param_e5a[FeParamWords];
   kg_word_t trk_param[TrkParamWords];
@@ -88,6 +88,7 @@ module kg_top
   kg_fe_ext_events_t fe_e1_ext_events;
   kg_fe_ext_events_t fe_e5a_ext_events;
   logic coh_stale_drop;
+  logic coh_set_mix;
   logic [ExtEvents-1:0] ext_events;
   kg_acq_sample_t acq_sample;
   logic acq_sample_valid;
@@ -289,14 +290,13 @@ module kg_top
   logic [GenW-1:0] chan_gen[NumChan];
   kg_corr_events_t corr_events;
 
-  // Views whose units do not take them yet. The whole configuration has no
-  // reader left since kg_corr takes corr_cfg.
-  logic unused_views;
+  // Every unit takes its own view, so the whole configuration has no reader
+  logic unused_chan_cfg;
 
   always_comb begin
-    unused_views = 1'b0;
+    unused_chan_cfg = 1'b0;
     for (int c = 0; c < NumChan; c++) begin
-      unused_views ^= ^{chan_cfg[c], disc_cfg[c], taps_commit[c]};
+      unused_chan_cfg ^= ^chan_cfg[c];
     end
   end
 
@@ -380,16 +380,20 @@ module kg_top
       .txn        (coh_txn),
       .txn_valid  (coh_txn_valid),
       .txn_ready  (coh_txn_ready),
-      .stale_drop (coh_stale_drop)
+      .stale_drop (coh_stale_drop),
+      .set_mix    (coh_set_mix)
   );
 
   kg_disc_txn_t disc_txn;
   logic disc_txn_valid;
   logic disc_txn_ready;
 
-  kg_disc u_disc (
+  kg_disc #(
+      .Cfg(Cfg)
+  ) u_disc (
       .clk          (clk),
       .rst_n        (rst_sync_n),
+      .disc_cfg     (disc_cfg),
       .coh_txn      (coh_txn),
       .coh_txn_valid(coh_txn_valid),
       .coh_txn_ready(coh_txn_ready),
@@ -421,6 +425,7 @@ module kg_top
       .param             (trk_param),
       .chan_active       (chan_active),
       .chan_gen          (chan_gen),
+      .taps_commit       (taps_commit),
       .disc_txn          (disc_txn),
       .disc_txn_valid    (disc_txn_valid),
       .disc_txn_ready    (disc_txn_ready),
@@ -515,7 +520,7 @@ module kg_top
   end
 
   // Events of the extended status word
-  assign ext_events = {3'b000, coh_stale_drop, fe_e5a_ext_events, fe_e1_ext_events};
+  assign ext_events = {2'b00, coh_set_mix, coh_stale_drop, fe_e5a_ext_events, fe_e1_ext_events};
 
   // ---------------------------------------------------------------------------
   // Acquisition
