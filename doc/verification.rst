@@ -2405,6 +2405,34 @@ Test                   Result  CPU s   Figures
                                        3,327 checks. The first run of this
                                        test found kg_handover withdrawing an
                                        offered load, which is fixed.
+``top_mp_flow``        pass    1,938   The E1 channel synced and its records
+                                       showed the multipath set from 153 ms
+                                       on: 49 of its 61 records, every one in
+                                       track and none back in the standard
+                                       set. All 39 valid records were in the
+                                       set, the worst 0.0261 chip from the
+                                       truth (0.67 of the code bound plus the
+                                       double-delta envelope of 0.0015 chip,
+                                       against 0.066 chip for VEMLE under the
+                                       same ray), mean -0.0054 chip. The
+                                       handover from it was done (HO_STATUS
+                                       80000600) and the E5a channel gave 23
+                                       valid records, the worst 0.0145 chip
+                                       (0.26 of its bound). 14,734 testbench
+                                       and 959 checker checks.
+``top_code_commit``    pass    1,778   The channel coasted at the fade and was
+                                       in reacquisition 25 ms after it, with its
+                                       job queued behind host job 1 (status
+                                       word 02010302). The commit of code slot
+                                       7 reached the active configuration 3.8
+                                       ms later with the job still queued. The
+                                       job's result (id 42h) was 0.23 half chip
+                                       from A's code phase (232 from B's) and
+                                       0.6 Hz from its Doppler, and the load
+                                       started generation 2 on slot 9's code:
+                                       10 valid records within 0.37 of the code
+                                       bound of A's truth. 9,844 testbench and
+                                       97 checker checks.
 ``top_acq_refuse``     pass    90-110  The tenth submit is refused in
                                        ``ACQ_STATUS`` with eight jobs queued
                                        behind job 1, ``STATUS`` bit 19 is
