@@ -2525,6 +2525,15 @@ records as every other case.
 Open items
 ~~~~~~~~~~
 
+* The band limit of the generator applies to every scenario. Only
+  ``top_smoke_small`` (173 checker checks, pass) has been run with it, on a
+  tree with the new engine, kg_host and kg_lock but release 1.0's kg_coh and
+  kg_disc, besides ``top_mp_flow`` and ``top_code_commit``. The other
+  top-level tests have not been rerun since.
+* ``top_mp_flow`` runs one ray, in phase and without fading, and only the
+  double-delta mode. Narrow mode, a fading ray, and set changes and offset
+  commits at T_I of 4 and 100 ms at the top level (design review finding 16)
+  are not run here.
 * kg_lock's verdict has no code-tracking condition. Before the E5a code
   rate of a handover followed the carrier, ``top_e2e_short`` held the
   active-loaded E5a channel 0.18 chip off the truth with a valid last record.

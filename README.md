@@ -451,6 +451,14 @@ Failing tests stay in the suite and are listed in
 `dv/tests/known_failures.txt`, which `make test` reads. Each item below is
 open design or verification work.
 
+Verification:
+
+* The top-level generator now passes every satellite through the front-end
+  band limit (16 MHz E1, 20 MHz E5a), which lowers the correlation peak by
+  0.17 and 0.44 dB and rounds it. Of the top-level tests written before it,
+  only `top_smoke_small` has been run with it, and that on a tree without
+  the multipath discriminators. The others have not been rerun since.
+
 Tracking and integrity:
 
 * A channel enters track with the transient that pull-in leaves, and a
