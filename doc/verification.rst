@@ -317,14 +317,16 @@ Test                        Case
 Results
 ~~~~~~~
 
-Measured with ``make test-<name>`` at seed 1.
+Measured with ``make test-<name>`` at seed 1, on the engine with nine
+correlators and two tap sets.
 
 =========================== ====== ==========================================================
 Test                        Result Figures
 =========================== ====== ==========================================================
 ``engine_model``            pass   14 dumps and 4 snapshots equal in both model
-                                   implementations, peaks at offset 0, invariants hold on
-                                   all thirteen cases, front-end checks met
+                                   implementations, four set changes among them, peaks at
+                                   offset 0, invariants hold on all twenty cases, front-end
+                                   checks met
 ``engine_random``           pass   45 of 45 dumps, 8 snapshots, 10 probes
 ``engine_cmd_mix``          pass   77 of 77 dumps, 10 snapshots, 12 probes, 33 stale drops
 ``engine_taps_wrap``        pass   114 of 114 dumps, 5 snapshots
@@ -334,17 +336,28 @@ Test                        Result Figures
 ``engine_restart``          pass   30 of 30 dumps, 4 snapshots, 1 late probe, 8 stale drops
 ``engine_reset``            pass   22 of 22 dumps, 4 snapshots, no transfer in reset
 ``engine_host_burst``       pass   28 of 28 dumps, 2 snapshots, no late command
-``engine_late``             pass   17 of 17 dumps, 27 late commands, 4 snapshots
+``engine_late``             pass   17 of 17 dumps, 29 late commands, 4 snapshots
 ``engine_fast_code``        pass   83 of 83 dumps
 ``engine_hold_valid``       pass   11 of 11 dumps, 1 snapshot
 ``engine_resume_midtick``   pass   4 of 4 dumps, 1 snapshot
+``engine_doppler_zero``     pass   86 of 86 dumps, 3 snapshots
 ``engine_cmd_meet``         pass   19 of 19 dumps, 3 snapshots, no stale or late command
+``engine_tapset_meet``      pass   122 of 122 dumps, 4 snapshots, 8 probes, 1 late and 2
+                                   stale set changes
+``engine_tap_limit``        pass   95 of 95 dumps, 5 snapshots
+``engine_nine_taps``        pass   138 of 138 dumps, 4 snapshots
+``engine_tapset_slew``      pass   98 of 98 dumps, 8 probes
+``engine_code_commit``      pass   104 of 104 dumps, 6 snapshots
 =========================== ====== ==========================================================
 
-Each case simulates 60,000 to 260,000 ticks. With four tests running side by
-side, each case took 7 to 45 seconds including generation and checking, after
-a shared Verilator build of about a minute, and ``engine_model`` took 57 to
-103 seconds.
+Each case simulates 60,000 to 260,000 ticks. Run one at a time after a
+Verilator build of 48 seconds on two jobs, each case took 4 to 21 seconds
+including generation and checking, and ``engine_model`` took 31 seconds.
+
+A model with a deliberate fault (the offsets of the new set not copied at the
+boundary), run in a scratch copy against the logs of ``engine_tapset_meet``
+and ``engine_tap_limit``, fails both checks on the taps of the dumps after a
+set change.
 
 Known issues
 ~~~~~~~~~~~~
@@ -363,6 +376,13 @@ Not covered
 * A code slew that, with the code rate, moves more than one chip in a tick.
   The kg_corr section forbids it (``a_single_chip``), while the interface
   specification bounds the slew and the rate only one by one.
+* A configuration write in the tick of a tap-set boundary, and a tap-set
+  command that lands in the tick of its boundary. The cases keep both a few
+  hundred ticks away, because the specification gives the copy at the sample
+  but not the cycle within the tick that it reads ``corr_cfg``.
+* A commit of code fields reaches the engine only through a start or load
+  command, because ``corr_cfg`` carries offsets alone, so at engine level the
+  code-field rule is checked only as the installation of ``cmd.code``.
 * The acquisition reader of the code memory is tied off, and the code memory
   has the readers of eight channels. E1 code rates near one chip per tick
   pass here, but the code memory section gives 0.75 chip per tick as the
@@ -2676,6 +2696,34 @@ Test                   Result  CPU s   Figures
                                        3,327 checks. The first run of this
                                        test found kg_handover withdrawing an
                                        offered load, which is fixed.
+``top_mp_flow``        pass    1,938   The E1 channel synced and its records
+                                       showed the multipath set from 153 ms
+                                       on: 49 of its 61 records, every one in
+                                       track and none back in the standard
+                                       set. All 39 valid records were in the
+                                       set, the worst 0.0261 chip from the
+                                       truth (0.67 of the code bound plus the
+                                       double-delta envelope of 0.0015 chip,
+                                       against 0.066 chip for VEMLE under the
+                                       same ray), mean -0.0054 chip. The
+                                       handover from it was done (HO_STATUS
+                                       80000600) and the E5a channel gave 23
+                                       valid records, the worst 0.0145 chip
+                                       (0.26 of its bound). 14,734 testbench
+                                       and 959 checker checks.
+``top_code_commit``    pass    1,778   The channel coasted at the fade and was
+                                       in reacquisition 25 ms after it, with its
+                                       job queued behind host job 1 (status
+                                       word 02010302). The commit of code slot
+                                       7 reached the active configuration 3.8
+                                       ms later with the job still queued. The
+                                       job's result (id 42h) was 0.23 half chip
+                                       from A's code phase (232 from B's) and
+                                       0.6 Hz from its Doppler, and the load
+                                       started generation 2 on slot 9's code:
+                                       10 valid records within 0.37 of the code
+                                       bound of A's truth. 9,844 testbench and
+                                       97 checker checks.
 ``top_acq_refuse``     pass    90-110  The tenth submit is refused in
                                        ``ACQ_STATUS`` with eight jobs queued
                                        behind job 1, ``STATUS`` bit 19 is
@@ -2768,6 +2816,15 @@ records as every other case.
 Open items
 ~~~~~~~~~~
 
+* The band limit of the generator applies to every scenario. Only
+  ``top_smoke_small`` (173 checker checks, pass) has been run with it, on a
+  tree with the new engine, kg_host and kg_lock but release 1.0's kg_coh and
+  kg_disc, besides ``top_mp_flow`` and ``top_code_commit``. The other
+  top-level tests have not been rerun since.
+* ``top_mp_flow`` runs one ray, in phase and without fading, and only the
+  double-delta mode. Narrow mode, a fading ray, and set changes and offset
+  commits at T_I of 4 and 100 ms at the top level (design review finding 16)
+  are not run here.
 * kg_lock's verdict has no code-tracking condition. Before the E5a code
   rate of a handover followed the carrier, ``top_e2e_short`` held the
   active-loaded E5a channel 0.18 chip off the truth with a valid last record.
@@ -3523,8 +3580,9 @@ from runs of each task alone on a heavily loaded machine.
        the grant, no grant in reset, a request raised in cycle t is granted
        by t + 8G (the kg_code bound)
      - other sizes, the RAM and host behind the arbiter
-   * - kg_nco with one slot, either band, fixed secondary length
-     - proven, unbounded (k-induction, depth 8, 451 s on a loaded machine)
+   * - kg_nco with one slot, either band, fixed secondary length, the code
+       fields of every start and load equal to the run's, no tap-set command
+     - proven, unbounded (k-induction, depth 8, 99 s with two simulations beside it)
      - landing in c2 and c3 (loads in c3 only), ``prep_valid`` in the next
        cycle with the load's chip and secondary index, ``active`` and
        ``gen`` as the command rules give, one stale-drop event for each
@@ -3541,7 +3599,8 @@ from runs of each task alone on a heavily loaded machine.
        loads with a secondary index at or above the secondary length,
        secondary slews of three secondary lengths or more, a net move of
        two chips in one tick (over the specification's one-chip limit), a
-       configuration that changes during the run
+       configuration that changes during the run, tap-set commands (left
+       to the engine tests and the assertions of kg_nco_tapset)
 
 The arbiter meets 8G because its top round robin takes each group's winner
 in the same cycle, with no register between the two levels. With a candidate
@@ -3580,11 +3639,17 @@ by the new rate. Between two processed samples the harness lets up to 15
 ticks pass without a sample.
 
 The harness builds kg_nco with one slot (``Slots`` of 1), so the shared
-datapath serves that slot in phase 0 of every tick. The induction needs four
-helper invariants on kg_nco's own registers: the stage strobes follow the
-harness's sample strobe, the pending registers equal the shadow ones, the
-load readiness matches, and the advanced state equals the last used state
-advanced, with the rates of the used state unchanged until it is rewritten. They are proven like every other property, so
+datapath serves that slot in phase 0 of every tick. kg_nco now latches the
+code fields of each start and load, so the harness keeps its band and
+secondary-length inputs and assumes that every start and load carries them
+in ``cmd.code`` and that no tap-set command arrives. The induction needs
+five helper invariants on kg_nco's own registers: the stage strobes follow
+the harness's sample strobe, the pending registers equal the shadow ones,
+the load readiness matches, the advanced state equals the last used state
+advanced, with the rates of the used state unchanged until it is rewritten,
+and no tap-set command is armed while the slot's code fields equal the run's
+(or have zero length before anything was active) and the load register's
+code equals them while a load applies. They are proven like every other property, so
 they add nothing that has to be trusted. To name those registers, the proof
 reads kg_nco and the harness in one read, which leaves out every SVA.
 The harness therefore gives each property as a wire (``p_`` for properties,

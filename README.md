@@ -44,7 +44,9 @@ Runs that need hundreds of milliseconds of signal at the top level, or many
 seconds at dump level, are in `make test-long`, outside CI: `top_e2e`,
 `top_slip_validity`, `top_side_peak`, `top_loop_latency`,
 `top_acq_cold`, `top_acq_cold_full`, `top_acq_queue`, `top_dme_long`,
-`top_ho_snoop`, `top_cw_sweep`, `top_cw_agc`, `top_cw_agc_sweep`, `trk_slip_rate`,
+`top_ho_snoop`, `top_mp_flow`, `top_code_commit`, `top_gen_band`, `engine_tap_limit`,
+`engine_nine_taps`, `engine_tapset_slew`, `engine_code_commit`,
+`top_cw_sweep`, `top_cw_agc`, `top_cw_agc_sweep`, `trk_slip_rate`,
 `trk_slip_detect`, `trk_fade_seeds`, `trk_scint_full`, `trk_jitter_full`,
 `trk_bias_sweep`, the multipath tests `trk_mp_envelope`, `trk_mp_jitter`,
 `trk_mp_integrity` and `trk_mp_avail`, and `ram_macro` (which needs the PDK's
@@ -108,7 +110,10 @@ Seed 1 unless stated. Each figure names the target that measures it.
 
 | Figure | Result | Target |
 |---|---|---|
-| Correlator dumps, snapshots and probes against the Python model | all bit-exact in 14 engine tests | `make test-engine_random` and the other `engine_*` targets |
+| Correlator dumps, snapshots and probes against the Python model | all bit-exact in 20 engine tests, nine correlators and both tap sets included | `make test-engine_random` and the other `engine_*` targets (`engine_tap_limit`, `engine_nine_taps`, `engine_tapset_slew` and `engine_code_commit` in `make test-long`) |
+| E1 in double-delta under a ray at half amplitude, 0.2 chip, in phase, 45 dB-Hz: multipath set in track, records within the code bound plus the model's envelope | set shown in 49 of 61 records from 153 ms, all 39 valid records in it, worst 0.0261 chip (0.67 of the bound with the 0.0015-chip envelope; VEMLE's envelope there is 0.066), E5a handed over from it with 23 valid records | `make test-top_mp_flow` (outside CI, 1,938 CPU-s) |
+| Code-slot commit while the channel's reacquisition job waits (design review finding 21) | job found the old slot's satellite 0.23 half chip and 0.6 Hz off, load installed the old code, 10 valid records against its truth | `make test-top_code_commit` (outside CI, 1,778 CPU-s) |
+| Generator's band-limited signal against the float model's correlation function, 0 to 0.1 chip | within 0.001 (E1) and 0.003 (E5a), ray added on its delay | `make test-top_gen_band` (outside CI) |
 | Coherent sums and rate commands against the Python model | 6,856 windows and 6,852 commands bit-exact | `make test-trkpipe_coh`, `make test-trkpipe_loop` |
 | Discriminator error | at most 0.94 LSB against a 2 LSB bound | `make test-trkpipe_disc` |
 | Float64 loop model against the fixed-point loop | within 0.51 NCO units | `make test-trkpipe_loop` |
@@ -523,6 +528,14 @@ cells are buffers (0.625 mm2). One kg_acq lane has no submodules, and
 Failing tests stay in the suite and are listed in
 `dv/tests/known_failures.txt`, which `make test` reads. Each item below is
 open design or verification work.
+
+Verification:
+
+* The top-level generator now passes every satellite through the front-end
+  band limit (16 MHz E1, 20 MHz E5a), which lowers the correlation peak by
+  0.17 and 0.44 dB and rounds it. Of the top-level tests written before it,
+  only `top_smoke_small` has been run with it, and that on a tree without
+  the multipath discriminators. The others have not been rerun since.
 
 Tracking and integrity:
 
