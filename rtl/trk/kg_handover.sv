@@ -545,6 +545,10 @@ module kg_handover
 
   assign unused_host_cmd = ^host_cmd;
 
+  // A handover source is read for its NCO state only, never its tap set
+  logic unused_probe_set;
+  assign unused_probe_set = probe_rsp.tap_set;
+
   assign load_due = kg_tick_reached(time_now, source_q.tick + TickW'(ApplyDelay) - LoadLead);
   assign n1_reached = kg_tick_reached(time_now, source_q.tick + TickW'(ApplyDelay));
   assign host_to_source = host_source_q;
