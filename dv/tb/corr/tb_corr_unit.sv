@@ -1251,6 +1251,50 @@ module tb_corr_unit;
       end
     end
 
+    // Late load to the E5a channel. It applies at the first processed sample
+    // after its preparation, k ticks before the probe, so the probed state is
+    // the load's state advanced by k rates with k below the probe's distance
+    // from the apply tick.
+    begin
+      kg_nco_state_t late_nco;
+      longint unsigned code_moved;
+      longint unsigned carr_moved;
+      longint unsigned ticks_run;
+      late_nco = '0;
+      late_nco.code_chip = 14'd100;
+      late_nco.code_sec = 7'd10;
+      late_nco.code_period = 16'd3;
+      late_nco.code_rate = E5CodeRate;
+      late_nco.carr_rate = E5CarrRate;
+      late_before = late_events;
+      stale_before = stale_events;
+      at = tick - 20;
+      cmd = blank_cmd(CmdLoad, ChE5, 8'd6, at);
+      cmd.src = SrcLoad;
+      cmd.nco = late_nco;
+      send(3, cmd);
+      wait_tick(tick + 1500);
+      probe(ChE5, tick, rsp_a);
+      code_moved = {18'd0, rsp_a.nco.code_chip, rsp_a.nco.code_frac} - (longint'(100) << 32);
+      carr_moved = {rsp_a.nco.carr_cycles, rsp_a.nco.carr_phase};
+      ticks_run = code_moved / longint'(E5CodeRate);
+      if (!rsp_a.active || rsp_a.gen != 8'd7) begin
+        fail($sformatf("late load: active %0d gen %0d", rsp_a.active, rsp_a.gen));
+      end
+      if (code_moved % longint'(E5CodeRate) != 0 || ticks_run >= longint'(rsp_a.tick - at)
+          || carr_moved != 64'(longint'(ticks_run) * longint'(E5CarrRate))
+          || rsp_a.nco.code_sec != late_nco.code_sec
+          || rsp_a.nco.code_period != late_nco.code_period
+          || rsp_a.nco.code_rate != late_nco.code_rate
+          || rsp_a.nco.carr_rate != late_nco.carr_rate) begin
+        fail($sformatf("late load state at %0d: %p", rsp_a.tick, rsp_a.nco));
+      end
+      if (late_events != late_before + 1) begin
+        fail($sformatf("late load counted %0d times", late_events - late_before));
+      end
+      if (stale_events != stale_before) fail("late load counted stale");
+    end
+
     // E1 kept running through all of it, one dump per epoch
     check_dumps(ChE1, e1_pos0, E1CodeRate, E1CodeLen, E1SecLen, 1'b1, dumps[ChE1].size());
     if (overrun_events != 0 || sat_events != 0) fail("overrun or saturation events");
