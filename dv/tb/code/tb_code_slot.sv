@@ -365,6 +365,19 @@ module tb_code_slot;
   bit keep_config;
   longint kept_config_loads;
 
+  // Preparations repeated at the same chip after the host rewrote the code
+  // RAM, with the load held until the repeat
+  bit e1_only;
+  bit hold_load[NumSlots];
+  bit repeat_prep[NumSlots];
+  bit repeated[NumSlots];
+  longint rewrite_loads;
+
+  // A new preparation soon after the last one, while it may still fetch
+  longint reprep_at[NumSlots];
+  longint preps_over_prep;
+  longint preps_other_slot;
+
   // A code slot changed under a running E1 slot, or a second step back came
   // soon after the first: the window may be invalid until the words are
   // read, and once valid it must be right
@@ -456,6 +469,10 @@ module tb_code_slot;
     load_at[slot] = cycle + ((cfg[slot].band == BandE5a) ? SeekBound : 1500) + $urandom_range(2500);
   endfunction
 
+  function automatic void schedule_reprep(input int slot);
+    reprep_at[slot] = ($urandom_range(7) == 0) ? cycle + 4 * $urandom_range(16, 1) : 0;
+  endfunction
+
   function automatic void check_slot(input int slot);
     int chip;
     bit expected_pilot[3];
@@ -535,6 +552,9 @@ module tb_code_slot;
         settling[slot] = 1'b0;
         back_at[slot] = 0;
         back_again[slot] = 1'b0;
+        reprep_at[slot] = 0;
+        repeat_prep[slot] = 1'b0;
+        repeated[slot] = 1'b0;
       end
     end else begin
       prep_valid = '0;
@@ -557,20 +577,47 @@ module tb_code_slot;
         if (int'(cycle % 4) == slot % 4 && stimulus_on) begin
           check_slot(slot);
 
+          // Preparation over a pending one, half of them to another code slot
+          if (prep_pending[slot] && reprep_at[slot] != 0 && cycle >= reprep_at[slot]) begin
+            reprep_at[slot] = 0;
+            start_prep(slot);
+            preps_over_prep++;
+            if ($urandom_range(1) == 0) begin
+              prep_cfg[slot].code_slot = cfg[slot].code_slot + CodeSlotW'($urandom_range(31, 1));
+              preps_other_slot++;
+            end
+          end
+
+          // Same preparation again after the code RAM rewrite
+          if (repeat_prep[slot]) begin
+            repeat_prep[slot] = 1'b0;
+            hold_load[slot] = 1'b0;
+            repeated[slot] = 1'b1;
+            prep_valid[slot] = 1'b1;
+            prep_at[slot] = cycle;
+            prep_seen_done[slot] = 1'b0;
+            load_at[slot] = cycle + 1500 + $urandom_range(2500);
+          end
+
           unique case (mode[slot])
             SlotIdle: begin
               if (cycle >= idle_until[slot]) begin
-                if (!keep_config) new_config(slot);
+                if (!keep_config) begin
+                  do new_config(slot); while (e1_only && cfg[slot].band != BandE1);
+                end
                 start_prep(slot);
+                schedule_reprep(slot);
                 mode[slot] = SlotPrepping;
               end
             end
             default: begin
-              if (prep_pending[slot] && cycle >= load_at[slot]) begin
+              if (prep_pending[slot] && cycle >= load_at[slot] && !hold_load[slot]) begin
                 int move;
                 if (!prep_done[slot]) fail($sformatf("slot %0d load before prep_done", slot));
                 load[slot] = 1'b1;
                 prep_pending[slot] = 1'b0;
+                if (repeated[slot]) rewrite_loads++;
+                repeated[slot] = 1'b0;
                 if (prep_cfg[slot] != cfg[slot]) slot_changes_loaded++;
                 cfg[slot] = prep_cfg[slot];
                 if (mode[slot] == SlotActive) loads_while_active++;
@@ -637,16 +684,95 @@ module tb_code_slot;
                   idle_until[slot] = cycle + 4 * $urandom_range(20, 1);
                 end else if (!prep_pending[slot] && $urandom_range(15_000) == 0) begin
                   start_prep(slot);
+                  schedule_reprep(slot);
                 end else if (!prep_pending[slot] && cfg[slot].band == BandE1
                              && $urandom_range(20_000) == 0) begin
                   // A new code slot reaches the running slot only with its load
                   start_prep(slot);
                   prep_cfg[slot].code_slot = cfg[slot].code_slot + CodeSlotW'($urandom_range(31, 1));
+                  schedule_reprep(slot);
                 end
               end
             end
           endcase
           sec_index[slot] = SecW'(ref_sec_index[slot]);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Secondary reads of each preparation
+  // ---------------------------------------------------------------------------
+
+  // A preparation reads the pilot words of its code slot once each. A request
+  // still waiting for its grant when the next preparation comes is granted
+  // later with its address unchanged and is not counted against the new one.
+  int sec_reads[NumSlots];
+  int sec_words[NumSlots];
+  logic [CodeSlotW-1:0] sec_code_slot[NumSlots];
+  bit sec_carry[NumSlots];
+  logic [SecAddrW-1:0] sec_carry_addr[NumSlots];
+  longint sec_reads_total;
+  longint preps_mid_fetch;
+
+  function automatic bit sec_addr_ok(input int slot, input logic [SecAddrW-1:0] addr);
+    return addr[SecAddrW-1-:CodeSlotW] == sec_code_slot[slot] && addr[2] == 1'b0
+        && int'(addr[1:0]) < sec_words[slot];
+  endfunction
+
+  function automatic logic [NumSecReaders-1:0] slot_mask();
+    slot_mask = '0;
+    for (int slot = 0; slot < NumSlots; slot++) slot_mask[SlotIds[slot]] = 1'b1;
+  endfunction
+
+  localparam logic [NumSecReaders-1:0] SlotSecMask = slot_mask();
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int slot = 0; slot < NumSlots; slot++) begin
+        sec_reads[slot] = 0;
+        sec_words[slot] = 0;
+        sec_code_slot[slot] = '0;
+        sec_carry[slot] = 1'b0;
+      end
+    end else if (prep_valid != '0 || (sec_rd_grant & SlotSecMask) != '0) begin
+      for (int slot = 0; slot < NumSlots; slot++) begin
+        if (sec_rd_grant[SlotIds[slot]]) begin
+          sec_reads_total++;
+          if (sec_carry[slot]) begin
+            sec_carry[slot] = 1'b0;
+            if (slot_sec_rd_addr[slot] != sec_carry_addr[slot]) begin
+              fail($sformatf("slot %0d secondary request changed before its grant", slot));
+            end
+          end else begin
+            sec_reads[slot]++;
+            if (!sec_addr_ok(slot, slot_sec_rd_addr[slot])
+                || sec_reads[slot] > sec_words[slot]) begin
+              fail($sformatf(
+                   "slot %0d secondary read %0d of address %h for code slot %0d with %0d words",
+                   slot,
+                   sec_reads[slot],
+                   slot_sec_rd_addr[slot],
+                   sec_code_slot[slot],
+                   sec_words[slot]
+                   ));
+            end
+          end
+        end
+        if (prep_valid[slot]) begin
+          if (sec_reads[slot] < sec_words[slot]) preps_mid_fetch++;
+          if (slot_sec_rd_valid[slot] && !sec_rd_grant[SlotIds[slot]] && !sec_carry[slot]) begin
+            sec_carry[slot] = 1'b1;
+            sec_carry_addr[slot] = slot_sec_rd_addr[slot];
+            if (!sec_addr_ok(slot, slot_sec_rd_addr[slot])) begin
+              fail($sformatf("slot %0d secondary request %h outside its preparation", slot,
+                             slot_sec_rd_addr[slot]));
+            end
+          end
+          sec_reads[slot] = 0;
+          sec_words[slot] = (int'(prep_cfg[slot].sec_len_pilot) + 31) / 32;
+          sec_code_slot[slot] = prep_cfg[slot].code_slot;
         end
       end
     end
@@ -719,6 +845,12 @@ module tb_code_slot;
     sec_jumps = 0;
     keep_config = 1'b0;
     kept_config_loads = 0;
+    e1_only = 1'b0;
+    rewrite_loads = 0;
+    preps_over_prep = 0;
+    preps_other_slot = 0;
+    sec_reads_total = 0;
+    preps_mid_fetch = 0;
     slot_changes_loaded = 0;
     backs_settled = 0;
     quick_backs = 0;
@@ -736,6 +868,7 @@ module tb_code_slot;
       phase_acc[slot] = 0;
       phase_rate[slot] = 0;
       settling[slot] = 1'b0;
+      hold_load[slot] = 1'b0;
     end
 
     rst_n = 1'b0;
@@ -794,6 +927,58 @@ module tb_code_slot;
     repeat (RunCycles / 8) @(negedge clk);
     stimulus_on = 1'b0;
 
+    // Every slot is prepared as an E1 slot and held before its load. The host
+    // rewrites the code RAM words of the prepared code slots, and each slot is
+    // prepared again at the same chip with the same code fields and loaded.
+    @(posedge clk);
+    for (int slot = 0; slot < NumSlots; slot++) begin
+      mode[slot] = SlotIdle;
+      checked_active[slot] = 1'b0;
+      prep_pending[slot] = 1'b0;
+      idle_until[slot] = 0;
+      settling[slot] = 1'b0;
+      hold_load[slot] = 1'b1;
+    end
+    @(negedge clk);
+    keep_config = 1'b0;
+    e1_only = 1'b1;
+    stimulus_on = 1'b1;
+    begin
+      bit all_prepared;
+      bit rewritten[1 << CodeSlotW];
+      int waited;
+      waited = 0;
+      do begin
+        @(negedge clk);
+        waited++;
+        all_prepared = 1'b1;
+        for (int slot = 0; slot < NumSlots; slot++) begin
+          if (!prep_pending[slot] || !prep_done[slot] || reprep_at[slot] != 0) all_prepared = 1'b0;
+        end
+      end while (!all_prepared && waited < 20_000);
+      if (!all_prepared) fail("slots not prepared for the code RAM rewrite");
+      for (int code_slot = 0; code_slot < (1 << CodeSlotW); code_slot++) begin
+        rewritten[code_slot] = 1'b0;
+      end
+      for (int slot = 0; slot < NumSlots; slot++) begin
+        if (!rewritten[prep_cfg[slot].code_slot]) begin
+          rewritten[prep_cfg[slot].code_slot] = 1'b1;
+          for (int word = 0; word < 256; word++) begin
+            logic [CodeAddrW-1:0] addr;
+            addr = {prep_cfg[slot].code_slot, 8'(word)};
+            code_model[addr] = ~code_model[addr];
+            host_write(16'(addr), code_model[addr]);
+          end
+        end
+      end
+    end
+    // A write takes effect at its grant, which may come up to the arbiter
+    // bound after it was accepted, so the repeated reads wait that long
+    repeat (8 * ((NumReaders + 8) / 8)) @(negedge clk);
+    for (int slot = 0; slot < NumSlots; slot++) repeat_prep[slot] = 1'b1;
+    repeat (25_000) @(negedge clk);
+    stimulus_on = 1'b0;
+
     $display("window checks %0d (E1 %0d, E5a %0d), secondary checks %0d", window_checks, e1_checks,
              e5_checks, sec_checks);
     $display("epoch wraps forward E1 %0d E5a %0d, back E1 %0d E5a %0d, steps back %0d",
@@ -807,6 +992,11 @@ module tb_code_slot;
              prep_cycles_max[1]);
     $display("loads after the secondary RAM rewrite, configuration kept %0d", kept_config_loads);
     $display("loads of another code slot over a running E1 slot %0d", slot_changes_loaded);
+    $display("preparations over a pending one %0d (another code slot %0d), %s %0d",
+             preps_over_prep, preps_other_slot, "with secondary words still to read",
+             preps_mid_fetch);
+    $display("secondary reads %0d, repeated E1 preparations loaded after the code RAM rewrite %0d",
+             sec_reads_total, rewrite_loads);
     $display("second steps back soon after the first %0d (E1 across a word %0d), settled %0d",
              quick_backs, quick_backs_boundary, backs_settled);
 
@@ -816,7 +1006,8 @@ module tb_code_slot;
         || loads_at_first[1] == 0 || loads_at_last[0] == 0 || loads_at_last[1] == 0
         || loads_with_move == 0 || loads_while_active == 0 || sec_jumps == 0
         || kept_config_loads == 0 || slot_changes_loaded == 0 || quick_backs_boundary == 0
-        || backs_settled == 0) begin
+        || backs_settled == 0 || preps_other_slot == 0 || preps_mid_fetch == 0
+        || rewrite_loads != NumSlots) begin
       fail("a required case was not reached");
     end
 
@@ -843,7 +1034,7 @@ module tb_code_slot;
 
   initial begin
     // Host writes of the whole RAM image take up to the bound each
-    repeat (RunCycles + RunCycles / 8 + 200_000 + 100 * ((1 << CodeAddrW) + 2 * (1 << SecAddrW)))
+    repeat (RunCycles + RunCycles / 8 + 300_000 + 100 * ((1 << CodeAddrW) + 2 * (1 << SecAddrW)))
     @(posedge clk);
     $display("FAIL tb_code_slot: watchdog");
     $finish;
