@@ -3248,17 +3248,23 @@ kg_code_slot) when its line was realigned (row 229 now holds that line). In
 row 230 (kg_code_sec's response guard) row 85's, both killed by their own
 unit test.
 
-Rows 222, 227 and 231 survive their unit tests and are open: none is proven
-equivalent or waived, and ``make mutants-all`` reports them as survivors.
-Row 222 subtracts the late-load flag in kg_nco's late count, and
-``corr_unit`` checks the late count of rates, slews and tap-set commands but
-of no load. Row 227 starts the E1 reader's preparation on E5a loads instead
-of E1 ones. By our reading of the reader it shows only when a slot is
-prepared again at the same words after the host rewrote the code RAM. Row
-231 lets kg_code_sec's idle fetcher start a read without a needed word and
-in the cycle of a new preparation. By our reading it shows only when a
-preparation meets a fetch of the previous one still under way, or in a count
-of the secondary reads.
+Rows 222, 227 and 231 survived their unit tests at first, because neither
+test drove the case that shows them. Row 222 subtracts the late-load flag in
+kg_nco's late count, and ``corr_unit`` checked the late count of rates, slews
+and tap-set commands but of no load. It now sends a load 20 ticks after its
+apply tick and requires exactly one late-command event. Row 227 starts the E1
+reader's preparation on E5a loads instead of E1 ones, and row 231 lets
+kg_code_sec's idle fetcher start a read without a needed word and in the
+cycle of a new preparation. ``code_slot`` now counts the secondary reads of
+every preparation (each pilot word of its code slot at most once), starts
+about one preparation in eight again within 64 cycles, half of them with
+another code slot, and ends with every slot prepared as an E1 slot, the host
+rewriting the code RAM words of the prepared code slots, and the same
+preparation repeated at the same chip and loaded. All three rows are killed
+by their own test (``mutants.py run 222 227 231``, two rows at a time, 34,
+35 and 36 CPU seconds). Row 222 fails on the late load counted seven times, row 227 on the
+old chips after the repeated preparation, and row 231 on secondary reads
+without a preparation from the first cycles after reset.
 
 Rows 12, 28 and 29 first named a test that does not build the mutated module
 (kg_timebase in ``meas_unit``, kg_handover in ``lock_unit``). Those rows now
@@ -3337,7 +3343,8 @@ and 13 survived it:
   ``survivors.csv`` gives (3 to 41 CPU seconds each);
 * rows 205 and 209 are waived, the two waivers the table allows, because
   their proofs fail for the reasons in the table above;
-* rows 222, 227 and 231 are open.
+* rows 222, 227 and 231 are killed by the new cases of ``corr_unit`` and
+  ``code_slot`` described above (``mutants.py run 222 227 231``).
 
 The older rows on the files that the multipath merges did not change, the
 kg_top rows 184 to 186 and the other rows of the acquisition and front-end

@@ -227,9 +227,9 @@ The reader makes one read at a time, running entries before prepared ones and
 pilot before data. A word pair takes two reads, at most 2 x (72 + 3) cycles at
 the shipped size, so the running pair keeps up with any code rate below 0.75
 chip per tick, far above the E1 rate of about 0.043 chip per tick. A
-preparation takes four reads. ``make test-code_slot`` measured at most 496
+preparation takes four reads. ``make test-code_slot`` measured at most 498
 cycles from ``prep_valid`` to ``prep_done`` with both arbiters fully loaded
-(615 in ``make test-code_slot_random``).
+(496 in ``make test-code_slot_random``).
 
 E5a LFSR pairs
 ~~~~~~~~~~~~~~
@@ -333,15 +333,24 @@ Test                 What it checks
                      the next tick), secondary index jumps, loads at chip 0, L-1,
                      near the end and near word boundaries, loads over running
                      channels (some of them to another code slot), loads with a
-                     step; the other 57 readers idle for half
+                     step; about one preparation in eight followed within 64
+                     cycles by another over it, half of them to another code
+                     slot; the other 57 readers idle for half
                      the run and flooding both arbiters for the other half; a reset
-                     in mid-run.
+                     in mid-run. At the end every slot is prepared as an E1 slot and
+                     held, the host rewrites the code RAM words of the prepared code
+                     slots, and the same preparation is made again at the same chip
+                     and loaded.
                      In every slot cycle of an active slot, ``window_ok`` must be high,
                      all seven outputs must equal the testbench's reference for the
                      code fields of the last load, and ``running`` must equal those
                      fields. After a second step back within 1,000 cycles of the
                      first, ``window_ok`` may be low until it first rises again,
                      which must come within 20,000 cycles.
+                     Every secondary read of a slot must name the pilot words of
+                     its last preparation's code slot, each at most once, except a
+                     request still waiting for its grant at the next
+                     ``prep_valid``, which must keep its address.
 ``code_mem_random``  ``code_mem`` at the shipped size with random grant latency
 ``code_slot_random`` ``code_slot`` with random grant latency
 ==================== ==================================================================
@@ -361,16 +370,23 @@ checked against a plain forward sequence.
 =========================================== ================= ====================
 Result (seed 1)                             ``code_slot``     ``code_slot_random``
 =========================================== ================= ====================
-window checks (E1, E5a)                     2,807,791 and     1,919,570 and
-                                            1,604,120         2,478,376
-epoch wraps forward (E1, E5a)               1,720 and 101     1,335 and 150
-epoch wraps backward (E1, E5a)              1,600 and 17      1,245 and 36
-loads at chip 0 (E1, E5a)                   43 and 18         35 and 33
-loads at chip L-1 (E1, E5a)                 53 and 20         40 and 32
-loads of another code slot over a running   128               107
+window checks (E1, E5a)                     2,846,289 and     2,240,601 and
+                                            1,613,294         2,204,178
+epoch wraps forward (E1, E5a)               1,766 and 115     1,428 and 154
+epoch wraps backward (E1, E5a)              1,643 and 27      1,338 and 31
+loads at chip 0 (E1, E5a)                   43 and 27         47 and 27
+loads at chip L-1 (E1, E5a)                 64 and 19         38 and 28
+loads of another code slot over a running   137               118
 E1 slot
-E1 second steps back at a word edge         8                 8
-longest preparation (E1, E5a)               496 and 3,842     615 and 3,843
+E1 second steps back at a word edge         14                10
+preparations over a pending one (to         58 (35)           53 (28)
+another code slot)
+preparations that met secondary words       18                43
+still to read
+secondary reads                             868               1,034
+repeated E1 preparations loaded after the   8                 8
+code RAM rewrite
+longest preparation (E1, E5a)               498 and 2,563     496 and 5,123
                                             cycles            cycles
 =========================================== ================= ====================
 

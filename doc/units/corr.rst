@@ -351,7 +351,11 @@ the real chip rates to keep the run short. It checks:
 * six slews on a third channel parked at rate zero next to the epoch
   boundary, with forward and backward crossings, secondary wraps in both
   directions with their period counts, a carrier borrow and a secondary slew
-  of -63.
+  of -63;
+* a load that lands 20 ticks after its apply tick. It must count exactly one
+  late-command event and no stale drop, increment the generation, and leave a
+  state that is the load's own advanced by a whole number of ticks, fewer
+  than have passed since the apply tick.
 
 It also reports the dump and prompt latencies it measures. One run takes about
 40 seconds, most of it the Verilator build.

@@ -156,7 +156,7 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | AGC target against the loss, one tone at 40 dB | 18.41 dB at 100/4096 and at 205/4096 (the same gain sequence), default kept at 205/4096 | `make test-top_cw_agc_sweep` (outside CI, two targets run) |
 | Highest tone level within 1 dB, AGC in the loop | 15 dB over the noise (0.29 dB), not 20 dB (1.61 dB); 17 dB not run | `make test-top_cw_agc_sweep` (outside CI, two levels run) |
 | Code RAM arbiter wait, 66 requesters | 72 cycles worst, equal to its bound | `make test-code_mem` |
-| Slot replica windows with every grant latency from 1 to 72 cycles drawn at random | 4,399,007 window checks, none wrong, none invalid outside the settling times of the kg_code section | `make test-code_slot_random` |
+| Slot replica windows with every grant latency from 1 to 72 cycles drawn at random | 4,444,779 window checks (seed 1), none wrong, every secondary read within its preparation, none invalid outside the settling times of the kg_code section | `make test-code_slot_random` |
 | Blanking against the Python front-end model | 18,490 released samples equal, hand-worked runs in 8 pattern periods and after a reset in mid-pulse | `make test-fe_blank` |
 | AGC after a 10 dB step (0.75 dB per gain step, windows of 2^11 ticks) | settled in 13 windows against 15 | `make test-fe_blank` |
 | AGC with a CW tone, and with blanked pulses (duty 0.0922) | mean gain 38.2 and 47.0, expected 38 and 47 | `make test-fe_blank` |
@@ -177,7 +177,7 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Record audit of saved top-level rings, decoded from the register map and checked against the truth (runs of `top_e2e` and `top_slip_validity` made before the handover code-rate fix) | `top_loop_latency` no disagreement in 4,235 checks; `top_e2e` 18 in 7,229 and `top_slip_validity` 2 in 4,442, see Known issues (0.5 CPU-s each, no simulation). `top_e2e` on the present design: 14 in 7,300, every one the C/N0 of a valid E1 record 1.10 to 2.27 dB above the signal's 48 dB-Hz. `top_side_peak` on the present design: 6 in 1,963, the C/N0 of 6 of its 12 valid records 1.28 to 2.66 dB from the signal's 40 dB-Hz, on both sides; `top_loop_latency` again none in 4,235 | `make audit-top_NAME` (outside CI) |
 | Host submit to a full acquisition queue | refused in `ACQ_STATUS` with the queue-full event (`STATUS` bit 19), nine results in order | `make test-top_acq_refuse` |
 | Channel reacquisition job behind a full queue | both channels in reacquisition by about 102 ms with the queue full, the E1 channel's job held and served after the nine host jobs (not detected, load-dropped event), no job and no handover from the E5a channel, 136 ms of signal (612 CPU-s, present design) | `make test-top_acq_queue` (outside CI) |
-| Mutants, rows 1 to 240 (at least three per module, two for kg_rst_sync, which has only two lines the operators apply to; rows 198 to 240 from the lines the multipath correlators added; deliberate test bugs, each applied to a copy) | multipath design, the new rows 198 to 240 and 53 older rows on the changed files (96 runs, 4,905 CPU-s, two at a time, no compiler cache): 80 killed by their own test, rows 199 and 211 killed by the new cases of `coh_unit` and `lock_unit` (77 CPU-s), 9 proven equivalent (1, 17, 178, 203, 208, 217, 219, 235, 238; the seven proofs outside the runner 114 CPU-s), rows 205 and 209 waived (the table's two waivers), rows 222, 227 and 231 survive (see Known issues). Rows 2, 4, 85, 86 and 97 left the table with their lines. Earlier run, rows 1 to 183 (171 rows, 8,787 CPU-s in the test runs, two at a time on a loaded machine): 152 killed by their own test, 6 by the test `dv/mutants/survivors.csv` names (46, 49, 138, 143, 147, 149), 12 proven equivalent (1, 17, 48, 51, 77, 90, 114, 137, 140 with a caveat, 155, 175, 178), row 101 killed by the new `corr_cmd_hold` (rows 17 and 101 rerun with `mutants.py run 17 101` after their new dispositions); none waived and no survivor. Row 17 (a reset value that nothing reads) is now proven equivalent at kg_host, and row 101 (a flop that feeds only kg_corr_cmd's `a_src_stable`) is killed by `corr_cmd_hold`, whose sources break the hold rule and must fire the assertion once per break. Rows 189 to 192: 4 of 4 killed by `corr_unit` (193 CPU-s). Rows 184 to 188 (kg_top, kg_rst_sync) were run on the present design (`mutants.py run 184 185 186 187 188`, 2,225 CPU-s with the proof): 184 and 185 killed by `top_ho_reject` and `top_ho_snoop`, 186 proven equivalent, 187 and 188 killed by `top_smoke_small`. Row 123 left the table with its line when kg_lock's restart clear moved into the one-hot loop, and rows 193 to 197 (kg_lock_chan and the new kg_lock_fll) were drawn. The 21 kg_lock rows were run again on the block FLL design: 19 killed by `lock_unit`, rows 178 and 195 proven equivalent (416 CPU-s). Rows 39 to 42 (kg_fe_notch) and 28, 29 and 118 to 120 (kg_handover) were run again on the final RTL of those units: 9 of 9 killed by their own test (280 CPU-s). | `python3 dv/scripts/mutants.py run` with the 96 row ids and `run 199 211`, `dv/scripts/mutant_equiv.sh`; earlier `make mutants-all` (outside CI), `python3 dv/scripts/mutants.py run 189 190 191 192` |
+| Mutants, rows 1 to 240 (at least three per module, two for kg_rst_sync, which has only two lines the operators apply to; rows 198 to 240 from the lines the multipath correlators added; deliberate test bugs, each applied to a copy) | multipath design, the new rows 198 to 240 and 53 older rows on the changed files (96 runs, 4,905 CPU-s, two at a time, no compiler cache): 80 killed by their own test, rows 199 and 211 killed by the new cases of `coh_unit` and `lock_unit` (77 CPU-s), 9 proven equivalent (1, 17, 178, 203, 208, 217, 219, 235, 238; the seven proofs outside the runner 114 CPU-s), rows 205 and 209 waived (the table's two waivers). Rows 222, 227 and 231 survived at first and are now killed by the new cases of `corr_unit` (a late load) and `code_slot` (the secondary reads of each preparation, preparations over a pending one, and a preparation repeated at the same chip after a code RAM rewrite), in 34, 35 and 36 CPU-s (`mutants.py run 222 227 231`, two rows at a time). Simulation CPU-s before and after the new cases: `corr_unit` 5.1 and 4.9, `code_slot` 10.7 and 11.2, `code_slot_random` 17.0 and 16.7 (loaded machine). Rows 2, 4, 85, 86 and 97 left the table with their lines. Earlier run, rows 1 to 183 (171 rows, 8,787 CPU-s in the test runs, two at a time on a loaded machine): 152 killed by their own test, 6 by the test `dv/mutants/survivors.csv` names (46, 49, 138, 143, 147, 149), 12 proven equivalent (1, 17, 48, 51, 77, 90, 114, 137, 140 with a caveat, 155, 175, 178), row 101 killed by the new `corr_cmd_hold` (rows 17 and 101 rerun with `mutants.py run 17 101` after their new dispositions); none waived and no survivor. Row 17 (a reset value that nothing reads) is now proven equivalent at kg_host, and row 101 (a flop that feeds only kg_corr_cmd's `a_src_stable`) is killed by `corr_cmd_hold`, whose sources break the hold rule and must fire the assertion once per break. Rows 189 to 192: 4 of 4 killed by `corr_unit` (193 CPU-s). Rows 184 to 188 (kg_top, kg_rst_sync) were run on the present design (`mutants.py run 184 185 186 187 188`, 2,225 CPU-s with the proof): 184 and 185 killed by `top_ho_reject` and `top_ho_snoop`, 186 proven equivalent, 187 and 188 killed by `top_smoke_small`. Row 123 left the table with its line when kg_lock's restart clear moved into the one-hot loop, and rows 193 to 197 (kg_lock_chan and the new kg_lock_fll) were drawn. The 21 kg_lock rows were run again on the block FLL design: 19 killed by `lock_unit`, rows 178 and 195 proven equivalent (416 CPU-s). Rows 39 to 42 (kg_fe_notch) and 28, 29 and 118 to 120 (kg_handover) were run again on the final RTL of those units: 9 of 9 killed by their own test (280 CPU-s). | `python3 dv/scripts/mutants.py run` with the 96 row ids, `run 199 211` and `run 222 227 231`, `dv/scripts/mutant_equiv.sh`; earlier `make mutants-all` (outside CI), `python3 dv/scripts/mutants.py run 189 190 191 192` |
 | Mutants in CI | the 40 rows of `dv/mutants/ci.txt` (every unit but kg_top). Rows 201 and 230 took the places of rows 2 and 85, which left the table; `make mutants` has not been run on the new list, and with `mutants.py run` rows 201 and 230 were killed in 29 and 50 CPU-s and the moved rows 28, 52, 58, 70, 87, 96, 189 and 191 were killed again. On the earlier list: all killed, 277 CPU-s with one at a time and row 187's objects already in the compiler cache; about 8.7 CPU-minutes estimated without them (row 187 alone took 263 CPU-s on its first run) | `make mutants` |
 | Unit test builds from an empty build folder and compiler cache, old and new flags side by side on a loaded machine (one precompiled header in short builds, design logic at -Og in corr_unit, coh_unit and meas_unit) | CPU-s before and after: host_unit 98.3 and 89.9, lock_unit 89.9 and 78.9, handover_unit 61.6 and 58.1, disc_unit 49.3 and 43.4, formal_sim 60.5 and 52.5, coh_unit 78.1 and 71.5, corr_unit 146.6 and 120.8, meas_unit 165.2 and 138.6; the same printed results | `make test-host_unit`, `test-lock_unit`, `test-handover_unit`, `test-disc_unit`, `test-formal_sim`, `test-coh_unit`, `test-corr_unit`, `test-meas_unit` |
 | Mutant stage after builds of only the 15 tests its rows name, two rows at a time (`MUTANT_JOBS=2`), loaded machine | under `env -i` as in CI (39 rows, row 187 left out, its top-level build not made in that warm-up): 1,482 CPU-s and 511 of 844 compiles from the cache before the runner changes, 1,315 and 556 with a test's first row run ahead of its others, 784 and 747 once the runner also kept Python's own `LC_CTYPE` out of the copies. Normal environment, 40 rows: 818 CPU-s before and 820 with the first row ahead, 821 of 910 compiles from the cache both times (at two rows a time the rows of one test seldom overlap). All rows killed in every run | `make mutants`, `python3 dv/scripts/mutants.py run` with the 39 row ids |
@@ -998,14 +998,7 @@ Implementation and flow:
 * Rows 113 to 178 were drawn while other changes to their files were still
   being merged, so `python3 dv/scripts/mutants.py relocate` must be run
   after every merge that touches them.
-* Mutant rows 222 (kg_nco's late count without the late-load flag), 227
-  (kg_code_slot starts the E1 reader's preparation on E5a loads) and 231
-  (kg_code_sec's idle fetcher reads without a needed word) survive
-  `corr_unit` and `code_slot`, so `make mutants-all` fails on them. Neither
-  unit test drives the case: `corr_unit` checks no late load, and
-  `code_slot` neither prepares a slot again at the same words after a code
-  RAM rewrite nor starts a preparation while the previous one still fetches.
-  Rows 205 (a loop one past kg_disc's gain products, which the proof front
+* Mutant rows 205 (a loop one past kg_disc's gain products, which the proof front
   end wraps to element 0) and 209 (a reset value of kg_lock that only a
   decision's own write can reach, which the induction cannot show) are
   waived. The older rows of files that the multipath merges did not touch,
