@@ -16,17 +16,26 @@ aimed at IHP SG13G2.
                  kg_meas ─► kg_host ─► AXI4 DMA rings, AXI4-Lite registers, irq
 ```
 
-## Release 1.0
+## Release 1.1
 
-This is release 1.0 of the block. At the shipped size the `VERSION` register
-reads 0x01001040 (major 1, minor 0, 16 engines, 64 channels). The release is
-the RTL, its specification in `doc/`, the testbenches and Python models in
-`dv/`, the C register header and the synthesis and layout set-up in `syn/`.
-`.ci/run` passes on it with the five failing tests that the known issues
-list. Every unit meets 96 MHz before placement, but only the two units of the
-Place and route section have been taken into layout, and neither is routed
-clean. Each figure below names the make target that measured it, and the
-known issues give every miss of the requirements with its best figure.
+This is release 1.1 of the block: release 1.0 with the narrow and
+double-delta multipath correlators. At the shipped size the `VERSION`
+register reads 0x01011040 (major 1, minor 1, 16 engines, 64 channels). The
+release is the RTL, its specification in `doc/`, the testbenches and Python
+models in `dv/`, the C register header and the synthesis and layout set-up
+in `syn/`. `.ci/run` passes on it with the failing tests that the known
+issues list. Each figure below names the make target that measured it, and
+the known issues give every miss of the requirements with its best figure.
+
+Of the release sign-off, these ran on this design: every unit's synthesis
+at the shipped size (`make synth`, except where the synthesis section says
+which rows keep an earlier netlist), the flat runs of kg_acq and kg_corr at
+the reduced size, the layouts of kg_code_mem and kg_coh (`make pnr`), and
+the reset check of the synthesized kg_top from unknown state in Icarus
+(`make gates-reset`). The top-level test on the synthesized netlist (`make
+gates-smoke`) did not fit the memory of the machine, and the flat runs and
+kg_host miss 96 MHz before placement (see the known issues), so the sign-off
+is not complete.
 
 ## Test
 
@@ -74,10 +83,20 @@ SRAM models).
   more than a programmed fraction of the samples is blanked, and the E1
   decimator to about 4.092 MSPS, timed per acquisition job at the code rate
   of the search's centre Doppler.
-* 16 correlator engines of four slots: 32-bit carrier and code NCOs,
-  seven complex correlators plus the first-half prompt, BOC(1,1) per tap,
-  24-bit saturating dumps, separate pending registers for rates, slews,
-  loads and stops, 8-bit generations, probes and snapshots.
+* 16 correlator engines of four slots: 32-bit carrier and code NCOs, nine
+  complex correlators (VE, E, NE, P, NL, L, VL, data prompt, noise) plus the
+  first-half prompt, tap offsets in sixty-fourths of a chip up to one chip
+  either way, BOC(1,1) per tap, 24-bit saturating dumps, separate pending
+  registers for rates, slews, loads, stops and tap-set changes, code fields
+  taken only with a start or a load, 8-bit generations, probes and
+  snapshots.
+* Multipath correlators: a standard and a multipath tap set per channel,
+  narrow (normalized NE minus NL) and double-delta ((NE - NL) - (E - L)/2
+  over the prompt) discriminators scaled by a per-channel gain word, entry
+  into the multipath set after a programmed number of phase-locked windows
+  in track and exit on coast, pull-in, reacquisition or a side-peak slew,
+  set changes and offset commits at window boundaries only, a prompt test in
+  the multipath set, and the set in every dump and record.
 * E1 codes from an 8192x32 code RAM behind a two-level round-robin arbiter,
   E5a codes from host-programmed LFSR pairs, with one eight-step seek unit
   shared by the four slots of an engine.
