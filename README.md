@@ -552,9 +552,10 @@ Verification:
 
 * The top-level generator now passes every satellite through the front-end
   band limit (16 MHz E1, 20 MHz E5a), which lowers the correlation peak by
-  0.17 and 0.44 dB and rounds it. Of the top-level tests written before it,
-  only `top_smoke_small` has been run with it, and that on a tree without
-  the multipath discriminators. The others have not been rerun since.
+  0.17 and 0.44 dB and rounds it. Every top-level test of `make test` passes
+  with it on this design (`top_cw` fails as before), but of the long
+  top-level tests written before it only `top_e2e` and `top_loop_latency`
+  have been run with it (see the top-level items).
 
 Tracking and integrity:
 
@@ -1000,13 +1001,6 @@ Implementation and flow:
   synth-kg_host`). The flop counts of kg_loop and kg_lock did not change, so
   the slack moved on paths the rewrites do not touch, which has not been
   explained.
-* A commit that changes the code slot of an active E1 channel leaves the
-  slot's window invalid until both words of the new pair are read, up to
-  four code-RAM reads (about 300 cycles at the arbiter bound). In that time
-  kg_corr_engine's `a_window_ok` assertion fires and the engine correlates
-  with the words the reader held before. This follows from the kg_code and
-  kg_corr sections and has not been run at engine or top level (`make
-  test-code_slot` covers the slot alone).
 * The proofs run at small sizes and leave parts out (see the test plan,
   Proofs). The DMA ring's error and restart proof is bounded, with no
   failure in the first 15 cycles after reset, and the router proof replaces
