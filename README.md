@@ -24,8 +24,9 @@ the RTL, its specification in `doc/`, the testbenches and Python models in
 `dv/`, the C register header and the synthesis and layout set-up in `syn/`.
 `.ci/run` passes on it with the five failing tests that the known issues
 list. Every unit meets 96 MHz before placement, but only the two units of the
-Place and route section have been taken into layout, and neither is routed
-clean. Each figure below names the make target that measured it, and the
+Place and route section have been taken into layout. kg_code_mem is routed
+clean and meets timing at both corners, and kg_coh has no finished layout.
+Each figure below names the make target that measured it, and the
 known issues give every miss of the requirements with its best figure.
 
 ## Test
@@ -348,27 +349,41 @@ beside a RAM.
 | Unit | Die (um) | RAMs along the top of the core | Port bits | Pin positions |
 |---|---|---|---:|---:|
 | kg_code_mem | 2,040 x 950 | 8192x32 on the left, 256x32 on the right | 2,004 | 6,092 |
-| kg_coh | 1,500 x 1,500 | 512x64 in the left corner | 10,630 | 10,914 |
+| kg_coh | 1,140 x 1,140 | 512x64 in the left corner | 2,024 | 7,678 |
 
 kg_code_mem's die is as wide as its two RAMs side by side, and its cells and
-ports share the 290 um strip below them. kg_coh's die is sized for its ports
-rather than its cells, and the cells and RAM fill 23% of its core. Pins go
-on two layers along each edge (Metal2 and Metal4 on the top and bottom,
-Metal3 and Metal5 on the sides), which doubles the positions of the
-single-layer default.
+ports share the 290 um strip below them. kg_coh's die is sized for its cells,
+which with the RAM take 42 % of the core at the floorplan. It was 1,500 um
+square while the unit still took the whole channel configuration (10,630
+port bits) and now takes five bits a channel. Pins go on two layers along
+each edge (Metal2 and Metal4 on the top and bottom, Metal3 and Metal5 on the
+sides), which doubles the positions of the single-layer default.
 
 The RAM pins cannot all be put on the routing tracks, because their centres
 lie at many different offsets from the 0.42 um Metal2 pitch. The macro
-placer counted 1 of the 81 pins of the 8192x32 RAM on track, both in the
-first run and here, and it moves each requested origin slightly onto its own
-grid. At the placed origins a Metal2 track crosses 49 of the 82 signal pin
-shapes of the 8192x32 RAM (115 of 186 for the 256x32 RAM, 221 of 348 for the
-512x64), and the rest must be reached off track.
+placer counted 1 of the 81 pins of the 8192x32 RAM and 8 of the 346 pins of
+the 512x64 RAM on track, and it moves each requested origin slightly onto
+its own grid. At the placed origin of the 8192x32 RAM a Metal2 track crosses
+49 of its 82 signal pin shapes (115 of 186 for the 256x32 RAM), and the rest
+are reached off track. The detailed router does this with the stock
+settings. The thousands of Metal2 shorts and spacing violations that earlier
+runs reported were counts after the router's first and second passes, from
+runs that did not finish. On an idle machine a run of `make
+pnr-kg_code_mem` on the design before the RAM output registers went from
+10,852 violations after the first pass to 7,109, 5,736, 934, 50, 1 and none
+after the seventh. The only report the router wrote on the way, after the
+sixth pass, held one Metal2 short between two signal nets in the cell strip,
+267 um below the RAMs. The run with the RAM output registers went from
+10,472 to none in eight passes, and its report after the sixth pass held
+four Metal2 spacing violations between a clock net and a signal net, 196 um
+below the RAMs. The floorplan was therefore left as it was. Where the
+violations of the first passes lay was not recorded.
 
 The power grid of `syn/pdn.tcl` adds Metal5 stripes over each macro to
 join its VDD!, VDDARRAY! and VSS! pins on Metal4. Placement, clock tree,
 routing and the timing repairs see both corners (slow at 1.08 V and 125 C,
-fast at 1.32 V and -40 C) with a hold margin of 0.2 ns. Every data port has
+fast at 1.32 V and -40 C) with a hold margin of 0.2 ns (0.4 ns for
+kg_code_mem, see below). Every data port has
 a maximum delay of 0.4 of the period and a minimum of 0.3 ns (the generic
 budget, not the kg_top budgets of the per-unit timing). `syn/pnr_sta.tcl`
 then times the routed unit with its extracted parasitics at both corners,
@@ -382,44 +397,39 @@ these runs are made on, where the flow took up to 9 GB for 20,000 cells, and
 the reduced configuration (two engines, 32 lanes) did not finish synthesis
 in 105 minutes. There is no layout target for it.
 
-Neither unit has a clean layout yet. Both runs were made with three cores
-on a machine shared with other work (a load average of about 35 on eight
-cores), where a step took two to three times its CPU time. The table gives
-the last step each run of `make pnr-kg_code_mem` and `make pnr-kg_coh` had
-finished when this was written, with the figures from the flow's logs.
-`syn/pnr_report.py` has not had a finished run to read.
+Every run below is `make pnr-kg_code_mem` or `make pnr-kg_coh` on a die of
+the size in the table above, and the figures are those of
+`syn/pnr_report.py` and the flow's logs. Slack is at the slow and the fast
+corner. Cells count the macros, buffers and antenna diodes but no fill.
 
-| Unit | Last step finished | Figures |
-|---|---|---|
-| kg_code_mem | global routing (`5_1_grt`), detailed routing in its third pass | no overflowed global-routing tile (7.6% of the Metal2 to Metal5 capacity used, 707,823 um of wire on 9,229 nets), no antenna violation after repair (14 found), setup worst slack -0.048 ns after the repairs, 1,198 hold buffers at clock tree synthesis and 6 after global routing. The first pass of detailed routing ended with 10,852 violations, mostly on Metal2 (5,243 shorts and 3,588 spacing), and the second with 7,109 |
-| kg_coh | resizing (`3_4_place_resized`), detailed placement running | 10,630 port bits placed on 10,914 positions, 0.29% of the global-routing tiles overflowed in the placer's estimate, 1,251 buffers inserted in 1,176 nets by the resizer |
+| Unit and run | Routing | Setup WNS slow / fast (ns) | Hold WNS slow / fast (ns) | Cells | Area, utilization |
+|---|---|---:|---:|---:|---|
+| kg_code_mem before the RAM output registers, hold margin 0.2 ns | 0 DRC, 0 antenna | +0.039 / +3.756 | +0.109 / -0.053 | 7,690 | 1.096 mm2, 60.0 % |
+| kg_code_mem with the RAM output registers, hold margin 0.2 ns | 0 DRC, 0 antenna | +0.442 / +3.860 | +0.000 / -0.064 | 7,793 | 1.099 mm2, 61.0 % |
+| kg_code_mem with the RAM output registers, hold margin 0.4 ns (this design) | 0 DRC, 0 antenna | +0.183 / +3.696 | +0.596 / +0.198 | 8,400 | 1.109 mm2, 61.0 % |
+| kg_coh as it takes `coh_cfg`, hold margin 0.2 ns | stopped at the start of detailed routing; global routing without overflow | +0.07 (slow, estimated after global routing) | repaired to the 0.2 ns margin (estimated) | 29,174 | 0.591 mm2, 49 % |
 
-In the first kg_code_mem run the flow's macro placer put the RAMs in a core
-sized for 35% utilization, and 17% of the global-routing tiles were still
-overflowed at the end of global placement. With the RAMs along the top of
-the die, global placement ended at 0.55%, and global routing found no
-overflow at all.
+The RAM output registers take the code RAM's read off every path with logic
+on it. Before them, the routed unit met setup by only 0.039 ns on the path
+from the code RAM through the host multiplexer to `host_rsp` (the first
+runs of the flow, whose estimate after global routing said -0.048 ns, had
+not got as far as the routed timing). With them the slow corner has
++0.442 ns of setup slack at a hold margin of 0.2 ns and +0.183 ns at 0.4 ns.
 
-kg_code_mem's failing path runs from the code RAM to `host_rsp`. At the slow
-corner the 8192x32 RAM takes 9.26 to 9.66 ns from clock to output over its
-Liberty table, 9.48 ns in this path. That leaves 0.94 ns of the 10.416 ns
-period, before the 0.2 ns clock uncertainty and the setup time, for the wire
-buffer, multiplexer and AND-OR gate in front of the register. There is no
-room for logic behind this RAM, so its output needs a register of its own,
-which is an RTL change.
-
-Timing kg_coh is slow in the flow. Its floorplan took 8.4 minutes (4.2
-CPU-minutes), most of it in `check_setup`, the reports after global
-placement took about ten minutes, and resizing took 48 minutes, of which
-`repair_design` took nine and the reports after it most of the rest.
-Timing-driven global placement is off for kg_coh (`syn/pnr_kg_coh.mk`),
-because the rebuffering of its first pass had not finished after 13
-minutes. The cause has not been found.
-
-Part of the slowness of the earlier runs was the flow's make itself, which
-re-ran the file-list commands of `VERILOG_FILES` at every reference and had
-not started synthesis after several minutes. `syn/config.mk` now expands
-the list once.
+Both runs with a hold margin of 0.2 ns missed hold at the fast corner on one
+endpoint, by 0.053 and 0.064 ns, on the path from the host request register
+(`host_hold`) into the code RAM's data and address pins, whose hold time is
+0.28 ns at that corner. After global routing the flow estimated that path at
++0.20 ns, so its repairs left it alone, but the routed wires made it 0.25 ns
+worse. In the first run the estimate put the data path 0.18 ns slower and
+the register's clock 0.05 ns later against the RAM's clock than the routed
+wires did. `syn/pnr_kg_code_mem.mk` therefore sets a hold margin of 0.4 ns
+for this unit, and with it kg_code_mem is routed clean and meets setup and
+hold at both corners, which `syn/pnr_report.py` passes. That run took the
+synthesis, floorplan and placement of the run before it, which the margin
+does not touch, and ran the flow again from the clock tree on. It has 620
+more repair buffers than that run, 4,482 in all, and draws 26.2 mW at the
+slow corner and 42.4 mW at the fast one.
 
 ### Correlator engine by submodule
 
@@ -761,15 +771,23 @@ Implementation and flow:
   two cycles, and the power sums follow the last stage by a cycle. The
   decimator registers its code-rate word, and the
   DC filters of I and Q each have their own copy of the shift.
-* `make pnr-kg_code_mem` and `make pnr-kg_coh` have not produced a clean
-  layout (see Place and route). kg_code_mem routes globally without
-  overflow but misses setup by 0.048 ns on the path from the code RAM to
-  `host_rsp`, whose RAM read alone takes 9.48 ns at the slow corner and
-  needs a register behind it. kg_coh now places its 10,630 port bits, but
-  its timing steps take minutes each in the flow, and its run had not
-  reached the clock tree when this was written. kg_code_mem's first pass
-  of detailed routing left 10,852 violations, most of them Metal2 shorts
-  and spacing, and where they lie has not been looked at.
+* `make pnr-kg_coh` has no finished layout. The run on this design, with
+  the unit taking five configuration bits a channel on a die 1,140 um
+  square, routed globally without overflow and met setup by 0.07 ns in the
+  flow's estimate after global routing. It was stopped at the start of
+  detailed routing, because the machine, shared with other work, ran each
+  step several times slower than its CPU time. Its worst setup path runs
+  from the `txn_ready` input, which has the generic input delay of 0.4 of
+  the period, through two hold delay cells that the hold repairs put in
+  against the 0.3 ns minimum input delay and a clock latency of about
+  1.3 ns, so the routed setup slack is at risk. The run is of kg_coh as it
+  stood when its port became `coh_cfg`. Later changes to kg_coh need a new
+  run.
+* kg_lock's state RAM and kg_host's channel shadow RAM (`kg_host_chan`)
+  still have logic between the macro output and the next register: the
+  fresh-state multiplexers and the estimator inputs in kg_lock, the
+  read-modify-write merge, the commit copy and the read response in
+  kg_host_chan. Neither unit has been laid out.
 * `.ci/run` misses its budget. On a clean clone with eight cores and
   nothing else running it took 32.6 minutes wall and 141 CPU-minutes
   against 30 and 100 (`make test` 28.2 minutes and 126 CPU-minutes, mutants
