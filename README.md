@@ -308,8 +308,8 @@ read alone takes 6.4 ns at this corner (RM_IHPSG13_1P_512x64 clock to
 output) and 9.26 to 9.66 ns on the 8192x32 code RAM, so logic behind a macro
 output must wait for the next register. In kg_code_mem, kg_acq, kg_meas and
 kg_loop every macro has a register straight behind it (`OutReg` of
-`kg_ram_sp`), and kg_coh registers its RAM's output with no gate in between.
-kg_lock and kg_host still have logic behind theirs (see Known issues).
+`kg_ram_sp`), and so do kg_coh's two state RAMs, kg_lock's state RAM and
+kg_host's channel shadow RAM.
 
 Last runs of `make synth-MODULE` and `make sta-MODULE`, tabled by `python3
 syn/report.py build/flow`, which fails unless every unit instance of kg_top
@@ -950,11 +950,6 @@ Implementation and flow:
   1.3 ns, so the routed setup slack is at risk. The run is of kg_coh as it
   stood when its port became `coh_cfg`. Later changes to kg_coh need a new
   run.
-* kg_lock's state RAM and kg_host's channel shadow RAM (`kg_host_chan`)
-  still have logic between the macro output and the next register: the
-  fresh-state multiplexers and the estimator inputs in kg_lock, the
-  read-modify-write merge, the commit copy and the read response in
-  kg_host_chan. Neither unit has been laid out.
 * `.ci/run` misses its budget. On a clean clone with eight cores and
   nothing else running it took 32.6 minutes wall and 141 CPU-minutes
   against 30 and 100 (`make test` 28.2 minutes and 126 CPU-minutes, mutants
