@@ -309,7 +309,8 @@ output) and 9.26 to 9.66 ns on the 8192x32 code RAM, so logic behind a macro
 output must wait for the next register. In kg_code_mem, kg_acq, kg_meas and
 kg_loop every macro has a register straight behind it (`OutReg` of
 `kg_ram_sp`), and so do kg_coh's two state RAMs, kg_lock's state RAM and
-kg_host's channel shadow RAM.
+kg_host's channel shadow RAM. The two-port macros of kg_host's record FIFOs
+(`kg_fifo` on `kg_ram_dp`) are the exception (see Known issues).
 
 Last runs of `make synth-MODULE` and `make sta-MODULE`, tabled by `python3
 syn/report.py build/flow`, which fails unless every unit instance of kg_top
@@ -950,6 +951,10 @@ Implementation and flow:
   1.3 ns, so the routed setup slack is at risk. The run is of kg_coh as it
   stood when its port became `coh_cfg`. Later changes to kg_coh need a new
   run.
+* The two-port RAM macros behind kg_host's record FIFOs (`kg_fifo` on
+  `kg_ram_dp`, 512x32 two-port macros) still feed a 2:1 skid multiplexer
+  before the FIFO's output register. `kg_ram_dp` has no output register
+  option yet, and the FIFO's read pipeline would need one more stage.
 * `.ci/run` misses its budget. On a clean clone with eight cores and
   nothing else running it took 32.6 minutes wall and 141 CPU-minutes
   against 30 and 100 (`make test` 28.2 minutes and 126 CPU-minutes, mutants
