@@ -46,6 +46,8 @@ Access                              Response handshake
 =================================== ==========================================
 global register, unmapped address,  third edge (``r_valid`` or ``b_valid``
 channel view word                   rises at the second)
+command block register              fourth edge, or later for a command,
+                                    handover or submit write (see Commands)
 channel shadow word                 sixth edge
 window access                       second edge after the window completes
 kg_fe window read                   sixth edge
@@ -98,13 +100,24 @@ loads the offsets anyway. The reserved DLL mode 3 is stored as standard.
 Commands
 --------
 
+The command block registers the bus request before it decodes it, because
+its issue, handover and submit strobes reach several hundred flops and the
+bus arrives late from the front end. Its reads and plain writes therefore
+answer one edge later than the global registers, and "the cycle the write is
+decoded" below is the cycle after the request is on the register bus. Every
+later step of a command, handover or submit keeps its own separate
+registered stage, so no strobe loads more than about a hundred flops.
+
 ``CMD_ISSUE`` builds one ``kg_nco_cmd_t``: ``CmdStart`` with the staged NCO
 state (rates also in ``carr_rate`` and ``code_rate``) or ``CmdStop``, source
 ``SrcHost``, the channel, its current generation, the code fields of its
 active configuration, zero slews and the apply tick. An untimed command
 applies at the low 32 bits of ``time_now`` in the cycle the write is decoded,
 plus 2,048 ticks. ``host_cmd_valid`` rises in the fourth cycle after that one
-and holds with a stable payload until ``host_cmd_ready``. A command to a
+and holds with a stable payload until ``host_cmd_ready``. The staged NCO
+state and rates are driven from the staged registers themselves, not from a
+copy, which is safe because the write response waits until the command is
+taken and no access reaches the registers before it. A command to a
 channel at or above the configuration's count answers SLVERR and is not
 sent. ``HO_REQ`` sends a ``kg_handover_req_t`` with ``from_host`` set and the
 target's active code fields in the same way. A job takes the code slot of

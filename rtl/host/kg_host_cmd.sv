@@ -5,6 +5,8 @@
 // not ready. Results queue in a small FIFO whose head is visible in registers.
 // A start, a handover request and a job carry the code fields of the named
 // channel's active configuration as they stand when the request is formed.
+// The block decodes a registered copy of the register bus, so every access
+// here answers one cycle later than one to the global registers.
 module kg_host_cmd
   import kg_pkg::*;
 #(
@@ -74,6 +76,31 @@ module kg_host_cmd
   logic submit_refused;
   logic [15:0] result_drops;
 
+  // Request register. The bus arrives late from the front end's arbitration
+  // and the decode below enables several hundred flops, which an unbuffered
+  // netlist cannot drive in the same cycle.
+  logic req_sel;
+  logic req_write;
+  logic [11:0] req_addr;
+  logic [AxilDataW-1:0] req_wdata;
+  logic [AxilDataW/8-1:0] req_wstrb;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_sel <= 1'b0;
+      req_write <= 1'b0;
+      req_addr <= '0;
+      req_wdata <= '0;
+      req_wstrb <= '0;
+    end else begin
+      req_sel   <= sel;
+      req_write <= write;
+      req_addr  <= addr;
+      req_wdata <= wdata;
+      req_wstrb <= wstrb;
+    end
+  end
+
   logic wr;
   logic rd;
   logic issue_write;
@@ -81,17 +108,17 @@ module kg_host_cmd
   logic submit;
   logic pop_write;
 
-  assign wr = sel && write;
-  assign rd = sel && !write;
+  assign wr = req_sel && req_write;
+  assign rd = req_sel && !req_write;
   logic issue_chan_ok;
   logic ho_chan_ok;
 
-  assign issue_chan_ok = int'(wdata[5:0]) < NumChan;
-  assign ho_chan_ok = (int'(wdata[5:0]) < NumChan) && (int'(wdata[13:8]) < NumChan);
-  assign issue_write = wr && (addr == 12'h020) && issue_chan_ok;
-  assign ho_write = wr && (addr == 12'h040) && ho_chan_ok;
-  assign submit = wr && (addr == 12'h090);
-  assign pop_write = wr && (addr == 12'h0B8);
+  assign issue_chan_ok = int'(req_wdata[5:0]) < NumChan;
+  assign ho_chan_ok = (int'(req_wdata[5:0]) < NumChan) && (int'(req_wdata[13:8]) < NumChan);
+  assign issue_write = wr && (req_addr == 12'h020) && issue_chan_ok;
+  assign ho_write = wr && (req_addr == 12'h040) && ho_chan_ok;
+  assign submit = wr && (req_addr == 12'h090);
+  assign pop_write = wr && (req_addr == 12'h0B8);
 
   // Code fields of the channel a request names. The write registers the
   // channel, the next cycle decodes it to a one-hot select, and the fields
@@ -109,7 +136,7 @@ module kg_host_cmd
   logic [CodeDelay-1:0] submit_q;
   logic [5:0] request_chan;
 
-  assign request_chan = submit ? job_word[0][15:10] : wdata[5:0];
+  assign request_chan = submit ? job_word[0][15:10] : req_wdata[5:0];
 
   always_comb begin
     code_read = '0;
@@ -145,11 +172,12 @@ module kg_host_cmd
   // The job's code slot is its own, the rest is the channel's
   always_comb begin
     job_code = code_q;
-    job_code.code_slot = acq_job.code.code_slot;
+    job_code.code_slot = job_word[0][28:24];
   end
 
-  // Job offer. The submit is registered before it leaves, because the write
-  // decode arrives late and kg_acq's queue compare would follow it.
+  // Job offer. The job words cannot change until the write response, so the
+  // job fields load a cycle after the submit and the code fields with the
+  // offer, each group on its own stage of the submit.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       acq_job <= '0;
@@ -159,14 +187,12 @@ module kg_host_cmd
       if (submit_q[CodeDelay-1]) begin
         acq_job.code <= job_code;
       end
-      if (submit) begin
-        acq_job <= '0;
+      if (submit_q[0]) begin
         acq_job.id <= job_word[0][7:0];
         acq_job.mode <= kg_acq_mode_e'(job_word[0][8]);
         acq_job.load <= job_word[0][9];
         acq_job.chan <= job_word[0][15:10];
         acq_job.gen <= job_word[0][23:16];
-        acq_job.code.code_slot <= job_word[0][28:24];
         acq_job.code_half_chip <= job_word[1][13:0];
         acq_job.dwell_ms_m1 <= job_word[1][17:16];
         acq_job.rounds_m1 <= job_word[1][23:20];
@@ -208,6 +234,13 @@ module kg_host_cmd
   // Writes and requests
   logic cmd_wait;
   logic ho_wait;
+  kg_cmd_op_e cmd_op;
+  logic [ChanW-1:0] cmd_chan;
+  logic [GenW-1:0] cmd_gen;
+  kg_code_cfg_t cmd_code;
+  logic [ChanW-1:0] ho_target;
+  logic [ChanW-1:0] ho_source;
+  kg_code_cfg_t ho_code;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -226,9 +259,14 @@ module kg_host_cmd
       ho_status <= '0;
       submit_refused <= 1'b0;
       result_drops <= '0;
-      host_cmd <= '0;
+      cmd_op <= CmdStart;
+      cmd_chan <= '0;
+      cmd_gen <= '0;
+      cmd_code <= '0;
       host_cmd_valid <= 1'b0;
-      ho_req <= '0;
+      ho_target <= '0;
+      ho_source <= '0;
+      ho_code <= '0;
       ho_req_valid <= 1'b0;
       cmd_wait <= 1'b0;
       ho_wait <= 1'b0;
@@ -237,47 +275,33 @@ module kg_host_cmd
       handover_done <= ho_rsp_valid;
 
       if (wr) begin
-        unique case (addr)
-          12'h000: carr_cycles <= merge(carr_cycles, wdata, wstrb);
-          12'h004: carr_phase <= merge(carr_phase, wdata, wstrb);
-          12'h008: carr_rate <= merge(carr_rate, wdata, wstrb);
-          12'h00C: code_frac <= merge(code_frac, wdata, wstrb);
-          12'h010: code_rate <= merge(code_rate, wdata, wstrb);
-          12'h014: code_pos <= merge(code_pos, wdata, wstrb) & 32'h007F_3FFF;
-          12'h018: code_period <= merge(code_period, wdata, wstrb) & 32'h0000_FFFF;
-          12'h01C: apply_tick <= merge(apply_tick, wdata, wstrb);
-          12'h080: job_word[0] <= merge(job_word[0], wdata, wstrb);
-          12'h084: job_word[1] <= merge(job_word[1], wdata, wstrb);
-          12'h088: job_word[2] <= merge(job_word[2], wdata, wstrb);
-          12'h08C: job_word[3] <= merge(job_word[3], wdata, wstrb);
+        unique case (req_addr)
+          12'h000: carr_cycles <= merge(carr_cycles, req_wdata, req_wstrb);
+          12'h004: carr_phase <= merge(carr_phase, req_wdata, req_wstrb);
+          12'h008: carr_rate <= merge(carr_rate, req_wdata, req_wstrb);
+          12'h00C: code_frac <= merge(code_frac, req_wdata, req_wstrb);
+          12'h010: code_rate <= merge(code_rate, req_wdata, req_wstrb);
+          12'h014: code_pos <= merge(code_pos, req_wdata, req_wstrb) & 32'h007F_3FFF;
+          12'h018: code_period <= merge(code_period, req_wdata, req_wstrb) & 32'h0000_FFFF;
+          12'h01C: apply_tick <= merge(apply_tick, req_wdata, req_wstrb);
+          12'h080: job_word[0] <= merge(job_word[0], req_wdata, req_wstrb);
+          12'h084: job_word[1] <= merge(job_word[1], req_wdata, req_wstrb);
+          12'h088: job_word[2] <= merge(job_word[2], req_wdata, req_wstrb);
+          12'h08C: job_word[3] <= merge(job_word[3], req_wdata, req_wstrb);
           default: ;
         endcase
       end
 
-      // Command issue: a start carries the staged NCO state
+      // Command issue. Only the fields that the write itself sets are
+      // captured here, and the code fields follow with the valid.
       if (issue_write) begin
-        host_cmd <= '0;
-        host_cmd.op <= wdata[8] ? CmdStop : CmdStart;
-        host_cmd.src <= SrcHost;
-        host_cmd.chan <= wdata[5:0];
-        host_cmd.gen <= chan_gen[wdata[ChanAddrW-1:0]];
-        host_cmd.apply_tick <= wdata[9] ? apply_tick : time_now + TickW'(ApplyDelay);
-        host_cmd.carr_rate <= carr_rate;
-        host_cmd.code_rate <= code_rate;
-        host_cmd.nco <= '{
-            carr_cycles: carr_cycles,
-            carr_phase: carr_phase,
-            carr_rate: carr_rate,
-            code_period: code_period[PeriodW-1:0],
-            code_sec: code_pos[16+:SecW],
-            code_chip: code_pos[ChipW-1:0],
-            code_frac: code_frac,
-            code_rate: code_rate
-        };
-        last_tick <= wdata[9] ? apply_tick : time_now + TickW'(ApplyDelay);
+        cmd_op <= req_wdata[8] ? CmdStop : CmdStart;
+        cmd_chan <= req_wdata[5:0];
+        cmd_gen <= chan_gen[req_wdata[ChanAddrW-1:0]];
+        last_tick <= req_wdata[9] ? apply_tick : time_now + TickW'(ApplyDelay);
         cmd_wait <= 1'b1;
       end else if (issue_q[CodeDelay-1]) begin
-        host_cmd.code  <= code_q;
+        cmd_code <= code_q;
         host_cmd_valid <= 1'b1;
       end else if (host_cmd_valid && host_cmd_ready) begin
         host_cmd_valid <= 1'b0;
@@ -288,11 +312,12 @@ module kg_host_cmd
 
       // Handover
       if (ho_write) begin
-        ho_req <= '{target: wdata[5:0], source: wdata[13:8], from_host: 1'b1, code: '0};
+        ho_target <= req_wdata[5:0];
+        ho_source <= req_wdata[13:8];
         ho_wait <= 1'b1;
         ho_status[31] <= 1'b0;
       end else if (ho_q[CodeDelay-1]) begin
-        ho_req.code  <= code_q;
+        ho_code <= code_q;
         ho_req_valid <= 1'b1;
       end else if (ho_req_valid && ho_req_ready) begin
         ho_req_valid <= 1'b0;
@@ -314,6 +339,35 @@ module kg_host_cmd
     end
   end
 
+  // A start carries the staged NCO state. It is read from the staged
+  // registers themselves rather than copied at the issue, because no access
+  // reaches them between the issue write and its response, which waits until
+  // the command is taken, and a copy would put the issue decode on over 300
+  // flop enables.
+  always_comb begin
+    host_cmd = '0;
+    host_cmd.op = cmd_op;
+    host_cmd.src = SrcHost;
+    host_cmd.chan = cmd_chan;
+    host_cmd.gen = cmd_gen;
+    host_cmd.apply_tick = last_tick;
+    host_cmd.carr_rate = carr_rate;
+    host_cmd.code_rate = code_rate;
+    host_cmd.code = cmd_code;
+    host_cmd.nco = '{
+        carr_cycles: carr_cycles,
+        carr_phase: carr_phase,
+        carr_rate: carr_rate,
+        code_period: code_period[PeriodW-1:0],
+        code_sec: code_pos[16+:SecW],
+        code_chip: code_pos[ChipW-1:0],
+        code_frac: code_frac,
+        code_rate: code_rate
+    };
+  end
+
+  assign ho_req = '{target: ho_target, source: ho_source, from_host: 1'b1, code: ho_code};
+
   // Responses: issue and handover writes answer once their request is taken,
   // and a submit once its offer has been decided
   logic [31:0] read_value;
@@ -323,7 +377,7 @@ module kg_host_cmd
   always_comb begin
     read_value = '0;
     mapped = 1'b1;
-    unique case (addr)
+    unique case (req_addr)
       12'h000: read_value = carr_cycles;
       12'h004: read_value = carr_phase;
       12'h008: read_value = carr_rate;
@@ -367,9 +421,9 @@ module kg_host_cmd
       rsp_valid <= 1'b0;
       rsp_err   <= 1'b0;
       rsp_data  <= '0;
-      if (sel && mapped && (issue_write || ho_write || submit)) begin
+      if (req_sel && mapped && (issue_write || ho_write || submit)) begin
         pending_rsp <= 1'b1;
-      end else if (sel) begin
+      end else if (req_sel) begin
         rsp_valid <= 1'b1;
         rsp_err   <= !mapped;
         rsp_data  <= (rd && mapped) ? read_value : '0;
@@ -395,6 +449,9 @@ module kg_host_cmd
   a_job_one_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) acq_job_valid |=> !acq_job_valid);
   a_no_issue_while_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) sel |-> !pending_rsp);
+  assert property (@(posedge clk) disable iff (!rst_n) req_sel |-> !pending_rsp);
+  a_no_access_while_cmd_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    host_cmd_valid || ho_req_valid || acq_job_valid || (|submit_q) |-> !req_sel);
 
 endmodule
