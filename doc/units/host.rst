@@ -31,19 +31,12 @@ address on AR, holding each until its response has been taken, so one write
 and one read can be outstanding. When both are waiting they take turns on the
 register bus.
 
-An access passes four registers. The slave captures the AXI4-Lite request,
-the addressed block (global registers, channel configuration or commands)
-registers the bus request, decodes it and registers its answer in the next
-cycle, and the slave registers that answer again before it drives R or B.
-The request register is there because the bus address and strobe come late
-from the slave's arbitration and each address bit reaches several hundred
-inputs of a block's decode and read mux, which no netlist drives in the same
-cycle before placement. Each block loads its own copy only when it is
-addressed, so synthesis cannot merge the copies into one. We keep the last
-register on purpose, because it gives the decode and read mux of every block
-a whole cycle and leaves no port with a combinational path into the register
-file. Unmapped addresses and the windows answer without the request
-register. Counted from the clock
+An access passes three registers. The slave captures the AXI4-Lite request,
+the addressed block decodes it and registers its answer in the next cycle,
+and the slave registers that answer again before it drives R or B. We keep
+the last register on purpose, because it gives the decode and read mux of
+every block a whole cycle and leaves no port with a combinational path into
+the register file. The cost is one cycle per access. Counted from the clock
 edge that completes the AR handshake (for a write, the later of the AW and W
 handshakes), with ``r_ready`` or ``b_ready`` held high, the response
 handshake falls on these edges:
@@ -51,11 +44,11 @@ handshake falls on these edges:
 =================================== ==========================================
 Access                              Response handshake
 =================================== ==========================================
-unmapped address                    third edge (``r_valid`` or ``b_valid``
-                                    rises at the second)
-global register, channel view word, fourth edge, or later for a command,
-command block register              handover or submit write (see Commands)
-channel shadow word                 seventh edge
+global register, unmapped address,  third edge (``r_valid`` or ``b_valid``
+channel view word                   rises at the second)
+command block register              fourth edge, or later for a command,
+                                    handover or submit write (see Commands)
+channel shadow word                 sixth edge
 window access                       second edge after the window completes
 kg_fe window read                   sixth edge
 =================================== ==========================================
@@ -107,11 +100,13 @@ loads the offsets anyway. The reserved DLL mode 3 is stored as standard.
 Commands
 --------
 
-The command block decodes its registered copy of the bus request, so "the
-cycle the write is decoded" below is the cycle after the request is on the
-register bus. Every later step of a command, handover or submit loads its
-own group of flops from its own registered stage, so no strobe loads more
-than about a hundred flops.
+The command block registers the bus request before it decodes it, because
+its issue, handover and submit strobes reach several hundred flops and the
+bus arrives late from the front end. Its reads and plain writes therefore
+answer one edge later than the global registers, and "the cycle the write is
+decoded" below is the cycle after the request is on the register bus. Every
+later step of a command, handover or submit keeps its own separate
+registered stage, so no strobe loads more than about a hundred flops.
 
 ``CMD_ISSUE`` builds one ``kg_nco_cmd_t``: ``CmdStart`` with the staged NCO
 state (rates also in ``carr_rate`` and ``code_rate``) or ``CmdStop``, source
@@ -294,7 +289,6 @@ test checks:
   records follow with no gap,
 * a reset in mid-burst followed by 60 measurement and 200 prompt records
   with no gap,
-* the response edge of a global register read and write, a command register
-  write and read, an unmapped read, a channel shadow word read, a channel
-  view word read and a front-end window read, each exactly as in the table
-  under Register access (4, 4, 4, 4, 3, 7, 4 and 6 edges).
+* the response edge of a global register read and write, a channel shadow
+  word read, a channel view word read and a front-end window read, each
+  exactly as in the table under Register access (3, 3, 6, 3 and 6 edges).

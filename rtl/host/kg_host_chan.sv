@@ -128,34 +128,6 @@ module kg_host_chan
     end
   endfunction
 
-  // Request register, loaded only when this block is addressed, so that
-  // synthesis keeps it apart from the other blocks' copies of the bus. The
-  // view read below is a 64-way mux on the channel field, which the late bus
-  // address cannot drive in the same cycle.
-  logic req_sel;
-  logic req_write;
-  logic [12:0] req_addr;
-  logic [AxilDataW-1:0] req_wdata;
-  logic [AxilDataW/8-1:0] req_wstrb;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      req_sel <= 1'b0;
-      req_write <= 1'b0;
-      req_addr <= '0;
-      req_wdata <= '0;
-      req_wstrb <= '0;
-    end else begin
-      req_sel <= sel;
-      if (sel) begin
-        req_write <= write;
-        req_addr  <= addr;
-        req_wdata <= wdata;
-        req_wstrb <= wstrb;
-      end
-    end
-  end
-
   // Decode
   logic active_view;
   logic [5:0] chan_field;
@@ -163,10 +135,10 @@ module kg_host_chan
   logic chan_present;
   logic [ChanAddrW-1:0] chan;
 
-  assign active_view = req_addr[12];
-  assign chan_field = req_addr[11:6];
-  assign word_field = req_addr[5:2];
-  assign chan_present = (int'(chan_field) < NumChan) && (req_addr[1:0] == 2'b00);
+  assign active_view = addr[12];
+  assign chan_field = addr[11:6];
+  assign word_field = addr[5:2];
+  assign chan_present = (int'(chan_field) < NumChan) && (addr[1:0] == 2'b00);
   assign chan = chan_field[ChanAddrW-1:0];
 
   // Shadow RAM; words never written read as zero
@@ -359,15 +331,15 @@ module kg_host_chan
 
       unique case (state)
         StIdle: begin
-          if (req_sel) begin
+          if (sel) begin
             op_chan <= chan;
             ram_addr_q <= RamAddrW'({
               chan, (word_field == CommitWord) ? WordW'(0) : word_field[WordW-1:0]
             });
             op_word <= word_field[WordW-1:0];
-            op_write <= req_write;
-            op_wdata <= req_wdata;
-            op_wstrb <= req_wstrb;
+            op_write <= write;
+            op_wdata <= wdata;
+            op_wstrb <= wstrb;
             read_was_written <= written[chan][word_field[WordW-1:0]];
             if (!chan_present) begin
               rsp_valid <= 1'b1;
@@ -375,7 +347,7 @@ module kg_host_chan
             end else if (active_view) begin
               // Active view is read only
               rsp_valid <= 1'b1;
-              if (req_write) begin
+              if (write) begin
                 rsp_err <= 1'b1;
               end else if (word_field < 4'(CfgWords)) begin
                 rsp_data <= cfg_word(chan_cfg[chan], word_field[WordW-1:0]);
@@ -399,9 +371,9 @@ module kg_host_chan
                 rsp_err <= 1'b1;
               end
             end else if (word_field == CommitWord) begin
-              if (req_write && staged_q && staged_chan_q != chan) begin
+              if (write && staged_q && staged_chan_q != chan) begin
                 state <= StHold;
-              end else if (req_write) begin
+              end else if (write) begin
                 commit_index <= '0;
                 state <= StCommit;
               end else begin
@@ -473,7 +445,7 @@ module kg_host_chan
 
   // Assertions
   a_sel_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) req_sel |-> state == StIdle);
+  assert property (@(posedge clk) disable iff (!rst_n) sel |-> state == StIdle);
   a_staged_one_channel :
   assert property (@(posedge clk) disable iff (!rst_n)
     state == StApply && op_write && staged_q |-> staged_chan_q == op_chan);

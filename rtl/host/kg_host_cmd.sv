@@ -76,8 +76,7 @@ module kg_host_cmd
   logic submit_refused;
   logic [15:0] result_drops;
 
-  // Request register, loaded only when this block is addressed, so that
-  // synthesis keeps it apart from the other blocks' copies of the bus. The bus arrives late from the front end's arbitration
+  // Request register. The bus arrives late from the front end's arbitration
   // and the decode below enables several hundred flops, which an unbuffered
   // netlist cannot drive in the same cycle.
   logic req_sel;
@@ -94,13 +93,11 @@ module kg_host_cmd
       req_wdata <= '0;
       req_wstrb <= '0;
     end else begin
-      req_sel <= sel;
-      if (sel) begin
-        req_write <= write;
-        req_addr  <= addr;
-        req_wdata <= wdata;
-        req_wstrb <= wstrb;
-      end
+      req_sel   <= sel;
+      req_write <= write;
+      req_addr  <= addr;
+      req_wdata <= wdata;
+      req_wstrb <= wstrb;
     end
   end
 

@@ -1,6 +1,6 @@
 // Global registers: identification, sticky status and interrupt, unit
-// parameter words, event counters and the ring registers. The request is
-// registered, and every access answers in the second cycle after it.
+// parameter words, event counters and the ring registers. Every access
+// answers in the cycle after its request.
 module kg_host_regs
   import kg_pkg::*;
 #(
@@ -94,38 +94,10 @@ module kg_host_regs
   logic [31:0] drop_full_count[NumRings];
   logic [31:0] drop_fifo_count[NumRings];
 
-  // Request register, loaded only when this block is addressed, so that
-  // synthesis keeps it apart from the other blocks' copies of the bus. The bus arrives late from the front end's arbitration,
-  // and the write decode and read mux below load each address bit with
-  // several hundred inputs.
-  logic req_sel;
-  logic req_write;
-  logic [11:0] req_addr;
-  logic [AxilDataW-1:0] req_wdata;
-  logic [AxilDataW/8-1:0] req_wstrb;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      req_sel <= 1'b0;
-      req_write <= 1'b0;
-      req_addr <= '0;
-      req_wdata <= '0;
-      req_wstrb <= '0;
-    end else begin
-      req_sel <= sel;
-      if (sel) begin
-        req_write <= write;
-        req_addr  <= addr;
-        req_wdata <= wdata;
-        req_wstrb <= wstrb;
-      end
-    end
-  end
-
   logic wr;
   logic rd;
-  assign wr = req_sel && req_write;
-  assign rd = req_sel && !req_write;
+  assign wr = sel && write;
+  assign rd = sel && !write;
 
   // Events come from other units through logic of their own, so they are
   // registered before they set status bits and count
@@ -159,9 +131,9 @@ module kg_host_regs
 
   // A sequence number write takes effect for the ring's next record
   always_comb begin
-    ring_seq_value = req_wdata;
+    ring_seq_value = wdata;
     for (int r = 0; r < NumRings; r++) begin
-      ring_seq_load[r] = wr && (req_addr == 12'(12'h41C + 12'h40 * r)) && (req_wstrb == 4'hF);
+      ring_seq_load[r] = wr && (addr == 12'(12'h41C + 12'h40 * r)) && (wstrb == 4'hF);
     end
   end
 
@@ -201,35 +173,35 @@ module kg_host_regs
       clear = '0;
       clear_ext = '0;
       if (wr) begin
-        unique casez (req_addr)
-          12'h008: control <= merge(control, req_wdata, req_wstrb) & 32'h1;
-          12'h00C: clear = merge('0, req_wdata, req_wstrb);
-          12'h010: irq_enable <= merge(irq_enable, req_wdata, req_wstrb);
-          12'h040: clear_ext = ExtEvents'(merge('0, req_wdata, req_wstrb));
-          12'h044: irq_enable_ext <= ExtEvents'(merge(32'(irq_enable_ext), req_wdata, req_wstrb));
-          12'b0001_000?_??00: fe_param_e1[req_addr[4:2]] <= merge(fe_param_e1[req_addr[4:2]], req_wdata, req_wstrb);
+        unique casez (addr)
+          12'h008: control <= merge(control, wdata, wstrb) & 32'h1;
+          12'h00C: clear = merge('0, wdata, wstrb);
+          12'h010: irq_enable <= merge(irq_enable, wdata, wstrb);
+          12'h040: clear_ext = ExtEvents'(merge('0, wdata, wstrb));
+          12'h044: irq_enable_ext <= ExtEvents'(merge(32'(irq_enable_ext), wdata, wstrb));
+          12'b0001_000?_??00: fe_param_e1[addr[4:2]] <= merge(fe_param_e1[addr[4:2]], wdata, wstrb);
           12'b0001_001?_??00:
-          fe_param_e5a[req_addr[4:2]] <= merge(fe_param_e5a[req_addr[4:2]], req_wdata, req_wstrb);
-          12'b0001_01??_??00: trk_param[req_addr[5:2]] <= merge(trk_param[req_addr[5:2]], req_wdata, req_wstrb);
-          12'b0001_100?_??00: acq_param[req_addr[4:2]] <= merge(acq_param[req_addr[4:2]], req_wdata, req_wstrb);
-          12'b0001_1010_??00: meas_param[req_addr[3:2]] <= merge(meas_param[req_addr[3:2]], req_wdata, req_wstrb);
+          fe_param_e5a[addr[4:2]] <= merge(fe_param_e5a[addr[4:2]], wdata, wstrb);
+          12'b0001_01??_??00: trk_param[addr[5:2]] <= merge(trk_param[addr[5:2]], wdata, wstrb);
+          12'b0001_100?_??00: acq_param[addr[4:2]] <= merge(acq_param[addr[4:2]], wdata, wstrb);
+          12'b0001_1010_??00: meas_param[addr[3:2]] <= merge(meas_param[addr[3:2]], wdata, wstrb);
           default: ;
         endcase
         for (int r = 0; r < NumRings; r++) begin
-          if (req_addr[11:6] == 6'(16 + r)) begin
-            unique case (req_addr[5:0])
+          if (addr[11:6] == 6'(16 + r)) begin
+            unique case (addr[5:0])
               6'h00: begin
                 ring_enable[r] <= wstrb[0] ? wdata[0] : ring_enable[r];
                 if (wstrb[0] && wdata[0] && !ring_enable[r]) begin
                   ring_tail[r] <= '0;
                 end
               end
-              6'h04:   ring_base[r] <= merge(ring_base[r], req_wdata, req_wstrb);
-              6'h08:   ring_size[r] <= 16'(merge(32'(ring_size[r]), req_wdata, req_wstrb));
-              6'h0C:   ring_head_addr[r] <= merge(ring_head_addr[r], req_wdata, req_wstrb);
-              6'h10:   ring_tail[r] <= 16'(merge(32'(ring_tail[r]), req_wdata, req_wstrb));
-              6'h28:   ring_coal_count[r] <= 16'(merge(32'(ring_coal_count[r]), req_wdata, req_wstrb));
-              6'h2C:   ring_coal_time[r] <= merge(ring_coal_time[r], req_wdata, req_wstrb);
+              6'h04:   ring_base[r] <= merge(ring_base[r], wdata, wstrb);
+              6'h08:   ring_size[r] <= 16'(merge(32'(ring_size[r]), wdata, wstrb));
+              6'h0C:   ring_head_addr[r] <= merge(ring_head_addr[r], wdata, wstrb);
+              6'h10:   ring_tail[r] <= 16'(merge(32'(ring_tail[r]), wdata, wstrb));
+              6'h28:   ring_coal_count[r] <= 16'(merge(32'(ring_coal_count[r]), wdata, wstrb));
+              6'h2C:   ring_coal_time[r] <= merge(ring_coal_time[r], wdata, wstrb);
               default: ;
             endcase
           end
@@ -255,26 +227,26 @@ module kg_host_regs
       end
     end else begin
       for (int i = 0; i < NumEvents; i++) begin
-        if (wr && (req_addr == 12'(12'h200 + 4 * i))) begin
+        if (wr && (addr == 12'(12'h200 + 4 * i))) begin
           counter[i] <= '0;
         end else if (event_q[i]) begin
           counter[i] <= counter[i] + 32'd1;
         end
       end
       for (int i = 0; i < ExtEvents; i++) begin
-        if (wr && (req_addr == 12'(12'h280 + 4 * i))) begin
+        if (wr && (addr == 12'(12'h280 + 4 * i))) begin
           ext_counter[i] <= '0;
         end else if (ext_event_q[i]) begin
           ext_counter[i] <= ext_counter[i] + 32'd1;
         end
       end
       for (int r = 0; r < NumRings; r++) begin
-        if (wr && (req_addr == 12'(12'h420 + 12'h40 * r))) begin
+        if (wr && (addr == 12'(12'h420 + 12'h40 * r))) begin
           drop_full_count[r] <= '0;
         end else begin
           drop_full_count[r] <= drop_full_count[r] + 32'(ring_drop_full[r]);
         end
-        if (wr && (req_addr == 12'(12'h424 + 12'h40 * r))) begin
+        if (wr && (addr == 12'(12'h424 + 12'h40 * r))) begin
           drop_fifo_count[r] <= '0;
         end else begin
           drop_fifo_count[r] <= drop_fifo_count[r] + 32'(ring_drop_fifo[r]);
@@ -293,7 +265,7 @@ module kg_host_regs
   always_comb begin
     read_value = '0;
     mapped = 1'b1;
-    unique casez (req_addr)
+    unique casez (addr)
       12'h000: read_value = IdValue;
       12'h004: read_value = VersionValue;
       12'h008: read_value = control;
@@ -310,25 +282,25 @@ module kg_host_regs
       12'h028: read_value = 32'(pps_phase);
       12'h030: read_value = active_wide[31:0];
       12'h034: read_value = active_wide[63:32];
-      12'b0001_000?_??00: read_value = fe_param_e1[req_addr[4:2]];
-      12'b0001_001?_??00: read_value = fe_param_e5a[req_addr[4:2]];
-      12'b0001_01??_??00: read_value = trk_param[req_addr[5:2]];
-      12'b0001_100?_??00: read_value = acq_param[req_addr[4:2]];
-      12'b0001_1010_??00: read_value = meas_param[req_addr[3:2]];
+      12'b0001_000?_??00: read_value = fe_param_e1[addr[4:2]];
+      12'b0001_001?_??00: read_value = fe_param_e5a[addr[4:2]];
+      12'b0001_01??_??00: read_value = trk_param[addr[5:2]];
+      12'b0001_100?_??00: read_value = acq_param[addr[4:2]];
+      12'b0001_1010_??00: read_value = meas_param[addr[3:2]];
       default: mapped = 1'b0;
     endcase
-    if (req_addr[11:7] == 5'b0010_0) begin
-      mapped = (req_addr[1:0] == 2'b00) && (int'(req_addr[6:2]) < NumEvents);
-      read_value = mapped ? counter[req_addr[6:2]] : '0;
+    if (addr[11:7] == 5'b0010_0) begin
+      mapped = (addr[1:0] == 2'b00) && (int'(addr[6:2]) < NumEvents);
+      read_value = mapped ? counter[addr[6:2]] : '0;
     end
-    if (req_addr[11:5] == 7'b0010_100) begin
-      mapped = (req_addr[1:0] == 2'b00) && (int'(req_addr[4:2]) < ExtEvents);
-      read_value = mapped ? ext_counter[req_addr[4:2]] : '0;
+    if (addr[11:5] == 7'b0010_100) begin
+      mapped = (addr[1:0] == 2'b00) && (int'(addr[4:2]) < ExtEvents);
+      read_value = mapped ? ext_counter[addr[4:2]] : '0;
     end
     for (int r = 0; r < NumRings; r++) begin
-      if (req_addr[11:6] == 6'(16 + r)) begin
+      if (addr[11:6] == 6'(16 + r)) begin
         mapped = 1'b1;
-        unique case (req_addr[5:0])
+        unique case (addr[5:0])
           6'h00: read_value = 32'(ring_enable[r]);
           6'h04: read_value = ring_base[r];
           6'h08: read_value = 32'(ring_size[r]);
@@ -357,10 +329,10 @@ module kg_host_regs
       time_high <= '0;
       irq <= 1'b0;
     end else begin
-      rsp_valid <= req_sel;
-      rsp_err   <= req_sel && !mapped;
+      rsp_valid <= sel;
+      rsp_err   <= sel && !mapped;
       rsp_data  <= (rd && mapped) ? read_value : '0;
-      if (rd && (req_addr == 12'h018)) begin
+      if (rd && (addr == 12'h018)) begin
         time_high <= time_now[63:32];
       end
       irq <= control[0] && (((status & irq_enable) != '0) || ((status_ext & irq_enable_ext) != '0));
@@ -369,7 +341,7 @@ module kg_host_regs
 
   // Assertions
   a_rsp_follows_sel :
-  assert property (@(posedge clk) disable iff (!rst_n) req_sel |=> rsp_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) sel |=> rsp_valid);
   a_irq_from_status :
   assert property (@(posedge clk) disable iff (!rst_n) irq |-> $past(
       control[0] && (((status & irq_enable) != '0) || ((status_ext & irq_enable_ext) != '0))
