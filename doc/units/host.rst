@@ -289,6 +289,7 @@ test checks:
   records follow with no gap,
 * a reset in mid-burst followed by 60 measurement and 200 prompt records
   with no gap,
-* the response edge of a global register read and write, a channel shadow
-  word read, a channel view word read and a front-end window read, each
-  exactly as in the table under Register access (3, 3, 6, 3 and 6 edges).
+* the response edge of a global register read and write, a command register
+  write and read, a channel shadow word read, a channel view word read and a
+  front-end window read, each exactly as in the table under Register access
+  (3, 3, 4, 4, 6, 3 and 6 edges).

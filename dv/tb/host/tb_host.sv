@@ -1331,6 +1331,16 @@ module tb_host;
       if (rresp != RespOkay || edges != 3 || meas_param[2] != 32'h0000_0321) begin
         fail($sformatf("global register write: response %0d, %0d edges", rresp, edges));
       end
+      u_bfm.write_timed(RegCmd + 32'h00C, 32'h1357_9BDF, rresp, edges);
+      $display("latency: command register write %0d edges", edges);
+      if (rresp != RespOkay || edges != 4) begin
+        fail($sformatf("command register write: response %0d, %0d edges", rresp, edges));
+      end
+      u_bfm.read_timed(RegCmd + 32'h00C, data, rresp, edges);
+      $display("latency: command register read %0d edges", edges);
+      if (data != 32'h1357_9BDF || rresp != RespOkay || edges != 4) begin
+        fail($sformatf("command register read: %h, response %0d, %0d edges", data, rresp, edges));
+      end
       write_reg(RegChan + 32'h048, 32'h0A0B_0C0D);
       u_bfm.read_timed(RegChan + 32'h048, data, rresp, edges);
       $display("latency: channel shadow word read %0d edges", edges);
