@@ -87,9 +87,9 @@ module kg_host_cmd
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      req_sel <= 1'b0;
+      req_sel   <= 1'b0;
       req_write <= 1'b0;
-      req_addr <= '0;
+      req_addr  <= '0;
       req_wdata <= '0;
       req_wstrb <= '0;
     end else begin
