@@ -297,8 +297,9 @@ after their RAMs got output registers (`make synth-kg_code_mem`, `make
 synth-kg_acq`, `make synth-kg_acq_lane`, `make synth-kg_loop`, `make
 synth-kg_meas`). The other rows keep the netlists of
 earlier runs, whose RTL for those units equals this design's (compared with
-`git diff`). kg_corr, kg_corr_engine, kg_host and kg_lock were timed again
-(`make sta-MODULE`) with the arrivals now in `syn/budgets.tcl`. kg_acq was
+`git diff`). kg_corr, kg_corr_engine and kg_lock were timed again
+(`make sta-MODULE`) with the arrivals now in `syn/budgets.tcl`, and kg_host
+was synthesized again on its present RTL (`make synth-kg_host`). kg_acq was
 timed again (`make synth-kg_acq`) with 0.27 ns on `rd_req` from kg_host, which
 now measures 0.24 ns, and its worst path does not start at that port. The block
 total adds every row.
@@ -317,8 +318,8 @@ total adds every row.
 | kg_handover | 31,533 | 3,041 | 0.471 | 0 | 0.000 | 2.93 | 0.0 | 0 |
 | kg_acq (256 x kg_acq_lane black-boxed) | 860,484 | 171,943 | 16.433 | 2 | 0.404 | 1.12 | 0.0 | 0 |
 | kg_meas | 140,674 | 14,619 | 2.011 | 12 | 1.800 | 2.20 | 0.0 | 0 |
-| kg_host | 147,890 | 19,341 | 2.453 | 10 | 1.440 | 0.43 | 0.0 | 0 |
-| total of the block | 3,844,283 | 455,768 | 58.235 | 29 | 5.084 | 0.12 | | |
+| kg_host | 223,511 | 24,255 | 3.065 | 10 | 1.440 | -5.56 | -12487.0 | 3,117 |
+| total of the block | 3,919,904 | 460,682 | 58.847 | 29 | 5.084 | -5.56 | | |
 
 | Module | Worst path start | Worst path end | Slack (ns) | Logic levels |
 |---|---|---|---:|---:|
@@ -336,7 +337,7 @@ total adds every row.
 | kg_acq | `u_map.u_ram_high.g_macro_4096x16.u_macro` | `u_map.u_ram_high.rdata[0]$_DFF_P_` | 1.12 | 0 |
 | kg_acq_lane | `bcast[23]` | `dump_i[19]` | 2.38 | 3 |
 | kg_meas | `u_timebase.time_now[26]$_DFFE_PN0P_` | `u_valid.row_star[163]$_DFF_PN0_` | 2.20 | 17 |
-| kg_host | `u_dma.wq_rd[0]$_DFFE_PN0P_` | `u_meas_ring.u_fifo.rd_addr[15]$_DFFE_PN0P_` | 0.43 | 14 |
+| kg_host | `u_axil.r_valid$_DFFE_PN0P_` | `u_regs.rsp_data[2]$_DFF_PN0_` | -5.56 | 16 |
 
 The flat runs at the reduced size, tabled by `python3 syn/report.py
 build/flow kg_acq_small kg_corr_small`:
@@ -734,8 +735,8 @@ Implementation and flow:
   engine). The selects need about ten copies each that synthesis keeps
   apart, or a registered one-hot select per 64-bit slice as the dump and
   snapshot read-outs have.
-* Every unit met 96 MHz before placement in the runs of the synthesis
-  table, timed with the budgets from kg_top (`make synth-MODULE`, or `make
+* Every unit but kg_host met 96 MHz before placement in the runs of the
+  synthesis table, timed with the budgets from kg_top (`make synth-MODULE`, or `make
   sta-MODULE` on an existing netlist).
   No unit but the two of the layout section has been timed after placement.
   The last misses and their fixes:
@@ -761,7 +762,7 @@ Implementation and flow:
   (`make test-fe_notch`, `make test-fe_notch_inside`, `make test-fe_unit`,
   `make test-top_notch`). The worst path of both is now a half product of
   the first notch's filter (30 and 32 levels).
-  kg_host meets the clock (+0.43 ns, `make synth-kg_host`, on the DMA ring's
+  kg_host met the clock on the release RTL (+0.43 ns, `make synth-kg_host`, on the DMA ring's
   enable fix) since it registers the job offer, and the record count of a
   head write before the ring's coalescing compare, so a ring notifies a
   cycle later.
@@ -787,11 +788,21 @@ Implementation and flow:
   Verilator's build passed 14 GB in its front end on the 1.69 million cell
   instances, on a machine with 23 GB shared with other work. The reset check
   of the same netlist passed (`make gates-reset`, 14.1 GB to build).
-* kg_host on this design misses the clock: `make synth-kg_host` gives
-  169,909 cells, 23,565 flops, 2.843 mm2 and -0.46 ns (13,181 failing
-  endpoints), worst from `chan_active[45]` to `u_chan.chan_cfg[3252]` in 12
-  levels, against the +0.43 ns and 147,890 cells of its row, which was not
-  replaced.
+* kg_host misses 96 MHz before placement (`make synth-kg_host`, WNS -5.56 ns,
+  3,117 failing endpoints, row above). Every failing path starts at the
+  AXI4-Lite slave's arbitration and runs through the register bus address,
+  which the global registers and the channel configuration decode in the
+  same cycle. Its bits reach several hundred inputs through ABC gates of
+  fanout 169 to 495 that no buffer splits before placement, into the global
+  registers' write enables, read data and event counters, the rings'
+  sequence load and the channel view's read data. The command block now
+  registers its own copy of the request (its accesses answer a cycle later),
+  which took the worst slack from -10.78 ns to -5.56 ns. Registering the
+  request in the global registers and the channel block as well made it
+  worse (-99.16 ns), because the registered address bits then drove 620 and
+  4,292 loads straight from single flops. The fix left is a registered
+  one-hot word select per block, with the byte strobes folded in, so that no
+  flop or gate drives more than about a hundred loads.
 * kg_acq flat at 32 lanes misses by 245.12 ns (`make synth-kg_acq_small`,
   33,429 failing endpoints). 20,596 of them are the lanes' slot sums, the
   group OR tree and the dump metadata, reached from the group `bcast`
