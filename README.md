@@ -192,7 +192,7 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Code and carrier phase in channel records against the generator's truth (loop gains zero) | equal in every bit | `make test-top_smoke_small` |
 | Eight channels dumping in one tick | all prompt records arrive | `make test-top_prompt_burst` |
 | Slip inside a 100 ms window at the top level, 48 dB-Hz, a 0.35-cycle carrier step near 575 ms at T_I 100 ms | 35 valid records before the slip; the 11 records the slipped window covers all invalid, the slip count 0 before and 1 in the records after the window closed, and no record valid again in the 28 records to the end of the 905 ms of signal (3,914 CPU-s, present design). Record audit: 1 disagreement in 4,985 checks, a valid record's C/N0 1.21 dB above the signal's | `make test-top_slip_validity`, `make audit-top_slip_validity` (outside CI) |
-| Loop updates with every channel dumping in one tick, top level | eight channels: late count 0, so every update applied 2,048 ticks (85.3 us) after its dump (100 us requirement), every prompt and record arrived. 64 channels at the shipped size: 2,477 testbench and 74 checker checks, every channel's record of the epoch from one NCO state 2,052 ticks after the last dump, 4 ticks after its apply tick (160 CPU-s, present design) | `make test-top_latency_small`, `make test-top_loop_latency` (outside CI) |
+| Loop updates with every channel dumping in one tick, top level | eight channels: late count 0, so every update applied 2,048 ticks (85.3 us) after its dump (100 us requirement), every prompt and record arrived. 64 channels at the shipped size: 2,477 testbench and 74 checker checks, every channel's record of the epoch from one NCO state 2,052 ticks after the last dump, 4 ticks after its apply tick (160 CPU-s, release 1.0). Release 1.1: 2,861 testbench and 74 checker checks, one NCO state 2,054 ticks after the last dump (149 CPU-s of simulation) | `make test-top_latency_small`, `make test-top_loop_latency` (outside CI) |
 | E1 channel started on a side peak, 40 dB-Hz, top level, 200 ms | started 0.5 chip ahead and 0.5 chip behind the signal: one slew each within 38 ms, no valid record before the slew, synced in track at 121 ms, then 6 of the 16 records after the slew valid (from 140 ms), within 0.0134 and 0.0218 chip, 3.9 and 4.9 degrees and 0.88 and 0.97 Hz of the truth; 0.001 and 0.007 chip off at the last record (885 CPU-s, present design) | `make test-top_side_peak` (outside CI) |
 | Cold search of the whole E1 code at the top level, 256 lanes, ±5.3 kHz, 1 ms by 8 rounds, 40 dB-Hz at +4 kHz with its cell in the last of 32 batches | detected on the placed cell and verified 2 of 2: 34 dwells, 278.1 ms from submission to verified result, Doppler within 1 Hz, channel loaded with the next generation (21 CPU-minutes of simulation, 7 to build) | `make test-top_acq_cold_full` (outside CI) |
 | Cold E1 search at the top level, 40 dB-Hz at +4.1 kHz, four batches of 32 lanes | detected and verified 0.34 half chip and 66.7 Hz from the truth 98 ms after the submit, active channel loaded with the next generation and in pull-in at 38.7 dB-Hz 20 ms later (537 CPU-s, present design) | `make test-top_acq_cold` (outside CI) |
@@ -658,10 +658,11 @@ Tracking and integrity:
 
 Top level:
 
-* The long top-level cases of `make test-long` were run again on the present
-  design: `top_e2e`, `top_slip_validity`, `top_side_peak`,
-  `top_loop_latency`, `top_acq_cold`, `top_acq_queue` and `top_dme_long`
-  pass. The record audits of `top_e2e`, `top_side_peak` and
+* The long top-level cases of `make test-long` passed on release 1.0:
+  `top_e2e`, `top_slip_validity`, `top_side_peak`, `top_loop_latency`,
+  `top_acq_cold`, `top_acq_queue` and `top_dme_long`. On release 1.1 only
+  `top_loop_latency`, `top_e2e`, `top_mp_flow`, `top_code_commit` and
+  `top_gen_band` have been run (see the results). The record audits of `top_e2e`, `top_side_peak` and
   `top_slip_validity` disagree only on C/N0 (see the C/N0 item above). After
   the slip of `top_slip_validity` no record is valid again in the 330 ms
   left of the run at T_I 100 ms, which is safe but has not been measured
@@ -987,11 +988,12 @@ Implementation and flow:
   simulation has no hot spot (see the next items), Verilator threads for it
   have not been measured, and only one eight-core run was made on this
   design, not two.
-* The top level simulates at about 5 CPU-seconds per millisecond of
-  signal (`make test-top_smoke_small`, 5.2 in the latest `.ci/run`), so a
-  flow of hundreds of milliseconds costs tens of CPU-minutes. An earlier
-  design simulated the same test at 2.0, and the changes that slowed it
-  have not been traced. A
+* The top level simulated at about 5 CPU-seconds per millisecond of
+  signal in release 1.0 (`make test-top_smoke_small`, 5.2 in its last
+  `.ci/run`) and simulates at 1.9 in release 1.1 (70.7 CPU-s for 38 ms, and
+  `top_e2e_short` 588 CPU-s for 295 ms). The change coincides with the units
+  taking their own configuration views instead of the whole 64-channel
+  array, but the cause has not been traced. A
   `--prof-cfuncs` profile of `top_e2e_short` found kg_fifo's output stage
   written as a loop over every bit, 8.2% of the samples with its assertions
   and 2.4 MB of the generated C++. It now updates a 32-bit slice at a time,
