@@ -192,12 +192,12 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Code and carrier phase in channel records against the generator's truth (loop gains zero) | equal in every bit | `make test-top_smoke_small` |
 | Eight channels dumping in one tick | all prompt records arrive | `make test-top_prompt_burst` |
 | Slip inside a 100 ms window at the top level, 48 dB-Hz, a 0.35-cycle carrier step near 575 ms at T_I 100 ms | 35 valid records before the slip; the 11 records the slipped window covers all invalid, the slip count 0 before and 1 in the records after the window closed, and no record valid again in the 28 records to the end of the 905 ms of signal (3,914 CPU-s, present design). Record audit: 1 disagreement in 4,985 checks, a valid record's C/N0 1.21 dB above the signal's | `make test-top_slip_validity`, `make audit-top_slip_validity` (outside CI) |
-| Loop updates with every channel dumping in one tick, top level | eight channels: late count 0, so every update applied 2,048 ticks (85.3 us) after its dump (100 us requirement), every prompt and record arrived. 64 channels at the shipped size: 2,477 testbench and 74 checker checks, every channel's record of the epoch from one NCO state 2,052 ticks after the last dump, 4 ticks after its apply tick (160 CPU-s, release 1.0). Release 1.1: 2,861 testbench and 74 checker checks, one NCO state 2,054 ticks after the last dump (149 CPU-s of simulation) | `make test-top_latency_small`, `make test-top_loop_latency` (outside CI) |
+| Loop updates with every channel dumping in one tick, top level | eight channels: late count 0, so every update applied 2,048 ticks (85.3 us) after its dump (100 us requirement), every prompt and record arrived. 64 channels at the shipped size: 2,477 testbench and 74 checker checks, every channel's record of the epoch from one NCO state 2,052 ticks after the last dump, 4 ticks after its apply tick (160 CPU-s, release 1.0). Release 1.1, run before the last kg_host change: 2,861 testbench and 74 checker checks, one NCO state 2,054 ticks after the last dump (149 CPU-s of simulation) | `make test-top_latency_small`, `make test-top_loop_latency` (outside CI) |
 | E1 channel started on a side peak, 40 dB-Hz, top level, 200 ms | started 0.5 chip ahead and 0.5 chip behind the signal: one slew each within 38 ms, no valid record before the slew, synced in track at 121 ms, then 6 of the 16 records after the slew valid (from 140 ms), within 0.0134 and 0.0218 chip, 3.9 and 4.9 degrees and 0.88 and 0.97 Hz of the truth; 0.001 and 0.007 chip off at the last record (885 CPU-s, present design) | `make test-top_side_peak` (outside CI) |
 | Cold search of the whole E1 code at the top level, 256 lanes, ±5.3 kHz, 1 ms by 8 rounds, 40 dB-Hz at +4 kHz with its cell in the last of 32 batches | detected on the placed cell and verified 2 of 2: 34 dwells, 278.1 ms from submission to verified result, Doppler within 1 Hz, channel loaded with the next generation (21 CPU-minutes of simulation, 7 to build) | `make test-top_acq_cold_full` (outside CI) |
 | Cold E1 search at the top level, 40 dB-Hz at +4.1 kHz, four batches of 32 lanes | detected and verified 0.34 half chip and 66.7 Hz from the truth 98 ms after the submit, active channel loaded with the next generation and in pull-in at 38.7 dB-Hz 20 ms later (537 CPU-s, present design) | `make test-top_acq_cold` (outside CI) |
 | End-to-end flow, 45 dB-Hz, T_I 4 ms, 295 ms of signal | aided search 0 half chips and 88 units (0.5 Hz) from the truth, load starts the idle E1 channel, phase lock by 57 ms, sync by 161 ms, handovers across the E1 secondary wrap to an idle and an active E5a channel, E5a phase lock by 199 ms (30 ms after the handover), both E5a channels synced in track by 270 ms; records in phase lock within 0.030 chip (E1), 0.018 chip (idle-loaded E5a) and 0.025 chip (active-loaded E5a) of the truth, every E5a prompt on the truth's secondary chip. Valid records checked against the truth's code, carrier phase and Doppler: E1 12 of its 12 synced in track, within 0.0109 chip, 0.063 cycle and 1.0 Hz; one per E5a channel within 0.014 and 0.015 chip, 0.030 and 0.032 cycle, 0.25 and 0.12 Hz. Every step and record check passes (1,355 CPU-s of simulation in the latest `.ci/run`, 4.6 CPU-seconds per millisecond of signal, with 7,666 testbench and 568 checker checks) | `make test-top_e2e_short` |
-| End-to-end flow, 48 dB-Hz, T_I 12 ms (E1) and 10 ms (E5a), 330 ms of signal | every step passes, E5a phase lock by 169 ms, both E5a channels synced in track by 197 ms; valid records on the recent-window verdict: 15 on E1 (16 synced in track) within 0.0080 chip, 0.035 cycle and 0.62 Hz, 4 on each E5a channel within 0.0069 and 0.0106 chip, 0.037 and 0.033 cycle and 0.59 and 0.19 Hz of the truth (1,522 CPU-s of simulation, release 1.0, 8,410 testbench and 837 checker checks). Release 1.1 with the band-limited generator: 16 valid E1 records within 0.0097 chip, 5.5 degrees and 0.55 Hz, 4 on each E5a channel within 0.0084 and 0.0111 chip, 13.5 and 12.0 degrees (690 CPU-s of simulation, 8,419 testbench and 845 checker checks) | `make test-top_e2e` (outside CI) |
+| End-to-end flow, 48 dB-Hz, T_I 12 ms (E1) and 10 ms (E5a), 330 ms of signal | every step passes, E5a phase lock by 169 ms, both E5a channels synced in track by 197 ms; valid records on the recent-window verdict: 15 on E1 (16 synced in track) within 0.0080 chip, 0.035 cycle and 0.62 Hz, 4 on each E5a channel within 0.0069 and 0.0106 chip, 0.037 and 0.033 cycle and 0.59 and 0.19 Hz of the truth (1,522 CPU-s of simulation, release 1.0, 8,410 testbench and 837 checker checks). Release 1.1 with the band-limited generator, run before the last kg_host change (its command block's registered request): 16 valid E1 records within 0.0097 chip, 5.5 degrees and 0.55 Hz, 4 on each E5a channel within 0.0084 and 0.0111 chip, 13.5 and 12.0 degrees (690 CPU-s of simulation, 8,419 testbench and 845 checker checks) | `make test-top_e2e` (outside CI) |
 | Host stops of a handover's source placed to the edge around the load's offer and around n1, seven E1 sources synced by 104 ms, 105 ms of signal | all eight handovers as the handover section requires (3,342 checks, 544 CPU-s): stops taken before n1 and due by n1 stop the target, the one taken in the edge at which time_now reaches n1 and later ones leave the handover done, stops taken after the load and due after n1 leave it done. Stops that the bus takes in the edge of the load's offer or while the load waits leave the load to be taken and then follow the rule for later stops (3,327 checks, 418 CPU-s), after kg_handover was changed to hold an offered load, which it had withdrawn | `make test-top_ho_snoop` (outside CI), `make test-top_ho_snoop_wait` |
 | Record audit of saved top-level rings, decoded from the register map and checked against the truth (runs of `top_e2e` and `top_slip_validity` made before the handover code-rate fix) | `top_loop_latency` no disagreement in 4,235 checks; `top_e2e` 18 in 7,229 and `top_slip_validity` 2 in 4,442, see Known issues (0.5 CPU-s each, no simulation). `top_e2e` on the present design: 14 in 7,300, every one the C/N0 of a valid E1 record 1.10 to 2.27 dB above the signal's 48 dB-Hz. `top_side_peak` on the present design: 6 in 1,963, the C/N0 of 6 of its 12 valid records 1.28 to 2.66 dB from the signal's 40 dB-Hz, on both sides; `top_loop_latency` again none in 4,235 | `make audit-top_NAME` (outside CI) |
 | Host submit to a full acquisition queue | refused in `ACQ_STATUS` with the queue-full event (`STATUS` bit 19), nine results in order | `make test-top_acq_refuse` |
