@@ -226,8 +226,8 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Tracking testbench builds, no compiler cache, two compile jobs, loaded machine | small 96 CPU-s and shipped 198 CPU-s, against 169 and 314 before the test coroutine went to -O0 and the shipped design code to -O2. Run side by side with the old builds, every log of the 14 small and 9 shipped runs of `make test` is the same. The shipped runs took 360 CPU-s against 542, the small ones up to 11 % longer | `make trk-build-small`, `make trk-build-shipped`, the `trk_*` targets of `make test` |
 | Top-level build, small configuration, design at -O2, two jobs, no compiler cache, machine loaded five to six times over | 768 CPU-s (1,550 s wall) against 351 at -O1 (354 s wall, load 20 to 36, not side by side). Simulation of the small-build tests on both builds side by side: 2 to 19 % less at -O2 (`top_e2e_short` 1,582.1 to 1,295.5 CPU-s, `top_ho_snoop_wait` 600.3 to 531.9, `top_smoke_small` 201.8 to 167.8), every record, run log and check log equal | `make build/top/small/Vtb_top`, `make test-NAME` |
 | `top_cw` with its tone run made once for it and `top_notch` | 41.6 CPU-s against 94.9 on the loaded machine, logs and records equal | `make test-top_cw` |
-| `.ci/run` on eight cores, clean clone, empty HOME, cold compiler cache, nothing else running | lint 49 s wall and 49 CPU-s, elab 116 s and 116 CPU-s, tests 1,692 s and 7,584 CPU-s (86 tests, 81 pass and 5 known failures; `top_e2e_short` the longest at 2,079 CPU-s, 724 of them the small build and 1,355 its simulation, 4.6 CPU-seconds per millisecond of signal), mutants 101 s and 726 CPU-s (40 rows, all killed, 825 of 881 compiles from the cache): 32.6 minutes wall and 141 CPU-minutes in all, over the 30 minutes and 100 CPU-minutes set for it (see Known issues) | `bash .ci/run` (per-stage times on its output) |
-| `.ci/run` on two cores (a clean clone of the same code under `taskset` on two CPUs, so the suite and the mutant stage run two jobs), empty HOME, nothing else running | lint 49 s wall and 49 CPU-s, elab 127 s and 128 CPU-s, tests 3,429 s and 6,819 CPU-s (81 pass and the same 5 known failures; `top_e2e_short` 1,311 CPU-s of simulation, 4.4 per millisecond of signal), mutants 356 s and 704 CPU-s (40 of 40 killed): 66.0 minutes wall and 128 CPU-minutes in all, within the 120 minutes that CI allows, over the 100 CPU-minutes | `taskset -c 0,1 bash .ci/run` |
+| `.ci/run` on eight cores, clean clone, empty HOME, cold compiler cache, release 1.1, with a layout run (six threads) and one long simulation beside it | lint 30 s wall and 30 CPU-s, elab 56 s and 56 CPU-s, tests 1,307 s and 3,931 CPU-s (88 tests, 83 pass and 5 known failures; `top_e2e_short` 697 CPU-s, 660 of them its simulation of 295 ms, 2.2 CPU-seconds per millisecond of signal), mutants 69 s and 424 CPU-s (40 rows, all killed, 861 of 916 compiles from the cache): 24.4 minutes wall and 74 CPU-minutes in all, within the 30 minutes and 100 CPU-minutes set for it. Release 1.0 on the same machine with nothing beside it: 32.6 minutes and 141 CPU-minutes | `bash .ci/run` (per-stage times on its output) |
+| `.ci/run` on two cores (a clean clone under `taskset` on two CPUs, so the suite and the mutant stage run two jobs), empty HOME, nothing else running | release 1.0: lint 49 s wall, elab 127 s, tests 3,429 s and 6,819 CPU-s, mutants 356 s and 704 CPU-s: 66.0 minutes wall and 128 CPU-minutes, within the 120 minutes that CI allows. Not run on release 1.1 | `taskset -c 0,1 bash .ci/run` |
 
 Undetected slips in `make test-trk_slip_detect`: slips of the loop out of
 16 events each, then those not flagged nor separated by an invalid 10 ms
@@ -967,27 +967,10 @@ Implementation and flow:
   `kg_ram_dp`, 512x32 two-port macros) still feed a 2:1 skid multiplexer
   before the FIFO's output register. `kg_ram_dp` has no output register
   option yet, and the FIFO's read pipeline would need one more stage.
-* `.ci/run` misses its budget. On a clean clone with eight cores and
-  nothing else running it took 32.6 minutes wall and 141 CPU-minutes
-  against 30 and 100 (`make test` 28.2 minutes and 126 CPU-minutes, mutants
-  12.1 CPU-minutes), and on two cores 66.0 minutes and 128 CPU-minutes. The run before these
-  changes took 31.1 minutes and 148 CPU-minutes. Since then the
-  acquisition scripts, the code testbenches and the tracking builds are
-  cheaper (the tracking coroutine at -O0, its shipped design at -O2), short
-  unit builds make one precompiled header, three unit builds compile at
-  -Og, `top_notch` and `top_cw` share their tone run, the shipped top-level
-  build compiles at -Og and the small one at -O2, and mutant copies hit the
-  compiler cache also when started under `env -i`. Measured side by side, old
-  against new, these save about 15 CPU-minutes, but the CI run shows only 7,
-  because one binary's CPU time on this machine moves by about a fifth over
-  a day (the first 2,000,000 cycles of `top_e2e_short` took 72 CPU-s beside
-  another simulation at one hour and 87 CPU-s alone two hours later). The
-  top level is most of what is left: `top_e2e_short` alone is 35 CPU-minutes
-  and sets the wall time (build 278 s and simulation 1,406 s wall), the other
-  top-level tests 20 CPU-minutes, the shipped build with its test 15. Its
-  simulation has no hot spot (see the next items), Verilator threads for it
-  have not been measured, and only one eight-core run was made on this
-  design, not two.
+* `.ci/run` was measured once on release 1.1, on eight cores with a layout
+  and a long simulation running beside it (24.4 minutes and 74 CPU-minutes,
+  see the results), and not on two cores, where release 1.0 took 66.0
+  minutes and 128 CPU-minutes, over the 100 CPU-minutes.
 * The top level simulated at about 5 CPU-seconds per millisecond of
   signal in release 1.0 (`make test-top_smoke_small`, 5.2 in its last
   `.ci/run`) and simulates at 1.9 in release 1.1 (70.7 CPU-s for 38 ms, and
