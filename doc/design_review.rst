@@ -332,7 +332,8 @@ its multipath section. The rows name the tests that ran on the merged design
      - ``trk_mp_switch`` (set changes and offset commits at T_I 4 and 100 ms:
        every change lands at the window end its command names, no window
        mixes sets, every epoch judged, worst snapshot hold 100 ms against the
-       110 ms bound), ``coh_unit``, ``lock_unit``, ``host_unit``
+       110 ms bound), ``coh_unit``, ``lock_unit``, ``host_unit``. The
+       top-level case of set changes and offset commits is not written yet.
    * - 17
      - An E1 channel tracking in double-delta is stopped and loaded by a cold
        search 0.2 chip off. The slot keeps the multipath set, all four near
