@@ -506,7 +506,7 @@ corner. Cells count the macros, buffers and antenna diodes but no fill.
 | kg_code_mem before the RAM output registers, hold margin 0.2 ns | 0 DRC, 0 antenna | +0.039 / +3.756 | +0.109 / -0.053 | 7,690 | 1.096 mm2, 60.0 % |
 | kg_code_mem with the RAM output registers, hold margin 0.2 ns | 0 DRC, 0 antenna | +0.442 / +3.860 | +0.000 / -0.064 | 7,793 | 1.099 mm2, 61.0 % |
 | kg_code_mem with the RAM output registers, hold margin 0.4 ns (this design) | 0 DRC, 0 antenna | +0.183 / +3.696 | +0.596 / +0.198 | 8,400 | 1.109 mm2, 61.0 % |
-| kg_coh as it takes `coh_cfg`, hold margin 0.2 ns | stopped at the start of detailed routing; global routing without overflow | +0.07 (slow, estimated after global routing) | repaired to the 0.2 ns margin (estimated) | 29,174 | 0.591 mm2, 49 % |
+| kg_coh as it takes `coh_cfg`, hold margin 0.2 ns | global routing without overflow; detailed routing resumed later on a quieter machine went from 13,568 violations after its first pass to 45 after its eleventh and had not finished when this was written | +0.07 (slow, estimated after global routing) | repaired to the 0.2 ns margin (estimated) | 29,174 | 0.591 mm2, 49 % |
 
 The RAM output registers take the code RAM's read off every path with logic
 on it. Before them, the routed unit met setup by only 0.039 ns on the path
@@ -956,7 +956,10 @@ Implementation and flow:
   square, routed globally without overflow and met setup by 0.07 ns in the
   flow's estimate after global routing. It was stopped at the start of
   detailed routing, because the machine, shared with other work, ran each
-  step several times slower than its CPU time. Its worst setup path runs
+  step several times slower than its CPU time. Resumed from global routing
+  on a quieter machine, detailed routing came down from 13,568 violations
+  after its first pass to 45 after its eleventh, and had not finished when
+  this was written, so there are no routed timing figures. Its worst setup path runs
   from the `txn_ready` input, which has the generic input delay of 0.4 of
   the period, through two hold delay cells that the hold repairs put in
   against the 0.3 ns minimum input delay and a clock latency of about
