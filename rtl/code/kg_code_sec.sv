@@ -3,7 +3,8 @@
 // a slew or a load, reads its chip at once. A load preparation fetches the
 // code of the pending load into a second bank, one read at a time and
 // starting with the word of the prepared index, and the load moves that bank
-// into the one the chip is read from.
+// into the one the chip is read from. A prepared index at or above the length
+// also fetches the words up to its own.
 module kg_code_sec
   import kg_pkg::*;
 #(
@@ -59,9 +60,10 @@ module kg_code_sec
   logic [WordW-1:0] pick_word;
   logic rsp_hit;
 
-  // Words that hold the prepared code
+  // Words that hold the prepared code, and those up to the prepared index
+  // when it lies beyond the code, so that every index down to 0 reads its bit
   always_comb begin
-    last_chip = prep_len - SecW'(1);
+    last_chip = (refresh_index >= prep_len) ? refresh_index : prep_len - SecW'(1);
     for (int word = 0; word < NumWords; word++) begin
       in_code[word] = (prep_len != '0) && ((last_chip >> 5) >= SecW'(word));
     end

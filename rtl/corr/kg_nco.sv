@@ -374,6 +374,7 @@ module kg_nco
   logic s1_back;
   logic s1_chip_zero;
   logic signed [SecW-1:0] s1_sec_slew;
+  logic s1_slewed;
   logic s1_load;
   logic s1_stepped;
   logic [TickW-1:0] s1_tick;
@@ -389,6 +390,7 @@ module kg_nco
       s1_back <= frac_sum[PhaseW+1];
       s1_chip_zero <= (base.code_chip == '0);
       s1_sec_slew <= slew_on ? slew_q[slot1].sec_slew : '0;
+      s1_slewed <= slew_on;
       s1_load <= dec_load;
       s1_stepped <= adv_stepped[slot1] && !dec_load;
       s1_tick <= dec_tick;
@@ -466,6 +468,7 @@ module kg_nco
   logic period_back;
   logic [SecW-1:0] s2_sec;
   logic signed [SecW-1:0] s2_sec_slew;
+  logic s2_slewed;
 
   assign slot2 = stage_slot[2] & SlotMask;
   assign sec_len2 = sec_len[slot2];
@@ -525,6 +528,7 @@ module kg_nco
         s2_sec <= sec_back;
       end
       s2_sec_slew <= s1_sec_slew;
+      s2_slewed   <= s1_slewed;
     end
     for (int s = 0; s < Slots; s++) begin
       if (stage[2] && (slot2 == slot_t'(s))) begin
@@ -588,7 +592,9 @@ module kg_nco
   assign slot3 = stage_slot[3] & SlotMask;
   assign sec_len3 = sec_len[slot3];
 
-  // Candidates for -3 to +3 secondary periods, checked in parallel
+  // Candidates for -3 to +3 secondary periods, checked in parallel. Only a
+  // slew reduces the index, so a loaded index at or above the length stays
+  // until its epoch ends.
   always_comb begin
     sec_len_x = SecSumW'(sec_len3);
     sec_len_x2 = sec_len_x <<< 1;
@@ -602,7 +608,7 @@ module kg_nco
     sec_try[5] = sec_sum + sec_len_x2;
     sec_try[6] = sec_sum + sec_len_x3;
     sec_slewed = s2_sec;
-    if (sec_len3 != '0) begin
+    if (s2_slewed && (sec_len3 != '0)) begin
       for (int k = 6; k >= 0; k--) begin
         if (sec_try[k] >= 0 && sec_try[k] < sec_len_x) begin
           sec_slewed = sec_try[k][SecW-1:0];
