@@ -90,6 +90,7 @@ module kg_nco
   logic [Slots-1:0] slew_valid;
   logic [Slots-1:0] load_valid;
   logic [Slots-1:0] load_ready;
+  logic [Slots-1:0] load_reached;
   logic [Slots-1:0] stop_valid;
   rate_cmd_t rate_q[Slots];
   slew_cmd_t slew_q[Slots];
@@ -147,6 +148,7 @@ module kg_nco
 
   logic due_rate;
   logic due_slew;
+  logic reach_load;
   logic due_load;
   logic due_stop;
   logic load_ok;
@@ -162,8 +164,8 @@ module kg_nco
   always_comb begin
     due_rate = rate_valid[slot0] && kg_tick_reached(sample_tick, rate_q[slot0].tick);
     due_slew = slew_valid[slot0] && kg_tick_reached(sample_tick, slew_q[slot0].tick);
-    due_load = load_valid[slot0] && load_ready[slot0] &&
-        kg_tick_reached(sample_tick, load_q[slot0].tick);
+    reach_load = load_reached[slot0] || kg_tick_reached(sample_tick, load_q[slot0].tick);
+    due_load = load_valid[slot0] && load_ready[slot0] && reach_load;
     due_stop = stop_valid[slot0] && kg_tick_reached(sample_tick, stop_tick[slot0]);
 
     load_ok = load_q[slot0].start || (load_q[slot0].gen == gen[slot0]);
@@ -219,12 +221,13 @@ module kg_nco
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rate_valid <= '0;
-      slew_valid <= '0;
-      load_valid <= '0;
-      stop_valid <= '0;
-      prep_valid <= '0;
-      load_ready <= '0;
+      rate_valid   <= '0;
+      slew_valid   <= '0;
+      load_valid   <= '0;
+      load_reached <= '0;
+      stop_valid   <= '0;
+      prep_valid   <= '0;
+      load_ready   <= '0;
     end else begin
       prep_valid <= '0;
       for (int s = 0; s < Slots; s++) begin
@@ -234,14 +237,18 @@ module kg_nco
         end
         if (go && (slot0 == slot_t'(s))) begin
           if (due_stop) begin
-            rate_valid[s] <= 1'b0;
-            slew_valid[s] <= 1'b0;
-            load_valid[s] <= 1'b0;
-            stop_valid[s] <= 1'b0;
+            rate_valid[s]   <= 1'b0;
+            slew_valid[s]   <= 1'b0;
+            load_valid[s]   <= 1'b0;
+            load_reached[s] <= 1'b0;
+            stop_valid[s]   <= 1'b0;
           end else begin
             if (due_load) load_valid[s] <= 1'b0;
             if (due_rate) rate_valid[s] <= 1'b0;
             if (due_slew) slew_valid[s] <= 1'b0;
+            // A load that reached its tick while it waited for its
+            // preparation stays due, however far the tick count moves on
+            if (load_valid[s] && reach_load) load_reached[s] <= 1'b1;
           end
         end
         if (land && (cmd_slot == slot_t'(s))) begin
@@ -249,9 +256,10 @@ module kg_nco
             CmdRate: rate_valid[s] <= 1'b1;
             CmdSlew: slew_valid[s] <= 1'b1;
             CmdLoad, CmdStart: begin
-              load_valid[s] <= 1'b1;
-              load_ready[s] <= 1'b0;
-              prep_valid[s] <= 1'b1;
+              load_valid[s]   <= 1'b1;
+              load_reached[s] <= 1'b0;
+              load_ready[s]   <= 1'b0;
+              prep_valid[s]   <= 1'b1;
             end
             CmdStop: stop_valid[s] <= 1'b1;
             default: ;

@@ -44,12 +44,13 @@ module kg_nco_tapset
 
   logic [Slots-1:0] armed;
   logic [Slots-1:0] fresh;
+  logic [Slots-1:0] reached_q;
   tapset_cmd_t pending[Slots];
 
   logic reached;
 
   always_comb begin
-    reached = kg_tick_reached(decide_tick, pending[decide_slot].tick);
+    reached = reached_q[decide_slot] || kg_tick_reached(decide_tick, pending[decide_slot].tick);
     due = decide && armed[decide_slot] && epoch_end[decide_slot] && reached && !load && !stop;
     late = decide && armed[decide_slot] && fresh[decide_slot] && reached
         && (decide_tick != pending[decide_slot].tick);
@@ -59,6 +60,7 @@ module kg_nco_tapset
     if (!rst_n) begin
       armed <= '0;
       fresh <= '0;
+      reached_q <= '0;
       copy <= '0;
       tap_set <= '{default: TapSetStandard};
     end else begin
@@ -66,6 +68,8 @@ module kg_nco_tapset
       for (int s = 0; s < Slots; s++) begin
         if (decide && (decide_slot == slot_t'(s))) begin
           fresh[s] <= 1'b0;
+          // Once reached, the tick stays reached while the command waits for a boundary
+          reached_q[s] <= armed[s] && reached;
           if (load || stop) begin
             armed[s]   <= 1'b0;
             tap_set[s] <= TapSetStandard;
@@ -79,6 +83,7 @@ module kg_nco_tapset
         if (land && (land_slot == slot_t'(s))) begin
           armed[s] <= 1'b1;
           fresh[s] <= 1'b1;
+          reached_q[s] <= 1'b0;
         end
       end
     end
