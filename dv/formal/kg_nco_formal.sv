@@ -39,6 +39,7 @@ module kg_nco_formal
   logic code_load;
   logic prep_valid;
   logic [ChipW-1:0] prep_chip;
+  logic [CodeOverW-1:0] prep_over;
   logic [SecW-1:0] prep_sec;
   logic [2:0] late_count;
   logic [2:0] stale_count;
@@ -53,6 +54,7 @@ module kg_nco_formal
   logic [GenW-1:0] u_gen_slots[1];
   logic [GenW-1:0] gen_slots[1];
   logic [ChipW-1:0] prep_chip_slots[1];
+  logic [CodeOverW-1:0] prep_over_slots[1];
   logic [SecW-1:0] prep_sec_slots[1];
 
   assign u_state = u_state_slots[0];
@@ -60,6 +62,7 @@ module kg_nco_formal
   assign u_gen = u_gen_slots[0];
   assign gen = gen_slots[0];
   assign prep_chip = prep_chip_slots[0];
+  assign prep_over = prep_over_slots[0];
   assign prep_sec = prep_sec_slots[0];
 
   kg_nco #(
@@ -93,6 +96,7 @@ module kg_nco_formal
       .code_load     (code_load),
       .prep_valid    (prep_valid),
       .prep_chip     (prep_chip_slots),
+      .prep_over     (prep_over_slots),
       .prep_sec      (prep_sec_slots),
       .prep_done     (prep_done),
       .late_count    (late_count),
@@ -155,12 +159,12 @@ module kg_nco_formal
   // Landing rules
   logic take;
   logic land_rate, land_slew, land_load, land_stop, land_stale;
-  logic land_load_q;
+  logic [3:1] land_load_d;
   logic exp_active;
   logic [GenW-1:0] exp_gen;
 
   logic s_rate_valid, s_slew_valid, s_load_valid, s_stop_valid;
-  logic s_load_ready, s_load_armed;
+  logic s_load_ready, s_load_armed, s_load_reached;
   logic [TickW-1:0] s_rate_tick, s_slew_tick, s_load_tick, s_stop_tick;
   logic [GenW-1:0] s_rate_gen, s_slew_gen, s_load_gen;
   logic s_load_start;
@@ -180,14 +184,15 @@ module kg_nco_formal
   assign land_stale = take && !land_rate && !land_slew && !land_load && !land_stop;
 
   // Decision at the sample
-  logic due_stop, due_load, due_rate, due_slew;
+  logic due_stop, reach_load, due_load, due_rate, due_slew;
   logic load_ok, rate_ok, slew_ok;
   logic apply_stop, apply_load, apply_rate, apply_slew;
   logic [1:0] stale_now, late_now;
 
   always_comb begin
     due_stop = s_stop_valid && kg_tick_reached(sample_tick, s_stop_tick);
-    due_load = s_load_valid && s_load_ready && kg_tick_reached(sample_tick, s_load_tick);
+    reach_load = s_load_reached || kg_tick_reached(sample_tick, s_load_tick);
+    due_load = s_load_valid && s_load_ready && reach_load;
     due_rate = s_rate_valid && kg_tick_reached(sample_tick, s_rate_tick);
     due_slew = s_slew_valid && kg_tick_reached(sample_tick, s_slew_tick);
     load_ok = s_load_start || s_load_gen == exp_gen;
@@ -212,25 +217,31 @@ module kg_nco_formal
       s_stop_valid <= 1'b0;
       s_load_ready <= 1'b0;
       s_load_armed <= 1'b0;
-      land_load_q  <= 1'b0;
+      s_load_reached <= 1'b0;
+      land_load_d  <= '0;
     end else begin
-      land_load_q <= land_load;
+      land_load_d <= {land_load_d[2:1], land_load};
       if (go && due_stop) begin
         s_rate_valid <= 1'b0;
         s_slew_valid <= 1'b0;
         s_load_valid <= 1'b0;
         s_stop_valid <= 1'b0;
+        s_load_reached <= 1'b0;
       end else if (go) begin
         if (due_load) s_load_valid <= 1'b0;
         if (due_rate) s_rate_valid <= 1'b0;
         if (due_slew) s_slew_valid <= 1'b0;
+        // A load that has reached its tick stays due until it is taken
+        if (s_load_valid && reach_load) s_load_reached <= 1'b1;
       end
 
-      // Preparation counts from the cycle after prep_valid
+      // Preparation counts from the cycle after prep_valid, three cycles
+      // after the landing
       if (land_load) begin
         s_load_ready <= 1'b0;
         s_load_armed <= 1'b0;
-      end else if (land_load_q) begin
+        s_load_reached <= 1'b0;
+      end else if (land_load_d[3]) begin
         s_load_armed <= 1'b1;
       end else if (s_load_armed && prep_done) begin
         s_load_ready <= 1'b1;
@@ -431,12 +442,17 @@ module kg_nco_formal
   assign check = go_delay[3];
   assign check_advance = go_delay[3] && prev_known && !d_load;
 
-  // Landing in c2 and c3, loads in c3 only, and prep_valid in the next cycle
+  // Landing in c2 and c3, loads in c3 only, and prep_valid three cycles
+  // later with the chip index reduced modulo the code length
   (* keep *)logic p_accept_cycle;
   (* keep *)logic p_prep;
+  logic [ChipW+CodeOverW-1:0] code_len;
+  assign code_len = (band == BandE1) ? (ChipW + CodeOverW)'(E1CodeLen) : (ChipW + CodeOverW)'(E5CodeLen);
   assign p_accept_cycle = cmd_accept == (cmd_valid && ((cmd.op == CmdLoad || cmd.op == CmdStart) ? phase == 2'd3
                                                                                                  : phase[1]));
-  assign p_prep = prep_valid == land_load_q && (!prep_valid || (prep_chip == s_load_nco.code_chip
+  assign p_prep = prep_valid == land_load_d[3] && (!prep_valid
+      || ((ChipW + CodeOverW)'(prep_chip) < code_len && (ChipW + CodeOverW)'(prep_over) * code_len
+      + (ChipW + CodeOverW)'(prep_chip) == (ChipW + CodeOverW)'(s_load_nco.code_chip)
       && prep_sec == s_load_nco.code_sec));
 
   // Slot state and events
@@ -483,20 +499,23 @@ module kg_nco_formal
       && u_state.code_chip == chip_expected && u_state.code_sec == sec_expected
       && u_state.code_period == period_expected));
 
-  // Code slot moves in c3: a load, or the net chip move of the sample
-  // (advance carry plus the slew's move) as one step or one step back. A net
-  // move of two steps breaks the specification's one-chip limit and is left
-  // out.
-  logic [1:0] chip_move;
+  // Code slot moves in c3: a load, or a step for the advance carry or a
+  // slew forward and a step back for a slew back, both together when an
+  // advance carry meets a slew back. A carry with a slew forward breaks the
+  // specification's one-chip limit and is left out.
+  logic move_step;
+  logic move_back;
   logic move_known;
-  assign chip_move = 2'(prev_active && frac_sum[PhaseW]) + 2'(d_slew && slew_forward) - 2'(d_slew && slew_back);
-  assign move_known = go_delay[2] && (d_load || (prev_known && chip_move != 2'd2));
+  assign move_step = (prev_active && frac_sum[PhaseW]) || (d_slew && slew_forward);
+  assign move_back = d_slew && slew_back;
+  assign move_known = go_delay[2] && (d_load || (prev_known
+      && !(prev_active && frac_sum[PhaseW] && d_slew && slew_forward)));
 
   (* keep *)logic p_code_move;
   (* keep *)logic p_epoch_end;
   assign p_code_move = (go_delay[2] || !(code_step || code_step_back || code_load)) && (!move_known
-      || (code_load == d_load && code_step == (!d_load && chip_move == 2'd1)
-          && code_step_back == (!d_load && chip_move == 2'd3)));
+      || (code_load == d_load && code_step == (!d_load && move_step)
+          && code_step_back == (!d_load && move_back)));
   assign p_epoch_end = !prev_known || epoch_end == (prev_active && epoch);
 
   a_code_move :
@@ -570,7 +589,16 @@ module kg_nco_formal
       && (!s_slew_valid || sec_slew_legal(
       s_sec_slew
   ));
-  assign h_load_ready = !s_load_valid || (dut.load_ready[0] == s_load_ready && (land_load_q || s_load_armed));
+  assign h_load_ready = (!s_load_valid || (dut.load_ready[0] == s_load_ready
+      && dut.load_reached[0] == s_load_reached && ((|land_load_d) || s_load_armed)))
+      && dut.prep_pipe_valid == land_load_d[2:1]
+      && (!land_load_d[1] || (dut.prep_pipe[1].chip == s_load_nco.code_chip && dut.prep_pipe[1].over == '0
+                              && dut.prep_pipe[1].e1 == (band == BandE1)))
+      && (!land_load_d[2] || ((ChipW + CodeOverW)'(dut.prep_pipe[2].chip) < 2 * code_len
+                              && (ChipW + CodeOverW)'(dut.prep_pipe[2].over) * code_len
+                              + (ChipW + CodeOverW)'(dut.prep_pipe[2].chip)
+                              == (ChipW + CodeOverW)'(s_load_nco.code_chip)
+                              && dut.prep_pipe[2].e1 == (band == BandE1)));
   assign h_advanced = !prev_known || (dut.adv_state[0].carr_phase == carr_advanced[PhaseW-1:0]
       && dut.adv_state[0].carr_cycles == carr_advanced[CarrW-1:PhaseW]
       && dut.adv_state[0].code_frac == frac_sum[PhaseW-1:0] && dut.adv_state[0].code_chip == chip_expected

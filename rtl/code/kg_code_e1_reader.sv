@@ -5,7 +5,9 @@
 // entry that names its word. The running pair moves on only when chip K-2
 // enters a new word, which keeps the late taps and one step back in reach.
 // The running entries are named with the running code slot and the prepared
-// ones with the code slot of the pending load.
+// ones with the code slot of the pending load. A load beyond the code also
+// prepares the wrap pair (words 127 and 0), which the running pair takes over
+// when the first step from beyond the code ends the epoch.
 module kg_code_e1_reader
   import kg_pkg::*;
 #(
@@ -22,7 +24,9 @@ module kg_code_e1_reader
     input logic                 prep_start,
     input logic                 prep_active,
     input logic [    ChipW-1:0] prep_chip,
+    input logic                 prep_wrap,
     input logic                 load,
+    input logic                 wrap,
 
     output logic [2:0] pilot_chips,
     output logic [2:0] data_chips,
@@ -86,10 +90,20 @@ module kg_code_e1_reader
     end
   endfunction
 
-  // Entries 0 and 1 run, 2 and 3 are prepared
-  entry_t entries[4];
-  entry_t filled[4];
-  entry_t next_entries[4];
+  // Entries 0 and 1 run, 2 and 3 are prepared, 4 and 5 are the wrap pair
+  localparam int unsigned NumEntries = 6;
+
+  entry_t entries[NumEntries];
+  entry_t filled[NumEntries];
+  entry_t next_entries[NumEntries];
+
+  // The wrap pair is wanted by the preparation and, after its load, by the
+  // running position until the step that ends the epoch
+  logic wrap_prep;
+  logic wrap_run;
+  logic [TagW-1:0] wrap_first;
+  logic [TagW-1:0] wrap_second;
+  logic wrap_take;
 
   fetch_state_e fetch_state;
   logic [CodeAddrW-1:0] fetch_addr;
@@ -109,6 +123,9 @@ module kg_code_e1_reader
   assign run_second = {code_slot, word_after(run_word)};
   assign prep_first = {prep_slot, prep_word};
   assign prep_second = {prep_slot, word_after(prep_word)};
+  assign wrap_first = {prep_slot, LastWord};
+  assign wrap_second = {prep_slot, WordW'(0)};
+  assign wrap_take = wrap && (load ? wrap_prep : wrap_run);
 
   assign rsp_hit = (fetch_state == FetchWait) && rsp_valid && (rsp_id == ReaderIdW'(ReaderId));
 
@@ -157,7 +174,7 @@ module kg_code_e1_reader
 
   // Entry next state: response, load, preparation, retag
   always_comb begin
-    for (int entry = 0; entry < 4; entry++) begin
+    for (int entry = 0; entry < NumEntries; entry++) begin
       filled[entry] = entries[entry];
       if (rsp_hit && (entry < 2 || !stale_prep) && entries[entry].tag == fetch_tag) begin
         if (fetch_addr[WordW]) begin
@@ -172,7 +189,10 @@ module kg_code_e1_reader
 
     next_entries = filled;
 
-    if (load) begin
+    if (wrap_take) begin
+      next_entries[0] = filled[4];
+      next_entries[1] = filled[5];
+    end else if (load) begin
       next_entries[0] = filled[2];
       next_entries[1] = filled[3];
     end else if (running) begin
@@ -189,16 +209,47 @@ module kg_code_e1_reader
       {next_entries[2], next_entries[3]} =
           retag({next_entries[2], next_entries[3]}, prep_first, prep_second);
     end
+
+    // A new preparation beyond the code takes the wrap pair over, even from
+    // a running position that has not wrapped yet
+    if (prep_start && prep_wrap) begin
+      for (int entry = 4; entry < NumEntries; entry++) begin
+        next_entries[entry].pilot_ok = 1'b0;
+        next_entries[entry].data_ok  = 1'b0;
+      end
+    end else if (prep_active && wrap_prep) begin
+      {next_entries[4], next_entries[5]} =
+          retag({next_entries[4], next_entries[5]}, wrap_first, wrap_second);
+    end
   end
 
-  logic [TagW-1:0] entry_tag[4];
-  logic [3:0] entry_pilot_ok;
-  logic [3:0] entry_data_ok;
-  logic [31:0] entry_pilot[4];
-  logic [31:0] entry_data[4];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wrap_prep <= 1'b0;
+      wrap_run  <= 1'b0;
+    end else begin
+      if (wrap) begin
+        wrap_run <= 1'b0;
+      end else if (load) begin
+        wrap_run <= wrap_prep;
+      end
+      if (prep_start) begin
+        wrap_prep <= prep_wrap;
+        if (prep_wrap) begin
+          wrap_run <= 1'b0;
+        end
+      end
+    end
+  end
+
+  logic [TagW-1:0] entry_tag[NumEntries];
+  logic [NumEntries-1:0] entry_pilot_ok;
+  logic [NumEntries-1:0] entry_data_ok;
+  logic [31:0] entry_pilot[NumEntries];
+  logic [31:0] entry_data[NumEntries];
 
   always_comb begin
-    for (int entry = 0; entry < 4; entry++) begin
+    for (int entry = 0; entry < NumEntries; entry++) begin
       entries[entry] = '{
           tag: entry_tag[entry],
           pilot_ok: entry_pilot_ok[entry],
@@ -211,13 +262,13 @@ module kg_code_e1_reader
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int entry = 0; entry < 4; entry++) begin
+      for (int entry = 0; entry < NumEntries; entry++) begin
         entry_tag[entry] <= '0;
       end
       entry_pilot_ok <= '0;
       entry_data_ok  <= '0;
     end else begin
-      for (int entry = 0; entry < 4; entry++) begin
+      for (int entry = 0; entry < NumEntries; entry++) begin
         entry_tag[entry] <= next_entries[entry].tag;
         entry_pilot_ok[entry] <= next_entries[entry].pilot_ok;
         entry_data_ok[entry] <= next_entries[entry].data_ok;
@@ -226,14 +277,16 @@ module kg_code_e1_reader
   end
 
   always_ff @(posedge clk) begin
-    for (int entry = 0; entry < 4; entry++) begin
+    for (int entry = 0; entry < NumEntries; entry++) begin
       entry_pilot[entry] <= next_entries[entry].pilot;
       entry_data[entry]  <= next_entries[entry].data;
     end
   end
 
   // The running code slot changes only with a load, which brings its own
-  // pair, and K moves by at most one chip, so a retag keeps one word
+  // pair, and K moves by at most one chip or into the wrap pair, so a retag
+  // keeps one word. A wrap whose pair a later preparation took over renames
+  // the running pair whole and reads it again.
   logic pair_kept;
 
   always_comb begin
@@ -241,20 +294,22 @@ module kg_code_e1_reader
     logic has_second;
     has_first  = (entries[0].tag == run_first) || (entries[1].tag == run_first);
     has_second = (entries[0].tag == run_second) || (entries[1].tag == run_second);
-    pair_kept  = !running || load || has_first || has_second;
+    pair_kept  = !running || load || wrap || has_first || has_second;
   end
 
-  // Fetch, one read at a time, running entries first
+  // Fetch, one read at a time, running entries first and the wrap pair last
   logic pick_found;
   logic [CodeAddrW-1:0] pick_addr;
+  logic [NumEntries-1:0] fetch_on;
 
   always_comb begin
     logic [TagW-1:0] tag;
+    fetch_on = {{2{prep_active && wrap_prep}}, {2{prep_active}}, {2{running}}};
     tag = '0;
     pick_found = 1'b0;
     pick_addr = '0;
-    for (int entry = 3; entry >= 0; entry--) begin
-      if (entry < 2 ? running : prep_active) begin
+    for (int entry = NumEntries - 1; entry >= 0; entry--) begin
+      if (fetch_on[entry]) begin
         tag = entries[entry].tag;
         if (!entries[entry].data_ok) begin
           pick_found = 1'b1;
@@ -331,19 +386,29 @@ module kg_code_e1_reader
 
   assign window_ok = running && (&window_hit);
 
-  // Prepared pair complete
+  // Prepared pair complete, with the wrap pair for a load beyond the code
   always_comb begin
     logic has_first;
     logic has_second;
-    has_first  = 1'b0;
+    logic has_wrap_first;
+    logic has_wrap_second;
+    has_first = 1'b0;
     has_second = 1'b0;
-    for (int entry = 2; entry < 4; entry++) begin
+    has_wrap_first = 1'b0;
+    has_wrap_second = 1'b0;
+    for (int entry = 2; entry < NumEntries; entry++) begin
       if (entries[entry].pilot_ok && entries[entry].data_ok) begin
-        has_first |= (entries[entry].tag == prep_first);
-        has_second |= (entries[entry].tag == prep_second);
+        if (entry < 4) begin
+          has_first |= (entries[entry].tag == prep_first);
+          has_second |= (entries[entry].tag == prep_second);
+        end else begin
+          has_wrap_first |= (entries[entry].tag == wrap_first);
+          has_wrap_second |= (entries[entry].tag == wrap_second);
+        end
       end
     end
-    prep_ready = prep_active && has_first && has_second && !prep_start;
+    prep_ready = prep_active && has_first && has_second
+        && (!wrap_prep || (has_wrap_first && has_wrap_second)) && !prep_start;
   end
 
   // Assertions

@@ -4,7 +4,9 @@
 // reader, E5a chips from two LFSR pairs that the engine's shared seek sets to
 // the prepared chip. The code fields of a pending load are kept apart from
 // those the slot runs on until the load. Outputs follow a step or load two
-// cycles later.
+// cycles later. A load may name a chip beyond the code, as the chip index
+// reduced modulo the code length and the number of whole lengths above it,
+// and then the next step ends the epoch at chip 0 whatever the chip.
 module kg_code_slot
   import kg_pkg::*;
 #(
@@ -24,11 +26,12 @@ module kg_code_slot
     input  logic         [LfsrW-1:0] prep_taps_b,
 
     // Load preparation
-    input  logic                     prep_valid,
-    input  logic         [ChipW-1:0] prep_chip,
-    input  logic         [ SecW-1:0] prep_sec,
-    input  kg_seek_rsp_t             seek_rsp,
-    output logic                     prep_done,
+    input  logic                         prep_valid,
+    input  logic         [    ChipW-1:0] prep_chip,
+    input  logic         [CodeOverW-1:0] prep_over,
+    input  logic         [     SecW-1:0] prep_sec,
+    input  kg_seek_rsp_t                 seek_rsp,
+    output logic                         prep_done,
 
     // Apply and move
     input logic            load,
@@ -93,10 +96,12 @@ module kg_code_slot
   logic prep_seen;
   kg_band_e prep_band;
   logic [ChipW-1:0] prep_position;
+  logic [CodeOverW-1:0] prep_position_over;
 
   assign live_band = running.band;
   assign prep_band = prepared.band;
   logic [ChipW-1:0] chip;
+  logic [CodeOverW-1:0] over;
   logic [LfsrW-1:0] lfsr[4];
   logic [LfsrW-1:0] wrap[4];
 
@@ -117,10 +122,14 @@ module kg_code_slot
 
   kg_band_e base_band;
   logic [ChipW-1:0] base_chip;
+  logic [CodeOverW-1:0] base_over;
   logic [ChipW-1:0] base_last;
+  logic forward_wraps;
+  logic wrap_jump;
   logic [LfsrW-1:0] base_lfsr[4];
   logic [LfsrW-1:0] base_wrap[4];
   logic [ChipW-1:0] next_chip;
+  logic [CodeOverW-1:0] next_over;
   logic [LfsrW-1:0] next_lfsr[4];
 
   always_comb begin
@@ -138,21 +147,34 @@ module kg_code_slot
     lfsr_taps[DataB] = load ? prep_taps_b : taps_b;
   end
 
-  // A load and a step in one cycle move from the loaded position
+  // A load and a step in one cycle move from the loaded position. A step
+  // together with a step back is the step first. From a chip beyond the code
+  // (base_over not zero) a step goes to chip 0, as the NCO's epoch end does.
   always_comb begin
     base_band = load ? prep_band : live_band;
     base_chip = load ? prep_position : chip;
+    base_over = load ? prep_position_over : over;
     base_last = (base_band == BandE1) ? E1Last : E5Last;
+    forward_wraps = (base_chip == base_last) || (base_over != '0);
+    wrap_jump = step && (base_over != '0);
     for (int index = 0; index < 4; index++) begin
       base_lfsr[index] = load ? seek_target[index] : lfsr[index];
       base_wrap[index] = load ? seek_wrap[index] : wrap[index];
     end
 
     next_chip = base_chip;
+    next_over = base_over;
     next_lfsr = base_lfsr;
-    if (step) begin
-      if (base_chip == base_last) begin
+    if (step && step_back) begin
+      if (forward_wraps) begin
+        next_chip = base_last;
+        next_over = '0;
+        next_lfsr = base_wrap;
+      end
+    end else if (step) begin
+      if (forward_wraps) begin
         next_chip = '0;
+        next_over = '0;
         next_lfsr = base_seeds;
       end else begin
         next_chip = base_chip + ChipW'(1);
@@ -163,6 +185,7 @@ module kg_code_slot
     end else if (step_back) begin
       if (base_chip == '0) begin
         next_chip = base_last;
+        next_over = (base_over == '0) ? '0 : base_over - CodeOverW'(1);
         next_lfsr = base_wrap;
       end else begin
         next_chip = base_chip - ChipW'(1);
@@ -181,13 +204,17 @@ module kg_code_slot
       prepared <= '0;
       running <= '0;
       prep_position <= '0;
+      prep_position_over <= '0;
       chip <= '0;
+      over <= '0;
     end else begin
       chip <= next_chip;
+      over <= next_over;
       if (prep_valid) begin
         prep_seen <= 1'b1;
         prepared <= prep_code;
         prep_position <= prep_chip;
+        prep_position_over <= prep_over;
       end
       if (load) begin
         loaded  <= 1'b1;
@@ -230,7 +257,9 @@ module kg_code_slot
       .prep_start (prep_valid && prep_code.band == BandE1),
       .prep_active(prep_seen && prep_band == BandE1),
       .prep_chip  (prep_position),
+      .prep_wrap  (prep_over != '0),
       .load       (load),
+      .wrap       (wrap_jump),
       .pilot_chips(e1_pilot),
       .data_chips (e1_data),
       .window_ok  (e1_window_ok),
@@ -329,10 +358,6 @@ module kg_code_slot
   // Assertions
   // ---------------------------------------------------------------------------
 
-  a_one_move :
-  assert property (@(posedge clk) disable iff (!rst_n) !(step && step_back))
-  else $error("step and step_back in one cycle");
-
   a_prep_not_load :
   assert property (@(posedge clk) disable iff (!rst_n) !(prep_valid && load))
   else $error("prep_valid and load in one cycle");
@@ -341,6 +366,14 @@ module kg_code_slot
   assert property (@(posedge clk) disable iff (!rst_n)
       prep_valid |-> prep_chip <= ((prep_code.band == BandE1) ? E1Last : E5Last))
   else $error("prepared chip %0d beyond the code", prep_chip);
+
+  // The chip index before its reduction fits the command's 14 bits
+  a_prep_over_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prep_valid |-> (ChipW + CodeOverW)'(prep_over) * (ChipW + CodeOverW)'(
+      (prep_code.band == BandE1) ? E1CodeLen : E5CodeLen) + (ChipW + CodeOverW)'(prep_chip)
+      < (ChipW + CodeOverW)'(1 << ChipW))
+  else $error("prepared chip %0d and %0d code lengths beyond 14 bits", prep_chip, prep_over);
 
   a_load_prepared :
   assert property (@(posedge clk) disable iff (!rst_n) load |-> prep_done)

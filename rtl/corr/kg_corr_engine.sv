@@ -93,6 +93,7 @@ module kg_corr_engine
   logic [SlotsPerEngine-1:0] code_load;
   logic [SlotsPerEngine-1:0] prep_valid;
   logic [ChipW-1:0] prep_chip[SlotsPerEngine];
+  logic [CodeOverW-1:0] prep_over[SlotsPerEngine];
   logic [SecW-1:0] prep_sec[SlotsPerEngine];
   kg_seek_rsp_t seek_rsp[SlotsPerEngine];
 
@@ -145,6 +146,7 @@ module kg_corr_engine
       .code_load     (code_load),
       .prep_valid    (prep_valid),
       .prep_chip     (prep_chip),
+      .prep_over     (prep_over),
       .prep_sec      (prep_sec),
       .prep_done     (prep_done),
       .late_count    (nco_late),
@@ -174,6 +176,7 @@ module kg_corr_engine
         .prep_taps_b  (lfsr_taps_b[prepared_code[s].lfsr_set]),
         .prep_valid   (prep_valid[s]),
         .prep_chip    (prep_chip[s]),
+        .prep_over    (prep_over[s]),
         .prep_sec     (prep_sec[s]),
         .seek_rsp     (seek_rsp[s]),
         .prep_done    (prep_done[s]),

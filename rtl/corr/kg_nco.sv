@@ -50,6 +50,7 @@ module kg_nco
     output logic [Slots-1:0] code_load,
     output logic [Slots-1:0] prep_valid,
     output logic [ChipW-1:0] prep_chip[Slots],
+    output logic [CodeOverW-1:0] prep_over[Slots],
     output logic [SecW-1:0] prep_sec[Slots],
     input logic [Slots-1:0] prep_done,
 
@@ -219,20 +220,79 @@ module kg_nco
     stale_land = cmd_accept && !land_ok;
   end
 
+  // Preparation of a landed load: its chip index reduced modulo the code
+  // length in two stages, 4L and 2L then L, so prep_valid follows the landing
+  // by three cycles and still never meets a code-slot load in c3
+  typedef struct packed {
+    slot_t slot;
+    logic e1;
+    logic [ChipW-1:0] chip;
+    logic [CodeOverW-1:0] over;
+  } prep_stage_t;
+
+  localparam int unsigned WideChipW = ChipW + 2;
+
+  logic [2:1] prep_pipe_valid;
+  prep_stage_t prep_pipe[1:2];
+  prep_stage_t prep_half;
+  prep_stage_t prep_reduced;
+  logic [Slots-1:0] prep_busy;
+
+  function automatic prep_stage_t reduce_by(input prep_stage_t value,
+                                            input logic [CodeOverW-1:0] lengths);
+    logic [WideChipW-1:0] span;
+    logic [WideChipW-1:0] wide_chip;
+    span = WideChipW'(lengths) * (value.e1 ? WideChipW'(E1CodeLen) : WideChipW'(E5CodeLen));
+    wide_chip = WideChipW'(value.chip);
+    reduce_by = value;
+    if (wide_chip >= span) begin
+      reduce_by.chip = ChipW'(wide_chip - span);
+      reduce_by.over = value.over + lengths;
+    end
+  endfunction
+
+  always_comb begin
+    prep_half = reduce_by(reduce_by(prep_pipe[1], CodeOverW'(4)), CodeOverW'(2));
+    prep_reduced = reduce_by(prep_pipe[2], CodeOverW'(1));
+    for (int s = 0; s < Slots; s++) begin
+      prep_busy[s] = (prep_pipe_valid[1] && (prep_pipe[1].slot == slot_t'(s)))
+          || (prep_pipe_valid[2] && (prep_pipe[2].slot == slot_t'(s)));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    prep_pipe[1] <= '{
+        slot: cmd_slot,
+        e1: (cmd.code.band == BandE1),
+        chip: cmd.nco.code_chip,
+        over: '0
+    };
+    prep_pipe[2] <= prep_half;
+    if (prep_pipe_valid[2]) begin
+      prep_chip[prep_reduced.slot] <= prep_reduced.chip;
+      prep_over[prep_reduced.slot] <= prep_reduced.over;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rate_valid   <= '0;
-      slew_valid   <= '0;
-      load_valid   <= '0;
+      rate_valid <= '0;
+      slew_valid <= '0;
+      load_valid <= '0;
       load_reached <= '0;
-      stop_valid   <= '0;
-      prep_valid   <= '0;
-      load_ready   <= '0;
+      stop_valid <= '0;
+      prep_valid <= '0;
+      prep_pipe_valid <= '0;
+      load_ready <= '0;
     end else begin
       prep_valid <= '0;
+      prep_pipe_valid <= {prep_pipe_valid[1], land && cmd_is_load};
+      if (prep_pipe_valid[2]) begin
+        prep_valid[prep_reduced.slot] <= 1'b1;
+      end
       for (int s = 0; s < Slots; s++) begin
         // The code slot's done level is current from the cycle after prep_valid
-        if (!prep_valid[s] && prep_done[s]) begin
+        if (!prep_busy[s] && !prep_valid[s] && prep_done[s]) begin
           load_ready[s] <= 1'b1;
         end
         if (go && (slot0 == slot_t'(s))) begin
@@ -259,7 +319,6 @@ module kg_nco
               load_valid[s]   <= 1'b1;
               load_reached[s] <= 1'b0;
               load_ready[s]   <= 1'b0;
-              prep_valid[s]   <= 1'b1;
             end
             CmdStop: stop_valid[s] <= 1'b1;
             default: ;
@@ -292,7 +351,6 @@ module kg_nco
             load_q[s].start <= (cmd.op == CmdStart);
             load_q[s].code <= cmd.code;
             load_q[s].nco <= cmd.nco;
-            prep_chip[s] <= cmd.nco.code_chip;
             prep_sec[s] <= cmd.nco.code_sec;
           end
           CmdStop: stop_tick[s] <= cmd.apply_tick;
@@ -504,7 +562,6 @@ module kg_nco
   end
 
   kg_nco_state_t s2_state;
-  logic [1:0] chip_move;
 
   always_comb begin
     s2_state = s1_state;
@@ -562,11 +619,9 @@ module kg_nco
     end
   end
 
-  // Code slot moves with the chip index: the last advance plus this slew
-  always_comb begin
-    chip_move = 2'(s1_stepped) + (s1_fwd ? 2'd1 : 2'd0) - (s1_back ? 2'd1 : 2'd0);
-  end
-
+  // Code slot moves with the chip index: the last advance or a slew forward
+  // steps, a slew back steps back. Both together mean the step first, which
+  // matters when the step ends an epoch from a chip beyond the code.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       code_step <= '0;
@@ -574,9 +629,8 @@ module kg_nco
       code_load <= '0;
     end else begin
       for (int s = 0; s < Slots; s++) begin
-        code_step[s] <= stage[2] && (slot2 == slot_t'(s)) && !s1_load
-            && (chip_move == 2'd1 || chip_move == 2'd2);
-        code_step_back[s] <= stage[2] && (slot2 == slot_t'(s)) && !s1_load && (chip_move == 2'd3);
+        code_step[s] <= stage[2] && (slot2 == slot_t'(s)) && !s1_load && (s1_stepped || s1_fwd);
+        code_step_back[s] <= stage[2] && (slot2 == slot_t'(s)) && !s1_load && s1_back;
         code_load[s] <= stage[2] && (slot2 == slot_t'(s)) && s1_load;
       end
     end
@@ -746,8 +800,11 @@ module kg_nco
   for (genvar s = 0; s < Slots; s++) begin : g_check
     a_one_move :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-        {code_step[s], code_step_back[s], code_load[s]}
+        {code_step[s] || code_step_back[s], code_load[s]}
     ));
+    a_prep_not_c3 :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      prep_valid[s] |-> !(stage[3] && (slot3 == slot_t'(s))));
   end
   a_move_in_c3 :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -760,6 +817,9 @@ module kg_nco
     stage[1] |-> slot1 == ((tick_phase - 2'd1) & SlotMask));
   a_tapset_active :
   assert property (@(posedge clk) disable iff (!rst_n) due_tapset |-> stage[1] && active[slot1]);
+  a_prep_in_code :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    prep_pipe_valid[2] |-> prep_reduced.chip < (prep_reduced.e1 ? ChipW'(E1CodeLen) : ChipW'(E5CodeLen)));
   a_tapset_landing :
   assert property (@(posedge clk) disable iff (!rst_n) tapset_land |-> cmd_phase[1]);
 

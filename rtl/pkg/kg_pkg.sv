@@ -82,6 +82,9 @@ package kg_pkg;
   localparam int unsigned E1SecLen = 25;
   localparam int unsigned E5SecLen = 100;
 
+  // Whole code lengths that a 14-bit chip index can lie above the code (E1)
+  localparam int unsigned CodeOverW = 3;
+
   // Requantized sample range is symmetric
   localparam int signed SampleMax = 7;
 

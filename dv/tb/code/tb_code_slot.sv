@@ -101,6 +101,7 @@ module tb_code_slot;
   kg_code_cfg_t running_code[NumSlots];
   logic [NumSlots-1:0] prep_valid;
   logic [ChipW-1:0] prep_chip[NumSlots];
+  logic [CodeOverW-1:0] prep_over[NumSlots];
   logic [SecW-1:0] prep_sec[NumSlots];
   kg_seek_rsp_t seek_rsp[NumSlots];
   logic [NumSlots-1:0] prep_done;
@@ -135,6 +136,7 @@ module tb_code_slot;
         .prep_taps_b  (lfsr_taps_b[prepared_code[slot].lfsr_set]),
         .prep_valid   (prep_valid[slot]),
         .prep_chip    (prep_chip[slot]),
+        .prep_over    (prep_over[slot]),
         .prep_sec     (prep_sec[slot]),
         .seek_rsp     (seek_rsp[slot]),
         .prep_done    (prep_done[slot]),
@@ -329,6 +331,7 @@ module tb_code_slot;
   slot_mode_e mode[NumSlots];
   bit checked_active[NumSlots];
   int ref_chip_index[NumSlots];
+  int ref_over[NumSlots];
   int ref_sec_index[NumSlots];
   longint load_at[NumSlots];
   longint prep_at[NumSlots];
@@ -341,6 +344,7 @@ module tb_code_slot;
   bit prep_pending[NumSlots];
   bit prep_seen_done[NumSlots];
   int pending_chip[NumSlots];
+  int pending_over[NumSlots];
   int pending_sec[NumSlots];
   longint unsigned phase_acc[NumSlots];
   longint unsigned phase_rate[NumSlots];
@@ -359,6 +363,16 @@ module tb_code_slot;
   longint loads_while_active;
   longint sec_jumps;
   int prep_cycles_max[2];
+
+  // Loads beyond the code (chip index and secondary index), the wraps from
+  // there, and steps with a step back in one cycle
+  longint loads_beyond[2];
+  longint wraps_beyond[2];
+  longint backs_beyond;
+  longint loads_sec_beyond;
+  longint step_back_pairs;
+  longint wraps_taken_over;
+  bit wrap_lost[NumSlots];
 
   // Loads with the configuration unchanged after the host rewrote the
   // secondary RAM: the preparation alone must fetch the new words
@@ -430,12 +444,28 @@ module tb_code_slot;
         * (1.0 + (real'($urandom_range(2000)) - 1000.0) * 1.0e-5));
   endfunction
 
+  // A chip index beyond the code is chip ref_chip_index plus ref_over code
+  // lengths, and its next step ends the epoch. A secondary index at or above
+  // the length returns to 0 at the epoch end.
   function automatic void move_forward(input int slot);
     ref_chip_index[slot]++;
+    if (ref_over[slot] != 0) begin
+      if (checked_active[slot]) wraps_beyond[cfg[slot].band]++;
+      if (wrap_lost[slot] && checked_active[slot] && !settling[slot]) begin
+        settling[slot] = 1'b1;
+        settle_back[slot] = 1'b0;
+        settle_start[slot] = cycle;
+        wraps_taken_over++;
+      end
+      ref_over[slot] = 0;
+      ref_chip_index[slot] = code_len(cfg[slot].band);
+    end
+    wrap_lost[slot] = 1'b0;
     if (ref_chip_index[slot] == code_len(cfg[slot].band)) begin
       ref_chip_index[slot] = 0;
       if (cfg[slot].sec_len_pilot != 0) begin
-        ref_sec_index[slot] = (ref_sec_index[slot] + 1) % cfg[slot].sec_len_pilot;
+        ref_sec_index[slot] = (ref_sec_index[slot] + 1 >= cfg[slot].sec_len_pilot) ? 0 :
+            ref_sec_index[slot] + 1;
       end
       if (checked_active[slot]) wraps_forward[cfg[slot].band]++;
     end
@@ -443,10 +473,14 @@ module tb_code_slot;
 
   function automatic void move_back(input int slot);
     if (ref_chip_index[slot] == 0) begin
+      if (ref_over[slot] != 0) begin
+        ref_over[slot]--;
+        if (checked_active[slot]) backs_beyond++;
+      end
       ref_chip_index[slot] = code_len(cfg[slot].band) - 1;
       if (cfg[slot].sec_len_pilot != 0) begin
-        ref_sec_index[slot] = (ref_sec_index[slot] + cfg[slot].sec_len_pilot - 1)
-            % cfg[slot].sec_len_pilot;
+        ref_sec_index[slot] = (ref_sec_index[slot] == 0) ? cfg[slot].sec_len_pilot - 1 :
+            ref_sec_index[slot] - 1;
       end
       if (checked_active[slot]) wraps_back[cfg[slot].band]++;
     end else begin
@@ -455,12 +489,32 @@ module tb_code_slot;
   endfunction
 
   function automatic void start_prep(input int slot);
+    int length;
     prep_cfg[slot] = cfg[slot];
+    length = code_len(cfg[slot].band);
     pending_chip[slot] = pick_chip(cfg[slot].band);
     pending_sec[slot] = (cfg[slot].sec_len_pilot == 0) ? 0 :
         $urandom_range(cfg[slot].sec_len_pilot - 1);
+    // One load in six lies beyond the code, as a 14-bit chip index above L-1
+    // arrives: the chip reduced modulo L and the lengths above it
+    pending_over[slot] = 0;
+    if ($urandom_range(5) == 0) begin
+      int most;
+      most = ((1 << ChipW) - 1 - pending_chip[slot]) / length;
+      if (most > 0) pending_over[slot] = $urandom_range(most, 1);
+    end
+    // One in eight secondary indices lies at or above the secondary length
+    if (cfg[slot].sec_len_pilot != 0 && $urandom_range(7) == 0) begin
+      pending_sec[slot] = $urandom_range((1 << SecW) - 1, cfg[slot].sec_len_pilot);
+    end
+    // A new preparation beyond the code takes the wrap pair from a running E1
+    // position that has not wrapped yet
+    if (pending_over[slot] != 0 && ref_over[slot] != 0 && cfg[slot].band == BandE1) begin
+      wrap_lost[slot] = 1'b1;
+    end
     prep_valid[slot] = 1'b1;
     prep_chip[slot] = ChipW'(pending_chip[slot]);
+    prep_over[slot] = CodeOverW'(pending_over[slot]);
     prep_sec[slot] = SecW'(pending_sec[slot]);
     prep_at[slot] = cycle;
     prep_pending[slot] = 1'b1;
@@ -613,7 +667,11 @@ module tb_code_slot;
             default: begin
               if (prep_pending[slot] && cycle >= load_at[slot] && !hold_load[slot]) begin
                 int move;
-                if (!prep_done[slot]) fail($sformatf("slot %0d load before prep_done", slot));
+                if (!prep_done[slot]) begin
+                  fail($sformatf("slot %0d band %0d load before prep_done, %0d cycles after %s %0d",
+                                 slot, prep_cfg[slot].band, cycle - prep_at[slot],
+                                 "prep_valid, lengths above the code", pending_over[slot]));
+                end
                 load[slot] = 1'b1;
                 prep_pending[slot] = 1'b0;
                 if (repeated[slot]) rewrite_loads++;
@@ -623,7 +681,13 @@ module tb_code_slot;
                 if (mode[slot] == SlotActive) loads_while_active++;
                 if (keep_config) kept_config_loads++;
                 ref_chip_index[slot] = pending_chip[slot];
-                ref_sec_index[slot]  = pending_sec[slot];
+                ref_over[slot] = pending_over[slot];
+                ref_sec_index[slot] = pending_sec[slot];
+                wrap_lost[slot] = 1'b0;
+                if (pending_over[slot] != 0) loads_beyond[cfg[slot].band]++;
+                if (pending_sec[slot] >= cfg[slot].sec_len_pilot && cfg[slot].sec_len_pilot != 0) begin
+                  loads_sec_beyond++;
+                end
                 if (pending_chip[slot] == 0) loads_at_first[cfg[slot].band]++;
                 if (pending_chip[slot] == code_len(cfg[slot].band) - 1) begin
                   loads_at_last[cfg[slot].band]++;
@@ -649,6 +713,12 @@ module tb_code_slot;
                 if (next_acc >= 64'h1_0000_0000) begin
                   step[slot] = 1'b1;
                   move_forward(slot);
+                  // A step with a step back, as an epoch end meeting a slew back
+                  if ($urandom_range(ref_over[slot] != 0 ? 3 : 63) == 0) begin
+                    step_back[slot] = 1'b1;
+                    move_back(slot);
+                    step_back_pairs++;
+                  end
                 end else if ($urandom_range(
                         2999
                     ) == 0 || back_again[slot] || (ref_chip_index[slot] == 0 && $urandom_range(
@@ -772,6 +842,9 @@ module tb_code_slot;
           end
           sec_reads[slot] = 0;
           sec_words[slot] = (int'(prep_cfg[slot].sec_len_pilot) + 31) / 32;
+          if (prep_cfg[slot].sec_len_pilot != 0 && prep_sec[slot] >= prep_cfg[slot].sec_len_pilot) begin
+            sec_words[slot] = int'(prep_sec[slot]) / 32 + 1;
+          end
           sec_code_slot[slot] = prep_cfg[slot].code_slot;
         end
       end
@@ -823,6 +896,7 @@ module tb_code_slot;
       cfg[slot] = '0;
       prep_cfg[slot] = '0;
       prep_chip[slot] = '0;
+      prep_over[slot] = '0;
       prep_sec[slot] = '0;
       sec_index[slot] = '0;
     end
@@ -851,6 +925,10 @@ module tb_code_slot;
     preps_other_slot = 0;
     sec_reads_total = 0;
     preps_mid_fetch = 0;
+    backs_beyond = 0;
+    loads_sec_beyond = 0;
+    step_back_pairs = 0;
+    wraps_taken_over = 0;
     slot_changes_loaded = 0;
     backs_settled = 0;
     quick_backs = 0;
@@ -861,6 +939,8 @@ module tb_code_slot;
       loads_at_first[band] = 0;
       loads_at_last[band] = 0;
       prep_cycles_max[band] = 0;
+      loads_beyond[band] = 0;
+      wraps_beyond[band] = 0;
     end
     for (int id = 0; id < NumReaders; id++) is_slot_id[id] = 1'b0;
     for (int slot = 0; slot < NumSlots; slot++) begin
@@ -868,6 +948,8 @@ module tb_code_slot;
       phase_acc[slot] = 0;
       phase_rate[slot] = 0;
       settling[slot] = 1'b0;
+      ref_over[slot] = 0;
+      wrap_lost[slot] = 1'b0;
       hold_load[slot] = 1'b0;
     end
 
@@ -999,6 +1081,12 @@ module tb_code_slot;
              sec_reads_total, rewrite_loads);
     $display("second steps back soon after the first %0d (E1 across a word %0d), settled %0d",
              quick_backs, quick_backs_boundary, backs_settled);
+    $display("loads beyond the code: E1 %0d E5a %0d, wraps from there: E1 %0d E5a %0d, %s %0d",
+             loads_beyond[0], loads_beyond[1], wraps_beyond[0], wraps_beyond[1],
+             "steps back across chip 0 there", backs_beyond);
+    $display("secondary indices loaded beyond the length %0d, steps with a step back %0d, %s %0d",
+             loads_sec_beyond, step_back_pairs, "wraps whose pair a new preparation took",
+             wraps_taken_over);
 
     // A run that missed a case has not tested it
     if (e1_checks == 0 || e5_checks == 0 || wraps_forward[0] == 0 || wraps_forward[1] == 0
@@ -1007,7 +1095,9 @@ module tb_code_slot;
         || loads_with_move == 0 || loads_while_active == 0 || sec_jumps == 0
         || kept_config_loads == 0 || slot_changes_loaded == 0 || quick_backs_boundary == 0
         || backs_settled == 0 || preps_other_slot == 0 || preps_mid_fetch == 0
-        || rewrite_loads != NumSlots) begin
+        || rewrite_loads != NumSlots || loads_beyond[0] == 0 || loads_beyond[1] == 0
+        || wraps_beyond[0] == 0 || wraps_beyond[1] == 0 || loads_sec_beyond == 0
+        || step_back_pairs == 0) begin
       fail("a required case was not reached");
     end
 
