@@ -150,14 +150,20 @@ Port                         Dir   Use
 ``running``                  out   code fields of the last load, which the slot
                                    runs on
 ``taps_a``, ``taps_b``       in    tap masks of the entry ``running.lfsr_set``
-``prep_valid``               in    one-cycle pulse, a load to ``prep_chip`` and
-                                   ``prep_sec`` with ``prep_code`` is pending
+``prep_valid``               in    one-cycle pulse, a load to ``prep_chip``,
+                                   ``prep_over`` and ``prep_sec`` with
+                                   ``prep_code`` is pending
+``prep_chip``                in    chip index of the load modulo *L*
+``prep_over``                in    whole code lengths the load's chip index
+                                   lies above ``prep_chip`` (0 to 4)
+``prep_sec``                 in    secondary index of the load
 ``seek_rsp``                 in    this slot's result from the shared seek:
                                    done flag, registers at the prepared chip and
                                    at the last chip
 ``prep_done``                out   the last preparation is complete
 ``load``                     in    move to the prepared chip now
-``step``                     in    K moves to K+1 (L-1 wraps to 0)
+``step``                     in    K moves to K+1 (L-1, or any chip beyond the
+                                   code, goes to 0)
 ``step_back``                in    K moves to K-1 (0 wraps to L-1)
 ``sec_index``                in    current pilot secondary index
 ``pilot_chips``              out   pilot code bits at K-1, K, K+1 (bit 0 is K-1)
@@ -174,11 +180,32 @@ Timing
 
 All outputs are registered. A ``step``, ``step_back`` or ``load`` in cycle c
 shows in the outputs from cycle c+2, inside the four cycles of a tick, and a
-change of ``sec_index`` shows one cycle after it. ``step`` and ``step_back``
-never come together. A ``load`` together with a ``step`` or ``step_back``
-applies the load first, so the slot ends one chip after or before the prepared
-chip. ``prep_valid`` and ``load`` never come together, and a ``load`` must
-find ``prep_done`` high (an assertion checks both).
+change of ``sec_index`` shows one cycle after it. A ``step`` together with a
+``step_back`` is the step first, then the step back, which leaves K where it
+was unless the step goes to chip 0. A ``load`` together with a ``step`` or
+``step_back`` applies the load first, so the slot ends one chip after or
+before the prepared chip. ``prep_valid`` and ``load`` never come together,
+and a ``load`` must find ``prep_done`` high (an assertion checks both).
+
+Chips beyond the code
+~~~~~~~~~~~~~~~~~~~~~
+
+A load command carries a 14-bit chip index, which may lie at or above the
+code length *L*. The NCO keeps that index and ends the epoch at its next
+carry, so the slot follows the NCO with two values: K, the index modulo *L*,
+and the number of whole lengths above it, which the preparation takes from
+``prep_over`` and the load installs. While that number is not zero, the slot
+shows the window of K as usual, a ``step`` goes to chip 0 and clears the
+number, and a ``step_back`` from K = 0 goes to *L* - 1 and lowers the number
+by one. A ``step`` with a ``step_back`` therefore ends at *L* - 1 with the
+number cleared. For example, an E5a load at chip 10,806 arrives as K = 576
+with one length above, shows chips 575 to 577, and its first step loads the
+seeds for chip 0. An assertion checks that ``prep_chip`` is below *L* and
+that ``prep_over`` times *L* plus ``prep_chip`` fits 14 bits.
+
+E5a needs nothing more, because the seeds and the wrap state are at hand.
+An E1 slot needs the words of chip 0 and its neighbours at once, so its
+preparation also reads the wrap pair (see below).
 
 The slot copies ``prep_code`` into ``prepared`` with ``prep_valid`` and
 ``prepared`` into ``running`` with ``load``. Nothing else changes either, so a
@@ -223,13 +250,25 @@ prepared pair whole, and K moves by at most one chip per tick, so the running
 pair always keeps at least one of its two words. An assertion
 (``a_pair_kept``) checks this.
 
+A preparation beyond the code (``prep_over`` not zero) also reads words 127
+and 0 of its code slot into two more entries, the wrap pair, and
+``prep_done`` waits for them too. After the load the wrap pair belongs to the
+running position, and the first step from beyond the code (to chip 0, or to
+*L* - 1 with a step back) takes it over as the running pair, as a load takes
+the prepared pair. A later preparation beyond the code takes the wrap pair
+over for itself. If the running position then still lies beyond the code,
+its step to chip 0 renames the running pair whole, and ``window_ok`` is low
+until both words have been read again. That needs two starts beyond the code
+within one chip period of the first, and the ``code_slot`` test allows it.
+
 The reader makes one read at a time, running entries before prepared ones and
 pilot before data. A word pair takes two reads, at most 2 x (72 + 3) cycles at
 the shipped size, so the running pair keeps up with any code rate below 0.75
 chip per tick, far above the E1 rate of about 0.043 chip per tick. A
-preparation takes four reads. ``make test-code_slot`` measured at most 498
-cycles from ``prep_valid`` to ``prep_done`` with both arbiters fully loaded
-(496 in ``make test-code_slot_random``).
+preparation takes four reads, and eight beyond the code. ``make
+test-code_slot`` measured at most 1,010 cycles from ``prep_valid`` to
+``prep_done`` with both arbiters fully loaded (625 in ``make
+test-code_slot_random``).
 
 E5a LFSR pairs
 ~~~~~~~~~~~~~~
@@ -294,7 +333,9 @@ once, whether it changed at an epoch, by a slew or by a load. There are two
 banks. The prepared bank is read at every ``prep_valid`` from the prepared
 code slot and pilot secondary length, starting with the word of
 ``prep_sec``, and ``load`` copies it whole into the running bank, which the
-chip output reads. A channel that is loaded while it runs therefore keeps its
+chip output reads. A ``prep_sec`` at or above the length also reads the words
+up to its own, so the index reads its bit (bit *j* mod 32 of word *j*/32)
+until the epoch end returns it to 0, and after any step back below it. A channel that is loaded while it runs therefore keeps its
 old secondary code until the load, even when the load names another code
 slot. A read already under way when a new preparation arrives is discarded
 and made again.
@@ -333,7 +374,12 @@ Test                 What it checks
                      the next tick), secondary index jumps, loads at chip 0, L-1,
                      near the end and near word boundaries, loads over running
                      channels (some of them to another code slot), loads with a
-                     step; about one preparation in eight followed within 64
+                     step; one load in six beyond the code (a chip index of
+                     up to 14 bits) and one in eight with a secondary index
+                     at or above the length; steps with a step back in the
+                     same cycle (one in four of the steps from beyond the
+                     code, one in 64 of the others); about one preparation
+                     in eight followed within 64
                      cycles by another over it, half of them to another code
                      slot; the other 57 readers idle for half
                      the run and flooding both arbiters for the other half; a reset
@@ -346,9 +392,13 @@ Test                 What it checks
                      code fields of the last load, and ``running`` must equal those
                      fields. After a second step back within 1,000 cycles of the
                      first, ``window_ok`` may be low until it first rises again,
-                     which must come within 20,000 cycles.
+                     which must come within 20,000 cycles, and so may it
+                     after a step from beyond the code whose wrap pair a
+                     later preparation took over.
                      Every secondary read of a slot must name the pilot words of
-                     its last preparation's code slot, each at most once, except a
+                     its last preparation's code slot, each at most once (the
+                     words up to a secondary index beyond the length count
+                     too), except a
                      request still waiting for its grant at the next
                      ``prep_valid``, which must keep its address.
 ``code_mem_random``  ``code_mem`` at the shipped size with random grant latency
@@ -370,25 +420,35 @@ checked against a plain forward sequence.
 =========================================== ================= ====================
 Result (seed 1)                             ``code_slot``     ``code_slot_random``
 =========================================== ================= ====================
-window checks (E1, E5a)                     2,846,289 and     2,240,601 and
-                                            1,613,294         2,204,178
-epoch wraps forward (E1, E5a)               1,766 and 115     1,428 and 154
-epoch wraps backward (E1, E5a)              1,643 and 27      1,338 and 31
-loads at chip 0 (E1, E5a)                   43 and 27         47 and 27
-loads at chip L-1 (E1, E5a)                 64 and 19         38 and 28
-loads of another code slot over a running   137               118
+window checks (E1, E5a)                     2,606,641 and     2,027,282 and
+                                            1,850,939         2,407,035
+epoch wraps forward (E1, E5a)               2,188 and 119     1,467 and 160
+epoch wraps backward (E1, E5a)              2,028 and 18      1,361 and 39
+loads at chip 0 (E1, E5a)                   52 and 25         43 and 39
+loads at chip L-1 (E1, E5a)                 62 and 22         41 and 33
+loads beyond the code (E1, E5a)             72 and 11         37 and 13
+steps from beyond the code to chip 0        67 and 10         36 and 11
+(E1, E5a)
+steps back across chip 0 beyond the code    10                6
+secondary indices loaded at or above the    57                54
+length
+steps with a step back in one cycle         14,094            17,451
+wraps whose pair a later preparation took   0                 0
+loads of another code slot over a running   133               105
 E1 slot
-E1 second steps back at a word edge         14                10
-preparations over a pending one (to         58 (35)           53 (28)
+E1 second steps back at a word edge         8                 6
+preparations over a pending one (to         56 (27)           57 (34)
 another code slot)
-preparations that met secondary words       18                43
+preparations that met secondary words       17                45
 still to read
-secondary reads                             868               1,034
+secondary reads                             1,031             1,083
 repeated E1 preparations loaded after the   8                 8
 code RAM rewrite
-longest preparation (E1, E5a)               498 and 2,563     496 and 5,123
+longest preparation (E1, E5a)               1,010 and 2,564   625 and 3,842
                                             cycles            cycles
 =========================================== ================= ====================
 
 Not covered here: the slots inside a correlator engine, the acquisition
-reader, and a tap table write under a running E5a channel.
+reader, a tap table write under a running E5a channel, and a wrap whose pair
+a later preparation took over (the testbench allows it, but no run of seed 1
+made one).

@@ -58,8 +58,9 @@ c2    Apply, high halves: carrier cycle count, chip index and epoch
       crossings of a code slew. The state used for sample *n* is complete
       except for the secondary index. A slot that changed its set in c1
       copies the set's offsets from ``corr_cfg``.
-c3    The code slot gets its step, step back or load. The secondary slew
-      is reduced modulo the secondary length. Advance,
+c3    The code slot gets its step, step back or load. The secondary
+      index of a sample with a slew is reduced modulo the secondary
+      length. Advance,
       low halves: carrier phase plus rate and code fraction plus rate, with
       their carries. The datapath mixes sample *n* with the carrier of the
       used state and forms the tap positions from the top six fraction bits
@@ -83,15 +84,24 @@ Code slot timing
 The step, step back or load for sample *n* reaches the code slot in c3, and
 the window is read in c7, four cycles later, which is the interface's window
 guarantee. The secondary index input is the used state's index, which changes
-at the end of c3, so the slot has it for the same four cycles. The net chip
-move from sample *n*-1 to *n* is the advance carry plus the code slew's move,
-and it is given as one step or one step back. A load pulses ``load`` instead
-of a step.
+at the end of c3, so the slot has it for the same four cycles. The chip moves
+from sample *n*-1 to *n* are given as they happened: a carry of the last
+advance or a code slew forward gives a step, and a code slew back gives a step
+back. A carry followed by a slew back gives both in the same cycle, which the
+code slot takes as the step first. This matters only when the carry ended an
+epoch from a chip beyond the code (see Edge rules), because the step then goes
+to chip 0 and the step back to *L* - 1. A load pulses ``load`` instead of a
+step.
 
-A load or start pulses ``prep_valid`` one cycle after it lands in its pending
-register, with the chip and secondary index of its NCO state. The load is
-taken only once the code slot reports ``prep_done``, so an active slot always
-has a prepared window.
+A load or start pulses ``prep_valid`` three cycles after it lands in its
+pending register (in the slot's c2), with the secondary index of its NCO state
+and its chip index *K* split into ``prep_chip``, *K* mod *L*, and
+``prep_over``, the number of whole code lengths above it. We reduce *K* with
+compare-and-subtract steps, 4\ *L* and 2\ *L* in the first cycle and *L* in
+the second, because a 14-bit chip index is below 5\ *L* for E1 and below
+2\ *L* for E5a. The load is taken only once the code slot reports
+``prep_done`` after that ``prep_valid``, so an active slot always has a
+prepared window.
 
 Commands
 --------
@@ -101,8 +111,8 @@ host) round robin into one bus register. The turn moves to the source after
 the one last served. The bus holds a command until its slot lands it, then
 takes the next. Each slot lands rate, slew, stop and tap-set commands in the
 two cycles of the tick in which it does not read its pending registers (c2
-and c3), and loads and starts in c3 only, so a ``prep_valid`` never meets a
-code-slot load. A load or start also stores ``cmd.code`` with its NCO state,
+and c3), and loads and starts in c3 only, so their ``prep_valid``, three
+cycles later, never meets a code-slot load. A load or start also stores ``cmd.code`` with its NCO state,
 and the code slot takes that copy with ``prep_valid`` for the preparation.
 
 The turn is decided among the sources that were already waiting in the
@@ -119,6 +129,16 @@ A pending command applies at sample *n* when its apply tick is at or before
 *n* (modulo 2^32, ``kg_tick_reached``). It is therefore applied exactly at its
 tick when it is in the pending register by c0 of that tick. Otherwise it
 applies at the next processed sample and counts one late-command event.
+
+Rates, slews and stops are taken or dropped at the first processed sample
+that reaches their tick. Two kinds can stay pending after that sample: a load
+or start whose preparation is not done, and a tap-set command waiting for its
+epoch boundary. Each keeps the fact that its tick was reached until it is
+taken, replaced or cleared, so it stays due however far the sample tick moves
+on. For example, a start with an apply tick of ``time_now`` + 2^31 + 40 lies
+in the past. It is due at its first sample, waits for its seek, and applies at
+the first sample after ``prep_done`` with one late-command event, although the
+sample tick by then reads its apply tick as ahead.
 
 ================================= ============================================
 Case                              Result
@@ -137,8 +157,9 @@ load or start due                 Taken when its preparation is done. The
                                   noise sequence reloads. A rate or slew due
                                   at the same sample is discarded without an
                                   event.
-load due before its preparation   Stays pending and applies at the first
-is done                           sample after ``prep_done``, counted late.
+load due before its preparation   Stays pending and due, and applies at the
+is done                           first sample after ``prep_done``, counted
+                                  late.
 rate and slew due together        Both apply, as specified.
 command with a stale generation,  Dropped with one stale-drop event. A start
 or rate, slew or load to an       or stop is never stale. The check is made
@@ -162,7 +183,8 @@ slot (apply tick, generation, target set and a fresh flag) beside the four
 NCO pending registers. It is decided in c1, after the load and stop
 decisions of c0, from three facts about the sample: the command is armed,
 the slot's previous sample ended an epoch in its advance (``epoch_end``),
-and the sample tick has reached the apply tick. A load or stop decided for
+and the sample tick has reached the apply tick at this c1 or at an earlier
+one since the command landed. A load or stop decided for
 the same sample wins and clears the register. The register is never compared
 in c0, so a set change cannot delay a rate or a slew, and those apply in the
 same sample as usual.
@@ -189,9 +211,15 @@ modulo the secondary length, without changing the period count. For example,
 with a length of 25, index 24, a forward epoch crossing and a secondary slew
 of +1, the index goes 24 to 0 with the period count incremented, then to 1.
 
-The secondary slew is reduced exactly when its magnitude is below three
-secondary lengths, which covers every slew for lengths of 22 and more. With a
-length of zero the secondary slew is ignored.
+Only a sample with a slew reduces the index, and it does so even when the
+slew's ``sec_slew`` is zero. With *S* the index after the epoch crossing plus
+``sec_slew``, the new index is the one value of *S* + *k* times the secondary
+length, *k* from -3 to 3, that lies from 0 to the length less one. There is
+none only when *S* is below -3 lengths or at or above 4 lengths, and the index
+then stays as it was after the crossing. An index inside the code and a slew
+below three lengths in magnitude are always reduced, which covers every slew
+for lengths of 22 and more. With a length of zero the secondary slew is
+ignored.
 
 One tick can move the chip index by at most one chip forward, so a code slew
 plus the code rate must not exceed 2^32 (one chip). A code slew is a signed
@@ -204,9 +232,23 @@ Edge rules
 
 * Tap offsets beyond 64 sixty-fourths of a chip either way are clamped to 64
   when the tap position is formed, not when they are copied.
-* A loaded chip index at or above *L* - 1 ends the epoch at its next carry,
-  and a secondary index at or above the secondary length returns to 0 at the
-  next epoch end.
+* A loaded chip index *K* at or above *L* - 1 ends the epoch at its next
+  carry, from the advance or from a code slew forward, and the chip index
+  becomes 0. Until then the state keeps *K* (probes and snapshots show it), a
+  code slew back lowers it by one, and the replica is that of chip *K* mod
+  *L*, so the taps read chips (*K* - 1) mod *L*, *K* mod *L* and (*K* + 1)
+  mod *L* of the window. The half prompt compares *K* itself with *L*/2, so
+  these samples never count in the first half. For example, an E5a start at
+  chip 10,806 correlates with chip 576 and its neighbours until the first
+  carry, which ends the epoch at chip 0.
+* A loaded secondary index *j* at or above the secondary length stays until
+  the epoch ends, unless a slew reduces it (see Slews). The dumps of that
+  epoch carry *j* and the secondary chip at *j*, bit *j* mod 32 of word *j*/32
+  of the code slot's pilot secondary words, and at the epoch end the index
+  returns to 0 with the period count incremented. A code slew back across the
+  start of the epoch lowers it by one. For example, with a length of 25 and
+  index 52 loaded, the first dump carries the chip of index 52 and the next
+  ones those of 0, 1 and 2.
 * The blank count saturates at 2^17 - 1.
 * The half prompt saturates like the other sums, and its clamp also sets the
   dump's saturation flag.
@@ -308,8 +350,10 @@ a_no_overrun        no holding register is written while full
 a_src_stable,       command sources and the bus hold their command until it
 a_bus_stable        is taken
 a_window_ok         the code window is valid for every active sample
-a_one_move,         at most one step, step back or load per slot per tick,
-a_move_in_c3        always in c3
+a_one_move,         a load never comes with a step or step back, and every
+a_move_in_c3        move is in c3
+a_prep_in_code,     the prepared chip is below *L*, and ``prep_valid`` never
+a_prep_not_c3       falls in the slot's c3
 a_single_chip       no tick moves the chip index by two
 a_sample_taken      every slot has taken a sample before the next one is
                     captured
