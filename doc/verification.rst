@@ -3589,23 +3589,26 @@ from runs of each task alone on a heavily loaded machine.
      - other sizes, the RAM and host behind the arbiter
    * - kg_nco with one slot, either band, fixed secondary length, the code
        fields of every start and load equal to the run's, no tap-set command
-     - proven, unbounded (k-induction, depth 8, 99 s with two simulations beside it)
-     - landing in c2 and c3 (loads in c3 only), ``prep_valid`` in the next
-       cycle with the load's chip and secondary index, ``active`` and
+     - proven, unbounded (k-induction, depth 8, 34 s with a synthesis run beside it)
+     - landing in c2 and c3 (loads in c3 only), ``prep_valid`` three cycles
+       later with the load's secondary index and its chip index as the chip
+       modulo *L* and the whole lengths above it, a load due before its
+       preparation staying due until it is taken, ``active`` and
        ``gen`` as the command rules give, one stale-drop event for each
        stale or unknown command when it lands or at its tick, one late event
        for each late apply, the used state complete in c4 (``u_ready``). A
        stop wins its tick, a load discards a rate or slew of its tick and
        gives exactly its own state, a command with a stale generation never
-       applies, and the used phases follow the phase rule below. The code
-       slot gets a load, or the sample's net chip move as one step or one
-       step back, in c3, and ``epoch_end`` follows the advance that wraps
-       the chip index
+       applies, and the used phases follow the phase rule below, for any
+       loaded chip and secondary index. The code slot gets a load, or a
+       step for an advance carry or a slew forward and a step back for a
+       slew back (both for a carry with a slew back), in c3, and
+       ``epoch_end`` follows the advance that wraps the chip index
      - ``u_first`` and ``u_noise``, the four-slot multiplex of the shared
        datapath (left to the engine tests), the command router and its sources,
-       loads with a secondary index at or above the secondary length,
-       secondary slews of three secondary lengths or more, a net move of
-       two chips in one tick (over the specification's one-chip limit), a
+       secondary slews of three secondary lengths or more, an advance carry
+       and a slew forward in one tick (over the specification's one-chip
+       limit), a
        configuration that changes during the run, tap-set commands (left
        to the engine tests and the assertions of kg_nco_tapset)
 

@@ -128,8 +128,8 @@ module kg_nco_formal
     sec_slew_legal = sec_len == '0 || magnitude < 3 * (SecW + 3)'(sec_len);
   endfunction
 
-  // Configuration fixed for the run, loads with a secondary index in range
-  // and with the run's band and secondary length as their code fields. The
+  // Configuration fixed for the run, and loads (with any chip and secondary
+  // index) with the run's band and secondary length as their code fields. The
   // proof leaves tap-set commands out, which the engine cases and the
   // assertions of kg_nco_tapset cover.
   kg_band_e band_q;
@@ -143,8 +143,7 @@ module kg_nco_formal
   (* keep *)logic q_slew_legal;
   assign q_config_fixed = first || (band == band_q && sec_len == sec_len_q);
   assign q_load_legal = !cmd_valid || cmd.op != CmdTapSet && (!(cmd.op == CmdLoad || cmd.op == CmdStart)
-      || (cmd.code.band == band && cmd.code.sec_len_pilot == sec_len
-      && (sec_len == '0 || cmd.nco.code_sec < sec_len)));
+      || (cmd.code.band == band && cmd.code.sec_len_pilot == sec_len));
   assign q_slew_legal = !cmd_valid || cmd.op != CmdSlew || sec_slew_legal(cmd.sec_slew);
   m_config_fixed :
   assume property (@(posedge clk) q_config_fixed);
@@ -218,14 +217,14 @@ module kg_nco_formal
       s_load_ready <= 1'b0;
       s_load_armed <= 1'b0;
       s_load_reached <= 1'b0;
-      land_load_d  <= '0;
+      land_load_d <= '0;
     end else begin
       land_load_d <= {land_load_d[2:1], land_load};
       if (go && due_stop) begin
-        s_rate_valid <= 1'b0;
-        s_slew_valid <= 1'b0;
-        s_load_valid <= 1'b0;
-        s_stop_valid <= 1'b0;
+        s_rate_valid   <= 1'b0;
+        s_slew_valid   <= 1'b0;
+        s_load_valid   <= 1'b0;
+        s_stop_valid   <= 1'b0;
         s_load_reached <= 1'b0;
       end else if (go) begin
         if (due_load) s_load_valid <= 1'b0;
@@ -238,8 +237,8 @@ module kg_nco_formal
       // Preparation counts from the cycle after prep_valid, three cycles
       // after the landing
       if (land_load) begin
-        s_load_ready <= 1'b0;
-        s_load_armed <= 1'b0;
+        s_load_ready   <= 1'b0;
+        s_load_armed   <= 1'b0;
         s_load_reached <= 1'b0;
       end else if (land_load_d[3]) begin
         s_load_armed <= 1'b1;
@@ -444,8 +443,8 @@ module kg_nco_formal
 
   // Landing in c2 and c3, loads in c3 only, and prep_valid three cycles
   // later with the chip index reduced modulo the code length
-  (* keep *)logic p_accept_cycle;
-  (* keep *)logic p_prep;
+  (* keep *) logic p_accept_cycle;
+  (* keep *) logic p_prep;
   logic [ChipW+CodeOverW-1:0] code_len;
   assign code_len = (band == BandE1) ? (ChipW + CodeOverW)'(E1CodeLen) : (ChipW + CodeOverW)'(E5CodeLen);
   assign p_accept_cycle = cmd_accept == (cmd_valid && ((cmd.op == CmdLoad || cmd.op == CmdStart) ? phase == 2'd3
@@ -583,7 +582,6 @@ module kg_nco_formal
       && (!s_load_valid || (dut.load_q[0].tick == s_load_tick && dut.load_q[0].gen == s_load_gen
                             && dut.load_q[0].start == s_load_start && dut.load_q[0].nco == s_load_nco))
       && (!s_stop_valid || dut.stop_tick[0] == s_stop_tick)
-      && (!s_load_valid || sec_len == '0 || s_load_nco.code_sec < sec_len)
       && (!s_load_valid || (dut.load_q[0].code.band == band
                             && dut.load_q[0].code.sec_len_pilot == sec_len))
       && (!s_slew_valid || sec_slew_legal(
@@ -604,7 +602,7 @@ module kg_nco_formal
       && dut.adv_state[0].code_frac == frac_sum[PhaseW-1:0] && dut.adv_state[0].code_chip == chip_expected
       && dut.adv_state[0].code_sec == sec_expected && dut.adv_state[0].code_period == period_expected
       && (go_delay[2] || go_delay[3] || (dut.u_q[0].carr_rate == prev.carr_rate
-      && dut.u_q[0].code_rate == prev.code_rate)) && (sec_len == '0 || prev.code_sec < sec_len)
+      && dut.u_q[0].code_rate == prev.code_rate))
       && dut.adv_stepped[0] == (prev_active && frac_sum[PhaseW]));
 
   a_stage :
