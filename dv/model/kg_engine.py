@@ -125,7 +125,14 @@ class EngineModel:
             self.stale_count += 1
             return None
         stamp = self.stamp(tick)
-        if tick_reached(stamp, cmd["apply_tick"]) and stamp != cmd["apply_tick"]:
+        waited = cmd.get("prep_applied")
+        if waited is not None:
+            # A load that waited for its preparation applies at the sample the array gave, and
+            # is late exactly when that is not its apply tick
+            apply_at = waited
+            if self.stamp(waited) != cmd["apply_tick"]:
+                self.late_count += 1
+        elif tick_reached(stamp, cmd["apply_tick"]) and stamp != cmd["apply_tick"]:
             self.late_count += 1
             apply_at = tick
         else:
@@ -181,7 +188,6 @@ class EngineModel:
     def _load(self, slot, cmd):
         nco = cmd["nco"]
         slot.code = dict(cmd["code"])
-        length = code_length(slot.code["band"])
         slot.tap_set = TAP_SET_STANDARD
         slot.tap_pending = None
         slot.offsets = self._offsets_of(slot.chan, TAP_SET_STANDARD)
@@ -191,8 +197,9 @@ class EngineModel:
         slot.first = True
         slot.carr = ((nco["carr_cycles"] & MASK32) << 32) | (nco["carr_phase"] & MASK32)
         slot.carr_rate = nco["carr_rate"]
-        chip = nco["code_chip"] % length
-        slot.code_pos = (chip << 32) | nco["code_frac"]
+        # A chip index at or above L - 1 is kept as loaded, reads chip K mod L and ends the
+        # epoch at its next carry
+        slot.code_pos = (nco["code_chip"] << 32) | nco["code_frac"]
         slot.code_rate = nco["code_rate"]
         slot.sec = nco["code_sec"]
         slot.period = nco["code_period"]
@@ -225,7 +232,7 @@ class EngineModel:
             return
         if direction > 0:
             slot.sec += 1
-            if slot.sec == sec_len:
+            if slot.sec >= sec_len:
                 slot.sec = 0
                 slot.period = (slot.period + 1) & 0xFFFF
         else:
@@ -263,6 +270,20 @@ class EngineModel:
         code = slot.code
         band = code["band"]
         length = code_length(band)
+
+        # A loaded chip index at or above L stays until its next carry, which ends the epoch, so
+        # the block is cut after that sample
+        overflow = (slot.code_pos >> 32) >= length
+        if overflow and slot.code_rate:
+            carry = -(-((1 << 32) - (slot.code_pos & MASK32)) // slot.code_rate) - 1
+            if carry + 1 < count:
+                head = carry + 1
+                self._process_slot(slot, start, head, samples, set_check)
+                if slot.boundary_at == start + head:
+                    slot.boundary_at = None
+                    self._switch_set(slot, start + head)
+                self._process_slot(slot, start + head, count - head, samples, set_check)
+                return
         pilot_bits, data_bits = self.memory.chan_codes(code)
         pilot_sign = 1 - 2 * pilot_bits.astype(np.int64)
         data_sign = 1 - 2 * data_bits.astype(np.int64)
@@ -270,8 +291,12 @@ class EngineModel:
         steps = np.arange(count, dtype=np.int64)
         position = slot.code_pos + steps * slot.code_rate
         chip_abs = position >> 32
-        epoch = chip_abs // length
-        next_epoch = ((position + slot.code_rate) >> 32) // length
+        if overflow:
+            epoch = np.zeros(count, dtype=np.int64)
+            next_epoch = ((position + slot.code_rate) >> 32) - chip_abs
+        else:
+            epoch = chip_abs // length
+            next_epoch = ((position + slot.code_rate) >> 32) // length
         ends = np.nonzero(next_epoch != epoch)[0]
 
         # A pending set change takes the first epoch boundary at or after its tick, so the
@@ -292,6 +317,8 @@ class EngineModel:
                     self._process_slot(slot, start + head, count - head, samples)
                     return
 
+        # The half prompt compares the state's chip index, so a chip beyond the code is in the
+        # second half
         prompt_chip = chip_abs - epoch * length
         phase_low = ((slot.carr & MASK32) + steps * slot.carr_rate) & MASK32
         index = phase_low >> 27
@@ -344,7 +371,12 @@ class EngineModel:
             slot.blank_count += int(blank[segment_start:].sum())
 
         end_position = slot.code_pos + count * slot.code_rate
-        slot.code_pos = end_position - ((end_position >> 32) // length) * (length << 32)
+        if overflow:
+            if (end_position >> 32) > (slot.code_pos >> 32):
+                end_position -= ((slot.code_pos >> 32) + 1) << 32
+            slot.code_pos = end_position
+        else:
+            slot.code_pos = end_position - ((end_position >> 32) // length) * (length << 32)
         slot.carr = (slot.carr + count * slot.carr_rate) & MASK64
         slot.noise_count += count
 
@@ -414,6 +446,8 @@ class EngineModel:
                 ahead = (payload["apply_tick"] - stamp) & TICK_MASK
                 if ahead < (1 << 31):
                     breakpoints.add(tick + ahead)
+                if payload.get("prep_applied") is not None:
+                    breakpoints.add(payload["prep_applied"])
         breakpoints = sorted(b for b in breakpoints if b < num_ticks) + [num_ticks]
         event_index = 0
         current = 0

@@ -17,8 +17,18 @@ class ChannelPhase:
         self.carr = (((nco["carr_cycles"] & MASK32) << 32) | nco["carr_phase"]) & MASK64
         self.carr_rate = nco["carr_rate"]
         self.code_rate = nco["code_rate"]
-        periods = nco["code_period"] * max(sec_len, 1) + (nco["code_sec"] if sec_len else 0)
-        self.code = ((periods * length + nco["code_chip"] % length) << 32) | nco["code_frac"]
+        # A chip index at or above L - 1 ends the epoch at its next carry, and a secondary index
+        # at or above the length returns to 0 at the next epoch end, so until then both count as
+        # the last chip or index and read as loaded
+        chip = nco["code_chip"]
+        sec = nco["code_sec"] if sec_len else 0
+        self.loaded_chip = chip if chip >= length else None
+        self.loaded_sec = sec if sec_len and sec >= sec_len else None
+        chip = min(chip, length - 1)
+        sec = min(sec, max(sec_len - 1, 0))
+        periods = nco["code_period"] * max(sec_len, 1) + sec
+        self.code = ((periods * length + chip) << 32) | nco["code_frac"]
+        self.first_end = (periods * length + length) << 32
         self.slew_crossings = 0
 
     def advance(self, tick):
@@ -47,6 +57,11 @@ class ChannelPhase:
         else:
             period, sec = epochs, 0
         cycles = self.carr >> 32
+        if self.code < self.first_end:
+            if self.loaded_chip is not None:
+                rest = (self.loaded_chip << 32) | (rest & MASK32)
+            if self.loaded_sec is not None:
+                sec = self.loaded_sec
         return {
             "carr_cycles": cycles - (1 << 32) if cycles >> 31 else cycles,
             "carr_phase": self.carr & MASK32,

@@ -48,6 +48,7 @@ class Scenario:
         self.ready_percent = []     # (tick, percent)
         self.samples = None
         self.reset_rules = False
+        self.prep_waits = []        # loads and starts that may wait for their preparation
         self.resume_midtick = False
 
     def stamp(self, tick):
@@ -159,9 +160,11 @@ class Scenario:
             out.write("%d E\n" % self.num_ticks)
 
     # Model
-    def run_model(self, arrivals=None, resets=None):
+    def run_model(self, arrivals=None, resets=None, prep_applied=None):
         """arrivals: the sample before whose apply check each command (in self.commands order)
-        sits in its pending register; without it each command lands one tick after its issue."""
+        sits in its pending register; without it each command lands one tick after its issue.
+        prep_applied: for loads that wait for their preparation, the sample at which each
+        applied, by command index."""
         model = EngineModel(self.num_chan, self.memory, self.tick_base)
         events = []
         for tick, chan, cfg in self.cfg_writes:
@@ -170,6 +173,8 @@ class Scenario:
             landed = tick + 1 if arrivals is None else arrivals[index]
             if landed is None:
                 continue
+            if prep_applied and index in prep_applied:
+                cmd = dict(cmd, prep_applied=prep_applied[index])
             events.append((landed, "arrive", cmd))
         for tick, snap_tick in self.snaps:
             events.append((self._absolute(tick, snap_tick), "snap", None))

@@ -121,7 +121,7 @@ class ScalarEngine:
             state["period"] += step
             return
         state["sec"] += step
-        if state["sec"] == length:
+        if state["sec"] >= length:
             state["sec"] = 0
             state["period"] += 1
         elif state["sec"] < 0:
@@ -176,7 +176,7 @@ class ScalarEngine:
         if state["frac"] >= 2**32:
             state["frac"] -= 2**32
             state["chip"] += 1
-            if state["chip"] == length:
+            if state["chip"] >= length:
                 state["chip"] = 0
                 sec_len = cfg["sec_len_pilot"]
                 sec_chip = sc.memory.sec_bit(cfg["code_slot"], False, state["sec"]) if sec_len else 0
@@ -222,6 +222,11 @@ def fast_case(seed):
     b.tap_set(10000, 1, 1, 12000)
     b.tap_set(7000, 2, 1, 14000, gen=1)
     b.tap_set(31000, 3, 1, 33500, gen=(b.gens[3] - 1) & 0xFF)
+    # A chip index beyond the code and a secondary index beyond the length
+    b.start(32000, 0, 9000, 3 << 30, int(0.05 * 2**32), 0, sec=60, apply_tick=34000)
+    b.load(33000, 1, 35000, dict(carr_cycles=2, carr_phase=9, carr_rate=int(-80 * HZ),
+                                 code_period=4, code_sec=127, code_chip=16383, code_frac=0,
+                                 code_rate=int(0.9 * 2**32)))
     for tick in (5000, 18000, 27000, 39000):
         b.sc.snapshot(tick - 100, tick)
     sc = b.samples()
