@@ -91,9 +91,10 @@ Model self-checks
   case with fast code rates (four channels with nine distinct offsets, rate
   and slew commands on and next to epoch boundaries, a stop and restart, a
   load, a blanking burst, set changes into and out of the multipath set, one
-  after an offset commit, one ended by a stop and one cleared by a load).
-  Every dump and every snapshot, tap set included, must match the NumPy
-  model exactly.
+  after an offset commit, one ended by a stop and one cleared by a load, a
+  start at chip 9,000 of E1 with secondary index 60, and a load at chip
+  16,383 of E5a with index 127). Every dump and every snapshot, tap set
+  included, must match the NumPy model exactly.
 * A strong signal at a known code phase is tracked by seven channels offset
   by -1 to +1 chip. The prompt power must peak at offset 0, the E5a power at
   half a chip must be near a quarter of the peak, the E1 power at a quarter
@@ -165,6 +166,15 @@ replays it through the model with the logged handshake ticks and compares:
   again on those the array delivered,
 * every simulation error, assertions in the RTL included.
 
+A start or load that may wait for its preparation past its apply tick is
+marked by its case. The model cannot know when the preparation ends, so the
+check runs the model once with the load applied where it is due, finds the
+first dump of the new generation in the array's output, and moves the apply
+sample by the difference. That sample must lie between the landing (or the
+apply tick, if later) and the longest preparation after the landing (75
+ticks for E1, four E5a seeks or 1,284 ticks), and the model rerun with it
+must match every dump. A load that never applies fails here.
+
 Invariants
 ~~~~~~~~~~
 
@@ -175,7 +185,9 @@ times its duration and each applied slew. At every snapshot and probe the
 state must equal this sum. At every dump the code count must have just
 crossed an epoch boundary (chip 0 and a fraction below the code rate), and
 exactly one epoch must have ended by advance since the previous dump of the
-run. An epoch end without a dump before the run stops is an error, except
+run. A loaded chip index at or above *L* - 1 counts as chip *L* - 1 and a
+secondary index at or above the length as the last index, until the first
+epoch end. An epoch end without a dump before the run stops is an error, except
 before a reset, which may take queued dumps with it. Slews that cross a
 boundary are counted apart, because they produce no dump. The applied
 commands are those the model found applied, so the check on the array's
@@ -309,10 +321,37 @@ Test                        Case
                             own code, and a host restart takes the new offsets.
                             The case requires each run to correlate with its own
                             satellite (prompt over noise power above 10).
+``engine_chip_beyond``      Host starts, acquisition and handover loads at chip
+                            indices from *L* to 16,383 (E5a 10,230, 10,806,
+                            15,345 and 16,383, E1 4,092, 8,183, 12,276 and
+                            16,383), each held for 1 to 90 samples before its
+                            carry, then a rate command to 0.5 to 0.8 chip per
+                            tick. A second start or load over each running
+                            channel at a random chip beyond the code. No
+                            snapshot or probe falls in a held stretch.
+``engine_sec_beyond``       Starts and loads at secondary indices at or above the
+                            pilot secondary length (25 with 25, 52, 65 and 100,
+                            4 with 11, 7 with 20, 3 with 8, 100 with 127), a
+                            probe in each first epoch, and a load over each
+                            running channel at a random index beyond the length.
+``engine_late_prep``        Starts and loads whose apply tick lies 2^31 - 40
+                            ticks in the past when they land: host starts of idle
+                            E5a channels at chips 9,000 to 10,230, an acquisition
+                            load of an idle channel, a handover load over a
+                            running channel and a start in the same engine that
+                            waits behind its seek, an E1 start 2^31 - 4 ticks
+                            late, a tap-set command as late thousands of ticks
+                            before its boundary, a late rate and slew, and an
+                            on-time load whose seek outlasts its apply tick. The
+                            tick stamps wrap through zero.
+``engine_edge_random``      Random starts and loads on every channel at chips
+                            anywhere in the 14-bit field and secondary indices
+                            anywhere in the 7-bit field, with random secondary
+                            lengths of 1 to 127.
 =========================== =======================================================
 
-``engine_tapset_meet`` runs in ``make test``, the other four in
-``make test-long``.
+``engine_tapset_meet`` and the four cases from ``engine_chip_beyond`` on run
+in ``make test``, the other four in ``make test-long``.
 
 Results
 ~~~~~~~
@@ -323,9 +362,9 @@ correlators and two tap sets.
 =========================== ====== ==========================================================
 Test                        Result Figures
 =========================== ====== ==========================================================
-``engine_model``            pass   14 dumps and 4 snapshots equal in both model
+``engine_model``            pass   15 dumps and 4 snapshots equal in both model
                                    implementations, four set changes among them, peaks at
-                                   offset 0, invariants hold on all twenty cases, front-end
+                                   offset 0, invariants hold on all 24 cases, front-end
                                    checks met
 ``engine_random``           pass   45 of 45 dumps, 8 snapshots, 10 probes
 ``engine_cmd_mix``          pass   77 of 77 dumps, 10 snapshots, 12 probes, 33 stale drops
@@ -348,6 +387,14 @@ Test                        Result Figures
 ``engine_nine_taps``        pass   138 of 138 dumps, 4 snapshots
 ``engine_tapset_slew``      pass   98 of 98 dumps, 8 probes
 ``engine_code_commit``      pass   104 of 104 dumps, 6 snapshots
+``engine_chip_beyond``      fail   ``a_prep_chip_in_code`` fires on every start beyond the
+                                   code and the run stops at the error limit
+``engine_sec_beyond``       fail   60 of 137 dumps, indices one to three lengths over are
+                                   reduced (52 with length 25 gives 2)
+``engine_late_prep``        fail   27 of 82 dumps, six late starts and loads never apply
+                                   and a seventh is stale behind one of them, the late
+                                   tap-set command never takes its boundary
+``engine_edge_random``      fail   as ``engine_chip_beyond``
 =========================== ====== ==========================================================
 
 Each case simulates 60,000 to 260,000 ticks. Run one at a time after a
@@ -362,7 +409,9 @@ set change.
 Known issues
 ~~~~~~~~~~~~
 
-None of the engine tests fails on the present RTL.
+``engine_chip_beyond``, ``engine_sec_beyond``, ``engine_late_prep`` and
+``engine_edge_random`` fail on the present RTL (see Results) and are listed
+in ``dv/tests/known_failures.txt``.
 
 Not covered
 ~~~~~~~~~~~
@@ -370,8 +419,12 @@ Not covered
 * A snapshot or probe of a channel that has not been started since reset is
   compared only for its ``active``, generation, band and tick fields, not
   for its NCO state.
-* Loads with a chip index at or above the code length, secondary indices at
-  or above the secondary length, and secondary slews with a zero length.
+* Snapshots and probes while a chip index beyond the code is held, slews
+  of a channel that holds a chip or secondary index beyond the code or its
+  length, a nonzero secondary index with a zero length, and secondary slews
+  with a zero length. The specification does not settle them yet.
+* A pending rate, slew or stop that waits past its tick for a sample, because
+  the testbench gives a sample in every tick outside reset.
 * Commands queued behind one another on the command bus when they are late.
 * A code slew that, with the code rate, moves more than one chip in a tick.
   The kg_corr section forbids it (``a_single_chip``), while the interface

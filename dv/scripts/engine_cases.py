@@ -66,7 +66,7 @@ class Builder:
         return self.sc.memory.chan_codes(cfg)
 
     def start(self, tick, chan, chip, frac=0, code_rate=None, carr_rate=0, carr=0, sec=0,
-              period=0, apply_tick=None, code=None):
+              period=0, apply_tick=None, code=None, waits=False):
         cfg = self.cfgs[chan]
         nco = {
             "carr_cycles": (carr >> 32) - ((1 << 32) if (carr >> 63) & 1 else 0),
@@ -80,8 +80,10 @@ class Builder:
         }
         self.gens[chan] = (self.gens[chan] + 1) & 0xFF
         self.last_apply = tick + ApplyDelay if apply_tick is None else apply_tick
-        self.sc.start(tick, chan, nco, code_of(cfg) if code is None else code,
-                      None if apply_tick is None else self.sc.stamp(apply_tick))
+        cmd = self.sc.start(tick, chan, nco, code_of(cfg) if code is None else code,
+                            None if apply_tick is None else self.sc.stamp(apply_tick))
+        if waits:
+            self.sc.prep_waits.append(cmd)
         return nco
 
     def stop(self, tick, chan, apply_tick=None):
@@ -105,14 +107,18 @@ class Builder:
             "apply_tick": self.sc.stamp(apply_tick), "carr_slew": int(carr_slew),
             "code_slew": int(code_slew), "sec_slew": int(sec_slew)})
 
-    def load(self, tick, chan, apply_tick, nco, port="acq", gen=None, counts=True, code=None):
+    def load(self, tick, chan, apply_tick, nco, port="acq", gen=None, counts=True, code=None,
+             waits=False):
         if counts:
             self.gens[chan] = (self.gens[chan] + 1) & 0xFF
-        return self.sc.command(tick, port, {
+        cmd = self.sc.command(tick, port, {
             "op": CMD_LOAD, "src": SRC_LOAD, "chan": chan,
             "gen": (self.gens[chan] - 1) & 0xFF if gen is None else gen,
             "apply_tick": self.sc.stamp(apply_tick), "nco": dict(nco),
             "code": code_of(self.cfgs[chan]) if code is None else dict(code)})
+        if waits:
+            self.sc.prep_waits.append(cmd)
+        return cmd
 
     def tap_set(self, tick, chan, tap_set, apply_tick, gen=None):
         return self.sc.tap_set(tick, chan, self.gens[chan] if gen is None else gen, tap_set,
@@ -989,6 +995,237 @@ def case_code_commit(seed):
     return sc
 
 
+def stretch_frac(samples, code_rate):
+    """Code fraction from which the next carry comes in the advance of the given sample (0 for
+    the first), so a start at a chip beyond the code reads it for samples + 1 samples."""
+    return (1 << 32) - (samples + 1) * code_rate + code_rate // 2
+
+
+def case_chip_beyond(seed):
+    """Starts and loads at a chip index at or above the code length: each reads chip K mod L,
+    with its neighbours through the modulo, until the next carry ends the epoch. A rate
+    command then speeds the code up so that later epochs are short."""
+    b = Builder("engine_chip_beyond", seed, 150000)
+    rng = b.rng
+    b.sc.backpressure(0, 70)
+    # (band, chip, samples before the carry, start or load)
+    setups = [
+        (BAND_E5A, 10806, 2, "start"), (BAND_E5A, 16383, 60, "start"),
+        (BAND_E1, 4092, 40, "start"), (BAND_E5A, 10230, 1, "start"),
+        (BAND_E1, 16383, 90, "start"), (BAND_E1, 12276, 25, "start"),
+        (BAND_E5A, 15345, 70, "acq"), (BAND_E1, 8183, 50, "handover"),
+    ]
+    stretches = []
+    for chan, (band, chip, samples, how) in enumerate(setups):
+        b.channel(chan, band, chan % 4)
+        fast = int(rng.uniform(0.5, 0.8) * 2**32)
+        slow = int(rng.uniform(0.6, 0.9) * 2**32 / (samples + 1))
+        doppler = rng.uniform(-2000, 2000) * HZ
+        issue = 3000 + 5 * chan
+        apply = issue + ApplyDelay
+        frac = stretch_frac(samples, slow)
+        if how == "start":
+            b.start(issue, chan, chip, frac, slow, doppler)
+        else:
+            # An idle channel of generation 0 taken by a load
+            b.load(issue, chan, apply, dict(carr_cycles=3, carr_phase=int(rng.integers(0, 1 << 32)),
+                                            carr_rate=int(doppler), code_period=0, code_sec=0,
+                                            code_chip=chip, code_frac=frac, code_rate=slow),
+                   port=how)
+        b.last_apply = apply
+        b.signal(chan, chip % code_length(band), frac, slow, doppler, 50.0)
+        stretches.append((apply, apply + samples + 1))
+        b.rate(apply + samples + 200, chan, apply + samples + 200 + ApplyDelay, doppler, fast)
+
+        # A restart at another chip beyond the code, by a start or a load over the running channel
+        length = code_length(band)
+        again = 60000 + 9000 * (chan % 4) + 700 * chan
+        chip = int(rng.integers(length, 1 << 14))
+        samples = int(rng.integers(0, 80))
+        slow = int(rng.uniform(0.6, 0.9) * 2**32 / (samples + 1))
+        frac = stretch_frac(samples, slow)
+        if chan % 2:
+            b.load(again, chan, again + ApplyDelay,
+                   dict(carr_cycles=-7, carr_phase=int(rng.integers(0, 1 << 32)), carr_rate=int(doppler),
+                        code_period=1, code_sec=3, code_chip=chip, code_frac=frac, code_rate=slow),
+                   port="acq")
+        else:
+            b.start(again, chan, chip, frac, slow, doppler, sec=5, period=2)
+        stretches.append((again + ApplyDelay, again + ApplyDelay + samples + 1))
+        b.rate(again + ApplyDelay + samples + 200, chan, again + 2 * ApplyDelay + samples + 200,
+               doppler, fast)
+    sc = b.samples()
+
+    # The state shown by a probe or snapshot while a chip beyond the code is held is not yet
+    # settled by the specification, so none is taken there
+    def clear(tick):
+        return all(not (first - 2 <= tick <= last + 2) for first, last in stretches)
+
+    for tick in (20000, 45000, 80000, 110000, 140000):
+        while not clear(tick):
+            tick += 7
+        sc.snapshot(tick - 300, tick)
+    for chan in range(8):
+        tick = 30000 + 3000 * chan
+        while not clear(tick):
+            tick += 7
+        sc.probe(tick - 200, chan, tick)
+    return sc
+
+
+def case_sec_beyond(seed):
+    """Starts and loads at a secondary index at or above the pilot secondary length: the first
+    dump carries that index and its chip, then the index returns to 0 with the period count
+    incremented and counts on."""
+    b = Builder("engine_sec_beyond", seed, 120000)
+    rng = b.rng
+    b.sc.backpressure(0, 70)
+    # (band, secondary length, index, start or load)
+    setups = [
+        (BAND_E1, 25, 52, "start"), (BAND_E1, 25, 65, "start"), (BAND_E1, 25, 25, "start"),
+        (BAND_E5A, 100, 127, "start"), (BAND_E1, 4, 11, "acq"), (BAND_E5A, 7, 20, "start"),
+        (BAND_E1, 25, 100, "handover"), (BAND_E5A, 3, 8, "start"),
+    ]
+    for chan, (band, sec_len, sec, how) in enumerate(setups):
+        b.channel(chan, band, chan % 4, sec_len_pilot=sec_len)
+        length = code_length(band)
+        rate = int(rng.uniform(0.6, 0.9) * 2**32)
+        chip = int(rng.integers(0, length))
+        frac = int(rng.integers(0, 1 << 32))
+        doppler = rng.uniform(-2000, 2000) * HZ
+        issue = 3000 + 5 * chan
+        if how == "start":
+            b.start(issue, chan, chip, frac, rate, doppler, sec=sec, period=9)
+        else:
+            b.load(issue, chan, issue + ApplyDelay,
+                   dict(carr_cycles=0, carr_phase=0, carr_rate=int(doppler), code_period=9,
+                        code_sec=sec, code_chip=chip, code_frac=frac, code_rate=rate), port=how)
+        b.last_apply = issue + ApplyDelay
+        b.signal(chan, chip, frac, rate, doppler, 50.0)
+        # A probe during the first epoch shows the loaded index
+        first = epoch_end(chip, frac, rate, issue + ApplyDelay, band)
+        b.sc.probe(issue + 100, chan, (issue + ApplyDelay + first) // 2)
+
+        # A load over the running channel at another index beyond the length
+        again = 50000 + 3000 * chan
+        sec = int(rng.integers(sec_len, 128))
+        chip = int(rng.integers(0, length))
+        b.load(again, chan, again + ApplyDelay,
+               dict(carr_cycles=0, carr_phase=0, carr_rate=int(doppler), code_period=0xFFFF,
+                    code_sec=sec, code_chip=chip, code_frac=0, code_rate=rate), port="acq")
+    for snap in range(4):
+        tick = 20000 + snap * 25000
+        b.sc.snapshot(tick - 300, tick)
+    return b.samples()
+
+
+def case_late_prep(seed):
+    """Starts and loads whose apply tick lies just under 2^31 ticks in the past when they land,
+    and that wait for their preparation: each applies once prepared and counts one late-command
+    event. Also a tap-set command landing as late, which takes the next epoch boundary, late
+    rates and slews, and an on-time load whose preparation outlasts its apply tick. The
+    stamps wrap through zero during the run."""
+    b = Builder("engine_late_prep", seed, 110000, tick_base=(1 << 32) - 40000)
+    rng = b.rng
+    b.sc.backpressure(0, 70)
+    past = (1 << 31) + 40
+    bands = [BAND_E1, BAND_E5A, BAND_E1, BAND_E5A, BAND_E1, BAND_E5A, BAND_E5A, BAND_E5A]
+    rates = []
+    for chan, band in enumerate(bands):
+        b.channel(chan, band, chan % 4)
+        rates.append(int(rng.uniform(0.5, 0.8) * 2**32))
+    # Running channels: 2 and 4 (E1), 5 and 6 (E5a)
+    for chan in (2, 4, 5, 6):
+        chip = int(rng.integers(0, code_length(bands[chan])))
+        doppler = rng.uniform(-2000, 2000) * HZ
+        b.start(3000 + chan, chan, chip, 0, rates[chan], doppler)
+        b.signal(chan, chip, 0, rates[chan], doppler, 50.0)
+
+    def nco(chan, chip):
+        return dict(carr_cycles=int(rng.integers(-100, 100)), carr_phase=int(rng.integers(0, 1 << 32)),
+                    carr_rate=int(rng.uniform(-2000, 2000) * HZ), code_period=3, code_sec=1,
+                    code_chip=chip, code_frac=int(rng.integers(0, 1 << 32)), code_rate=rates[chan])
+
+    # Host start of an idle E5a channel, the case of the specification's 89 s limit
+    b.start(20000, 1, int(rng.integers(9000, 10201)), int(rng.integers(0, 1 << 32)), rates[1],
+            300 * HZ, apply_tick=20000 + past, waits=True)
+    # Acquisition load of an idle E5a channel of generation 0
+    b.load(22000, 3, 22000 + past, nco(3, int(rng.integers(9000, 10201))), waits=True)
+    # Handover load over a running E5a channel and a host start of an idle one in the same
+    # engine, so that one seek waits behind the other
+    b.load(24000, 5, 24000 + past, nco(5, int(rng.integers(9000, 10201))), port="handover",
+           waits=True)
+    b.start(24000, 7, int(rng.integers(9000, 10201)), 0, rates[7], -500 * HZ,
+            apply_tick=24000 + past, waits=True)
+    # Host start of an idle E1 channel, late by a few ticks less than 2^31
+    b.start(26000, 0, int(rng.integers(0, 4092)), 0, rates[0], 700 * HZ,
+            apply_tick=26000 + (1 << 31) + 4, waits=True)
+    # Tap set on a running E1 channel, late by the same margin, many ticks before the boundary
+    b.tap_set(28000, 2, TAP_SET_MULTIPATH, 28000 + past)
+    # Rate and slew on a running E1 channel, late by the same margin
+    b.rate(30000, 4, 30000 + past, 900 * HZ, rates[4] + 30000)
+    b.slew(30500, 4, 30500 + past, 1 << 30, 1 << 29, 2)
+    # An on-time load whose E5a seek outlasts its apply tick
+    b.load(32000, 6, 32020, nco(6, int(rng.integers(9000, 10201))), waits=True)
+    # The same on the restarted channels, later in the run and past the stamp wrap
+    b.start(60000, 1, int(rng.integers(10000, 10230)), 0, rates[1], 0, apply_tick=60000 + past,
+            waits=True)
+    b.load(62000, 7, 62000 + past, nco(7, int(rng.integers(9000, 10201))), port="acq", waits=True)
+    for snap in range(4):
+        tick = 15000 + snap * 25000
+        b.sc.snapshot(tick - 300, b.sc.stamp(tick))
+    return b.samples()
+
+
+def case_edge_random(seed):
+    """Random starts and loads on every channel at chips anywhere in the 14-bit field and
+    secondary indices anywhere in the 7-bit field, with random secondary lengths."""
+    b = Builder("engine_edge_random", seed, 200000)
+    rng = b.rng
+    b.sc.backpressure(0, 60)
+    busy = []
+    for chan in range(8):
+        band = BAND_E1 if rng.random() < 0.5 else BAND_E5A
+        b.channel(chan, band, int(rng.integers(0, 4)), sec_len_pilot=int(rng.integers(1, 128)))
+        sec_len = b.cfgs[chan]["sec_len_pilot"]
+        tick = 3000 + 3 * chan
+        first = True
+        while tick < b.sc.num_ticks - 3 * ApplyDelay:
+            rate = int(rng.uniform(0.4, 0.9) * 2**32)
+            chip = int(rng.integers(0, 1 << 14))
+            sec = int(rng.integers(0, 128)) if rng.random() < 0.6 else int(rng.integers(0, sec_len))
+            frac = int(rng.integers(0, 1 << 32))
+            doppler = rng.uniform(-3000, 3000) * HZ
+            apply = tick + ApplyDelay
+            if first or rng.random() < 0.5:
+                b.start(tick, chan, chip, frac, rate, doppler, sec=sec,
+                        period=int(rng.integers(0, 1 << 16)))
+            else:
+                b.load(tick, chan, apply,
+                       dict(carr_cycles=int(rng.integers(-100, 100)),
+                            carr_phase=int(rng.integers(0, 1 << 32)), carr_rate=int(doppler),
+                            code_period=int(rng.integers(0, 1 << 16)), code_sec=sec,
+                            code_chip=chip, code_frac=frac, code_rate=rate),
+                       port=str(rng.choice(["acq", "handover"])))
+            if first:
+                b.last_apply = apply
+                b.signal(chan, chip % code_length(band), frac, rate, doppler, 48.0)
+            first = False
+            busy.append((apply, apply + 3))
+            tick = apply + int(rng.integers(4000, 40000))
+    sc = b.samples()
+
+    def clear(tick):
+        return all(not (first - 2 <= tick <= last + 2) for first, last in busy)
+
+    for number in range(6):
+        tick = 10000 + number * 31000 + int(rng.integers(0, 1000))
+        while not clear(tick):
+            tick += 7
+        sc.snapshot(tick - 300, tick)
+    return sc
+
+
 CASES = {
     "engine_cmd_meet": case_cmd_meet,
     "engine_doppler_zero": case_doppler_zero,
@@ -1010,4 +1247,8 @@ CASES = {
     "engine_tapset_slew": case_tapset_slew,
     "engine_tapset_meet": case_tapset_meet,
     "engine_code_commit": case_code_commit,
+    "engine_chip_beyond": case_chip_beyond,
+    "engine_sec_beyond": case_sec_beyond,
+    "engine_late_prep": case_late_prep,
+    "engine_edge_random": case_edge_random,
 }

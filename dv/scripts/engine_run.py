@@ -12,10 +12,13 @@ sys.path.insert(0, HERE)
 
 import kg_invariants  # noqa: E402
 from engine_cases import CASES  # noqa: E402
-from kg_types import (BAND_E1, CMD_LOAD, CMD_START, CMD_PORTS, CorrCfg, Dump, NcoCmd, ProbeRsp,  # noqa: E402
+from kg_types import (BAND_E1, BAND_E5A, CMD_LOAD, CMD_START, CMD_PORTS, CorrCfg, Dump, NcoCmd, ProbeRsp,  # noqa: E402
                       Prompt, TAP_DP, TAP_P, TICK_MASK, code_length)
 
 NUM_CHAN = 8
+# Longest preparation in ticks: four E5a seeks of one engine (5,128 cycles), or four E1 reads
+# at the shipped arbiter bound
+PREP_BOUND = {BAND_E1: 75, BAND_E5A: 1284}
 RESET_MARGIN = 256
 END_MARGIN = 400
 MAX_REPORTED = 12
@@ -233,7 +236,8 @@ def check(name, seed, folder):
     saved = sc.probe_reqs
     sc.probe_reqs = [(t, c, sc.stamp(probe_ticks[i]) if i < len(probe_ticks) else s)
                      for i, (t, c, s) in enumerate(saved)]
-    model = sc.run_model(arrivals, resets)
+    prep_applied = prep_apply_ticks(sc, arrivals, resets, log, errors)
+    model = sc.run_model(arrivals, resets, prep_applied)
     sc.probe_reqs = saved
 
     def optional(dump):
@@ -367,6 +371,49 @@ def check(name, seed, folder):
                     len(model.probes), model.late_count, model.stale_count,
                     sum(d["sat"] for d in model.dumps)))
     return errors, notes
+
+
+def prep_apply_ticks(sc, arrivals, resets, log, errors):
+    """Sample at which each load or start that may wait for its preparation applied. The model
+    first applies it where it landed (or at its tick), and the shift of its first dump in the
+    array's output gives the sample that the array took. The shift must lie within the
+    preparation bound, and the rerun model must then match every dump bit for bit."""
+    if not sc.prep_waits:
+        return None
+    model = sc.run_model(arrivals, resets)
+    index_of = {id(cmd): index for index, (_, _, cmd) in enumerate(sc.commands)}
+    applied = {}
+    for cmd in sc.prep_waits:
+        index = index_of[id(cmd)]
+        chan = cmd["chan"]
+        landed = arrivals[index]
+        ticks = [t for t, _, kind, c in model.applied if kind == "load" and c is cmd]
+        if landed is None or not ticks:
+            errors.append("chan %d: the load or start issued at tick %d is not applied by the "
+                          "model" % (chan, sc.commands[index][0]))
+            continue
+        want = [d for d in model.dumps if d["chan"] == chan and d["abs_tick"] > ticks[0]]
+        if not want:
+            errors.append("chan %d: the run loaded at tick %d has no dump in the model"
+                          % (chan, ticks[0]))
+            continue
+        gen = want[0]["gen"]
+        seen = sorted(absolute(d["tick"], t, sc.tick_base) for t, d in log["dumps"]
+                      if d["chan"] == chan and d["gen"] == gen and d["first"])
+        seen = [t for t in seen if t > landed]
+        if not seen:
+            errors.append("chan %d: the load or start that landed at tick %d never applied (no "
+                          "first dump of generation %d)" % (chan, landed, gen))
+            continue
+        at = ticks[0] + seen[0] - want[0]["abs_tick"]
+        due = absolute(cmd["apply_tick"], landed, sc.tick_base)
+        latest = max(due, landed + PREP_BOUND[cmd["code"]["band"]])
+        if not max(landed, due) <= at <= latest:
+            errors.append("chan %d: the load or start that landed at tick %d (apply tick %d) "
+                          "applied at tick %d, outside %d to %d" % (chan, landed, due, at,
+                                                                   max(landed, due), latest))
+        applied[index] = at
+    return applied
 
 
 def compare_probe(want, seen):

@@ -7,11 +7,14 @@ ENGINE_CASES := engine_random engine_cmd_mix engine_taps_wrap engine_cmd_epoch e
 # Multipath taps and code fields. engine_tapset_meet runs in CI, the rest with test-long.
 ENGINE_MP_CASES := engine_tapset_meet
 ENGINE_MP_LONG_CASES := engine_tap_limit engine_nine_taps engine_tapset_slew engine_code_commit
+# Chip and secondary indices beyond the code, and loads that wait for their preparation past
+# their apply tick
+ENGINE_EDGE_CASES := engine_chip_beyond engine_sec_beyond engine_late_prep engine_edge_random
 
-TESTS += engine_model $(ENGINE_CASES) $(ENGINE_MP_CASES)
+TESTS += engine_model $(ENGINE_CASES) $(ENGINE_MP_CASES) $(ENGINE_EDGE_CASES)
 LONG_TESTS += $(ENGINE_MP_LONG_CASES)
 
-ENGINE_ALL_CASES := $(ENGINE_CASES) $(ENGINE_MP_CASES) $(ENGINE_MP_LONG_CASES)
+ENGINE_ALL_CASES := $(ENGINE_CASES) $(ENGINE_MP_CASES) $(ENGINE_MP_LONG_CASES) $(ENGINE_EDGE_CASES)
 
 .PHONY: test-engine_model engine_build $(addprefix test-,$(ENGINE_ALL_CASES))
 
