@@ -210,7 +210,7 @@ module kg_host_chan
   logic staged_apply;
   logic unused_verdict;
 
-  assign unused_verdict = ^{verdict.gen, verdict.tick, verdict.slip, verdict.good};
+  assign unused_verdict = ^{verdict.gen, verdict.tick, verdict.slip, verdict.good, verdict.slew};
 
   logic [NumChan-1:0] staged_select_q;
   logic staged_active;

@@ -6,15 +6,15 @@ package kg_pkg;
   // ---------------------------------------------------------------------------
 
   typedef struct packed {
-    int unsigned num_engines;     // correlator engines of four slots
-    int unsigned num_lanes;       // acquisition code lanes
-    int unsigned num_dopp_slots;  // acquisition Doppler slots
-    int unsigned code_ram_words;  // 32-bit words of code RAM
-    int unsigned sec_ram_words;   // 32-bit words of secondary-code RAM
-    int unsigned trk_ram_depth;   // per-channel state RAM depth of each tracking unit
-    int unsigned snap_epochs;     // snapshot epochs held per channel
-    int unsigned ring_fifo_depth; // 64-bit beats in each record FIFO
-    int unsigned acq_queue_depth; // acquisition job queue entries
+    int unsigned num_engines;      // correlator engines of four slots
+    int unsigned num_lanes;        // acquisition code lanes
+    int unsigned num_dopp_slots;   // acquisition Doppler slots
+    int unsigned code_ram_words;   // 32-bit words of code RAM
+    int unsigned sec_ram_words;    // 32-bit words of secondary-code RAM
+    int unsigned trk_ram_depth;    // per-channel state RAM depth of each tracking unit
+    int unsigned snap_epochs;      // snapshot epochs held per channel
+    int unsigned ring_fifo_depth;  // 64-bit beats in each record FIFO
+    int unsigned acq_queue_depth;  // acquisition job queue entries
   } kg_cfg_t;
 
   localparam kg_cfg_t KgCfgShipped = '{
@@ -140,7 +140,7 @@ package kg_pkg;
   // ---------------------------------------------------------------------------
 
   typedef enum logic {
-    BandE1 = 1'b0,
+    BandE1  = 1'b0,
     BandE5a = 1'b1
   } kg_band_e;
 
@@ -246,7 +246,7 @@ package kg_pkg;
 
   typedef struct packed {
     kg_dll_mode_e dll_mode;
-    logic [15:0] dll_gain;
+    logic [15:0]  dll_gain;
   } kg_disc_cfg_t;
 
   typedef struct packed {
@@ -290,7 +290,7 @@ package kg_pkg;
   endfunction
 
   function automatic kg_loop_cfg_t kg_loop_cfg_of(input kg_chan_cfg_t cfg);
-    kg_loop_cfg_of.pll_third_order = cfg.pll_third_order;
+    kg_loop_cfg_of.pll_third_order  = cfg.pll_third_order;
     kg_loop_cfg_of.dll_second_order = cfg.dll_second_order;
   endfunction
 
@@ -352,11 +352,11 @@ package kg_pkg;
   } kg_nco_state_t;
 
   typedef enum logic [2:0] {
-    CmdRate  = 3'd0,
-    CmdSlew  = 3'd1,
-    CmdLoad  = 3'd2,
-    CmdStart = 3'd3,
-    CmdStop  = 3'd4,
+    CmdRate   = 3'd0,
+    CmdSlew   = 3'd1,
+    CmdLoad   = 3'd2,
+    CmdStart  = 3'd3,
+    CmdStop   = 3'd4,
     CmdTapSet = 3'd5
   } kg_cmd_op_e;
 
@@ -538,7 +538,7 @@ package kg_pkg;
   } kg_loop_mode_e;
 
   typedef struct packed {
-    kg_disc_txn_t disc;
+    kg_disc_txn_t  disc;
     kg_loop_mode_e mode;
   } kg_lock_txn_t;
 
@@ -549,6 +549,7 @@ package kg_pkg;
     logic [TickW-1:0] tick;  // window end
     logic good;
     logic slip;
+    logic slew;  // the window orders a slew, applied at tick + 2,048
   } kg_verdict_t;
 
   // Live per-channel flags, copied by kg_meas at every snapshot
@@ -582,10 +583,10 @@ package kg_pkg;
   } kg_handover_req_t;
 
   typedef enum logic [1:0] {
-    HoDone       = 2'd0,
-    HoNotSynced  = 2'd1,
-    HoBadBand    = 2'd2,
-    HoBadOffset  = 2'd3
+    HoDone      = 2'd0,
+    HoNotSynced = 2'd1,
+    HoBadBand   = 2'd2,
+    HoBadOffset = 2'd3
   } kg_handover_status_e;
 
   typedef struct packed {
@@ -687,10 +688,10 @@ package kg_pkg;
   // 32-byte prompt record, four beats
   typedef struct packed {
     logic [31:0] seq;
-    logic [7:0] kind;
-    logic [7:0] chan;
-    logic [7:0] gen;
-    logic [7:0] sec_chip;
+    logic [7:0]  kind;
+    logic [7:0]  chan;
+    logic [7:0]  gen;
+    logic [7:0]  sec_chip;
     logic [31:0] tick;
     logic [31:0] pilot_i;
     logic [31:0] pilot_q;

@@ -797,6 +797,7 @@ module kg_lock
         verdict.gen <= t_q.gen;
         verdict.tick <= t_q.tick;
         verdict.slip <= slip;
+        verdict.slew <= slew_sync || slew_side;
         verdict.good <= good && !t_q.sat && !unsettled_q
             && !((t_q.tap_set == TapSetMultipath) ? prompt_weak_q : code_off_q);
         cmd_q <= '0;

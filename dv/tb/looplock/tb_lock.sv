@@ -119,6 +119,7 @@ module tb_lock;
   logic [TickW-1:0] set_tick[NumChan];
   logic set_pending[NumChan];
   int tap_cmds = 0;
+  int slew_cmds = 0;
   kg_nco_cmd_t cmd_seen[$];
   kg_verdict_t verdict_seen[$];
   int stale_events = 0;
@@ -132,6 +133,7 @@ module tb_lock;
   // Monitors sample at the falling edge, where every output is settled
   always @(negedge clk) begin
     if (cmd_valid && cmd_ready) cmd_seen.push_back(cmd);
+    if (cmd_valid && cmd_ready && cmd.op == CmdSlew) slew_cmds++;
     if (cmd_valid && cmd_ready && cmd.op == CmdTapSet) begin
       tap_cmds++;
       set_next[cmd.chan] = cmd.tap_set;
@@ -200,6 +202,7 @@ module tb_lock;
     real noise;
     kg_band_e band;
     int sent_cmds;
+    int slews_before;
     band = chan_cfg[chan].band;
     t = '0;
     t.chan = ChanW'(chan);
@@ -243,6 +246,7 @@ module tb_lock;
     last_tap_set = t.tap_set;
     last_ti = t.ti_step;
     sent_cmds = cmd_seen.size();
+    slews_before = slew_cmds;
     step();
     scale_cycles = (!first && flags[chan].state != ChIdle && t.ti_step != last_ti_sent[chan]
                     && t.gen == chan_gen[chan] && chan_active[chan]) ? 17 : 0;
@@ -267,6 +271,8 @@ module tb_lock;
         last_verdict = verdict_seen.pop_front();
         last_verdict_ok = 1'b1;
         check(last_verdict.chan == t.chan && last_verdict.tick == t.tick, "verdict of the window");
+        check(last_verdict.slew == (slew_cmds != slews_before),
+              "the verdict marks exactly the windows that order a slew");
       end
       check(verdict_seen.size() == 0, "one verdict per window");
     end else begin
@@ -438,6 +444,7 @@ module tb_lock;
     check(coh_ctrl[0].synced && coh_ctrl[0].restart, "kg_coh told to restart synced");
     check(last_verdict_ok && !last_verdict.good,
           "the window that orders the sync slew is not good");
+    check(last_verdict_ok && last_verdict.slew, "the sync window's verdict marks its slew");
     check(cmd_seen.size() == count_before + 1, "one slew for the sync");
     if (cmd_seen.size() == count_before + 1) begin
       c = cmd_seen.pop_back();
