@@ -22,13 +22,13 @@ module kg_meas
     output logic [TimeW-1:0] time_now,
 
     // Snapshots
-    output logic                      snap_req,
-    output logic          [TickW-1:0] snap_tick,
-    input  kg_probe_rsp_t             snap_nco,
-    input  logic                      snap_nco_valid,
-    input kg_lock_flags_t lock_flags   [Cfg.num_engines * SlotsPerEngine],
-    input kg_verdict_t    verdict,
-    input logic           verdict_valid,
+    output logic                       snap_req,
+    output logic           [TickW-1:0] snap_tick,
+    input  kg_probe_rsp_t              snap_nco,
+    input  logic                       snap_nco_valid,
+    input  kg_lock_flags_t             lock_flags    [Cfg.num_engines * SlotsPerEngine],
+    input  kg_verdict_t                verdict,
+    input  logic                       verdict_valid,
 
     // Records
     output kg_meas_rec_t rec,
@@ -431,9 +431,9 @@ module kg_meas
   ) u_valid (
       .clk          (clk),
       .rst_n        (rst_n),
+      .tick_now     (tick_now),
       .alloc        (alloc),
       .alloc_slot   (new_slot),
-      .alloc_tick   (tick_now),
       .rsp_valid    (rsp_take),
       .rsp_chan     (ChanW'(rsp_chan)),
       .rsp_slot     (cap_slot),

@@ -2,7 +2,10 @@
 // column of three bits per channel: good (no bad window seen), star (the first
 // window ending at or after the snapshot has closed) and done (the window after
 // that one has closed too). A verdict updates its channel's row against the
-// snapshot ticks of all held epochs in one cycle.
+// snapshot ticks of all held epochs in one cycle. A verdict that orders a slew
+// also clears good for every snapshot of its channel taken after the window,
+// and leaves a mark that clears good of the channel's later snapshots until
+// the slew's apply tick.
 module kg_meas_valid
   import kg_pkg::*;
 #(
@@ -14,10 +17,10 @@ module kg_meas_valid
     input logic clk,
     input logic rst_n,
 
-    // Epoch allocation at its snapshot tick
+    // Epoch allocation, whose snapshot tick is the current tick
+    input logic [TickW-1:0] tick_now,
     input logic             alloc,
     input logic [SlotW-1:0] alloc_slot,
-    input logic [TickW-1:0] alloc_tick,
 
     // Snapshot response of one channel
     input logic             rsp_valid,
@@ -43,6 +46,9 @@ module kg_meas_valid
   // Each copy of the query slot selects the columns of ChanPerCopy channels
   localparam int unsigned ChanPerCopy = 8;
   localparam int unsigned QueryCopies = (NumChan + ChanPerCopy - 1) / ChanPerCopy;
+  // A slew mark lives for less than ApplyDelay ticks, so the low bits of its
+  // apply tick name the tick that ends it
+  localparam int unsigned ApplyW = $clog2(ApplyDelay);
 
   logic [TickW-1:0] slot_tick[Depth];
   logic [TickW-1:0] slot_prev[Depth];
@@ -74,6 +80,19 @@ module kg_meas_valid
 
   assign verdict_bad = !verdict_q.good || verdict_q.slip;
 
+  // Slew marks. A mark ends in the last tick before the apply tick, so an
+  // epoch allocated at the apply tick itself is clear of it: the engines copy
+  // the state after that tick's commands.
+  logic [TickW-1:0] slew_apply;
+  logic slew_late;
+  logic [ApplyW-1:0] tick_next;
+  logic [NumChan-1:0] slew_open;
+  logic [ApplyW-1:0] slew_end[NumChan];
+
+  assign slew_apply = verdict_q.tick + TickW'(ApplyDelay);
+  assign slew_late  = kg_tick_reached(tick_now, slew_apply);
+  assign tick_next  = ApplyW'(tick_now + TickW'(1));
+
   // Tick compares against every held snapshot
   logic [Depth-1:0] after_prev;
   logic [Depth-1:0] reaches_own;
@@ -88,7 +107,7 @@ module kg_meas_valid
       prev_tick = slot_prev[k];
       has_prev  = slot_has_prev[k];
       if (alloc && (alloc_slot == SlotW'(k))) begin
-        own_tick  = alloc_tick;
+        own_tick  = tick_now;
         prev_tick = last_tick;
         has_prev  = have_last;
       end
@@ -111,10 +130,10 @@ module kg_meas_valid
         slot_prev[k] <= '0;
       end
     end else if (alloc) begin
-      slot_tick[alloc_slot] <= alloc_tick;
+      slot_tick[alloc_slot] <= tick_now;
       slot_prev[alloc_slot] <= last_tick;
       slot_has_prev[alloc_slot] <= have_last;
-      last_tick <= alloc_tick;
+      last_tick <= tick_now;
       have_last <= 1'b1;
     end
   end
@@ -123,10 +142,12 @@ module kg_meas_valid
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       carry_good <= '1;
+      slew_open  <= '0;
       for (int c = 0; c < NumChan; c++) begin
         row_good[c] <= '0;
         row_star[c] <= '0;
         row_done[c] <= '1;
+        slew_end[c] <= '0;
       end
     end else begin
       for (int c = 0; c < NumChan; c++) begin
@@ -135,15 +156,20 @@ module kg_meas_valid
         logic [Depth-1:0] done;
         logic carry;
         logic hit;
-        good  = row_good[c];
-        star  = row_star[c];
-        done  = row_done[c];
+        logic open;
+        logic [ApplyW-1:0] open_end;
+        good = row_good[c];
+        star = row_star[c];
+        done = row_done[c];
         carry = carry_good[c];
-        hit   = verdict_q_valid && (verdict_q.chan == ChanW'(c));
+        hit = verdict_q_valid && (verdict_q.chan == ChanW'(c));
+        open = slew_open[c];
+        open_end = slew_end[c];
 
-        // Fresh column, holding the verdicts that closed since the last snapshot
+        // Fresh column, holding the verdicts that closed since the last
+        // snapshot, and invalid while a slew is ordered and not applied
         if (alloc) begin
-          good[alloc_slot] = carry;
+          good[alloc_slot] = carry && !open;
           star[alloc_slot] = 1'b0;
           done[alloc_slot] = 1'b0;
           carry = 1'b1;
@@ -166,6 +192,19 @@ module kg_meas_valid
           if (after_last && verdict_bad && !alloc) begin
             carry = 1'b0;
           end
+
+          // Every snapshot after the window is from before the slew
+          if (verdict_q.slew) begin
+            good = good & reaches_own;
+            if (!slew_late) begin
+              open = 1'b1;
+              open_end = ApplyW'(slew_apply);
+            end
+          end
+        end
+
+        if (open && (tick_next == open_end)) begin
+          open = 1'b0;
         end
 
         // A stopped or restarted channel never closes its older windows
@@ -187,6 +226,8 @@ module kg_meas_valid
         row_star[c]   <= star;
         row_done[c]   <= done;
         carry_good[c] <= carry;
+        slew_open[c]  <= open;
+        slew_end[c]   <= open_end;
       end
     end
   end
@@ -252,5 +293,8 @@ module kg_meas_valid
   assert property (@(posedge clk) disable iff (!rst_n) query_load |-> int'(query_slot) < Depth);
   a_fresh_slot_open :
   assert property (@(posedge clk) disable iff (!rst_n) alloc |=> !slot_closed[$past(alloc_slot)]);
+  a_slew_verdict_early :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    verdict_q_valid && verdict_q.slew |-> !slew_late);
 
 endmodule
