@@ -48,8 +48,14 @@ module kg_meas
   localparam int unsigned RamAddrW = $clog2(RamDepth);
   localparam int unsigned CountW = $clog2(NumChan + 1);
   localparam int unsigned SnapLead = 8;
-  // An aligned grid needs its first request after any request already issued
-  localparam int unsigned MinOffset = 2 * SnapLead + 2;
+  // A restart can fall in the tick of a request, and the restarted grid's
+  // first request must wait for that snapshot's read-out. The engines copy
+  // sample s in tick s + 22 (20 ticks of front end, then capture and the NCO
+  // stages) and read out one channel per cycle from phase 3 of that tick, so
+  // with 64 channels the last response is in tick s + 38 and an offset of 55
+  // is the least that works. We round it up to 64 to leave some room for
+  // latency changes in the engines.
+  localparam int unsigned MinOffset = 64;
   localparam int unsigned MaxHold = Depth - 2;
 
   typedef struct packed {
@@ -727,6 +733,8 @@ module kg_meas
     snap_nco_valid |-> int'(snap_nco.chan) < NumChan);
   a_no_alloc_overlap :
   assert property (@(posedge clk) disable iff (!rst_n) alloc |-> !cap_active);
+  a_request_after_readout :
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> !cap_active);
   a_head_free :
   assert property (@(posedge clk) disable iff (!rst_n) state == StHead |-> !rec_valid);
   a_one_read_in_flight :
