@@ -1,5 +1,6 @@
 // kg_meas unit test: epoch grid, PPS stamp and alignment, snapshot records
-// and the validity rule with verdicts that arrive after the snapshot
+// and the validity rule with verdicts that arrive after the snapshot, slews,
+// and restarts of the grid at the smallest offset
 module tb_meas
   import kg_pkg::*;
 #(
@@ -13,9 +14,14 @@ module tb_meas
   localparam kg_cfg_t Cfg = FullSize ? KgCfgShipped : KgCfgSmall;
   localparam int NumChan = Cfg.num_engines * SlotsPerEngine;
   localparam int EpochTicks = 240_000 / Scale;
-  localparam int MaxEpochs = 64;
+  localparam int MaxEpochs = 80;
   localparam int MaxWindows = 512;
   localparam longint Watchdog = 64'd12_000_000;
+  // Smallest OFFSET that starts a grid at T + OFFSET, and the slew delay
+  localparam int MinOffset = 64;
+  localparam longint SlewDelay = 2_048;
+  // The engines copy sample s in tick s + 22 and read out from phase 3
+  localparam int CopyTicks = 22;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -97,6 +103,7 @@ module tb_meas
   longint win_first[NumChan];
   longint win_delay[NumChan];
   bit win_bad[NumChan][MaxWindows];
+  bit win_slew[NumChan][MaxWindows];
   // Own flags per epoch index and channel
   bit own_bad[MaxEpochs][NumChan];
   bit coast_at[MaxEpochs][NumChan];
@@ -140,35 +147,48 @@ module tb_meas
     return nco;
   endfunction
 
-  initial begin
-    snap_nco = '0;
-    snap_nco_valid = 1'b0;
-    forever begin
-      logic [TickW-1:0] target;
-      @(posedge clk);
-      if (rst_n && snap_req) begin
-        target = snap_tick;
-        while (!(time_now[TickW-1:0] == target && tick_phase == 2'd0)) @(posedge clk);
-        // Flags of this epoch take effect before the tick
-        repeat (5) @(posedge clk);
-        for (int c = 0; c < NumChan; c++) begin
-          snap_nco <= '{
-              chan: ChanW'(c),
-              gen: chan_gen_tb[c],
-              active: chan_on[c],
-              band: (c % 2 == 1) ? BandE5a : BandE1,
-              tap_set: tap_for(c, longint'(target)),
-              tick: target,
-              nco: nco_for(c, longint'(target))
-          };
-          snap_nco_valid <= 1'b1;
-          @(posedge clk);
-          if ($urandom_range(3) == 0) begin
-            snap_nco_valid <= 1'b0;
-            @(posedge clk);
-          end
-        end
-        snap_nco_valid <= 1'b0;
+  // Engine model with the array's timing: the read-out of the snapshot at s
+  // gives one channel per cycle from phase 3 of tick s + CopyTicks. A new
+  // request before the last response breaks the array's spacing rule. In the
+  // first part random gaps stretch the read-out.
+  bit gaps = 1'b1;
+  bit model_busy = 1'b0;
+  bit model_out = 1'b0;
+  int model_chan = 0;
+  logic [TickW-1:0] model_target;
+
+  always @(posedge clk) begin
+    snap_nco_valid <= 1'b0;
+    if (rst_n && snap_req) begin
+      if (model_busy) begin
+        fail(
+            $sformatf(
+            "request for tick %0d before the read-out of tick %0d finished", snap_tick, model_target
+            ));
+      end
+      model_busy = 1'b1;
+      model_out = 1'b0;
+      model_chan = 0;
+      model_target = snap_tick;
+    end else if (model_busy && !model_out && time_now[TickW-1:0] == model_target + CopyTicks &&
+                 tick_phase == 2'd2) begin
+      model_out = 1'b1;
+    end
+    if (model_out && !(gaps && $urandom_range(3) == 0)) begin
+      snap_nco <= '{
+          chan: ChanW'(model_chan),
+          gen: chan_gen_tb[model_chan],
+          active: chan_on[model_chan],
+          band: (model_chan % 2 == 1) ? BandE5a : BandE1,
+          tap_set: tap_for(model_chan, longint'(model_target)),
+          tick: model_target,
+          nco: nco_for(model_chan, longint'(model_target))
+      };
+      snap_nco_valid <= 1'b1;
+      model_chan++;
+      if (model_chan == NumChan) begin
+        model_out  = 1'b0;
+        model_busy = 1'b0;
       end
     end
   end
@@ -222,7 +242,8 @@ module tb_meas
                 gen: chan_gen_tb[c],
                 tick: TickW'(end_tick),
                 good: !win_bad[c][next_window[c]],
-                slip: win_bad[c][next_window[c]] && (c % 2 == 0)
+                slip: win_bad[c][next_window[c]] && (c % 2 == 0),
+                slew: win_slew[c][next_window[c]]
             };
             verdict_valid <= 1'b1;
             next_window[c]++;
@@ -237,7 +258,7 @@ module tb_meas
   // Expected validity, written from the rule and not from the design
   // ---------------------------------------------------------------------------
 
-  function automatic bit expect_valid(input int k, input int c);
+  function automatic bit windows_valid(input int k, input int c);
     longint prev;
     longint own;
     bit ok;
@@ -258,6 +279,22 @@ module tb_meas
     return ok;
   endfunction
 
+  // A snapshot after the end D of a window that orders a slew and before the
+  // slew's apply tick D + 2,048 still has the old state
+  function automatic bit before_slew(input int k, input int c);
+    before_slew = 1'b0;
+    for (int n = 0; n < MaxWindows; n++) begin
+      longint end_tick;
+      end_tick = win_first[c] + longint'(n) * win_period[c];
+      if (win_slew[c][n] && snap_ticks[k] > end_tick && snap_ticks[k] < end_tick + SlewDelay)
+        before_slew = 1'b1;
+    end
+  endfunction
+
+  function automatic bit expect_valid(input int k, input int c);
+    return windows_valid(k, c) && !before_slew(k, c);
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Record checker
   // ---------------------------------------------------------------------------
@@ -272,6 +309,30 @@ module tb_meas
   int suspect_seen = 0;
   int mp_records = 0;
   int dropped_reported = 0;
+  int active_chans = 0;
+  int slew_invalid = 0;
+  int slew_held = 0;
+  int slew_apply_valid = 0;
+
+  // A snapshot exactly at the apply tick of a slew of its channel
+  function automatic bit at_slew_apply(input int k, input int c);
+    at_slew_apply = 1'b0;
+    for (int n = 0; n < MaxWindows; n++) begin
+      if (win_slew[c][n] && snap_ticks[k] == win_first[c] + longint'(n) * win_period[c] + SlewDelay)
+        at_slew_apply = 1'b1;
+    end
+  endfunction
+
+  // A snapshot taken before the verdict of the slew that makes it invalid
+  function automatic bit before_slew_verdict(input int k, input int c);
+    before_slew_verdict = 1'b0;
+    for (int n = 0; n < MaxWindows; n++) begin
+      longint end_tick;
+      end_tick = win_first[c] + longint'(n) * win_period[c];
+      if (win_slew[c][n] && snap_ticks[k] > end_tick && snap_ticks[k] < end_tick + win_delay[c])
+        before_slew_verdict = 1'b1;
+    end
+  endfunction
 
   always @(posedge clk) begin
     rec_ready <= !stall && ($urandom_range(3) != 0);
@@ -298,6 +359,14 @@ module tb_meas
         last_epoch = cur_epoch;
         chan_expected = int'(rec.chan);
         chan_seen_in_epoch = 0;
+        if (chan_expected != active_chans) begin
+          fail($sformatf(
+               "epoch %0d header announces %0d records, %0d channels active",
+               cur_epoch,
+               chan_expected,
+               active_chans
+               ));
+        end
         epochs_seen++;
         if (rec.tap_set != '0 || rec.reserved != '0) fail("header tap set or reserved bytes set");
         if (rec.time_tick != 64'(snap_ticks[cur_epoch])) begin
@@ -349,6 +418,11 @@ module tb_meas
         end
         if (rec.flags[0]) valid_seen++;
         else invalid_seen++;
+        if (!rec.flags[0] && windows_valid(cur_epoch, c) && before_slew(cur_epoch, c)) begin
+          slew_invalid++;
+          if (before_slew_verdict(cur_epoch, c)) slew_held++;
+        end
+        if (rec.flags[0] && at_slew_apply(cur_epoch, c)) slew_apply_valid++;
         if (rec.flags[6] != (cur_epoch > 0 && coast_at[cur_epoch-1][c] && !coast_at[cur_epoch][c]))
           fail($sformatf("epoch %0d chan %0d slip-after-coast flag %0b", cur_epoch, c, rec.flags[6]
                ));
@@ -372,16 +446,53 @@ module tb_meas
   logic [1:0] pps_expect_phase;
   longint grid_start;
 
+  // At the falling edge in the given tick and phase
+  task automatic wait_at(input longint tick, input logic [1:0] phase);
+    @(negedge clk);
+    if (longint'(time_now) > tick) fail($sformatf("tick %0d already passed", tick));
+    while (!(longint'(time_now) == tick && tick_phase == phase)) @(negedge clk);
+  endtask
+
+  // GRID_EN cleared in phase 2 of the tick before and set again, so that the
+  // grid starts at tick T
+  task automatic grid_restart(input longint tick);
+    wait_at(tick - 1, 2'd2);
+    param[0] = 32'd0;
+    @(negedge clk);
+    param[0] = 32'd1;
+  endtask
+
+  // PPS_ALIGN armed, then the pin raised in phase 0 so that the edge is
+  // stamped in the same tick
+  task automatic pps_restart(input longint tick);
+    @(negedge clk);
+    param[0] = 32'd1;
+    @(negedge clk);
+    param[0] = 32'd3;
+    wait_at(tick, 2'd0);
+    pps = 1'b1;
+    repeat (6) @(negedge clk);
+    pps = 1'b0;
+    if (pps_stamp != 64'(tick))
+      fail($sformatf("PPS stamped at %0d, raised in tick %0d", pps_stamp, tick));
+  endtask
+
+  longint slew_end;
+  int slew_window;
+  int first_restart;
+  longint restart_ticks[$];
+
   initial begin
     for (int i = 0; i < MeasParamWords; i++) param[i] = '0;
     for (int c = 0; c < NumChan; c++) begin
       chan_cfg[c] = '0;
       lock_flags[c] = '0;
       chan_on[c] = (c != 5);
+      if (chan_on[c]) active_chans++;
       chan_gen_tb[c] = 8'(c + 1);
-      win_delay[c] = 64'((2_000 + c * 1_500) / Scale + 1);
-      win_period[c] = 0;
-      win_first[c] = 0;
+      win_delay[c]   = 64'((2_000 + c * 1_500) / Scale + 1);
+      win_period[c]  = 0;
+      win_first[c]   = 0;
       for (int n = 0; n < MaxWindows; n++) win_bad[c][n] = 1'b0;
     end
     for (int k = 0; k < MaxEpochs; k++) begin
@@ -431,6 +542,8 @@ module tb_meas
           Scale;
       win_first[c] = grid_start + (12_345 + c * 1_000) / Scale;
     end
+    // Channel 7's windows end one tick after channel 1's
+    win_first[7] = win_first[1] + 1;
     win_bad[0][3] = 1'b1;
     win_bad[2][9] = 1'b1;
     win_bad[4][70] = 1'b1;
@@ -481,6 +594,99 @@ module tb_meas
     @(posedge clk);
     wait (epochs_seen >= 33);
 
+    // Second part: restarts at the smallest legal offset, each as close to
+    // the previous request as a restart can fall, around windows of
+    // channels 1, 7 and 3 that order slews and end at D, D + 1 and D + 20.
+    // The grid stops and drains first, so that few epochs are held.
+    param[0] = 32'd0;
+    wait (epochs_seen + overflow_count == epochs_taken);
+    wait (!model_busy);
+    gaps = 1'b0;
+    param[1] = 32'(MinOffset);
+    slew_window = 0;
+    while (win_first[1] + longint'(slew_window) * win_period[1] < longint'(time_now) + 3_000) begin
+      slew_window++;
+    end
+    slew_end = win_first[1] + longint'(slew_window) * win_period[1];
+    foreach (win_slew[c]) begin
+      if (c == 1 || c == 3 || c == 7) begin
+        win_slew[c][slew_window] = 1'b1;
+        win_bad[c][slew_window]  = 1'b1;
+      end
+    end
+    first_restart = epochs_taken;
+    // Snapshots at D + 4, D + 60 (PPS in the tick of the previous request),
+    // D + 117 (GRID_EN in the tick after the previous request), D + 305,
+    // D + 709, D + 1,113, and D + 2,048, the apply tick of channel 1's slew
+    restart_ticks = {
+      slew_end - 60,
+      slew_end - 4,
+      slew_end + 53,
+      slew_end + 241,
+      slew_end + 645,
+      slew_end + 1_049,
+      slew_end + 1_984
+    };
+    grid_restart(restart_ticks[0]);
+    pps_restart(restart_ticks[1]);
+    grid_restart(restart_ticks[2]);
+    pps_restart(restart_ticks[3]);
+    grid_restart(restart_ticks[4]);
+    pps_restart(restart_ticks[5]);
+    grid_restart(restart_ticks[6]);
+
+    // One grid epoch later, restarts in the tick of a request with offsets
+    // below the smallest, which start the grid a period later: 63 and 30 by
+    // PPS, then 30 by GRID_EN in the tick after a request
+    wait (epochs_taken == first_restart + 8);
+    param[1] = 32'(MinOffset - 1);
+    repeat (4) @(posedge clk);
+    pps_restart(slew_end + 6_840);
+    param[1] = 32'd30;
+    repeat (4) @(posedge clk);
+    pps_restart(slew_end + 9_295);
+    grid_restart(slew_end + 11_718);
+    wait (epochs_taken == first_restart + 12);
+    param[0] = 32'd0;
+    begin
+      longint want_ticks[$];
+      want_ticks = {
+        slew_end + 4,
+        slew_end + 60,
+        slew_end + 117,
+        slew_end + 305,
+        slew_end + 709,
+        slew_end + 1_113,
+        slew_end + SlewDelay,
+        slew_end + SlewDelay + EpochTicks,
+        slew_end + 6_848,
+        slew_end + 6_840 + MinOffset - 1 + EpochTicks,
+        slew_end + 9_295 + 30 + EpochTicks,
+        slew_end + 11_718 + 30 + EpochTicks
+      };
+      foreach (want_ticks[i]) begin
+        if (snap_ticks[first_restart+i] != want_ticks[i]) begin
+          fail($sformatf(
+               "restarted epoch %0d at %0d, expected %0d",
+               i,
+               snap_ticks[first_restart+i],
+               want_ticks[i]
+               ));
+        end
+      end
+    end
+    wait (epochs_seen + overflow_count == epochs_taken);
+    repeat (8 * NumChan) @(posedge clk);
+    if (chan_seen_in_epoch != chan_expected) begin
+      fail($sformatf("last epoch: %0d records, header said %0d", chan_seen_in_epoch, chan_expected
+           ));
+    end
+    if (slew_invalid != 16) begin
+      fail($sformatf("%0d records invalid by the slew rule alone", slew_invalid));
+    end
+    if (slew_held == 0) fail("no snapshot held when its slew verdict arrived");
+    if (slew_apply_valid != 1) fail("the snapshot at the apply tick is not valid");
+
     if (overflow_count == 0) fail("no snapshot overflow under a stalled host");
     if (dropped_reported != overflow_count) begin
       fail($sformatf("%0d epochs dropped, headers report %0d", overflow_count, dropped_reported));
@@ -491,6 +697,8 @@ module tb_meas
 
     $display("epochs %0d, records valid %0d invalid %0d, overflows %0d", epochs_seen, valid_seen,
              invalid_seen, overflow_count);
+    $display("slews: %0d records invalid by the slew rule alone, %0d of them held at the verdict",
+             slew_invalid, slew_held);
     if (errors == 0) $display("PASS tb_meas");
     else $display("FAIL tb_meas: %0d errors", errors);
     $finish;
