@@ -142,12 +142,10 @@ module kg_meas_valid
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       carry_good <= '1;
-      slew_open  <= '0;
       for (int c = 0; c < NumChan; c++) begin
         row_good[c] <= '0;
         row_star[c] <= '0;
         row_done[c] <= '1;
-        slew_end[c] <= '0;
       end
     end else begin
       for (int c = 0; c < NumChan; c++) begin
@@ -156,20 +154,16 @@ module kg_meas_valid
         logic [Depth-1:0] done;
         logic carry;
         logic hit;
-        logic open;
-        logic [ApplyW-1:0] open_end;
-        good = row_good[c];
-        star = row_star[c];
-        done = row_done[c];
+        good  = row_good[c];
+        star  = row_star[c];
+        done  = row_done[c];
         carry = carry_good[c];
-        hit = verdict_q_valid && (verdict_q.chan == ChanW'(c));
-        open = slew_open[c];
-        open_end = slew_end[c];
+        hit   = verdict_q_valid && (verdict_q.chan == ChanW'(c));
 
         // Fresh column, holding the verdicts that closed since the last
         // snapshot, and invalid while a slew is ordered and not applied
         if (alloc) begin
-          good[alloc_slot] = carry && !open;
+          good[alloc_slot] = carry && !slew_open[c];
           star[alloc_slot] = 1'b0;
           done[alloc_slot] = 1'b0;
           carry = 1'b1;
@@ -196,15 +190,7 @@ module kg_meas_valid
           // Every snapshot after the window is from before the slew
           if (verdict_q.slew) begin
             good = good & reaches_own;
-            if (!slew_late) begin
-              open = 1'b1;
-              open_end = ApplyW'(slew_apply);
-            end
           end
-        end
-
-        if (open && (tick_next == open_end)) begin
-          open = 1'b0;
         end
 
         // A stopped or restarted channel never closes its older windows
@@ -226,8 +212,32 @@ module kg_meas_valid
         row_star[c]   <= star;
         row_done[c]   <= done;
         carry_good[c] <= carry;
-        slew_open[c]  <= open;
-        slew_end[c]   <= open_end;
+      end
+    end
+  end
+
+  // Slew marks, set by a verdict that arrives before its apply tick
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slew_open <= '0;
+      for (int c = 0; c < NumChan; c++) begin
+        slew_end[c] <= '0;
+      end
+    end else begin
+      for (int c = 0; c < NumChan; c++) begin
+        logic open;
+        logic [ApplyW-1:0] open_end;
+        open = slew_open[c];
+        open_end = slew_end[c];
+        if (verdict_q_valid && verdict_q.slew && (verdict_q.chan == ChanW'(c)) && !slew_late) begin
+          open = 1'b1;
+          open_end = ApplyW'(slew_apply);
+        end
+        if (open && (tick_next == open_end)) begin
+          open = 1'b0;
+        end
+        slew_open[c] <= open;
+        slew_end[c]  <= open_end;
       end
     end
   end
