@@ -257,10 +257,13 @@ Corrections in the tracking path
        with the old secondary index.
      - high
      - The window that orders a sync or side-peak slew is never good, so
-       every snapshot it covers is invalid. The next window ends after the
-       slew.
+       every snapshot it covers is invalid. Its verdict also carries
+       ``slew``, on which kg_meas makes invalid every record of the channel
+       with a snapshot after the window's end and before the apply tick,
+       however close the snapshots are.
      - ``trk_sync_gap`` (six E1 and two E5a channels: the sync window is not
-       good and a snapshot in the gap is invalid under the kg_meas rule)
+       good and a snapshot in the gap is invalid under the kg_meas rule),
+       ``meas_unit`` (snapshots 4 to 2,048 ticks after slew windows)
    * - T2
      - At one-epoch T_I and 30 dB-Hz the 60-degree test saw the
        discriminator's own noise (about 45 degrees rms at 1 ms) and flagged

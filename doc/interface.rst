@@ -430,3 +430,23 @@ channel alone. A probe whose tick has already passed is taken at the next
 processed tick, and the response carries the tick actually used. Both carry
 the slot's band and tap set for that sample, so a copy taken at an epoch
 boundary where a tap-set command applies shows the new set.
+
+Window verdicts
+---------------
+
+kg_lock gives kg_meas one ``kg_verdict_t`` per judged window, with
+``verdict_valid`` and no backpressure. kg_meas decides the validity of each
+record from them (see the kg_meas section, Validity).
+
+======= ======================================================================
+Field   Meaning
+======= ======================================================================
+chan    channel
+gen     generation of the window's dumps
+tick    end tick of the window
+good    the window vouches for phase and code (kg_lock section, Verdicts and
+        flags)
+slip    the window flags a cycle slip
+slew    the window orders a slew (secondary sync or side peak), which applies
+        at ``tick`` + 2,048
+======= ======================================================================

@@ -826,7 +826,8 @@ Verdicts and flags
 ------------------
 
 Every judged window gives one verdict: channel, generation, window end tick,
-``slip``, and ``good`` when all of these hold:
+``slip``, ``slew`` when the window orders a sync or side-peak slew, and
+``good`` when all of these hold:
 
 * the state after the window is track, synced and in phase lock,
 * no slip, and the averaged phase is within 60 degrees (see Slips),
@@ -840,13 +841,14 @@ Every judged window gives one verdict: channel, generation, window end tick,
   settling).
 
 A window that coasts, pulls in or waits for sync is never good. A slew
-applies 2,048 ticks after the window that orders it, so a 10 ms snapshot in
-between still carries the old secondary index or code phase. Because kg_meas
-includes the first window that ends after the snapshot's predecessor, the
-bad verdict of the ordering window makes that snapshot invalid. The next
-window of the channel ends at least 1 ms later, after the slew. A window
-with a side tap seen twice in a row may sit on a side peak, half a chip off,
-so it is not good either. No verdict is sent for a dropped window or for a window
+applies 2,048 ticks after the end of the window that orders it, so a
+snapshot taken in between still carries the old secondary index, code phase
+or carrier half cycle. On the verdict's ``slew`` bit kg_meas makes every
+record of the channel whose snapshot lies after the window's end and before
+the apply tick invalid, however close together the snapshots are (see the
+kg_meas section, Validity). The next window of the channel ends at least
+1 ms later, after the slew. A window with a side tap seen twice in a row
+may sit on a side peak, half a chip off, so it is not good either. No verdict is sent for a dropped window or for a window
 whose channel was stopped or restarted while it was being judged.
 
 A window can leave the phase in doubt without any slip being flagged, and
@@ -1131,8 +1133,9 @@ and requests after each step:
 * E1 pull-in in two parts (the FLL off after window 17 at a still phase,
   pull-in still on after seven locked windows and over after the eighth),
   secondary sync on a complement at rotation 17 (slew fields, apply tick,
-  restart for one window, the sync window not good), and track with the
-  window after the sync good, since the code was judged during pull-in;
+  restart for one window, the sync window not good and marked ``slew``), and
+  track with the window after the sync good, since the code was judged
+  during pull-in;
 * at 40 ms, one window with a code discriminator of 0.15 chip still good,
   twenty such windows not good with track and phase lock kept, good again
   forty windows later, a window 40 degrees off good and settled, and one
@@ -1187,7 +1190,8 @@ and requests after each step:
   first cycle after the release, and the channel's next window (without
   ``first``) starts fresh and reaches kg_loop as ``first``;
 * the window latency (23 cycles) and the verdict latency (18 cycles) on every
-  window, 17 cycles more on a window whose T_I step changed;
+  window, 17 cycles more on a window whose T_I step changed, and the
+  verdict's ``slew`` bit set on exactly the windows that sent a slew;
 * the multipath set (see Multipath tap set): no entry in standard mode,
   entry after ``mp_entry_windows`` windows in track with phase lock and its
   command's fields and apply tick at 4 ms and 100 ms, a T_I step in the
@@ -1202,7 +1206,7 @@ and requests after each step:
   ``lock_cfg.code`` when the request is raised, and kept while it is held
   across a later change of ``lock_cfg``.
 
-On seed 1 the test makes 8,043 checks and all pass. The multipath cases
+On seed 1 the test makes 9,616 checks and all pass. The multipath cases
 drive each window's ``tap_set`` from a model of the slot that switches at the
 first window start at or after a command's apply tick, and compute the
 expected apply tick as (L - 1/2) E in real arithmetic. It is a directed test

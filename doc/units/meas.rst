@@ -30,8 +30,9 @@ Port               Dir   Meaning
                          ``snap_nco_valid``
 ``chan_cfg``       in    not used by this unit
 ``lock_flags``     in    live per-channel flags from ``kg_lock``
-``verdict``        in    window verdicts from ``kg_lock``, with
-                         ``verdict_valid`` and no backpressure
+``verdict``        in    window verdicts from ``kg_lock`` (chan, gen, end
+                         tick, good, slip, slew), with ``verdict_valid`` and
+                         no backpressure
 ``rec``            out   ``kg_meas_rec_t`` with ``rec_valid`` and ``rec_ready``
 ``pps_stamp``      out   tick count of the last PPS edge
 ``pps_phase``      out   cycle phase of the last PPS edge
@@ -68,9 +69,9 @@ Epoch grid
 
 The grid starts at the first tick boundary (phase 0) at which ``GRID_EN`` is
 set, at tick *T*. Its first epoch is at *T* + ``OFFSET`` if ``OFFSET`` is at
-least 18, and at *T* + ``OFFSET`` + 240,000 otherwise, so the request below
-always lies ahead. Later epochs follow every 240,000 ticks. Clearing
-``GRID_EN`` stops new requests, and the epochs already requested complete.
+least 64, and at *T* + ``OFFSET`` + 240,000 otherwise. Later epochs follow
+every 240,000 ticks. Clearing ``GRID_EN`` stops new requests, and the epochs
+already requested complete.
 
 With ``PPS_ALIGN`` armed, the next PPS edge restarts the grid with *T* equal
 to the stamp's tick, and alignment disarms. For example, with ``OFFSET`` 1,000
@@ -85,6 +86,22 @@ and copies ``lock_flags`` of every channel. The engines then return one
 snapshot RAM as they arrive. A response while no snapshot is open is dropped
 and pulses ``events.record_drop``.
 
+The smallest ``OFFSET`` keeps every request behind the read-out of the
+snapshot before it, which kg_corr requires. A restart can fall in the very
+tick of a request: a PPS edge stamped in tick *s* - 8, or ``GRID_EN`` cleared
+and set again so that the grid starts in tick *s* - 7. The engines copy
+sample *s* in tick *s* + 22 (the 20 ticks of the front end, the capture and
+the NCO stages) and give one channel per cycle from phase 3 of that tick, so
+with 64 channels the last response arrives in phase 2 of tick *s* + 38. A
+restart at *s* - 8 with an offset *K* places the next request in phase 1 of
+tick *s* + *K* - 16, which is behind the read-out for *K* of 55 or more. The
+limit of 64 leaves nine ticks for changes of the engines' latency and holds
+for every configuration, since none has more than 64 channels. For example,
+with ``OFFSET`` 64 and a PPS stamped in the tick of the request for an epoch
+at 1,000,000, that epoch is delivered and the next one follows at
+1,000,056. The assertion ``a_request_after_readout`` checks that no request
+is issued while the previous snapshot is still being captured.
+
 Validity
 --------
 
@@ -98,10 +115,32 @@ also show only in the following window's verdict. So the record of channel
 * it is not the first record after a coast (flag 6, possible slip),
 * every verdict of channel *c* is good and without slip for the windows that
   end after the previous snapshot *s_(k-1)*, up to and including the first
-  window that ends at or after *s_k*, and for the one window after that.
+  window that ends at or after *s_k*, and for the one window after that,
+* no window of channel *c* that orders a slew (``verdict.slew``) ends at a
+  tick *D* with *D* < *s_k* < *D* + 2,048.
 
 For the first epoch after reset every earlier window counts. The previous
 snapshot is the previous epoch of the grid, whether or not it was dropped.
+
+The last rule covers the slews of kg_lock (the secondary index and half a
+cycle of carrier at secondary sync, half a chip at a side peak), which apply
+at *D* + 2,048. A snapshot in between carries the state from before the
+slew, and snapshots can be closer than 2,048 ticks after a restart of the
+grid, so the ordering window's own verdict, which is never good, does not
+reach every such snapshot. The engines copy the state after the commands of
+the snapshot's tick, so a snapshot at exactly *D* + 2,048 carries the slewed
+state and this rule leaves it alone. For example, with a slew window ending
+at 5,000,000 and snapshots at 5,000,305, 5,000,709 and 5,002,048, the first
+two records are invalid and the third is judged by the other rules.
+
+Snapshots at or before *D* need nothing more. A sync slew is ordered from
+pull-in or secondary sync, whose snapshots fail their own flags. A
+side-peak slew ends a run of ``side_windows`` windows with a side tap, and
+every window of that run from the second on is not good, as is the last one
+that orders the slew, so every snapshot after the start of the run's first
+window is invalid already. A snapshot
+from before the run may still sit on the side peak if the side tap went
+unseen, which no verdict can show.
 
 A good verdict already says that the window leaves no doubt about its phase
 (see the kg_lock section, Verdicts and flags), so a window SNR too low to
@@ -124,6 +163,14 @@ set, or star is set if *e* reaches the epoch's own snapshot. Verdicts that
 arrive between two snapshots are gathered per channel and enter the next
 epoch when it is allocated. A verdict is taken in the cycle after it arrives
 and every cycle can carry one.
+
+A verdict with ``slew`` also clears good of every held epoch of *c* whose
+snapshot is after *e*, and sets a mark for *c* that clears good of every
+epoch allocated while it is set. The mark keeps the low 11 bits of the apply
+tick *e* + 2,048 and ends in the tick before it. Verdicts leave kg_lock
+well before the apply tick (see the kg_lock section, Apply tick), and
+``a_slew_verdict_early`` checks that a slew's verdict arrives before it, so
+the two parts together cover every snapshot between *e* and the apply tick.
 
 The generation of a verdict is not compared. A verdict of an older run can
 only make a record invalid.
@@ -192,15 +239,28 @@ Verification
 
 ``make test-meas_unit`` runs ``dv/tb/host/tb_meas.sv`` in three builds. The
 first two run the grid at 2,400 ticks per epoch (parameter ``EpochTicks``) so
-that 38 epochs fit in a short run, with windows, delays and offsets scaled to
-match, once with 8 channels and one RAM bank and once with 64 channels and
-three banks. The reference for validity is written from the rule above, not
-from the design. The scenario has channels at T_I of 4, 10, 20 and 100 ms
-with verdicts arriving 21 to 126 ticks after their windows, a slip late in a
-100 ms window, a bad 20 ms window, one epoch in pull-in, one coast and the
+that about 60 epochs fit in a short run, with windows, delays and offsets
+scaled to match, once with 8 channels and one RAM bank and once with 64
+channels and three banks. The slew delay and the smallest offset are not
+scaled. The engine model answers with the engines' timing above and fails a
+request that arrives before the previous read-out has finished. The
+reference for validity is written from the rule above, not from the design.
+The scenario has channels at T_I of 4, 10, 20 and 100 ms with verdicts
+arriving 21 to 126 ticks after their windows, a slip late in a 100 ms
+window, a bad 20 ms window, one epoch in pull-in, one coast and the
 possible-slip flag after it, an inactive channel, a stalled host that
 overflows the snapshot RAM (dropped epochs counted against the headers), the
 first epoch after enabling, and alignment to a PPS. Every record field is
 compared with the engine model's state for its tick and the flags of its
-epoch. The third build runs the shipped 240,000-tick grid for two epochs and
-checks their spacing and the PPS stamp.
+epoch, and every header must announce one record per active channel.
+
+A second part restarts the grid seven times at ``OFFSET`` 64, by PPS in the
+tick of the previous request and by ``GRID_EN`` in the tick after it, so
+that snapshots fall 4, 60, 117, 305, 709, 1,113 and 2,048 ticks after the
+end *D* of windows of channels 1, 7 and 3 that order slews and end at *D*,
+*D* + 1 and *D* + 20. Channel 7's verdict arrives after two of these
+snapshots are held, and the snapshot at *D* + 2,048 is at channel 1's apply
+tick and must be valid. Then offsets of 63 and 30, each in the tick of a
+request, must start the grid one period later. The third build runs the
+shipped 240,000-tick grid for two epochs and checks their spacing and the
+PPS stamp.
