@@ -3,9 +3,9 @@
 // window ending at or after the snapshot has closed) and done (the window after
 // that one has closed too). A verdict updates its channel's row against the
 // snapshot ticks of all held epochs in one cycle. A verdict that orders a slew
-// also clears good for every snapshot of its channel taken after the window,
-// and leaves a mark that clears good of the channel's later snapshots until
-// the slew's apply tick.
+// also clears good, a cycle later, for every snapshot of its channel taken
+// after the window, and leaves a mark that clears good of the channel's later
+// snapshots until the slew's apply tick.
 module kg_meas_valid
   import kg_pkg::*;
 #(
@@ -119,6 +119,26 @@ module kg_meas_valid
         (kg_tick_reached(verdict_q.tick, last_tick) && (verdict_q.tick != last_tick));
   end
 
+  // Snapshots after a slew window, cleared one cycle after its verdict. The
+  // tick compares sit behind the allocation's slot select, the longest path
+  // of the unit, and clearing the rows from them in the same cycle missed the
+  // clock by 20 ns.
+  logic slew_clear_q;
+  logic [ChanW-1:0] slew_chan_q;
+  logic [Depth-1:0] slew_after_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slew_clear_q <= 1'b0;
+      slew_chan_q  <= '0;
+      slew_after_q <= '0;
+    end else begin
+      slew_clear_q <= verdict_q_valid && verdict_q.slew;
+      slew_chan_q  <= verdict_q.chan;
+      slew_after_q <= ~reaches_own;
+    end
+  end
+
   // Per-slot snapshot ticks
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -160,6 +180,11 @@ module kg_meas_valid
         carry = carry_good[c];
         hit   = verdict_q_valid && (verdict_q.chan == ChanW'(c));
 
+        // Every snapshot after a slew window is from before the slew
+        if (slew_clear_q && (slew_chan_q == ChanW'(c))) begin
+          good = good & ~slew_after_q;
+        end
+
         // Fresh column, holding the verdicts that closed since the last
         // snapshot, and invalid while a slew is ordered and not applied
         if (alloc) begin
@@ -185,11 +210,6 @@ module kg_meas_valid
           end
           if (after_last && verdict_bad && !alloc) begin
             carry = 1'b0;
-          end
-
-          // Every snapshot after the window is from before the slew
-          if (verdict_q.slew) begin
-            good = good & reaches_own;
           end
         end
 
