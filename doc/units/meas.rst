@@ -165,8 +165,9 @@ epoch when it is allocated. A verdict is taken in the cycle after it arrives
 and every cycle can carry one.
 
 A verdict with ``slew`` also clears good of every held epoch of *c* whose
-snapshot is after *e*, and sets a mark for *c* that clears good of every
-epoch allocated while it is set. The mark keeps the low 11 bits of the apply
+snapshot is after *e*, one cycle after it is taken because the tick compares
+are on the unit's longest path, and sets a mark for *c* that clears good of
+every epoch allocated while it is set. The mark keeps the low 11 bits of the apply
 tick *e* + 2,048 and ends in the tick before it. Verdicts leave kg_lock
 well before the apply tick (see the kg_lock section, Apply tick), and
 ``a_slew_verdict_early`` checks that a slew's verdict arrives before it, so
