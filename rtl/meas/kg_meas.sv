@@ -22,13 +22,13 @@ module kg_meas
     output logic [TimeW-1:0] time_now,
 
     // Snapshots
-    output logic                      snap_req,
-    output logic          [TickW-1:0] snap_tick,
-    input  kg_probe_rsp_t             snap_nco,
-    input  logic                      snap_nco_valid,
-    input kg_lock_flags_t lock_flags   [Cfg.num_engines * SlotsPerEngine],
-    input kg_verdict_t    verdict,
-    input logic           verdict_valid,
+    output logic                       snap_req,
+    output logic           [TickW-1:0] snap_tick,
+    input  kg_probe_rsp_t              snap_nco,
+    input  logic                       snap_nco_valid,
+    input  kg_lock_flags_t             lock_flags    [Cfg.num_engines * SlotsPerEngine],
+    input  kg_verdict_t                verdict,
+    input  logic                       verdict_valid,
 
     // Records
     output kg_meas_rec_t rec,
@@ -48,8 +48,14 @@ module kg_meas
   localparam int unsigned RamAddrW = $clog2(RamDepth);
   localparam int unsigned CountW = $clog2(NumChan + 1);
   localparam int unsigned SnapLead = 8;
-  // An aligned grid needs its first request after any request already issued
-  localparam int unsigned MinOffset = 2 * SnapLead + 2;
+  // A restart can fall in the tick of a request, and the restarted grid's
+  // first request must wait for that snapshot's read-out. The engines copy
+  // sample s in tick s + 22 (20 ticks of front end, then capture and the NCO
+  // stages) and read out one channel per cycle from phase 3 of that tick, so
+  // with 64 channels the last response is in tick s + 38 and an offset of 55
+  // is the least that works. We round it up to 64 to leave some room for
+  // latency changes in the engines.
+  localparam int unsigned MinOffset = 64;
   localparam int unsigned MaxHold = Depth - 2;
 
   typedef struct packed {
@@ -431,9 +437,9 @@ module kg_meas
   ) u_valid (
       .clk          (clk),
       .rst_n        (rst_n),
+      .tick_now     (tick_now),
       .alloc        (alloc),
       .alloc_slot   (new_slot),
-      .alloc_tick   (tick_now),
       .rsp_valid    (rsp_take),
       .rsp_chan     (ChanW'(rsp_chan)),
       .rsp_slot     (cap_slot),
@@ -727,6 +733,8 @@ module kg_meas
     snap_nco_valid |-> int'(snap_nco.chan) < NumChan);
   a_no_alloc_overlap :
   assert property (@(posedge clk) disable iff (!rst_n) alloc |-> !cap_active);
+  a_request_after_readout :
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> !cap_active);
   a_head_free :
   assert property (@(posedge clk) disable iff (!rst_n) state == StHead |-> !rec_valid);
   a_one_read_in_flight :
