@@ -2240,6 +2240,33 @@ Test                   What it does and checks
 ``top_corner_small``   ``top_latency_small`` at 0 Hz for 20 ms, with every
                        channel restarted on the truth's state at the first
                        sample of an epoch (see Corner cases).
+``top_reg_reserved``   All ones written to the acquisition job words, the
+                       staged code position and period, ``CONTROL``,
+                       ``IRQ_ENABLE_EXT``, the ring registers and a channel's
+                       eight shadow words (then committed to the idle
+                       channel's active view) must read back as the fields
+                       of the register map, with DLL mode 3 as 0.
+                       ``ACQ_RESULT0`` to ``ACQ_RESULT5`` must read 0 after
+                       reset and while no result is held.
+``top_pps_offset``     Eight E5a channels track. An alignment at the
+                       smallest legal ``OFFSET`` (one constant in the test)
+                       gives an epoch *s*, then a second PPS is stamped from
+                       7 ticks before *s* to 44 ticks after it, on every
+                       tick with the phase in turn, or ``GRID_EN`` is cleared
+                       and set from 7 ticks before *s* on, every 5 cycles.
+                       The PPS cases repeat at two larger offsets (7 and 25
+                       ticks more), every 17 cycles.
+                       Both epochs of every case must reach the ring, each
+                       header announcing eight records with none dropped,
+                       and no assertion may fire.
+``top_sync_snap``      An E1 channel starts on the truth with its secondary
+                       index eight code epochs ahead and syncs near 100 ms.
+                       PPS alignments at ``OFFSET`` 300 place snapshots 305,
+                       709 and 1,113 ticks after the sync event, before the
+                       slew applies 2,048 ticks after the ordering window.
+                       Every record off the signal's secondary index must be
+                       invalid, and the synced records after the slew must
+                       be on it.
 ``top_smoke_shipped``  The smoke steps at the shipped size, up to the first
                        prompt record of the started channel in host memory.
 ``top_acq_cold``       A cold E1 search (1 ms, 16 rounds, 2 of 3, threshold

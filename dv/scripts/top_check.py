@@ -516,6 +516,80 @@ def side_peak(args, chk):
               f"{sum(1 for m in recs[k:] if m['flags'] & 1)} of {len(recs) - k} later records valid")
 
 
+# A slew applies this many ticks after the end of the window that orders it (kg_lock section,
+# Verdicts and flags)
+SLEW_DELAY_TICKS = 2048
+
+
+def sync_snap(args, chk):
+    """Records of snapshots between the window that orders the sync slew and the slew's apply
+    tick carry the old secondary index, so every one of them must be invalid, and records after
+    the apply tick must carry the signal's secondary index."""
+    kv = load_setup(os.path.join(args.dir, "setup.txt"))
+    _, sats, _, _ = top_gen.build(args.scenario, args.seed)
+    sat = sats[0]
+    chan = kv[("e1_chan", 0)]
+    marks = {}
+    with open(os.path.join(args.dir, "marks.txt")) as f:
+        for line in f:
+            key, value = line.split()
+            marks.setdefault(key, []).append(int(value))
+    sync_tick = marks["sync"][0]
+    aligned = marks["aligned"]
+    meas = [meas_fields(w) for w in read_records(os.path.join(args.dir, "meas.txt"))]
+    prompts = [prompt_fields(w) for w in read_records(os.path.join(args.dir, "prompt.txt"))]
+    recs = [m for m in meas if m["kind"] == 1 and m["chan"] == chan and m["gen"] == 1]
+    mine = [p for p in prompts if p["chan"] == chan and p["gen"] == 1]
+    length, nsec = top_gen.E1_LEN, top_gen.E1_SEC
+
+    # The ordering window ends at the channel's last dump before the sync event
+    before = [p["tick"] for p in mine if p["tick"] <= sync_tick & 0xFFFFFFFF]
+    chk.check(len(before) > 0, "no dump of the channel before the sync event")
+    if not before:
+        return
+    window_end = (sync_tick & ~0xFFFFFFFF) | before[-1]
+    apply_tick = window_end + SLEW_DELAY_TICKS
+    print(f"sync event at tick {sync_tick}, ordering window ended at {window_end}, slew applies "
+          f"at {apply_tick}; aligned snapshots at "
+          + ", ".join(f"{t} (+{t - sync_tick})" for t in aligned))
+    chk.check(all(window_end < t < apply_tick for t in aligned),
+              "the aligned snapshots do not all lie between the ordering window and the apply tick")
+
+    def code_error(m):
+        chips = ((m["period"] * nsec + m["sec"]) * length + m["chip"]) + m["frac24"] / (1 << 24)
+        return wrap(chips - sat.position(0, m["time"]) / TWO32, length * nsec)
+
+    for m in recs:
+        err = code_error(m)
+        print(f"t={m['time']} (+{m['time'] - sync_tick}) state {m['state']} flags {m['flags']:#04x}"
+              f" code {err:+.3f} chips ({err / length:+.2f} code epochs)")
+
+    # The three aligned records: present, and invalid
+    for t in aligned:
+        hit = [m for m in recs if m["time"] == t]
+        chk.check(len(hit) == 1, f"{len(hit)} records of the aligned snapshot at {t}")
+        for m in hit:
+            chk.check(not m["flags"] & FLAG_VALID,
+                      f"t={t} (+{t - sync_tick}, {apply_tick - t} ticks before the slew applies): "
+                      f"valid record (flags {m['flags']:#04x}) with the code "
+                      f"{code_error(m) / length:+.2f} code epochs from the signal")
+
+    # No valid record off the signal's secondary index, and after the apply tick every synced
+    # record on it
+    for m in recs:
+        err = code_error(m)
+        if abs(err) >= 0.5:
+            chk.check(not m["flags"] & FLAG_VALID,
+                      f"t={m['time']}: valid record {err:+.1f} chips from the signal")
+    after = [m for m in recs if m["time"] > apply_tick and m["flags"] & FLAG_SYNC]
+    chk.check(len(after) > 0, "no synced record after the slew applies")
+    for m in after:
+        err = code_error(m)
+        chk.check(abs(err) < 0.5, f"t={m['time']}: synced record after the slew {err:+.1f} chips "
+                                  f"from the signal")
+    check_valid_truth(chk, f"channel {chan}", recs, mine, sat, 0)
+
+
 def latency(args, chk):
     kv = load_setup(os.path.join(args.dir, "setup.txt"))
     _, sats, _, _ = top_gen.build(args.scenario, args.seed)
@@ -800,6 +874,8 @@ def main():
         latency(args, chk)
     elif args.scenario == "slip":
         slip(args, chk)
+    elif args.scenario == "sync_snap":
+        sync_snap(args, chk)
     elif args.scenario == "acq_cold":
         acq_cold(args, chk)
     elif args.scenario == "acq_cold_full":

@@ -284,6 +284,9 @@ MP_RAY = (0.2, 0.5, 0.0, 0.0)
 MP_ENTRY_WINDOWS = 4
 MP_GAIN_E1_DD = 2194
 
+# Code epochs by which the secondary index of the sync_snap start is ahead of the signal
+SYNC_SNAP_EPOCHS = 8
+
 
 def pack_offsets(offsets):
     word = 0
@@ -358,7 +361,7 @@ def build(scenario, seed, ms=0.0):
                 chan_cfg(setup, extra, 1, 3, lfsr_set=3, seeds=sat.seeds)
                 start_state(setup, extra, sat, 1, start_tick, period_base=0, cycles=0,
                             delta=delta)
-    elif scenario in ("latency", "latency_small", "corner_small"):
+    elif scenario in ("latency", "latency_small", "corner_small", "pps_offset"):
         # Every channel of the configuration on one E5a signal with the same
         # start state, so all of them dump in the same tick every millisecond
         masks = maximal_masks(rng, 2)
@@ -380,6 +383,9 @@ def build(scenario, seed, ms=0.0):
         dumps = [-(-((first_end + k) * period - sat.position(1, 0)) // sat.r5) for k in range(4)]
         setup.add("snap_tick", 0, dumps[3] + 2048)
         default_ms = 7.0
+        if scenario == "pps_offset":
+            # The PPS and GRID_EN sweep of the measurement test, about 0.3 ms a case
+            default_ms = 44.0
         if scenario == "corner_small":
             # At zero Doppler the loop noise takes the carrier rate through
             # zero. Every channel is started again on the truth at the first
@@ -550,6 +556,23 @@ def build(scenario, seed, ms=0.0):
         setup.add("chan", 1, 6)
         setup.add("runs", 0, 1 if scenario == "dme" else 3)
         default_ms = {"dme": 8.0, "dme_long": 100.0}[scenario]
+    elif scenario == "sync_snap":
+        # One E1 channel on the truth except its secondary index, eight code
+        # epochs ahead, so that its secondary sync orders a slew of 32,736
+        # chips. It syncs near 108 ms, and the test then needs the epoch 10 ms
+        # after the sync and two 4 ms windows for its release.
+        masks = maximal_masks(rng, 2)
+        sat = Satellite(rng, slot=9, doppler_hz=-2210.0,
+                        start_chip_e1=float(rng.uniform(0, 102300)), cn0_db=48.0)
+        sat.e5_codes(rng, tuple(masks), lfsr_set=2)
+        sats.append(sat)
+        sat.memory(setup)
+        chan_cfg(setup, 2, 0, 9, ti_target=0)
+        offset = SYNC_SNAP_EPOCHS * E1_LEN * TWO32
+        start_state(setup, 2, sat, 0, 48_000, period_base=0, cycles=0, code_offset=offset)
+        setup.add("e1_chan", 0, 2)
+        setup.add("code_offset", 2, offset)
+        default_ms = 150.0
     elif scenario == "ho_snoop":
         # Seven E1 channels start on the truth and sync by about 104 ms, so each
         # can be the source of one handover whose host command ends its run.
@@ -642,7 +665,9 @@ def main():
             boundary = (sats[0].position(1, 48_000) // period + 3) * period
             extra = (-(-(boundary - sats[0].position(1, 0)) // sats[0].r5) / FS,)
         pulses = interference.DmePairs(args.seed, band, ticks, extra) if dme else None
-        write_band(os.path.join(args.outdir, name), sats, band, ticks, 2.0, rng,
+        # The E1 sync scenario leaves E5a as noise alone
+        band_sats = [] if args.scenario == "sync_snap" and band == 1 else sats
+        write_band(os.path.join(args.outdir, name), band_sats, band, ticks, 2.0, rng,
                    low=-8 if dme else -7, pulses=pulses)
     setup.write(os.path.join(args.outdir, "setup.txt"))
     print(f"top_gen: {args.scenario}, {ticks} ticks, {len(setup.lines)} set-up lines")

@@ -109,6 +109,8 @@ module tb_top
   `include "top_tests_blank.svh"
   `include "top_tests_notch.svh"
   `include "top_tests_events.svh"
+  `include "top_tests_regs.svh"
+  `include "top_tests_meas.svh"
 `ifndef KG_GATES
   `include "top_tests_snoop.svh"
   `include "top_tests_mp.svh"
@@ -212,6 +214,24 @@ module tb_top
   initial
     if (selected("top_ho_reject")) begin
       test_ho_reject();
+      finish_test(test_name);
+    end
+
+  initial
+    if (selected("top_reg_reserved")) begin
+      test_reg_reserved();
+      finish_test(test_name);
+    end
+
+  initial
+    if (selected("top_pps_offset")) begin
+      test_pps_offset();
+      finish_test(test_name);
+    end
+
+  initial
+    if (selected("top_sync_snap")) begin
+      test_sync_snap();
       finish_test(test_name);
     end
 
