@@ -228,7 +228,8 @@ Offset Shadow       Active                  Contents
                                             15:8 NE, 23:16 NL, 31:24 L
 +0x1C  RW           RO                      word 7: 1:0 DLL mode (0 standard,
                                             1 narrow, 2 double-delta, 3 runs
-                                            and reads back as 0), 15:8 windows
+                                            as 0 and reads as 0 in the active
+                                            block), 15:8 windows
                                             before the multipath set, 31:16
                                             DLL gain (unsigned 4.12)
 +0x20  (SLVERR)     RO                      state: 2:0 channel state, 3 synced, 4
@@ -345,7 +346,8 @@ job is not sent and ``ACQ_STATUS`` bit 0 is set, otherwise the job is sent and
 the bit is cleared. The write response comes after the offer, so a later read
 of ``ACQ_STATUS`` shows its outcome. Results
 are kept in an eight-entry FIFO whose oldest entry shows in ``ACQ_RESULT0``
-to ``ACQ_RESULT5``.
+to ``ACQ_RESULT5``. While no result is held (``ACQ_STATUS`` bit 1 clear), the
+six words read zero.
 
 Windows
 -------

@@ -121,6 +121,10 @@ module kg_host_chan
     endcase
   endfunction
 
+  // A configuration of all ones gives the field bits of each word. Shadow
+  // writes keep only those, so reserved bits read as zero in both views.
+  localparam kg_chan_cfg_t CfgFields = '1;
+
   function automatic logic [31:0] merge(input logic [31:0] old, input logic [31:0] value,
                                         input logic [3:0] strb);
     for (int b = 0; b < 4; b++) begin
@@ -268,7 +272,8 @@ module kg_host_chan
       StMerge: begin
         ram_en = 1'b1;
         ram_we = 1'b1;
-        ram_wdata = merge(read_was_written ? ram_rdata : '0, op_wdata, op_wstrb);
+        ram_wdata = merge(read_was_written ? ram_rdata : '0, op_wdata, op_wstrb) &
+            cfg_word(CfgFields, op_word);
       end
       StCommit: ram_en = (commit_index < IndexW'(CfgWords));
       default:  ;

@@ -61,6 +61,28 @@ module kg_host_cmd
     end
   endfunction
 
+  // The bits each job word stores are its fields set to all ones. Writes keep
+  // only these, so reserved bits read as zero.
+  localparam kg_acq_job_t JobFields = '1;
+  localparam logic [31:0] Job0Fields = 32'({
+    JobFields.code.code_slot,
+    JobFields.gen,
+    JobFields.chan,
+    JobFields.load,
+    JobFields.mode,
+    JobFields.id
+  });
+  localparam logic [31:0] Job1Fields = {
+    JobFields.verify_n,
+    JobFields.verify_m,
+    JobFields.rounds_m1,
+    2'd0,
+    JobFields.dwell_ms_m1,
+    2'd0,
+    JobFields.code_half_chip
+  };
+  localparam logic [31:0] Job3Fields = 32'(JobFields.threshold_mult);
+
   // Staged command state
   logic [31:0] carr_cycles;
   logic [31:0] carr_phase;
@@ -214,6 +236,8 @@ module kg_host_cmd
   logic [ResultCountW-1:0] result_count;
   logic result_pop;
 
+  kg_acq_result_t result_shown;
+
   assign result_pop = pop_write && result_valid;
 
   kg_fifo #(
@@ -230,6 +254,10 @@ module kg_host_cmd
       .out_ready(result_pop),
       .count    (result_count)
   );
+
+  // The FIFO's head stage keeps its last word after the pop that empties it,
+  // so the result words are cleared while no result is held
+  assign result_shown = result_valid ? result_head : '0;
 
   // Writes and requests
   logic cmd_wait;
@@ -284,10 +312,10 @@ module kg_host_cmd
           12'h014: code_pos <= merge(code_pos, req_wdata, req_wstrb) & 32'h007F_3FFF;
           12'h018: code_period <= merge(code_period, req_wdata, req_wstrb) & 32'h0000_FFFF;
           12'h01C: apply_tick <= merge(apply_tick, req_wdata, req_wstrb);
-          12'h080: job_word[0] <= merge(job_word[0], req_wdata, req_wstrb);
-          12'h084: job_word[1] <= merge(job_word[1], req_wdata, req_wstrb);
+          12'h080: job_word[0] <= merge(job_word[0], req_wdata, req_wstrb) & Job0Fields;
+          12'h084: job_word[1] <= merge(job_word[1], req_wdata, req_wstrb) & Job1Fields;
           12'h088: job_word[2] <= merge(job_word[2], req_wdata, req_wstrb);
-          12'h08C: job_word[3] <= merge(job_word[3], req_wdata, req_wstrb);
+          12'h08C: job_word[3] <= merge(job_word[3], req_wdata, req_wstrb) & Job3Fields;
           default: ;
         endcase
       end
@@ -398,14 +426,14 @@ module kg_host_cmd
       12'h094:
       read_value = {result_drops, 4'd0, 4'(result_count), 6'd0, result_valid, submit_refused};
       12'h0A0:
-      read_value = {8'd0, result_head.gen, 2'b00, result_head.chan, 6'd0,
-                             result_head.verified, result_head.detected} |
-                            (32'(result_head.id) << 24);
-      12'h0A4: read_value = 32'(result_head.code_half_chip);
-      12'h0A8: read_value = result_head.carr_rate;
-      12'h0AC: read_value = 32'(result_head.peak);
-      12'h0B0: read_value = result_head.threshold;
-      12'h0B4: read_value = result_head.tick;
+      read_value = {8'd0, result_shown.gen, 2'b00, result_shown.chan, 6'd0,
+                             result_shown.verified, result_shown.detected} |
+                            (32'(result_shown.id) << 24);
+      12'h0A4: read_value = 32'(result_shown.code_half_chip);
+      12'h0A8: read_value = result_shown.carr_rate;
+      12'h0AC: read_value = 32'(result_shown.peak);
+      12'h0B0: read_value = result_shown.threshold;
+      12'h0B4: read_value = result_shown.tick;
       12'h0B8: read_value = '0;
       default: mapped = 1'b0;
     endcase

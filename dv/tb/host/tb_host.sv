@@ -994,6 +994,41 @@ module tb_host;
     write_reg(RegCmd + 32'h0B8, 32'd1);
     expect_reg(RegCmd + 32'h0AC, 32'd100, "second result peak");
 
+    // A result with every field set reads in the register map's layout, and
+    // once the last result is popped the six words read zero
+    for (int i = 1; i < 8; i++) write_reg(RegCmd + 32'h0B8, 32'd1);
+    @(posedge clk);
+    acq_result <= '{
+        id: 8'hA5,
+        detected: 1'b1,
+        verified: 1'b1,
+        chan: 6'h2B,
+        gen: 8'h3C,
+        code_half_chip: 14'h2ABC,
+        carr_rate: 32'h8765_4321,
+        peak: 24'hFE_DCBA,
+        threshold: 32'h1357_2468,
+        tick: 32'h9ABC_DEF0
+    };
+    acq_result_valid <= 1'b1;
+    @(posedge clk);
+    acq_result_valid <= 1'b0;
+    repeat (4) @(posedge clk);
+    begin
+      logic [31:0] result_words[6] = '{
+          32'hA53C_2B03, 32'h0000_2ABC, 32'h8765_4321, 32'h00FE_DCBA, 32'h1357_2468, 32'h9ABC_DEF0
+      };
+      expect_reg(RegCmd + 32'h094, 32'h0002_0102, "status with one result held");
+      for (int w = 0; w < 6; w++) begin
+        expect_reg(RegCmd + 32'h0A0 + 32'(4 * w), result_words[w], $sformatf("ACQ_RESULT%0d", w));
+      end
+      write_reg(RegCmd + 32'h0B8, 32'd1);
+      expect_reg(RegCmd + 32'h094, 32'h0002_0000, "status with no result held");
+      for (int w = 0; w < 6; w++) begin
+        expect_reg(RegCmd + 32'h0A0 + 32'(4 * w), 32'h0, $sformatf("ACQ_RESULT%0d with no result held", w));
+      end
+    end
+
     // Windows: code memory write and read back, stub word, and a read timeout
     write_reg(WinCode + 32'h8004, 32'hCAFE_F00D);
     expect_reg(WinCode + 32'h8004, 32'hCAFE_F00D, "code window read back");
@@ -1491,6 +1526,77 @@ module tb_host;
       if (rresp != RespSlvErr || wresp != RespSlvErr)
         fail($sformatf("walk: unlisted ring offset 0x30 answered %0d and %0d", rresp, wresp));
       $display("register walk: %0d registers read, %0d written", walk.size(), walked);
+    end
+
+    // Reserved bits read as zero: all ones written to every register word
+    // with reserved bits, read back as the register map's fields
+    begin
+      logic [31:0] shadow_fields[8] = '{
+          32'h3F07_1F01,
+          32'h3FFF_3FFF,
+          32'h3FFF_3FFF,
+          32'hFFFF_FFFF,
+          32'hFFFF_7F7F,
+          32'h1F03_FF07,
+          32'hFFFF_FFFF,
+          32'hFFFF_FF03
+      };
+      logic [31:0] job_fields[4] = '{32'h1FFF_FFFF, 32'hFFF3_3FFF, 32'hFFFF_FFFF, 32'h0000_FFFF};
+      logic [31:0] shadow;
+      logic [31:0] active;
+      logic [31:0] saved;
+      logic [31:0] ring_fields[3] = '{RingSize, RingTail, RingCoalCount};
+
+      // The last channel, idle and not used above, with its lock flags all set
+      shadow = RegChan + 32'(64 * (NumChan - 1));
+      active = RegChanActive + 32'(64 * (NumChan - 1));
+      lock_flags[NumChan-1] = '1;
+      chan_gen[NumChan-1] = 8'hFF;
+      for (int w = 0; w < 8; w++) begin
+        write_reg(shadow + 32'(4 * w), 32'hFFFF_FFFF);
+        expect_reg(shadow + 32'(4 * w), shadow_fields[w], $sformatf("reserved bits of shadow word %0d", w));
+      end
+      write_reg(shadow + 32'h3C, 32'd1);
+      for (int w = 0; w < 7; w++) begin
+        expect_reg(active + 32'(4 * w), shadow_fields[w], $sformatf("reserved bits of active word %0d", w));
+      end
+      // DLL mode 3 reads back as 0 in the active view
+      expect_reg(active + 32'h1C, 32'hFFFF_FF00, "reserved bits of active word 7");
+      expect_reg(active + 32'h20, 32'h00FF_077F, "reserved bits of the channel status word");
+      expect_reg(active + 32'h24, 32'hFFFF_FFFF, "channel C/N0 word with every bit set");
+      lock_flags[NumChan-1] = '0;
+
+      for (int w = 0; w < 4; w++) begin
+        write_reg(RegCmd + 32'h080 + 32'(4 * w), 32'hFFFF_FFFF);
+        expect_reg(RegCmd + 32'h080 + 32'(4 * w), job_fields[w], $sformatf("reserved bits of ACQ_JOB%0d", w));
+      end
+      write_reg(RegCmd + 32'h014, 32'hFFFF_FFFF);
+      expect_reg(RegCmd + 32'h014, 32'h007F_3FFF, "reserved bits of CMD_CODE_POS");
+      write_reg(RegCmd + 32'h018, 32'hFFFF_FFFF);
+      expect_reg(RegCmd + 32'h018, 32'h0000_FFFF, "reserved bits of CMD_CODE_PERIOD");
+
+      // Control words keep their enable bits, so only the reserved bits are set
+      read_reg(RegControl, saved);
+      write_reg(RegControl, 32'hFFFF_FFFE | saved);
+      expect_reg(RegControl, saved, "reserved bits of CONTROL");
+      read_reg(RegIrqEnableExt, saved);
+      write_reg(RegIrqEnableExt, 32'hFFFF_FFFF);
+      expect_reg(RegIrqEnableExt, 32'h0000_00FF, "reserved bits of IRQ_ENABLE_EXT");
+      write_reg(RegIrqEnableExt, saved);
+      for (int r = 0; r < 2; r++) begin
+        logic [31:0] regs;
+        regs = RegRing + 32'(r * 'h40);
+        read_reg(regs + RingCtrl, saved);
+        write_reg(regs + RingCtrl, 32'hFFFF_FFFE | saved);
+        expect_reg(regs + RingCtrl, saved, $sformatf("reserved bits of ring %0d RING_CTRL", r));
+        foreach (ring_fields[k]) begin
+          read_reg(regs + ring_fields[k], saved);
+          write_reg(regs + ring_fields[k], 32'hFFFF_FFFF);
+          expect_reg(regs + ring_fields[k], 32'h0000_FFFF,
+                     $sformatf("reserved bits of ring %0d register %h", r, ring_fields[k]));
+          write_reg(regs + ring_fields[k], saved);
+        end
+      end
     end
 
     errors += u_mem.errors;
