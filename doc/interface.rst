@@ -234,7 +234,9 @@ Carrier wipe-off and accumulation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The carrier table index is the top five bits of the carrier phase, and
-``kg_carr_cos`` and ``kg_carr_sin`` give c and s. The mixed sample is
+``kg_carr_cos`` and ``kg_carr_sin`` give c and s. For index k,
+c = round(6 cos(2π(k + 1/2)/32)) and s = round(6 sin(2π(k + 1/2)/32)).
+The mixed sample is
 I_m = I·c + Q·s and Q_m = Q·c - I·s, where a blanked sample has I = Q = 0.
 Each tap accumulates r_t·I_m and r_t·Q_m, clamping each component to
 ±(2^23 - 1) after every addition. A clamp sets the dump's saturation flag.

@@ -61,7 +61,8 @@ Offset      Name                Access Reset      Meaning
 0x030       ``CHAN_ACTIVE_LO``  RO     0          active flags of channels 31:0
 0x034       ``CHAN_ACTIVE_HI``  RO     0          active flags of channels 63:32
 0x040       ``STATUS_EXT``      W1C    0          sticky extended event bits 7:0
-0x044       ``IRQ_ENABLE_EXT``  RW     0          one enable per ``STATUS_EXT`` bit
+0x044       ``IRQ_ENABLE_EXT``  RW     0          one enable per ``STATUS_EXT`` bit,
+                                                  bits 7:0, read back as written
 0x048       ``IRQ_PENDING_EXT`` RO     0          ``STATUS_EXT`` AND
                                                   ``IRQ_ENABLE_EXT``
 0x100-0x11C ``FE_PARAM_E1``     RW     0          eight E1 front-end words
@@ -90,7 +91,8 @@ one clears it. A set and a clear in the same cycle leave the bit set.
 
 Bits 0 to 24 follow the unit event ports bit for bit. Counter *n* at
 ``0x200 + 4n`` counts the cycles in which the event of bit *n* fired and
-wraps at 2^32. Any write to a counter clears it. The event ports are
+wraps at 2^32. Any write to a counter clears it. An event in the cycle of the
+write is not counted. The event ports are
 registered on entry, so a bit and its counter change one cycle after the
 unit's pulse.
 
@@ -106,7 +108,8 @@ Bit   Event                            Source
 9     holding register overrun         ``corr_events.overrun``
 10    stale generation dropped         ``corr_events.stale_drop``
 11    late command                     ``corr_events.late_cmd``
-12    handover rejected                ``trk_events.handover_reject``
+12    handover rejected                any response of the handover unit
+                                       other than done
 13    secondary sync                   ``trk_events.sync``
 14    reacquisition                    ``trk_events.reacq``
 15    lock lost                        ``trk_events.lock_lost``
@@ -160,11 +163,13 @@ Offset Name                Access Reset Meaning
                                         at index 0 once the previous run is
                                         drained.
 +0x04  ``RING_BASE``       RW     0     byte address of record 0, aligned to
-                                        the record size (low bits ignored)
+                                        the record size (low bits read back
+                                        as written and not used)
 +0x08  ``RING_SIZE``       RW     0     bits 15:0, ring size in records, at
                                         least 2
 +0x0C  ``RING_HEAD_ADDR``  RW     0     byte address of the head word, aligned
-                                        to 8 bytes (low bits ignored)
+                                        to 8 bytes (low bits read back as
+                                        written and not used)
 +0x10  ``RING_TAIL``       RW     0     bits 15:0, index of the next record
                                         software will read
 +0x14  ``RING_HEAD``       RO     0     bits 15:0, last head index written to
@@ -174,7 +179,8 @@ Offset Name                Access Reset Meaning
                                         bit 4 busy (writes or records still
                                         in the ring's pipeline)
 +0x1C  ``RING_SEQ``        RW     0     sequence number of the next record. A
-                                        full-word write sets it.
+                                        full-word write sets it. A write with
+                                        fewer byte strobes has no effect.
 +0x20  ``RING_DROP_FULL``  RO     0     records dropped because the ring was
                                         full, disabled or halted, and records
                                         discarded from the FIFO after a halt.
@@ -232,8 +238,10 @@ Offset Shadow       Active                  Contents
                                             block), 15:8 windows
                                             before the multipath set, 31:16
                                             DLL gain (unsigned 4.12)
-+0x20  (SLVERR)     RO                      state: 2:0 channel state, 3 synced, 4
-                                            phase lock, 5 coast seen, 6
++0x20  (SLVERR)     RO                      state: 2:0 channel state (0 idle, 1
+                                            pull-in, 2 secondary sync, 3 track,
+                                            4 coast, 5 reacquisition), 3 synced,
+                                            4 phase lock, 5 coast seen, 6
                                             saturation seen, 10:8 T_I step, 15
                                             active, 23:16 generation
 +0x24  (SLVERR)     RO                      31:16 slip count, 15:0 C/N0 in 2^-8
@@ -344,7 +352,9 @@ taken the command. ``HO_REQ`` works the same way for a handover request.
 cycle after the write is decoded. If the acquisition queue is not ready then, the
 job is not sent and ``ACQ_STATUS`` bit 0 is set, otherwise the job is sent and
 the bit is cleared. The write response comes after the offer, so a later read
-of ``ACQ_STATUS`` shows its outcome. Results
+of ``ACQ_STATUS`` shows its outcome. A channel in ``ACQ_JOB0`` at or above the
+configuration's channel count is not checked at the submit: the job runs, and
+its load is dropped by the command router with one stale-drop event. Results
 are kept in an eight-entry FIFO whose oldest entry shows in ``ACQ_RESULT0``
 to ``ACQ_RESULT5``. While no result is held (``ACQ_STATUS`` bit 1 clear), the
 six words read zero.
@@ -393,7 +403,9 @@ Offset Bytes Field            Meaning
 36     4     ``carr_rate``    signed, 2^-32 cycle per tick (the Doppler)
 40     2     ``epoch``        epoch number, 16 bits, wrapping
 42     1     ``ti_step``      T_I step
-43     1     ``state``        channel state (``kg_chan_state_e``)
+43     1     ``state``        channel state (``kg_chan_state_e``): 0 idle, 1
+                              pull-in, 2 secondary sync, 3 track, 4 coast, 5
+                              reacquisition
 44     2     ``slip_count``   slips since the channel started
 46     2     ``cn0``          C/N0 in 2^-8 dB-Hz
 48     8     ``pps_stamp``    last PPS stamp before the snapshot, ticks

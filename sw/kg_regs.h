@@ -150,6 +150,14 @@
 #define KG_CHAN_CN0(s)            ((s) & 0xFFFFu) /* 2^-8 dB-Hz */
 #define KG_CHAN_SLIPS(s)          (((s) >> 16) & 0xFFFFu)
 
+/* Channel states, in state word bits 2:0 and the record's state field */
+#define KG_CHAN_IDLE              0u
+#define KG_CHAN_PULL_IN           1u
+#define KG_CHAN_SEC_SYNC          2u
+#define KG_CHAN_TRACK             3u
+#define KG_CHAN_COAST             4u
+#define KG_CHAN_REACQ             5u
+
 /* Configuration word 0 */
 #define KG_CFG0_BAND_E5A          (1u << 0)
 #define KG_CFG0_CODE_SLOT(x)      (((uint32_t)(x) & 0x1Fu) << 8)

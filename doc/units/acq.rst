@@ -104,7 +104,8 @@ same convention, so a reacquisition job can be built from a channel's own
 code phase and a result can be loaded into a channel.
 
 Inside the unit everything is counted in decimated samples. The sample count
-S runs from 0 after reset, increments with every ``sample_valid`` and wraps
+S runs from 0 after reset (the first decimated sample after reset has count
+0), increments with every ``sample_valid`` and wraps
 from 16,367 to 0, which is one code period of samples (four per chip). At the
 start of every job the sequencer takes the first sample after the job leaves
 the queue, with count S_J and tick T_J, and forms the offset
@@ -207,9 +208,9 @@ with a detection.
 Start and preroll
 ~~~~~~~~~~~~~~~~~
 
-After the slot rates are loaded, the sequencer picks a start count S0 about 63
-to 64 samples ahead of the current count (readable at 0x1005 once the dwell
-runs). It restarts the replica at quarter position
+After the slot rates are loaded, the sequencer picks a start count S0 63 or 64
+samples ahead of the count then current (which of the two is free), readable
+at 0x1005 once the dwell runs. It restarts the replica at quarter position
 Q = (2 h0 + O + S0 + K_0 - 512) mod 16,368 and shifts 512 replica samples into
 the delay line at one per cycle. The dwell then starts on the sample whose
 count is S0. If that sample arrives before the preroll has finished, a new S0
@@ -420,7 +421,8 @@ channel's generation has changed since the job was made. The NCO state is:
 * carrier: phase 0, cycle count 0, rate = result Doppler f
 * code rate r = param[1] + ((f x 681) >>> 20), with f x 681 taken exactly in
   42 bits, which applies the E1 aiding ratio 1/1540 to the nominal rate
-* code position: at the first sample after the result (count S_R, tick T_R)
+* code position: at the first decimated sample that kg_acq takes three or
+  more cycles after the cycle that forms the result (count S_R, tick T_R)
   the sequencer takes q = (2h + O + S_R + K) mod 16,368, with K as the
   job's last dwell left it, and
   X = q x 2^30 + ((apply_tick - T_R) mod 2^16) x r, where T_R is again

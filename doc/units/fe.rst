@@ -99,6 +99,10 @@ pulses in the top and bottom bins. Every blanked sample raises
 ``events.blank`` for one cycle, and the first sample of every run of blanked
 samples raises ``ext_events.blank_pulse``. Two counters of 32 bits count the
 same two things, stop at 2^32 - 1 and can be read at 0x30 and 0x31.
+A missing sample within the hold or the ``pre`` window of a trigger is blanked
+by the stage like any other: it raises ``events.blank``, counts at 0x30, can
+start a blanking pulse and counts against the AGC's blanking limit. A missing
+sample outside them counts in none of these.
 
 While ``blank_enable`` is clear no sample is blanked, the hold is cleared and
 the held marks in the delay line are dropped, but the full-scale history keeps
@@ -369,8 +373,8 @@ the fraction of the window's 2^(W+1) components in units of 2^-12. Then:
 * else it stays.
 
 Only the samples that the blanking stage zeroes count as blanked here, not
-missing samples. The blanking limit is there because blanked samples leave
-the full-scale count. A trigger that fires on noise (2 of 4 at the usual
+missing samples outside the blanking. The blanking limit is there because
+blanked samples leave the full-scale count. A trigger that fires on noise (2 of 4 at the usual
 target, for example) blanks mostly the samples near full scale, so the count
 falls, the gain rises, more noise triggers, and without the limit the gain
 ran to 63 with nearly every sample blanked. With the limit the gain stops

@@ -180,11 +180,12 @@ it drops exactly where a skid of that depth would.
 The planner of each ring cuts the waiting records into INCR bursts of whole
 records. A burst ends at 16 beats (two measurement or four prompt records),
 at a 4 KB boundary and at the ring's wrap. Records are aligned to their size
-and never straddle a 4 KB page. After at most 32 records, or when no complete
-record is waiting, the ring stops issuing data and waits until every data
-burst it has issued has been answered. Only then does it write the head
-index, as one 64-bit beat to ``RING_HEAD_ADDR``, and it issues no head write
-while earlier data bursts of the ring are unanswered.
+and never straddle a 4 KB page. Once 32 or more records have been issued
+since the last head write (a head covers at most 35, because a burst is never
+cut), or when no complete record is waiting, the ring stops issuing data and
+waits until every data burst it has issued has been answered. Only then does
+it write the head index, as one 64-bit beat to ``RING_HEAD_ADDR``, and it
+issues no head write while earlier data bursts of the ring are unanswered.
 
 ``kg_host_dma`` grants the two rings in turn. Each address it issues takes
 the next of 16 tags, and the tag is the AXI ID, so up to 16 writes are

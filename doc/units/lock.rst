@@ -359,10 +359,11 @@ Times are the sum of the window lengths since the state was entered. The coast
 limit is ``chan_cfg.coast_limit`` in 10 ms units, or the parameter default
 when that field is zero. A ``sync.found`` seen during pull-in is acted on at
 once (slew and ``synced``) when the window is in lock and the FLL part is
-over, and pull-in then ends directly in track. An earlier match is ignored,
-because a turning phase writes sign patterns that can match a wrong rotation.
-In track and coast, ``sync.found`` is ignored, because kg_coh reports every
-window closed while synced as found with rotation 0.
+over. The channel stays in pull-in, synced, until its lock count ends
+pull-in, and then goes to track without the secondary sync state. An earlier
+match is ignored, because a turning phase writes sign patterns that can match
+a wrong rotation. In track and coast, ``sync.found`` is ignored, because
+kg_coh reports every window closed while synced as found with rotation 0.
 
 Fade test
 ---------
@@ -426,13 +427,6 @@ window SNR of 9 dB, level 6. It coasts after four windows in a row below
 ``make test-trk_e5a_ti``. At
 100 ms and 40 dB-Hz (level 15) the level's threshold of 31.3 dB-Hz is above
 ``cn0_lock``, so ``cn0_lock`` applies and a drop to 25 dB-Hz does not coast.
-
-Times are the sum of the window lengths since the state was entered. The coast
-limit is ``chan_cfg.coast_limit`` in 10 ms units, or the parameter default
-when that field is zero. A ``sync.found`` seen during pull-in is acted on at
-once (slew and ``synced``), and pull-in then ends directly in track. In track
-and coast, ``sync.found`` is ignored, because kg_coh reports every window
-closed while synced as found with rotation 0.
 
 Secondary sync
 --------------
@@ -794,7 +788,9 @@ was (T mod 96,000) times the code rate behind chip 0. The job carries::
 
    code_half_chip = (8,184 - round(2 (T mod 96,000) code_rate / 2^32)) mod 8,184
 
-with T and ``code_rate`` of the window that decided the request. kg_lock_req
+with T and ``code_rate`` of the window that decided the request. The product
+is taken modulo 2^46, which is exact for code rates below 0.085 chip per
+tick, twice the E1 rate. kg_lock_req
 forms T mod 96,000 by 16 compare-and-subtract steps of 96,000 x 2^k (k = 15
 down to 0), one per cycle, and the product by 17 shift-and-add steps, so the
 job is offered 35 cycles after the verdict and no divider or modulo operator
@@ -1262,8 +1258,8 @@ Known limitations
   steadily: an E5a channel held 10 Hz off left pull-in after 9 windows in
   ``make test-trk_sync_limit``. The sync limit then sends it to
   reacquisition after 1 s.
-* ``events.handover_reject`` is tied low: handover results reach the host on
-  the handover response, not here.
+* kg_lock's own ``events.handover_reject`` is tied low. ``STATUS`` bit 12
+  comes from the handover unit's responses.
 * At window SNRs below 0 dB (levels 0 and 1, E5a at 1 ms below 30 dB-Hz) no
   fade threshold meets the false rate, and the fade test falls back on
   ``cn0_lock`` with s = 6, which needs several tens of windows to see a fade.

@@ -61,7 +61,9 @@ PPS
 edge *k*, the edge is seen in the cycle after edge *k* + 1, and ``pps_stamp``
 and ``pps_phase`` take ``time_now`` and ``tick_phase`` of that cycle. The
 stamp is therefore two cycles after the sampling edge, a fixed offset that
-software can remove. Edges before the time base runs are ignored.
+software can remove. Edges before the time base runs are ignored. Edges may
+come at any spacing. Each is stamped and counted, and an armed alignment
+takes the first.
 
 Epoch grid
 ----------
@@ -75,8 +77,8 @@ always lies ahead. Later epochs follow every 240,000 ticks. Clearing
 With ``PPS_ALIGN`` armed, the next PPS edge restarts the grid with *T* equal
 to the stamp's tick, and alignment disarms. For example, with ``OFFSET`` 1,000
 and a PPS stamped at tick 5,000,123, the next epoch is at tick 5,001,123 and
-epochs follow every 10 ms from there. The epoch number counts on across
-restarts.
+epochs follow every 10 ms from there. The first epoch after reset is number
+0, and the epoch number counts on across restarts.
 
 For an epoch at tick *s*, ``snap_req`` is high in phase 1 of tick *s* - 8 with
 ``snap_tick`` = *s*. In phase 0 of tick *s* the unit allocates a snapshot slot
@@ -136,12 +138,13 @@ channel has no record, and its column is done at once.
 Release and records
 -------------------
 
-Epochs leave in order. The oldest held epoch is released when every channel
-is done with it and its snapshot responses are all in, or when it has been
-held for ``HOLD`` epochs. A record released by ``HOLD`` with windows still
-open is marked invalid and unresolved (flag 7). At T_I = 100 ms an epoch can
-wait up to about 21 epochs for its windows, which the default ``HOLD`` of 22
-covers when verdicts arrive within an epoch of their window's end.
+Epochs leave in order. The oldest held epoch is released when every channel is
+done with it and its snapshot responses are all in, or once ``HOLD`` later
+epochs of the grid have been allocated. A record released by ``HOLD`` with
+windows still open is marked invalid and unresolved (flag 7). At T_I = 100 ms
+an epoch can wait up to about 21 epochs for its windows, which the default
+``HOLD`` of 22 covers when verdicts arrive within an epoch of their window's
+end.
 
 A release puts the epoch header on ``rec`` two cycles later. The unit then
 reads the snapshot RAM channel by channel, one read every three cycles at most,

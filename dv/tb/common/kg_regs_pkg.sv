@@ -211,6 +211,12 @@ package kg_regs_pkg;
   function automatic logic [31:0] KG_CHAN_SLIPS(input logic [63:0] arg_s);
     return 32'((((arg_s) >> 16) & 32'hFFFF));
   endfunction
+  localparam logic [31:0] KG_CHAN_IDLE = 32'(32'd0);
+  localparam logic [31:0] KG_CHAN_PULL_IN = 32'(32'd1);
+  localparam logic [31:0] KG_CHAN_SEC_SYNC = 32'(32'd2);
+  localparam logic [31:0] KG_CHAN_TRACK = 32'(32'd3);
+  localparam logic [31:0] KG_CHAN_COAST = 32'(32'd4);
+  localparam logic [31:0] KG_CHAN_REACQ = 32'(32'd5);
   localparam logic [31:0] KG_CFG0_BAND_E5A = 32'((32'd1 << 0));
   function automatic logic [31:0] KG_CFG0_CODE_SLOT(input logic [63:0] arg_x);
     return 32'(((32'(arg_x) & 32'h1F) << 8));
