@@ -2245,9 +2245,20 @@ Test                   What it does and checks
                        ``IRQ_ENABLE_EXT``, the ring registers and a channel's
                        eight shadow words (then committed to the idle
                        channel's active view) must read back as the fields
-                       of the register map, with DLL mode 3 as 0.
+                       of the register map. DLL mode 3 reads back as 3 in
+                       the shadow block and as 0 in the active block, and
+                       ``RING_BASE`` and ``RING_HEAD_ADDR`` keep their low
+                       bits. Every parameter word, written with all ones,
+                       must read back exactly the fields of its unit's
+                       parameter table (kg_fe, kg_lock, kg_acq and kg_meas),
+                       and its old value is written back afterwards.
                        ``ACQ_RESULT0`` to ``ACQ_RESULT5`` must read 0 after
-                       reset and while no result is held.
+                       reset. On 4 ms of noise an aided search (1 ms, one
+                       round, no verification, threshold a quarter of the
+                       mean) must then hold one result with the job's id,
+                       generation, channel and Doppler and a cell of the
+                       window, and after ``ACQ_POP`` the six words must read
+                       0 again.
 ``top_pps_offset``     Eight E5a channels track. An alignment at the
                        smallest legal ``OFFSET`` (one constant in the test)
                        gives an epoch *s*, then a second PPS is stamped from

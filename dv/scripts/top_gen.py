@@ -537,6 +537,11 @@ def build(scenario, seed, ms=0.0):
         setup.add("e1_chan", 0, 2)
         setup.add("e5_chan", 0, 6)
         default_ms = {"acq_queue": 155.0, "acq_refuse": 24.0}[scenario]
+    elif scenario == "reg_reserved":
+        # Noise only, with an E1 code in slot 9 for one short aided search
+        sat = Satellite(rng, slot=9, doppler_hz=0.0, start_chip_e1=0.0, cn0_db=0.0)
+        sat.memory(setup)
+        default_ms = 4.0
     elif scenario in ("dme", "dme_long"):
         # One satellite at 40 dB-Hz on both bands, an E1 and an E5a channel
         # started on the truth, DME-like pulse pairs in the _pulse files

@@ -2,7 +2,8 @@
 # the design only counts as an error in these runs, so that every case runs,
 # and fails the test through the log.
 
-# Reserved register bits and the acquisition result words with no result held
+# Reserved register bits, the parameter words' fields and the acquisition
+# result words with no result held (4 ms of noise, one aided search)
 TESTS += top_reg_reserved
 # PPS alignment and GRID_EN restarts a few ticks after an epoch's request
 # (about 44 ms of signal)
@@ -14,9 +15,9 @@ TESTS += top_sync_snap
 .PHONY: test-top_reg_reserved test-top_pps_offset test-top_sync_snap
 
 test-top_reg_reserved: $(TOP_BUILD)/small/Vtb_top
-	mkdir -p $(TOP_BUILD)/top_reg_reserved
+	python3 dv/scripts/top_gen.py reg_reserved $(TOP_BUILD)/top_reg_reserved
 	$(TOP_BUILD)/small/Vtb_top $(VL_RUN_FLAGS) +verilator+error+limit+100 +test=top_reg_reserved \
-		+dir=$(TOP_BUILD)/top_reg_reserved +max_cycles=200000 | tee $(TOP_BUILD)/top_reg_reserved/run.log
+		+dir=$(TOP_BUILD)/top_reg_reserved +max_cycles=600000 | tee $(TOP_BUILD)/top_reg_reserved/run.log
 	grep -q "^PASS top_reg_reserved" $(TOP_BUILD)/top_reg_reserved/run.log
 	! grep -q "%Error" $(TOP_BUILD)/top_reg_reserved/run.log
 
