@@ -1280,6 +1280,24 @@ Test                      Case and pass condition
                           be a miss. Fades with a valid snapshot inside
                           (while the phase still holds) are counted for
                           information.
+``trk_loss``              Use case 2 on a signal lost for good. Four cases on
+                          eight noise seeds each: E1 at 4 ms and E5a at 1 ms
+                          at 48 dB-Hz with a coast limit of 20 ms, and both
+                          bands at 20 ms at 35 dB-Hz (from 40 dB-Hz, lowered
+                          at 0.8 s) with 200 ms. In steady track at the
+                          target step the signal is removed (1.2 s, 2.2 s at
+                          20 ms) and noise alone remains for 1 s. The
+                          channel must coast within the kg_lock fade table's
+                          windows to see a 25 dB fade at its level (rounded
+                          up, the level from the lower of the signal and the
+                          estimate, plus the window that holds the loss),
+                          never return to track, and reach reacquisition at
+                          the window after which its coast time first exceeds
+                          the limit, give or take one window. From the first
+                          window that starts after the loss no verdict may be
+                          good or carry a slip, the slip count may not rise
+                          and no snapshot may be valid. One line per channel
+                          gives these counts and the states after the loss.
 ========================= =====================================================
 
 Each test prints its figures on lines starting with ``TRK`` and passes on

@@ -675,6 +675,7 @@ module tb_trk #(
   `include "trk_tests_integrity.svh"
   `include "trk_tests_verdict.svh"
   `include "trk_tests_multipath.svh"
+  `include "trk_tests_loss.svh"
 
   // Use case 1 acceptance on E5a-Q: one channel per T_I step
   task automatic test_e5a_ti(input int seed, input real seconds);
@@ -1060,6 +1061,7 @@ module tb_trk #(
       "slip_rate": test_slip_rate(seed, seconds);
       "slip_detect": test_slip_detect(seed, runs);
       "fade_seeds": test_fade_seeds(seed);
+      "loss": test_loss(seed, runs);
       "sync_gap": test_sync_gap(seed);
       "verdict": test_verdict(seed, seconds);
       "verdict_first": test_verdict_first(seed, seconds);

@@ -84,6 +84,7 @@ task automatic integrity_run();
     run_batch(done);
     if (done) break;
     mp_after_batch();
+    loss_after_batch();
     for (int chan = 0; chan < NumChan; chan++) begin
       longint tick_after;
       longint snap;

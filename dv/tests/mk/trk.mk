@@ -114,6 +114,15 @@ test-trk_scint: trk-build-small
 test-trk_verdict: trk-build-small
 	$(call trk_run,small,verdict,+seconds=4)
 
+# Signal removed for good: E1 at 4 ms and E5a at 1 ms from 48 dB-Hz with a
+# 20 ms coast limit, both bands at 20 ms from 35 dB-Hz with 200 ms, eight
+# noise seeds each
+TESTS += trk_loss
+.PHONY: test-trk_loss
+
+test-trk_loss: trk-build-small
+	$(call trk_run,small,loss,+runs=8)
+
 # Verdict availability on clean signals: the first valid snapshot after sync
 # at 40 to 48 dB-Hz, and the valid share in settled track on every T_I of both
 # bands at 35 to 48 dB-Hz (judged) and at 25 and 30 dB-Hz (printed)
