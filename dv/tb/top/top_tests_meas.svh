@@ -4,7 +4,7 @@
 
 // Smallest legal OFFSET of the kg_meas section (Epoch grid): the first epoch
 // is at T + OFFSET from this value on, and one grid period later below it
-localparam int unsigned MeasMinOffset = 18;
+localparam int unsigned MeasMinOffset = 64;
 
 // PPS pulse: sub-cycle offset of the edge and width in cycles
 localparam int unsigned PpsEdgePs = 3100;
