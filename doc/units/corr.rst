@@ -245,10 +245,14 @@ Edge rules
   the epoch ends, unless a slew reduces it (see Slews). The dumps of that
   epoch carry *j* and the secondary chip at *j*, bit *j* mod 32 of word *j*/32
   of the code slot's pilot secondary words, and at the epoch end the index
-  returns to 0 with the period count incremented. A code slew back across the
-  start of the epoch lowers it by one. For example, with a length of 25 and
-  index 52 loaded, the first dump carries the chip of index 52 and the next
-  ones those of 0, 1 and 2.
+  returns to 0 with the period count incremented. The epoch end may come from
+  the advance or from a code slew forward, and the rule holds up to index 127,
+  the top of the 7-bit field, so the increment is formed one bit wider than
+  the index. A code slew back across the start of the epoch lowers it by one.
+  For example, with a length of 25 and index 52 loaded, the first dump
+  carries the chip of index 52 and the next ones those of 0, 1 and 2, and an
+  E5a channel loaded with length 100, index 127 and period count 9 goes to
+  index 0 and period count 10 at its first epoch end.
 * The blank count saturates at 2^17 - 1.
 * The half prompt saturates like the other sums, and its clamp also sets the
   dump's saturation flag.

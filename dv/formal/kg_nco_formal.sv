@@ -367,7 +367,7 @@ module kg_nco_formal
     carr_expected = carr_advanced + (d_slew ? CarrW'(d_carr_slew) : '0);
     frac_sum = {1'b0, prev.code_frac} + (prev_active ? {1'b0, prev.code_rate} : '0);
     epoch = frac_sum[PhaseW] && prev.code_chip >= code_last;
-    sec_wrap = sec_len == '0 || (prev.code_sec + 1'b1) >= sec_len;
+    sec_wrap = sec_len == '0 || {1'b0, prev.code_sec} + 1'b1 >= {1'b0, sec_len};
     chip_expected = epoch ? '0 : prev.code_chip + ChipW'(frac_sum[PhaseW]);
     sec_expected = (epoch && sec_wrap) ? '0 : (epoch ? prev.code_sec + 1'b1 : prev.code_sec);
     period_expected = prev.code_period + PeriodW'(epoch && sec_wrap);
@@ -394,7 +394,7 @@ module kg_nco_formal
     if (slew_forward) begin
       if (chip_expected >= code_last) begin
         chip_slewed = '0;
-        if (sec_len == '0 || (sec_expected + 1'b1) >= sec_len) begin
+        if (sec_len == '0 || {1'b0, sec_expected} + 1'b1 >= {1'b0, sec_len}) begin
           sec_moved = '0;
           period_slewed = period_expected + 1'b1;
         end else begin

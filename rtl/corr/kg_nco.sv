@@ -132,6 +132,20 @@ module kg_nco
     end
   end
 
+  // Secondary index after an epoch end, with the period carry in the top bit.
+  // The sum is one bit wider because a loaded index may be the field's top
+  // value, whose increment would wrap to 0 and hide that it is past the length.
+  function automatic logic [SecW:0] sec_forward(input logic [SecW-1:0] index,
+                                                input logic [SecW-1:0] len);
+    logic [SecW:0] next;
+    next = {1'b0, index} + 1'b1;
+    if ((len == '0) || (next >= {1'b0, len})) begin
+      sec_forward = {1'b1, SecW'(0)};
+    end else begin
+      sec_forward = next;
+    end
+  endfunction
+
   kg_nco_state_t u_q[Slots];
   logic [SecW-1:0] u_sec_q[Slots];
   logic epoch_next;
@@ -542,13 +556,7 @@ module kg_nco
   assign s1_chip_last = (s1_state.code_chip >= code_last2);
 
   always_comb begin
-    if ((sec_len2 == '0) || ((s1_state.code_sec + 1'b1) >= sec_len2)) begin
-      sec_fwd = '0;
-      period_fwd = 1'b1;
-    end else begin
-      sec_fwd = s1_state.code_sec + 1'b1;
-      period_fwd = 1'b0;
-    end
+    {period_fwd, sec_fwd} = sec_forward(s1_state.code_sec, sec_len2);
     if (sec_len2 == '0) begin
       sec_back = '0;
       period_back = 1'b1;
@@ -732,13 +740,7 @@ module kg_nco
 
   always_comb begin
     epoch_next = s3_frac_carry && (used4.code_chip >= code_last[slot4]);
-    if ((sec_len4 == '0) || ((used4.code_sec + 1'b1) >= sec_len4)) begin
-      adv_sec = '0;
-      adv_period = 1'b1;
-    end else begin
-      adv_sec = used4.code_sec + 1'b1;
-      adv_period = 1'b0;
-    end
+    {adv_period, adv_sec} = sec_forward(used4.code_sec, sec_len4);
 
     adv_next = used4;
     if (used4_active) begin
