@@ -348,9 +348,18 @@ Test                        Case
                             anywhere in the 14-bit field and secondary indices
                             anywhere in the 7-bit field, with random secondary
                             lengths of 1 to 127.
+``engine_wrap_hold``        E1 starts beyond the code, each held for 24 to 32
+                            samples, and one tick after each apply a second
+                            load beyond the code (another code slot on three
+                            channels, the same on one). Its preparation waits
+                            for the first run's wrap. Two loads are due three
+                            ticks after landing and apply late, one is due after
+                            the wrap and applies on time, and on the fourth
+                            channel a stop before the wrap clears the load and
+                            a start beyond the code follows, which must not wait.
 =========================== =======================================================
 
-``engine_tapset_meet`` and the four cases from ``engine_chip_beyond`` on run
+``engine_tapset_meet`` and the five cases from ``engine_chip_beyond`` on run
 in ``make test``, the other four in ``make test-long``.
 
 Results
@@ -364,7 +373,7 @@ Test                        Result Figures
 =========================== ====== ==========================================================
 ``engine_model``            pass   15 dumps and 4 snapshots equal in both model
                                    implementations, four set changes among them, peaks at
-                                   offset 0, invariants hold on all 24 cases, front-end
+                                   offset 0, invariants hold on all 25 cases, front-end
                                    checks met
 ``engine_random``           pass   45 of 45 dumps, 8 snapshots, 10 probes
 ``engine_cmd_mix``          pass   77 of 77 dumps, 10 snapshots, 12 probes, 33 stale drops
@@ -387,14 +396,11 @@ Test                        Result Figures
 ``engine_nine_taps``        pass   138 of 138 dumps, 4 snapshots
 ``engine_tapset_slew``      pass   98 of 98 dumps, 8 probes
 ``engine_code_commit``      pass   104 of 104 dumps, 6 snapshots
-``engine_chip_beyond``      fail   ``a_prep_chip_in_code`` fires on every start beyond the
-                                   code and the run stops at the error limit
-``engine_sec_beyond``       fail   60 of 137 dumps, indices one to three lengths over are
-                                   reduced (52 with length 25 gives 2)
-``engine_late_prep``        fail   27 of 82 dumps, six late starts and loads never apply
-                                   and a seventh is stale behind one of them, the late
-                                   tap-set command never takes its boundary
-``engine_edge_random``      fail   as ``engine_chip_beyond``
+``engine_chip_beyond``      pass   138 of 138 dumps, 5 snapshots, 8 probes
+``engine_sec_beyond``       pass   137 of 137 dumps, 4 snapshots, 8 probes
+``engine_late_prep``        pass   82 of 82 dumps, 4 snapshots, 11 late commands
+``engine_edge_random``      pass   174 of 174 dumps, 6 snapshots
+``engine_wrap_hold``        pass   57 of 57 dumps, 4 snapshots, 3 late commands
 =========================== ====== ==========================================================
 
 Each case simulates 60,000 to 260,000 ticks. Run one at a time after a
@@ -406,12 +412,11 @@ boundary), run in a scratch copy against the logs of ``engine_tapset_meet``
 and ``engine_tap_limit``, fails both checks on the taps of the dumps after a
 set change.
 
-Known issues
-~~~~~~~~~~~~
-
-``engine_chip_beyond``, ``engine_sec_beyond``, ``engine_late_prep`` and
-``engine_edge_random`` fail on the present RTL (see Results) and are listed
-in ``dv/tests/known_failures.txt``.
+On a copy of the E1 reader that lets a new preparation take the wrap pair
+from a running position still beyond the code, ``engine_wrap_hold`` fails
+with ``a_pair_kept`` and ``a_window_ok`` at the wrap of the channel whose
+load is due after the wrap (all 55 dumps of that run match, so only the
+assertions catch it).
 
 Not covered
 ~~~~~~~~~~~
@@ -3719,10 +3724,12 @@ The harness therefore gives each property as a wire (``p_`` for properties,
 ``h_`` for helper invariants, ``q_`` for assumptions), and
 ``dv/formal/kg_nco.sby`` adds the wires as assertions, enabled while
 ``rst_n`` is high, and as assumptions. A failing property shows in the
-counterexample as the wire that is low. The checks were seen to fail on three
+counterexample as the wire that is low. The checks were seen to fail on four
 deliberately broken copies of kg_nco, one in which a load beats a stop of its
 tick (a counterexample in the base case), one whose advance adds one more
-unit and one whose code slew never borrows (the induction fails).
+unit, one whose code slew never borrows and one that forms the secondary
+increment in seven bits, so that a loaded index of 127 returns to 0 without
+the period increment (the induction fails in the last three).
 
 The DMA ring proof is built the same way. Its helper invariants say that the
 ring is idle until the restart after reset is applied, that the first head

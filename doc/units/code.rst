@@ -162,6 +162,8 @@ Port                         Dir   Use
                                    at the last chip
 ``prep_done``                out   the last preparation is complete
 ``load``                     in    move to the prepared chip now
+``active``                   in    the slot's channel is active (kg_nco
+                                   ``active``)
 ``step``                     in    K moves to K+1 (L-1, or any chip beyond the
                                    code, goes to 0)
 ``step_back``                in    K moves to K-1 (0 wraps to L-1)
@@ -255,11 +257,23 @@ and 0 of its code slot into two more entries, the wrap pair, and
 ``prep_done`` waits for them too. After the load the wrap pair belongs to the
 running position, and the first step from beyond the code (to chip 0, or to
 *L* - 1 with a step back) takes it over as the running pair, as a load takes
-the prepared pair. A later preparation beyond the code takes the wrap pair
-over for itself. If the running position then still lies beyond the code,
-its step to chip 0 renames the running pair whole, and ``window_ok`` is low
-until both words have been read again. That needs two starts beyond the code
-within one chip period of the first, and the ``code_slot`` test allows it.
+the prepared pair.
+
+A new preparation beyond the code may come while an active running position
+still lies beyond the code and needs the wrap pair, for example two loads
+beyond the code within one chip to different code slots. The preparation
+then leaves the wrap pair alone and reads its own words 127 and 0 only
+once the running position no longer needs them. That happens at the running
+position's wrap, which is its first carry and so comes within one chip of its
+load (a code slew back adds one more), or earlier when a step back takes it
+into the code or the channel stops (``active`` low). Its
+``prep_done`` waits for those reads, so the load is taken that much later,
+and counted late if its apply tick has passed. The running window stays
+valid through the wrap. After a stop the slot may still get the step of the
+last carry, which can wrap without the wrap pair. The running pair is then
+read again, and nothing uses that window before the next load. At a code rate
+of zero the running position never wraps, so a load beyond the code over it
+waits until a rate command moves it on or a stop.
 
 The reader makes one read at a time, running entries before prepared ones and
 pilot before data. A word pair takes two reads, at most 2 x (72 + 3) cycles at
@@ -392,9 +406,20 @@ Test                 What it checks
                      code fields of the last load, and ``running`` must equal those
                      fields. After a second step back within 1,000 cycles of the
                      first, ``window_ok`` may be low until it first rises again,
-                     which must come within 20,000 cycles, and so may it
-                     after a step from beyond the code whose wrap pair a
-                     later preparation took over.
+                     which must come within 20,000 cycles.
+                     A preparation beyond the code over an active E1 position
+                     still beyond the code must keep ``prep_done`` low from
+                     the cycle after its ``prep_valid`` until that position
+                     wraps, steps back into the code or stops. A directed
+                     part follows the random run on two E1 slots: a load
+                     beyond the code and, one slot cycle later, a second one
+                     beyond the code to another code slot. Slot 0 runs
+                     through its wrap with every window checked and loads as
+                     soon as ``prep_done`` rises (within 2,000 cycles of the
+                     wrap). Slot 1 stops before its wrap with a last step
+                     that wraps in the stop's cycle, and must be prepared
+                     within 2,000 cycles of the stop. Both new positions
+                     are checked through their own wrap.
                      Every secondary read of a slot must name the pilot words of
                      its last preparation's code slot, each at most once (the
                      words up to a secondary index beyond the length count
@@ -420,35 +445,47 @@ checked against a plain forward sequence.
 =========================================== ================= ====================
 Result (seed 1)                             ``code_slot``     ``code_slot_random``
 =========================================== ================= ====================
-window checks (E1, E5a)                     2,606,641 and     2,027,282 and
-                                            1,850,939         2,407,035
-epoch wraps forward (E1, E5a)               2,188 and 119     1,467 and 160
-epoch wraps backward (E1, E5a)              2,028 and 18      1,361 and 39
-loads at chip 0 (E1, E5a)                   52 and 25         43 and 39
-loads at chip L-1 (E1, E5a)                 62 and 22         41 and 33
-loads beyond the code (E1, E5a)             72 and 11         37 and 13
-steps from beyond the code to chip 0        67 and 10         36 and 11
+window checks (E1, E5a)                     2,668,032 and     2,151,660 and
+                                            1,790,158         2,287,356
+epoch wraps forward (E1, E5a)               2,172 and 111     1,586 and 150
+epoch wraps backward (E1, E5a)              2,018 and 17      1,477 and 36
+loads at chip 0 (E1, E5a)                   53 and 22         45 and 34
+loads at chip L-1 (E1, E5a)                 59 and 19         39 and 30
+loads beyond the code in the random part    64 and 10         35 and 12
 (E1, E5a)
-steps back across chip 0 beyond the code    10                6
-secondary indices loaded at or above the    57                54
+steps from beyond the code to chip 0        63 and 9          37 and 11
+(E1, E5a)
+steps back across chip 0 beyond the code    10                4
+secondary indices loaded at or above the    59                51
 length
-steps with a step back in one cycle         14,094            17,451
-wraps whose pair a later preparation took   0                 0
-loads of another code slot over a running   133               105
+steps with a step back in one cycle         13,704            16,701
+preparations held for a running wrap pair   2 (1, 1)          2 (1, 1)
+(ended by its wrap, by a stop)
+longest preparation after a hold            63 cycles         433 cycles
+loads of another code slot over a running   135               109
 E1 slot
-E1 second steps back at a word edge         8                 6
-preparations over a pending one (to         56 (27)           57 (34)
+E1 second steps back at a word edge         9                 8
+preparations over a pending one (to         54 (28)           56 (35)
 another code slot)
-preparations that met secondary words       17                45
+preparations that met secondary words       15                44
 still to read
-secondary reads                             1,031             1,083
+secondary reads                             1,022             1,111
 repeated E1 preparations loaded after the   8                 8
 code RAM rewrite
 longest preparation (E1, E5a)               1,010 and 2,564   625 and 3,842
                                             cycles            cycles
 =========================================== ================= ====================
 
+The two held preparations of each run are those of the directed part. The
+random part made none at seed 1, because it needs a second preparation
+beyond the code within one chip of a load beyond the code.
+
+On a copy of the reader that lets a new preparation take the wrap pair from
+a running position still beyond the code, ``code_slot`` fails with 51
+errors in the directed part (the 30 printed are all ``prep_done`` high
+during the hold), and ``a_pair_kept`` fires at the wraps of both slots.
+
 Not covered here: the slots inside a correlator engine, the acquisition
-reader, a tap table write under a running E5a channel, and a wrap whose pair
-a later preparation took over (the testbench allows it, but no run of seed 1
-made one).
+reader, a tap table write under a running E5a channel, and a held
+preparation that ends by a step back into the code (no run of seed 1 made
+one).

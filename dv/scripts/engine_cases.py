@@ -1226,6 +1226,80 @@ def case_edge_random(seed):
     return sc
 
 
+def case_wrap_hold(seed):
+    """E1 loads beyond the code over a running position that is still beyond the code, within
+    one chip of its start: the new preparation waits for the running position's epoch end
+    before it reads its wrap pair, so the running window stays valid through that wrap and the
+    load applies once prepared, counted late when its tick has passed. Also the same with an
+    apply tick after the wrap, the same code slot, and a stop before the wrap followed by a
+    start beyond the code, which must not wait for a wrap that never comes."""
+    b = Builder("engine_wrap_hold", seed, 60000)
+    rng = b.rng
+    b.sc.backpressure(0, 70)
+    stretches = []
+    # (channel, code slot of the second load relative to the first, how the second load goes)
+    setups = [(0, 1, "late"), (1, 2, "on_time"), (4, 3, "stop"), (5, 0, "late")]
+    for chan, slot_step, how in setups:
+        b.channel(chan, BAND_E1, chan % 4)
+        length = code_length(BAND_E1)
+        samples = int(rng.integers(24, 33))
+        slow = int(rng.uniform(0.7, 0.9) * 2**32 / (samples + 1))
+        fast = int(rng.uniform(0.5, 0.8) * 2**32)
+        doppler = rng.uniform(-2000, 2000) * HZ
+        chip = int(rng.integers(length, 1 << 14))
+        frac = stretch_frac(samples, slow)
+        issue = 3000 + 11 * chan
+        apply = issue + ApplyDelay
+        b.start(issue, chan, chip, frac, slow, doppler)
+        b.signal(chan, chip % length, frac, slow, doppler, 50.0)
+        stretches.append((apply, apply + samples + 1))
+
+        # Second command beyond the code, landing a few ticks into the first stretch
+        code = code_of(b.cfgs[chan])
+        code["code_slot"] = (code["code_slot"] + slot_step) % 4
+        chip = int(rng.integers(length, 1 << 14))
+        second = int(rng.integers(0, 40))
+        frac = stretch_frac(second, fast)
+        nco = dict(carr_cycles=int(rng.integers(-50, 50)), carr_phase=int(rng.integers(0, 1 << 32)),
+                   carr_rate=int(doppler), code_period=4, code_sec=7, code_chip=chip, code_frac=frac,
+                   code_rate=fast)
+        if how == "stop":
+            # The load waits behind the wrap pair, the stop clears it, and a start beyond the
+            # code of another code slot follows at once
+            b.load(apply + 1, chan, apply + 400, nco, code=code, gen=b.gens[chan], counts=False)
+            b.stop(apply + 2, chan, apply + 8)
+            b.start(apply + 12, chan, chip, frac, fast, doppler, sec=7, period=4,
+                    apply_tick=apply + 16, code=code, waits=True)
+            stretches.append((apply + 16, apply + 16 + 120))
+        elif how == "late":
+            b.load(apply + 1, chan, apply + 4, nco, code=code, waits=True)
+            stretches.append((apply, apply + samples + 120))
+        else:
+            late = apply + samples + 150
+            b.load(apply + 1, chan, late, nco, code=code)
+            stretches.append((late, late + second + 1))
+        b.rate(apply + 2000, chan, apply + 2000 + ApplyDelay, doppler, fast)
+
+    # Two E1 channels that just run, for code RAM traffic
+    for chan in (2, 6):
+        b.channel(chan, BAND_E1, chan % 4)
+        chip = int(rng.integers(0, 4092))
+        rate = int(rng.uniform(0.5, 0.8) * 2**32)
+        doppler = rng.uniform(-2000, 2000) * HZ
+        b.start(3000 + 11 * chan, chan, chip, 0, rate, doppler)
+        b.signal(chan, chip, 0, rate, doppler, 50.0)
+    sc = b.samples()
+
+    def clear(tick):
+        return all(not (first - 2 <= tick <= last + 2) for first, last in stretches)
+
+    for tick in (4000, 20000, 40000, 55000):
+        while not clear(tick):
+            tick += 7
+        sc.snapshot(tick - 300, tick)
+    return sc
+
+
 CASES = {
     "engine_cmd_meet": case_cmd_meet,
     "engine_doppler_zero": case_doppler_zero,
@@ -1251,4 +1325,5 @@ CASES = {
     "engine_sec_beyond": case_sec_beyond,
     "engine_late_prep": case_late_prep,
     "engine_edge_random": case_edge_random,
+    "engine_wrap_hold": case_wrap_hold,
 }

@@ -7,7 +7,9 @@
 // The running entries are named with the running code slot and the prepared
 // ones with the code slot of the pending load. A load beyond the code also
 // prepares the wrap pair (words 127 and 0), which the running pair takes over
-// when the first step from beyond the code ends the epoch.
+// when the first step from beyond the code ends the epoch. A new preparation
+// beyond the code leaves the wrap pair to an active running position that
+// still lies beyond the code and reads its own after that step.
 module kg_code_e1_reader
   import kg_pkg::*;
 #(
@@ -20,6 +22,8 @@ module kg_code_e1_reader
     input logic [CodeSlotW-1:0] code_slot,
     input logic [CodeSlotW-1:0] prep_slot,
     input logic                 running,
+    input logic                 run_active,
+    input logic                 run_beyond,
     input logic [    ChipW-1:0] chip,
     input logic                 prep_start,
     input logic                 prep_active,
@@ -98,8 +102,11 @@ module kg_code_e1_reader
   entry_t next_entries[NumEntries];
 
   // The wrap pair is wanted by the preparation and, after its load, by the
-  // running position until the step that ends the epoch
+  // running position until the step that ends the epoch. A preparation that
+  // meets a running position still beyond the code waits (wrap_wait) and
+  // reads its wrap pair only once the running position has let it go.
   logic wrap_prep;
+  logic wrap_wait;
   logic wrap_run;
   logic [TagW-1:0] wrap_first;
   logic [TagW-1:0] wrap_second;
@@ -125,7 +132,8 @@ module kg_code_e1_reader
   assign prep_second = {prep_slot, word_after(prep_word)};
   assign wrap_first = {prep_slot, LastWord};
   assign wrap_second = {prep_slot, WordW'(0)};
-  assign wrap_take = wrap && (load ? wrap_prep : wrap_run);
+  assign wrap_run = running && run_active && run_beyond;
+  assign wrap_take = wrap && (load ? prep_active && wrap_prep : wrap_run);
 
   assign rsp_hit = (fetch_state == FetchWait) && rsp_valid && (rsp_id == ReaderIdW'(ReaderId));
 
@@ -210,14 +218,14 @@ module kg_code_e1_reader
           retag({next_entries[2], next_entries[3]}, prep_first, prep_second);
     end
 
-    // A new preparation beyond the code takes the wrap pair over, even from
-    // a running position that has not wrapped yet
-    if (prep_start && prep_wrap) begin
+    // The wrap pair is cleared for a new preparation beyond the code, at
+    // once or when the running position no longer needs it
+    if ((prep_start && prep_wrap && !wrap_run) || (wrap_wait && !wrap_run)) begin
       for (int entry = 4; entry < NumEntries; entry++) begin
         next_entries[entry].pilot_ok = 1'b0;
         next_entries[entry].data_ok  = 1'b0;
       end
-    end else if (prep_active && wrap_prep) begin
+    end else if (prep_active && wrap_prep && !wrap_wait && !prep_start) begin
       {next_entries[4], next_entries[5]} =
           retag({next_entries[4], next_entries[5]}, wrap_first, wrap_second);
     end
@@ -226,18 +234,13 @@ module kg_code_e1_reader
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wrap_prep <= 1'b0;
-      wrap_run  <= 1'b0;
+      wrap_wait <= 1'b0;
     end else begin
-      if (wrap) begin
-        wrap_run <= 1'b0;
-      end else if (load) begin
-        wrap_run <= wrap_prep;
-      end
       if (prep_start) begin
         wrap_prep <= prep_wrap;
-        if (prep_wrap) begin
-          wrap_run <= 1'b0;
-        end
+        wrap_wait <= prep_wrap && wrap_run;
+      end else if (!wrap_run) begin
+        wrap_wait <= 1'b0;
       end
     end
   end
@@ -285,8 +288,9 @@ module kg_code_e1_reader
 
   // The running code slot changes only with a load, which brings its own
   // pair, and K moves by at most one chip or into the wrap pair, so a retag
-  // keeps one word. A wrap whose pair a later preparation took over renames
-  // the running pair whole and reads it again.
+  // keeps one word. The last step of a stopped channel may still wrap after
+  // a new preparation has taken the wrap pair, and the running pair is then
+  // renamed whole, which is harmless because its window is never read again.
   logic pair_kept;
 
   always_comb begin
@@ -294,7 +298,7 @@ module kg_code_e1_reader
     logic has_second;
     has_first  = (entries[0].tag == run_first) || (entries[1].tag == run_first);
     has_second = (entries[0].tag == run_second) || (entries[1].tag == run_second);
-    pair_kept  = !running || load || wrap || has_first || has_second;
+    pair_kept  = !running || !run_active || load || wrap || has_first || has_second;
   end
 
   // Fetch, one read at a time, running entries first and the wrap pair last
@@ -304,7 +308,7 @@ module kg_code_e1_reader
 
   always_comb begin
     logic [TagW-1:0] tag;
-    fetch_on = {{2{prep_active && wrap_prep}}, {2{prep_active}}, {2{running}}};
+    fetch_on = {{2{prep_active && wrap_prep && !wrap_wait}}, {2{prep_active}}, {2{running}}};
     tag = '0;
     pick_found = 1'b0;
     pick_addr = '0;
@@ -408,10 +412,33 @@ module kg_code_e1_reader
       end
     end
     prep_ready = prep_active && has_first && has_second
-        && (!wrap_prep || (has_wrap_first && has_wrap_second)) && !prep_start;
+        && (!wrap_prep || (has_wrap_first && has_wrap_second && !wrap_wait)) && !prep_start;
+  end
+
+  // Wrap pair complete when it is taken over
+  logic wrap_pair_ok;
+
+  always_comb begin
+    logic [CodeSlotW-1:0] slot;
+    logic has_last;
+    logic has_zero;
+    slot = load ? prep_slot : code_slot;
+    has_last = 1'b0;
+    has_zero = 1'b0;
+    for (int entry = 4; entry < NumEntries; entry++) begin
+      if (entries[entry].pilot_ok && entries[entry].data_ok) begin
+        has_last |= (entries[entry].tag == {slot, LastWord});
+        has_zero |= (entries[entry].tag == {slot, WordW'(0)});
+      end
+    end
+    wrap_pair_ok = has_last && has_zero;
   end
 
   // Assertions
+  a_wrap_pair_ok :
+  assert property (@(posedge clk) disable iff (!rst_n) wrap_take |-> wrap_pair_ok)
+  else $error("wrap pair taken over before both its words were read");
+
   a_req_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       rd_valid && !rd_grant |=> rd_valid && $stable(

@@ -106,6 +106,7 @@ module tb_code_slot;
   kg_seek_rsp_t seek_rsp[NumSlots];
   logic [NumSlots-1:0] prep_done;
   logic [NumSlots-1:0] load;
+  logic [NumSlots-1:0] active;
   logic [NumSlots-1:0] step;
   logic [NumSlots-1:0] step_back;
   logic [SecW-1:0] sec_index[NumSlots];
@@ -141,6 +142,7 @@ module tb_code_slot;
         .seek_rsp     (seek_rsp[slot]),
         .prep_done    (prep_done[slot]),
         .load         (load[slot]),
+        .active       (active[slot]),
         .step         (step[slot]),
         .step_back    (step_back[slot]),
         .sec_index    (sec_index[slot]),
@@ -371,8 +373,18 @@ module tb_code_slot;
   longint backs_beyond;
   longint loads_sec_beyond;
   longint step_back_pairs;
-  longint wraps_taken_over;
-  bit wrap_lost[NumSlots];
+
+  // A preparation beyond the code over an active E1 position that is still
+  // beyond the code must wait for that position's wrap (or its stop or step
+  // back into the code) before prep_done
+  bit wrap_hold[NumSlots];
+  longint hold_end[NumSlots];
+  longint preps_held;
+  longint holds_by_wrap;
+  longint holds_by_stop;
+  longint holds_by_back;
+  bit held_prep[NumSlots];
+  int held_done_max;
 
   // Loads with the configuration unchanged after the host rewrote the
   // secondary RAM: the preparation alone must fetch the new words
@@ -396,7 +408,6 @@ module tb_code_slot;
   // soon after the first: the window may be invalid until the words are
   // read, and once valid it must be right
   bit settling[NumSlots];
-  bit settle_back[NumSlots];
   longint settle_start[NumSlots];
   longint slot_changes_loaded;
   longint backs_settled;
@@ -447,20 +458,22 @@ module tb_code_slot;
   // A chip index beyond the code is chip ref_chip_index plus ref_over code
   // lengths, and its next step ends the epoch. A secondary index at or above
   // the length returns to 0 at the epoch end.
+  function automatic void end_hold(input int slot, inout longint count);
+    if (wrap_hold[slot]) begin
+      wrap_hold[slot] = 1'b0;
+      hold_end[slot] = cycle;
+      count++;
+    end
+  endfunction
+
   function automatic void move_forward(input int slot);
     ref_chip_index[slot]++;
     if (ref_over[slot] != 0) begin
       if (checked_active[slot]) wraps_beyond[cfg[slot].band]++;
-      if (wrap_lost[slot] && checked_active[slot] && !settling[slot]) begin
-        settling[slot] = 1'b1;
-        settle_back[slot] = 1'b0;
-        settle_start[slot] = cycle;
-        wraps_taken_over++;
-      end
+      end_hold(slot, holds_by_wrap);
       ref_over[slot] = 0;
       ref_chip_index[slot] = code_len(cfg[slot].band);
     end
-    wrap_lost[slot] = 1'b0;
     if (ref_chip_index[slot] == code_len(cfg[slot].band)) begin
       ref_chip_index[slot] = 0;
       if (cfg[slot].sec_len_pilot != 0) begin
@@ -476,6 +489,7 @@ module tb_code_slot;
       if (ref_over[slot] != 0) begin
         ref_over[slot]--;
         if (checked_active[slot]) backs_beyond++;
+        if (ref_over[slot] == 0) end_hold(slot, holds_by_back);
       end
       ref_chip_index[slot] = code_len(cfg[slot].band) - 1;
       if (cfg[slot].sec_len_pilot != 0) begin
@@ -488,17 +502,21 @@ module tb_code_slot;
     end
   endfunction
 
-  function automatic void start_prep(input int slot);
+  // A chip of -1 picks the chip at random, otherwise the load is at chip plus
+  // over code lengths, to another code slot when slot_step is not zero
+  function automatic void start_prep(input int slot, input int chip = -1, input int over = 0,
+                                     input int slot_step = 0);
     int length;
     prep_cfg[slot] = cfg[slot];
+    prep_cfg[slot].code_slot = cfg[slot].code_slot + CodeSlotW'(slot_step);
     length = code_len(cfg[slot].band);
-    pending_chip[slot] = pick_chip(cfg[slot].band);
+    pending_chip[slot] = (chip < 0) ? pick_chip(cfg[slot].band) : chip;
     pending_sec[slot] = (cfg[slot].sec_len_pilot == 0) ? 0 :
         $urandom_range(cfg[slot].sec_len_pilot - 1);
     // One load in six lies beyond the code, as a 14-bit chip index above L-1
     // arrives: the chip reduced modulo L and the lengths above it
-    pending_over[slot] = 0;
-    if ($urandom_range(5) == 0) begin
+    pending_over[slot] = over;
+    if (chip < 0 && $urandom_range(5) == 0) begin
       int most;
       most = ((1 << ChipW) - 1 - pending_chip[slot]) / length;
       if (most > 0) pending_over[slot] = $urandom_range(most, 1);
@@ -507,11 +525,12 @@ module tb_code_slot;
     if (cfg[slot].sec_len_pilot != 0 && $urandom_range(7) == 0) begin
       pending_sec[slot] = $urandom_range((1 << SecW) - 1, cfg[slot].sec_len_pilot);
     end
-    // A new preparation beyond the code takes the wrap pair from a running E1
-    // position that has not wrapped yet
-    if (pending_over[slot] != 0 && ref_over[slot] != 0 && cfg[slot].band == BandE1) begin
-      wrap_lost[slot] = 1'b1;
-    end
+    // A new preparation beyond the code leaves the wrap pair to an active E1
+    // position that is still beyond the code
+    wrap_hold[slot] = pending_over[slot] != 0 && prep_cfg[slot].band == BandE1
+        && checked_active[slot] && cfg[slot].band == BandE1 && ref_over[slot] != 0;
+    held_prep[slot] = wrap_hold[slot];
+    if (wrap_hold[slot]) preps_held++;
     prep_valid[slot] = 1'b1;
     prep_chip[slot] = ChipW'(pending_chip[slot]);
     prep_over[slot] = CodeOverW'(pending_over[slot]);
@@ -592,15 +611,112 @@ module tb_code_slot;
     else e5_checks++;
   endfunction
 
+  // Directed: an E1 load beyond the code and, one slot cycle later, a second
+  // one beyond the code to another code slot. The second preparation must not
+  // finish before the first position's wrap. Slot 0 runs on through that
+  // wrap, which must find its wrap pair, then loads as soon as prep_done
+  // rises. Slot 1 stops before its wrap, with one last step in the stop's
+  // cycle that still wraps, as the engine gives it, and must then finish its
+  // preparation without a wrap.
+  localparam int unsigned DirectedBound = 2000;
+
+  bit directed_on;
+  int dir_state[NumSlots];
+  longint directed_done;
+
+  function automatic void directed_load(input int slot);
+    load[slot] = 1'b1;
+    prep_pending[slot] = 1'b0;
+    cfg[slot] = prep_cfg[slot];
+    ref_chip_index[slot] = pending_chip[slot];
+    ref_over[slot] = pending_over[slot];
+    ref_sec_index[slot] = pending_sec[slot];
+    wrap_hold[slot] = 1'b0;
+    phase_acc[slot] = 0;
+    mode[slot] = SlotActive;
+    checked_active[slot] = 1'b1;
+  endfunction
+
+  function automatic void directed_advance(input int slot);
+    longint unsigned next_acc;
+    next_acc = phase_acc[slot] + phase_rate[slot];
+    if (next_acc >= 64'h1_0000_0000) begin
+      step[slot] = 1'b1;
+      move_forward(slot);
+    end
+    phase_acc[slot] = next_acc & 64'hFFFF_FFFF;
+  endfunction
+
+  function automatic void directed_cycle(input int slot);
+    if (slot > 1) return;
+    unique case (dir_state[slot])
+      0: begin
+        do new_config(slot); while (cfg[slot].band != BandE1);
+        start_prep(slot, 4000 + slot, 2);
+        mode[slot] = SlotPrepping;
+        dir_state[slot] = 1;
+      end
+      1: begin
+        if (prep_done[slot] && cycle > prep_at[slot]) begin
+          directed_load(slot);
+          dir_state[slot] = 2;
+        end
+      end
+      2: begin
+        start_prep(slot, 100 + slot, 1, 1 + slot);
+        if (!wrap_hold[slot]) fail($sformatf("slot %0d directed preparation not held", slot));
+        dir_state[slot] = 3;
+      end
+      3: begin
+        if (slot == 1) begin
+          checked_active[slot] = 1'b0;
+          mode[slot] = SlotIdle;
+          end_hold(slot, holds_by_stop);
+          step[slot] = 1'b1;
+          move_forward(slot);
+          dir_state[slot] = 4;
+        end else begin
+          directed_advance(slot);
+          if (ref_over[slot] == 0) dir_state[slot] = 4;
+        end
+      end
+      4: begin
+        if (prep_done[slot] && cycle > prep_at[slot]) begin
+          directed_load(slot);
+          dir_state[slot] = 5;
+        end else begin
+          if (slot == 0) directed_advance(slot);
+          if (cycle - hold_end[slot] > DirectedBound) begin
+            fail($sformatf("slot %0d directed preparation not done %0d cycles after its hold",
+                           slot, DirectedBound));
+            dir_state[slot] = 6;
+          end
+        end
+      end
+      5: begin
+        directed_advance(slot);
+        if (ref_over[slot] == 0 && ref_chip_index[slot] >= 8) begin
+          checked_active[slot] = 1'b0;
+          mode[slot] = SlotIdle;
+          directed_done++;
+          dir_state[slot] = 6;
+        end
+      end
+      default: ;
+    endcase
+  endfunction
+
   always @(negedge clk) begin
     if (!rst_n) begin
       prep_valid = '0;
       load = '0;
+      active = '0;
       step = '0;
       step_back = '0;
       for (int slot = 0; slot < NumSlots; slot++) begin
         mode[slot] = SlotIdle;
         checked_active[slot] = 1'b0;
+        wrap_hold[slot] = 1'b0;
         prep_pending[slot] = 1'b0;
         idle_until[slot] = 0;
         settling[slot] = 1'b0;
@@ -626,9 +742,22 @@ module tb_code_slot;
           if (cfg[slot].band == BandE5a && taken > SeekBound) begin
             fail($sformatf("slot %0d E5a preparation took %0d cycles", slot, taken));
           end
+          if (held_prep[slot] && !wrap_hold[slot]) begin
+            if (int'(cycle - hold_end[slot]) > held_done_max) begin
+              held_done_max = int'(cycle - hold_end[slot]);
+            end
+          end
+        end
+        if (wrap_hold[slot] && prep_done[slot] && cycle > prep_at[slot]) begin
+          fail($sformatf("slot %0d prepared beyond the code while its running position %s", slot,
+                         "still needs the wrap pair"));
         end
 
-        if (int'(cycle % 4) == slot % 4 && stimulus_on) begin
+        if (int'(cycle % 4) == slot % 4 && stimulus_on && directed_on) begin
+          check_slot(slot);
+          directed_cycle(slot);
+          sec_index[slot] = SecW'(ref_sec_index[slot]);
+        end else if (int'(cycle % 4) == slot % 4 && stimulus_on) begin
           check_slot(slot);
 
           // Preparation over a pending one, half of them to another code slot
@@ -683,7 +812,7 @@ module tb_code_slot;
                 ref_chip_index[slot] = pending_chip[slot];
                 ref_over[slot] = pending_over[slot];
                 ref_sec_index[slot] = pending_sec[slot];
-                wrap_lost[slot] = 1'b0;
+                wrap_hold[slot] = 1'b0;
                 if (pending_over[slot] != 0) loads_beyond[cfg[slot].band]++;
                 if (pending_sec[slot] >= cfg[slot].sec_len_pilot && cfg[slot].sec_len_pilot != 0) begin
                   loads_sec_beyond++;
@@ -732,7 +861,6 @@ module tb_code_slot;
                     end
                     if (!settling[slot]) begin
                       settling[slot] = 1'b1;
-                      settle_back[slot] = 1'b1;
                       settle_start[slot] = cycle;
                     end
                   end
@@ -767,6 +895,7 @@ module tb_code_slot;
           endcase
           sec_index[slot] = SecW'(ref_sec_index[slot]);
         end
+        active[slot] = checked_active[slot];
       end
     end
   end
@@ -928,7 +1057,13 @@ module tb_code_slot;
     backs_beyond = 0;
     loads_sec_beyond = 0;
     step_back_pairs = 0;
-    wraps_taken_over = 0;
+    preps_held = 0;
+    holds_by_wrap = 0;
+    holds_by_stop = 0;
+    holds_by_back = 0;
+    held_done_max = 0;
+    directed_on = 1'b0;
+    directed_done = 0;
     slot_changes_loaded = 0;
     backs_settled = 0;
     quick_backs = 0;
@@ -949,7 +1084,9 @@ module tb_code_slot;
       phase_rate[slot] = 0;
       settling[slot] = 1'b0;
       ref_over[slot] = 0;
-      wrap_lost[slot] = 1'b0;
+      wrap_hold[slot] = 1'b0;
+      held_prep[slot] = 1'b0;
+      dir_state[slot] = 0;
       hold_load[slot] = 1'b0;
     end
 
@@ -989,6 +1126,23 @@ module tb_code_slot;
     repeat (RunCycles / 4) @(negedge clk);
     stimulus_on = 1'b0;
 
+    // Two loads beyond the code within one chip, with the other slots idle
+    @(posedge clk);
+    for (int slot = 0; slot < NumSlots; slot++) begin
+      mode[slot] = SlotIdle;
+      checked_active[slot] = 1'b0;
+      prep_pending[slot] = 1'b0;
+      settling[slot] = 1'b0;
+      wrap_hold[slot] = 1'b0;
+      dir_state[slot] = 0;
+    end
+    @(negedge clk);
+    directed_on = 1'b1;
+    stimulus_on = 1'b1;
+    repeat (20_000) @(negedge clk);
+    stimulus_on = 1'b0;
+    directed_on = 1'b0;
+
     // Every slot stops, the host rewrites the secondary RAM, and the slots
     // are prepared and loaded again with their configurations unchanged
     @(posedge clk);
@@ -998,6 +1152,7 @@ module tb_code_slot;
       prep_pending[slot] = 1'b0;
       idle_until[slot] = 0;
       settling[slot] = 1'b0;
+      wrap_hold[slot] = 1'b0;
     end
     @(negedge clk);
     for (int word = 0; word < (1 << SecAddrW); word++) begin
@@ -1019,6 +1174,7 @@ module tb_code_slot;
       prep_pending[slot] = 1'b0;
       idle_until[slot] = 0;
       settling[slot] = 1'b0;
+      wrap_hold[slot] = 1'b0;
       hold_load[slot] = 1'b1;
     end
     @(negedge clk);
@@ -1084,9 +1240,12 @@ module tb_code_slot;
     $display("loads beyond the code: E1 %0d E5a %0d, wraps from there: E1 %0d E5a %0d, %s %0d",
              loads_beyond[0], loads_beyond[1], wraps_beyond[0], wraps_beyond[1],
              "steps back across chip 0 there", backs_beyond);
-    $display("secondary indices loaded beyond the length %0d, steps with a step back %0d, %s %0d",
-             loads_sec_beyond, step_back_pairs, "wraps whose pair a new preparation took",
-             wraps_taken_over);
+    $display("secondary indices loaded beyond the length %0d, steps with a step back %0d",
+             loads_sec_beyond, step_back_pairs);
+    $display("preparations held for a running wrap pair %0d, ended by the wrap %0d, %s %0d, %s %0d",
+             preps_held, holds_by_wrap, "by a stop", holds_by_stop, "by a step back", holds_by_back);
+    $display("longest preparation after a hold %0d cycles, directed cases done %0d", held_done_max,
+             directed_done);
 
     // A run that missed a case has not tested it
     if (e1_checks == 0 || e5_checks == 0 || wraps_forward[0] == 0 || wraps_forward[1] == 0
@@ -1097,7 +1256,8 @@ module tb_code_slot;
         || backs_settled == 0 || preps_other_slot == 0 || preps_mid_fetch == 0
         || rewrite_loads != NumSlots || loads_beyond[0] == 0 || loads_beyond[1] == 0
         || wraps_beyond[0] == 0 || wraps_beyond[1] == 0 || loads_sec_beyond == 0
-        || step_back_pairs == 0) begin
+        || step_back_pairs == 0 || holds_by_wrap == 0 || holds_by_stop == 0
+        || directed_done != 2) begin
       fail("a required case was not reached");
     end
 

@@ -130,7 +130,7 @@ Seed 1 unless stated. Each figure names the target that measures it.
 
 | Figure | Result | Target |
 |---|---|---|
-| Correlator dumps, snapshots and probes against the Python model | all bit-exact in 20 engine tests, nine correlators and both tap sets included | `make test-engine_random` and the other `engine_*` targets (`engine_tap_limit`, `engine_nine_taps`, `engine_tapset_slew` and `engine_code_commit` in `make test-long`) |
+| Correlator dumps, snapshots and probes against the Python model | all bit-exact in 25 engine tests, nine correlators and both tap sets included | `make test-engine_random` and the other `engine_*` targets (`engine_tap_limit`, `engine_nine_taps`, `engine_tapset_slew` and `engine_code_commit` in `make test-long`) |
 | E1 in double-delta under a ray at half amplitude, 0.2 chip, in phase, 45 dB-Hz: multipath set in track, records within the code bound plus the model's envelope | set shown in 49 of 61 records from 153 ms, all 39 valid records in it, worst 0.0261 chip (0.67 of the bound with the 0.0015-chip envelope; VEMLE's envelope there is 0.066), E5a handed over from it with 23 valid records | `make test-top_mp_flow` (outside CI, 1,938 CPU-s) |
 | Code-slot commit while the channel's reacquisition job waits (design review finding 21) | job found the old slot's satellite 0.23 half chip and 0.6 Hz off, load installed the old code, 10 valid records against its truth | `make test-top_code_commit` (outside CI, 1,778 CPU-s) |
 | Generator's band-limited signal against the float model's correlation function, 0 to 0.1 chip | within 0.001 (E1) and 0.003 (E5a), ray added on its delay | `make test-top_gen_band` (outside CI) |
