@@ -273,7 +273,7 @@ valid through the wrap. After a stop the slot may still get the step of the
 last carry, which can wrap without the wrap pair. The running pair is then
 read again, and nothing uses that window before the next load. At a code rate
 of zero the running position never wraps, so a load beyond the code over it
-waits until a rate command moves it on or a stop.
+waits until a rate command moves the position on (a stop clears the load).
 
 The reader makes one read at a time, running entries before prepared ones and
 pilot before data. A word pair takes two reads, at most 2 x (72 + 3) cycles at

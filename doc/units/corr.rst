@@ -166,8 +166,8 @@ is done                           first sample after ``prep_done``, counted
                                   active position that is itself still
                                   beyond the code finishes its preparation
                                   only after that position's epoch end (see
-                                  the kg_code section, E1 code reader), so
-                                  it is late when its tick comes first.
+                                  the kg_code section, E1 code reader), and
+                                  counts late if its tick passes before.
 rate and slew due together        Both apply, as specified.
 command with a stale generation,  Dropped with one stale-drop event. A start
 or rate, slew or load to an       or stop is never stale. The check is made
