@@ -101,7 +101,10 @@ compare-and-subtract steps, 4\ *L* and 2\ *L* in the first cycle and *L* in
 the second, because a 14-bit chip index is below 5\ *L* for E1 and below
 2\ *L* for E5a. The load is taken only once the code slot reports
 ``prep_done`` after that ``prep_valid``, so an active slot always has a
-prepared window.
+prepared window. The code slot also gets the slot's ``active``, because an
+E1 preparation beyond the code waits for the wrap of an active running
+position beyond the code but never for a stopped one. A stop clears
+``active`` in c1 and the step of the last carry still follows in c3.
 
 Commands
 --------
@@ -159,7 +162,12 @@ load or start due                 Taken when its preparation is done. The
                                   event.
 load due before its preparation   Stays pending and due, and applies at the
 is done                           first sample after ``prep_done``, counted
-                                  late.
+                                  late. An E1 load beyond the code over an
+                                  active position that is itself still
+                                  beyond the code finishes its preparation
+                                  only after that position's epoch end (see
+                                  the kg_code section, E1 code reader), and
+                                  counts late if its tick passes before.
 rate and slew due together        Both apply, as specified.
 command with a stale generation,  Dropped with one stale-drop event. A start
 or rate, slew or load to an       or stop is never stale. The check is made
@@ -245,10 +253,14 @@ Edge rules
   the epoch ends, unless a slew reduces it (see Slews). The dumps of that
   epoch carry *j* and the secondary chip at *j*, bit *j* mod 32 of word *j*/32
   of the code slot's pilot secondary words, and at the epoch end the index
-  returns to 0 with the period count incremented. A code slew back across the
-  start of the epoch lowers it by one. For example, with a length of 25 and
-  index 52 loaded, the first dump carries the chip of index 52 and the next
-  ones those of 0, 1 and 2.
+  returns to 0 with the period count incremented. The epoch end may come from
+  the advance or from a code slew forward, and the rule holds up to index 127,
+  the top of the 7-bit field, so the increment is formed one bit wider than
+  the index. A code slew back across the start of the epoch lowers it by one.
+  For example, with a length of 25 and index 52 loaded, the first dump
+  carries the chip of index 52 and the next ones those of 0, 1 and 2, and an
+  E5a channel loaded with length 100, index 127 and period count 9 goes to
+  index 0 and period count 10 at its first epoch end.
 * The blank count saturates at 2^17 - 1.
 * The half prompt saturates like the other sums, and its clamp also sets the
   dump's saturation flag.
