@@ -74,12 +74,14 @@ Offset      Name                Access Reset      Meaning
 0x280-0x29C ``EXT_COUNT``       RO     0          8 extended event counters
 =========== =================== ====== ========== ===============================
 
-The parameter words go to their units as they are, and each unit's document
-gives their fields. The measurement words are described in the kg_meas
-document. Front-end words 4 to 7 set the band's two notch filters, whose
-frequency, status and powers are read in the front-end window at word
-addresses 0x40 to 0x5F (byte offsets 0x100 to 0x17C), as the kg_fe document
-describes.
+Each unit's document gives the fields of its parameter words. A parameter
+word stores only those field bits, and the unit receives the word as stored.
+The other bits are dropped at the write, so they read as zero. For example,
+all ones written to ``MEAS_PARAM`` word 0 read back as 0x3, and to
+``TRK_PARAM`` words 8 to 15 as 0. Front-end words 4 to 7 set the band's two
+notch filters, whose frequency, status and powers are read in the front-end
+window at word addresses 0x40 to 0x5F (byte offsets 0x100 to 0x17C), as the
+kg_fe document describes.
 
 The interrupt line is high while ``IRQ_EN`` is set and any bit of
 ``IRQ_PENDING`` or ``IRQ_PENDING_EXT`` is set. It follows the registers one cycle later. A status

@@ -494,11 +494,12 @@ Parameters
 Word             Fields
 ================ ============================================================
 ``param[0]``     power shift sh for T = 1, 2, 3, 4 ms in bits 5:0, 13:8,
-                 21:16 and 29:24
+                 21:16 and 29:24. Bits 7:6, 15:14, 23:22 and 31:30 reserved.
 ``param[1]``     nominal E1 code rate, 2^-32 chip per tick (183,072,981 for
-                 1.023 Mchip/s)
+                 1.023 Mchip/s), all 32 bits
 ``param[2]``     bits 15:0 cold batches, 0 for the whole code. Bits 19:16
-                 verification code tolerance in half chips, 0 for 2.
+                 verification code tolerance in half chips, 0 for 2. Bits
+                 31:20 reserved.
 ``param[3]``     bits 7:0 sample delay D in ticks. Bits 31:8 reserved.
 ``param[4..7]``  reserved, ignored
 ================ ============================================================

@@ -255,7 +255,7 @@ Control words
 ^^^^^^^^^^^^^
 
 Word 4 controls the first notch and word 6 the second. Words 5 and 7 are
-their start frequencies, in the same units as *w*.
+their start frequencies, all 32 bits, in the same units as *w*.
 
 ====== ================ =========================================================
 Bits   Field            Meaning

@@ -256,6 +256,11 @@ test checks:
   completes correctly later, both at power-up and after a reset in mid-burst,
 * ID, version, parameter words and byte strobes, SLVERR for fourteen unmapped
   addresses, for the read-only view and for a command to a missing channel,
+* all ones written to the shadow words (and read in the active view), the
+  job words, ``CMD_CODE_POS``, ``CMD_CODE_PERIOD``, ``CONTROL``,
+  ``IRQ_ENABLE_EXT``, the ring size, tail and coalescing count, and all 44
+  parameter words, reading back as the fields of the register map and the
+  unit tables, with the parameter ports carrying the same value,
 * shadow, commit and the active view of all eight words, channel state words,
   the reserved DLL mode, and the correlator, discriminator, kg_lock and
   handover views against the active configuration in every cycle,

@@ -54,6 +54,8 @@ Word     Bits   Meaning
 3        —      reserved
 ======== ====== ===================================================================
 
+Bits not listed are reserved.
+
 PPS
 ---
 

@@ -76,6 +76,60 @@ module kg_host_regs
   localparam int unsigned StPromptDrop = 30;
   localparam int unsigned StHandover = 31;
 
+  // Field bits of the front-end words (kg_fe, Parameter words and the notch
+  // Control words table)
+  localparam kg_word_t FeFields[FeParamWords] = '{
+      32'h003F_0F1F,  // control
+      32'hFF0F_FFFF,  // AGC
+      32'h0F1F_0F03,  // blanking
+      32'h0000_FFFF,  // blanking hold
+      32'hEF1F_1FF3,  // first notch control
+      32'hFFFF_FFFF,  // first notch start frequency
+      32'hEF1F_1FF3,  // second notch control
+      32'hFFFF_FFFF  // second notch start frequency
+  };
+
+  // Field bits of the tracking words (kg_lock, Parameters table). Words 8 to
+  // 15 have no fields.
+  localparam kg_word_t TrkFields[TrkParamWords] = '{
+      32'hFFFF_FFFF,  // C/N0 lock and hysteresis
+      32'hFF7F_FFFF,  // PLI, averaging and lock windows
+      32'hFFFF_FFFF,  // slip and jump phases
+      32'h0FFF_FFFF,  // coast, pull-in and side peak
+      32'hFFFF_FFFF,  // step-up, stress and fade
+      32'hFFFF_FFFF,  // stress phase, retry and FLL lock
+      32'h3FFF_FFFF,  // aided job
+      32'hFFFF_FFFF,  // quiet and FLL SNR
+      32'h0000_0000,
+      32'h0000_0000,
+      32'h0000_0000,
+      32'h0000_0000,
+      32'h0000_0000,
+      32'h0000_0000,
+      32'h0000_0000,
+      32'h0000_0000
+  };
+
+  // Field bits of the acquisition words (kg_acq, Parameters table)
+  localparam kg_word_t AcqFields[AcqParamWords] = '{
+      32'h3F3F_3F3F,  // power shifts
+      32'hFFFF_FFFF,  // nominal code rate
+      32'h000F_FFFF,  // cold batches and tolerance
+      32'h0000_00FF,  // sample delay
+      32'h0000_0000,
+      32'h0000_0000,
+      32'h0000_0000,
+      32'h0000_0000
+  };
+
+  // Field bits of the measurement words (kg_meas, Parameter words table)
+  localparam kg_word_t MeasFields[MeasParamWords] = '{
+      32'h0000_0003,  // grid enable and PPS alignment
+      32'h00FF_FFFF,  // offset
+      32'h0000_001F,  // hold
+      32'h0000_0000
+  };
+
   function automatic logic [31:0] merge(input logic [31:0] old, input logic [31:0] value,
                                         input logic [3:0] strb);
     for (int b = 0; b < 4; b++) begin
@@ -145,19 +199,6 @@ module kg_host_regs
       irq_enable <= '0;
       status_ext <= '0;
       irq_enable_ext <= '0;
-      for (int i = 0; i < FeParamWords; i++) begin
-        fe_param_e1[i]  <= '0;
-        fe_param_e5a[i] <= '0;
-      end
-      for (int i = 0; i < TrkParamWords; i++) begin
-        trk_param[i] <= '0;
-      end
-      for (int i = 0; i < AcqParamWords; i++) begin
-        acq_param[i] <= '0;
-      end
-      for (int i = 0; i < MeasParamWords; i++) begin
-        meas_param[i] <= '0;
-      end
       for (int r = 0; r < NumRings; r++) begin
         ring_enable[r] <= 1'b0;
         ring_base[r] <= '0;
@@ -179,12 +220,6 @@ module kg_host_regs
           12'h010: irq_enable <= merge(irq_enable, wdata, wstrb);
           12'h040: clear_ext = ExtEvents'(merge('0, wdata, wstrb));
           12'h044: irq_enable_ext <= ExtEvents'(merge(32'(irq_enable_ext), wdata, wstrb));
-          12'b0001_000?_??00: fe_param_e1[addr[4:2]] <= merge(fe_param_e1[addr[4:2]], wdata, wstrb);
-          12'b0001_001?_??00:
-          fe_param_e5a[addr[4:2]] <= merge(fe_param_e5a[addr[4:2]], wdata, wstrb);
-          12'b0001_01??_??00: trk_param[addr[5:2]] <= merge(trk_param[addr[5:2]], wdata, wstrb);
-          12'b0001_100?_??00: acq_param[addr[4:2]] <= merge(acq_param[addr[4:2]], wdata, wstrb);
-          12'b0001_1010_??00: meas_param[addr[3:2]] <= merge(meas_param[addr[3:2]], wdata, wstrb);
           default: ;
         endcase
         for (int r = 0; r < NumRings; r++) begin
@@ -209,6 +244,50 @@ module kg_host_regs
       end
       status <= (status & ~clear) | status_set;
       status_ext <= (status_ext & ~clear_ext) | ext_event_q;
+    end
+  end
+
+  // Parameter words keep only their field bits, so reserved bits read as
+  // zero. The mask is applied at the write to keep logic off the read path.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < FeParamWords; i++) begin
+        fe_param_e1[i]  <= '0;
+        fe_param_e5a[i] <= '0;
+      end
+      for (int i = 0; i < TrkParamWords; i++) begin
+        trk_param[i] <= '0;
+      end
+      for (int i = 0; i < AcqParamWords; i++) begin
+        acq_param[i] <= '0;
+      end
+      for (int i = 0; i < MeasParamWords; i++) begin
+        meas_param[i] <= '0;
+      end
+    end else if (wr) begin
+      for (int i = 0; i < FeParamWords; i++) begin
+        if (addr == 12'(12'h100 + 4 * i)) begin
+          fe_param_e1[i] <= merge(fe_param_e1[i], wdata, wstrb) & FeFields[i];
+        end
+        if (addr == 12'(12'h120 + 4 * i)) begin
+          fe_param_e5a[i] <= merge(fe_param_e5a[i], wdata, wstrb) & FeFields[i];
+        end
+      end
+      for (int i = 0; i < TrkParamWords; i++) begin
+        if (addr == 12'(12'h140 + 4 * i)) begin
+          trk_param[i] <= merge(trk_param[i], wdata, wstrb) & TrkFields[i];
+        end
+      end
+      for (int i = 0; i < AcqParamWords; i++) begin
+        if (addr == 12'(12'h180 + 4 * i)) begin
+          acq_param[i] <= merge(acq_param[i], wdata, wstrb) & AcqFields[i];
+        end
+      end
+      for (int i = 0; i < MeasParamWords; i++) begin
+        if (addr == 12'(12'h1A0 + 4 * i)) begin
+          meas_param[i] <= merge(meas_param[i], wdata, wstrb) & MeasFields[i];
+        end
+      end
     end
   end
 

@@ -20,6 +20,8 @@ module tb_host;
   localparam logic [31:0] RegFeParamE1 = 32'h100;
   localparam logic [31:0] RegTrkParam = 32'h140;
   localparam logic [31:0] RegMeasParam = 32'h1A0;
+  localparam logic [31:0] RegFeParamE5a = 32'h120;
+  localparam logic [31:0] RegAcqParam = 32'h180;
   localparam logic [31:0] RegCounter = 32'h200;
   localparam logic [31:0] RegRing = 32'h400;
   localparam logic [31:0] RingCtrl = 32'h00;
@@ -539,6 +541,19 @@ module tb_host;
     if (data != want) fail($sformatf("%s: read %h, expected %h", what, data, want));
   endtask
 
+  // All ones written to a parameter word read back as its fields, and a
+  // strobed write of zeros clears only the upper half. The word is left with
+  // all ones written, for the check of the unit port.
+  task automatic check_param_word(input logic [31:0] addr, input logic [31:0] fields,
+                                  input string what);
+    logic [1:0] resp;
+    write_reg(addr, 32'hFFFF_FFFF);
+    expect_reg(addr, fields, {"reserved bits of ", what});
+    u_bfm.write(addr, 32'h0, 4'b1100, resp);
+    expect_reg(addr, fields & 32'h0000_FFFF, {"upper half cleared in ", what});
+    write_reg(addr, 32'hFFFF_FFFF);
+  endtask
+
   // Interrupts must follow a head write's own response
   int irq_rises = 0;
   int acks_at_last_irq[2];
@@ -642,15 +657,16 @@ module tb_host;
         fail("accesses waiting across reset");
       end
     end
-    expect_reg(RegFeParamE1, 32'h1234_5678, "write accepted after reset");
+    // Reserved bits of the front-end control word are dropped
+    expect_reg(RegFeParamE1, 32'h0034_0618, "write accepted after reset");
 
     // Identification, parameter words and strobes
     expect_reg(RegId, 32'h4B47_4E53, "ID");
     expect_reg(RegVersion, {8'd1, 8'd1, 8'(Cfg.num_engines), 8'(NumChan)}, "version");
-    write_reg(RegTrkParam + 32'd60, 32'hA5A5_0F0F);
-    u_bfm.write(RegTrkParam + 32'd60, 32'h1122_3344, 4'b0101, resp);
-    expect_reg(RegTrkParam + 32'd60, 32'hA522_0F44, "byte strobes");
-    if (trk_param[15] != 32'hA522_0F44) fail("trk_param port");
+    write_reg(RegTrkParam + 32'd28, 32'hA5A5_0F0F);
+    u_bfm.write(RegTrkParam + 32'd28, 32'h1122_3344, 4'b0101, resp);
+    expect_reg(RegTrkParam + 32'd28, 32'hA522_0F44, "byte strobes");
+    if (trk_param[7] != 32'hA522_0F44) fail("trk_param port");
     write_reg(RegMeasParam + 32'd4, 32'd777);
     if (meas_param[1] != 32'd777) fail("meas_param port");
 
@@ -1329,7 +1345,8 @@ module tb_host;
       u_bfm.complete_armed(data, rresp, bresp);
       if (data != 32'd0 || rresp != RespOkay || bresp != RespOkay) fail("ring head not reset");
     end
-    expect_reg(RegMeasParam, 32'h55, "write in the first cycle after reset");
+    // MEAS_PARAM word 0 keeps bits 1:0
+    expect_reg(RegMeasParam, 32'h1, "write in the first cycle after reset");
     prompt_gap_min = 12;
     prompt_gap_max = 24;
     ring_setup(0, 32'h1000_0F00, 40, 1, 0);
@@ -1363,7 +1380,7 @@ module tb_host;
       end
       u_bfm.write_timed(RegMeasParam + 32'd8, 32'h0000_0321, rresp, edges);
       $display("latency: global register write %0d edges", edges);
-      if (rresp != RespOkay || edges != 3 || meas_param[2] != 32'h0000_0321) begin
+      if (rresp != RespOkay || edges != 3 || meas_param[2] != 32'h0000_0001) begin
         fail($sformatf("global register write: response %0d, %0d edges", rresp, edges));
       end
       u_bfm.write_timed(RegCmd + 32'h00C, 32'h1357_9BDF, rresp, edges);
@@ -1546,6 +1563,45 @@ module tb_host;
       logic [31:0] active;
       logic [31:0] saved;
       logic [31:0] ring_fields[3] = '{RingSize, RingTail, RingCoalCount};
+      logic [31:0] fe_fields[8] = '{
+          32'h003F_0F1F,
+          32'hFF0F_FFFF,
+          32'h0F1F_0F03,
+          32'h0000_FFFF,
+          32'hEF1F_1FF3,
+          32'hFFFF_FFFF,
+          32'hEF1F_1FF3,
+          32'hFFFF_FFFF
+      };
+      logic [31:0] trk_fields[16] = '{
+          32'hFFFF_FFFF,
+          32'hFF7F_FFFF,
+          32'hFFFF_FFFF,
+          32'h0FFF_FFFF,
+          32'hFFFF_FFFF,
+          32'hFFFF_FFFF,
+          32'h3FFF_FFFF,
+          32'hFFFF_FFFF,
+          32'h0,
+          32'h0,
+          32'h0,
+          32'h0,
+          32'h0,
+          32'h0,
+          32'h0,
+          32'h0
+      };
+      logic [31:0] acq_fields[8] = '{
+          32'h3F3F_3F3F,
+          32'hFFFF_FFFF,
+          32'h000F_FFFF,
+          32'h0000_00FF,
+          32'h0,
+          32'h0,
+          32'h0,
+          32'h0
+      };
+      logic [31:0] meas_fields[4] = '{32'h0000_0003, 32'h00FF_FFFF, 32'h0000_001F, 32'h0};
 
       // The last channel, idle and not used above, with its lock flags all set
       shadow = RegChan + 32'(64 * (NumChan - 1));
@@ -1583,6 +1639,26 @@ module tb_host;
       write_reg(RegIrqEnableExt, 32'hFFFF_FFFF);
       expect_reg(RegIrqEnableExt, 32'h0000_00FF, "reserved bits of IRQ_ENABLE_EXT");
       write_reg(RegIrqEnableExt, saved);
+
+      // Parameter words, with the fields of each unit's tables, as read and as
+      // driven to the unit
+      for (int w = 0; w < 8; w++) begin
+        check_param_word(RegFeParamE1 + 32'(4 * w), fe_fields[w], $sformatf("FE_PARAM_E1 word %0d", w));
+        if (fe_param_e1[w] != fe_fields[w]) fail($sformatf("fe_param_e1 port word %0d", w));
+        check_param_word(RegFeParamE5a + 32'(4 * w), fe_fields[w], $sformatf("FE_PARAM_E5A word %0d", w));
+        if (fe_param_e5a[w] != fe_fields[w]) fail($sformatf("fe_param_e5a port word %0d", w));
+        check_param_word(RegAcqParam + 32'(4 * w), acq_fields[w], $sformatf("ACQ_PARAM word %0d", w));
+        if (acq_param[w] != acq_fields[w]) fail($sformatf("acq_param port word %0d", w));
+      end
+      for (int w = 0; w < 16; w++) begin
+        check_param_word(RegTrkParam + 32'(4 * w), trk_fields[w], $sformatf("TRK_PARAM word %0d", w));
+        if (trk_param[w] != trk_fields[w]) fail($sformatf("trk_param port word %0d", w));
+      end
+      for (int w = 0; w < 4; w++) begin
+        check_param_word(RegMeasParam + 32'(4 * w), meas_fields[w], $sformatf("MEAS_PARAM word %0d", w));
+        if (meas_param[w] != meas_fields[w]) fail($sformatf("meas_param port word %0d", w));
+      end
+
       for (int r = 0; r < 2; r++) begin
         logic [31:0] regs;
         regs = RegRing + 32'(r * 'h40);

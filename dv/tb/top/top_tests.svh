@@ -156,15 +156,17 @@ task automatic check_registers();
   t_last = tb_time;
   check(t >= t_first && t <= t_last, $sformatf("TIME %0d outside %0d..%0d", t, t_first, t_last));
 
-  // Parameter word with byte strobes
-  wr(KG_MEAS_PARAM(3), 32'h1122_3344);
+  // Parameter word with byte strobes, and a reserved word reading zero
+  wr(KG_ACQ_PARAM(1), 32'h1122_3344);
   begin
     logic [1:0] r;
-    u_host.write(KG_MEAS_PARAM(3), 32'hAABB_CCDD, r, 4'b0101);
+    u_host.write(KG_ACQ_PARAM(1), 32'hAABB_CCDD, r, 4'b0101);
     check(r == RespOkay, "strobed write response");
   end
-  rd_expect(KG_MEAS_PARAM(3), 32'h11BB_33DD);
-  wr(KG_MEAS_PARAM(3), 32'h0);
+  rd_expect(KG_ACQ_PARAM(1), 32'h11BB_33DD);
+  wr(KG_ACQ_PARAM(1), 32'h0);
+  wr(KG_MEAS_PARAM(3), 32'hFFFF_FFFF);
+  rd_expect(KG_MEAS_PARAM(3), 32'h0);
 
   // Unmapped global word, unmapped window space and an unaligned address,
   // which the map has no name for
