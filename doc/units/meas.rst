@@ -55,6 +55,8 @@ Word     Bits   Meaning
 3        —      reserved
 ======== ====== ===================================================================
 
+Bits not listed are reserved.
+
 PPS
 ---
 
