@@ -293,13 +293,22 @@ def render(words, entries):
 JITTER_LIMIT_DEG = 20.0  # 3 sigma inside the 60-degree ATAN2 threshold
 
 # Fade test: one window in a million may start a false coast, a fade is 25 dB
-# deep, and a level is 2 dB of window SNR, designed at its lower edge
+# deep, and a level is 2 dB of window SNR, designed at its lower edge. A
+# single-window threshold goes no higher than a window of the fade, from the
+# top of the level, needs to count as faded with probability 0.99.
 FADE_FALSE_PER_WINDOW = 1e-6
 FADE_DEPTH_DB = 25.0
+FADE_SEEN = 0.99
 FADE_LEVELS = 16
 FADE_MAX_SHIFT = 6
 FADE_MAX_RUN = 15
 FADE_NONE = 0x7FFF  # no threshold of its own, the lock threshold applies
+
+# Coast exit: on noise alone, one coasting window in a million may end the
+# coast, and the exit is designed for a signal back at the level's lower edge
+EXIT_FALSE_PER_WINDOW = 1e-6
+EXIT_MAX_RUN = 15
+COAST_MAX_DWELL = 255
 
 
 def level_low_db(level):
@@ -364,18 +373,24 @@ def fade_design(level):
     lam_top = 10.0 ** ((level_low_db(level) + 4.0) / 10.0)
     lam_fade = lam * 10.0 ** (-FADE_DEPTH_DB / 10.0)
     grid = np.linspace(1.0, 1.0 + lam, 241)[1:]
+    fine = 1.0 + np.logspace(-3.0, 3.0, 1201)
+    seen = fade_cdf(lam_top * 10.0 ** (-FADE_DEPTH_DB / 10.0), 0, fine)
+    tau_cap = fine[np.nonzero(seen >= FADE_SEEN)[0][0]]
     best = None
     for shift in range(FADE_MAX_SHIFT + 1):
         held = fade_cdf(lam, shift, grid)
-        faded = fade_cdf(lam_fade, shift, grid)
         for run in (range(1, FADE_MAX_RUN + 1) if shift == 0 else (1,)):
             allowed = np.nonzero(held <= FADE_FALSE_PER_WINDOW ** (1.0 / run))[0]
             if len(allowed) == 0:
                 continue
             index = allowed[-1]
             tau = grid[index]
+            false_rate = held[index] ** run
             if shift == 0:
-                q = faded[index]
+                if tau_cap < tau:
+                    tau = tau_cap
+                    false_rate = fade_cdf(lam, 0, np.array([tau]))[0] ** run
+                q = fade_cdf(lam_fade, 0, np.array([tau]))[0]
                 delay = (1.0 - q**run) / ((1.0 - q) * q**run) if q < 1.0 else float(run)
             else:
                 alpha = 2.0 ** -shift
@@ -384,7 +399,7 @@ def fade_design(level):
                 # the average starts from the top of the level's range
                 delay = 1.0 + math.log((tau - 1.0 - lam_fade) / (lam_top - lam_fade)) / math.log(1.0 - alpha)
             if best is None or delay < best[4] - 1e-9:
-                best = (shift, run, 10.0 * math.log10(tau - 1.0), held[index] ** run, delay)
+                best = (shift, run, 10.0 * math.log10(tau - 1.0), false_rate, delay)
     if best is None or best[4] > 2.0 ** FADE_MAX_SHIFT * 4:
         return (FADE_MAX_SHIFT, 2, None, None, None)
     return best
@@ -392,6 +407,125 @@ def fade_design(level):
 
 def fade_table():
     return [fade_design(level) for level in range(FADE_LEVELS)]
+
+
+def noise_cdf(shift, var_n, tau):
+    """P(prompt average < tau * noise average) on noise alone, with the prompt
+    average a gamma of mean 1 and the variance of the exponential average at
+    this shift (exact at shift 0), and the noise average a gamma of mean 1 and
+    variance var_n."""
+    tau = np.asarray(tau, dtype=float)
+    shape_n = 1.0 / var_n
+    sigma_n = math.sqrt(var_n)
+    n = np.linspace(max(1e-3, 1.0 - 8.0 * sigma_n), 1.0 + 10.0 * sigma_n, 121)
+    pdf = np.exp((shape_n - 1.0) * np.log(n * shape_n) - n * shape_n - math.lgamma(shape_n)
+                 + math.log(shape_n))
+    x = (tau[:, None] * n[None, :]).reshape(-1)
+    if shift == 0:
+        inner = ncx_cdf(0.0, x)
+    else:
+        alpha = 2.0 ** -shift
+        var_p = alpha / (2.0 - alpha)
+        inner = gamma_cdf(1.0 / var_p, var_p, x)
+    inner = inner.reshape(len(tau), len(n))
+    return np.trapezoid(inner * pdf[None, :], n, axis=1)
+
+
+def average_var(shift):
+    alpha = 2.0 ** -shift
+    return alpha / (2.0 - alpha)
+
+
+def exit_design(level, shift):
+    """(run, threshold SNR in dB, false rate, mean windows to leave) of the
+    coast exit at the level where a coast began. With shift 0 the coast ends
+    after `run` windows in a row at or above the threshold, and on noise alone
+    the run has the false rate. With a longer shift it ends on the first
+    window whose average reaches the threshold, and the false rate bounds the
+    chance of any one window doing so. The noise average is taken at its
+    track shift, which the coast's longer one only improves on. The time to
+    leave is for a signal back at the level's lower edge after a long fade
+    (None when its average stays below the threshold)."""
+    lam = 10.0 ** (level_low_db(level) / 10.0)
+    grid = 1.0 + np.logspace(-3.0, 3.0, 1201)
+    noise = 1.0 - fade_cdf(0.0, shift, grid)
+    signal = 1.0 - fade_cdf(lam, 0, grid) if shift == 0 else None
+    best = None
+    for run in (range(1, EXIT_MAX_RUN + 1) if shift == 0 else (1,)):
+        allowed = np.nonzero(noise**run <= EXIT_FALSE_PER_WINDOW)[0]
+        if len(allowed) == 0:
+            continue
+        index = allowed[0]
+        tau = grid[index]
+        if shift == 0:
+            q = signal[index]
+            if q >= 1.0:
+                delay = float(run)
+            else:
+                delay = (1.0 - q**run) / ((1.0 - q) * q**run) if q > 0.0 else None
+        elif tau - 1.0 < lam:
+            # the average climbs from the noise toward the signal
+            delay = 1.0 + math.log(1.0 - (tau - 1.0) / lam) / math.log(1.0 - 2.0 ** -shift)
+        else:
+            delay = None
+        key = float("inf") if delay is None else delay
+        if best is None or key < best[4] - 1e-9:
+            best = (run, 10.0 * math.log10(tau - 1.0), noise[index] ** run, delay, key)
+    return best[:4]
+
+
+def coast_dwell(level, shift, run):
+    """Windows a coast spends at a level before it steps down (0: never)."""
+    if level == 0:
+        return 0
+    return run if shift == 0 else min(2 ** (shift + 1), COAST_MAX_DWELL)
+
+
+def descent_design(level, fades, exits, dwells):
+    """(threshold SNR in dB, false rate, noise average variance) of the exit
+    at a level that a coast stepped down to. The prompt average restarts at
+    the noise average when the shift changes, so its spread stays within that
+    of the settled average. The noise average keeps the shift of each level
+    on the way down, and its variance is taken as the worst over the levels
+    the coast can have begun at, from the variance of that level's noise
+    shift through the dwells of the steps down to this level."""
+    shift = fades[level][0]
+    if shift == 0:
+        return exits[level][1], exits[level][2], None
+    var_n = 0.0
+    for start in range(level + 1, FADE_LEVELS):
+        var = average_var(min(fades[start][0] + 3, 7))
+        for step in range(start, level, -1):
+            alpha_n = 2.0 ** -min(fades[step][0] + 3, 7)
+            for _ in range(dwells[step]):
+                var = (1.0 - alpha_n) ** 2 * var + alpha_n * alpha_n
+        var_n = max(var_n, var)
+    grid = 1.0 + np.logspace(-3.0, 3.0, 1201)
+    noise = 1.0 - noise_cdf(shift, var_n, grid)
+    index = np.nonzero(noise <= EXIT_FALSE_PER_WINDOW)[0][0]
+    return 10.0 * math.log10(grid[index] - 1.0), noise[index], var_n
+
+
+def check_exits(fades, exits):
+    """A run of exit windows carries over when a coast steps down between
+    levels of shift 0, so the threshold must not rise on the way down."""
+    for level in range(1, FADE_LEVELS):
+        if fades[level][0] == 0 and fades[level - 1][0] == 0 and exits[level - 1][1] > exits[level][1] + 1e-9:
+            raise SystemExit(f"gen_loop_coef: exit threshold of level {level - 1} above that of level {level}")
+
+
+def exit_table(fades):
+    """Per level: (run, entry threshold dB, entry false rate, windows to leave,
+    dwell, restart on the step down, descent threshold dB, descent false rate)."""
+    exits = [exit_design(level, fade[0]) for level, fade in enumerate(fades)]
+    check_exits(fades, exits)
+    dwells = [coast_dwell(level, fades[level][0], exits[level][0]) for level in range(FADE_LEVELS)]
+    table = []
+    for level in range(FADE_LEVELS):
+        restart = level > 0 and fades[level - 1][0] != fades[level][0]
+        snr_desc, false_desc, _ = descent_design(level, fades, exits, dwells)
+        table.append(exits[level] + (dwells[level], restart, snr_desc, false_desc))
+    return table
 
 
 def jitter_cn0_db(band, step):
@@ -405,7 +539,7 @@ def jitter_cn0_db(band, step):
     return 10.0 * np.log10(cn0)
 
 
-def render_lock(fades):
+def render_lock(fades, exits):
     lines = [
         "// Generated by dv/scripts/gen_loop_coef.py. Do not edit: change the script",
         "// and run it again.",
@@ -455,6 +589,18 @@ def render_lock(fades):
         code = FADE_NONE if snr_db is None else int(round(snr_db * 256)) & 0xFFFF
         lines.append(f"      4'd{level}: kg_lock_fade = {{3'd{shift}, 4'd{run}, 16'h{code:04X}}};")
     lines += ["      default: kg_lock_fade = '0;", "    endcase", "  endfunction", "",
+              "  // Coast exit by window SNR level: windows at the level before a coast",
+              "  // steps down (0: never), a prompt average restart on that step, windows",
+              "  // in a row at or above the threshold, and the threshold SNR in 2^-8 dB",
+              "  // at the level where the coast began and at one it stepped down to",
+              "  function automatic logic [44:0] kg_lock_exit(input logic [3:0] level);",
+              "    unique case (level)"]
+    for level, (run, snr_db, _, _, dwell, restart, snr_desc, _) in enumerate(exits):
+        code = int(round(snr_db * 256)) & 0xFFFF
+        code_desc = int(round(snr_desc * 256)) & 0xFFFF
+        lines.append(f"      4'd{level}: kg_lock_exit = {{8'd{dwell}, 1'b{int(restart)}, 4'd{run}, "
+                     f"16'h{code:04X}, 16'h{code_desc:04X}}};")
+    lines += ["      default: kg_lock_exit = '0;", "    endcase", "  endfunction", "",
               "endpackage", ""]
     return "\n".join(lines)
 
@@ -483,16 +629,29 @@ def fade_summary(fades):
     return "\n".join(rows)
 
 
+def exit_summary(exits):
+    rows = []
+    for level, (run, snr_db, false_rate, delay, dwell, restart, snr_desc, false_desc) in enumerate(exits):
+        wait = "never at the lower edge" if delay is None else f"{delay:5.1f} windows to leave"
+        rows.append(f"exit level {level:2d} SNR >= {level_low_db(level):5.1f} dB: {run:2d} in a row, "
+                    f"threshold {snr_db:6.2f} dB, false {false_rate:.1e} per window, {wait}; "
+                    f"stepped down to: {snr_desc:6.2f} dB, false {false_desc:.1e}; "
+                    f"steps down after {dwell:3d}{', restarting the average' if restart else ''}")
+    return "\n".join(rows)
+
+
 def main(argv):
     words, entries = build_table()
     fades = fade_table()
+    exits = exit_table(fades)
     outputs = {
         "rtl/trk/kg_loop_coef_pkg.sv": render(words, entries),
-        "rtl/trk/kg_lock_table_pkg.sv": render_lock(fades),
+        "rtl/trk/kg_lock_table_pkg.sv": render_lock(fades, exits),
     }
     if "--summary" in argv:
         print(summary(entries))
         print(fade_summary(fades))
+        print(exit_summary(exits))
     for path, text in outputs.items():
         if "--check" in argv:
             with open(path) as f:

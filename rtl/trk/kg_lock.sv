@@ -76,7 +76,7 @@ module kg_lock
       prm_q <= '0;
     end else begin
       prm_q <= kg_lock_decode(
-          param[0],
+          param[0][15:0],
           param[1][22:0],
           param[1][31:24],
           param[2],
@@ -264,6 +264,8 @@ module kg_lock
   logic [63:0] p_avg_q;
   logic [63:0] n_avg_new;
   logic [63:0] p_avg_new;
+  logic prompt_restart;
+  logic prompt_restart_q;
 
   always_comb begin
     ram_en = 1'b0;
@@ -295,9 +297,10 @@ module kg_lock
         ram_word = 3'd4;
       end
       StWrite0: begin
-        ram_en   = 1'b1;
-        ram_we   = 1'b1;
+        ram_en = 1'b1;
+        ram_we = 1'b1;
         ram_word = 3'd0;
+        ram_wdata = prompt_restart_q ? n_avg_new : p_avg_new;
       end
       StWrite1: begin
         ram_en = 1'b1;
@@ -488,7 +491,11 @@ module kg_lock
   logic fll_quiet_q;
   logic faded_q;
   logic [LockLevelW-1:0] level_target_q;
+  logic [LockLevelW-1:0] level_start_q;
   logic [3:0] fade_run_q;
+  logic [3:0] exit_run_q;
+  logic [7:0] exit_dwell_q;
+  logic exit_restart_q;
   logic step_cn0_ok_q;
   logic step_fast_ok_q;
   logic jump_q;
@@ -552,7 +559,11 @@ module kg_lock
       .fll_quiet     (fll_quiet_q),
       .faded         (faded_q),
       .level_target  (level_target_q),
+      .level_start   (level_start_q),
       .fade_run      (fade_run_q),
+      .exit_run      (exit_run_q),
+      .exit_dwell    (exit_dwell_q),
+      .exit_restart  (exit_restart_q),
       .step_cn0_ok   (step_cn0_ok_q),
       .step_fast_ok  (step_fast_ok_q),
       .jump          (jump_q),
@@ -690,6 +701,9 @@ module kg_lock
       .faded          (faded_q),
       .fade_run       (fade_run_q),
       .cn0_back       (cn0_back_q),
+      .exit_run       (exit_run_q),
+      .exit_dwell     (exit_dwell_q),
+      .exit_restart   (exit_restart_q),
       .pli_ok         (pli_ok_q),
       .phasor         ({phasor_re_q, phasor_im_q}),
       .jump           (jump_q),
@@ -701,6 +715,7 @@ module kg_lock
       .step_fast_ok   (step_fast_ok_q),
       .fll_quiet      (fll_quiet_q),
       .level_target   (level_target_q),
+      .level_start    (level_start_q),
       .restart_avg    (restart_avg),
       .avg_shift      (avg_shift),
       .cfg_band       (cfg_band),
@@ -723,6 +738,7 @@ module kg_lock
       .want_handover  (want_handover),
       .coast_flag     (coast_flag),
       .sat_flag       (sat_flag),
+      .prompt_restart (prompt_restart),
       .misc_a_new     (misc_a_new),
       .misc_b_new     (misc_b_new),
       .misc_c_new     (misc_c_new)
@@ -756,6 +772,13 @@ module kg_lock
       && (!(cmd_pending_q || tap_pending_q) || (cmd_ready && cmd_last));
 
   logic decide;
+
+  // A coast that steps down to a longer prompt average writes the noise
+  // average as the prompt average
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) prompt_restart_q <= 1'b0;
+    else if (decide) prompt_restart_q <= prompt_restart;
+  end
   logic write_back;
 
   assign decide = (stage_q == StDecide);

@@ -49,7 +49,11 @@ module kg_lock_cond
     output logic fll_quiet,
     output logic faded,
     output logic [LockLevelW-1:0] level_target,
+    output logic [LockLevelW-1:0] level_start,
     output logic [3:0] fade_run,
+    output logic [3:0] exit_run,
+    output logic [7:0] exit_dwell,
+    output logic exit_restart,
     output logic step_cn0_ok,
     output logic step_fast_ok,
     output logic jump,
@@ -91,7 +95,9 @@ module kg_lock_cond
   // generation, and such a window writes nothing back.
   logic [LockLevelW-1:0] level_now;
   kg_lock_fade_t fade_entry;
+  kg_lock_exit_t exit_entry;
   logic signed [17:0] fade_cn0;
+  logic signed [17:0] exit_cn0;
 
   assign level_now = restart_avg ? level_for(
       cn0_held, window.band, window.ti_step
@@ -103,10 +109,14 @@ module kg_lock_cond
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fade_entry   <= '0;
+      exit_entry   <= '0;
+      level_start  <= '0;
       code_floor_q <= '0;
       code_limit_q <= '0;
     end else if (read) begin
       fade_entry   <= kg_lock_fade_t'(kg_lock_fade(level_now));
+      exit_entry   <= kg_lock_exit_t'(kg_lock_exit(level_now));
+      level_start  <= level_now;
       code_floor_q <= kg_lock_code_floor(window.band, level_now);
       code_limit_q <= kg_lock_code_limit(window.band, level_now);
     end
@@ -128,17 +138,17 @@ module kg_lock_cond
     end
   end
 
-  // A window is faded below the lower of the lock threshold and the level's
-  // own threshold
-  assign fade_cn0 = (fade_entry.snr == LockFadeNone || $signed(
-      {2'b00, kg_lock_ti_db(window.band, window.ti_step)}
-  ) + 18'(fade_entry.snr) > $signed(
-      {2'b00, prm.cn0_lock}
-  )) ? $signed(
+  // Fade and coast exit thresholds, window SNRs of the level made C/N0.
+  // The two lowest levels have no fade threshold of their own and fall back
+  // on the lock threshold.
+  assign fade_cn0 = (fade_entry.snr == LockFadeNone) ? $signed(
       {2'b00, prm.cn0_lock}
   ) : $signed(
       {2'b00, kg_lock_ti_db(window.band, window.ti_step)}
   ) + 18'(fade_entry.snr);
+  assign exit_cn0 = $signed(
+      {2'b00, kg_lock_ti_db(window.band, window.ti_step)}
+  ) + 18'(misc_b.descended ? exit_entry.snr_down : exit_entry.snr);
 
   // ---------------------------------------------------------------------------
   // PLI: average of cos 2phi over windows
@@ -279,13 +289,16 @@ module kg_lock_cond
       faded <= 1'b0;
       level_target <= '0;
       fade_run <= '0;
+      exit_run <= '0;
+      exit_dwell <= '0;
+      exit_restart <= 1'b0;
       step_cn0_ok <= 1'b0;
       step_fast_ok <= 1'b0;
       cn0_now <= '0;
     end else if (cond) begin
       cn0_now <= cn0_new;
       cn0_ok <= cn0_new >= prm.cn0_lock;
-      cn0_back <= 17'(cn0_new) >= 17'(prm.cn0_lock) + 17'(prm.cn0_hyst);
+      cn0_back <= $signed({2'b00, cn0_new}) >= exit_cn0;
       pli_ok <= pli_new >= $signed(prm.pli_lock);
       steady <= pli_power_q >= steady_limit;
       side_early <= (window.band == BandE1) && (window.mag_ve >= window.mag_vl)
@@ -297,6 +310,9 @@ module kg_lock_cond
       faded <= $signed({2'b00, cn0_new}) < fade_cn0;
       level_target <= level_for(cn0_new, window.band, window.ti_step);
       fade_run <= (fade_entry.run > prm.fade_windows) ? fade_entry.run : prm.fade_windows;
+      exit_run <= exit_entry.run;
+      exit_dwell <= exit_entry.dwell;
+      exit_restart <= exit_entry.restart;
       step_cn0_ok <= 18'(cn0_new) >= 18'(kg_lock_step_cn0(
           window.band, ti_next
       )) + 18'(prm.stepup_margin);

@@ -44,6 +44,9 @@ module kg_lock_fsm
     input logic faded,
     input logic [3:0] fade_run,
     input logic cn0_back,
+    input logic [3:0] exit_run,
+    input logic [7:0] exit_dwell,
+    input logic exit_restart,
     input logic pli_ok,
     input logic [2*LockPhasorW-1:0] phasor,
     input logic jump,
@@ -55,6 +58,7 @@ module kg_lock_fsm
     input logic step_fast_ok,
     input logic fll_quiet,
     input logic [LockLevelW-1:0] level_target,
+    input logic [LockLevelW-1:0] level_start,
     input logic restart_avg,
     input logic [2:0] avg_shift,
 
@@ -79,6 +83,7 @@ module kg_lock_fsm
     output logic                          want_handover,
     output logic                          coast_flag,
     output logic                          sat_flag,
+    output logic                          prompt_restart,
     output kg_lock_misc_a_t               misc_a_new,
     output kg_lock_misc_b_t               misc_b_new,
     output kg_lock_misc_c_t               misc_c_new
@@ -120,6 +125,8 @@ module kg_lock_fsm
   logic signed [LockTurnW-1:0] turn;
   logic handover_run;
   logic fll_used;
+  logic coast_step;
+  logic [LockRetryW-1:0] coast_dwell;
 
   assign {phasor_re, phasor_im} = phasor;
 
@@ -239,6 +246,9 @@ module kg_lock_fsm
     misc_b_new.prev_valid = 1'b1;
     misc_b_new.handover = handover_run;
     misc_b_new.reserved = '0;
+    coast_step = 1'b0;
+    prompt_restart = 1'b0;
+    coast_dwell = (misc_b.retry_count == '1) ? '1 : misc_b.retry_count + 1'b1;
     misc_c_new.reserved = '0;
     misc_c_new.phasor_re = LockPhasorOne;
     misc_c_new.phasor_im = '0;
@@ -322,6 +332,8 @@ module kg_lock_fsm
           state_new = ChCoast;
           misc_a_new.state_ms = '0;
           misc_a_new.lock_count = '0;
+          misc_b_new.retry_count = '0;
+          misc_b_new.descended = 1'b0;
         end else begin
           // One slip per excursion of the averaged phase beyond 60 degrees,
           // and no good verdict until it is back
@@ -361,15 +373,33 @@ module kg_lock_fsm
         end
       end
       ChCoast: begin
-        if (cn0_back) begin
+        // In coast the lock counter holds the run of windows that show the
+        // signal again
+        misc_a_new.lock_count = cn0_back ? bump(misc_a.lock_count) : '0;
+        if (misc_a_new.lock_count >= exit_run) begin
           state_new = ChTrack;
           slip = 1'b1;
           misc_a_new.state_ms = '0;
           misc_a_new.step_count = '0;
+          misc_a_new.lock_count = '0;
+          misc_b_new.descended = 1'b0;
         end else if (coast_over_q) begin
           state_new = ChReacq;
           misc_a_new.state_ms = '0;
           misc_b_new.retry_count = '0;
+        end else if (exit_dwell != '0 && coast_dwell >= exit_dwell) begin
+          // Step down a level to look for a weaker signal. Where the shift
+          // grows, the prompt average restarts at the noise average, so that
+          // its spread never exceeds that of the settled average.
+          coast_step = 1'b1;
+          misc_b_new.retry_count = '0;
+          misc_b_new.descended = 1'b1;
+          if (exit_restart) begin
+            prompt_restart = 1'b1;
+            misc_a_new.lock_count = '0;
+          end
+        end else begin
+          misc_b_new.retry_count = coast_dwell;
         end
       end
       ChReacq: begin
@@ -390,10 +420,24 @@ module kg_lock_fsm
 
     // Level for the next window: it follows every window before track, and in
     // track moves one step per four windows toward the window's target, so it
-    // follows the median of the noisy estimate. Faded windows and coasts never
-    // lower it, so that a fade does not weaken its own test.
-    if (restart_avg || state_new == ChPullIn || state_new == ChSecSync) begin
+    // follows the median of the noisy estimate. Faded windows never lower it,
+    // so that a fade does not weaken its own test. Each coasting window
+    // lowers it by one down to the coast floor, so that the exit looks for a
+    // weaker signal as the coast goes on, and the window that ends a coast
+    // may lower it to its own level.
+    if (fresh || state_new == ChPullIn || state_new == ChSecSync) begin
       misc_b_new.level_hold  = level_target;
+      misc_b_new.shift_count = '0;
+    end else if (restart_avg) begin
+      // A T_I change keeps the level that the last C/N0 gave, because the
+      // restarted prompt average holds a single window
+      misc_b_new.level_hold  = level_start;
+      misc_b_new.shift_count = '0;
+    end else if (state_now == ChCoast && state_new == ChTrack) begin
+      misc_b_new.level_hold = (level_target < misc_b.level_hold) ? level_target : misc_b.level_hold;
+      misc_b_new.shift_count = '0;
+    end else if (coast_step) begin
+      misc_b_new.level_hold  = misc_b.level_hold - 1'b1;
       misc_b_new.shift_count = '0;
     end else if (state_new == ChCoast || state_now == ChCoast) begin
       misc_b_new.level_hold  = misc_b.level_hold;

@@ -4,7 +4,6 @@ package kg_lock_pkg;
 
   typedef struct packed {
     logic [15:0] cn0_lock;
-    logic [15:0] cn0_hyst;
     logic [15:0] pli_lock;
     logic [3:0]  pli_shift;
     logic [2:0]  avg_max_shift;
@@ -41,6 +40,15 @@ package kg_lock_pkg;
 
   localparam logic signed [15:0] LockFadeNone = 16'sh7FFF;
 
+  // Coast exit of one window SNR level (generated table kg_lock_exit)
+  typedef struct packed {
+    logic [7:0] dwell;
+    logic restart;
+    logic [3:0] run;
+    logic signed [15:0] snr;
+    logic signed [15:0] snr_down;
+  } kg_lock_exit_t;
+
   // Counter words of the state RAM, words 2 and 3 of a channel
   typedef struct packed {
     logic [TiStepW-1:0] last_ti;
@@ -54,7 +62,8 @@ package kg_lock_pkg;
   } kg_lock_misc_a_t;
 
   typedef struct packed {
-    logic [2:0] reserved;
+    logic [1:0] reserved;
+    logic descended;
     kg_tap_set_e last_set;
     logic [7:0] entry_count;
     logic handover;
@@ -375,12 +384,11 @@ package kg_lock_pkg;
 
   // Reserved bits are not passed in
   function automatic kg_lock_param_t kg_lock_decode(
-      input kg_word_t word0, input logic [22:0] word1_low, input logic [7:0] word1_high,
+      input logic [15:0] word0_low, input logic [22:0] word1_low, input logic [7:0] word1_high,
       input kg_word_t word2, input logic [27:0] word3, input kg_word_t word4, input kg_word_t word5,
       input kg_word_t word7);
     kg_lock_param_t p;
-    p.cn0_lock = kg_lock_pick(word0[15:0], 16'd5120);
-    p.cn0_hyst = kg_lock_pick(word0[31:16], 16'd256);
+    p.cn0_lock = kg_lock_pick(word0_low, 16'd5120);
     p.pli_lock = kg_lock_pick(word1_low[15:0], 16'd3277);
     p.pli_shift = 4'(kg_lock_pick(16'(word1_low[19:16]), 16'd3));
     p.avg_max_shift = 3'(kg_lock_pick(16'(word1_low[22:20]), 16'd6));

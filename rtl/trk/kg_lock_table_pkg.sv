@@ -209,12 +209,38 @@ package kg_lock_table_pkg;
       4'd8: kg_lock_fade = {3'd0, 4'd2, 16'h0340};
       4'd9: kg_lock_fade = {3'd0, 4'd1, 16'h01A9};
       4'd10: kg_lock_fade = {3'd0, 4'd1, 16'h07A3};
-      4'd11: kg_lock_fade = {3'd0, 4'd1, 16'h0B5C};
-      4'd12: kg_lock_fade = {3'd0, 4'd1, 16'h0E42};
-      4'd13: kg_lock_fade = {3'd0, 4'd1, 16'h10C5};
-      4'd14: kg_lock_fade = {3'd0, 4'd1, 16'h1310};
-      4'd15: kg_lock_fade = {3'd0, 4'd1, 16'h1548};
+      4'd11: kg_lock_fade = {3'd0, 4'd1, 16'h0833};
+      4'd12: kg_lock_fade = {3'd0, 4'd1, 16'h08DA};
+      4'd13: kg_lock_fade = {3'd0, 4'd1, 16'h09A6};
+      4'd14: kg_lock_fade = {3'd0, 4'd1, 16'h0A8D};
+      4'd15: kg_lock_fade = {3'd0, 4'd1, 16'h0B9A};
       default: kg_lock_fade = '0;
+    endcase
+  endfunction
+
+  // Coast exit by window SNR level: windows at the level before a coast
+  // steps down (0: never), a prompt average restart on that step, windows
+  // in a row at or above the threshold, and the threshold SNR in 2^-8 dB
+  // at the level where the coast began and at one it stepped down to
+  function automatic logic [44:0] kg_lock_exit(input logic [3:0] level);
+    unique case (level)
+      4'd0: kg_lock_exit = {8'd0, 1'b0, 4'd1, 16'hFE33, 16'hFE66};
+      4'd1: kg_lock_exit = {8'd128, 1'b0, 4'd1, 16'hFE33, 16'hFFA6};
+      4'd2: kg_lock_exit = {8'd64, 1'b1, 4'd1, 16'hFF73, 16'h01F3};
+      4'd3: kg_lock_exit = {8'd32, 1'b1, 4'd1, 16'h0100, 16'h03E6};
+      4'd4: kg_lock_exit = {8'd16, 1'b1, 4'd1, 16'h0326, 16'h060D};
+      4'd5: kg_lock_exit = {8'd8, 1'b1, 4'd1, 16'h05B3, 16'h088D};
+      4'd6: kg_lock_exit = {8'd4, 1'b1, 4'd4, 16'h049A, 16'h049A};
+      4'd7: kg_lock_exit = {8'd3, 1'b0, 4'd3, 16'h0673, 16'h0673};
+      4'd8: kg_lock_exit = {8'd2, 1'b0, 4'd2, 16'h08F3, 16'h08F3};
+      4'd9: kg_lock_exit = {8'd1, 1'b0, 4'd1, 16'h0D66, 16'h0D66};
+      4'd10: kg_lock_exit = {8'd1, 1'b0, 4'd1, 16'h0D66, 16'h0D66};
+      4'd11: kg_lock_exit = {8'd1, 1'b0, 4'd1, 16'h0D66, 16'h0D66};
+      4'd12: kg_lock_exit = {8'd1, 1'b0, 4'd1, 16'h0D66, 16'h0D66};
+      4'd13: kg_lock_exit = {8'd1, 1'b0, 4'd1, 16'h0D66, 16'h0D66};
+      4'd14: kg_lock_exit = {8'd1, 1'b0, 4'd1, 16'h0D66, 16'h0D66};
+      4'd15: kg_lock_exit = {8'd1, 1'b0, 4'd1, 16'h0D66, 16'h0D66};
+      default: kg_lock_exit = '0;
     endcase
   endfunction
 

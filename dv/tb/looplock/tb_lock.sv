@@ -804,6 +804,25 @@ module tb_lock;
     window(4, 1'b0, 10.0, 1.0);
     check(flags[4].state == ChCoast, "three faded windows in a row at 41 dB-Hz coast");
 
+    // Coast exit: three coasting windows are judged at level 7 (36.45 dB-Hz
+    // at 1 ms), then the coast steps down to level 6, where four windows in a
+    // row at 34.60 dB-Hz or more end it
+    count_before = flags[4].slip_count;
+    window(4, 1'b0, 41.0, 1.0);
+    window(4, 1'b0, 41.0, 1.0);
+    window(4, 1'b0, 34.0, 1.0);
+    for (int w = 0; w < 3; w++) window(4, 1'b0, 41.0, 1.0);
+    check(flags[4].state == ChCoast && flags[4].slip_count == count_before,
+          "three exit windows in a row at level 6 keep the coast");
+    window(4, 1'b0, 41.0, 1.0);
+    check(flags[4].state == ChTrack && last_verdict_ok && last_verdict.slip
+              && flags[4].slip_count == 16'(count_before + 1),
+          "the fourth exit window in a row ends the coast with a slip");
+    for (int w = 0; w < 3; w++) window(4, 1'b0, 10.0, 1.0);
+    check(flags[4].state == ChTrack, "after the exit at level 6 three faded windows stay in track");
+    window(4, 1'b0, 10.0, 1.0);
+    check(flags[4].state == ChCoast, "and the fourth coasts");
+
     // A channel stopped while coasting returns to idle
     chan_active[4] = 1'b0;
     step();
@@ -821,6 +840,58 @@ module tb_lock;
     step();
     step();
     check(flags[5].state == ChIdle, "channel stopped in secondary sync idle");
+
+    // E1 channel 5 at 4 ms and 48 dB-Hz (level 14): fade below 34.53 dB-Hz,
+    // coast exit on one window at 37.38 dB-Hz or more (levels 9 to 14, which
+    // the coast steps down through)
+    chan_cfg[5].ti_target = 3'd0;
+    chan_cfg[5].coast_limit = 8'd2;
+    start(5, BandE1, 8'd3);
+    window(5, 1'b1, 48.0, 2.0);
+    for (windows = 0; windows < 40 && flags[5].state == ChPullIn; windows++) begin
+      window(5, 1'b0, 48.0, 2.0);
+    end
+    window(5, 1'b0, 48.0, 2.0, 1'b1, 1'b0, 3);
+    for (int w = 0; w < 8; w++) window(5, 1'b0, 48.0, 2.0);
+    check(flags[5].state == ChTrack && flags[5].ti_step == '0, "channel 5 in track at 4 ms");
+    window(5, 1'b0, 35.0, 2.0);
+    check(flags[5].state == ChTrack, "a window at 35 dB-Hz is not faded at level 14");
+    count_before = flags[5].slip_count;
+    window(5, 1'b0, 34.0, 2.0);
+    check(flags[5].state == ChCoast, "a window at 34 dB-Hz starts a coast at level 14");
+    window(5, 1'b0, 37.0, 2.0);
+    check(flags[5].state == ChCoast && flags[5].slip_count == count_before,
+          "37 dB-Hz does not end the coast");
+    window(5, 1'b0, 38.0, 2.0);
+    check(flags[5].state == ChTrack && flags[5].slip_count == 16'(count_before + 1),
+          "one window at 38 dB-Hz ends the coast with a slip");
+    // The exit window's level is 9, whose fade threshold is 25.64 dB-Hz
+    window(5, 1'b0, 34.0, 2.0);
+    check(flags[5].state == ChTrack, "the exit lowers the level to its own");
+
+    // Signal lost for good: windows of noise up to a window SNR of 13 dB
+    // neither end the coast nor report a slip, and with a coast limit of 20
+    // ms the fifth window after the one that starts the coast reacquires
+    for (int w = 0; w < 24; w++) window(5, 1'b0, 48.0, 2.0);
+    count_before = flags[5].slip_count;
+    window(5, 1'b0, 20.0, 2.0);
+    check(flags[5].state == ChCoast, "noise at level 14 starts a coast");
+    window(5, 1'b0, 21.0, 2.0);
+    window(5, 1'b0, 37.0, 2.0);
+    window(5, 1'b0, 30.0, 2.0);
+    window(5, 1'b0, 37.0, 2.0);
+    check(flags[5].state == ChCoast && flags[5].slip_count == count_before,
+          "four windows of noise keep the coast and report no slip");
+    window(5, 1'b0, 21.0, 2.0);
+    check(flags[5].state == ChReacq && flags[5].slip_count == count_before,
+          "coast time of 20 ms reaches reacquisition");
+    for (int wait_cycles = 0; wait_cycles < 60 && !reacq_job_valid; wait_cycles++) step();
+    check(reacq_job_valid && reacq_job.chan == 5, "aided job for channel 5");
+    reacq_job_ready = 1'b1;
+    step();
+    reacq_job_ready = 1'b0;
+    chan_active[5] = 1'b0;
+    repeat (40) step();
 
     // A stopped channel returns to idle
     chan_active[1] = 1'b0;
