@@ -246,6 +246,10 @@ module tb_trk #(
   longint relock_tick[NumChan];
   bit coast_state_seen[NumChan];
   int lost_before_fade[NumChan];
+  longint loss_coast_tick[NumChan];
+  longint loss_reacq_tick[NumChan];
+  int loss_returns[NumChan];
+  int loss_slip_base[NumChan];
 
   // Jitter in track at the target step, of window means and of epochs
   real jit_sum[NumChan];
@@ -447,6 +451,10 @@ module tb_trk #(
     relock_tick[chan] = -1;
     coast_state_seen[chan] = 1'b0;
     lost_before_fade[chan] = 0;
+    loss_coast_tick[chan] = -1;
+    loss_reacq_tick[chan] = -1;
+    loss_returns[chan] = 0;
+    loss_slip_base[chan] = -1;
     handover_asked[chan] = 1'b0;
     running[chan] = 1'b1;
     chan_active[chan] = 1'b1;
@@ -532,6 +540,10 @@ module tb_trk #(
     if (fade_from[chan] >= 0 && now > fade_from[chan]) begin
       if (flags[chan].coast_seen && coast_tick[chan] < 0) coast_tick[chan] = now;
       if (state == ChCoast) coast_state_seen[chan] = 1'b1;
+      if (loss_slip_base[chan] < 0) loss_slip_base[chan] = int'(flags[chan].slip_count);
+      if (state == ChCoast && loss_coast_tick[chan] < 0) loss_coast_tick[chan] = now;
+      if (state == ChTrack && loss_coast_tick[chan] >= 0) loss_returns[chan]++;
+      if (state == ChReacq && loss_reacq_tick[chan] < 0) loss_reacq_tick[chan] = now;
       if ((!flags[chan].phase_lock || state != ChTrack) && unlock_tick[chan] < 0) unlock_tick[chan] = now;
       if (now > fade_to[chan] && flags[chan].phase_lock && state == ChTrack && relock_tick[chan] < 0)
         relock_tick[chan] = now;
@@ -789,6 +801,52 @@ module tb_trk #(
       if (!ok) errors++;
     end
     for (int chan = 0; chan < Cases; chan++) report_commands(chan);
+  endtask
+
+  // A signal lost for good in steady track: the channel must coast once,
+  // never return to track, report no slip and reacquire when its coast time
+  // reaches its coast limit. Channels start at 48 dB-Hz, drop to their level
+  // at 1 s, and their signal goes at 3 s.
+  task automatic test_loss(input int seed);
+    localparam int Cases = 8;
+    localparam real LossAt = 3.0;
+    bit is_e1[Cases] = '{1'b1, 1'b0, 1'b1, 1'b0, 1'b1, 1'b0, 1'b1, 1'b0};
+    real cn0[Cases] = '{48.0, 48.0, 40.0, 40.0, 40.0, 35.0, 40.0, 30.0};
+    int ti[Cases] = '{0, 0, 0, 1, 3, 3, 5, 0};
+    int limit_ms[Cases] = '{20, 20, 100, 100, 20, 200, 120, 500};
+    longint base;
+    base = longint'(64'h1_0000_0000) - longint'(TickHz);
+    $display("TRK chan band cn0 ti_ms limit_ms coast_after_s reacq_after_coast_s returns slips result");
+    for (int chan = 0; chan < Cases; chan++) begin
+      start_tick[chan] = base;
+      setup_channel(chan, is_e1[chan], ti[chan], 48.0, 2000.0, -0.8, 3.0, 0.05, 0, 0, 5.0, 2.0,
+                    seed * 211 + chan);
+      chan_cfg[chan].coast_limit = 8'(limit_ms[chan] / 10);
+      trk_level(chan, 1.0, cn0[chan] - 48.0);
+      trk_level(chan, LossAt, -300.0);
+      fade_from[chan] = base + longint'(LossAt * TickHz);
+      fade_to[chan] = base + longint'(5.0 * TickHz);
+    end
+    run_all();
+    for (int chan = 0; chan < Cases; chan++) begin
+      bit ok;
+      real window_s;
+      real coast_after;
+      real reacq_after;
+      int slips;
+      window_s = (is_e1[chan] && ti[chan] == 0) ? 4e-3 : real'(TiMs[ti[chan]]) * 1e-3;
+      coast_after = loss_coast_tick[chan] < 0 ? -1.0 : real'(loss_coast_tick[chan] - fade_from[chan]) / TickHz;
+      reacq_after = (loss_coast_tick[chan] < 0 || loss_reacq_tick[chan] < 0) ? -1.0
+          : real'(loss_reacq_tick[chan] - loss_coast_tick[chan]) / TickHz;
+      slips = loss_slip_base[chan] < 0 ? -1 : int'(flags[chan].slip_count) - loss_slip_base[chan];
+      ok = loss_coast_tick[chan] >= 0 && coasts[chan] == 1 && loss_returns[chan] == 0 && slips == 0
+          && loss_reacq_tick[chan] >= 0 && reacq_after > real'(limit_ms[chan]) * 1e-3 - window_s - 1e-4
+          && reacq_after < real'(limit_ms[chan]) * 1e-3 + window_s + 1e-4;
+      $display("TRK %4d %4s %4.0f %5d %8d %13.3f %19.3f %7d %5d %s", chan, is_e1[chan] ? "e1" : "e5a",
+               cn0[chan], int'(window_s * 1e3), limit_ms[chan], coast_after, reacq_after, loss_returns[chan], slips,
+               ok ? "pass" : "FAIL");
+      if (!ok) errors++;
+    end
   endtask
 
   // PLL jitter against the coherent-discriminator expression of the
@@ -1050,6 +1108,7 @@ module tb_trk #(
       "e5a_ti": test_e5a_ti(seed, seconds);
       "e1_pullin": test_e1_pullin(seed);
       "fade": test_fade(seed);
+      "loss": test_loss(seed);
       "jitter": test_jitter(seed, seconds);
       "restart": test_restart(seed);
       "load": test_load(seed);

@@ -13,10 +13,10 @@ TRK_VL_FLAGS := $(VL_TEST_FLAGS) --output-split 100 --output-split-cfuncs 20000
 # -O2 ran three of them about 40 % faster than at -O1, for 40 CPU-s more build.
 TRK_SHIPPED_FLAGS := $(TRK_VL_FLAGS) -MAKEFLAGS OPT_FAST=-O2
 
-TESTS += trk_e5a_ti trk_e1_pullin trk_fade trk_jitter trk_restart trk_latency trk_e1_ti trk_acq_start \
+TESTS += trk_e5a_ti trk_e1_pullin trk_fade trk_loss trk_jitter trk_restart trk_latency trk_e1_ti trk_acq_start \
 	trk_jitter_e5a trk_load
 
-.PHONY: trk-build-small trk-build-shipped test-trk_e5a_ti test-trk_e1_pullin test-trk_fade \
+.PHONY: trk-build-small trk-build-shipped test-trk_e5a_ti test-trk_e1_pullin test-trk_fade test-trk_loss \
 	test-trk_jitter test-trk_restart test-trk_latency test-trk_e1_ti test-trk_acq_start test-trk_jitter_e5a \
 	test-trk_load
 
@@ -46,6 +46,9 @@ test-trk_e1_pullin: trk-build-small
 
 test-trk_fade: trk-build-small
 	$(call trk_run,small,fade,)
+
+test-trk_loss: trk-build-small
+	$(call trk_run,small,loss,)
 
 # E1 at 80 ms and 25 dB-Hz, the point of the short E1 set that misses the
 # limit. The other four (20, 40, 60 and 100 ms) pass and are measured again
