@@ -228,9 +228,9 @@ ChSecSync   LoopTrack    ``sync.found``: slew, to track. Time beyond
                          1 s (the sync limit below) or
                          ``pullin_limit``: to reacquisition
 ChTrack     LoopTrack    the fade test (below) sees a fade: to coast
-ChCoast     LoopCoast    C/N0 at least ``cn0_lock + cn0_hyst``: to track, and
-                         the window reports a slip. Coast time beyond the
-                         coast limit: to reacquisition
+ChCoast     LoopCoast    the coast exit (see Fade test) sees the signal: to
+                         track, and the window reports a slip. Coast time
+                         at or beyond the coast limit: to reacquisition
 ChReacq     LoopHold     only by a fresh window (a load by kg_acq or handover)
 =========== ============ =====================================================
 
@@ -355,9 +355,10 @@ A channel loaded by an acquisition, with its code within a quarter chip and
 its Doppler within a quarter of the verification spacing (``acq`` section),
 must reach track with secondary sync within 1 s at 40 dB-Hz and above.
 
-Times are the sum of the window lengths since the state was entered. The coast
-limit is ``chan_cfg.coast_limit`` in 10 ms units, or the parameter default
-when that field is zero. A ``sync.found`` seen during pull-in is acted on at
+Times are the sum of the window lengths since the state was entered, the
+window that enters a state counting zero. The coast limit is
+``chan_cfg.coast_limit`` in 10 ms units, or the parameter default when that
+field is zero. A ``sync.found`` seen during pull-in is acted on at
 once (slew and ``synced``) when the window is in lock and the FLL part is
 over, and pull-in then ends directly in track. An earlier match is ignored,
 because a turning phase writes sign patterns that can match a wrong rotation.
@@ -375,64 +376,124 @@ that start a coast. The level of a channel is floor(SNR / 2 dB) + 2, from 0
 (below -2 dB) to 15 (26 dB and above), from the C/N0 estimate and the window
 length. It follows every window before track. In track it moves one level per
 four windows toward the level of the window's estimate, and a faded window
-or a coast never lowers it, so that a fade does not weaken its own test. On a
-T_I change it is taken again from the last C/N0.
+never lowers it, so that a fade does not weaken its own test. A coast steps
+it down (below), and the window that ends a coast takes the lower of that
+level and its own. A window whose T_I step differs from the previous one
+takes its level from the last C/N0 at the new length, and the channel keeps
+that level, because the restarted prompt average holds one window.
 
-A window is faded when its C/N0 estimate is below the lower of ``cn0_lock``
-and the level's threshold (a window SNR, plus 10 log10(1 / T_I)), once the
-prompt average holds min(2^s, 15) windows. The channel coasts when the run of
-faded windows reaches the table's count, or ``fade_windows`` if that is
-larger. Any other window ends the run.
+A window is faded when its C/N0 estimate is below the level's threshold (a
+window SNR, plus 10 log10(1 / T_I)), once the prompt average holds
+min(2^s, 15) windows. Levels 0 and 1 have no threshold of their own and use
+``cn0_lock``. The channel coasts when the run of faded windows reaches the
+table's count, or ``fade_windows`` if that is larger. Any other window ends
+the run.
+
+A coast begins at the level of the window that started it and then steps
+down, so that it looks for a weaker signal as it goes on. The generated
+table ``kg_lock_exit`` gives, for each level, the exit threshold (a window
+SNR, plus 10 log10(1 / T_I)) at the level where the coast began and at a
+level it stepped down to, the number of exit windows in a row that end the
+coast, and the dwell, the number of coasting windows at the level before
+the coast steps down one level (level 0 is never left). A coasting window is
+an exit window when its C/N0 estimate is at least the threshold of the level
+at the window's start, and any other window starts the run again. The
+window that completes the run goes to track and reports a slip, even when
+the coast time has reached the limit. Otherwise the coast goes to
+reacquisition when its time reaches the limit, and else steps down once the
+dwell is reached. A step down from level 6 or below, where the averaging
+shift grows, restarts the prompt average at the noise average and the run
+at zero. The estimate is otherwise formed as in track, with the shifts of
+the level at the window's start. The window SNR of noise alone does not depend on T_I, so neither do
+the false rates below.
 
 ``dv/scripts/gen_loop_coef.py`` designs each level at its lower edge. With s
 = 0 the window's power over the noise is a noncentral chi-square with two
 degrees of freedom, exact. With s > 0 the prompt average is taken as a gamma
-variable with the mean and variance of the exponential average, and the
-noise average, with its own shift, as a gamma of mean 1, which the script
-integrates over. For every shift (and, at s = 0, every run of 1 to 15
-windows) it takes the highest threshold at which a false coast has a
-probability of at most 10^-6 per window, and keeps the design that sees a 25
-dB fade soonest: with s = 0 the mean wait for the run, with s > 0 the time for
-the average to fall from the top of the level to the threshold. A level
-where no design meets the false rate uses ``cn0_lock``, s = 6 and two faded
-windows, which is the behaviour of a heavily averaged estimate.
-``python3 dv/scripts/gen_loop_coef.py --summary`` prints the table:
+variable with the mean and variance of the exponential average. The noise
+average, with its own shift, is a gamma of mean 1, which the script
+integrates over. For the fade test it takes, for every shift (and, at s = 0,
+every run of 1 to 15 windows), the highest threshold at which a false coast
+has a probability of at most 10^-6 per window. At s = 0 the threshold goes no
+higher than a window of a 25 dB fade from the top of the level needs to be
+faded with probability 0.99, so that a deep dip that leaves a usable signal
+does not coast. The script keeps the design that sees a 25 dB fade soonest:
+with s = 0 the mean wait for the run, with s > 0 the time for the average to
+fall from the top of the level to the threshold. A level where no design
+meets the false rate uses ``cn0_lock``, s = 6 and two faded windows, which is
+the behaviour of a heavily averaged estimate. A total loss of the signal
+lies below a 25 dB fade, so every level sees it at least as soon as the
+table says. At s = 0 a window of noise alone is faded with probability 0.80
+(level 6) to 0.99998 (level 15).
 
-===== ========= ===== ========== ============== ===============
-Level SNR (dB)  Shift Run        Threshold (dB)  Windows to see
-                                                 a 25 dB fade
-===== ========= ===== ========== ============== ===============
-0-1   below 0   6     2          ``cn0_lock``   —
-2     0 to 2    5     1          -12.7          124
-3     2 to 4    4     1          -8.6           54
-4     4 to 6    3     1          -7.5           28
-5     6 to 8    2     1          -8.3           16
-6     8 to 10   0     4          -1.5           7.3
-7     10 to 12  0     3          1.6            3.8
-8     12 to 14  0     2          3.3            2.2
-9     14 to 16  0     1          1.7            1.1
-10    16 to 18  0     1          7.6            1.0
-11    18 to 20  0     1          11.4           1.0
-12    20 to 22  0     1          14.3           1.0
-13    22 to 24  0     1          16.8           1.0
-14    24 to 26  0     1          19.1           1.0
-15    26 up     0     1          21.3           1.0
-===== ========= ===== ========== ============== ===============
+For the coast exit the script takes, at the level's own shift, the lowest
+threshold at which noise alone ends a coast with a probability of at most
+10^-6 per window. With s = 0 that is a run of windows, each independently
+above the threshold, and the script keeps the run of 1 to 15 that a signal
+back at the level's lower edge completes soonest. Between levels of s = 0
+the thresholds never rise on the way down (the script checks it), so a run
+carries over a step. With s > 0 the coast ends on one window, and 10^-6
+bounds the chance that the average of any one window of noise reaches the
+threshold. The time to leave is that for the average to climb from the
+noise to the threshold. At a level stepped down to, the prompt average has
+restarted at the noise average, so its spread stays within that of the
+settled average, but the noise average may still be settling from the
+shorter shift of a level above. Its variance is taken as the worst over the
+levels at which the coast can have begun, from that level's noise shift
+through the dwells of the steps down, which is why those thresholds are
+higher. The dwell is the run
+at s = 0 and 2^(s+1) windows at s > 0. ``python3 dv/scripts/gen_loop_coef.py
+--summary`` prints both tables:
 
-For example, E5a at 10 ms and 30 dB-Hz (29 dB-Hz at the correlator) has a
-window SNR of 9 dB, level 6. It coasts after four windows in a row below
--1.5 dB of window SNR (18.5 dB-Hz). The earlier rule, two windows below
-``cn0_lock`` on a single-window estimate, started a false coast there in
-``make test-trk_e5a_ti``. At
-100 ms and 40 dB-Hz (level 15) the level's threshold of 31.3 dB-Hz is above
-``cn0_lock``, so ``cn0_lock`` applies and a drop to 25 dB-Hz does not coast.
+===== ======== ===== ==== ========= ======== ==== ========= ======== ========= =====
+Level SNR (dB) Shift Fade Fade      Windows  Exit Exit      Windows  Exit      Dwell
+                     run  threshold to see a run  threshold to leave threshold
+                          (dB)      25 dB         where it  coast    stepped
+                                    fade          began              down to
+                                                  (dB)               (dB)
+===== ======== ===== ==== ========= ======== ==== ========= ======== ========= =====
+0     below -2 6     2    cn0_lock  —        1    -1.80     —        -1.60     never
+1     -2 to 0  6     2    cn0_lock  —        1    -1.80     —        -0.35     128
+2     0 to 2   5     1    -12.66    124      1    -0.55     68       1.95      64
+3     2 to 4   4     1    -8.58     54       1    1.00      26       3.90      32
+4     4 to 6   3     1    -7.50     28       1    3.15      14       6.05      16
+5     6 to 8   2     1    -8.26     16       1    5.70      10       8.55      8
+6     8 to 10  0     4    -1.49     7.3      4    4.60      6.9      4.60      4
+7     10 to 12 0     3    1.64      3.8      3    6.45      3.8      6.45      3
+8     12 to 14 0     2    3.25      2.2      2    8.95      2.3      8.95      2
+9     14 to 16 0     1    1.66      1.1      1    13.40     1.6      13.40     1
+10    16 to 18 0     1    7.64      1.0      1    13.40     1.0      13.40     1
+11    18 to 20 0     1    8.20      1.0      1    13.40     1.0      13.40     1
+12    20 to 22 0     1    8.85      1.0      1    13.40     1.0      13.40     1
+13    22 to 24 0     1    9.65      1.0      1    13.40     1.0      13.40     1
+14    24 to 26 0     1    10.55     1.0      1    13.40     1.0      13.40     1
+15    26 up    0     1    11.60     1.0      1    13.40     1.0      13.40     1
+===== ======== ===== ==== ========= ======== ==== ========= ======== ========= =====
 
-Times are the sum of the window lengths since the state was entered. The coast
-limit is ``chan_cfg.coast_limit`` in 10 ms units, or the parameter default
-when that field is zero. A ``sync.found`` seen during pull-in is acted on at
-once (slew and ``synced``), and pull-in then ends directly in track. In track
-and coast, ``sync.found`` is ignored, because kg_coh reports every window
-closed while synced as found with rotation 0.
+The false rate of every design lies between 0.8 and 1.0 x 10^-6 per window,
+except the capped fade thresholds of levels 11 to 15, which are far lower.
+The times are mean windows. At levels 0 and 1 the exit threshold lies above
+the lower edge, so a signal there does not leave a coast that began there
+on average, and one back at -1 dB takes about 114 windows. A coast that
+begins at level 6 or above reaches level 0 after at most 252 windows at
+levels 6 to 1, and the last step to level 0 keeps the average.
+
+For example, an E1 channel at 4 ms with an estimate near 48 dB-Hz (window
+SNR 24 dB, level 13 or 14) sees a window as faded below 33.63 or 34.53 dB-Hz,
+which a window of noise alone is with probability 0.9996 or 0.9999, so a
+total loss starts a coast on its first window. Each coasting window then
+steps down one level, and at levels 9 to 14 the coast ends only on a window
+at 37.38 dB-Hz or more, which noise alone reaches with probability 9.2 x
+10^-7. With a coast limit of 20 ms the window that starts the coast is
+followed by four coasting windows, and the fifth goes to reacquisition. If
+the same channel's signal instead drops for good to 30 dB-Hz (6 dB), the
+coast reaches level 6 after ten or eleven coasting windows, where four
+windows in a row at 28.58 dB-Hz or more end it. E5a at 10 ms and 30 dB-Hz (29 dB-Hz at
+the correlator) has a window SNR of 9 dB, level 6. It coasts after four
+windows in a row below -1.49 dB of window SNR (18.5 dB-Hz) and leaves after
+four in a row at 4.60 dB (24.6 dB-Hz) or more. At 100 ms and 40 dB-Hz (level
+15) a drop to 25 dB-Hz stays above the threshold of 21.6 dB-Hz and does not
+coast.
 
 Secondary sync
 --------------
@@ -997,8 +1058,8 @@ A field left at zero selects its default.
 ==== ======= ================ =========== ====================================
 Word Bits    Field            Default     Meaning
 ==== ======= ================ =========== ====================================
-0    15:0    cn0_lock         5,120       lock and fade threshold, 2^-8 dB-Hz
-0    31:16   cn0_hyst         256         coast exit hysteresis, 2^-8 dB
+0    15:0    cn0_lock         5,120       lock threshold, and fade threshold
+                                          at levels 0 and 1, 2^-8 dB-Hz
 1    15:0    pli_lock         3,277       PLI lock threshold, 2^-14 (0.2)
 1    19:16   pli_shift        3           PLI averaging shift
 1    22:20   avg_max_shift    6           largest prompt averaging shift
@@ -1155,12 +1216,20 @@ and requests after each step:
   second one: not good, no second slip;
 * a 50-degree jump ignored at 30 dB-Hz and 4 ms and flagged at 45 dB-Hz;
 * fade, coast with frozen loop, return to track with a reported slip;
+* E1 at 4 ms and 48 dB-Hz (level 14): a window at 35 dB-Hz not faded, one
+  at 34 dB-Hz coasting, 37 dB-Hz not ending the coast and 38 dB-Hz ending it
+  with a slip, after which 34 dB-Hz no longer fades (the exit's level 9);
+  then a total loss, windows of 20 to 37 dB-Hz keeping the coast with no
+  slip, and reacquisition on the fifth window after the coast began (coast
+  limit 20 ms), with its aided job;
 * an E5a window turning 100, 200 and 300 degrees at 45 dB-Hz and 1 ms: a
   slip when the averaged phase leaves its cone, none at 200 degrees, a slip
   from the turn test at 300 degrees and none on the way home;
 * fade runs: at 45 dB-Hz and 1 ms (level 9) one faded window coasts, at 41
   dB-Hz and 1 ms (level 7) two faded windows in a row twice stay in track
-  and three in a row coast;
+  and three in a row coast; the coast then outlasts two exit windows in a
+  row at 41 dB-Hz, a window at 36 dB-Hz and two more, ends with a slip on
+  the third in a row, and three faded windows coast again;
 * coast past its limit, an aided job with its fields held for 50 cycles
   until accepted, no second job;
 * E5a channel with rotation 80 (slew -20), fade into reacquisition, no
@@ -1202,7 +1271,7 @@ and requests after each step:
   ``lock_cfg.code`` when the request is raised, and kept while it is held
   across a later change of ``lock_cfg``.
 
-On seed 1 the test makes 8,043 checks and all pass. The multipath cases
+On seed 1 the test makes 8,583 checks and all pass. The multipath cases
 drive each window's ``tap_set`` from a model of the slot that switches at the
 first window start at or after a command's apply tick, and compute the
 expected apply tick as (L - 1/2) E in real arithmetic. It is a directed test
@@ -1266,7 +1335,20 @@ Known limitations
   the handover response, not here.
 * At window SNRs below 0 dB (levels 0 and 1, E5a at 1 ms below 30 dB-Hz) no
   fade threshold meets the false rate, and the fade test falls back on
-  ``cn0_lock`` with s = 6, which needs several tens of windows to see a fade.
+  ``cn0_lock`` with s = 6. At 1 ms that is a window SNR of -10 dB, which the
+  average reaches about 150 windows after a total loss from the top of
+  level 1. The coast exit there needs -1.80 dB (-1.60 dB at level 0 after
+  steps down), so a channel whose signal comes back below that drops to
+  reacquisition at the coast limit.
+* The false rates of the fade test and the coast exit hold for the table's
+  shifts. An ``avg_max_shift`` below 6 shortens the average at levels 0 to 5
+  and raises them.
+* A coast finds a weaker signal only as fast as it steps down. A channel
+  whose signal drops for good from a high level to near 0 dB at 1 ms spends
+  up to about 300 windows in coast, and at 20 ms and above the default coast
+  limit of 1 s ends such a coast in reacquisition. The thresholds of levels
+  stepped down to assume the noise average settling from its track shift, a
+  gamma model of the prompt and noise averages, not a simulation.
 * The turn test cannot tell the direction of a step of half a turn between
   two windows, so a slip that the signal completes within about two windows
   at T_I of 20 ms and above is seen only when the loop's response breaks the
