@@ -1218,7 +1218,8 @@ and requests after each step:
 * fade, coast with frozen loop, return to track with a reported slip;
 * E1 at 4 ms and 48 dB-Hz (level 14): a window at 35 dB-Hz not faded, one
   at 34 dB-Hz coasting, 37 dB-Hz not ending the coast and 38 dB-Hz ending it
-  with a slip, after which 34 dB-Hz no longer fades (the exit's level 9);
+  with a slip one level down, after which 34 dB-Hz no longer fades (the
+  exit's level 9);
   then a total loss, windows of 20 to 37 dB-Hz keeping the coast with no
   slip, and reacquisition on the fifth window after the coast began (coast
   limit 20 ms), with its aided job;
@@ -1227,9 +1228,10 @@ and requests after each step:
   from the turn test at 300 degrees and none on the way home;
 * fade runs: at 45 dB-Hz and 1 ms (level 9) one faded window coasts, at 41
   dB-Hz and 1 ms (level 7) two faded windows in a row twice stay in track
-  and three in a row coast; the coast then outlasts two exit windows in a
-  row at 41 dB-Hz, a window at 36 dB-Hz and two more, ends with a slip on
-  the third in a row, and three faded windows coast again;
+  and three in a row coast; the coast is judged at level 7 for three windows
+  (41, 41 and 34 dB-Hz) and then steps down to level 6, where three windows
+  at 41 dB-Hz keep it and the fourth ends it with a slip, after which three
+  faded windows stay in track and the fourth coasts;
 * coast past its limit, an aided job with its fields held for 50 cycles
   until accepted, no second job;
 * E5a channel with rotation 80 (slew -20), fade into reacquisition, no
@@ -1271,7 +1273,7 @@ and requests after each step:
   ``lock_cfg.code`` when the request is raised, and kept while it is held
   across a later change of ``lock_cfg``.
 
-On seed 1 the test makes 8,583 checks and all pass. The multipath cases
+On seed 1 the test makes 8,234 checks and all pass. The multipath cases
 drive each window's ``tap_set`` from a model of the slot that switches at the
 first window start at or after a command's apply tick, and compute the
 expected apply tick as (L - 1/2) E in real arithmetic. It is a directed test
