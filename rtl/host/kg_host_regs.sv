@@ -92,7 +92,7 @@ module kg_host_regs
   // Field bits of the tracking words (kg_lock, Parameters table). Words 8 to
   // 15 have no fields.
   localparam kg_word_t TrkFields[TrkParamWords] = '{
-      32'hFFFF_FFFF,  // C/N0 lock and hysteresis
+      32'h0000_FFFF,  // C/N0 lock
       32'hFF7F_FFFF,  // PLI, averaging and lock windows
       32'hFFFF_FFFF,  // slip and jump phases
       32'h0FFF_FFFF,  // coast, pull-in and side peak

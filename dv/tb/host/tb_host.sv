@@ -1574,7 +1574,7 @@ module tb_host;
           32'hFFFF_FFFF
       };
       logic [31:0] trk_fields[16] = '{
-          32'hFFFF_FFFF,
+          32'h0000_FFFF,
           32'hFF7F_FFFF,
           32'hFFFF_FFFF,
           32'h0FFF_FFFF,

@@ -57,7 +57,7 @@ localparam logic [31:0] ParamFields[ParamWords] = '{
     32'hFFFF_FFFF,
     // TRK_PARAM, kg_lock: Parameters (words 8 to 15 reserved). Word 2 keeps
     // slip_phase in 15:0, which the table lists although it is not used.
-    32'hFFFF_FFFF,
+    32'h0000_FFFF,
     32'hFF7F_FFFF,
     32'hFFFF_FFFF,
     32'h0FFF_FFFF,
