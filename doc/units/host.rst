@@ -44,10 +44,11 @@ handshake falls on these edges:
 =================================== ==========================================
 Access                              Response handshake
 =================================== ==========================================
-global register, unmapped address,  third edge (``r_valid`` or ``b_valid``
-channel view word                   rises at the second)
+global register, unmapped address   third edge (``r_valid`` or ``b_valid``
+                                    rises at the second)
 command block register              fourth edge, or later for a command,
                                     handover or submit write (see Commands)
+channel view word                   fourth edge
 channel shadow word                 sixth edge
 window access                       second edge after the window completes
 kg_fe window read                   sixth edge
@@ -86,6 +87,13 @@ for the verdict. One commit can be held at a time: a commit to another
 channel while one is held keeps its write response until the held one has
 loaded, at most one T_I of the held channel (100 ms). A host write to the
 shadow never meets a unit's use of the configuration.
+
+A read of the active view registers a one-hot select of its channel and word
+and answers from the selected word in the next cycle, one edge later than a
+global register. A multiplexer of the 64 channels on the bus address would
+load each address bit with about two thousand gates. The channel state words
+are sampled in the cycle after the request, and a write to the active view
+answers SLVERR at the third edge.
 
 kg_host gives every unit its own view of the active configuration (see the
 interface specification). When a held commit loads into a channel that is
@@ -298,4 +306,4 @@ test checks:
 * the response edge of a global register read and write, a command register
   write and read, a channel shadow word read, a channel view word read and a
   front-end window read, each exactly as in the table under Register access
-  (3, 3, 4, 4, 6, 3 and 6 edges).
+  (3, 3, 4, 4, 6, 4 and 6 edges).

@@ -39,6 +39,7 @@ module kg_host_chan
   localparam logic [3:0] CommitWord = 4'hF;
   localparam int unsigned WordW = 3;
   localparam int unsigned IndexW = 4;
+  localparam int unsigned ViewWords = CfgWords + 2;
 
   // Shadow words to the read data register, then to the commit capture
   localparam int unsigned ReadLatency = 2;
@@ -50,7 +51,8 @@ module kg_host_chan
     StMerge,
     StCommit,
     StApply,
-    StHold
+    StHold,
+    StView
   } state_e;
 
   function automatic kg_chan_cfg_t words_to_cfg(input logic [31:0] word[CfgWords]);
@@ -121,6 +123,27 @@ module kg_host_chan
     endcase
   endfunction
 
+  function automatic logic [31:0] status_word(input logic [GenW-1:0] gen, input logic active,
+                                              input kg_lock_flags_t flags, input logic second);
+    if (second) begin
+      status_word = {flags.slip_count, flags.cn0};
+    end else begin
+      status_word = {
+        8'd0,
+        gen,
+        active,
+        4'd0,
+        flags.ti_step,
+        1'b0,
+        flags.sat_seen,
+        flags.coast_seen,
+        flags.phase_lock,
+        flags.synced,
+        flags.state
+      };
+    end
+  endfunction
+
   // A configuration of all ones gives the field bits of each word. Shadow
   // writes keep only those, so reserved bits read as zero in both views.
   localparam kg_chan_cfg_t CfgFields = '1;
@@ -179,6 +202,27 @@ module kg_host_chan
   logic [CfgWords-1:0] op_written_q;
   logic [RamAddrW-1:0] ram_addr_q;
 
+  // Active view read. The request registers a one-hot select of channel and
+  // word, and the selected word is read through an AND-OR a cycle later.
+  // This keeps the 64-channel multiplexer off the bus address, which would
+  // otherwise drive a couple of thousand loads, and no select flop drives
+  // more than a word.
+  logic [NumChan-1:0][ViewWords-1:0] view_select_q;
+  logic [31:0] view_data;
+
+  always_comb begin
+    view_data = '0;
+    for (int c = 0; c < NumChan; c++) begin
+      for (int w = 0; w < CfgWords; w++) begin
+        view_data |= cfg_word(chan_cfg[c], WordW'(w)) & {32{view_select_q[c][w]}};
+      end
+      for (int s = 0; s < 2; s++) begin
+        view_data |= status_word(chan_gen[c], chan_active[c], lock_flags[c], s[0]) &
+            {32{view_select_q[c][CfgWords+s]}};
+      end
+    end
+  end
+
   // The per-channel writes and selects decode a copy of op_chan, taken a
   // cycle after it, so op_chan itself drives only the RAM address and a few
   // compares. Every state that decodes it is at least two cycles after the
@@ -196,7 +240,8 @@ module kg_host_chan
   assign op_active = |(op_select & chan_active);
 
   // Written flags of the access's channel, for the commit capture, which
-  // starts two cycles after the copy is current
+  // starts two cycles after the copy is current, and for a shadow read or
+  // merge, three cycles after the access was taken
   logic [CfgWords-1:0] op_written;
 
   always_comb begin
@@ -205,6 +250,8 @@ module kg_host_chan
       op_written |= written[c] & {CfgWords{op_select[c]}};
     end
   end
+
+  assign read_was_written = op_written_q[op_word];
 
   // One commit of an active channel waits here for the channel's next
   // window verdict. The words stay in commit_word until then.
@@ -293,7 +340,6 @@ module kg_host_chan
       op_wdata <= '0;
       op_wstrb <= '0;
       commit_index <= '0;
-      read_was_written <= 1'b0;
       rsp_valid <= 1'b0;
       rsp_data <= '0;
       rsp_err <= 1'b0;
@@ -305,6 +351,7 @@ module kg_host_chan
         chan_cfg[c] <= '0;
       end
       taps_commit <= '0;
+      view_select_q <= '0;
       apply_q <= 1'b0;
       apply_taps_q <= 1'b0;
       op_active_q <= 1'b0;
@@ -319,6 +366,7 @@ module kg_host_chan
       taps_commit <= '0;
       op_chan_copy_q <= op_chan;
       op_written_q <= op_written;
+      view_select_q <= '0;
 
       // Staged commit, applied after the channel's next window verdict
       if (staged_q && verdict_valid && verdict.chan == ChanW'(staged_chan_q)) boundary_q <= 1'b1;
@@ -345,33 +393,21 @@ module kg_host_chan
             op_write <= write;
             op_wdata <= wdata;
             op_wstrb <= wstrb;
-            read_was_written <= written[chan][word_field[WordW-1:0]];
             if (!chan_present) begin
               rsp_valid <= 1'b1;
               rsp_err   <= 1'b1;
             end else if (active_view) begin
               // Active view is read only
-              rsp_valid <= 1'b1;
+              rsp_valid <= write || (word_field >= 4'(ViewWords));
               if (write) begin
                 rsp_err <= 1'b1;
-              end else if (word_field < 4'(CfgWords)) begin
-                rsp_data <= cfg_word(chan_cfg[chan], word_field[WordW-1:0]);
-              end else if (word_field == 4'd8) begin
-                rsp_data <= {
-                  8'd0,
-                  chan_gen[chan],
-                  chan_active[chan],
-                  4'd0,
-                  lock_flags[chan].ti_step,
-                  1'b0,
-                  lock_flags[chan].sat_seen,
-                  lock_flags[chan].coast_seen,
-                  lock_flags[chan].phase_lock,
-                  lock_flags[chan].synced,
-                  lock_flags[chan].state
-                };
-              end else if (word_field == 4'd9) begin
-                rsp_data <= {lock_flags[chan].slip_count, lock_flags[chan].cn0};
+              end else if (word_field < 4'(ViewWords)) begin
+                for (int c = 0; c < NumChan; c++) begin
+                  for (int w = 0; w < ViewWords; w++) begin
+                    view_select_q[c][w] <= (chan == ChanAddrW'(c)) && (word_field == 4'(w));
+                  end
+                end
+                state <= StView;
               end else begin
                 rsp_err <= 1'b1;
               end
@@ -427,6 +463,11 @@ module kg_host_chan
             state <= StCommit;
           end
         end
+        StView: begin
+          rsp_valid <= 1'b1;
+          rsp_data  <= view_data;
+          state     <= StIdle;
+        end
         StApply: begin
           rsp_valid <= 1'b1;
           if (op_write && op_active_q) begin
@@ -460,6 +501,13 @@ module kg_host_chan
   a_copy_current :
   assert property (@(posedge clk) disable iff (!rst_n)
     state inside {StMerge, StApply} |-> op_chan_copy_q == op_chan);
+  a_read_written_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    state inside {StMerge, StApply} |-> op_written_q == written[op_chan]);
+  a_view_one :
+  assert property (@(posedge clk) disable iff (!rst_n) state == StView |-> $onehot(view_select_q));
+  a_view_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) state != StView |-> view_select_q == '0);
   a_written_current :
   assert property (@(posedge clk) disable iff (!rst_n)
     state == StCommit && commit_index >= IndexW'(ReadLatency) |-> op_written_q == written[op_chan]);

@@ -155,7 +155,6 @@ module kg_host_ring
       accept_next <= 16'd1;
       ser_busy <= 1'b0;
       ser_beat <= '0;
-      ser_rec <= '0;
       drop_full <= '0;
       drop_fifo <= '0;
     end else begin
@@ -175,12 +174,56 @@ module kg_host_ring
       if (take) begin
         ser_busy <= 1'b1;
         ser_beat <= '0;
-        ser_rec  <= {seq, in_rec[RecW-33:0]};
       end else if (ser_busy) begin
-        ser_rec  <= ser_rec << AxiDataW;
         ser_beat <= ser_beat + 1'b1;
         if (ser_beat == BeatIdxW'(RecBeats - 1)) begin
           ser_busy <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Every beat position of the serializer but the last has its own shift
+  // flag, set at the take and cleared once no later beat has to pass through
+  // it. A position that does not shift loads the arriving record in every
+  // cycle, so neither the take nor ser_busy selects the whole record, and no
+  // flag drives more than one beat.
+  logic [RecW-1:0] ser_load;
+  logic [RecBeats-2:0] ser_shift;
+
+  assign ser_load = {seq, in_rec[RecW-33:0]};
+
+  for (genvar p = 0; p < RecBeats; p++) begin : g_ser
+    localparam int unsigned High = RecW - p * AxiDataW;
+
+    if (p + 1 < RecBeats) begin : g_shift
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ser_shift[p] <= 1'b0;
+          ser_rec[High-1-:AxiDataW] <= '0;
+        end else begin
+          if (take) begin
+            ser_shift[p] <= 1'b1;
+          end else if (ser_beat == BeatIdxW'(RecBeats - 2 - p)) begin
+            ser_shift[p] <= 1'b0;
+          end
+          if (ser_shift[p]) begin
+            ser_rec[High-1-:AxiDataW] <= ser_rec[High-1-AxiDataW-:AxiDataW];
+          end else begin
+            ser_rec[High-1-:AxiDataW] <= ser_load[High-1-:AxiDataW];
+          end
+        end
+      end
+
+      a_ser_shift :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        ser_shift[p] == (ser_busy && ser_beat <= BeatIdxW'(RecBeats - 2 - p)));
+    end else begin : g_last
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ser_rec[High-1-:AxiDataW] <= '0;
+        end else begin
+          ser_rec[High-1-:AxiDataW] <= ser_load[High-1-:AxiDataW];
         end
       end
     end

@@ -1402,7 +1402,7 @@ module tb_host;
       end
       u_bfm.read_timed(RegChanActive + 32'h0A4, data, rresp, edges);
       $display("latency: channel view word read %0d edges", edges);
-      if (data != {16'd3, 16'h2D00} || rresp != RespOkay || edges != 3) begin
+      if (data != {16'd3, 16'h2D00} || rresp != RespOkay || edges != 4) begin
         fail($sformatf("channel view word read: %h, response %0d, %0d edges", data, rresp, edges));
       end
       win_ready_high[2] = 1'b1;
