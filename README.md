@@ -34,9 +34,9 @@ the reduced size, the layout of kg_code_mem (`make pnr-kg_code_mem`, routed
 clean and met at both corners; kg_coh's layout has not finished), and
 the reset check of the synthesized kg_top from unknown state in Icarus
 (`make gates-reset`). The top-level test on the synthesized netlist (`make
-gates-smoke`) did not fit the memory of the machine, and the flat runs and
-kg_host miss 96 MHz before placement (see the known issues), so the sign-off
-is not complete.
+gates-smoke`) did not fit the memory of the machine, and the flat runs
+miss 96 MHz before placement (see the known issues), so the sign-off is not
+complete.
 
 ## Test
 
@@ -344,8 +344,8 @@ total adds every row.
 | kg_handover | 31,533 | 3,041 | 0.471 | 0 | 0.000 | 2.93 | 0.0 | 0 |
 | kg_acq (256 x kg_acq_lane black-boxed) | 860,484 | 171,943 | 16.433 | 2 | 0.404 | 1.12 | 0.0 | 0 |
 | kg_meas | 140,674 | 14,619 | 2.011 | 12 | 1.800 | 2.20 | 0.0 | 0 |
-| kg_host | 223,511 | 24,255 | 3.065 | 10 | 1.440 | -5.56 | -12487.0 | 3,117 |
-| total of the block | 3,919,904 | 460,682 | 58.847 | 29 | 5.084 | -5.56 | | |
+| kg_host | 212,935 | 24,206 | 2.967 | 10 | 1.440 | 0.45 | 0.0 | 0 |
+| total of the block | 3,909,328 | 460,633 | 58.749 | 29 | 5.084 | 0.12 | | |
 
 | Module | Worst path start | Worst path end | Slack (ns) | Logic levels |
 |---|---|---|---:|---:|
@@ -363,7 +363,7 @@ total adds every row.
 | kg_acq | `u_map.u_ram_high.g_macro_4096x16.u_macro` | `u_map.u_ram_high.rdata[0]$_DFF_P_` | 1.12 | 0 |
 | kg_acq_lane | `bcast[23]` | `dump_i[19]` | 2.38 | 3 |
 | kg_meas | `u_timebase.time_now[26]$_DFFE_PN0P_` | `u_valid.row_star[163]$_DFF_PN0_` | 2.20 | 17 |
-| kg_host | `u_axil.r_valid$_DFFE_PN0P_` | `u_regs.rsp_data[2]$_DFF_PN0_` | -5.56 | 16 |
+| kg_host | `u_dma.wq_rd[0]$_DFFE_PN0P_` | `u_prompt_ring.u_fifo.ram_count[9]$_DFF_PN0_` | 0.45 | 17 |
 
 The flat runs at the reduced size, tabled by `python3 syn/report.py
 build/flow kg_acq_small kg_corr_small`:
@@ -780,7 +780,7 @@ Implementation and flow:
   engine). The selects need about ten copies each that synthesis keeps
   apart, or a registered one-hot select per 64-bit slice as the dump and
   snapshot read-outs have.
-* Every unit but kg_host met 96 MHz before placement in the runs of the
+* Every unit met 96 MHz before placement in the runs of the
   synthesis table, timed with the budgets from kg_top (`make synth-MODULE`, or `make
   sta-MODULE` on an existing netlist).
   No unit but the two of the layout section has been timed after placement.
@@ -807,10 +807,16 @@ Implementation and flow:
   (`make test-fe_notch`, `make test-fe_notch_inside`, `make test-fe_unit`,
   `make test-top_notch`). The worst path of both is now a half product of
   the first notch's filter (30 and 32 levels).
-  kg_host met the clock on the release RTL (+0.43 ns, `make synth-kg_host`, on the DMA ring's
-  enable fix) since it registers the job offer, and the record count of a
-  head write before the ring's coalescing compare, so a ring notifies a
-  cycle later.
+  kg_host meets it (+0.45 ns, from -22.19 ns, `make synth-kg_host`) since
+  a read of the active channel view registers a one-hot select of channel
+  and word and answers a cycle later, so no bus address bit reaches the
+  64-channel multiplexer, and each beat position of a ring's record
+  serializer has its own shift flag in place of one busy flop of 942
+  loads. The command block registers its own copy of the request, the job
+  offer is registered, and a head write's record count is registered
+  before the ring's coalescing compare, so a ring notifies a cycle later.
+  The worst path starts at the DMA write queue's read pointer, whose 92
+  loads take 3.84 ns of it.
   kg_acq meets the clock (+0.77 ns, from -1.33 ns) since kg_host offers a
   job from a register and kg_acq registers its queue-full event. kg_host
   delays its own refusal of a submit by a cycle, so the two events of one
@@ -833,21 +839,6 @@ Implementation and flow:
   Verilator's build passed 14 GB in its front end on the 1.69 million cell
   instances, on a machine with 23 GB shared with other work. The reset check
   of the same netlist passed (`make gates-reset`, 14.1 GB to build).
-* kg_host misses 96 MHz before placement (`make synth-kg_host`, WNS -5.56 ns,
-  3,117 failing endpoints, row above). Every failing path starts at the
-  AXI4-Lite slave's arbitration and runs through the register bus address,
-  which the global registers and the channel configuration decode in the
-  same cycle. Its bits reach several hundred inputs through ABC gates of
-  fanout 169 to 495 that no buffer splits before placement, into the global
-  registers' write enables, read data and event counters, the rings'
-  sequence load and the channel view's read data. The command block now
-  registers its own copy of the request (its accesses answer a cycle later),
-  which took the worst slack from -10.78 ns to -5.56 ns. Registering the
-  request in the global registers and the channel block as well made it
-  worse (-99.16 ns), because the registered address bits then drove 620 and
-  4,292 loads straight from single flops. The fix left is a registered
-  one-hot word select per block, with the byte strobes folded in, so that no
-  flop or gate drives more than about a hundred loads.
 * kg_acq flat at 32 lanes misses by 245.12 ns (`make synth-kg_acq_small`,
   33,429 failing endpoints). 20,596 of them are the lanes' slot sums, the
   group OR tree and the dump metadata, reached from the group `bcast`
@@ -889,7 +880,7 @@ Implementation and flow:
   latest arrival at the output rounded up to 10 ps. From kg_host the
   window requests stay at 0.27 ns, the acquisition read request moves to
   0.27 ns (from 0.25) and `rec_ready` to 2.03 ns (from 2.91). kg_host's run
-  on this design (see the kg_host item) has 0.236 ns at `acq_rd_req` and
+  on this design has 1.94 ns at `rec_ready` and 0.236 ns at `acq_rd_req` and
   `acq_rd_req_valid`, so kg_acq's read request now gets 0.24 ns (from 0.27),
   and the other kg_host figures were left as they were. From
   kg_handover, after its probe channel was registered, the load command's
