@@ -687,6 +687,7 @@ module tb_trk #(
   `include "trk_tests_integrity.svh"
   `include "trk_tests_verdict.svh"
   `include "trk_tests_multipath.svh"
+  `include "trk_tests_loss.svh"
 
   // Use case 1 acceptance on E5a-Q: one channel per T_I step
   task automatic test_e5a_ti(input int seed, input real seconds);
@@ -807,7 +808,7 @@ module tb_trk #(
   // never return to track, report no slip and reacquire when its coast time
   // reaches its coast limit. Channels start at 48 dB-Hz, drop to their level
   // at 1 s, and their signal goes at 3 s.
-  task automatic test_loss(input int seed);
+  task automatic test_coast_loss(input int seed);
     localparam int Cases = 8;
     localparam real LossAt = 3.0;
     bit is_e1[Cases] = '{1'b1, 1'b0, 1'b1, 1'b0, 1'b1, 1'b0, 1'b1, 1'b0};
@@ -1108,7 +1109,7 @@ module tb_trk #(
       "e5a_ti": test_e5a_ti(seed, seconds);
       "e1_pullin": test_e1_pullin(seed);
       "fade": test_fade(seed);
-      "loss": test_loss(seed);
+      "coast_loss": test_coast_loss(seed);
       "jitter": test_jitter(seed, seconds);
       "restart": test_restart(seed);
       "load": test_load(seed);
@@ -1119,6 +1120,7 @@ module tb_trk #(
       "slip_rate": test_slip_rate(seed, seconds);
       "slip_detect": test_slip_detect(seed, runs);
       "fade_seeds": test_fade_seeds(seed);
+      "loss": test_loss(seed, runs);
       "sync_gap": test_sync_gap(seed);
       "verdict": test_verdict(seed, seconds);
       "verdict_first": test_verdict_first(seed, seconds);

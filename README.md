@@ -141,7 +141,7 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | E1 acceptance with the VEMLE DLL, same case | 23 of 24 channels hold lock, seeds 1 to 3; the 4 ms channel at step 1 of seed 1 coasts once (see Known issues) | `make test-trk_e1_ti` |
 | E1 start as an aided search leaves it (±0.25 chip, ±41.7 Hz) | all 24 channels track with the true secondary index within 0.18 to 0.68 s (1 s limit) | `make test-trk_acq_start` |
 | Phase lock after a 200 ms fade 25 dB deep | regained within 0.172 s, no reacquisition, no slip (seed 1) | `make test-trk_fade` |
-| Signal removed for good in track, E1 and E5a at 1 to 60 ms and 30 to 48 dB-Hz, coast limits 20 to 500 ms | every channel coasts once, never returns to track, reports no slip and reacquires when the coast time reaches its limit (seed 1) | `make test-trk_loss` |
+| Signal removed for good in track, E1 and E5a at 1 to 60 ms and 30 to 48 dB-Hz, coast limits 20 to 500 ms | every channel coasts once, never returns to track, reports no slip and reacquires when the coast time reaches its limit (seed 1) | `make test-trk_coast_loss` |
 | Fades of 200 ms and 25 dB on 192 noise seeds, 30 dB-Hz, every T_I of both bands | every fade passes: 12 slips, all flagged with the records across them invalid, no valid miss, phase lock back within 0.57 s (175 CPU-s) | `make test-trk_fade_seeds` (outside CI) |
 | E1 pull-in 0 and 180 degrees off, wrong secondary index | synced within 0.244 s, slew equal to the truth | `make test-trk_e1_pullin` |
 | E5a pull-in as a handover leaves it, 45 and 48 dB-Hz, carrier 0.4 to 0.8 Hz and 47 to 60 degrees from a lock point, 64 channels | phase lock within 0.027 s (bound 0.05 s), all synced in track at 0.100 s, no FLL window | `make test-trk_e5a_handover` |
