@@ -172,6 +172,22 @@ module tb_trk #(
       .events            (events)
   );
 
+  // +fade_trace=N prints the averages, level and fade and coast-exit tests
+  // of every window of channel N-1
+  int fade_trace = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && fade_trace > 0 && u_lock.write_back && int'(u_lock.t_q.chan) == fade_trace - 1) begin
+      $display("FADE tick=%0d state=%0d>%0d ti=%0d>%0d cn0=%0.2f level=%0d>%0d target=%0d shift=%0d avg=%0d faded=%0d run=%0d/%0d back=%0d fade_cn0=%0.2f exit_cn0=%0.2f p=%0d n=%0d p_avg=%0d n_avg=%0d",
+               u_lock.t_q.tick, u_lock.state_now, u_lock.state_new, u_lock.misc_a_q.last_ti, u_lock.t_q.ti_step,
+               real'(u_lock.cn0_new) / 256.0, u_lock.level_start_q, u_lock.misc_b_new.level_hold,
+               u_lock.level_target_q, u_lock.avg_shift, u_lock.misc_b_new.avg_count, u_lock.faded_q,
+               u_lock.misc_a_new.lock_count, u_lock.fade_run_q, u_lock.cn0_back_q,
+               real'(u_lock.u_cond.fade_cn0) / 256.0, real'(u_lock.u_cond.exit_cn0) / 256.0,
+               u_lock.t_q.power_p, u_lock.t_q.power_n, u_lock.p_avg_new, u_lock.n_avg_new);
+    end
+  end
+
   tb_lock_cov #(
       .NumChan(NumChan)
   ) u_lock_cov (
@@ -1059,6 +1075,7 @@ module tb_trk #(
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("seconds=%f", seconds)) seconds = 5.0;
     if (!$value$plusargs("trace_ms=%d", trace_ms)) trace_ms = 0;
+    if (!$value$plusargs("fade_trace=%d", fade_trace)) fade_trace = 0;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "all";
     if (!$value$plusargs("runs=%d", runs)) runs = 1;
 
