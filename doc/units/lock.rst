@@ -374,21 +374,21 @@ generated table ``kg_lock_fade`` gives, for each level of window SNR, the
 averaging shift s, the threshold and the number of faded windows in a row
 that start a coast. The level of a channel is floor(SNR / 2 dB) + 2, from 0
 (below -2 dB) to 15 (26 dB and above), from the C/N0 estimate and the window
-length. It follows every window before track. In track it rises one level
-after four windows in a row whose estimate lies above it, and falls one level
-per four other windows when the fourth one's estimate lies below it. A faded
-window never lowers it, so that a fade does not weaken its own test. The rise
-asks for a run because every level is designed at its lower edge, so a level
-above the signal raises the false rate of its fade test. From level 6 up the
-estimate is a single window, which reads a level above a steady signal about
-one time in four, so a level that rose on the fourth window alone often
-climbed two levels above the signal. In a window-level model of the averages,
-the level and the fade test (``python3 dv/scripts/level_walk.py``, 2,000
-channels of 2,000 windows, fade table of ``gen_loop_coef.py``), a steady
-signal at 3 to 13 dB of window SNR starts a false coast at most 3.8 x 10^-6
-times per window with this rule, against up to 6.6 x 10^-5 when the level
-moved on the fourth window alone, and the level lies above the signal's own
-level in 6 to 10 % of the windows. A coast steps
+length. It follows every window before track. In track it moves one level
+per four windows toward the level of the fourth window's estimate, except
+that from level 5 up a rise needs four windows in a row whose estimate lies
+above it. A faded window never lowers it, so that a fade does not weaken its
+own test. Levels 6 and up judge single windows, and such a window reads a
+level above a steady signal about one time in four, so a level that rose on
+the fourth window alone often climbed two levels above the signal, where the
+fade test of a level designed at its lower edge fires far more often than
+designed. Below level 5 the averaged estimate is steadier, and a level that
+lags the signal there would see a fade too late. In a window-level model of
+the averages, the level and the fade test (``python3
+dv/scripts/level_walk.py``, 2,000 channels of 2,000 windows, fade table of
+``gen_loop_coef.py``), a steady signal at 5 to 13 dB of window SNR starts a
+false coast at most 3.3 x 10^-6 times per window with this rule, against up
+to 6.6 x 10^-5 when the level moved on the fourth window alone. A coast steps
 it down (below), and the window that ends a coast takes the lower of that
 level and its own. A window whose T_I step differs from the previous one
 takes its level from the last C/N0 at the new length, and the channel keeps
@@ -1318,15 +1318,17 @@ Known limitations
   restarts a window only after a sync slew.
 
 * The fade test is designed for independent windows and a known level. The
-  level comes from the channel's own noisy estimate and still lies above the
-  signal in 6 to 10 % of the windows. The window-level model above
+  level comes from the channel's own noisy estimate and lies above the
+  signal's own level in 7 to 10 % of the windows. The window-level model above
   (``python3 dv/scripts/level_walk.py``) puts the false coast rate of a
-  steady signal at 0.75 to 4.5 x 10^-6 per window from 1 to 13 dB of window
-  SNR (none seen at 3 dB), above the design's 10^-6. A rise after a run of
-  six windows brought it to at most 7.5 x 10^-7 from 3 to 13 dB in the model,
-  but in ``make test-trk_loss`` it left an E1 channel at 20 ms a level below
-  its signal, and that channel coasted one window later than the table's
-  figure for its signal. The model leaves out the loop, the cn0_lock
+  steady signal at 1.3 to 5.3 x 10^-6 per window from 1 to 13 dB of window
+  SNR (none seen at 3 dB), above the design's 10^-6. A run of six at every
+  level brings the modelled rate to at most 7.5 x 10^-7 from 3 to 13 dB, but
+  leaves the level below the signal more often, where a fade is seen later
+  than the table says for the signal's level. With it an E1 channel of
+  ``make test-trk_loss`` at 20 ms coasted a window late, and with a run of
+  four at every level an E1 channel of ``make test-trk_fade_seeds`` at 4 ms
+  and 30 dB-Hz slipped through a fade. The model leaves out the loop, the cn0_lock
   threshold of levels 0 and 1 at other window lengths than 4 ms and the
   settling of the averages after a fresh window or a T_I step, and the RTL's
   false rate has not been measured over enough windows to check it.

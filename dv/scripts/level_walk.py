@@ -11,10 +11,12 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import gen_loop_coef  # noqa: E402
 
 
-def walk(snr_db, rise_run, table, lock_snr_db, channels, windows, seed):
+def walk(snr_db, rise_run, run_from, table, lock_snr_db, channels, windows, seed):
     """Coasts per window and the share of windows spent above the signal's
-    own level, for channels started at that level. rise_run 0 is the rule
-    of one move per four windows toward the fourth window's level."""
+    own level, for channels started at that level. Below run_from the level
+    moves one step per four windows toward the fourth window's level, and
+    from run_from up a rise needs rise_run windows in a row above it (0: the
+    first rule everywhere)."""
     rng = np.random.default_rng(seed)
     shift = np.array([entry[0] for entry in table])
     run = np.array([entry[1] for entry in table])
@@ -42,19 +44,14 @@ def walk(snr_db, rise_run, table, lock_snr_db, channels, windows, seed):
         coasts += int(coast.sum())
         faded_run[coast] = 0
         target = np.clip(np.floor(estimate / 2.0).astype(int) + 2, 0, 15)
-        if rise_run == 0:
-            count += 1
-            move = count >= 4
-            up = move & (target > level)
-            down = move & (target < level) & ~faded
-            count[move] = 0
-        else:
-            rising = target > level
-            count = np.where(rising, np.maximum(count, 0) + 1, np.minimum(count, 0) - 1)
-            up = count >= rise_run
-            fourth = count <= -4
-            down = fourth & (target < level) & ~faded
-            count[up | fourth] = 0
+        periodic = level < run_from if rise_run else np.ones(channels, dtype=bool)
+        rising = target > level
+        count = np.where(periodic, count + 1,
+                         np.where(rising, np.maximum(count, 0) + 1, np.minimum(count, 0) - 1))
+        fourth = np.where(periodic, count >= 4, count <= -4)
+        up = np.where(periodic, fourth & rising, count >= max(rise_run, 1))
+        down = fourth & (target < level) & ~faded
+        count[up | fourth] = 0
         level = level + up.astype(int) - down.astype(int)
         above += int((level > own).sum())
     return coasts / (channels * windows), above / (channels * windows)
@@ -64,6 +61,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--rise", type=int, nargs="+", default=[0, 4],
                         help="windows in a row above the level before it rises (0: one move per four windows)")
+    parser.add_argument("--run-from", type=int, default=5,
+                        help="lowest level whose rise needs a run")
     parser.add_argument("--snr", type=float, nargs="+", default=[1, 3, 5, 7, 9, 11, 13])
     parser.add_argument("--lock-snr", type=float, default=-4.0,
                         help="cn0_lock as a window SNR in dB (-4 at 4 ms)")
@@ -75,7 +74,7 @@ def main():
     print("rise snr_db coasts_per_window above_own_level")
     for rise in args.rise:
         for snr in args.snr:
-            rate, above = walk(snr, rise, table, args.lock_snr, args.channels, args.windows, args.seed)
+            rate, above = walk(snr, rise, args.run_from, table, args.lock_snr, args.channels, args.windows, args.seed)
             print(f"{rise:4d} {snr:6.1f} {rate:17.2e} {above:15.3f}", flush=True)
 
 

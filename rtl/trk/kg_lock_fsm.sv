@@ -99,6 +99,7 @@ module kg_lock_fsm
   localparam logic [LockMsW-1:0] SyncLimitMs = 16'd1000;
 
   localparam logic [2:0] LevelRiseRun = 3'd4;
+  localparam logic [LockLevelW-1:0] LevelRunFrom = 4'd5;
 
   function automatic logic [LockCountW-1:0] bump(input logic [LockCountW-1:0] count);
     bump = (count == '1) ? count : count + 1'b1;
@@ -421,9 +422,9 @@ module kg_lock_fsm
     end
 
     // Level for the next window: it follows every window before track. In
-    // track it rises after four windows in a row above it and falls by one per
-    // four other windows when the fourth is below it, so that it seldom sits
-    // above the signal. Faded windows never lower it, so that a fade does not
+    // track it moves one step per four windows toward the fourth window's
+    // level, except that from level 5 up a rise needs four windows in a row
+    // above it. Faded windows never lower it, so that a fade does not
     // weaken its own test. Each coasting window lowers it by one down to the
     // coast floor, so that the exit looks for a weaker signal as the coast
     // goes on, and the window that ends a coast may lower it to its own level.
@@ -444,10 +445,19 @@ module kg_lock_fsm
     end else if (state_new == ChCoast || state_now == ChCoast) begin
       misc_b_new.level_hold  = misc_b.level_hold;
       misc_b_new.shift_count = '0;
+    end else if (misc_b.level_hold < LevelRunFrom) begin
+      if (misc_b.shift_count >= 4'd3) begin
+        misc_b_new.shift_count = '0;
+        if (level_target > misc_b.level_hold) begin
+          misc_b_new.level_hold = misc_b.level_hold + 1'b1;
+        end else if (level_target < misc_b.level_hold && !faded) begin
+          misc_b_new.level_hold = misc_b.level_hold - 1'b1;
+        end
+      end
     end else if (level_target > misc_b.level_hold) begin
-      // A rise needs a run of windows above the level, because a level above
-      // the signal raises the fade test's false rate. The counter's top bit
-      // marks such a run.
+      // A rise into the levels judged on single windows needs a run of
+      // windows above the level, because such a window often reads a level
+      // above the signal. The counter's top bit marks such a run.
       misc_b_new.shift_count = misc_b.shift_count[3] ? misc_b.shift_count + 1'b1 : 4'b1001;
       if (misc_b_new.shift_count[2:0] >= LevelRiseRun) begin
         misc_b_new.level_hold  = misc_b.level_hold + 1'b1;
