@@ -138,11 +138,11 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Discriminator error | at most 0.94 LSB against a 2 LSB bound | `make test-trkpipe_disc` |
 | Float64 loop model against the fixed-point loop | within 0.51 NCO units | `make test-trkpipe_loop` |
 | E5a acceptance, 30 dB-Hz, -0.8 Hz/s from 2 kHz, 3 Hz error, 5 s | all eight T_I hold lock, no slip flagged at 1 ms | `make test-trk_e5a_ti` |
-| E1 acceptance with the VEMLE DLL, same case | 23 of 24 channels hold lock, seeds 1 to 3; the 4 ms channel at step 1 of seed 1 coasts once (see Known issues) | `make test-trk_e1_ti` |
+| E1 acceptance with the VEMLE DLL, same case | all eight T_I hold lock, seeds 1 to 3 (24 channels) | `make test-trk_e1_ti` |
 | E1 start as an aided search leaves it (±0.25 chip, ±41.7 Hz) | all 24 channels track with the true secondary index within 0.18 to 0.68 s (1 s limit) | `make test-trk_acq_start` |
 | Phase lock after a 200 ms fade 25 dB deep | regained within 0.172 s, no reacquisition, no slip (seed 1) | `make test-trk_fade` |
 | Signal removed for good in track, E1 and E5a at 1 to 60 ms and 30 to 48 dB-Hz, coast limits 20 to 500 ms | every channel coasts once, never returns to track, reports no slip and reacquires when the coast time reaches its limit (seed 1) | `make test-trk_coast_loss` |
-| Fades of 200 ms and 25 dB on 192 noise seeds, 30 dB-Hz, every T_I of both bands | every fade passes: 12 slips, all flagged with the records across them invalid, no valid miss, phase lock back within 0.57 s (175 CPU-s) | `make test-trk_fade_seeds` (outside CI) |
+| Fades of 200 ms and 25 dB on 192 noise seeds, 30 dB-Hz, every T_I of both bands | every fade passes: 15 slips, all flagged with the records across them invalid, no valid miss, phase lock back within 0.57 s (198 CPU-s) | `make test-trk_fade_seeds` (outside CI) |
 | E1 pull-in 0 and 180 degrees off, wrong secondary index | synced within 0.244 s, slew equal to the truth | `make test-trk_e1_pullin` |
 | E5a pull-in as a handover leaves it, 45 and 48 dB-Hz, carrier 0.4 to 0.8 Hz and 47 to 60 degrees from a lock point, 64 channels | phase lock within 0.027 s (bound 0.05 s), all synced in track at 0.100 s, no FLL window | `make test-trk_e5a_handover` |
 | E5a host start 41.7 Hz and 0.25 chip off, every T_I, 30 and 40 dB-Hz, 64 channels, 1 s limit | 40 dB-Hz: all 32 track with the true secondary index within 0.10 to 0.29 s. 30 dB-Hz: 24 of 32 within 0.60 to 0.88 s, the other 8 end the block FLL 30 to 99 Hz off (see Known issues) | `make test-trk_e5a_host_start` |
@@ -643,11 +643,6 @@ Tracking and integrity:
   traced window by window. The E5a channels of
   the other dump-level tests start as handover loads, those of `trk_verdict`
   started 6 and 12 Hz off included, and pull in on the PLL alone.
-* `trk_e1_ti` (seed 1): the E1 channel at 30 dB-Hz and T_I step 1 (4 ms)
-  coasts once and is out of track for 49 epochs (0.2 s) before the coast
-  exit, which needs an average over several windows at a window SNR near
-  5 dB, confirms the signal. The other 23 channels hold. The cause of the
-  fade decision has not been traced.
 * `trk_fade` slips a cycle on seed 4 (E5a at 30 dB-Hz and 20 ms). Seeds 1 to
   3 pass. The fade table of kg_lock was derived from the estimator's
   statistics and has not been compared with a simulation of the estimator.
