@@ -79,9 +79,10 @@ kg_disc's 32. A handover request is raised one cycle after the verdict, and an
 acquisition job 35 cycles after it, once its code phase is computed (see
 Reacquisition).
 
-Before placement the unit meets 96 MHz with 1.00 ns to spare (``make
-synth-kg_lock``, with the port budgets of kg_top), on the path from
-``chan_gen`` through the new-run compare of kg_lock_chan into its flags.
+Before placement the unit meets 96 MHz with 0.64 ns to spare (``make
+synth-kg_lock``, with the port budgets of kg_top, 130,331 cells and 9,166
+flops), on the path from the PLI through the square of its cosine average
+in kg_lock_cond.
 The state RAM's output register added one cycle to every window, and the
 tap-set logic, the prompt test and word 7 did not reach the worst paths. The
 release before them met the clock with 1.07 ns, its worst path within the
@@ -380,10 +381,10 @@ that from level 5 up a rise needs four windows in a row whose estimate lies
 above it. A faded window never lowers it, so that a fade does not weaken its
 own test. Levels 6 and up judge single windows, and such a window reads a
 level above a steady signal about one time in four, so a level that rose on
-the fourth window alone often climbed two levels above the signal, where the
-fade test of a level designed at its lower edge fires far more often than
-designed. Below level 5 the averaged estimate is steadier, and a level that
-lags the signal there would see a fade too late. In a window-level model of
+the fourth window alone could climb two or three levels above the signal,
+where the fade test of a level designed at its lower edge fires far more
+often than designed. Below level 5 the averaged estimate is steadier, and a
+level that lags the signal there sees a fade later than the table says. In a window-level model of
 the averages, the level and the fade test (``python3
 dv/scripts/level_walk.py``, 2,000 channels of 2,000 windows, fade table of
 ``gen_loop_coef.py``), a steady signal at 5 to 13 dB of window SNR starts a
