@@ -79,9 +79,10 @@ kg_disc's 32. A handover request is raised one cycle after the verdict, and an
 acquisition job 35 cycles after it, once its code phase is computed (see
 Reacquisition).
 
-Before placement the unit meets 96 MHz with 1.00 ns to spare (``make
-synth-kg_lock``, with the port budgets of kg_top), on the path from
-``chan_gen`` through the new-run compare of kg_lock_chan into its flags.
+Before placement the unit meets 96 MHz with 0.64 ns to spare (``make
+synth-kg_lock``, with the port budgets of kg_top, 130,331 cells and 9,166
+flops), on the path from the PLI through the square of its cosine average
+in kg_lock_cond.
 The state RAM's output register added one cycle to every window, and the
 tap-set logic, the prompt test and word 7 did not reach the worst paths. The
 release before them met the clock with 1.07 ns, its worst path within the
@@ -375,9 +376,21 @@ generated table ``kg_lock_fade`` gives, for each level of window SNR, the
 averaging shift s, the threshold and the number of faded windows in a row
 that start a coast. The level of a channel is floor(SNR / 2 dB) + 2, from 0
 (below -2 dB) to 15 (26 dB and above), from the C/N0 estimate and the window
-length. It follows every window before track. In track it moves one level per
-four windows toward the level of the window's estimate, and a faded window
-never lowers it, so that a fade does not weaken its own test. A coast steps
+length. It follows every window before track. In track it moves one level
+per four windows toward the level of the fourth window's estimate, except
+that from level 5 up a rise needs four windows in a row whose estimate lies
+above it. A faded window never lowers it, so that a fade does not weaken its
+own test. Levels 6 and up judge single windows, and such a window reads a
+level above a steady signal about one time in four, so a level that rose on
+the fourth window alone could climb two or three levels above the signal,
+where the fade test of a level designed at its lower edge fires far more
+often than designed. Below level 5 the averaged estimate is steadier, and a
+level that lags the signal there sees a fade later than the table says. In a window-level model of
+the averages, the level and the fade test (``python3
+dv/scripts/level_walk.py``, 2,000 channels of 2,000 windows, fade table of
+``gen_loop_coef.py``), a steady signal at 5 to 13 dB of window SNR starts a
+false coast at most 3.3 x 10^-6 times per window with this rule, against up
+to 6.6 x 10^-5 when the level moved on the fourth window alone. A coast steps
 it down (below), and the window that ends a coast takes the lower of that
 level and its own. A window whose T_I step differs from the previous one
 takes its level from the last C/N0 at the new length, and the channel keeps
@@ -1313,10 +1326,24 @@ Known limitations
   restarts a window only after a sync slew.
 
 * The fade test is designed for independent windows and a known level. The
-  level comes from the channel's own noisy estimate, so a channel can sit one
-  level above its signal for a while, where the false rate is above the
-  design's 10^-6 per window. The table is not checked against a simulation
-  of the estimator.
+  level comes from the channel's own noisy estimate and lies above the
+  signal's own level in 7 to 10 % of the windows. The window-level model above
+  (``python3 dv/scripts/level_walk.py``) puts the false coast rate of a
+  steady signal at 1.3 to 5.3 x 10^-6 per window from 1 to 13 dB of window
+  SNR (none seen at 3 dB), above the design's 10^-6. A run of six at every
+  level brings the modelled rate to at most 7.5 x 10^-7 from 3 to 13 dB, but
+  leaves the level below the signal more often, where a fade is seen later
+  than the table says for the signal's level. With it an E1 channel of
+  ``make test-trk_loss`` at 20 ms coasted a window late, and with a run of
+  four at every level an E1 channel of ``make test-trk_fade_seeds`` at 4 ms
+  and 30 dB-Hz slipped through a fade. The model leaves out the loop, the cn0_lock
+  threshold of levels 0 and 1 at other window lengths than 4 ms and the
+  settling of the averages after a fresh window or a T_I step, and the RTL's
+  false rate has not been measured over enough windows to check it.
+* The E1 step from T_I step 0 to step 1 keeps the window length (4 ms) but
+  still restarts the prompt average, so its first window alone sets the
+  estimate, which can read 0 dB-Hz. The fade test waits for 2^s windows, but
+  the average then still carries about 40 % of that first window.
 * A level-8 or level-7 channel needs two to four windows to see a fade (40
   to 80 ms at 20 ms), where the earlier rule needed two. On seed 4 the E5a
   channel at 30 dB-Hz and 20 ms of ``make test-trk_fade`` slips a cycle in the
