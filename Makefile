@@ -44,7 +44,7 @@ LONG_TESTS :=
 SUITE_JOBS ?= $(shell nproc)
 TEST_JOBS ?= 2
 SUITE_TOP_JOBS ?= 4
-SUITE_FIRST := top_e2e_short top_smoke_shipped top_smoke_small top_ho_snoop_wait acqv_doppler trk_e5a_ti \
+SUITE_FIRST := top_e2e_short top_smoke_shipped top_smoke_small top_sync_snap top_ho_snoop_wait acqv_doppler trk_e5a_ti \
 	trk_jitter fe_unit acqv_false_alarm
 SUITE_CRITICAL := top_e2e_short top_smoke_small
 

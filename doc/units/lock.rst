@@ -1293,7 +1293,7 @@ and requests after each step:
   ``lock_cfg.code`` when the request is raised, and kept while it is held
   across a later change of ``lock_cfg``.
 
-On seed 1 the test makes 8,234 checks and all pass. The multipath cases
+On seed 1 the test makes 9,841 checks and all pass. The multipath cases
 drive each window's ``tap_set`` from a model of the slot that switches at the
 first window start at or after a command's apply tick, and compute the
 expected apply tick as (L - 1/2) E in real arithmetic. It is a directed test
