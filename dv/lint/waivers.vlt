@@ -9,9 +9,9 @@ lint_off -rule UNUSEDPARAM -file "*rtl/pkg/kg_pkg.sv"
 // keeps only the fields of its unit.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/kg_pkg.sv" -match "*function variable*'cfg'*"
 
-// Assertions sample rst_n in their disable condition. That use is in
-// simulation only, while all logic resets asynchronously.
-lint_off -rule SYNCASYNCNET
+// The synchronizer's stages are flopped as data, and its second stage is the
+// asynchronous clear of every unit, which is what a reset synchronizer is for.
+lint_off -rule SYNCASYNCNET -file "*rtl/common/kg_rst_sync.sv"
 
 // The low half of a notch product takes only the low bits of its operand,
 // and the function names the whole operand to keep the call symmetric.
