@@ -6,7 +6,9 @@
 # output towards another unit, so that two units sharing a path each have half
 # of it. An input listed with a number gets the delay measured at the
 # neighbour's output instead. kg_top's own pins keep the block's budget of 0.4
-# of the period, and pps and rst_n are false paths (syn/constraint.sdc).
+# of the period. syn/constraint.sdc gives rst_n a flop's delay, because it
+# comes from the reset synchronizer, and leaves pps and the synchronizer's own
+# input untimed.
 
 # sg13g2_dfrbpq_1 at the slow corner: 0.254 ns clock to Q into four flop inputs
 set flop_delay 0.30
@@ -110,7 +112,7 @@ proc apply_budgets {unit} {
   set period [get_property [get_clocks clk] period]
   set pin_delay [expr {0.4 * $period}]
   set split_delay [expr {0.5 * $period}]
-  set data_in [delete_from_list [all_inputs] [get_ports {clk rst_n pps}]]
+  set data_in [delete_from_list [all_inputs] [get_ports -quiet {clk rst_n rst_async_n pps}]]
   set budget [dict get $unit_budgets $unit]
 
   if {[dict exists $budget part]} {

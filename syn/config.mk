@@ -47,4 +47,11 @@ export PDN_TCL = $(REPO_DIR)/syn/pdn.tcl
 export IO_PLACER_H = Metal3 Metal5
 export IO_PLACER_V = Metal2 Metal4
 export TAPCELL_TCL = $(REPO_DIR)/syn/pnr_tapcell.tcl
+# Reset release timed from the clock tree on
+ASYNC_CHECKS_TCL = $(REPO_DIR)/syn/pnr_async.tcl
+export PRE_CTS_TCL = $(ASYNC_CHECKS_TCL)
+export POST_CTS_TCL = $(ASYNC_CHECKS_TCL)
+export PRE_GLOBAL_ROUTE_TCL = $(ASYNC_CHECKS_TCL)
+export POST_GLOBAL_ROUTE_TCL = $(ASYNC_CHECKS_TCL)
+export PRE_FINAL_REPORT_TCL = $(ASYNC_CHECKS_TCL)
 -include $(REPO_DIR)/syn/$(FLOW_VARIANT).mk

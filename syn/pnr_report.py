@@ -6,15 +6,13 @@ import sys
 from pathlib import Path
 
 CORNERS = ("slow", "fast")
-CHECKS = ("setup", "hold")
+CHECKS = ("setup", "hold", "recovery", "removal")
 
-CORNER_LINE = re.compile(r"^(\w+) (setup|hold) wns (\S+) tns (\S+)$")
+CORNER_LINE = re.compile(r"^(\w+) (setup|hold|recovery|removal) wns (\S+) tns (\S+) endpoints (\d+)$")
 AREA_LINE = re.compile(r"^Design area ([0-9.]+) um\^2 ([0-9.]+)% utilization\.$")
 POWER_TOTAL = re.compile(r"^Total\s+(\S+)\s+(\S+)\s+(\S+)\s+(\S+)\s+\S+%$")
 ANTENNA_NETS = re.compile(r"Found (\d+) net violations")
 ANTENNA_PINS = re.compile(r"Found (\d+) pin violations")
-# Slack of a corner with no constrained path
-NO_PATH = 1e29
 
 
 class ReportError(Exception):
@@ -33,9 +31,9 @@ def corner_slack(path):
         match = CORNER_LINE.match(line.strip())
         if not match:
             raise ReportError(f"{path}: unparsed line: {line!r}")
-        corner, check, wns, tns = match.groups()
+        corner, check, wns, tns, endpoints = match.groups()
         wns, tns = float(wns), float(tns)
-        if abs(wns) > NO_PATH:
+        if int(endpoints) == 0:
             raise ReportError(f"{path}: no {check} path at the {corner} corner")
         figures[(corner, check)] = (wns, tns)
     for corner in CORNERS:
@@ -104,13 +102,16 @@ def main(argv):
         print(f"pnr_report.py: {error}", file=sys.stderr)
         return 1
 
-    print("| Corner | Setup WNS (ns) | Setup TNS (ns) | Hold WNS (ns) | Hold TNS (ns) | Power (mW) |")
-    print("|---|---:|---:|---:|---:|---:|")
+    print("| Corner | Setup WNS (ns) | Setup TNS (ns) | Hold WNS (ns) | Hold TNS (ns) "
+          "| Recovery WNS (ns) | Removal WNS (ns) | Power (mW) |")
+    print("|---|---:|---:|---:|---:|---:|---:|---:|")
     for corner in CORNERS:
         setup = slack[(corner, "setup")]
         hold = slack[(corner, "hold")]
+        recovery = slack[(corner, "recovery")]
+        removal = slack[(corner, "removal")]
         print(f"| {corner} | {setup[0]:.3f} | {setup[1]:.3f} | {hold[0]:.3f} | {hold[1]:.3f} "
-              f"| {power[corner] * 1e3:.2f} |")
+              f"| {recovery[0]:.3f} | {removal[0]:.3f} | {power[corner] * 1e3:.2f} |")
     print()
     print(f"Design area {area / 1e6:.3f} mm2 at {utilization:.1f} % utilization, "
           f"{drc} routing DRC violations, {antenna_nets} antenna nets ({antenna_pins} pins)")

@@ -27,8 +27,9 @@ if {[llength [info commands read_db]]} {
 source $::env(REPO_DIR)/syn/budgets.tcl
 set budget_kind [apply_budgets $::env(DESIGN_NAME)]
 
-# Resets are not buffered yet, so recovery and removal stay off and only
-# data pins are timed
+# The reset net is not buffered before placement, so recovery and removal
+# stay off here and only data pins are timed. rst_n still has its flop budget
+# from the SDC, and the layouts time its release.
 sta::set_recovery_removal_checks_enabled 0
 
 set wns [sta::worst_slack -max]
