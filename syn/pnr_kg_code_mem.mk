@@ -9,3 +9,8 @@ export PLACE_PINS_ARGS = -exclude top:* -exclude left:300-950 -exclude right:300
 # the host data paths into the code RAM about 0.25 ns slower than the routed
 # wires do, so this unit repairs hold with a wider margin
 export HOLD_SLACK_MARGIN = 0.4
+# At that margin the clock tree step's hold repair needs about 1,900 buffers,
+# above the resizer's default limit of 20 % of the instances
+export REPAIR_BUFFER_PERCENT = 50
+export PRE_CTS_TCL = $(REPO_DIR)/syn/pnr_hold_buffers.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(REPO_DIR)/syn/pnr_hold_buffers.tcl

@@ -1,7 +1,8 @@
-# kg_coh layout: a square core sized for about 40 % utilization by the cells
-# and the state RAM, with the RAM in the top left corner
+# kg_coh layout: a die as wide as its two state RAM banks side by side, which
+# sit along the top of the core, with the cells and pins in the strip below
+# them at about 35 % utilization
 export CORE_UTILIZATION =
-export DIE_AREA = 0 0 1140 1140
-export CORE_AREA = 20 20 1120 1120
+export DIE_AREA = 0 0 1660 1000
+export CORE_AREA = 20 20 1640 980
 export MACRO_PLACEMENT_TCL = $(REPO_DIR)/syn/pnr_kg_coh_macros.tcl
-export PLACE_PINS_ARGS = -exclude top:0-830 -exclude left:900-1140
+export PLACE_PINS_ARGS = -exclude top:* -exclude left:750-1000 -exclude right:750-1000
