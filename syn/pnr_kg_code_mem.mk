@@ -14,8 +14,7 @@ export HOLD_SLACK_MARGIN = 0.4
 export REPAIR_BUFFER_PERCENT = 50
 export PRE_CTS_TCL = $(REPO_DIR)/syn/pnr_hold_buffers.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(REPO_DIR)/syn/pnr_hold_buffers.tcl
-# Hold buffers on the host's and readers' input paths into the code arbiter
-# took all of their setup slack on the estimated wires, and the routed unit
-# then missed setup by 1 ps (u_code_arb.grant_id). The repairs therefore keep
-# 0.1 ns of setup slack, which the hold repair also leaves alone.
+# Hold buffers on the readers' input paths into the code arbiter can take all
+# of their setup slack on the estimated wires, so the repairs keep 0.1 ns of
+# setup slack, which the hold repair also leaves alone
 export SETUP_SLACK_MARGIN = 0.1
