@@ -131,6 +131,7 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Figure | Result | Target |
 |---|---|---|
 | Correlator dumps, snapshots and probes against the Python model | all bit-exact in 25 engine tests, nine correlators and both tap sets included | `make test-engine_random` and the other `engine_*` targets (`engine_tap_limit`, `engine_nine_taps`, `engine_tapset_slew` and `engine_code_commit` in `make test-long`) |
+| Engine edge rules against the Python model: starts and loads at chips beyond the code (to 16,383), secondary indices beyond the length (to 127), starts and loads 2^31 - 40 ticks late that wait for their preparation, a second load beyond the code while the first still holds the wrap pair | every dump, snapshot and late-command count bit-exact | `make test-engine_chip_beyond`, `engine_sec_beyond`, `engine_late_prep`, `engine_edge_random`, `engine_wrap_hold` |
 | E1 in double-delta under a ray at half amplitude, 0.2 chip, in phase, 45 dB-Hz: multipath set in track, records within the code bound plus the model's envelope | set shown in 49 of 61 records from 153 ms, all 39 valid records in it, worst 0.0261 chip (0.67 of the bound with the 0.0015-chip envelope; VEMLE's envelope there is 0.066), E5a handed over from it with 23 valid records | `make test-top_mp_flow` (outside CI, 1,938 CPU-s) |
 | Code-slot commit while the channel's reacquisition job waits (design review finding 21) | job found the old slot's satellite 0.23 half chip and 0.6 Hz off, load installed the old code, 10 valid records against its truth | `make test-top_code_commit` (outside CI, 1,778 CPU-s) |
 | Generator's band-limited signal against the float model's correlation function, 0 to 0.1 chip | within 0.001 (E1) and 0.003 (E5a), ray added on its delay | `make test-top_gen_band` (outside CI) |
@@ -142,6 +143,7 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | E1 start as an aided search leaves it (±0.25 chip, ±41.7 Hz) | all 24 channels track with the true secondary index within 0.18 to 0.68 s (1 s limit) | `make test-trk_acq_start` |
 | Phase lock after a 200 ms fade 25 dB deep | regained within 0.172 s, no reacquisition, no slip (seed 1) | `make test-trk_fade` |
 | Signal removed for good in track, E1 and E5a at 1 to 60 ms and 30 to 48 dB-Hz, coast limits 20 to 500 ms | every channel coasts once, never returns to track, reports no slip and reacquires when the coast time reaches its limit (seed 1) | `make test-trk_coast_loss` |
+| Signal removed for good after steady track, E1 at 4 ms and E5a at 1 ms from 48 dB-Hz (coast limit 20 ms), both bands at 20 ms from 35 dB-Hz (200 ms), eight noise seeds each | all 32 channels coast on the first or second window after the loss, never return to track, count no slip, judge no window good and drop to reacquisition when the coast time reaches the limit (24, 21 and 210 to 230 ms after the loss) | `make test-trk_loss` |
 | Fades of 200 ms and 25 dB on 192 noise seeds, 30 dB-Hz, every T_I of both bands | every fade passes: 15 slips, all flagged with the records across them invalid, no valid miss, phase lock back within 0.57 s (198 CPU-s) | `make test-trk_fade_seeds` (outside CI) |
 | E1 pull-in 0 and 180 degrees off, wrong secondary index | synced within 0.244 s, slew equal to the truth | `make test-trk_e1_pullin` |
 | E5a pull-in as a handover leaves it, 45 and 48 dB-Hz, carrier 0.4 to 0.8 Hz and 47 to 60 degrees from a lock point, 64 channels | phase lock within 0.027 s (bound 0.05 s), all synced in track at 0.100 s, no FLL window | `make test-trk_e5a_handover` |
@@ -152,6 +154,7 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Slip detection at 30 dB-Hz, every T_I | half-cycle step and one-cycle ramp over max(20 ms, 2 T_I) flagged at every T_I, no false slip in 2,197 quiet windows | `make test-trk_slip` |
 | Slip detection against the slip's duration, E5a at 30 dB-Hz, 16 events a point | half-cycle steps: every slip detected at every T_I. One-cycle ramps: 50 of 426 slips undetected, 43 of them at 1 to 10 ms (table below) | `make test-trk_slip_detect` (outside CI) |
 | Window that orders the sync slew | not good, a snapshot before the slew applies is invalid | `make test-trk_sync_gap` |
+| Snapshots after the window that orders a sync slew and before the slew applies, with earlier snapshots between (PPS alignments at OFFSET 300, snapshots 305, 709 and 1,113 ticks after the sync event), top level | all three records invalid, every record off the signal's secondary index invalid, the synced records after the slew on it and valid against the truth | `make test-top_sync_snap` (about 340 CPU-s) |
 | Load into a running channel at dump level, E5a and E1 at 45 dB-Hz, to -2,210 Hz and 0.05 chip | worst code error 0.029 and 0.014 chip after the load, against 0.030 and 0.020 chip after a stop and start, no old-generation command | `make test-trk_load` |
 | False-alarm rate on 102,400 noise cells, three thresholds, decimator at the code rate of +5 kHz | 0.94 to 0.99 of exp(-B/2σ²) | `make test-acqv_false_alarm` |
 | Detection against Marcum-Q at 40 and 30 dB-Hz, 2,478 trials each, decimator at the jobs' code rate | 0.761 against 0.764 (-0.003) and 0.468 against 0.447 (+0.021) | `make test-acqv_detect` |
@@ -190,6 +193,8 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Blanking counters at the top level, DME-like pulse pairs on both bands, 8 ms | equal to the Python front-end model on the same ADC codes | `make test-top_dme` |
 | C/N0 with DME-like pulse pairs, 40 dB-Hz, 100 ms, blanking on, against the clean run less 10 log10(1 - d), limit 0.5 dB | E1 +0.09 dB (d = 0.0426), E5a +0.16 dB (d = 0.0410); blanking off -1.13 and +0.54 dB from the clean run (1,246 CPU-s of simulation, present design) | `make test-top_dme_long` (outside CI) |
 | Records under random AXI stalls and out-of-order responses | no gap or duplicate | `make test-host_unit`, `make test-top_smoke_small`, `make test-top_rings` |
+| Epoch grid restarted just after an epoch's request: PPS stamped 7 ticks before to 44 ticks after the epoch at OFFSET 64, 71 and 89, and GRID_EN restarts at 64, 104 cases | both epochs reach the ring with all 8 records each, no drop, no sequence gap, no assertion | `make test-top_pps_offset` |
+| Every writable register and parameter word written with all ones and read back, ACQ_RESULT words after reset and after a popped result | every word reads exactly its field bits, the result words read zero while no result is held (788 checks) | `make test-top_reg_reserved` |
 | Code and carrier phase in channel records against the generator's truth (loop gains zero) | equal in every bit | `make test-top_smoke_small` |
 | Eight channels dumping in one tick | all prompt records arrive | `make test-top_prompt_burst` |
 | Slip inside a 100 ms window at the top level, 48 dB-Hz, a 0.35-cycle carrier step near 575 ms at T_I 100 ms | 35 valid records before the slip; the 11 records the slipped window covers all invalid, the slip count 0 before and 1 in the records after the window closed, and no record valid again in the 28 records to the end of the 905 ms of signal (3,914 CPU-s, present design). Record audit: 1 disagreement in 4,985 checks, a valid record's C/N0 1.21 dB above the signal's | `make test-top_slip_validity`, `make audit-top_slip_validity` (outside CI) |
@@ -435,101 +440,61 @@ config (`syn/config.mk`) and SDC (`syn/constraint.sdc`) as the synthesis, and
 `make pnr` runs both. `make pnr-UNIT PNR_STEP=grt` stops after one stage of
 the flow (floorplan, place, cts, grt or route), without the timing and the
 report. kg_code_mem has the 8192x32 code RAM and the 256x32 secondary-code
-RAM beside about 4,000 cells, and kg_coh one 512x64 RAM beside about 21,000
-cells.
+RAM beside about 4,000 cells, and kg_coh its two 512x64 state RAMs beside
+about 21,000 cells.
 
 Each unit has a fixed die, set in `syn/pnr_UNIT.mk`, with its RAMs placed by
 hand (`syn/pnr_UNIT_macros.tcl`). A RAM has its signal pins on Metal2 along
 its lower edge, so it sits against the top of the core, unrotated, with its
 pins facing the cells below, and the rows stop 10 um short of it
 (`syn/pnr_tapcell.tcl`). No port pins are placed on the die edges above or
-beside a RAM.
+beside a RAM. Pins go on two layers along each edge (Metal2 and Metal4 on
+the top and bottom, Metal3 and Metal5 on the sides).
 
-| Unit | Die (um) | RAMs along the top of the core | Port bits | Pin positions |
-|---|---|---|---:|---:|
-| kg_code_mem | 2,040 x 950 | 8192x32 on the left, 256x32 on the right | 2,004 | 6,092 |
-| kg_coh | 1,140 x 1,140 | 512x64 in the left corner | 2,024 | 7,678 |
-
-kg_code_mem's die is as wide as its two RAMs side by side, and its cells and
-ports share the 290 um strip below them. kg_coh's die is sized for its cells,
-which with the RAM take 42 % of the core at the floorplan. It was 1,500 um
-square while the unit still took the whole channel configuration (10,630
-port bits) and now takes five bits a channel. Pins go on two layers along
-each edge (Metal2 and Metal4 on the top and bottom, Metal3 and Metal5 on the
-sides), which doubles the positions of the single-layer default.
-
-The RAM pins cannot all be put on the routing tracks, because their centres
-lie at many different offsets from the 0.42 um Metal2 pitch. The macro
-placer counted 1 of the 81 pins of the 8192x32 RAM and 8 of the 346 pins of
-the 512x64 RAM on track, and it moves each requested origin slightly onto
-its own grid. At the placed origin of the 8192x32 RAM a Metal2 track crosses
-49 of its 82 signal pin shapes (115 of 186 for the 256x32 RAM), and the rest
-are reached off track. The detailed router does this with the stock
-settings. The thousands of Metal2 shorts and spacing violations that earlier
-runs reported were counts after the router's first and second passes, from
-runs that did not finish. On an idle machine a run of `make
-pnr-kg_code_mem` on the design before the RAM output registers went from
-10,852 violations after the first pass to 7,109, 5,736, 934, 50, 1 and none
-after the seventh. The only report the router wrote on the way, after the
-sixth pass, held one Metal2 short between two signal nets in the cell strip,
-267 um below the RAMs. The run with the RAM output registers went from
-10,472 to none in eight passes, and its report after the sixth pass held
-four Metal2 spacing violations between a clock net and a signal net, 196 um
-below the RAMs. The floorplan was therefore left as it was. Where the
-violations of the first passes lay was not recorded.
+| Unit | Die (um) | RAMs along the top of the core | Port bits |
+|---|---|---|---:|
+| kg_code_mem | 2,040 x 950 | 8192x32 on the left, 256x32 on the right | 2,004 |
+| kg_coh | 1,660 x 1,000 | both 512x64 banks side by side, 0.5 um apart | 2,024 |
 
 The power grid of `syn/pdn.tcl` adds Metal5 stripes over each macro to
 join its VDD!, VDDARRAY! and VSS! pins on Metal4. Placement, clock tree,
 routing and the timing repairs see both corners (slow at 1.08 V and 125 C,
-fast at 1.32 V and -40 C) with a hold margin of 0.2 ns (0.4 ns for
-kg_code_mem, see below). Every data port has
-a maximum delay of 0.4 of the period and a minimum of 0.3 ns (the generic
-budget, not the kg_top budgets of the per-unit timing). `syn/pnr_sta.tcl`
-then times the routed unit with its extracted parasitics at both corners,
-and `syn/pnr_report.py` prints setup and hold slack, area, utilization,
-power, routing DRC and antenna counts. It fails on a missing report or
-section, and on any negative slack, DRC or antenna violation.
+fast at 1.32 V and -40 C) with a hold margin of 0.2 ns. kg_code_mem repairs
+hold with 0.4 ns and keeps 0.1 ns of setup slack in its repairs, because
+the estimated parasitics put its host data paths into the code RAM about
+0.25 ns slower at the fast corner than the routed wires do. Every data port
+has a maximum delay of 0.4 of the period and a minimum of 0.3 ns (the
+generic budget, not the kg_top budgets of the per-unit timing), and a
+unit's `rst_n`, which in kg_top comes from the reset synchronizer's flop,
+has 0.30 ns as both. Only kg_top's own `rst_n` into the synchronizer and
+`pps` are false paths. Recovery and removal checks are on from the clock
+tree on (`syn/pnr_async.tcl`), so the reset release is timed and repaired
+like a data path. `syn/pnr_sta.tcl` then times the routed unit with its
+extracted parasitics at both corners, and `syn/pnr_report.py` prints setup,
+hold, recovery and removal slack, area, utilization, power, routing DRC and
+antenna counts. It fails on a missing report or section, a check with no
+endpoints, and on any negative slack, DRC or antenna violation.
 
 The whole block is not laid out here. At about 4.3 million cells (the
 synthesis table above) it is far beyond the memory and time of the machine
-these runs are made on, where the flow took up to 9 GB for 20,000 cells, and
-the reduced configuration (two engines, 32 lanes) did not finish synthesis
-in 105 minutes. Its synthesis alone later finished in 72 minutes (`make
-gates-netlist`, 1,689,532 cells). There is no layout target for it.
+these runs are made on. There is no layout target for it.
 
-Every run below is `make pnr-kg_code_mem` or `make pnr-kg_coh` on a die of
-the size in the table above, and the figures are those of
-`syn/pnr_report.py` and the flow's logs. Slack is at the slow and the fast
-corner. Cells count the macros, buffers and antenna diodes but no fill.
+The runs of this design, with figures from `syn/pnr_report.py` and the
+flow's logs. Slack is at the slow and the fast corner, in ns. Cells count
+the macros, buffers and antenna diodes but no fill.
 
-| Unit and run | Routing | Setup WNS slow / fast (ns) | Hold WNS slow / fast (ns) | Cells | Area, utilization |
-|---|---|---:|---:|---:|---|
-| kg_code_mem before the RAM output registers, hold margin 0.2 ns | 0 DRC, 0 antenna | +0.039 / +3.756 | +0.109 / -0.053 | 7,690 | 1.096 mm2, 60.0 % |
-| kg_code_mem with the RAM output registers, hold margin 0.2 ns | 0 DRC, 0 antenna | +0.442 / +3.860 | +0.000 / -0.064 | 7,793 | 1.099 mm2, 61.0 % |
-| kg_code_mem with the RAM output registers, hold margin 0.4 ns (this design) | 0 DRC, 0 antenna | +0.183 / +3.696 | +0.596 / +0.198 | 8,400 | 1.109 mm2, 61.0 % |
-| kg_coh as it takes `coh_cfg`, hold margin 0.2 ns | global routing without overflow; detailed routing resumed later on a quieter machine went from 13,568 violations after its first pass to 45 after its eleventh and had not finished when this was written | +0.07 (slow, estimated after global routing) | repaired to the 0.2 ns margin (estimated) | 29,174 | 0.591 mm2, 49 % |
+| Unit | Routing | Setup WNS | Hold WNS | Recovery WNS | Removal WNS | Cells | Area, utilization | Make target |
+|---|---|---:|---:|---:|---:|---:|---|---|
+| kg_code_mem | 0 DRC, 0 antenna | +0.189 / +3.693 | +0.710 / +0.218 | +5.008 / +7.980 | +1.788 / +0.729 | 8,388 | 1.109 mm2, 61.0 % | `make pnr-kg_code_mem` |
+| kg_coh | 0 DRC, 0 antenna | -0.395 / +3.509 | -0.227 / -0.162 | +6.70 / +8.70 | +1.26 / +0.50 | 33,615 | 0.793 mm2, 51 % | `make pnr-kg_coh` |
 
-The RAM output registers take the code RAM's read off every path with logic
-on it. Before them, the routed unit met setup by only 0.039 ns on the path
-from the code RAM through the host multiplexer to `host_rsp` (the first
-runs of the flow, whose estimate after global routing said -0.048 ns, had
-not got as far as the routed timing). With them the slow corner has
-+0.442 ns of setup slack at a hold margin of 0.2 ns and +0.183 ns at 0.4 ns.
-
-Both runs with a hold margin of 0.2 ns missed hold at the fast corner on one
-endpoint, by 0.053 and 0.064 ns, on the path from the host request register
-(`host_hold`) into the code RAM's data and address pins, whose hold time is
-0.28 ns at that corner. After global routing the flow estimated that path at
-+0.20 ns, so its repairs left it alone, but the routed wires made it 0.25 ns
-worse. In the first run the estimate put the data path 0.18 ns slower and
-the register's clock 0.05 ns later against the RAM's clock than the routed
-wires did. `syn/pnr_kg_code_mem.mk` therefore sets a hold margin of 0.4 ns
-for this unit, and with it kg_code_mem is routed clean and meets setup and
-hold at both corners, which `syn/pnr_report.py` passes. That run took the
-synthesis, floorplan and placement of the run before it, which the margin
-does not touch, and ran the flow again from the clock tree on. It has 620
-more repair buffers than that run, 4,482 in all, and draws 26.2 mW at the
-slow corner and 42.4 mW at the fast one.
+kg_code_mem is routed clean and meets setup, hold, recovery and removal at
+both corners, and draws 26.4 mW at the slow corner and 42.6 mW at the fast
+one. Its run took about 37 minutes from the clock tree on, reusing the
+synthesis, floorplan and placement of the run before it. The hold repair of
+its clock tree step needs about 1,900 buffers, so `syn/pnr_hold_buffers.tcl`
+raises the resizer's buffer limit for this unit. kg_coh is routed clean but
+misses setup and hold (see the known issues).
 
 ### Correlator engine by submodule
 
@@ -572,6 +537,31 @@ Verification:
 
 Tracking and integrity:
 
+* The fade test and the coast exit of kg_lock rest on the gamma model of
+  the estimator's averages in `dv/scripts/gen_loop_coef.py`, not on a
+  simulation of the estimator, and the RTL's false rates have not been
+  measured over enough windows to check it. Because the level may rise on a
+  window that a fade cannot lower, the window-level model
+  (`python3 dv/scripts/level_walk.py`) puts false coasts at up to 3.3 x
+  10^-6 per window at 5 to 13 dB of window SNR and 5 x 10^-6 at 1 dB (level
+  2, from the table), above the 10^-6 the tables are designed for. A
+  signal that returns more than about 1.6 dB below the noise (window SNR)
+  does not end a coast in time: near 0 dB at 1 ms a coast takes about 300
+  windows, and at 20 ms and above the default coast limit of 1 s ends such
+  a coast in reacquisition. After an E1 T_I step from 1 to 4 ms the prompt
+  average restarts from one window, so the C/N0 estimate can read far low
+  for a few windows (seen in `make test-trk_e1_ti` and `make
+  test-trk_side_peak`), and a false coast now costs 0.2 to 1 s instead of
+  one window. Of the long tracking tests only `trk_fade_seeds` was run
+  again on this design.
+* A record is invalid when its snapshot lies between the end of a window
+  that orders a slew and the slew's apply tick (kg_meas section,
+  Validity). A snapshot taken before such a window while the channel sat
+  on a side peak that no verdict had yet seen is not covered, because
+  nothing can show it. At the top level only the sync slew is run (`make
+  test-top_sync_snap`, one seed). The side-peak and half-cycle carrier
+  slews are covered by `make test-lock_unit` (the verdict's slew mark) and
+  `make test-meas_unit` (the rule), not at the top level.
 * Multipath at dump level (float model `dv/model/kg_multipath.py`, tests in
   `doc/verification.rst`): `trk_mp_envelope` misses 9 of 206 points. Under
   a half-amplitude ray against phase at 0.40 to 0.65 chip the E1 VEMLE
@@ -773,6 +763,20 @@ Front end:
 
 Implementation and flow:
 
+* A start or load of an E1 slot beyond the code (chip index 4,092 or
+  more) prepares a second word pair, the wrap pair, which costs each slot
+  two more words of both codes in its reader (the engine grows from 137,312
+  to 146,167 cells and from 15,379 to 16,103 flops, `make
+  synth-kg_corr_engine`). A second such load waits while the running
+  position still needs the pair, at most one chip, but a running position
+  beyond the code with a code rate of zero never wraps, so the load then
+  waits until a rate command or a stop (code section, Chips beyond the
+  code).
+* kg_handover steps an E1 source's secondary index with an equality test on
+  the last index, so a source index beyond the secondary length would not
+  wrap. Found by reading and not tested: a source must be tracking with
+  secondary sync, and an index beyond the length lasts only until the
+  first epoch end after its load.
 * The slot selects of the correlator engine's shared datapath (`u_nco.slot1`
   and `acc_slot` above all) each drive about a thousand loads. The engine
   synthesized alone meets 96 MHz (+1.505 ns, `make synth-kg_corr_engine`),
@@ -943,21 +947,16 @@ Implementation and flow:
   two cycles, and the power sums follow the last stage by a cycle. The
   decimator registers its code-rate word, and the
   DC filters of I and Q each have their own copy of the shift.
-* `make pnr-kg_coh` has no finished layout. The run on this design, with
-  the unit taking five configuration bits a channel on a die 1,140 um
-  square, routed globally without overflow and met setup by 0.07 ns in the
-  flow's estimate after global routing. It was stopped at the start of
-  detailed routing, because the machine, shared with other work, ran each
-  step several times slower than its CPU time. Resumed from global routing
-  on a quieter machine, detailed routing came down from 13,568 violations
-  after its first pass to 45 after its eleventh, and had not finished when
-  this was written, so there are no routed timing figures. Its worst setup path runs
-  from the `txn_ready` input, which has the generic input delay of 0.4 of
-  the period, through two hold delay cells that the hold repairs put in
-  against the 0.3 ns minimum input delay and a clock latency of about
-  1.3 ns, so the routed setup slack is at risk. The run is of kg_coh as it
-  stood when its port became `coh_cfg`. Later changes to kg_coh need a new
-  run.
+* `make pnr-kg_coh` is routed with no DRC or antenna violation but misses
+  timing at the slow corner: setup -0.395 ns (TNS -3.09 ns) on `dump_valid`
+  into `dump_q`, through three hold delay cells and a seven-buffer fan-out
+  tree, and hold -0.227 ns (-0.162 ns at the fast corner) on the data pins
+  of both state RAMs. The flow's estimate after global routing had both
+  within margin. A second run with setup and hold margins of 0.5 ns from the
+  clock tree on put in 7,251 hold buffers and stopped in global routing with
+  210 overflows. The settings in the tree are those of the routed run. What
+  is left is an ECO on the routed database, or a hold margin on the RAM data
+  pins alone.
 * The two-port RAM macros behind kg_host's record FIFOs (`kg_fifo` on
   `kg_ram_dp`, 512x32 two-port macros) still feed a 2:1 skid multiplexer
   before the FIFO's output register. `kg_ram_dp` has no output register
