@@ -27,16 +27,18 @@ in `syn/`. `.ci/run` passes on it with the failing tests that the known
 issues list. Each figure below names the make target that measured it, and
 the known issues give every miss of the requirements with its best figure.
 
-Of the release sign-off, these ran on this design: every unit's synthesis
-at the shipped size (`make synth`, except where the synthesis section says
-which rows keep an earlier netlist), the flat runs of kg_acq and kg_corr at
-the reduced size, the layout of kg_code_mem (`make pnr-kg_code_mem`, routed
-clean and met at both corners; kg_coh's layout has not finished), and
-the reset check of the synthesized kg_top from unknown state in Icarus
-(`make gates-reset`). The top-level test on the synthesized netlist (`make
-gates-smoke`) did not fit the memory of the machine, and the flat runs
-miss 96 MHz before placement (see the known issues), so the sign-off is not
-complete.
+Of the release sign-off, these ran on this design: synthesis at the
+shipped size of every unit but the two front ends, whose RTL is unchanged
+since their last runs (see the synthesis section), the flat runs of kg_acq
+and kg_corr at the reduced size (on earlier RTL), the layouts of
+kg_code_mem (`make pnr-kg_code_mem`, routed clean and met at both corners,
+the reset release included) and kg_coh (`make pnr-kg_coh`, routed clean but
+short of setup and hold), and the reset check of the synthesized kg_top
+from unknown state in Icarus (`make gates-reset`). The top-level test on the
+synthesized netlist (`make gates-smoke`) did not fit the memory of the
+machine on the previous netlist and was not tried on this one, kg_coh's
+layout misses timing, and kg_corr's own logic and the flat runs miss 96 MHz
+before placement (see the known issues), so the sign-off is not complete.
 
 ## Test
 
@@ -320,21 +322,13 @@ kg_host's channel shadow RAM. The two-port macros of kg_host's record FIFOs
 
 Last runs of `make synth-MODULE` and `make sta-MODULE`, tabled by `python3
 syn/report.py build/flow`, which fails unless every unit instance of kg_top
-has its reports and was timed with the budgets from kg_top. Because the
-units changed side by side, not every row was synthesized on this design's
-RTL for its unit. kg_fe, kg_fe_e5a, kg_host, kg_handover, kg_corr,
-kg_corr_engine, kg_disc and kg_lock were, except as noted here, and
-kg_code_mem, kg_acq, kg_acq_lane, kg_loop and kg_meas were synthesized again
-after their RAMs got output registers (`make synth-kg_code_mem`, `make
-synth-kg_acq`, `make synth-kg_acq_lane`, `make synth-kg_loop`, `make
-synth-kg_meas`). The other rows keep the netlists of
-earlier runs, whose RTL for those units equals this design's (compared with
-`git diff`). kg_corr, kg_corr_engine and kg_lock were timed again
-(`make sta-MODULE`) with the arrivals now in `syn/budgets.tcl`, and kg_host
-was synthesized again on its present RTL (`make synth-kg_host`). kg_acq was
-timed again (`make synth-kg_acq`) with 0.27 ns on `rd_req` from kg_host, which
-now measures 0.24 ns, and its worst path does not start at that port. The block
-total adds every row.
+has its reports and was timed with the budgets from kg_top. On this design
+kg_host, kg_meas, kg_lock, kg_coh, kg_disc, kg_handover, kg_loop, kg_acq,
+kg_acq_lane, kg_corr, kg_corr_engine, kg_code_mem and kg_rst_sync were
+synthesized and timed again, each run on its own with `make synth-MODULE`
+and tabled from its own build folder, so the rows were put together by
+hand. kg_fe and kg_fe_e5a keep the netlists of their last runs, whose RTL
+in `rtl/fe` has not changed since. The block total adds every row.
 
 | Unit | Cells | Flops | Std area (mm2) | Macros | Macro area (mm2) | WNS (ns) | TNS (ns) | Failing endpoints |
 |---|---:|---:|---:|---:|---:|---:|---:|---:|
@@ -342,16 +336,16 @@ total adds every row.
 | kg_fe | 148,076 | 4,520 | 1.451 | 0 | 0.000 | 0.19 | 0.0 | 0 |
 | kg_fe_e5a | 146,649 | 4,426 | 1.433 | 0 | 0.000 | 0.24 | 0.0 | 0 |
 | kg_code_mem | 4,203 | 659 | 0.071 | 2 | 0.990 | 0.64 | 0.0 | 0 |
-| kg_corr (16 x kg_corr_engine black-boxed) | 2,076,982 | 213,306 | 30.067 | 0 | 0.000 | 0.12 | 0.0 | 0 |
-| kg_coh | 21,297 | 2,516 | 0.332 | 1 | 0.150 | 3.08 | 0.0 | 0 |
-| kg_disc | 104,113 | 7,731 | 1.362 | 0 | 0.000 | 1.54 | 0.0 | 0 |
-| kg_lock | 101,208 | 7,736 | 1.269 | 1 | 0.150 | 1.07 | 0.0 | 0 |
+| kg_corr (16 x kg_corr_engine black-boxed) | 2,548,028 | 266,307 | 37.047 | 0 | 0.000 | -0.44 | -1.4 | 4 |
+| kg_coh | 28,521 | 2,809 | 0.415 | 2 | 0.300 | 2.81 | 0.0 | 0 |
+| kg_disc | 119,764 | 8,470 | 1.505 | 0 | 0.000 | 0.84 | 0.0 | 0 |
+| kg_lock | 130,331 | 9,166 | 1.561 | 1 | 0.150 | 0.64 | 0.0 | 0 |
 | kg_loop | 68,233 | 6,229 | 0.972 | 1 | 0.150 | 1.51 | 0.0 | 0 |
-| kg_handover | 31,533 | 3,041 | 0.471 | 0 | 0.000 | 2.93 | 0.0 | 0 |
-| kg_acq (256 x kg_acq_lane black-boxed) | 860,484 | 171,943 | 16.433 | 2 | 0.404 | 1.12 | 0.0 | 0 |
-| kg_meas | 140,674 | 14,619 | 2.011 | 12 | 1.800 | 2.20 | 0.0 | 0 |
+| kg_handover | 32,600 | 3,199 | 0.497 | 0 | 0.000 | 2.61 | 0.0 | 0 |
+| kg_acq (256 x kg_acq_lane black-boxed) | 866,286 | 172,832 | 16.522 | 2 | 0.404 | 1.12 | 0.0 | 0 |
+| kg_meas | 149,931 | 15,423 | 2.177 | 12 | 1.800 | 1.40 | 0.0 | 0 |
 | kg_host | 212,935 | 24,206 | 2.967 | 10 | 1.440 | 0.45 | 0.0 | 0 |
-| total of the block | 3,909,328 | 460,633 | 58.749 | 29 | 5.084 | 0.12 | | |
+| total of the block | 4,455,560 | 518,248 | 66.618 | 30 | 5.234 | -0.44 | | |
 
 | Module | Worst path start | Worst path end | Slack (ns) | Logic levels |
 |---|---|---|---:|---:|
@@ -359,16 +353,16 @@ total adds every row.
 | kg_fe | `u_notch_first.u_im_copy[6]$_DFF_PN0_` | `u_notch_first.low_ri[25]$_DFF_P_` | 0.19 | 30 |
 | kg_fe_e5a | `u_notch_first.u_re_copy[29]$_DFF_PN0_` | `u_notch_first.high_rr[25]$_DFF_P_` | 0.24 | 32 |
 | kg_code_mem | `u_code_ram.g_macro_8192x32.u_macro` | `u_code_ram.rdata[0]$_DFF_P_` | 0.64 | 0 |
-| kg_corr | `u_cmd.next_src[1]$_DFFE_PN0P_` | `host_cmd_ready` | 0.65 | 12 |
-| kg_corr_engine | `cfg[48]` | `u_nco.adv_state[2][98]$_DFFE_PP_` | 0.12 | 18 |
-| kg_coh | `txn_ready` | `u_sync.sign_q[25]$_DFFE_PP_` | 3.08 | 4 |
-| kg_disc | `sel_y[3]$_DFF_P_` | `prep0_y[50]$_DFF_P_` | 1.54 | 25 |
-| kg_lock | `u_cond.pli_sin_new[6]$_DFFE_PN0P_` | `u_cond.sin_low_q[24]$_DFF_PN0_` | 1.07 | 28 |
+| kg_corr | `u_cmd.next_src[0]$_DFFE_PN0P_` | `lock_cmd_ready` | -0.43 | 14 |
+| kg_corr_engine | `cmd_valid` | `cmd_accept` | 1.48 | 1 |
+| kg_coh | `txn_ready` | `u_sync.sign_q[83]$_DFFE_PP_` | 2.81 | 5 |
+| kg_disc | `sel_x[3]$_DFF_P_` | `prep0_x[50]$_DFF_P_` | 0.84 | 28 |
+| kg_lock | `u_cond.pli_new[10]$_DFFE_PN0P_` | `u_cond.cos_high_q[21]$_DFF_PN0_` | 0.64 | 29 |
 | kg_loop | `txn_q[1]$_DFFE_PN0P_` | `code_integ_new_q[60]$_DFFE_PN0P_` | 1.51 | 11 |
-| kg_handover | `lock_flags[208]` | `stage_q[0]$_DFFE_PN0P_` | 2.93 | 13 |
+| kg_handover | `stage_q[0]$_DFFE_PN0P_` | `host_req_ready` | 2.61 | 4 |
 | kg_acq | `u_map.u_ram_high.g_macro_4096x16.u_macro` | `u_map.u_ram_high.rdata[0]$_DFF_P_` | 1.12 | 0 |
 | kg_acq_lane | `bcast[23]` | `dump_i[19]` | 2.38 | 3 |
-| kg_meas | `u_timebase.time_now[26]$_DFFE_PN0P_` | `u_valid.row_star[163]$_DFF_PN0_` | 2.20 | 17 |
+| kg_meas | `u_timebase.time_now[0]$_DFFE_PN0P_` | `u_timebase.time_now[60]$_DFFE_PN0P_` | 1.40 | 18 |
 | kg_host | `u_dma.wq_rd[0]$_DFFE_PN0P_` | `u_prompt_ring.u_fifo.ram_count[9]$_DFF_PN0_` | 0.45 | 17 |
 
 The flat runs at the reduced size, tabled by `python3 syn/report.py
@@ -424,11 +418,15 @@ checked outputs that the unit has, with all its other inputs at 0. kg_host
 drives kg_top's bus ports and `irq`, and each kg_fe drives one gain word.
 The E5a front end's check (`make gates-reset-kg_fe_e5a`) has not been run.
 
+The netlist below is of this design before the last change to kg_lock's
+level rule (`kg_lock_fsm`, which only moves the fade test's level), the
+one RTL difference from the design as released.
+
 | Step | Result | Time | Make target |
 |---|---|---|---|
-| kg_top netlist at KgCfgSmall | 1,689,532 cells (830,289 of them `sg13g2_buf_1` from ABC), 168,269 flops, 14 macros, 25.04 mm2 with the macros | 72 minutes wall, 49 CPU-minutes, 34 CPU-minutes of it in ABC | `make gates-netlist` |
-| `top_smoke_small` on the netlist | not run: Verilator's front end held 14.4 GB after 251 s on the 1.69 million cell instances and was stopped (the machine has 23 GB, shared) | | `make gates-smoke` |
-| reset check of the kg_top netlist | pass: the five AXI4-Lite and five AXI4 handshakes, `irq` and both gain words known in all 4 cycles (the readies rise in cycle 3, after the two-stage reset synchronizer, and both gains read 0x20), and the run with the injected unknown fails | build 125 s wall, 108 CPU-s, 14.1 GB; each run 79 s, 5.0 GB | `make gates-reset` |
+| kg_top netlist at KgCfgSmall | 1,781,022 cells (873,552 of them `sg13g2_buf_1` from ABC), 179,058 flops, 15 macros, 26.49 mm2 with the macros | 49 minutes wall, 53 CPU-minutes, 5.4 GB | `make gates-netlist` |
+| `top_smoke_small` on the netlist | not run: on the previous netlist (1.69 million cells) Verilator's front end held 14.4 GB after 251 s and was stopped (the machine has 23 GB, shared), and it was not tried on this one | | `make gates-smoke` |
+| reset check of the kg_top netlist | pass: 52 checks, the five AXI4-Lite and five AXI4 handshakes, `irq` and both gain words known in all 4 cycles (both gains read 0x20), and the run with the injected unknown fails (4 unknown) | build 133 s wall, 119 CPU-s, 14.9 GB; run 114 s, 5.3 GB | `make gates-reset` |
 | reset check of kg_host's netlist (169,909 cells) | pass: the five AXI4-Lite and five AXI4 handshakes and `irq` known in all 4 cycles (ready 1, valid 0, `irq` 0), and the run with the injected unknown fails | build 492 s wall, 342 CPU-s, 1.5 GB; run 12 s | `make gates-reset-kg_host` |
 | reset check of kg_fe's netlist (E1, 148,076 cells) | pass: `gain` known (0x20) in all 4 cycles, and the run with the injected unknown fails | build 18 s wall, 1.2 GB; run 21 s | `make gates-reset-kg_fe` |
 
@@ -785,8 +783,9 @@ Implementation and flow:
   engine). The selects need about ten copies each that synthesis keeps
   apart, or a registered one-hot select per 64-bit slice as the dump and
   snapshot read-outs have.
-* Every unit met 96 MHz before placement in the runs of the
-  synthesis table, timed with the budgets from kg_top (`make synth-MODULE`, or `make
+* Every unit but kg_corr's own logic (-0.43 ns, see the kg_corr item
+  below) meets 96 MHz before placement in the runs of the synthesis table,
+  timed with the budgets from kg_top (`make synth-MODULE`, or `make
   sta-MODULE` on an existing netlist).
   No unit but the two of the layout section has been timed after placement.
   The last misses and their fixes:
@@ -906,36 +905,19 @@ Implementation and flow:
   input port drives its loads ideally in a unit's own run, while in kg_top a
   flop of the neighbour drives them, so a wide fanout behind an input is not
   timed.
-* kg_corr takes 30.067 mm2 of standard cells (`make synth-kg_corr`, with
+* kg_corr takes 37.047 mm2 of standard cells (`make synth-kg_corr`, with
   16 engines from `make synth-kg_corr_engine`), over the architecture's
-  budget of 25 mm2. It meets the clock at +0.12 ns, the engine's slack
-  (see the timing item above). One NCO
-  datapath now serves the four slots of an engine, the probe and snapshot
-  tick compares are shared, and the advanced NCO state no longer keeps its
-  rates. Before that kg_corr took 34.826 mm2 and 234,906 flops. The flat
-  engine now takes 1.761 mm2. Of its 1.768 mm2 in the run before the E1
-  reader's change, 0.625 mm2 are buffers that ABC puts
-  in and 0.630 mm2 are its 12,863 flops, mostly per-slot state that the
-  specification fixes (eight complex accumulators, a holding register and a
-  snapshot copy per slot, and each slot's pending commands and used and
-  advanced NCO states). kg_corr's own logic adds 1.89 mm2. The engine's
-  slack is taken with the flop delay on `tick_phase` and `sample` (see
-  Synthesis). With the generic 0.4 of the period on those two as well it
-  was -2.15 ns on the netlist before the E1 reader's change (93 endpoints,
-  OpenSTA run by hand), because
-  ABC drives `tick_phase`, which selects the slot of the shared NCO's first
-  stage, through a long chain of buffers before `cmd_accept`. The late and stale counts are summed a cycle after
-  the decision (were -0.48 ns into them from `sample`). kg_corr without its
-  engines has +0.65 ns (+1.42 ns before the E1 reader's change, with the
-  earlier arrivals from kg_handover), from -395.15 ns when the collector's
-  `pick_chan_q` drove 8,353 loads with no buffer. The read-out is now a one-hot AND-OR
-  tree whose select is copied per 64-bit slice of the dump, the FIFO is one
-  narrow FIFO per 32-bit slice and the snapshot read-out a walking one-hot
-  select copied the same way, so that no flop in kg_corr drives more than 99
-  loads. The command router grants only sources that were already waiting
-  in the previous cycle (was -1.43 ns from a `*_cmd_valid` input to a
-  `*_cmd_ready` output), and the seek's tap masks and each engine's snapshot
-  tick are registered (the engine was -1.42 ns there).
+  budget of 25 mm2. Each engine takes 2.176 mm2 and 16,103 flops, mostly
+  per-slot state that the specification fixes (nine complex accumulators, a
+  holding register and a snapshot copy per slot, each slot's pending
+  commands and NCO states, two tap sets, the latched code fields and the
+  E1 reader's wrap pair), and kg_corr's own logic adds 2.23 mm2. The engine
+  meets the clock at +1.48 ns. kg_corr's own run misses it by 0.43 ns on 4
+  endpoints, from the command router's source register `u_cmd.next_src`
+  to the `lock_cmd_ready` output, which has half the period as its output
+  budget. The last run before this one (+0.65 ns) was of the design before
+  the multipath correlators, which widened the commands and added the
+  tap-set command, and the path has not been worked on since.
 * The flow's memory check is raised for the kg_fe and kg_fe_e5a runs,
   because the notch sine tables are case ROMs of 512 x 17 bits (8,704 bits
   each). Earlier kg_fe runs gave -5.26 ns (host read address), then -2.96 ns
