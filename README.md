@@ -234,7 +234,7 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Tracking testbench builds, no compiler cache, two compile jobs, loaded machine | small 96 CPU-s and shipped 198 CPU-s, against 169 and 314 before the test coroutine went to -O0 and the shipped design code to -O2. Run side by side with the old builds, every log of the 14 small and 9 shipped runs of `make test` is the same. The shipped runs took 360 CPU-s against 542, the small ones up to 11 % longer | `make trk-build-small`, `make trk-build-shipped`, the `trk_*` targets of `make test` |
 | Top-level build, small configuration, design at -O2, two jobs, no compiler cache, machine loaded five to six times over | 768 CPU-s (1,550 s wall) against 351 at -O1 (354 s wall, load 20 to 36, not side by side). Simulation of the small-build tests on both builds side by side: 2 to 19 % less at -O2 (`top_e2e_short` 1,582.1 to 1,295.5 CPU-s, `top_ho_snoop_wait` 600.3 to 531.9, `top_smoke_small` 201.8 to 167.8), every record, run log and check log equal | `make build/top/small/Vtb_top`, `make test-NAME` |
 | `top_cw` with its tone run made once for it and `top_notch` | 41.6 CPU-s against 94.9 on the loaded machine, logs and records equal | `make test-top_cw` |
-| `.ci/run` on eight cores, clean clone, empty HOME, cold compiler cache, release 1.1, with a layout run (six threads) and one long simulation beside it | lint 30 s wall and 30 CPU-s, elab 56 s and 56 CPU-s, tests 1,307 s and 3,931 CPU-s (88 tests, 83 pass and 5 known failures; `top_e2e_short` 697 CPU-s, 660 of them its simulation of 295 ms, 2.2 CPU-seconds per millisecond of signal), mutants 69 s and 424 CPU-s (40 rows, all killed, 861 of 916 compiles from the cache): 24.4 minutes wall and 74 CPU-minutes in all, within the 30 minutes and 100 CPU-minutes set for it. Release 1.0 on the same machine with nothing beside it: 32.6 minutes and 141 CPU-minutes | `bash .ci/run` (per-stage times on its output) |
+| `.ci/run` on eight cores, clean clone, empty HOME, cold compiler cache, this design, nothing else running | lint 32 s wall and 32 CPU-s, elab 59 s and 60 CPU-s, tests 1,139 s and 5,448 CPU-s (98 tests, 93 pass and 5 known failures; `top_e2e_short` 1,392 CPU-s, `top_sync_snap` 449, `top_pps_offset` 130), mutants 85 s and 595 CPU-s (40 rows, all killed): 21.9 minutes wall and 102.3 CPU-minutes in all, within the 30 minutes and over the 100 CPU-minutes set for it. The same code with synthesis runs and the gate-level build beside it: 24.5 minutes and 107.8 CPU-minutes | `bash .ci/run` (per-stage times on its output) |
 | `.ci/run` on two cores (a clean clone under `taskset` on two CPUs, so the suite and the mutant stage run two jobs), empty HOME, nothing else running | release 1.0: lint 49 s wall, elab 127 s, tests 3,429 s and 6,819 CPU-s, mutants 356 s and 704 CPU-s: 66.0 minutes wall and 128 CPU-minutes, within the 120 minutes that CI allows. Not run on release 1.1 | `taskset -c 0,1 bash .ci/run` |
 
 Undetected slips in `make test-trk_slip_detect`: slips of the loop out of
@@ -943,10 +943,11 @@ Implementation and flow:
   `kg_ram_dp`, 512x32 two-port macros) still feed a 2:1 skid multiplexer
   before the FIFO's output register. `kg_ram_dp` has no output register
   option yet, and the FIFO's read pipeline would need one more stage.
-* `.ci/run` was measured once on release 1.1, on eight cores with a layout
-  and a long simulation running beside it (24.4 minutes and 74 CPU-minutes,
-  see the results), and not on two cores, where release 1.0 took 66.0
-  minutes and 128 CPU-minutes, over the 100 CPU-minutes.
+* `.ci/run` takes 102.3 CPU-minutes on eight cores with nothing beside it
+  (21.9 minutes wall, see the results), over the 100 CPU-minutes set for
+  it. `top_e2e_short` alone takes 1,392 CPU-s, where the run on release 1.1
+  measured 697, and the three new top-level tests add about 590 CPU-s. It
+  was not measured on two cores.
 * The top level simulated at about 5 CPU-seconds per millisecond of
   signal in release 1.0 (`make test-top_smoke_small`, 5.2 in its last
   `.ci/run`) and simulates at 1.9 in release 1.1 (70.7 CPU-s for 38 ms, and
