@@ -6,10 +6,9 @@
 // enters a new word, which keeps the late taps and one step back in reach.
 // The running entries are named with the running code slot and the prepared
 // ones with the code slot of the pending load. A load beyond the code also
-// prepares the wrap pair (words 127 and 0), which the running pair takes over
-// when the first step from beyond the code ends the epoch. A new preparation
-// beyond the code leaves the wrap pair to an active running position that
-// still lies beyond the code and reads its own after that step.
+// prepares the wrap pair (words 127 and 0) and hands a copy of it to the
+// running position, whose first step from beyond the code takes it over, so
+// a new preparation never waits for the running position.
 module kg_code_e1_reader
   import kg_pkg::*;
 #(
@@ -94,19 +93,20 @@ module kg_code_e1_reader
     end
   endfunction
 
-  // Entries 0 and 1 run, 2 and 3 are prepared, 4 and 5 are the wrap pair
-  localparam int unsigned NumEntries = 6;
+  // Entry pairs: running, prepared, prepared wrap pair, running wrap pair
+  localparam int unsigned RunEntry = 0;
+  localparam int unsigned PrepEntry = 2;
+  localparam int unsigned PrepWrapEntry = 4;
+  localparam int unsigned RunWrapEntry = 6;
+  localparam int unsigned NumEntries = 8;
 
   entry_t entries[NumEntries];
   entry_t filled[NumEntries];
   entry_t next_entries[NumEntries];
 
-  // The wrap pair is wanted by the preparation and, after its load, by the
-  // running position until the step that ends the epoch. A preparation that
-  // meets a running position still beyond the code waits (wrap_wait) and
-  // reads its wrap pair only once the running position has let it go.
+  // The prepared wrap pair belongs to the preparation alone. The load copies
+  // it into the running wrap pair, which holds it until the next load.
   logic wrap_prep;
-  logic wrap_wait;
   logic wrap_run;
   logic [TagW-1:0] wrap_first;
   logic [TagW-1:0] wrap_second;
@@ -132,7 +132,7 @@ module kg_code_e1_reader
   assign prep_second = {prep_slot, word_after(prep_word)};
   assign wrap_first = {prep_slot, LastWord};
   assign wrap_second = {prep_slot, WordW'(0)};
-  assign wrap_run = running && run_active && run_beyond;
+  assign wrap_run = running && run_beyond;
   assign wrap_take = wrap && (load ? prep_active && wrap_prep : wrap_run);
 
   assign rsp_hit = (fetch_state == FetchWait) && rsp_valid && (rsp_id == ReaderIdW'(ReaderId));
@@ -184,7 +184,8 @@ module kg_code_e1_reader
   always_comb begin
     for (int entry = 0; entry < NumEntries; entry++) begin
       filled[entry] = entries[entry];
-      if (rsp_hit && (entry < 2 || !stale_prep) && entries[entry].tag == fetch_tag) begin
+      if (rsp_hit && entry < RunWrapEntry && (entry < PrepEntry || !stale_prep)
+          && entries[entry].tag == fetch_tag) begin
         if (fetch_addr[WordW]) begin
           filled[entry].pilot = rsp_data;
           filled[entry].pilot_ok = 1'b1;
@@ -197,51 +198,52 @@ module kg_code_e1_reader
 
     next_entries = filled;
 
+    // Running pair
     if (wrap_take) begin
-      next_entries[0] = filled[4];
-      next_entries[1] = filled[5];
+      next_entries[RunEntry]   = load ? filled[PrepWrapEntry] : filled[RunWrapEntry];
+      next_entries[RunEntry+1] = load ? filled[PrepWrapEntry+1] : filled[RunWrapEntry+1];
     end else if (load) begin
-      next_entries[0] = filled[2];
-      next_entries[1] = filled[3];
+      next_entries[RunEntry]   = filled[PrepEntry];
+      next_entries[RunEntry+1] = filled[PrepEntry+1];
     end else if (running) begin
-      {next_entries[0], next_entries[1]} =
-          retag({next_entries[0], next_entries[1]}, run_first, run_second);
+      {next_entries[RunEntry], next_entries[RunEntry+1]} =
+          retag({next_entries[RunEntry], next_entries[RunEntry+1]}, run_first, run_second);
     end
 
+    // Running wrap pair, complete whenever a load beyond the code installs it
+    if (load) begin
+      if (wrap_prep) begin
+        next_entries[RunWrapEntry]   = filled[PrepWrapEntry];
+        next_entries[RunWrapEntry+1] = filled[PrepWrapEntry+1];
+      end else begin
+        for (int entry = RunWrapEntry; entry < NumEntries; entry++) begin
+          next_entries[entry].pilot_ok = 1'b0;
+          next_entries[entry].data_ok  = 1'b0;
+        end
+      end
+    end
+
+    // Prepared pair and prepared wrap pair
     if (prep_start) begin
-      for (int entry = 2; entry < 4; entry++) begin
+      for (int entry = PrepEntry; entry < RunWrapEntry; entry++) begin
         next_entries[entry].pilot_ok = 1'b0;
         next_entries[entry].data_ok  = 1'b0;
       end
     end else if (prep_active) begin
-      {next_entries[2], next_entries[3]} =
-          retag({next_entries[2], next_entries[3]}, prep_first, prep_second);
-    end
-
-    // The wrap pair is cleared for a new preparation beyond the code, at
-    // once or when the running position no longer needs it
-    if ((prep_start && prep_wrap && !wrap_run) || (wrap_wait && !wrap_run)) begin
-      for (int entry = 4; entry < NumEntries; entry++) begin
-        next_entries[entry].pilot_ok = 1'b0;
-        next_entries[entry].data_ok  = 1'b0;
+      {next_entries[PrepEntry], next_entries[PrepEntry+1]} =
+          retag({next_entries[PrepEntry], next_entries[PrepEntry+1]}, prep_first, prep_second);
+      if (wrap_prep) begin
+        {next_entries[PrepWrapEntry], next_entries[PrepWrapEntry+1]} = retag(
+            {next_entries[PrepWrapEntry], next_entries[PrepWrapEntry+1]}, wrap_first, wrap_second);
       end
-    end else if (prep_active && wrap_prep && !wrap_wait && !prep_start) begin
-      {next_entries[4], next_entries[5]} =
-          retag({next_entries[4], next_entries[5]}, wrap_first, wrap_second);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wrap_prep <= 1'b0;
-      wrap_wait <= 1'b0;
-    end else begin
-      if (prep_start) begin
-        wrap_prep <= prep_wrap;
-        wrap_wait <= prep_wrap && wrap_run;
-      end else if (!wrap_run) begin
-        wrap_wait <= 1'b0;
-      end
+    end else if (prep_start) begin
+      wrap_prep <= prep_wrap;
     end
   end
 
@@ -288,9 +290,7 @@ module kg_code_e1_reader
 
   // The running code slot changes only with a load, which brings its own
   // pair, and K moves by at most one chip or into the wrap pair, so a retag
-  // keeps one word. The last step of a stopped channel may still wrap after
-  // a new preparation has taken the wrap pair, and the running pair is then
-  // renamed whole, which is harmless because its window is never read again.
+  // keeps one word.
   logic pair_kept;
 
   always_comb begin
@@ -308,7 +308,7 @@ module kg_code_e1_reader
 
   always_comb begin
     logic [TagW-1:0] tag;
-    fetch_on = {{2{prep_active && wrap_prep && !wrap_wait}}, {2{prep_active}}, {2{running}}};
+    fetch_on = {2'b00, {2{prep_active && wrap_prep}}, {2{prep_active}}, {2{running}}};
     tag = '0;
     pick_found = 1'b0;
     pick_addr = '0;
@@ -400,9 +400,9 @@ module kg_code_e1_reader
     has_second = 1'b0;
     has_wrap_first = 1'b0;
     has_wrap_second = 1'b0;
-    for (int entry = 2; entry < NumEntries; entry++) begin
+    for (int entry = PrepEntry; entry < RunWrapEntry; entry++) begin
       if (entries[entry].pilot_ok && entries[entry].data_ok) begin
-        if (entry < 4) begin
+        if (entry < PrepWrapEntry) begin
           has_first |= (entries[entry].tag == prep_first);
           has_second |= (entries[entry].tag == prep_second);
         end else begin
@@ -412,32 +412,47 @@ module kg_code_e1_reader
       end
     end
     prep_ready = prep_active && has_first && has_second
-        && (!wrap_prep || (has_wrap_first && has_wrap_second && !wrap_wait)) && !prep_start;
+        && (!wrap_prep || (has_wrap_first && has_wrap_second)) && !prep_start;
   end
 
   // Wrap pair complete when it is taken over
   logic wrap_pair_ok;
 
   always_comb begin
-    logic [CodeSlotW-1:0] slot;
-    logic has_last;
-    logic has_zero;
-    slot = load ? prep_slot : code_slot;
-    has_last = 1'b0;
-    has_zero = 1'b0;
-    for (int entry = 4; entry < NumEntries; entry++) begin
-      if (entries[entry].pilot_ok && entries[entry].data_ok) begin
-        has_last |= (entries[entry].tag == {slot, LastWord});
-        has_zero |= (entries[entry].tag == {slot, WordW'(0)});
-      end
+    int unsigned low;
+    logic [TagW-1:0] last_tag;
+    logic [TagW-1:0] zero_tag;
+    logic [1:0] has_last;
+    logic [1:0] has_zero;
+    low = load ? PrepWrapEntry : RunWrapEntry;
+    last_tag = load ? wrap_first : {code_slot, LastWord};
+    zero_tag = load ? wrap_second : {code_slot, WordW'(0)};
+    for (int entry = 0; entry < 2; entry++) begin
+      has_last[entry] = entry_pilot_ok[low+entry] && entry_data_ok[low+entry]
+          && (entry_tag[low+entry] == last_tag);
+      has_zero[entry] = entry_pilot_ok[low+entry] && entry_data_ok[low+entry]
+          && (entry_tag[low+entry] == zero_tag);
     end
-    wrap_pair_ok = has_last && has_zero;
+    wrap_pair_ok = (|has_last) && (|has_zero);
   end
 
   // Assertions
   a_wrap_pair_ok :
   assert property (@(posedge clk) disable iff (!rst_n) wrap_take |-> wrap_pair_ok)
   else $error("wrap pair taken over before both its words were read");
+
+  logic [2*TagW+3:0] run_wrap_state;
+
+  assign run_wrap_state = {
+    entry_tag[RunWrapEntry],
+    entry_tag[RunWrapEntry+1],
+    entry_pilot_ok[RunWrapEntry+:2],
+    entry_data_ok[RunWrapEntry+:2]
+  };
+
+  a_run_wrap_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) !load |=> $stable(run_wrap_state))
+  else $error("running wrap pair changed without a load");
 
   a_req_held :
   assert property (@(posedge clk) disable iff (!rst_n)
