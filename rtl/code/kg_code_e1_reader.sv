@@ -21,7 +21,6 @@ module kg_code_e1_reader
     input logic [CodeSlotW-1:0] code_slot,
     input logic [CodeSlotW-1:0] prep_slot,
     input logic                 running,
-    input logic                 run_active,
     input logic                 run_beyond,
     input logic [    ChipW-1:0] chip,
     input logic                 prep_start,
@@ -298,7 +297,7 @@ module kg_code_e1_reader
     logic has_second;
     has_first  = (entries[0].tag == run_first) || (entries[1].tag == run_first);
     has_second = (entries[0].tag == run_second) || (entries[1].tag == run_second);
-    pair_kept  = !running || !run_active || load || wrap || has_first || has_second;
+    pair_kept  = !running || load || wrap || has_first || has_second;
   end
 
   // Fetch, one read at a time, running entries first and the wrap pair last

@@ -33,9 +33,8 @@ module kg_code_slot
     input  kg_seek_rsp_t                 seek_rsp,
     output logic                         prep_done,
 
-    // Apply and move, and whether the channel is active
+    // Apply and move
     input logic            load,
-    input logic            active,
     input logic            step,
     input logic            step_back,
     input logic [SecW-1:0] sec_index,
@@ -254,7 +253,6 @@ module kg_code_slot
       .code_slot  (running.code_slot),
       .prep_slot  (prepared.code_slot),
       .running    (e1_running),
-      .run_active (active),
       .run_beyond (over != '0),
       .chip       (chip),
       .prep_start (prep_valid && prep_code.band == BandE1),

@@ -181,7 +181,6 @@ module kg_corr_engine
         .seek_rsp     (seek_rsp[s]),
         .prep_done    (prep_done[s]),
         .load         (code_load[s]),
-        .active       (chan_active[s]),
         .step         (code_step[s]),
         .step_back    (code_step_back[s]),
         .sec_index    (u_state[s].code_sec),
