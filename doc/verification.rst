@@ -164,6 +164,8 @@ replays it through the model with the logged handshake ticks and compares:
 * the final activity and generation of every channel,
 * the closed-form invariants, on the model's dumps, snapshots and probes and
   again on those the array delivered,
+* the first dump of every run that the case requires to begin, so a start or
+  load that never applies fails even where no later dump would show it,
 * every simulation error, assertions in the RTL included.
 
 A start or load that may wait for its preparation past its apply tick is
@@ -351,15 +353,31 @@ Test                        Case
 ``engine_wrap_hold``        E1 starts beyond the code, each held for 24 to 32
                             samples, and one tick after each apply a second
                             load beyond the code (another code slot on three
-                            channels, the same on one). Its preparation waits
-                            for the first run's wrap. Two loads are due three
-                            ticks after landing and apply late, one is due after
-                            the wrap and applies on time, and on the fourth
-                            channel a stop before the wrap clears the load and
-                            a start beyond the code follows, which must not wait.
+                            channels, the same on one). Its preparation must
+                            neither wait for the first run's wrap nor disturb
+                            the first run's window. Two loads are due three
+                            ticks after landing and apply late, within the
+                            preparation bound. One is due after the wrap and
+                            applies on time, so the first run crosses its wrap
+                            with the new preparation made. On the fourth
+                            channel a stop clears the pending load and a start
+                            beyond the code follows.
+``engine_wrap_still``       E1 starts beyond the code (chip 4,092, 16,383 or
+                            random) at a code rate of zero, or of 1 to 999
+                            units so that the carry lies far beyond the run.
+                            Between 4,000 and 8,000 ticks later each channel
+                            gets a second command beyond the code at 0.35 to
+                            0.49 chip per tick: host starts to the same and to
+                            another code slot, an acquisition and a handover
+                            load, and a host start and an acquisition load
+                            whose apply tick passed 30 ticks before they
+                            landed. The on-time ones must apply at their tick
+                            and the late ones within the preparation bound. A
+                            control channel has its second chip inside the
+                            code.
 =========================== =======================================================
 
-``engine_tapset_meet`` and the five cases from ``engine_chip_beyond`` on run
+``engine_tapset_meet`` and the six cases from ``engine_chip_beyond`` on run
 in ``make test``, the other four in ``make test-long``.
 
 Results
@@ -373,7 +391,7 @@ Test                        Result Figures
 =========================== ====== ==========================================================
 ``engine_model``            pass   15 dumps and 4 snapshots equal in both model
                                    implementations, four set changes among them, peaks at
-                                   offset 0, invariants hold on all 25 cases, front-end
+                                   offset 0, invariants hold on all 26 cases, front-end
                                    checks met
 ``engine_random``           pass   45 of 45 dumps, 8 snapshots, 10 probes
 ``engine_cmd_mix``          pass   77 of 77 dumps, 10 snapshots, 12 probes, 33 stale drops
@@ -400,23 +418,36 @@ Test                        Result Figures
 ``engine_sec_beyond``       pass   137 of 137 dumps, 4 snapshots, 8 probes
 ``engine_late_prep``        pass   82 of 82 dumps, 4 snapshots, 11 late commands
 ``engine_edge_random``      pass   174 of 174 dumps, 6 snapshots
-``engine_wrap_hold``        pass   57 of 57 dumps, 4 snapshots, 3 late commands
+``engine_wrap_hold``        pass   55 of 55 dumps, 4 snapshots, 3 late commands
+``engine_wrap_still``       pass   28 of 28 dumps, 4 snapshots, 8 probes, 2 late commands,
+                                   all eight second runs begun
 =========================== ====== ==========================================================
 
-Each case simulates 60,000 to 260,000 ticks. Run one at a time after a
+Each case simulates 42,000 to 260,000 ticks. Run one at a time after a
 Verilator build of 48 seconds on two jobs, each case took 4 to 21 seconds
-including generation and checking, and ``engine_model`` took 31 seconds.
+including generation and checking, and ``engine_model`` took 31 seconds,
+before ``engine_wrap_still`` was added. On a machine loaded by other jobs,
+``make test-engine_wrap_still`` then took 8 seconds (7.8 CPU-seconds) and
+``make test-engine_model`` with all 26 cases took 99 seconds.
 
 A model with a deliberate fault (the offsets of the new set not copied at the
 boundary), run in a scratch copy against the logs of ``engine_tapset_meet``
 and ``engine_tap_limit``, fails both checks on the taps of the dumps after a
 set change.
 
-On a copy of the E1 reader that lets a new preparation take the wrap pair
-from a running position still beyond the code, ``engine_wrap_hold`` fails
-with ``a_pair_kept`` and ``a_window_ok`` at the wrap of the channel whose
-load is due after the wrap (all 55 dumps of that run match, so only the
-assertions catch it).
+We also built the engine testbench from a scratch copy of the RTL with the
+previous E1 reader, whose preparation beyond the code waited for the wrap of
+an active running position still beyond the code. On it ``make
+test-engine_wrap_still`` fails with 430 errors. None of the seven second
+commands beyond the code applies, and the check prints "never applied (no
+first dump of generation 2)" for each of them (twice for the two late ones,
+whose preparation bound is checked too). The 25 dumps of their runs are
+missing, no late-command event is counted against the two expected, and the
+seven channels end at generation 1 instead of 2. The control channel's three
+dumps match, and no RTL assertion fires. ``make test-engine_wrap_hold``
+passes on the same copy (57 of 57 dumps), because its first runs wrap
+within 33 samples, inside the preparation bound, so only
+``engine_wrap_still`` tells the two readers apart.
 
 Not covered
 ~~~~~~~~~~~
@@ -441,6 +472,11 @@ Not covered
 * A commit of code fields reaches the engine only through a start or load
   command, because ``corr_cfg`` carries offsets alone, so at engine level the
   code-field rule is checked only as the installation of ``cmd.code``.
+* The preparation bound of 75 ticks for E1 is four reads at the shipped
+  arbiter bound, while a preparation beyond the code takes eight. It holds
+  here because the testbench's code memory has ten requesters, which are
+  granted within 16 cycles, so no engine case bounds a preparation beyond
+  the code at the shipped size.
 * The acquisition reader of the code memory is tied off, and the code memory
   has the readers of eight channels. E1 code rates near one chip per tick
   pass here, but the code memory section gives 0.75 chip per tick as the

@@ -49,6 +49,7 @@ class Scenario:
         self.samples = None
         self.reset_rules = False
         self.prep_waits = []        # loads and starts that may wait for their preparation
+        self.expected_runs = []     # (tick, chan, gen) of runs whose first dump must arrive
         self.resume_midtick = False
 
     def stamp(self, tick):

@@ -120,6 +120,11 @@ class Builder:
             self.sc.prep_waits.append(cmd)
         return cmd
 
+    def expect_run(self, tick, chan):
+        """The run of the start or load just issued at tick must begin, so the first dump of its
+        generation must be delivered."""
+        self.sc.expected_runs.append((tick, chan, self.gens[chan]))
+
     def tap_set(self, tick, chan, tap_set, apply_tick, gen=None):
         return self.sc.tap_set(tick, chan, self.gens[chan] if gen is None else gen, tap_set,
                                self.sc.stamp(apply_tick))
@@ -1228,11 +1233,12 @@ def case_edge_random(seed):
 
 def case_wrap_hold(seed):
     """E1 loads beyond the code over a running position that is still beyond the code, within
-    one chip of its start: the new preparation waits for the running position's epoch end
-    before it reads its wrap pair, so the running window stays valid through that wrap and the
-    load applies once prepared, counted late when its tick has passed. Also the same with an
-    apply tick after the wrap, the same code slot, and a stop before the wrap followed by a
-    start beyond the code, which must not wait for a wrap that never comes."""
+    one chip of its start. The new preparation must not wait for that position's wrap, nor
+    disturb its window. A load due three ticks after it lands applies once prepared, within the
+    preparation bound and counted late, which may be before the running position's wrap. A
+    load due after the wrap applies on time, so the running position crosses its wrap with the
+    new preparation already made. Also the same code slot, and a pending load cleared by a stop
+    and followed by a start beyond the code."""
     b = Builder("engine_wrap_hold", seed, 60000)
     rng = b.rng
     b.sc.backpressure(0, 70)
@@ -1264,19 +1270,22 @@ def case_wrap_hold(seed):
                    carr_rate=int(doppler), code_period=4, code_sec=7, code_chip=chip, code_frac=frac,
                    code_rate=fast)
         if how == "stop":
-            # The load waits behind the wrap pair, the stop clears it, and a start beyond the
-            # code of another code slot follows at once
+            # The stop clears the pending load, and a start beyond the code of another code
+            # slot follows at once
             b.load(apply + 1, chan, apply + 400, nco, code=code, gen=b.gens[chan], counts=False)
             b.stop(apply + 2, chan, apply + 8)
             b.start(apply + 12, chan, chip, frac, fast, doppler, sec=7, period=4,
                     apply_tick=apply + 16, code=code, waits=True)
+            b.expect_run(apply + 12, chan)
             stretches.append((apply + 16, apply + 16 + 120))
         elif how == "late":
             b.load(apply + 1, chan, apply + 4, nco, code=code, waits=True)
+            b.expect_run(apply + 1, chan)
             stretches.append((apply, apply + samples + 120))
         else:
             late = apply + samples + 150
             b.load(apply + 1, chan, late, nco, code=code)
+            b.expect_run(apply + 1, chan)
             stretches.append((late, late + second + 1))
         b.rate(apply + 2000, chan, apply + 2000 + ApplyDelay, doppler, fast)
 
@@ -1297,6 +1306,83 @@ def case_wrap_hold(seed):
         while not clear(tick):
             tick += 7
         sc.snapshot(tick - 300, tick)
+    return sc
+
+
+def case_wrap_still(seed):
+    """E1 channels held beyond the code at a code rate of zero, or at one so small that the carry
+    lies far beyond the run, then started or loaded again beyond the code thousands of ticks
+    later. The second preparation has nothing to wait for, so an on-time command applies at its
+    tick and a late one within the preparation bound. Channel 6 repeats the sequence with the
+    second chip inside the code."""
+    b = Builder("engine_wrap_still", seed, 42000)
+    rng = b.rng
+    b.sc.backpressure(0, 70)
+    length = code_length(BAND_E1)
+    # (channel, first code rate, second command, code slot step, on time or late)
+    setups = [(0, "zero", "start", 0, "on_time"), (1, "zero", "start", 1, "on_time"),
+              (2, "zero", "acq", 2, "on_time"), (3, "tiny", "handover", 0, "on_time"),
+              (4, "zero", "start", 3, "late"), (5, "tiny", "start", 1, "on_time"),
+              (6, "zero", "inside", 1, "on_time"), (7, "tiny", "acq", 0, "late")]
+    first_chips = {0: length, 1: (1 << 14) - 1}
+    stretches = []
+    for chan, first_rate, how, slot_step, timing in setups:
+        b.channel(chan, BAND_E1, chan % 4)
+        doppler = rng.uniform(-2000, 2000) * HZ
+
+        # First run, beyond the code for the whole of its life
+        chip = first_chips.get(chan, int(rng.integers(length, 1 << 14)))
+        slow = 0 if first_rate == "zero" else int(rng.integers(1, 1000))
+        issue = 3000 + 11 * chan
+        b.start(issue, chan, chip, int(rng.integers(0, 1 << 31)), slow, doppler)
+        first_apply = b.last_apply
+
+        # Second command, with its apply tick 30 ticks gone when it lands if late
+        issue = 9000 + 600 * chan
+        apply = issue + ApplyDelay if timing == "on_time" else issue - 30
+        code = code_of(b.cfgs[chan])
+        code["code_slot"] = (code["code_slot"] + slot_step) % 4
+        fast = int(rng.uniform(0.35, 0.49) * 2**32)
+        samples = int(rng.integers(0, 4))
+        if how == "inside":
+            chip = int(rng.integers(0, length))
+            frac = int(rng.integers(0, 1 << 32))
+        else:
+            chip = int(rng.integers(length, 1 << 14))
+            frac = stretch_frac(samples, fast)
+        sec = int(rng.integers(0, b.cfgs[chan]["sec_len_pilot"]))
+        late = timing == "late"
+        if how in ("start", "inside"):
+            b.start(issue, chan, chip, frac, fast, doppler, sec=sec, period=2, apply_tick=apply,
+                    code=code, waits=late)
+        else:
+            nco = dict(carr_cycles=int(rng.integers(-50, 50)),
+                       carr_phase=int(rng.integers(0, 1 << 32)), carr_rate=int(doppler),
+                       code_period=2, code_sec=sec, code_chip=chip, code_frac=frac,
+                       code_rate=fast)
+            b.load(issue, chan, apply, nco, port=how, code=code, waits=late)
+            b.last_apply = apply
+        b.expect_run(issue, chan)
+        b.signal(chan, chip if how == "inside" else length - 1, frac, fast, doppler, 50.0)
+
+        # A late command applies within 75 ticks of landing, so 120 covers it
+        held_until = (issue + 120 if late else apply) + samples + 1
+        stretches.append((first_apply, held_until))
+    sc = b.samples()
+
+    # Snapshots and probes of a held chip beyond the code are not settled yet
+    def clear(tick):
+        return all(not (first - 2 <= tick <= last + 2) for first, last in stretches)
+
+    for tick in (4000, 20000, 30000, 38000):
+        while not clear(tick):
+            tick += 7
+        sc.snapshot(tick - 300, tick)
+    for chan in range(8):
+        tick = 21000 + 1700 * chan
+        while not clear(tick):
+            tick += 7
+        sc.probe(tick - 200, chan, tick)
     return sc
 
 
@@ -1326,4 +1412,5 @@ CASES = {
     "engine_late_prep": case_late_prep,
     "engine_edge_random": case_edge_random,
     "engine_wrap_hold": case_wrap_hold,
+    "engine_wrap_still": case_wrap_still,
 }

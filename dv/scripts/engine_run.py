@@ -284,6 +284,17 @@ def check(name, seed, folder):
             i += 1
             j += 1
 
+    # Runs the case requires to begin
+    for tick, chan, gen in sc.expected_runs:
+        def begun(dumps):
+            return any(d["gen"] == gen and d["first"] and d["abs_tick"] > tick for d in dumps)
+        if not begun(expected[chan]):
+            errors.append("chan %d: the model has no first dump of generation %d after tick %d"
+                          % (chan, gen, tick))
+        elif not begun(observed[chan]):
+            errors.append("chan %d: the start or load issued at tick %d never applied (no first "
+                          "dump of generation %d)" % (chan, tick, gen))
+
     # Prompts: one per drained dump with its pilot and data prompt
     prompts = {c: [p for _, p in log["prompts"] if p["chan"] == c] for c in range(NUM_CHAN)}
     for chan in range(NUM_CHAN):

@@ -10,7 +10,7 @@ ENGINE_MP_LONG_CASES := engine_tap_limit engine_nine_taps engine_tapset_slew eng
 # Chip and secondary indices beyond the code, and loads that wait for their preparation past
 # their apply tick
 ENGINE_EDGE_CASES := engine_chip_beyond engine_sec_beyond engine_late_prep engine_edge_random \
-	engine_wrap_hold
+	engine_wrap_hold engine_wrap_still
 
 TESTS += engine_model $(ENGINE_CASES) $(ENGINE_MP_CASES) $(ENGINE_EDGE_CASES)
 LONG_TESTS += $(ENGINE_MP_LONG_CASES)
