@@ -207,7 +207,7 @@ that ``prep_over`` times *L* plus ``prep_chip`` fits 14 bits.
 
 E5a needs nothing more, because the seeds and the wrap state are at hand.
 An E1 slot needs the words of chip 0 and its neighbours at once, so its
-preparation also reads the wrap pair (see below).
+preparation also reads words 127 and 0 (see below).
 
 The slot copies ``prep_code`` into ``prepared`` with ``prep_valid`` and
 ``prepared`` into ``running`` with ``load``. Nothing else changes either, so a
@@ -223,14 +223,27 @@ after reset it is low.
 E1 code reader
 ~~~~~~~~~~~~~~
 
-The reader has four entries, each holding one code-RAM word of E1-C (pilot)
-and the matching word of E1-B (data), named by code slot and word number. Two
-entries serve the running position and two hold the words of a pending load,
-so a load never disturbs the running channel and a loaded channel starts with
+The reader has eight entries, each holding one code-RAM word of E1-C (pilot)
+and the matching word of E1-B (data), named by code slot and word number.
+They form four pairs.
+
+==================== ======== ==================================================
+Pair                 Entries  Holds
+==================== ======== ==================================================
+running pair         0, 1     words of the running position
+prepared pair        2, 3     words of the pending load's chip
+prepared wrap pair   4, 5     words 127 and 0 of the prepared code slot, for a
+                              preparation beyond the code
+running wrap pair    6, 7     copy of the prepared wrap pair, made by a load
+                              beyond the code for the running position
+==================== ======== ==================================================
+
+A load never disturbs the running channel, and a loaded channel starts with
 its words in place. The running entries are named with the running code
 slot and the prepared ones with the prepared code slot, so a load to another
 satellite reads the new code while the old run still correlates with the
-old one. A response fills every entry that names its word.
+old one. A response fills every entry of the first three pairs that names
+its word, and never the running wrap pair.
 
 The running pair holds the word of chip K-2 and the word after it. It moves on
 only when K-2 enters a new word, and the freed entry is then filled with the
@@ -253,35 +266,40 @@ pair always keeps at least one of its two words. An assertion
 (``a_pair_kept``) checks this.
 
 A preparation beyond the code (``prep_over`` not zero) also reads words 127
-and 0 of its code slot into two more entries, the wrap pair, and
-``prep_done`` waits for them too. After the load the wrap pair belongs to the
-running position, and the first step from beyond the code (to chip 0, or to
-*L* - 1 with a step back) takes it over as the running pair, as a load takes
-the prepared pair.
+and 0 of its code slot into the prepared wrap pair, and ``prep_done`` waits
+for them too. A load beyond the code copies the prepared wrap pair into the
+running wrap pair. The first step from beyond the code (to chip 0, or to
+*L* - 1 with a step back) takes the running wrap pair over as the running
+pair, as a load takes the prepared pair, and a load together with that step
+takes the prepared wrap pair directly. The running wrap pair changes only at
+a load, which marks it empty when the load is not beyond the code. An
+assertion (``a_run_wrap_kept``) checks this.
 
-A new preparation beyond the code may come while an active running position
-still lies beyond the code and needs the wrap pair, for example two loads
-beyond the code within one chip to different code slots. The preparation
-then leaves the wrap pair alone and reads its own words 127 and 0 only
-once the running position no longer needs them. That happens at the running
-position's wrap, which is its first carry and so comes within one chip of its
-load (a code slew back adds one more), or earlier when a step back takes it
-into the code or the channel stops (``active`` low). Its
-``prep_done`` waits for those reads, so the load is taken that much later,
-and counted late if its apply tick has passed. The running window stays
-valid through the wrap. After a stop the slot may still get the step of the
-last carry, which can wrap without the wrap pair. The running pair is then
-read again, and nothing uses that window before the next load. At a code rate
-of zero the running position never wraps, so a load beyond the code over it
-waits until a rate command moves the position on (a stop clears the load).
+Because the preparation and the running position each have their own wrap
+pair, a preparation never waits for the running position. For example, with
+two loads beyond the code within one chip to different code slots, the first
+position wraps on its copy of words 127 and 0 while the second preparation
+reads its own. A position beyond the code at a code rate of zero may stand
+still for any time, and a preparation beyond the code over it completes in
+the usual time and can be loaded. A channel that stops (``active`` low) may
+still get the step of its last carry, and when that step wraps it takes the
+running wrap pair like any other wrap, so the window stays right.
 
-The reader makes one read at a time, running entries before prepared ones and
-pilot before data. A word pair takes two reads, at most 2 x (72 + 3) cycles at
-the shipped size, so the running pair keeps up with any code rate below 0.75
-chip per tick, far above the E1 rate of about 0.043 chip per tick. A
-preparation takes four reads, and eight beyond the code. ``make
-test-code_slot`` measured at most 1,010 cycles from ``prep_valid`` to
-``prep_done`` with both arbiters fully loaded (625 in ``make
+The reader makes one read at a time, running entries before prepared ones
+and pilot before data. A read takes at most 76 cycles at the shipped size
+(up to 72 to its grant, two to the response and one back to idle), so a word
+pair takes at most 152 cycles and the running pair keeps up with any code
+rate below 0.75 chip per tick, far above the E1 rate of about 0.043 chip per
+tick. A preparation takes four reads, and eight beyond the code. Note that
+the reader picks its next read in the cycle after ``prep_valid``, before the
+prepared entries are renamed, so from an idle reader that first read can
+still be for a word of the previous preparation. Counting that read,
+``prep_done`` rises at most 9 x 76 + 2 = 686 cycles after ``prep_valid`` for
+a preparation beyond the code (5 x 76 + 2 = 382 cycles for one within the
+code), plus 152 cycles for every word that the running pair enters in the
+meantime. ``make test-code_slot`` measured at most 1,010 cycles for an E1
+preparation with both arbiters fully loaded, and 644 cycles for a
+preparation beyond the code with no running read (700 and 641 in ``make
 test-code_slot_random``).
 
 E5a LFSR pairs
@@ -408,18 +426,12 @@ Test                 What it checks
                      first, ``window_ok`` may be low until it first rises again,
                      which must come within 20,000 cycles.
                      A preparation beyond the code over an active E1 position
-                     still beyond the code must keep ``prep_done`` low from
-                     the cycle after its ``prep_valid`` until that position
-                     wraps, steps back into the code or stops. A directed
-                     part follows the random run on two E1 slots: a load
-                     beyond the code and, one slot cycle later, a second one
-                     beyond the code to another code slot. Slot 0 runs
-                     through its wrap with every window checked and loads as
-                     soon as ``prep_done`` rises (within 2,000 cycles of the
-                     wrap). Slot 1 stops before its wrap with a last step
-                     that wraps in the stop's cycle, and must be prepared
-                     within 2,000 cycles of the stop. Both new positions
-                     are checked through their own wrap.
+                     still beyond the code must raise ``prep_done`` within
+                     686 cycles of its ``prep_valid``, and 152 cycles more for
+                     every word that the running pair has entered since its
+                     load (see E1 code reader). A directed part follows the
+                     random run on six E1 slots (table below), with the
+                     other readers flooding both arbiters.
                      Every secondary read of a slot must name the pilot words of
                      its last preparation's code slot, each at most once (the
                      words up to a secondary index beyond the length count
@@ -429,6 +441,30 @@ Test                 What it checks
 ``code_mem_random``  ``code_mem`` at the shipped size with random grant latency
 ``code_slot_random`` ``code_slot`` with random grant latency
 ==================== ==================================================================
+
+In the directed part every slot is loaded beyond the code and then
+prepared beyond the code again over that running position. Each new
+preparation is loaded once ``prep_done`` is seen, and its position is
+checked through its own wrap.
+
+===== ========================================================================
+Slot  Directed case
+===== ========================================================================
+0     The preparation, to another code slot, comes one slot cycle after the
+      load, and the position runs on through its wrap with every window
+      checked.
+1     As slot 0, but the channel stops before its wrap with a last step that
+      wraps in the stop's cycle. The window after that step must be right.
+2     The position stands still (code rate zero) for 10,000 cycles before
+      the preparation, to the same code slot, which is loaded over the still
+      position.
+3     As slot 2, to another code slot.
+4     As slot 3, but the position stands still for 2,000 cycles more after
+      ``prep_done``, then wraps and runs 36 chips into the code, every
+      window checked, before the load.
+5     The position sits at chip 0 one length beyond the code, and after the
+      preparation, to another code slot, it steps back into the code.
+===== ========================================================================
 
 The random grant latency tests compile ``dv/tb/code/tb_code_arb_random.sv``
 in place of ``kg_code_arb``. It gives every request a grant cycle drawn at
@@ -445,47 +481,59 @@ checked against a plain forward sequence.
 =========================================== ================= ====================
 Result (seed 1)                             ``code_slot``     ``code_slot_random``
 =========================================== ================= ====================
-window checks (E1, E5a)                     2,668,032 and     2,151,660 and
-                                            1,790,158         2,287,356
-epoch wraps forward (E1, E5a)               2,172 and 111     1,586 and 150
-epoch wraps backward (E1, E5a)              2,018 and 17      1,477 and 36
-loads at chip 0 (E1, E5a)                   53 and 22         45 and 34
-loads at chip L-1 (E1, E5a)                 59 and 19         39 and 30
-loads beyond the code in the random part    64 and 10         35 and 12
+window checks (E1, E5a)                     2,863,260 and     2,223,031 and
+                                            1,610,895         2,224,615
+epoch wraps forward (E1, E5a)               2,316 and 97      1,587 and 150
+epoch wraps backward (E1, E5a)              2,146 and 14      1,463 and 38
+loads at chip 0 (E1, E5a)                   58 and 21         53 and 34
+loads at chip L-1 (E1, E5a)                 63 and 17         46 and 31
+loads beyond the code in the random part    70 and 10         40 and 11
 (E1, E5a)
-steps from beyond the code to chip 0        63 and 9          37 and 11
+steps from beyond the code to chip 0        74 and 9          47 and 10
 (E1, E5a)
-steps back across chip 0 beyond the code    10                4
-secondary indices loaded at or above the    59                51
+steps back across chip 0 beyond the code    11                5
+secondary indices loaded at or above the    56                52
 length
-steps with a step back in one cycle         13,704            16,701
-preparations held for a running wrap pair   2 (1, 1)          2 (1, 1)
-(ended by its wrap, by a stop)
-longest preparation after a hold            63 cycles         433 cycles
-loads of another code slot over a running   135               109
-E1 slot
-E1 second steps back at a word edge         9                 8
-preparations over a pending one (to         54 (28)           56 (35)
+steps with a step back in one cycle         12,623            16,342
+preparations beyond the code over a         6 (5)             6 (5)
+running position beyond the code (to
 another code slot)
-preparations that met secondary words       15                44
+of these, done while that position was      3                 3
+still beyond the code
+how those positions left the end of the     2 (1), 1, 1, 2    2 (1), 1, 1, 2
+code: wrap (after ``prep_done``), stop,
+step back, the new load
+longest of these preparations (with no      788 (644) cycles  700 (641) cycles
+running read)
+least margin of these to their bound        42 cycles         45 cycles
+loads of another code slot over a running   144               120
+E1 slot
+E1 second steps back at a word edge         10                8
+preparations over a pending one (to         56 (28)           58 (35)
+another code slot)
+preparations that met secondary words       15                46
 still to read
-secondary reads                             1,022             1,111
+secondary reads                             991               1,062
 repeated E1 preparations loaded after the   8                 8
 code RAM rewrite
-longest preparation (E1, E5a)               1,010 and 2,564   625 and 3,842
+longest preparation (E1, E5a)               1,010 and 2,564   700 and 3,842
                                             cycles            cycles
 =========================================== ================= ====================
 
-The two held preparations of each run are those of the directed part. The
-random part made none at seed 1, because it needs a second preparation
-beyond the code within one chip of a load beyond the code.
+The six preparations over a running position beyond the code in each run
+are those of the directed part. The random part made none at seed 1,
+because it needs a second preparation beyond the code within one chip of a
+load beyond the code.
 
-On a copy of the reader that lets a new preparation take the wrap pair from
-a running position still beyond the code, ``code_slot`` fails with 51
-errors in the directed part (the 30 printed are all ``prep_done`` high
-during the hold), and ``a_pair_kept`` fires at the wraps of both slots.
+We also built ``tb_code_slot`` as ``make test-code_slot`` does, on a copy of
+the RTL whose reader makes a preparation beyond the code wait while an
+active running position is still beyond the code. It fails with 8
+errors: the preparations over the still positions of slots 2, 3 and 4 and
+over the stopped position of slot 1 miss their bound, slots 2 and 3 are
+given up, the window after slot 1's stop is invalid, and the end of the run
+reports required cases missing, because no preparation finished while its
+running position was still beyond the code.
 
 Not covered here: the slots inside a correlator engine, the acquisition
-reader, a tap table write under a running E5a channel, and a held
-preparation that ends by a step back into the code (no run of seed 1 made
-one).
+reader, a tap table write under a running E5a channel, and a bound on the
+time of the other E1 preparations, which are only measured.

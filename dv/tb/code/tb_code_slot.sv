@@ -375,16 +375,40 @@ module tb_code_slot;
   longint step_back_pairs;
 
   // A preparation beyond the code over an active E1 position that is still
-  // beyond the code must wait for that position's wrap (or its stop or step
-  // back into the code) before prep_done
-  bit wrap_hold[NumSlots];
-  longint hold_end[NumSlots];
-  longint preps_held;
-  longint holds_by_wrap;
-  longint holds_by_stop;
-  longint holds_by_back;
-  bit held_prep[NumSlots];
-  int held_done_max;
+  // beyond the code must not wait for that position. A read of the reader
+  // takes at most 76 cycles: up to the arbiter bound to its grant, two more
+  // to the response and one back to idle before the next request. Such a
+  // preparation makes eight reads (its pair and its wrap pair), the first
+  // request comes two cycles after prep_valid and prep_done is registered
+  // after the last response, so prep_done must be high 8 x 76 + 2 cycles
+  // after prep_valid. One more read can come first, either one already under
+  // way at prep_valid or, from an idle reader, one for a word of the previous
+  // preparation, because the reader picks its first read in the cycle after
+  // prep_valid, before the prepared entries are renamed. The running pair
+  // also reads first, two reads for every word it has entered since its load.
+  localparam int unsigned ArbBound = 8 * ((NumReaders + 8) / 8);
+  localparam int unsigned ReadCycles = ArbBound + 4;
+  localparam int unsigned PrepReads = 8 + 1;
+  localparam int unsigned PrepBound = PrepReads * ReadCycles + 2;
+
+  bit over_beyond[NumSlots];
+  int run_moves[NumSlots];
+  longint preps_over_beyond;
+  longint preps_over_beyond_other;
+  longint preps_done_beyond;
+  int prep_over_beyond_max;
+  int prep_still_max;
+  int prep_over_beyond_margin;
+
+  // How a running position beyond the code that met such a preparation left
+  // the end of the code: its wrap (after prep_done or before), a stop, a step
+  // back into the code, or the load of the new preparation
+  bit beyond_met[NumSlots];
+  longint left_by_wrap;
+  longint left_by_wrap_done;
+  longint left_by_stop;
+  longint left_by_back;
+  longint left_by_load;
 
   // Loads with the configuration unchanged after the host rewrote the
   // secondary RAM: the preparation alone must fetch the new words
@@ -455,22 +479,34 @@ module tb_code_slot;
         * (1.0 + (real'($urandom_range(2000)) - 1000.0) * 1.0e-5));
   endfunction
 
-  // A chip index beyond the code is chip ref_chip_index plus ref_over code
-  // lengths, and its next step ends the epoch. A secondary index at or above
-  // the length returns to 0 at the epoch end.
-  function automatic void end_hold(input int slot, inout longint count);
-    if (wrap_hold[slot]) begin
-      wrap_hold[slot] = 1'b0;
-      hold_end[slot] = cycle;
+  function automatic void leave_beyond(input int slot, inout longint count);
+    if (beyond_met[slot]) begin
+      beyond_met[slot] = 1'b0;
       count++;
     end
   endfunction
 
+  // Word of the running pair's first entry, the word of chip K-2
+  function automatic int run_word(input int slot);
+    int length;
+    length = code_len(cfg[slot].band);
+    return ((ref_chip_index[slot] + length - 2) % length) / 32;
+  endfunction
+
+  // A chip index beyond the code is chip ref_chip_index plus ref_over code
+  // lengths, and its next step ends the epoch. A secondary index at or above
+  // the length returns to 0 at the epoch end. That step takes the running
+  // wrap pair, so it reads nothing and is not counted in run_moves.
   function automatic void move_forward(input int slot);
+    int word;
+    bit jump;
+    word = run_word(slot);
+    jump = ref_over[slot] != 0;
     ref_chip_index[slot]++;
-    if (ref_over[slot] != 0) begin
+    if (jump) begin
       if (checked_active[slot]) wraps_beyond[cfg[slot].band]++;
-      end_hold(slot, holds_by_wrap);
+      if (beyond_met[slot] && prep_seen_done[slot]) left_by_wrap_done++;
+      leave_beyond(slot, left_by_wrap);
       ref_over[slot] = 0;
       ref_chip_index[slot] = code_len(cfg[slot].band);
     end
@@ -482,14 +518,17 @@ module tb_code_slot;
       end
       if (checked_active[slot]) wraps_forward[cfg[slot].band]++;
     end
+    if (!jump && run_word(slot) != word) run_moves[slot]++;
   endfunction
 
   function automatic void move_back(input int slot);
+    int word;
+    word = run_word(slot);
     if (ref_chip_index[slot] == 0) begin
       if (ref_over[slot] != 0) begin
         ref_over[slot]--;
         if (checked_active[slot]) backs_beyond++;
-        if (ref_over[slot] == 0) end_hold(slot, holds_by_back);
+        if (ref_over[slot] == 0) leave_beyond(slot, left_by_back);
       end
       ref_chip_index[slot] = code_len(cfg[slot].band) - 1;
       if (cfg[slot].sec_len_pilot != 0) begin
@@ -500,6 +539,11 @@ module tb_code_slot;
     end else begin
       ref_chip_index[slot]--;
     end
+    if (run_word(slot) != word) run_moves[slot]++;
+  endfunction
+
+  function automatic int prep_bound(input int slot);
+    return (PrepReads + 2 * run_moves[slot]) * ReadCycles + 2;
   endfunction
 
   // A chip of -1 picks the chip at random, otherwise the load is at chip plus
@@ -525,12 +569,13 @@ module tb_code_slot;
     if (cfg[slot].sec_len_pilot != 0 && $urandom_range(7) == 0) begin
       pending_sec[slot] = $urandom_range((1 << SecW) - 1, cfg[slot].sec_len_pilot);
     end
-    // A new preparation beyond the code leaves the wrap pair to an active E1
-    // position that is still beyond the code
-    wrap_hold[slot] = pending_over[slot] != 0 && prep_cfg[slot].band == BandE1
+    // Over an active E1 position still beyond the code
+    over_beyond[slot] = pending_over[slot] != 0 && prep_cfg[slot].band == BandE1
         && checked_active[slot] && cfg[slot].band == BandE1 && ref_over[slot] != 0;
-    held_prep[slot] = wrap_hold[slot];
-    if (wrap_hold[slot]) preps_held++;
+    if (over_beyond[slot]) begin
+      beyond_met[slot] = 1'b1;
+      preps_over_beyond++;
+    end
     prep_valid[slot] = 1'b1;
     prep_chip[slot] = ChipW'(pending_chip[slot]);
     prep_over[slot] = CodeOverW'(pending_over[slot]);
@@ -611,30 +656,66 @@ module tb_code_slot;
     else e5_checks++;
   endfunction
 
-  // Directed: an E1 load beyond the code and, one slot cycle later, a second
-  // one beyond the code to another code slot. The second preparation must not
-  // finish before the first position's wrap. Slot 0 runs on through that
-  // wrap, which must find its wrap pair, then loads as soon as prep_done
-  // rises. Slot 1 stops before its wrap, with one last step in the stop's
-  // cycle that still wraps, as the engine gives it, and must then finish its
-  // preparation without a wrap.
-  localparam int unsigned DirectedBound = 2000;
+  // Directed cases, one per slot, all E1. Each slot is loaded beyond the code
+  // and then prepared beyond the code again over that running position:
+  //   0  one slot cycle after the load, to another code slot, while the
+  //      position runs on through its wrap
+  //   1  as 0, but the channel stops before its wrap with a last step in the
+  //      stop's cycle that still wraps, as the engine gives it
+  //   2  after StillCycles without a step (code rate zero), to the same code
+  //      slot, and loaded over the still position
+  //   3  as 2, to another code slot
+  //   4  as 3, but the position stands still on after prep_done, then steps,
+  //      wraps and runs into word 1 before the load
+  //   5  at chip 0 one length beyond the code, to another code slot, and the
+  //      position steps back into the code
+  // Each new preparation is loaded once prep_done is seen, and the new
+  // position is checked through its own wrap.
+  localparam int unsigned DirectedSlots = 6;
+  localparam int FirstChip[DirectedSlots] = '{4000, 4001, 4000, 2500, 50, 0};
+  localparam int FirstOver[DirectedSlots] = '{2, 2, 2, 3, 1, 1};
+  localparam int NextChip[DirectedSlots] = '{100, 101, 4091, 2000, 300, 1000};
+  localparam int NextOver[DirectedSlots] = '{1, 1, 1, 3, 2, 1};
+  localparam int NextSlotStep[DirectedSlots] = '{1, 2, 0, 3, 4, 5};
+  localparam bit StandStill[DirectedSlots] = '{0, 0, 1, 1, 1, 0};
+  localparam bit RunToLoad[DirectedSlots] = '{1, 0, 0, 0, 1, 1};
+  localparam longint StillCycles = 10_000;
+  localparam longint StillAfterDone = 2_000;
+  // A reader that never finishes would hold the case for ever
+  localparam longint DirectedGiveUp = 4 * PrepBound;
+
+  typedef enum {
+    DirFirstPrep,
+    DirFirstLoad,
+    DirNextPrep,
+    DirMove,
+    DirStillDone,
+    DirOldRun,
+    DirNextLoad,
+    DirNextRun,
+    DirDone
+  } dir_state_e;
 
   bit directed_on;
-  int dir_state[NumSlots];
+  dir_state_e dir_state[NumSlots];
+  longint dir_mark[NumSlots];
+  bit stop_check[NumSlots];
   longint directed_done;
+  longint stopped_window_checks;
 
   function automatic void directed_load(input int slot);
     load[slot] = 1'b1;
     prep_pending[slot] = 1'b0;
     cfg[slot] = prep_cfg[slot];
+    leave_beyond(slot, left_by_load);
     ref_chip_index[slot] = pending_chip[slot];
     ref_over[slot] = pending_over[slot];
     ref_sec_index[slot] = pending_sec[slot];
-    wrap_hold[slot] = 1'b0;
+    run_moves[slot] = 0;
     phase_acc[slot] = 0;
     mode[slot] = SlotActive;
     checked_active[slot] = 1'b1;
+    dir_mark[slot] = cycle;
   endfunction
 
   function automatic void directed_advance(input int slot);
@@ -647,59 +728,104 @@ module tb_code_slot;
     phase_acc[slot] = next_acc & 64'hFFFF_FFFF;
   endfunction
 
+  function automatic bit directed_prepared(input int slot);
+    return prep_done[slot] && cycle > prep_at[slot];
+  endfunction
+
   function automatic void directed_cycle(input int slot);
-    if (slot > 1) return;
+    if (slot >= DirectedSlots) return;
     unique case (dir_state[slot])
-      0: begin
+      DirFirstPrep: begin
         do new_config(slot); while (cfg[slot].band != BandE1);
-        start_prep(slot, 4000 + slot, 2);
+        start_prep(slot, FirstChip[slot], FirstOver[slot]);
         mode[slot] = SlotPrepping;
-        dir_state[slot] = 1;
+        dir_state[slot] = DirFirstLoad;
       end
-      1: begin
-        if (prep_done[slot] && cycle > prep_at[slot]) begin
+      DirFirstLoad: begin
+        if (directed_prepared(slot)) begin
           directed_load(slot);
-          dir_state[slot] = 2;
+          dir_state[slot] = DirNextPrep;
         end
       end
-      2: begin
-        start_prep(slot, 100 + slot, 1, 1 + slot);
-        if (!wrap_hold[slot]) fail($sformatf("slot %0d directed preparation not held", slot));
-        dir_state[slot] = 3;
+      DirNextPrep: begin
+        if (!StandStill[slot] || cycle - dir_mark[slot] >= StillCycles) begin
+          start_prep(slot, NextChip[slot], NextOver[slot], NextSlotStep[slot]);
+          if (!over_beyond[slot]) begin
+            fail($sformatf("slot %0d directed preparation not over a position beyond the code",
+                           slot));
+          end
+          dir_state[slot] = DirMove;
+        end
       end
-      3: begin
-        if (slot == 1) begin
+
+      // Running position before the load
+      DirMove: begin
+        unique case (slot)
+          0: begin
+            directed_advance(slot);
+            if (ref_over[slot] == 0) dir_state[slot] = DirNextLoad;
+          end
+          1: begin
+            checked_active[slot] = 1'b0;
+            mode[slot] = SlotIdle;
+            leave_beyond(slot, left_by_stop);
+            step[slot] = 1'b1;
+            move_forward(slot);
+            stop_check[slot] = 1'b1;
+            dir_state[slot] = DirNextLoad;
+          end
+          4: begin
+            if (directed_prepared(slot) || cycle - prep_at[slot] > DirectedGiveUp) begin
+              dir_mark[slot] = cycle;
+              dir_state[slot] = DirStillDone;
+            end
+          end
+          5: begin
+            step_back[slot] = 1'b1;
+            move_back(slot);
+            dir_state[slot] = DirNextLoad;
+          end
+          default: dir_state[slot] = DirNextLoad;
+        endcase
+      end
+      DirStillDone: begin
+        if (cycle - dir_mark[slot] >= StillAfterDone) dir_state[slot] = DirOldRun;
+      end
+      DirOldRun: begin
+        directed_advance(slot);
+        if (ref_over[slot] == 0 && ref_chip_index[slot] >= 36) dir_state[slot] = DirNextLoad;
+      end
+
+      DirNextLoad: begin
+        // The stop's last step took the running wrap pair, so its window is right
+        if (stop_check[slot]) begin
+          stop_check[slot] = 1'b0;
+          checked_active[slot] = 1'b1;
+          check_slot(slot);
+          checked_active[slot] = 1'b0;
+          stopped_window_checks++;
+        end
+        if (directed_prepared(slot)) begin
+          directed_load(slot);
+          dir_state[slot] = DirNextRun;
+        end else if (cycle - prep_at[slot] > DirectedGiveUp) begin
+          fail($sformatf("slot %0d directed case given up, no prep_done %0d cycles %s", slot,
+                         DirectedGiveUp, "after prep_valid"));
           checked_active[slot] = 1'b0;
           mode[slot] = SlotIdle;
-          end_hold(slot, holds_by_stop);
-          step[slot] = 1'b1;
-          move_forward(slot);
-          dir_state[slot] = 4;
-        end else begin
+          prep_pending[slot] = 1'b0;
+          dir_state[slot] = DirDone;
+        end else if (RunToLoad[slot]) begin
           directed_advance(slot);
-          if (ref_over[slot] == 0) dir_state[slot] = 4;
         end
       end
-      4: begin
-        if (prep_done[slot] && cycle > prep_at[slot]) begin
-          directed_load(slot);
-          dir_state[slot] = 5;
-        end else begin
-          if (slot == 0) directed_advance(slot);
-          if (cycle - hold_end[slot] > DirectedBound) begin
-            fail($sformatf("slot %0d directed preparation not done %0d cycles after its hold",
-                           slot, DirectedBound));
-            dir_state[slot] = 6;
-          end
-        end
-      end
-      5: begin
+      DirNextRun: begin
         directed_advance(slot);
         if (ref_over[slot] == 0 && ref_chip_index[slot] >= 8) begin
           checked_active[slot] = 1'b0;
           mode[slot] = SlotIdle;
           directed_done++;
-          dir_state[slot] = 6;
+          dir_state[slot] = DirDone;
         end
       end
       default: ;
@@ -716,7 +842,8 @@ module tb_code_slot;
       for (int slot = 0; slot < NumSlots; slot++) begin
         mode[slot] = SlotIdle;
         checked_active[slot] = 1'b0;
-        wrap_hold[slot] = 1'b0;
+        over_beyond[slot] = 1'b0;
+        beyond_met[slot] = 1'b0;
         prep_pending[slot] = 1'b0;
         idle_until[slot] = 0;
         settling[slot] = 1'b0;
@@ -742,15 +869,21 @@ module tb_code_slot;
           if (cfg[slot].band == BandE5a && taken > SeekBound) begin
             fail($sformatf("slot %0d E5a preparation took %0d cycles", slot, taken));
           end
-          if (held_prep[slot] && !wrap_hold[slot]) begin
-            if (int'(cycle - hold_end[slot]) > held_done_max) begin
-              held_done_max = int'(cycle - hold_end[slot]);
+          if (over_beyond[slot]) begin
+            over_beyond[slot] = 1'b0;
+            if (taken > prep_over_beyond_max) prep_over_beyond_max = taken;
+            if (run_moves[slot] == 0 && taken > prep_still_max) prep_still_max = taken;
+            if (prep_bound(slot) - taken < prep_over_beyond_margin) begin
+              prep_over_beyond_margin = prep_bound(slot) - taken;
             end
+            if (prep_cfg[slot].code_slot != cfg[slot].code_slot) preps_over_beyond_other++;
+            if (beyond_met[slot]) preps_done_beyond++;
           end
         end
-        if (wrap_hold[slot] && prep_done[slot] && cycle > prep_at[slot]) begin
-          fail($sformatf("slot %0d prepared beyond the code while its running position %s", slot,
-                         "still needs the wrap pair"));
+        if (over_beyond[slot] && cycle - prep_at[slot] > prep_bound(slot)) begin
+          fail($sformatf("slot %0d prepared beyond the code over a running position %s %0d cycles",
+                         slot, "beyond the code, prep_done still low after", prep_bound(slot)));
+          over_beyond[slot] = 1'b0;
         end
 
         if (int'(cycle % 4) == slot % 4 && stimulus_on && directed_on) begin
@@ -812,7 +945,8 @@ module tb_code_slot;
                 ref_chip_index[slot] = pending_chip[slot];
                 ref_over[slot] = pending_over[slot];
                 ref_sec_index[slot] = pending_sec[slot];
-                wrap_hold[slot] = 1'b0;
+                leave_beyond(slot, left_by_load);
+                run_moves[slot] = 0;
                 if (pending_over[slot] != 0) loads_beyond[cfg[slot].band]++;
                 if (pending_sec[slot] >= cfg[slot].sec_len_pilot && cfg[slot].sec_len_pilot != 0) begin
                   loads_sec_beyond++;
@@ -1057,11 +1191,18 @@ module tb_code_slot;
     backs_beyond = 0;
     loads_sec_beyond = 0;
     step_back_pairs = 0;
-    preps_held = 0;
-    holds_by_wrap = 0;
-    holds_by_stop = 0;
-    holds_by_back = 0;
-    held_done_max = 0;
+    preps_over_beyond = 0;
+    preps_over_beyond_other = 0;
+    preps_done_beyond = 0;
+    prep_over_beyond_max = 0;
+    prep_still_max = 0;
+    prep_over_beyond_margin = PrepBound;
+    left_by_wrap = 0;
+    left_by_wrap_done = 0;
+    left_by_stop = 0;
+    left_by_back = 0;
+    left_by_load = 0;
+    stopped_window_checks = 0;
     directed_on = 1'b0;
     directed_done = 0;
     slot_changes_loaded = 0;
@@ -1084,9 +1225,11 @@ module tb_code_slot;
       phase_rate[slot] = 0;
       settling[slot] = 1'b0;
       ref_over[slot] = 0;
-      wrap_hold[slot] = 1'b0;
-      held_prep[slot] = 1'b0;
-      dir_state[slot] = 0;
+      over_beyond[slot] = 1'b0;
+      beyond_met[slot] = 1'b0;
+      run_moves[slot] = 0;
+      dir_state[slot] = DirFirstPrep;
+      stop_check[slot] = 1'b0;
       hold_load[slot] = 1'b0;
     end
 
@@ -1126,20 +1269,25 @@ module tb_code_slot;
     repeat (RunCycles / 4) @(negedge clk);
     stimulus_on = 1'b0;
 
-    // Two loads beyond the code within one chip, with the other slots idle
+    // Directed cases, with the other slots idle and the other readers
+    // flooding both arbiters, which brings the preparations near their bound
     @(posedge clk);
     for (int slot = 0; slot < NumSlots; slot++) begin
       mode[slot] = SlotIdle;
       checked_active[slot] = 1'b0;
       prep_pending[slot] = 1'b0;
       settling[slot] = 1'b0;
-      wrap_hold[slot] = 1'b0;
-      dir_state[slot] = 0;
+      over_beyond[slot] = 1'b0;
+      beyond_met[slot] = 1'b0;
+      dir_state[slot] = DirFirstPrep;
+      stop_check[slot] = 1'b0;
     end
     @(negedge clk);
     directed_on = 1'b1;
     stimulus_on = 1'b1;
-    repeat (20_000) @(negedge clk);
+    flood_on = 1'b1;
+    repeat (25_000) @(negedge clk);
+    flood_on = 1'b0;
     stimulus_on = 1'b0;
     directed_on = 1'b0;
 
@@ -1152,7 +1300,8 @@ module tb_code_slot;
       prep_pending[slot] = 1'b0;
       idle_until[slot] = 0;
       settling[slot] = 1'b0;
-      wrap_hold[slot] = 1'b0;
+      over_beyond[slot] = 1'b0;
+      beyond_met[slot] = 1'b0;
     end
     @(negedge clk);
     for (int word = 0; word < (1 << SecAddrW); word++) begin
@@ -1174,7 +1323,8 @@ module tb_code_slot;
       prep_pending[slot] = 1'b0;
       idle_until[slot] = 0;
       settling[slot] = 1'b0;
-      wrap_hold[slot] = 1'b0;
+      over_beyond[slot] = 1'b0;
+      beyond_met[slot] = 1'b0;
       hold_load[slot] = 1'b1;
     end
     @(negedge clk);
@@ -1242,9 +1392,16 @@ module tb_code_slot;
              "steps back across chip 0 there", backs_beyond);
     $display("secondary indices loaded beyond the length %0d, steps with a step back %0d",
              loads_sec_beyond, step_back_pairs);
-    $display("preparations held for a running wrap pair %0d, ended by the wrap %0d, %s %0d, %s %0d",
-             preps_held, holds_by_wrap, "by a stop", holds_by_stop, "by a step back", holds_by_back);
-    $display("longest preparation after a hold %0d cycles, directed cases done %0d", held_done_max,
+    $display("preparations beyond the code over a running position %s %0d %s %0d), %s %0d",
+             "beyond the code", preps_over_beyond, "(another code slot", preps_over_beyond_other,
+             "done before that position left the end of the code", preps_done_beyond);
+    $display("those positions left it by their wrap %0d (after prep_done %0d), %s %0d, %s %0d, %s",
+             left_by_wrap, left_by_wrap_done, "by a stop", left_by_stop, "by a step back",
+             left_by_back, $sformatf("by the new load %0d", left_by_load));
+    $display("longest of those preparations %0d cycles (%0d with no running read), %s %0d %s",
+             prep_over_beyond_max, prep_still_max, "least margin to its bound",
+             prep_over_beyond_margin, "cycles");
+    $display("windows checked after a stop %0d, directed cases done %0d", stopped_window_checks,
              directed_done);
 
     // A run that missed a case has not tested it
@@ -1256,8 +1413,9 @@ module tb_code_slot;
         || backs_settled == 0 || preps_other_slot == 0 || preps_mid_fetch == 0
         || rewrite_loads != NumSlots || loads_beyond[0] == 0 || loads_beyond[1] == 0
         || wraps_beyond[0] == 0 || wraps_beyond[1] == 0 || loads_sec_beyond == 0
-        || step_back_pairs == 0 || holds_by_wrap == 0 || holds_by_stop == 0
-        || directed_done != 2) begin
+        || step_back_pairs == 0 || preps_done_beyond == 0 || left_by_wrap_done == 0
+        || left_by_wrap == 0 || left_by_stop == 0 || left_by_back == 0 || left_by_load == 0
+        || stopped_window_checks == 0 || directed_done != DirectedSlots) begin
       fail("a required case was not reached");
     end
 
