@@ -162,8 +162,6 @@ Port                         Dir   Use
                                    at the last chip
 ``prep_done``                out   the last preparation is complete
 ``load``                     in    move to the prepared chip now
-``active``                   in    the slot's channel is active (kg_nco
-                                   ``active``)
 ``step``                     in    K moves to K+1 (L-1, or any chip beyond the
                                    code, goes to 0)
 ``step_back``                in    K moves to K-1 (0 wraps to L-1)
@@ -281,23 +279,23 @@ two loads beyond the code within one chip to different code slots, the first
 position wraps on its copy of words 127 and 0 while the second preparation
 reads its own. A position beyond the code at a code rate of zero may stand
 still for any time, and a preparation beyond the code over it completes in
-the usual time and can be loaded. A channel that stops (``active`` low) may
-still get the step of its last carry, and when that step wraps it takes the
-running wrap pair like any other wrap, so the window stays right.
+the usual time and can be loaded. A channel that stops may still get the
+step of its last carry, and when that step wraps it takes the running wrap
+pair like any other wrap, so the window stays right.
 
 The reader makes one read at a time, running entries before prepared ones
 and pilot before data. A read takes at most 76 cycles at the shipped size
 (up to 72 to its grant, two to the response and one back to idle), so a word
 pair takes at most 152 cycles and the running pair keeps up with any code
 rate below 0.75 chip per tick, far above the E1 rate of about 0.043 chip per
-tick. A preparation takes four reads, and eight beyond the code. Note that
-the reader picks its next read in the cycle after ``prep_valid``, before the
-prepared entries are renamed, so from an idle reader that first read can
-still be for a word of the previous preparation. Counting that read,
-``prep_done`` rises at most 9 x 76 + 2 = 686 cycles after ``prep_valid`` for
-a preparation beyond the code (5 x 76 + 2 = 382 cycles for one within the
-code), plus 152 cycles for every word that the running pair enters in the
-meantime. ``make test-code_slot`` measured at most 1,010 cycles for an E1
+tick. A preparation takes four reads, and eight beyond the code. The
+prepared entries take their new names in the cycle after ``prep_valid``, so
+the reader picks no read in that cycle, and its first read is for the new
+preparation. Only a read already under way at ``prep_valid`` can come
+first, so ``prep_done`` rises at most 9 x 76 + 2 = 686 cycles after
+``prep_valid`` for a preparation beyond the code (5 x 76 + 2 = 382 cycles
+for one within the code), plus 152 cycles for every word that the running
+pair enters in the meantime. ``make test-code_slot`` measured at most 1,010 cycles for an E1
 preparation with both arbiters fully loaded, and 644 cycles for a
 preparation beyond the code with no running read (700 and 641 in ``make
 test-code_slot_random``).

@@ -101,10 +101,8 @@ compare-and-subtract steps, 4\ *L* and 2\ *L* in the first cycle and *L* in
 the second, because a 14-bit chip index is below 5\ *L* for E1 and below
 2\ *L* for E5a. The load is taken only once the code slot reports
 ``prep_done`` after that ``prep_valid``, so an active slot always has a
-prepared window. The code slot also gets the slot's ``active``, because an
-E1 preparation beyond the code waits for the wrap of an active running
-position beyond the code but never for a stopped one. A stop clears
-``active`` in c1 and the step of the last carry still follows in c3.
+prepared window. A preparation never waits for the running position of its
+slot, wherever that lies and whatever its code rate.
 
 Commands
 --------
@@ -162,12 +160,7 @@ load or start due                 Taken when its preparation is done. The
                                   event.
 load due before its preparation   Stays pending and due, and applies at the
 is done                           first sample after ``prep_done``, counted
-                                  late. An E1 load beyond the code over an
-                                  active position that is itself still
-                                  beyond the code finishes its preparation
-                                  only after that position's epoch end (see
-                                  the kg_code section, E1 code reader), and
-                                  counts late if its tick passes before.
+                                  late.
 rate and slew due together        Both apply, as specified.
 command with a stale generation,  Dropped with one stale-drop event. A start
 or rate, slew or load to an       or stop is never stale. The check is made

@@ -114,6 +114,7 @@ module kg_code_e1_reader
   fetch_state_e fetch_state;
   logic [CodeAddrW-1:0] fetch_addr;
   logic stale_prep;
+  logic prep_renaming;
   logic rsp_hit;
 
   logic [TagW-1:0] run_first;
@@ -300,7 +301,7 @@ module kg_code_e1_reader
     pair_kept  = !running || load || wrap || has_first || has_second;
   end
 
-  // Fetch, one read at a time, running entries first and the wrap pair last
+  // Fetch, one read at a time, running entries first and the prepared wrap pair last
   logic pick_found;
   logic [CodeAddrW-1:0] pick_addr;
   logic [NumEntries-1:0] fetch_on;
@@ -329,13 +330,14 @@ module kg_code_e1_reader
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fetch_state <= FetchIdle;
-      fetch_addr  <= '0;
-      stale_prep  <= 1'b0;
+      fetch_addr <= '0;
+      stale_prep <= 1'b0;
+      prep_renaming <= 1'b0;
     end else begin
       unique case (fetch_state)
         FetchIdle: begin
           stale_prep <= 1'b0;
-          if (pick_found && !load && !prep_start) begin
+          if (pick_found && !load && !prep_start && !prep_renaming) begin
             fetch_state <= FetchReq;
             fetch_addr  <= pick_addr;
           end
@@ -356,6 +358,10 @@ module kg_code_e1_reader
       if (prep_start && fetch_state != FetchIdle) begin
         stale_prep <= 1'b1;
       end
+
+      // The prepared entries take their new names in the cycle after
+      // prep_start, so no read is picked until then
+      prep_renaming <= prep_start;
     end
   end
 

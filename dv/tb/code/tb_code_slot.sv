@@ -106,7 +106,6 @@ module tb_code_slot;
   kg_seek_rsp_t seek_rsp[NumSlots];
   logic [NumSlots-1:0] prep_done;
   logic [NumSlots-1:0] load;
-  logic [NumSlots-1:0] active;
   logic [NumSlots-1:0] step;
   logic [NumSlots-1:0] step_back;
   logic [SecW-1:0] sec_index[NumSlots];
@@ -142,7 +141,6 @@ module tb_code_slot;
         .seek_rsp     (seek_rsp[slot]),
         .prep_done    (prep_done[slot]),
         .load         (load[slot]),
-        .active       (active[slot]),
         .step         (step[slot]),
         .step_back    (step_back[slot]),
         .sec_index    (sec_index[slot]),
@@ -381,11 +379,9 @@ module tb_code_slot;
   // preparation makes eight reads (its pair and its wrap pair), the first
   // request comes two cycles after prep_valid and prep_done is registered
   // after the last response, so prep_done must be high 8 x 76 + 2 cycles
-  // after prep_valid. One more read can come first, either one already under
-  // way at prep_valid or, from an idle reader, one for a word of the previous
-  // preparation, because the reader picks its first read in the cycle after
-  // prep_valid, before the prepared entries are renamed. The running pair
-  // also reads first, two reads for every word it has entered since its load.
+  // after prep_valid. A read already under way at prep_valid can come first,
+  // and the running pair also reads first, two reads for every word it has
+  // entered since its load.
   localparam int unsigned ArbBound = 8 * ((NumReaders + 8) / 8);
   localparam int unsigned ReadCycles = ArbBound + 4;
   localparam int unsigned PrepReads = 8 + 1;
@@ -836,7 +832,6 @@ module tb_code_slot;
     if (!rst_n) begin
       prep_valid = '0;
       load = '0;
-      active = '0;
       step = '0;
       step_back = '0;
       for (int slot = 0; slot < NumSlots; slot++) begin
@@ -1029,7 +1024,6 @@ module tb_code_slot;
           endcase
           sec_index[slot] = SecW'(ref_sec_index[slot]);
         end
-        active[slot] = checked_active[slot];
       end
     end
   end
