@@ -2316,6 +2316,35 @@ Test                   What it does and checks
 ``top_corner_small``   ``top_latency_small`` at 0 Hz for 20 ms, with every
                        channel restarted on the truth's state at the first
                        sample of an epoch (see Corner cases).
+``top_wrap_still``     A second untimed start over a run that lies beyond the
+                       E1 code at code rate zero, which never carries and so
+                       never dumps. E1 codes are in code slots 1 and 2 and the
+                       E1 loop gains are zero. Channels 1, 2, 5, 6 and 7 (both
+                       engines) are started on slot 1 at chips 4,496, 4,496,
+                       4,496, 4,092 and 12,000 with rate zero, and each state
+                       word must then read 0x00018000. From 3,550 to 4,200
+                       ticks later each is started again, 200 ticks apart, at
+                       0.36 to 0.49 chip per tick: channels 1, 6 and 7 beyond
+                       the code on slot 1 (chips 4,403, 5,091 and 9,000),
+                       channel 2 beyond the code on slot 2, and channel 5
+                       inside the code (chip 1,234) as the control. Channel
+                       2's slot 2 is committed while the channel is idle,
+                       between its first start's write and that start's apply
+                       tick, because a commit to an active channel waits for a
+                       verdict that a run at rate zero never gives. Each
+                       second start must read back its planned apply tick, the
+                       state word must show generation 1 thirty ticks before
+                       it and generation 2 sixty ticks after it, and the late-
+                       command, stale, overrun and saturation counters must
+                       read zero at the end. Eleven snapshots by PPS alignment
+                       at ``OFFSET`` 64, one at each second apply tick, must
+                       hold records of exactly the channels the truth has
+                       active, with the generation, code phase, carrier phase
+                       and rates of the run in force in every bit. A satellite
+                       without the band limit sits on each second run, and
+                       every prompt must carry the truth's dump tick and
+                       secondary chip and, over a whole epoch, the pilot on I.
+                       No first run may dump. 1.75 ms of signal.
 ``top_reg_reserved``   All ones written to the acquisition job words, the
                        staged code position and period, ``CONTROL``,
                        ``IRQ_ENABLE_EXT``, the ring registers and a channel's
@@ -2723,6 +2752,22 @@ Test                   Result  CPU s   Figures
                                        writes on an epoch 8, carrier rates through
                                        zero 24, ticks with every channel dumping
                                        19.
+``top_wrap_still``     pass    6-7     The first starts apply 2,048 ticks after
+                                       their writes (ticks 5,048 to 5,208) and
+                                       every state word reads 0x00018000. Every
+                                       second start applies at its planned tick
+                                       (8,600 to 9,400), and the late-command
+                                       count reads 0. All 11 snapshots of five
+                                       records equal the truth in every bit,
+                                       among them the loaded chips 4,403, 4,700,
+                                       5,091 and 9,000 at the apply ticks. The
+                                       18 prompts arrive on the truth's ticks,
+                                       the first dump of each start beyond the
+                                       code one or two ticks after its apply
+                                       tick, with pilot I at 0.76 to 1.10 of
+                                       the expected sum. 1,139 testbench and
+                                       360 checker checks. Generator seeds 2
+                                       and 3 pass as well.
 ``top_loop_latency``   pass    172     64 channels at the shipped size, five
                                        dump ticks: 384 prompt records, all 64
                                        channels at each tick. The snapshot
@@ -2853,6 +2898,18 @@ Test                   Result  CPU s   Figures
                                        event. 945 testbench checks, and the
                                        checker's three checks pass.
 ====================== ======= ======= ===========================================
+
+``make test-top_wrap_still`` was also run on a copy of the tree whose E1 code
+reader was that of the design before the reader's wrap entries were split
+between the running position and the preparation, built in a folder of its
+own. There the second starts of channels 1, 2, 6 and 7, all beyond the code,
+never applied. Their state words still read 0x00018000 sixty ticks after
+the apply tick and at the end of the run near tick 41,300, every snapshot
+up to tick 35,000 showed generation 1 at the first start's chip, and none of
+them sent a prompt. No late command was counted, so the late-command
+counter alone would not have shown the fault. Channel 5, started again
+inside the code, gave the same snapshots and prompts as on the current
+design. The testbench reported 8 errors and the checker 116.
 
 The sweep (``make test-top_cw_sweep``, about 300 CPU seconds per case) gave,
 against the clean run's 51.0 dB-Hz:
@@ -2995,6 +3052,13 @@ Open items
   from the host, and no test submits one. ``top_acq_queue`` checks the case
   the specification does name, that an E5a channel in reacquisition raises
   no acquisition job.
+* The kg_code section (E1 code reader) and the kg_corr section (Code slot
+  timing and Meeting rules) still say that an E1 load beyond the code waits
+  until an active running position beyond the code has wrapped, which at a
+  code rate of zero never happens. ``top_wrap_still`` checks the rule that
+  the design now follows: such a start applies at its tick whatever the code
+  rate of the run it replaces. The two sections have not been changed to
+  match.
 
 Record audit
 ------------

@@ -855,6 +855,156 @@ def code_commit(args, chk):
     chk.check(len(later) > 0, f"channel {e1}: no valid record after the load, {valid} in all")
 
 
+def wrap_nco(fields, apply, tick):
+    """NCO state of a run at sample tick (after the apply tick's commands): period, secondary
+    index, chip, fraction and carrier phase. A chip at or beyond the last one ends the epoch at
+    the first carry, and the chip index then starts again from 0."""
+    cycles, phase, rate_f, frac, rate_c, pos, period = fields
+    length, nsec = top_gen.E1_LEN, top_gen.E1_SEC
+    n = tick - apply
+    carr = s64((s32(cycles) << 32) + phase + s32(rate_f) * n)
+    chip0, sec0 = pos & 0x3FFF, (pos >> 16) & 0x7F
+    carries, fraction = divmod(frac + rate_c * n, TWO32)
+    if chip0 >= length - 1:
+        ends, chip = (0, chip0) if carries == 0 else (1 + (carries - 1) // length,
+                                                      (carries - 1) % length)
+    else:
+        ends, chip = divmod(chip0 + carries, length)
+    period = (period + (sec0 + ends) // nsec) & 0xFFFF
+    return period, (sec0 + ends) % nsec, chip, fraction, carr
+
+
+def wrap_dumps(fields, apply, last_tick):
+    """Dump ticks of a run up to last_tick, each with the secondary index of the epoch that
+    ended."""
+    _, _, _, frac, rate_c, pos, _ = fields
+    length, nsec = top_gen.E1_LEN, top_gen.E1_SEC
+    chip0, sec0 = pos & 0x3FFF, (pos >> 16) & 0x7F
+    out = []
+    if rate_c == 0:
+        return out
+    k = 1
+    while True:
+        carries = 1 + (k - 1) * length if chip0 >= length - 1 else k * length - chip0
+        tick = apply - (-(carries * TWO32 - frac) // rate_c)
+        if tick > last_tick:
+            return out
+        out.append((tick, (sec0 + k - 1) % nsec))
+        k += 1
+
+
+def wrap_still(args, chk):
+    """Every snapshot against the NCO state of the run the truth puts there, and the prompts
+    of every second run against its dump ticks, secondary chips and satellite."""
+    kv = load_setup(os.path.join(args.dir, "setup.txt"))
+    _, sats, _, _ = top_gen.build(args.scenario, args.seed)
+    path = os.path.join(args.dir, "applies.txt")
+    if not os.path.exists(path):
+        chk.check(False, "no applies.txt")
+        return
+    applies, served = {}, None
+    with open(path) as f:
+        for line in f:
+            words = line.split()
+            if words[:1] == ["apply"]:
+                applies[(int(words[1]), int(words[2]))] = int(words[3])
+            elif words[:1] == ["served"]:
+                served = int(words[1])
+    chans = [kv[("chan", k)] for k in range(len(sats))]
+    snaps = [kv[("snap", k)] for k in range(len([key for key in kv if key[0] == "snap"]))]
+    chk.check(served is not None, "applies.txt gives no last served tick")
+    runs = {}
+    for chan in chans:
+        for run, key in ((1, "start"), (2, "restart")):
+            fields = tuple(kv[(key, chan * 8 + j)] & 0xFFFFFFFF for j in range(7))
+            present = (chan, run) in applies
+            chk.check(present, f"channel {chan}: no apply tick of start {run}")
+            if present:
+                runs[(chan, run)] = (fields, applies[(chan, run)])
+        chk.check(applies.get((chan, 2)) == kv[("apply2", chan)],
+                  f"channel {chan}: second start applied at {applies.get((chan, 2))}, planned "
+                  f"{kv[('apply2', chan)]}")
+    if len(runs) != 2 * len(chans) or served is None:
+        return
+
+    def run_at(chan, tick):
+        """Run of a channel at a sample tick, or None while it is idle."""
+        if tick >= runs[(chan, 2)][1]:
+            return 2
+        return 1 if tick >= runs[(chan, 1)][1] else None
+
+    # Snapshots: one header per released snapshot, with the records of the channels the truth
+    # has active, each equal to its run's state in every bit
+    meas = [meas_fields(w) for w in read_records(os.path.join(args.dir, "meas.txt"))]
+    headers = [m for m in meas if m["kind"] == 0]
+    chk.check([h["time"] for h in headers] == snaps[:-1],
+              f"snapshots at {[h['time'] for h in headers]}, planned {snaps[:-1]}")
+    compared = 0
+    for h in headers:
+        t = h["time"]
+        group = {m["chan"]: m for m in meas if m["kind"] == 1 and m["time"] == t}
+        want = sorted(c for c in chans if run_at(c, t) is not None)
+        chk.check(sorted(group) == want and h["chan"] == len(want),
+                  f"snapshot {t}: records of channels {sorted(group)} (header {h['chan']}), "
+                  f"active {want}")
+        for chan, m in sorted(group.items()):
+            run = run_at(chan, t)
+            if run is None:
+                continue
+            fields, apply = runs[(chan, run)]
+            period, sec, chip, frac, carr = wrap_nco(fields, apply, t)
+            tag = f"snapshot {t} channel {chan}"
+            chk.check(m["gen"] == run, f"{tag}: generation {m['gen']}, truth {run} (start {run} "
+                                       f"applied at {apply})")
+            chk.check(not m["flags"] & 0x20, f"{tag}: E5a band flag")
+            got = (m["period"], m["sec"], m["chip"], m["frac24"])
+            truth = (period, sec, chip, frac >> 8)
+            chk.check(got == truth, f"{tag}: code phase {got}, truth {truth}")
+            chk.check(m["carr"] == carr, f"{tag}: carrier phase {m['carr']}, truth {carr}")
+            chk.check(m["carr_rate"] == s32(fields[2]) and m["code_rate"] == fields[4],
+                      f"{tag}: rates {m['carr_rate']}, {m['code_rate']}, truth {s32(fields[2])}, "
+                      f"{fields[4]}")
+            compared += 1
+            print(f"{tag}: generation {m['gen']}, chip {m['chip']}, secondary {m['sec']}, "
+                  f"period {m['period']}")
+
+    # Prompts: none from a first run, and every dump of a second run up to the last served tick
+    # less a margin for the ring, on the truth's tick and secondary chip, with the satellite's
+    # pilot on I for every epoch that is not a start's few samples before the wrap
+    prompts = [prompt_fields(w) for w in read_records(os.path.join(args.dir, "prompt.txt"))]
+    chk.check(all(p["chan"] in chans and p["gen"] == 2 and p["kind"] == 2 for p in prompts),
+              "prompt records of other channels, generations or kinds: " + str(sorted(
+                  {(p["chan"], p["gen"], p["kind"]) for p in prompts
+                   if p["chan"] not in chans or p["gen"] != 2 or p["kind"] != 2})))
+    for chan, sat in zip(chans, sats):
+        fields, apply = runs[(chan, 2)]
+        mine = [p for p in prompts if p["chan"] == chan and p["gen"] == 2]
+        expect = wrap_dumps(fields, apply, served)
+        due = [e for e in expect if e[0] <= served - 200]
+        chk.check(len(due) <= len(mine) <= len(expect),
+                  f"channel {chan}: {len(mine)} prompts, truth {len(due)} to {len(expect)}")
+        previous = apply
+        for k, p in enumerate(mine[:len(expect)]):
+            t, index = expect[k]
+            tag = f"channel {chan} prompt {k}"
+            chk.check(p["tick"] == t, f"{tag}: tick {p['tick']}, truth {t}")
+            chip = int(sat.sec1[index])
+            chk.check(p["sec_chip"] == chip, f"{tag}: secondary chip {p['sec_chip']} of index "
+                                             f"{index}, truth {chip}")
+            span = t - previous
+            if span >= 1000:
+                expected = 6.0 * sat.amp * span
+                sign = 1 - 2 * chip
+                on_signal = p["pilot_i"] * sign > 0.5 * expected
+                chk.check(on_signal and abs(p["pilot_q"]) < 0.3 * expected,
+                          f"{tag}: pilot ({p['pilot_i']}, {p['pilot_q']}), expected about "
+                          f"{sign * expected:.0f} on I")
+            print(f"{tag}: tick {p['tick']} ({t - apply} after the apply tick {apply}), pilot "
+                  f"({p['pilot_i']}, {p['pilot_q']}), secondary chip {p['sec_chip']}")
+            previous = t
+    chk.check(compared > 0, "no snapshot record compared")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("scenario")
@@ -886,6 +1036,8 @@ def main():
         mp_flow(args, chk)
     elif args.scenario == "code_commit":
         code_commit(args, chk)
+    elif args.scenario == "wrap_still":
+        wrap_still(args, chk)
     elif args.scenario.startswith("dme"):
         interference.check_dme(args.dir, load_setup(os.path.join(args.dir, "setup.txt")), chk,
                                args.seed)

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Sample streams and set-up files for the top-level tests."""
 import argparse
+import copy
 import math
 import os
 import sys
@@ -286,6 +287,18 @@ MP_GAIN_E1_DD = 2194
 
 # Code epochs by which the secondary index of the sync_snap start is ahead of the signal
 SYNC_SNAP_EPOCHS = 8
+
+# wrap_still: per channel the chip of the first start (code rate zero), and the code slot, chip
+# and code rate (chips per tick) of the second start. Channel 2 changes code slot between the two
+# starts, channel 5 starts again inside the code, and both starts of channel 7 lie more than two
+# code lengths out.
+WRAP_CASES = ((1, 4496, 1, 4403, 0.42), (2, 4496, 2, 4700, 0.47), (5, 4496, 1, 1234, 0.44),
+              (6, 4092, 1, 5091, 0.49), (7, 12000, 1, 9000, 0.36))
+WRAP_FIRST_ISSUE = 3000
+WRAP_APPLY = 8600
+WRAP_APPLY_STEP = 200
+WRAP_SNAP_OFFSET = 64
+WRAP_CN0 = 53.0
 
 
 def pack_offsets(offsets):
@@ -578,6 +591,64 @@ def build(scenario, seed, ms=0.0):
         setup.add("e1_chan", 0, 2)
         setup.add("code_offset", 2, offset)
         default_ms = 150.0
+    elif scenario == "wrap_still":
+        # E1 codes in slots 1 and 2. Every channel is started on slot 1 beyond the code at code
+        # rate zero, so its run never carries and never dumps, and then started again 3,550 to
+        # 4,200 ticks later. One satellite per channel sits exactly on its second run from the
+        # run's first carry on (from its apply tick for the start inside the code). The second
+        # runs go at about ten times the E1 chip rate to keep the test short, which the band
+        # limit would mostly remove, so these signals skip it.
+        codes = {slot: Satellite(rng, slot=slot, doppler_hz=0.0, start_chip_e1=0.0,
+                                 cn0_db=WRAP_CN0) for slot in (1, 2)}
+        for code in codes.values():
+            code.memory(setup)
+        setup.add("first_issue", 0, WRAP_FIRST_ISSUE)
+        for k, (chan, chip1, slot2, chip2, rate2) in enumerate(WRAP_CASES):
+            setup.add("chan", k, chan)
+            chan_cfg(setup, chan, 0, 1)
+            if slot2 != 1:
+                setup.add("new_cfg0", chan, slot2 << 8)
+
+            # First start: any carrier, code rate zero
+            rate_f = int(round(float(rng.uniform(-3000.0, 3000.0)) / FS * TWO32))
+            fields = (int(rng.integers(-50, 50)), int(rng.integers(0, TWO32)), rate_f,
+                      int(rng.integers(0, TWO32)), 0, chip1 | (int(rng.integers(0, E1_SEC)) << 16),
+                      int(rng.integers(1, 1000)))
+            for j, value in enumerate(fields):
+                setup.add("start", chan * 8 + j, value)
+
+            # Second start and the satellite on it
+            apply = WRAP_APPLY + WRAP_APPLY_STEP * k
+            rate_f = int(round(float(rng.uniform(-3000.0, 3000.0)) / FS * TWO32))
+            rate_c = int(rate2 * TWO32) + int(rng.integers(0, 1 << 20))
+            frac, phase = int(rng.integers(0, TWO32)), int(rng.integers(0, TWO32))
+            sec, period = int(rng.integers(0, E1_SEC)), int(rng.integers(1, 1000))
+            fields = (int(rng.integers(-50, 50)), phase, rate_f, frac, rate_c, chip2 | (sec << 16),
+                      period)
+            for j, value in enumerate(fields):
+                setup.add("restart", chan * 8 + j, value)
+            setup.add("apply2", chan, apply)
+            sat = copy.copy(codes[slot2])
+            sat.rays, sat.fade, sat.band_limit = [], None, False
+            position = ((period * E1_SEC + sec) * E1_LEN + min(chip2, E1_LEN - 1)) * TWO32 + frac
+            sat.r1 = rate_c
+            sat.g1 = position - rate_c * apply
+            sat.f1 = rate_f
+            sat.theta1 = (phase - rate_f * apply) % TWO32
+            sats.append(sat)
+
+        # Snapshots: one with every first run at rest, one before and one at each second apply,
+        # one after the last first carry, three during the second runs, and a last one that
+        # releases the others. Each comes from a PPS alignment at the smallest offset, because
+        # an alignment before the previous epoch's request would replace that epoch.
+        last = WRAP_APPLY + WRAP_APPLY_STEP * (len(WRAP_CASES) - 1)
+        snaps = [6500, WRAP_APPLY - 100]
+        snaps += [WRAP_APPLY + WRAP_APPLY_STEP * k for k in range(len(WRAP_CASES))]
+        snaps += [last + 70, 15_000, 25_000, 35_000, 41_000]
+        for k, tick in enumerate(snaps):
+            setup.add("snap", k, tick)
+        setup.add("snap_offset", 0, WRAP_SNAP_OFFSET)
+        default_ms = 42_000 / 24_000
     elif scenario == "ho_snoop":
         # Seven E1 channels start on the truth and sync by about 104 ms, so each
         # can be the source of one handover whose host command ends its run.
@@ -670,8 +741,8 @@ def main():
             boundary = (sats[0].position(1, 48_000) // period + 3) * period
             extra = (-(-(boundary - sats[0].position(1, 0)) // sats[0].r5) / FS,)
         pulses = interference.DmePairs(args.seed, band, ticks, extra) if dme else None
-        # The E1 sync scenario leaves E5a as noise alone
-        band_sats = [] if args.scenario == "sync_snap" and band == 1 else sats
+        # The E1 sync and wrap scenarios leave E5a as noise alone
+        band_sats = [] if args.scenario in ("sync_snap", "wrap_still") and band == 1 else sats
         write_band(os.path.join(args.outdir, name), band_sats, band, ticks, 2.0, rng,
                    low=-8 if dme else -7, pulses=pulses)
     setup.write(os.path.join(args.outdir, "setup.txt"))

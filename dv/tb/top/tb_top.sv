@@ -111,6 +111,7 @@ module tb_top
   `include "top_tests_events.svh"
   `include "top_tests_regs.svh"
   `include "top_tests_meas.svh"
+  `include "top_tests_wrap.svh"
 `ifndef KG_GATES
   `include "top_tests_snoop.svh"
   `include "top_tests_mp.svh"
@@ -252,6 +253,12 @@ module tb_top
   initial
     if (selected("top_code_commit")) begin
       test_code_commit();
+      finish_test(test_name);
+    end
+
+  initial
+    if (selected("top_wrap_still")) begin
+      test_wrap_still();
       finish_test(test_name);
     end
 
