@@ -3165,7 +3165,10 @@ added or changed since release 1.0 (the draw takes ``FILE@COMMIT`` and keeps
 to the lines that ``git diff`` shows), three or four per changed module. A
 module whose new lines hold fewer candidates gets all of them: kg_handover
 two, and kg_meas and kg_corr_cmd none, because no operator of the list
-applies to the four new lines of kg_meas and kg_corr_cmd did not change. A
+applies to the four new lines of kg_meas and kg_corr_cmd did not change.
+Rows 241 to 244 were drawn from the lines of kg_code_e1_reader that its
+running wrap pair added or changed. Those lines hold only two control
+candidates, so the draw took both of them and two data lines. A
 row leaves the table only when it no longer builds or its line is gone, and
 later draws only add rows. A failing test is a kill, while a build error or a
 wall-clock time-out is reported as such and is not a kill.
@@ -3252,12 +3255,21 @@ Row   Disposition             Reason
                               the new words.
 90    proven equivalent       A loop of kg_code_seek that runs one LFSR past
                               the last writes nothing.
-95    killed by a new test    ``code_slot`` now follows a quarter of its steps
-                              back with a second one in the next tick and
-                              checks every chip once the window is valid
-                              again. Its code slot changes under a running E1
-                              slot killed the row until the reader kept the
-                              window low through the whole refill.
+95    survives, no            ``||`` for ``&&`` in the window lookup counts a
+      disposition yet         running entry that holds its pilot word but not
+                              yet its data word. Only a second step back
+                              across a word soon after the first makes the
+                              window wait for a refill, and in the tests both
+                              words are in by then. The row was killed by
+                              ``code_slot`` (three chip errors) until the
+                              chip reduction beyond the code changed the
+                              reader and the testbench. It has survived
+                              ``code_slot`` since then, and on the running
+                              wrap pair design it survives
+                              ``code_slot_random`` and ``corr_unit`` too. The
+                              proof fails, so it is not equivalent. A case
+                              that holds off the data word's grant through
+                              such a refill is needed.
 114   proven equivalent       kg_coh_sync's ``busy`` feeds only an assertion
                               of kg_coh.
 161   killed by a new test    ``fe_unit`` now reads the start words of the
@@ -3371,6 +3383,15 @@ Row   Disposition             Reason
 235,  proven equivalent       Loops of kg_host_chan and kg_host_cmd that
 238                           build a channel select one past the last
                               channel.
+243   proven equivalent,      The clear loop of kg_code_e1_reader's running
+      with a caveat           wrap pair runs one entry past the last. The
+                              language standard ignores a write at an index
+                              out of bounds, and the proof passes (it fails
+                              when entry 0 is cleared instead). Verilator
+                              wraps the index to entry 0, so the unit tests
+                              fail on the row and the runner counts it as
+                              killed. That failure comes from the simulator,
+                              not from the design.
 ===== ======================= =================================================
 
 Row 7, a redundant clear of ``hit`` in kg_acq_ctrl, left the table with its

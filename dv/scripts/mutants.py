@@ -11,7 +11,9 @@ are appended to dv/mutants/table.csv and never rewritten.
 run [--ci] [ID ...]: applies each row to a copy of the tree under
 build/mutants/ and runs its catching test there, MUTANT_JOBS rows at a time,
 each within MUTANT_TIMEOUT seconds of wall time (900 unless set).
-With --ci only the rows listed in dv/mutants/ci.txt run. A failing test kills
+With --ci only the rows listed in dv/mutants/ci.txt run. An id, listed or
+given, that names no row of the table fails the run before any row starts.
+A failing test kills
 the mutant; a build error or a wall-clock time-out is reported as such and is
 not a kill. Each row's wall and CPU seconds are printed with its outcome,
 with the CPU seconds of its simulations and how many of its compiles the
@@ -365,7 +367,15 @@ def relocate():
 def run(ids):
     if ids and ids[0] == "--ci":
         ids = ci_ids() + ids[1:]
-    rows = [row for row in read_table() if not ids or row["id"] in ids]
+    table = read_table()
+    # An id that names no row fails the run, so that a row gone from the
+    # table is never dropped from the CI list unnoticed
+    unknown = sorted(set(ids) - {row["id"] for row in table}, key=lambda name: name.zfill(8))
+    if unknown:
+        print(f"mutants: no row {', '.join(unknown)} in the table")
+        print("0 passed, 1 failed")
+        return 1
+    rows = [row for row in table if not ids or row["id"] in ids]
     if not rows:
         print("mutants: table is empty")
         print("0 passed, 1 failed")
