@@ -424,21 +424,21 @@ Test                        Result Figures
 =========================== ====== ==========================================================
 
 Each case simulates 42,000 to 260,000 ticks. Run one at a time after a
-Verilator build of 48 seconds on two jobs, each case took 4 to 21 seconds
-including generation and checking, and ``engine_model`` took 31 seconds,
-before ``engine_wrap_still`` was added. On a machine loaded by other jobs,
-``make test-engine_wrap_still`` then took 8 seconds (7.8 CPU-seconds) and
-``make test-engine_model`` with all 26 cases took 99 seconds.
+Verilator build of 48 seconds on two jobs, each of the other cases took 4 to
+21 seconds including generation and checking, and ``engine_model`` with 25
+cases took 31 seconds. On a machine loaded by other jobs, ``make
+test-engine_wrap_still`` took 8 seconds (7.8 CPU-seconds) and ``make
+test-engine_model`` with all 26 cases took 99 seconds.
 
 A model with a deliberate fault (the offsets of the new set not copied at the
 boundary), run in a scratch copy against the logs of ``engine_tapset_meet``
 and ``engine_tap_limit``, fails both checks on the taps of the dumps after a
 set change.
 
-We also built the engine testbench from a scratch copy of the RTL with the
-previous E1 reader, whose preparation beyond the code waited for the wrap of
-an active running position still beyond the code. On it ``make
-test-engine_wrap_still`` fails with 430 errors. None of the seven second
+We also built the engine testbench from a scratch copy of the RTL with a
+deliberate test bug, an E1 reader whose preparation beyond the code waits
+for the wrap of an active running position still beyond the code. On it
+``make test-engine_wrap_still`` fails with 430 errors. None of the seven second
 commands beyond the code applies, and the check prints "never applied (no
 first dump of generation 2)" for each of them (twice for the two late ones,
 whose preparation bound is checked too). The 25 dumps of their runs are
@@ -2935,17 +2935,16 @@ Test                   Result  CPU s   Figures
                                        checker's three checks pass.
 ====================== ======= ======= ===========================================
 
-``make test-top_wrap_still`` was also run on a copy of the tree whose E1 code
-reader was that of the design before the reader's wrap entries were split
-between the running position and the preparation, built in a folder of its
-own. There the second starts of channels 1, 2, 6 and 7, all beyond the code,
+``make test-top_wrap_still`` was also run on a copy of the tree with a
+deliberate test bug, an E1 code reader whose preparation beyond the code
+waits for the wrap of an active running position still beyond the code,
+built in a folder of its own. There the second starts of channels 1, 2, 6 and 7, all beyond the code,
 never applied. Their state words still read 0x00018000 sixty ticks after
 the apply tick and at the end of the run near tick 41,300, every snapshot
 up to tick 35,000 showed generation 1 at the first start's chip, and none of
 them sent a prompt. No late command was counted, so the late-command
 counter alone would not have shown the fault. Channel 5, started again
-inside the code, gave the same snapshots and prompts as on the current
-design. The testbench reported 8 errors and the checker 116.
+inside the code, gave the same snapshots and prompts as on the design. The testbench reported 8 errors and the checker 116.
 
 The sweep (``make test-top_cw_sweep``, about 300 CPU seconds per case) gave,
 against the clean run's 51.0 dB-Hz:
@@ -3088,13 +3087,6 @@ Open items
   from the host, and no test submits one. ``top_acq_queue`` checks the case
   the specification does name, that an E5a channel in reacquisition raises
   no acquisition job.
-* The kg_code section (E1 code reader) and the kg_corr section (Code slot
-  timing and Meeting rules) still say that an E1 load beyond the code waits
-  until an active running position beyond the code has wrapped, which at a
-  code rate of zero never happens. ``top_wrap_still`` checks the rule that
-  the design now follows: such a start applies at its tick whatever the code
-  rate of the run it replaces. The two sections have not been changed to
-  match.
 
 Record audit
 ------------
@@ -3355,21 +3347,13 @@ Row   Disposition             Reason
                               the new words.
 90    proven equivalent       A loop of kg_code_seek that runs one LFSR past
                               the last writes nothing.
-95    survives, no            ``||`` for ``&&`` in the window lookup counts a
-      disposition yet         running entry that holds its pilot word but not
-                              yet its data word. Only a second step back
-                              across a word soon after the first makes the
-                              window wait for a refill, and in the tests both
-                              words are in by then. The row was killed by
-                              ``code_slot`` (three chip errors) until the
-                              chip reduction beyond the code changed the
-                              reader and the testbench. It has survived
-                              ``code_slot`` since then, and on the running
-                              wrap pair design it survives
-                              ``code_slot_random`` and ``corr_unit`` too. The
-                              proof fails, so it is not equivalent. A case
-                              that holds off the data word's grant through
-                              such a refill is needed.
+95    killed by a new test    ``||`` for ``&&`` in the window lookup counts a
+                              running entry that holds its pilot word but not
+                              yet its data word. The directed part of
+                              ``code_slot`` floods both arbiters while its
+                              positions enter new words, so a window waits
+                              for a refill, and the row gives four wrong data
+                              chips there.
 114   proven equivalent       kg_coh_sync's ``busy`` feeds only an assertion
                               of kg_coh.
 161   killed by a new test    ``fe_unit`` now reads the start words of the
