@@ -106,6 +106,10 @@ SYN_PARAMS_kg_acq_small := Cfg kg_pkg::KgCfgSmall
 # macro, so they are built from flops, above the flow's usual memory limit
 SYN_FLOW_ARGS_kg_acq_small := SYNTH_MEMORY_MAX_BITS=16384
 SYN_FLOW_ARGS_kg_corr := SYN_BLACKBOXES=kg_corr_engine
+# The engine keeps its hierarchy, so that ABC maps and buffers each submodule
+# on its own. Flat, ABC's buffering stops once it has doubled the network and
+# leaves nets of several hundred loads unbuffered.
+SYN_FLOW_ARGS_kg_corr_engine := SYNTH_HIERARCHICAL=1
 # kg_corr flat at two engines, for the paths between the unit and its engines
 SYN_TOP_kg_corr_small := kg_corr
 SYN_PARAMS_kg_corr_small := Cfg kg_pkg::KgCfgSmall
