@@ -295,10 +295,10 @@ preparation. Only a read already under way at ``prep_valid`` can come
 first, so ``prep_done`` rises at most 9 x 76 + 2 = 686 cycles after
 ``prep_valid`` for a preparation beyond the code (5 x 76 + 2 = 382 cycles
 for one within the code), plus 152 cycles for every word that the running
-pair enters in the meantime. ``make test-code_slot`` measured at most 1,010 cycles for an E1
-preparation with both arbiters fully loaded, and 644 cycles for a
-preparation beyond the code with no running read (700 and 641 in ``make
-test-code_slot_random``).
+pair enters in the meantime. ``make test-code_slot`` measured at most 714
+cycles for an E1 preparation with both arbiters fully loaded, and 570
+cycles for a preparation beyond the code with no running read (674 and 577
+in ``make test-code_slot_random``).
 
 E5a LFSR pairs
 ~~~~~~~~~~~~~~
@@ -479,20 +479,20 @@ checked against a plain forward sequence.
 =========================================== ================= ====================
 Result (seed 1)                             ``code_slot``     ``code_slot_random``
 =========================================== ================= ====================
-window checks (E1, E5a)                     2,863,260 and     2,223,031 and
-                                            1,610,895         2,224,615
-epoch wraps forward (E1, E5a)               2,316 and 97      1,587 and 150
-epoch wraps backward (E1, E5a)              2,146 and 14      1,463 and 38
-loads at chip 0 (E1, E5a)                   58 and 21         53 and 34
-loads at chip L-1 (E1, E5a)                 63 and 17         46 and 31
-loads beyond the code in the random part    70 and 10         40 and 11
+window checks (E1, E5a)                     3,008,428 and     1,921,835 and
+                                            1,464,421         2,542,710
+epoch wraps forward (E1, E5a)               2,564 and 84      1,457 and 184
+epoch wraps backward (E1, E5a)              2,376 and 14      1,343 and 44
+loads at chip 0 (E1, E5a)                   60 and 17         48 and 30
+loads at chip L-1 (E1, E5a)                 65 and 11         28 and 28
+loads beyond the code in the random part    77 and 9          44 and 13
 (E1, E5a)
-steps from beyond the code to chip 0        74 and 9          47 and 10
+steps from beyond the code to chip 0        83 and 8          50 and 11
 (E1, E5a)
-steps back across chip 0 beyond the code    11                5
-secondary indices loaded at or above the    56                52
+steps back across chip 0 beyond the code    11                8
+secondary indices loaded at or above the    57                47
 length
-steps with a step back in one cycle         12,623            16,342
+steps with a step back in one cycle         11,689            17,887
 preparations beyond the code over a         6 (5)             6 (5)
 running position beyond the code (to
 another code slot)
@@ -501,20 +501,20 @@ still beyond the code
 how those positions left the end of the     2 (1), 1, 1, 2    2 (1), 1, 1, 2
 code: wrap (after ``prep_done``), stop,
 step back, the new load
-longest of these preparations (with no      788 (644) cycles  700 (641) cycles
+longest of these preparations (with no      714 (570) cycles  674 (577) cycles
 running read)
-least margin of these to their bound        42 cycles         45 cycles
-loads of another code slot over a running   144               120
+least margin of these to their bound        116 cycles        109 cycles
+loads of another code slot over a running   150               123
 E1 slot
-E1 second steps back at a word edge         10                8
-preparations over a pending one (to         56 (28)           58 (35)
+E1 second steps back at a word edge         14                9
+preparations over a pending one (to         60 (26)           55 (29)
 another code slot)
-preparations that met secondary words       15                46
+preparations that met secondary words       22                39
 still to read
-secondary reads                             991               1,062
+secondary reads                             1,101             1,100
 repeated E1 preparations loaded after the   8                 8
 code RAM rewrite
-longest preparation (E1, E5a)               1,010 and 2,564   700 and 3,842
+longest preparation (E1, E5a)               714 and 3,845     674 and 3,842
                                             cycles            cycles
 =========================================== ================= ====================
 

@@ -132,8 +132,8 @@ Seed 1 unless stated. Each figure names the target that measures it.
 
 | Figure | Result | Target |
 |---|---|---|
-| Correlator dumps, snapshots and probes against the Python model | all bit-exact in 25 engine tests, nine correlators and both tap sets included | `make test-engine_random` and the other `engine_*` targets (`engine_tap_limit`, `engine_nine_taps`, `engine_tapset_slew` and `engine_code_commit` in `make test-long`) |
-| Engine edge rules against the Python model: starts and loads at chips beyond the code (to 16,383), secondary indices beyond the length (to 127), starts and loads 2^31 - 40 ticks late that wait for their preparation, a second load beyond the code while the first still holds the wrap pair | every dump, snapshot and late-command count bit-exact | `make test-engine_chip_beyond`, `engine_sec_beyond`, `engine_late_prep`, `engine_edge_random`, `engine_wrap_hold` |
+| Correlator dumps, snapshots and probes against the Python model | all bit-exact in 26 engine tests, nine correlators and both tap sets included | `make test-engine_random` and the other `engine_*` targets (`engine_tap_limit`, `engine_nine_taps`, `engine_tapset_slew` and `engine_code_commit` in `make test-long`) |
+| Engine edge rules against the Python model: starts and loads at chips beyond the code (to 16,383), secondary indices beyond the length (to 127), starts and loads 2^31 - 40 ticks late that wait for their preparation, a second load beyond the code while the first position is still beyond it, second starts and loads beyond the code over E1 positions held beyond the code at a code rate of zero or far from their carry (host starts to the same and another code slot, acquisition and handover loads, two of them late) | every dump, snapshot and late-command count bit-exact; the on-time second commands of `engine_wrap_still` apply at their tick and the two late ones 13 ticks after landing | `make test-engine_chip_beyond`, `engine_sec_beyond`, `engine_late_prep`, `engine_edge_random`, `engine_wrap_hold`, `engine_wrap_still` |
 | E1 in double-delta under a ray at half amplitude, 0.2 chip, in phase, 45 dB-Hz: multipath set in track, records within the code bound plus the model's envelope | set shown in 49 of 61 records from 153 ms, all 39 valid records in it, worst 0.0261 chip (0.67 of the bound with the 0.0015-chip envelope; VEMLE's envelope there is 0.066), E5a handed over from it with 23 valid records | `make test-top_mp_flow` (outside CI, 1,938 CPU-s) |
 | Code-slot commit while the channel's reacquisition job waits (design review finding 21) | job found the old slot's satellite 0.23 half chip and 0.6 Hz off, load installed the old code, 10 valid records against its truth | `make test-top_code_commit` (outside CI, 1,778 CPU-s) |
 | Generator's band-limited signal against the float model's correlation function, 0 to 0.1 chip | within 0.001 (E1) and 0.003 (E5a), ray added on its delay | `make test-top_gen_band` (outside CI) |
@@ -187,7 +187,8 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | AGC target against the loss, one tone at 40 dB | 18.41 dB at 100/4096 and at 205/4096 (the same gain sequence), default kept at 205/4096 | `make test-top_cw_agc_sweep` (outside CI, two targets run) |
 | Highest tone level within 1 dB, AGC in the loop | 15 dB over the noise (0.29 dB), not 20 dB (1.61 dB); 17 dB not run | `make test-top_cw_agc_sweep` (outside CI, two levels run) |
 | Code RAM arbiter wait, 66 requesters | 72 cycles worst, equal to its bound | `make test-code_mem` |
-| Slot replica windows with every grant latency from 1 to 72 cycles drawn at random | 4,444,779 window checks (seed 1), none wrong, every secondary read within its preparation, none invalid outside the settling times of the kg_code section | `make test-code_slot_random` |
+| Preparations beyond the code over E1 positions still beyond the code, both arbiters flooded: positions held at a code rate of zero for 10,000 cycles (same and another code slot), one that wraps after the preparation is done, a stop and a step back | all six done within their bound (nine reads of 76 cycles plus two, and 152 cycles for each word the running pair enters), longest 714 cycles, least margin 116 cycles, every window right | `make test-code_slot` |
+| Slot replica windows with every grant latency from 1 to 72 cycles drawn at random | 4,464,545 window checks (seed 1), none wrong, every secondary read within its preparation, none invalid outside the settling times of the kg_code section | `make test-code_slot_random` |
 | Blanking against the Python front-end model | 18,490 released samples equal, hand-worked runs in 8 pattern periods and after a reset in mid-pulse | `make test-fe_blank` |
 | AGC after a 10 dB step (0.75 dB per gain step, windows of 2^11 ticks) | settled in 13 windows against 15 | `make test-fe_blank` |
 | AGC with a CW tone, and with blanked pulses (duty 0.0922) | mean gain 38.2 and 47.0, expected 38 and 47 | `make test-fe_blank` |
@@ -195,6 +196,7 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Blanking counters at the top level, DME-like pulse pairs on both bands, 8 ms | equal to the Python front-end model on the same ADC codes | `make test-top_dme` |
 | C/N0 with DME-like pulse pairs, 40 dB-Hz, 100 ms, blanking on, against the clean run less 10 log10(1 - d), limit 0.5 dB | E1 +0.09 dB (d = 0.0426), E5a +0.16 dB (d = 0.0410); blanking off -1.13 and +0.54 dB from the clean run (1,246 CPU-s of simulation, present design) | `make test-top_dme_long` (outside CI) |
 | Records under random AXI stalls and out-of-order responses | no gap or duplicate | `make test-host_unit`, `make test-top_smoke_small`, `make test-top_rings` |
+| Untimed second host starts over E1 runs held beyond the code at a code rate of zero (chips 4,092 to 12,000), top level, small configuration: four beyond the code (one to another code slot) and one inside the code | every second start applies at its planned tick with no late command, the 11 snapshots equal the truth in every bit (generation, code and carrier phase, rates), the 18 prompts arrive on the truth's ticks, and no held run dumps (1,139 testbench and 360 checker checks, 8 CPU-s) | `make test-top_wrap_still` |
 | Epoch grid restarted just after an epoch's request: PPS stamped 7 ticks before to 44 ticks after the epoch at OFFSET 64, 71 and 89, and GRID_EN restarts at 64, 104 cases | both epochs reach the ring with all 8 records each, no drop, no sequence gap, no assertion | `make test-top_pps_offset` |
 | Every writable register and parameter word written with all ones and read back, ACQ_RESULT words after reset and after a popped result | every word reads exactly its field bits, the result words read zero while no result is held (788 checks) | `make test-top_reg_reserved` |
 | Code and carrier phase in channel records against the generator's truth (loop gains zero) | equal in every bit | `make test-top_smoke_small` |
