@@ -15,13 +15,15 @@ REPORT_DIR = "reports/ihp-sg13g2/kirkcaldy"
 RESULT_DIR = "results/ihp-sg13g2/kirkcaldy"
 
 STAT_SKIP = re.compile(
-    r"^(\d+\.\s.*|=== \S+ ===|\s*\+-+.*|\s*\|.*|\s*\d+\s+-\s+(wires|wire bits|public wires|"
+    r"^(\d+\.\s.*|=== \S+ ===|\s*\+-+.*|\s*\|.*|\s*(\d+|-)\s+-\s+(wires|wire bits|public wires|"
     r"public wire bits|ports|port bits|memories|memory bits|processes))\s*$"
 )
 STAT_TOTAL = re.compile(r"^\s*(\d+)\s+([0-9.E+]+)\s+cells\s*$")
 STAT_CELL = re.compile(r"^\s*(\d+)\s+([0-9.E+-]+|-)\s+(\S+)\s*$")
 STAT_UNKNOWN = re.compile(r"^\s*Area for cell type \\?(\S+) is unknown!\s*$")
-STAT_AREA = re.compile(r"^\s*Chip area for module '\\?(\S+)': ([0-9.]+)\s*$")
+STAT_HIERARCHY = "=== design hierarchy ==="
+STAT_TREE_HEADER = re.compile(r"^\s*\+-+Count including submodules\.\s*$")
+STAT_AREA = re.compile(r"^\s*Chip area for (?:top )?module '\\?(\S+)': ([0-9.]+)\s*$")
 STAT_SEQ = re.compile(r"^\s*of which used for sequential elements: ([0-9.]+) \(([0-9.]+)%\)\s*$")
 
 STA_HEADER = re.compile(r"^(design|period|budgets|wns|tns|failing_endpoints|flops|latches) (\S+)$")
@@ -70,9 +72,22 @@ def parse_stat(path):
     start = next((i for i, line in enumerate(lines) if line.startswith("=== ")), None)
     if start is None:
         raise ReportError(f"{path}: no module statistics")
+    # A run that kept its hierarchy ends with the totals over all submodules,
+    # after a tree of the submodules, whose instances are not cells
+    submodules = set()
+    if STAT_HIERARCHY in lines:
+        start = lines.index(STAT_HIERARCHY)
+        headers = [i for i in range(start, len(lines)) if STAT_TREE_HEADER.match(lines[i])]
+        if len(headers) != 2:
+            raise ReportError(f"{path}: unparsed design hierarchy")
+        submodules = {line.split()[-1] for line in lines[headers[0] + 3:headers[1]] if line.strip()}
+        start = headers[1] + 3
     result = {"cells": {}, "total": None, "area": None, "seq_area": None, "unknown": set()}
     for line in lines[start:]:
         if not line.strip() or STAT_SKIP.match(line):
+            continue
+        match = STAT_CELL.match(line)
+        if match and (match.group(3) in submodules or match.group(3) == "submodules"):
             continue
         match = STAT_TOTAL.match(line)
         if match:
