@@ -77,7 +77,7 @@ mutants-all:
 	python3 dv/scripts/mutants.py run
 
 # Outside CI: layout of the units that hold SRAM macros, each from its own
-# synthesis at the shipped size. The whole block (about 4.3 million cells) does
+# synthesis at the shipped size. The whole block (about 3.5 million cells) does
 # not fit the memory and time of the machines this is run on.
 # Each unit's floorplan is in syn/pnr_UNIT.mk. PNR_STEP stops the flow at one of
 # its stages (floorplan, place, cts, grt, route), without the timing and report.

@@ -212,7 +212,7 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Record audit of saved top-level rings, decoded from the register map and checked against the truth (runs of `top_e2e` and `top_slip_validity` made before the handover code-rate fix) | `top_loop_latency` no disagreement in 4,235 checks; `top_e2e` 18 in 7,229 and `top_slip_validity` 2 in 4,442, see Known issues (0.5 CPU-s each, no simulation). `top_e2e` on the present design: 14 in 7,300, every one the C/N0 of a valid E1 record 1.10 to 2.27 dB above the signal's 48 dB-Hz. `top_side_peak` on the present design: 6 in 1,963, the C/N0 of 6 of its 12 valid records 1.28 to 2.66 dB from the signal's 40 dB-Hz, on both sides; `top_loop_latency` again none in 4,235 | `make audit-top_NAME` (outside CI) |
 | Host submit to a full acquisition queue | refused in `ACQ_STATUS` with the queue-full event (`STATUS` bit 19), nine results in order | `make test-top_acq_refuse` |
 | Channel reacquisition job behind a full queue | both channels in reacquisition by about 102 ms with the queue full, the E1 channel's job held and served after the nine host jobs (not detected, load-dropped event), no job and no handover from the E5a channel, 136 ms of signal (612 CPU-s, present design) | `make test-top_acq_queue` (outside CI) |
-| Mutants, rows 1 to 240 (at least three per module, two for kg_rst_sync, which has only two lines the operators apply to; rows 198 to 240 from the lines the multipath correlators added; deliberate test bugs, each applied to a copy) | multipath design, the new rows 198 to 240 and 53 older rows on the changed files (96 runs, 4,905 CPU-s, two at a time, no compiler cache): 80 killed by their own test, rows 199 and 211 killed by the new cases of `coh_unit` and `lock_unit` (77 CPU-s), 9 proven equivalent (1, 17, 178, 203, 208, 217, 219, 235, 238; the seven proofs outside the runner 114 CPU-s), rows 205 and 209 waived (the table's two waivers). Rows 222, 227 and 231 survived at first and are now killed by the new cases of `corr_unit` (a late load) and `code_slot` (the secondary reads of each preparation, preparations over a pending one, and a preparation repeated at the same chip after a code RAM rewrite), in 34, 35 and 36 CPU-s (`mutants.py run 222 227 231`, two rows at a time). Simulation CPU-s before and after the new cases: `corr_unit` 5.1 and 4.9, `code_slot` 10.7 and 11.2, `code_slot_random` 17.0 and 16.7 (loaded machine). Rows 2, 4, 85, 86 and 97 left the table with their lines. Earlier run, rows 1 to 183 (171 rows, 8,787 CPU-s in the test runs, two at a time on a loaded machine): 152 killed by their own test, 6 by the test `dv/mutants/survivors.csv` names (46, 49, 138, 143, 147, 149), 12 proven equivalent (1, 17, 48, 51, 77, 90, 114, 137, 140 with a caveat, 155, 175, 178), row 101 killed by the new `corr_cmd_hold` (rows 17 and 101 rerun with `mutants.py run 17 101` after their new dispositions); none waived and no survivor. Row 17 (a reset value that nothing reads) is now proven equivalent at kg_host, and row 101 (a flop that feeds only kg_corr_cmd's `a_src_stable`) is killed by `corr_cmd_hold`, whose sources break the hold rule and must fire the assertion once per break. Rows 189 to 192: 4 of 4 killed by `corr_unit` (193 CPU-s). Rows 184 to 188 (kg_top, kg_rst_sync) were run on the present design (`mutants.py run 184 185 186 187 188`, 2,225 CPU-s with the proof): 184 and 185 killed by `top_ho_reject` and `top_ho_snoop`, 186 proven equivalent, 187 and 188 killed by `top_smoke_small`. Row 123 left the table with its line when kg_lock's restart clear moved into the one-hot loop, and rows 193 to 197 (kg_lock_chan and the new kg_lock_fll) were drawn. The 21 kg_lock rows were run again on the block FLL design: 19 killed by `lock_unit`, rows 178 and 195 proven equivalent (416 CPU-s). Rows 39 to 42 (kg_fe_notch) and 28, 29 and 118 to 120 (kg_handover) were run again on the final RTL of those units: 9 of 9 killed by their own test (280 CPU-s). | `python3 dv/scripts/mutants.py run` with the 96 row ids, `run 199 211` and `run 222 227 231`, `dv/scripts/mutant_equiv.sh`; earlier `make mutants-all` (outside CI), `python3 dv/scripts/mutants.py run 189 190 191 192` |
+| Mutants, rows 1 to 244 (at least three per module, two for kg_rst_sync, which has only two lines the operators apply to; rows 198 to 240 from the lines the multipath correlators added, rows 241 to 244 from the lines of the E1 reader's two wrap pairs; deliberate test bugs, each applied to a copy) | this design, the 12 rows of kg_code_e1_reader and kg_code_slot (9, 10, 94 to 96, 227 to 229, 241 to 244, `mutants.py run` with those ids, 974 CPU-s, two at a time): 11 killed by `code_slot`, row 95 among them by the new directed cases (four wrong data chips), and row 243 proven equivalent with a caveat (a clear loop one entry past the last, which the standard ignores and Verilator wraps to entry 0, so the test fails on the simulator, not the design). Multipath design, the new rows 198 to 240 and 53 older rows on the changed files (96 runs, 4,905 CPU-s, two at a time, no compiler cache): 80 killed by their own test, rows 199 and 211 killed by the new cases of `coh_unit` and `lock_unit` (77 CPU-s), 9 proven equivalent (1, 17, 178, 203, 208, 217, 219, 235, 238; the seven proofs outside the runner 114 CPU-s), rows 205 and 209 waived (the table's two waivers). Rows 222, 227 and 231 survived at first and are now killed by the new cases of `corr_unit` (a late load) and `code_slot` (the secondary reads of each preparation, preparations over a pending one, and a preparation repeated at the same chip after a code RAM rewrite), in 34, 35 and 36 CPU-s (`mutants.py run 222 227 231`, two rows at a time). Simulation CPU-s before and after the new cases: `corr_unit` 5.1 and 4.9, `code_slot` 10.7 and 11.2, `code_slot_random` 17.0 and 16.7 (loaded machine). Rows 2, 4, 85, 86 and 97 left the table with their lines. Earlier run, rows 1 to 183 (171 rows, 8,787 CPU-s in the test runs, two at a time on a loaded machine): 152 killed by their own test, 6 by the test `dv/mutants/survivors.csv` names (46, 49, 138, 143, 147, 149), 12 proven equivalent (1, 17, 48, 51, 77, 90, 114, 137, 140 with a caveat, 155, 175, 178), row 101 killed by the new `corr_cmd_hold` (rows 17 and 101 rerun with `mutants.py run 17 101` after their new dispositions); none waived and no survivor. Row 17 (a reset value that nothing reads) is now proven equivalent at kg_host, and row 101 (a flop that feeds only kg_corr_cmd's `a_src_stable`) is killed by `corr_cmd_hold`, whose sources break the hold rule and must fire the assertion once per break. Rows 189 to 192: 4 of 4 killed by `corr_unit` (193 CPU-s). Rows 184 to 188 (kg_top, kg_rst_sync) were run on the present design (`mutants.py run 184 185 186 187 188`, 2,225 CPU-s with the proof): 184 and 185 killed by `top_ho_reject` and `top_ho_snoop`, 186 proven equivalent, 187 and 188 killed by `top_smoke_small`. Row 123 left the table with its line when kg_lock's restart clear moved into the one-hot loop, and rows 193 to 197 (kg_lock_chan and the new kg_lock_fll) were drawn. The 21 kg_lock rows were run again on the block FLL design: 19 killed by `lock_unit`, rows 178 and 195 proven equivalent (416 CPU-s). Rows 39 to 42 (kg_fe_notch) and 28, 29 and 118 to 120 (kg_handover) were run again on the final RTL of those units: 9 of 9 killed by their own test (280 CPU-s). | `python3 dv/scripts/mutants.py run` with the 96 row ids, `run 199 211` and `run 222 227 231`, `dv/scripts/mutant_equiv.sh`; earlier `make mutants-all` (outside CI), `python3 dv/scripts/mutants.py run 189 190 191 192` |
 | Mutants in CI | the 40 rows of `dv/mutants/ci.txt` (every unit but kg_top). Rows 201 and 230 took the places of rows 2 and 85, which left the table; `make mutants` has not been run on the new list, and with `mutants.py run` rows 201 and 230 were killed in 29 and 50 CPU-s and the moved rows 28, 52, 58, 70, 87, 96, 189 and 191 were killed again. On the earlier list: all killed, 277 CPU-s with one at a time and row 187's objects already in the compiler cache; about 8.7 CPU-minutes estimated without them (row 187 alone took 263 CPU-s on its first run) | `make mutants` |
 | Unit test builds from an empty build folder and compiler cache, old and new flags side by side on a loaded machine (one precompiled header in short builds, design logic at -Og in corr_unit, coh_unit and meas_unit) | CPU-s before and after: host_unit 98.3 and 89.9, lock_unit 89.9 and 78.9, handover_unit 61.6 and 58.1, disc_unit 49.3 and 43.4, formal_sim 60.5 and 52.5, coh_unit 78.1 and 71.5, corr_unit 146.6 and 120.8, meas_unit 165.2 and 138.6; the same printed results | `make test-host_unit`, `test-lock_unit`, `test-handover_unit`, `test-disc_unit`, `test-formal_sim`, `test-coh_unit`, `test-corr_unit`, `test-meas_unit` |
 | Mutant stage after builds of only the 15 tests its rows name, two rows at a time (`MUTANT_JOBS=2`), loaded machine | under `env -i` as in CI (39 rows, row 187 left out, its top-level build not made in that warm-up): 1,482 CPU-s and 511 of 844 compiles from the cache before the runner changes, 1,315 and 556 with a test's first row run ahead of its others, 784 and 747 once the runner also kept Python's own `LC_CTYPE` out of the copies. Normal environment, 40 rows: 818 CPU-s before and 820 with the first row ahead, 821 of 910 compiles from the cache both times (at two rows a time the rows of one test seldom overlap). All rows killed in every run | `make mutants`, `python3 dv/scripts/mutants.py run` with the 39 row ids |
@@ -267,7 +267,11 @@ netlist of an earlier run. The whole block is not synthesized at once because
 kg_acq alone holds about 171,000 flops. kg_acq and kg_corr do not go through
 one flat run either, so one lane (`kg_acq_lane`) and one engine
 (`kg_corr_engine`) are synthesized on their own and black-boxed in their
-unit. Those two units stop after Yosys and OpenSTA alone times their
+unit. The engine keeps its hierarchy (`SYNTH_HIERARCHICAL`), so ABC maps
+and buffers each of its submodules on its own. Flat, ABC's buffering stops
+once it has doubled the network ("Buffering could not be completed because
+the gain value (300) is too low" in its log) and leaves nets of several
+hundred loads unbuffered. Those two units stop after Yosys and OpenSTA alone times their
 netlists, because the layout database needs a LEF view of every instance.
 Their rows add every instance of the part and take the worse slack of the
 two runs. The paths between each of the two units and its parts are timed
@@ -325,12 +329,11 @@ kg_host's channel shadow RAM. The two-port macros of kg_host's record FIFOs
 Last runs of `make synth-MODULE` and `make sta-MODULE`, tabled by `python3
 syn/report.py build/flow`, which fails unless every unit instance of kg_top
 has its reports and was timed with the budgets from kg_top. On this design
-kg_host, kg_meas, kg_lock, kg_coh, kg_disc, kg_handover, kg_loop, kg_acq,
-kg_acq_lane, kg_corr, kg_corr_engine, kg_code_mem and kg_rst_sync were
-synthesized and timed again, each run on its own with `make synth-MODULE`
-and tabled from its own build folder, so the rows were put together by
-hand. kg_fe and kg_fe_e5a keep the netlists of their last runs, whose RTL
-in `rtl/fe` has not changed since. The block total adds every row.
+kg_corr_engine and kg_corr were synthesized and timed again (`python3
+syn/report.py build/flow kg_corr:kg_corr_engine`). The other rows are of
+their last runs, each made on its own with `make synth-MODULE`, whose RTL
+has not changed since, so the rows were put together by hand. The block
+total adds every row.
 
 | Unit | Cells | Flops | Std area (mm2) | Macros | Macro area (mm2) | WNS (ns) | TNS (ns) | Failing endpoints |
 |---|---:|---:|---:|---:|---:|---:|---:|---:|
@@ -338,7 +341,7 @@ in `rtl/fe` has not changed since. The block total adds every row.
 | kg_fe | 148,076 | 4,520 | 1.451 | 0 | 0.000 | 0.19 | 0.0 | 0 |
 | kg_fe_e5a | 146,649 | 4,426 | 1.433 | 0 | 0.000 | 0.24 | 0.0 | 0 |
 | kg_code_mem | 4,203 | 659 | 0.071 | 2 | 0.990 | 0.64 | 0.0 | 0 |
-| kg_corr (16 x kg_corr_engine black-boxed) | 2,548,028 | 266,307 | 37.047 | 0 | 0.000 | -0.44 | -1.4 | 4 |
+| kg_corr (16 x kg_corr_engine black-boxed) | 1,601,340 | 282,931 | 29.265 | 0 | 0.000 | -0.44 | -1.4 | 4 |
 | kg_coh | 28,521 | 2,809 | 0.415 | 2 | 0.300 | 2.81 | 0.0 | 0 |
 | kg_disc | 119,764 | 8,470 | 1.505 | 0 | 0.000 | 0.84 | 0.0 | 0 |
 | kg_lock | 130,331 | 9,166 | 1.561 | 1 | 0.150 | 0.64 | 0.0 | 0 |
@@ -347,7 +350,7 @@ in `rtl/fe` has not changed since. The block total adds every row.
 | kg_acq (256 x kg_acq_lane black-boxed) | 866,286 | 172,832 | 16.522 | 2 | 0.404 | 1.12 | 0.0 | 0 |
 | kg_meas | 149,931 | 15,423 | 2.177 | 12 | 1.800 | 1.40 | 0.0 | 0 |
 | kg_host | 212,935 | 24,206 | 2.967 | 10 | 1.440 | 0.45 | 0.0 | 0 |
-| total of the block | 4,455,560 | 518,248 | 66.618 | 30 | 5.234 | -0.44 | | |
+| total of the block | 3,508,872 | 534,872 | 58.836 | 30 | 5.234 | -0.44 | | |
 
 | Module | Worst path start | Worst path end | Slack (ns) | Logic levels |
 |---|---|---|---:|---:|
@@ -356,7 +359,7 @@ in `rtl/fe` has not changed since. The block total adds every row.
 | kg_fe_e5a | `u_notch_first.u_re_copy[29]$_DFF_PN0_` | `u_notch_first.high_rr[25]$_DFF_P_` | 0.24 | 32 |
 | kg_code_mem | `u_code_ram.g_macro_8192x32.u_macro` | `u_code_ram.rdata[0]$_DFF_P_` | 0.64 | 0 |
 | kg_corr | `u_cmd.next_src[0]$_DFFE_PN0P_` | `lock_cmd_ready` | -0.43 | 14 |
-| kg_corr_engine | `cmd_valid` | `cmd_accept` | 1.48 | 1 |
+| kg_corr_engine | `cmd_valid` | `cmd_accept` | 1.64 | 1 |
 | kg_coh | `txn_ready` | `u_sync.sign_q[83]$_DFFE_PP_` | 2.81 | 5 |
 | kg_disc | `sel_x[3]$_DFF_P_` | `prep0_x[50]$_DFF_P_` | 0.84 | 28 |
 | kg_lock | `u_cond.pli_new[10]$_DFFE_PN0P_` | `u_cond.cos_high_q[21]$_DFF_PN0_` | 0.64 | 29 |
@@ -475,7 +478,7 @@ hold, recovery and removal slack, area, utilization, power, routing DRC and
 antenna counts. It fails on a missing report or section, a check with no
 endpoints, and on any negative slack, DRC or antenna violation.
 
-The whole block is not laid out here. At about 4.3 million cells (the
+The whole block is not laid out here. At about 3.5 million cells (the
 synthesis table above) it is far beyond the memory and time of the machine
 these runs are made on. There is no layout target for it.
 
@@ -498,27 +501,30 @@ misses setup and hold (see the known issues).
 
 ### Correlator engine by submodule
 
-`make synth-hier-kg_corr_engine` synthesizes one engine with its hierarchy
-kept, and `syn/hier_report.py` tables each child module with its subtree.
-ABC maps each module on its own there and puts in far fewer buffers, so the
-total is lower than the flat run's 1.768 mm2 and only the split carries over.
-kg_nco is the one NCO datapath of the engine with the registers of its four
-slots, and the engine's own logic holds the accumulators, holding registers,
-snapshot copies and the sample pipeline.
+`make synth-kg_corr_engine` keeps the engine's hierarchy, and `python3
+syn/hier_report.py build/flow/reports/ihp-sg13g2/kirkcaldy/kg_corr_engine/synth_stat.txt
+kg_corr_engine` tables each child module with its subtree. kg_nco is the
+one NCO datapath of the engine with the registers of its four slots, and
+the engine's own logic holds the accumulators, holding registers, snapshot
+copies and the sample pipeline. Each code slot holds its E1 reader's eight
+code words, the E5a registers and the secondary words.
 
 | Submodule | Instances | Cells | Flops | Area (mm2) | Share of area |
 |---|---:|---:|---:|---:|---:|
-| kg_corr_engine (own logic) | 1 | 30,645 | 5,603 | 0.564 | 43% |
-| kg_code_seek_share | 1 | 3,599 | 742 | 0.075 | 6% |
-| kg_code_slot | 4 | 17,728 | 2,568 | 0.303 | 23% |
-| kg_nco | 1 | 16,135 | 3,969 | 0.360 | 28% |
-| total | | 68,107 | 12,882 | 1.302 | 100% |
+| kg_corr_engine (own logic) | 1 | 38,225 | 6,634 | 0.686 | 41% |
+| kg_code_seek_share | 1 | 3,550 | 742 | 0.075 | 4% |
+| kg_code_slot | 4 | 26,181 | 4,900 | 0.500 | 30% |
+| kg_nco | 1 | 19,043 | 4,866 | 0.430 | 25% |
+| total | | 86,999 | 17,142 | 1.690 | 100% |
 
-The same run on the engine with one kg_nco per slot gave 86,917 cells,
-14,221 flops and 1.504 mm2, of which the four NCOs took 32,796 cells, 5,308
-flops and 0.552 mm2 (37%). In the flat run 66,369 of the engine's 119,400
-cells are buffers (0.625 mm2). One kg_acq lane has no submodules, and
-`make synth-kg_acq_lane` gives 2,991 cells, 641 flops and 0.060 mm2.
+Of the 86,999 cells, 16,545 are buffers. The flat run of the same RTL
+(`make synth-kg_corr_engine SYN_FLOW_ARGS_kg_corr_engine= BUILD=FOLDER` in a
+build folder of its own) gives 149,465
+cells, 83,454 of them `sg13g2_buf_1` from ABC's stopped buffering, 16,679
+flops and 2.060 mm2, and times at -22.88 ns on 7,764 endpoints, from
+`u_nco.slot1[0]` driving 573 loads unbuffered. One kg_acq lane has no
+submodules, and `make synth-kg_acq_lane` gives 2,991 cells, 641 flops and
+0.060 mm2.
 
 ## Known issues
 
@@ -534,6 +540,11 @@ Verification:
   with it on this design (`top_cw` fails as before), but of the long
   top-level tests written before it only `top_e2e` and `top_loop_latency`
   have been run with it (see the top-level items).
+
+* `mutants.py run` does not first check that a row's test passes on the
+  unmutated design, so outside CI a test that already fails counts every
+  row as killed. In `.ci/run` the mutant stage follows `make test`, which
+  fails on any such test first.
 
 Tracking and integrity:
 
@@ -764,14 +775,12 @@ Front end:
 Implementation and flow:
 
 * A start or load of an E1 slot beyond the code (chip index 4,092 or
-  more) prepares a second word pair, the wrap pair, which costs each slot
-  two more words of both codes in its reader (the engine grows from 137,312
-  to 146,167 cells and from 15,379 to 16,103 flops, `make
-  synth-kg_corr_engine`). A second such load waits while the running
-  position still needs the pair, at most one chip, but a running position
-  beyond the code with a code rate of zero never wraps, so the load then
-  waits until a rate command or a stop (code section, Chips beyond the
-  code).
+  more) needs words 127 and 0 of its code at once, so each slot's E1 reader
+  holds two wrap pairs besides its running and prepared pairs, one for the
+  preparation and one that the load hands to the running position. The
+  four words of both codes cost about 1,300 flops per engine (15,379 flops
+  without them and 16,679 with both in flat runs of `make
+  synth-kg_corr_engine`).
 * kg_handover steps an E1 source's secondary index with an equality test on
   the last index, so a source index beyond the secondary length would not
   wrap. Found by reading and not tested: a source must be tracking with
@@ -779,12 +788,15 @@ Implementation and flow:
   first epoch end after its load.
 * The slot selects of the correlator engine's shared datapath (`u_nco.slot1`
   and `acc_slot` above all) each drive about a thousand loads. The engine
-  synthesized alone meets 96 MHz (+1.505 ns, `make synth-kg_corr_engine`),
-  but kg_corr flat at two engines misses by 47 ns on those nets before
-  placement (`make synth-kg_corr_small`, run on the release RTL of the
-  engine). The selects need about ten copies each that synthesis keeps
-  apart, or a registered one-hot select per 64-bit slice as the dump and
-  snapshot read-outs have.
+  synthesized with its hierarchy meets 96 MHz (+1.64 ns, `make
+  synth-kg_corr_engine`). Flat, ABC's buffering stops at its limit of twice
+  the network, and the engine misses by 22.88 ns with `u_nco.slot1[0]`
+  driving 573 loads unbuffered (the release RTL, a little smaller, stayed
+  under the limit and met at +1.48 ns in the same flat run), and kg_corr
+  flat at two engines misses by 47 ns on those nets before placement (`make
+  synth-kg_corr_small`, run on the release RTL of the engine). The selects
+  need about ten copies each that synthesis keeps apart, or a registered
+  one-hot select per 64-bit slice as the dump and snapshot read-outs have.
 * Every unit but kg_corr's own logic (-0.43 ns, see the kg_corr item
   below) meets 96 MHz before placement in the runs of the synthesis table,
   timed with the budgets from kg_top (`make synth-MODULE`, or `make
@@ -907,19 +919,21 @@ Implementation and flow:
   input port drives its loads ideally in a unit's own run, while in kg_top a
   flop of the neighbour drives them, so a wide fanout behind an input is not
   timed.
-* kg_corr takes 37.047 mm2 of standard cells (`make synth-kg_corr`, with
+* kg_corr takes 29.265 mm2 of standard cells (`make synth-kg_corr`, with
   16 engines from `make synth-kg_corr_engine`), over the architecture's
-  budget of 25 mm2. Each engine takes 2.176 mm2 and 16,103 flops, mostly
-  per-slot state that the specification fixes (nine complex accumulators, a
-  holding register and a snapshot copy per slot, each slot's pending
-  commands and NCO states, two tap sets, the latched code fields and the
-  E1 reader's wrap pair), and kg_corr's own logic adds 2.23 mm2. The engine
-  meets the clock at +1.48 ns. kg_corr's own run misses it by 0.43 ns on 4
-  endpoints, from the command router's source register `u_cmd.next_src`
-  to the `lock_cmd_ready` output, which has half the period as its output
-  budget. The last run before this one (+0.65 ns) was of the design before
-  the multipath correlators, which widened the commands and added the
-  tap-set command, and the path has not been worked on since.
+  budget of 25 mm2. Each engine takes 1.690 mm2 and 17,142 flops with its
+  hierarchy kept, mostly per-slot state that the specification fixes (nine
+  complex accumulators, a holding register and a snapshot copy per slot,
+  each slot's pending commands and NCO states, two tap sets, the latched
+  code fields and the E1 reader's wrap pairs), and kg_corr's own logic adds
+  2.22 mm2. The flat engine run of the release RTL took 2.176 mm2, about
+  0.7 mm2 of it the buffers that ABC puts after most gates, which the
+  hierarchical run does not, so neither figure stands for the placed
+  engine. kg_corr's own run misses the clock by 0.43 ns on 4 endpoints,
+  from the command router's source register `u_cmd.next_src` to the
+  `lock_cmd_ready` output, which has half the period as its output budget.
+  The path has not been worked on since the multipath correlators widened
+  the commands and added the tap-set command.
 * The flow's memory check is raised for the kg_fe and kg_fe_e5a runs,
   because the notch sine tables are case ROMs of 512 x 17 bits (8,704 bits
   each). Earlier kg_fe runs gave -5.26 ns (host read address), then -2.96 ns
