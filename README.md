@@ -27,18 +27,21 @@ in `syn/`. `.ci/run` passes on it with the failing tests that the known
 issues list. Each figure below names the make target that measured it, and
 the known issues give every miss of the requirements with its best figure.
 
-Of the release sign-off, these ran on this design: synthesis at the
-shipped size of every unit but the two front ends, whose RTL is unchanged
-since their last runs (see the synthesis section), the flat runs of kg_acq
-and kg_corr at the reduced size (on earlier RTL), the layouts of
-kg_code_mem (`make pnr-kg_code_mem`, routed clean and met at both corners,
-the reset release included) and kg_coh (`make pnr-kg_coh`, routed clean but
-short of setup and hold), and the reset check of the synthesized kg_top
-from unknown state in Icarus (`make gates-reset`). The top-level test on the
-synthesized netlist (`make gates-smoke`) did not fit the memory of the
-machine on the previous netlist and was not tried on this one, kg_coh's
-layout misses timing, and kg_corr's own logic and the flat runs miss 96 MHz
-before placement (see the known issues), so the sign-off is not complete.
+Of the release sign-off, the correlator engine (with its hierarchy kept)
+and kg_corr, which hold the changed E1 code reader, were synthesized again
+at the shipped size on this design. The other units' rows are of their
+last runs, whose RTL has not changed since (see the synthesis section), and
+the flat runs of kg_acq and kg_corr at the reduced size are of earlier RTL.
+The layouts of kg_code_mem (`make pnr-kg_code_mem`, routed clean and met at
+both corners, the reset release included) and kg_coh (`make pnr-kg_coh`,
+routed clean but short of setup and hold) hold no part of the reader, and
+their RTL has not changed since. The reset check of the synthesized kg_top
+from unknown state in Icarus (`make gates-reset`) ran on a netlist of this
+design. The top-level test on the synthesized netlist (`make gates-smoke`)
+did not fit the memory of the machine on an earlier netlist and was not
+tried on this one, kg_coh's layout misses timing, and kg_corr's own logic
+and the flat runs miss 96 MHz before placement (see the known issues), so
+the sign-off is not complete.
 
 ## Test
 
@@ -236,7 +239,7 @@ Seed 1 unless stated. Each figure names the target that measures it.
 | Tracking testbench builds, no compiler cache, two compile jobs, loaded machine | small 96 CPU-s and shipped 198 CPU-s, against 169 and 314 before the test coroutine went to -O0 and the shipped design code to -O2. Run side by side with the old builds, every log of the 14 small and 9 shipped runs of `make test` is the same. The shipped runs took 360 CPU-s against 542, the small ones up to 11 % longer | `make trk-build-small`, `make trk-build-shipped`, the `trk_*` targets of `make test` |
 | Top-level build, small configuration, design at -O2, two jobs, no compiler cache, machine loaded five to six times over | 768 CPU-s (1,550 s wall) against 351 at -O1 (354 s wall, load 20 to 36, not side by side). Simulation of the small-build tests on both builds side by side: 2 to 19 % less at -O2 (`top_e2e_short` 1,582.1 to 1,295.5 CPU-s, `top_ho_snoop_wait` 600.3 to 531.9, `top_smoke_small` 201.8 to 167.8), every record, run log and check log equal | `make build/top/small/Vtb_top`, `make test-NAME` |
 | `top_cw` with its tone run made once for it and `top_notch` | 41.6 CPU-s against 94.9 on the loaded machine, logs and records equal | `make test-top_cw` |
-| `.ci/run` on eight cores, clean clone, empty HOME, cold compiler cache, this design, nothing else running | lint 32 s wall and 32 CPU-s, elab 59 s and 60 CPU-s, tests 1,139 s and 5,448 CPU-s (98 tests, 93 pass and 5 known failures; `top_e2e_short` 1,392 CPU-s, `top_sync_snap` 449, `top_pps_offset` 130), mutants 85 s and 595 CPU-s (40 rows, all killed): 21.9 minutes wall and 102.3 CPU-minutes in all, within the 30 minutes and over the 100 CPU-minutes set for it. The same code with synthesis runs and the gate-level build beside it: 24.5 minutes and 107.8 CPU-minutes | `bash .ci/run` (per-stage times on its output) |
+| `.ci/run` on eight cores, clean clone, empty HOME, cold compiler cache, this design, nothing else running | lint 40 s wall and 40 CPU-s, elab 116 s and 116 CPU-s, tests 1,489 s and 7,640 CPU-s (99 tests, 94 pass and 5 known failures; `top_e2e_short` 1,925 CPU-s with the small build, `top_sync_snap` 558, `top_pps_offset` 236, the new `top_wrap_still` 13 and `engine_wrap_still` 9), mutants 110 s and 764 CPU-s (40 rows, all killed): 29.2 minutes wall and 142.8 CPU-minutes in all, within the 30 minutes and over the 100 CPU-minutes set for it. The same code with the gate-level synthesis beside it: 28.1 minutes and 131.1 CPU-minutes. The stages that this design did not change take longer than on the machine of the earlier runs (elab 116 against 60 CPU-s, `top_pps_offset` 236 against 130) | `bash .ci/run` (per-stage times on its output) |
 | `.ci/run` on two cores (a clean clone under `taskset` on two CPUs, so the suite and the mutant stage run two jobs), empty HOME, nothing else running | release 1.0: lint 49 s wall, elab 127 s, tests 3,429 s and 6,819 CPU-s, mutants 356 s and 704 CPU-s: 66.0 minutes wall and 128 CPU-minutes, within the 120 minutes that CI allows. Not run on release 1.1 | `taskset -c 0,1 bash .ci/run` |
 
 Undetected slips in `make test-trk_slip_detect`: slips of the loop out of
@@ -423,15 +426,13 @@ checked outputs that the unit has, with all its other inputs at 0. kg_host
 drives kg_top's bus ports and `irq`, and each kg_fe drives one gain word.
 The E5a front end's check (`make gates-reset-kg_fe_e5a`) has not been run.
 
-The netlist below is of this design before the last change to kg_lock's
-level rule (`kg_lock_fsm`, which only moves the fade test's level), the
-one RTL difference from the design as released.
+The netlist below is of this design.
 
 | Step | Result | Time | Make target |
 |---|---|---|---|
-| kg_top netlist at KgCfgSmall | 1,781,022 cells (873,552 of them `sg13g2_buf_1` from ABC), 179,058 flops, 15 macros, 26.49 mm2 with the macros | 49 minutes wall, 53 CPU-minutes, 5.4 GB | `make gates-netlist` |
-| `top_smoke_small` on the netlist | not run: on the previous netlist (1.69 million cells) Verilator's front end held 14.4 GB after 251 s and was stopped (the machine has 23 GB, shared), and it was not tried on this one | | `make gates-smoke` |
-| reset check of the kg_top netlist | pass: 52 checks, the five AXI4-Lite and five AXI4 handshakes, `irq` and both gain words known in all 4 cycles (both gains read 0x20), and the run with the injected unknown fails (4 unknown) | build 133 s wall, 119 CPU-s, 14.9 GB; run 114 s, 5.3 GB | `make gates-reset` |
+| kg_top netlist at KgCfgSmall | 1,793,529 cells (881,219 of them `sg13g2_buf_1` from ABC), 180,210 flops, 15 macros, 26.64 mm2 with the macros | 61 minutes wall, 67 CPU-minutes, 5.4 GB, with `.ci/run` beside it for half the time | `make gates-netlist` |
+| `top_smoke_small` on the netlist | not run: on an earlier netlist (1.69 million cells) Verilator's front end held 14.4 GB after 251 s and was stopped (the machine has 23 GB, shared), and it was not tried on this one | | `make gates-smoke` |
+| reset check of the kg_top netlist | pass: 52 checks, the five AXI4-Lite and five AXI4 handshakes, `irq` and both gain words known in all 4 cycles (both gains read 0x20), and the run with the injected unknown fails (4 unknown) | build 156 s wall, 143 CPU-s, 15.0 GB; run 121 s, 5.3 GB | `make gates-reset` |
 | reset check of kg_host's netlist (169,909 cells) | pass: the five AXI4-Lite and five AXI4 handshakes and `irq` known in all 4 cycles (ready 1, valid 0, `irq` 0), and the run with the injected unknown fails | build 492 s wall, 342 CPU-s, 1.5 GB; run 12 s | `make gates-reset-kg_host` |
 | reset check of kg_fe's netlist (E1, 148,076 cells) | pass: `gain` known (0x20) in all 4 cycles, and the run with the injected unknown fails | build 18 s wall, 1.2 GB; run 21 s | `make gates-reset-kg_fe` |
 
@@ -959,10 +960,11 @@ Implementation and flow:
   `kg_ram_dp`, 512x32 two-port macros) still feed a 2:1 skid multiplexer
   before the FIFO's output register. `kg_ram_dp` has no output register
   option yet, and the FIFO's read pipeline would need one more stage.
-* `.ci/run` takes 102.3 CPU-minutes on eight cores with nothing beside it
-  (21.9 minutes wall, see the results), over the 100 CPU-minutes set for
-  it. `top_e2e_short` alone takes 1,392 CPU-s, where the run on release 1.1
-  measured 697, and the three new top-level tests add about 590 CPU-s. It
+* `.ci/run` takes 142.8 CPU-minutes on eight cores with nothing beside it
+  (29.2 minutes wall, see the results), over the 100 CPU-minutes set for
+  it and near the 30 minutes. `top_e2e_short` alone takes 1,925 CPU-s with
+  the small build, where the run on release 1.1 measured 697. The machine
+  of this run is slower than that of the earlier figures, and the suite
   was not measured on two cores.
 * The top level simulated at about 5 CPU-seconds per millisecond of
   signal in release 1.0 (`make test-top_smoke_small`, 5.2 in its last
